@@ -1,0 +1,194 @@
+# Chaozhou-NPU: lint, tests, elaboration check, synthesis and mutants
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules
+
+BUILD_DIR ?= build
+PYTHON ?= $(if $(wildcard build/venv/bin/python),$(abspath build/venv/bin/python),python3)
+TEST_TIMEOUT ?= 900
+SYNTH_THREADS ?= $(shell nproc)
+
+include tools/tools.mk
+
+# Units checked on their own until the top-level file lists exist, as unit:top.
+# A unit's files are rtl/<unit>/<unit>.f, read after rtl/common/common.f.
+LINT_UNITS ?= common:czn_fifo common:czn_skid common:czn_ram_sp common:czn_clock_gate \
+	common:czn_sync common:czn_reset_sync
+
+# Units whose rows in dv/mutants/mutants.csv run under "make mutants"
+MUTANT_UNITS ?=
+
+# File lists
+COMMON_LIST := rtl/common/common.f
+SIM_MODEL_LIST := rtl/common/common_sim.f
+MACRO_MODELS := $(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(SIM_MODEL_LIST))
+LINT_CONFIG := rtl/lint/verilator.vlt
+BUILDS := $(strip $(foreach b,small large,$(if $(wildcard rtl/czn_npu_$(b).f),$(b))))
+
+unit_of = $(word 1,$(subst ., ,$(1)))
+top_of = $(word 2,$(subst ., ,$(1)))
+unit_lists = $(COMMON_LIST) $(if $(filter common,$(1)),,rtl/$(1)/$(1).f)
+first_top = $(word 2,$(subst :, ,$(firstword $(filter $(1):%,$(LINT_UNITS)))))
+
+# ASAP7 slow corner, RVT cells, then the SRAM macros
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS := \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_MACRO_LIBS := \
+	$(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
+	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib
+
+.PHONY: help lint test model-test elab mutants tool-versions check-tools FORCE
+FORCE:
+
+help:
+	@echo "make lint test elab    checks run by CI"
+	@echo "make test-<bench>      one bench, every seed"
+	@echo "make synth-<unit>      synthesis of one unit, or czn_npu_small / czn_npu_large"
+	@echo "make mutants           mutants of the units in MUTANT_UNITS"
+
+OPEN_TOOLS := verilator slang sby
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+	@verilator --version; slang --version; sby --version
+
+check-tools:
+	@missing=0; \
+	for tool in $(TOOLS) $(OPEN_TOOLS); do \
+		command -v $$tool > /dev/null || { echo "missing tool: $$tool"; missing=1; }; \
+	done; \
+	[ $$missing -eq 0 ]
+
+# Lint
+ifneq ($(BUILDS),)
+LINT_TARGETS := $(addprefix lint-build-,$(BUILDS))
+ELAB_TARGETS := $(addprefix elab-build-,$(BUILDS))
+else
+LINT_TARGETS := $(addprefix lint-unit-,$(subst :,.,$(LINT_UNITS)))
+ELAB_TARGETS := $(addprefix elab-unit-,$(subst :,.,$(filter-out %:czn_clock_gate,$(LINT_UNITS))))
+endif
+
+define lint_recipe
+	@mkdir -p $(BUILD_DIR)/lint
+	@echo "lint $(3)"
+	@verilator -Wall --lint-only --timing $(LINT_CONFIG) $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) \
+		--top-module $(2) > $(BUILD_DIR)/lint/$(3).verilator.log 2>&1 \
+		|| { cat $(BUILD_DIR)/lint/$(3).verilator.log; echo "lint $(3): Verilator failed"; exit 1; }
+	@slang -Werror $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) --top $(2) \
+		> $(BUILD_DIR)/lint/$(3).slang.log 2>&1 \
+		|| { cat $(BUILD_DIR)/lint/$(3).slang.log; echo "lint $(3): slang failed"; exit 1; }
+endef
+
+lint: $(LINT_TARGETS)
+	@echo "lint passed: $(patsubst lint-%,%,$^)"
+
+lint-build-%: FORCE
+	$(call lint_recipe,rtl/czn_npu_$*.f,czn_npu_$*,build-$*)
+
+lint-unit-%: FORCE
+	$(call lint_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),$*)
+
+# Elaboration check in synthesis
+define elab_recipe
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab $(3)"
+	@$(call ELAB_RUN,$(1),$(2),$(MACRO_MODELS)) > $(BUILD_DIR)/elab/$(3).log 2>&1 \
+		|| { cat $(BUILD_DIR)/elab/$(3).log; echo "elab $(3): failed"; exit 1; }
+endef
+
+elab: $(ELAB_TARGETS)
+	@echo "elab passed: $(patsubst elab-%,%,$^)"
+
+elab-build-%: FORCE
+	$(call elab_recipe,rtl/czn_npu_$*.f,czn_npu_$*,build-$*)
+
+elab-unit-%: FORCE
+	$(call elab_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),$*)
+
+# Tests
+# A bench is a folder dv/<bench>/ with tb.f and top module tb_<bench>. Its
+# seeds come from dv/<bench>/seeds (default 1), and dv/<bench>/dut names the
+# module that starts from random state.
+BENCHES := $(sort $(patsubst dv/%/tb.f,%,$(wildcard dv/*/tb.f)))
+seeds_of = $(or $(shell sed -e 's/#.*//' dv/$(1)/seeds 2>/dev/null),1)
+dut_of = $(shell sed -e 's/#.*//' dv/$(1)/dut 2>/dev/null)
+bench_results = $(foreach s,$(call seeds_of,$(1)),$(BUILD_DIR)/test/$(1)/seed$(s).result)
+MODEL_RESULT := $(if $(wildcard dv/model),$(BUILD_DIR)/test/model.result)
+TEST_RESULTS := $(MODEL_RESULT) $(foreach b,$(BENCHES),$(call bench_results,$(b)))
+
+define summarize
+	@passed=0; failed=0; \
+	for result in $(1); do \
+		if [ -f $$result ] && grep -q '^PASS' $$result; then \
+			passed=$$((passed + 1)); cat $$result; \
+		else \
+			failed=$$((failed + 1)); \
+			if [ -f $$result ]; then cat $$result; else echo "FAIL $$result (no result)"; fi; \
+		fi; \
+	done; \
+	if [ -z "$(strip $(1))" ]; then echo "FAIL no test found"; failed=1; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+endef
+
+# The summary waits for lint and elab when they are goals too, so that its
+# count is the last line printed.
+test: $(TEST_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
+	$(call summarize,$(TEST_RESULTS))
+
+model-test: $(MODEL_RESULT)
+	$(call summarize,$(MODEL_RESULT))
+
+$(foreach b,$(BENCHES),$(eval test-$(b): $(call bench_results,$(b)) ; $$(call summarize,$(call bench_results,$(b)))))
+
+# pytest exits 5 when it collects nothing, which counts as a failure here.
+$(BUILD_DIR)/test/model.result: FORCE
+	@mkdir -p $(@D)
+	@cd dv/model && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) -m pytest -q -p no:cacheprovider > $(abspath $(@D))/model.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (pytest exit $$status)"; fi; \
+	echo "$$verdict model-test  $(@D)/model.log" > $(abspath $@)
+
+# One seed of one bench. The run fails on a non-zero exit, a time-out, an
+# error message, or a missing PASS line with a non-zero check count.
+$(BUILD_DIR)/test/%.result: FORCE
+	@mkdir -p $(@D)
+	@bench=$(*D); seed=$(patsubst seed%,%,$(*F)); log=$(BUILD_DIR)/test/$*.log; \
+	timeout $(TEST_TIMEOUT) $(call SIM_RUN,dv/$(*D)/tb.f,tb_$(*D),$(patsubst seed%,%,$(*F)),$(call dut_of,$(*D))) \
+		> $$log 2>&1 < /dev/null; \
+	status=$$?; \
+	if [ $$status -eq 124 ]; then verdict="FAIL (time-out after $(TEST_TIMEOUT) s)"; \
+	elif [ $$status -ne 0 ]; then verdict="FAIL (exit $$status)"; \
+	elif grep -Eq '^(ERROR|FATAL|%Error|%Fatal)' $$log; then verdict="FAIL (error in log)"; \
+	elif ! grep -Eq "^PASS $$bench seed=$$seed checks=[1-9][0-9]*( |$$)" $$log; then \
+		verdict="FAIL (no PASS line with checks)"; \
+	else verdict=PASS; fi; \
+	echo "$$verdict $$bench seed=$$seed  $$log" > $@
+
+# Compile a bench without running it (mutant runs use this to tell a build error)
+sim-check-%: FORCE
+	@$(call SIM_CHECK,dv/$*/tb.f,tb_$*)
+
+# Synthesis of one unit or build, worst setup slack in build/synth/<name>/
+synth_sdc = $(firstword $(wildcard syn/$(1).sdc) syn/czn_npu.sdc)
+
+synth-czn_npu_%: FORCE
+	@mkdir -p $(BUILD_DIR)/synth/czn_npu_$*
+	$(call SYNTH_RUN,czn_npu_$*,$(BUILD_DIR)/synth/czn_npu_$*,$(call synth_sdc,czn_npu_$*),rtl/czn_npu_$*.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		2>&1 | tee $(BUILD_DIR)/synth/czn_npu_$*/synth.log; exit $${PIPESTATUS[0]}
+
+synth-%: FORCE
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	@printf -- '-f %s\n' $(call unit_lists,$*) > $(BUILD_DIR)/synth/$*/files.f
+	$(call SYNTH_RUN,$(or $(SYNTH_TOP),$(call first_top,$*)),$(BUILD_DIR)/synth/$*,$(call synth_sdc,$*),$(BUILD_DIR)/synth/$*/files.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		2>&1 | tee $(BUILD_DIR)/synth/$*/synth.log; exit $${PIPESTATUS[0]}
+
+# Mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)"

@@ -1,0 +1,103 @@
+#!/usr/bin/env python3
+"""Run mutants from mutants.csv, each on its own copy of the repository."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.csv"
+WORK = ROOT / "build" / "mutants"
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    shutil.copytree(ROOT, target, ignore=shutil.ignore_patterns(".git", "build", "__pycache__"))
+
+
+def make(tree, goal, timeout, *variables):
+    command = ["make", "--no-print-directory", "-C", str(tree), goal, *variables]
+    try:
+        result = subprocess.run(command, stdin=subprocess.DEVNULL, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return None, ""
+    return result.returncode, result.stdout + result.stderr
+
+
+def run_row(row, timeout):
+    tree = WORK / row["id"]
+    copy_tree(tree)
+    source = tree / row["file"]
+    if not source.exists():
+        return "not killed (line gone)"
+    lines = source.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1] != row["old"]:
+        return "not killed (line gone)"
+    lines[number - 1] = row["new"]
+    source.write_text("\n".join(lines))
+
+    bench = row["bench"]
+    status, output = make(tree, f"sim-check-{bench}", timeout)
+    (tree / "build").mkdir(exist_ok=True)
+    (tree / "build" / "sim-check.log").write_text(output)
+    if status is None:
+        return "not killed (time-out)"
+    if status != 0:
+        return "not killed (build error)"
+
+    # The bench's own time-out is set past ours, so that only ours ends a hung run.
+    status, output = make(tree, f"test-{bench}", timeout, "-j2", f"TEST_TIMEOUT={timeout + 60}")
+    (tree / "build" / "test.log").write_text(output)
+    if status is None:
+        return "not killed (time-out)"
+    if status != 0:
+        return "killed"
+    return "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", default="", help="space-separated units whose rows run")
+    parser.add_argument("--ids", default="", help="comma-separated row ids instead of units")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+
+    if not TABLE.exists():
+        sys.exit(f"run.py: {TABLE.name} is missing")
+    with open(TABLE, newline="") as handle:
+        rows = list(csv.DictReader(handle))
+    ids = {item for item in args.ids.split(",") if item}
+    units = set(args.units.split())
+    selected = [row for row in rows if row["id"] in ids or row["unit"] in units]
+    if not selected:
+        print("no mutant selected (set MUTANT_UNITS or --ids)")
+        print("0 killed, 0 not killed")
+        return 1
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_row(row, args.timeout), selected))
+
+    with open(WORK / "results.csv", "w", newline="") as handle:
+        writer = csv.writer(handle)
+        writer.writerow(["id", "unit", "file", "line", "bench", "verdict"])
+        for row, verdict in zip(selected, verdicts):
+            writer.writerow([row["id"], row["unit"], row["file"], row["line"], row["bench"],
+                             verdict])
+            print(f"{verdict:26s} #{row['id']} {row['file']}:{row['line']} ({row['bench']})")
+    killed = sum(verdict == "killed" for verdict in verdicts)
+    print(f"{killed} killed, {len(verdicts) - killed} not killed")
+    return 0 if killed == len(verdicts) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
