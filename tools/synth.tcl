@@ -1,0 +1,54 @@
+# Synthesis of one top for ASAP7 with worst setup slack
+# Words: top, output folder, constraints, file list, threads, Liberty files (macros last)
+lassign $argv top out_dir sdc_file file_list threads
+set libs [lrange $argv 5 end]
+
+proc list_files {list_file} {
+  set files {}
+  set handle [open $list_file]
+  foreach line [split [read $handle] "\n"] {
+    regsub {//.*$} $line {} line
+    set line [string trim $line]
+    if {$line eq "" || [string index $line 0] eq "#"} {
+      continue
+    }
+    if {[regexp {^-[fF]\s+(\S+)$} $line -> nested]} {
+      lappend files {*}[list_files $nested]
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+  return $files
+}
+
+set_thread_count $threads
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
+set_design_rules -same_polarity
+
+read_rtl -top $top -ignore_assertions [list_files $file_list]
+link_design $top
+read_sdc $sdc_file
+
+synthesize
+write_netlist $out_dir/$top.v
+
+report_cell_usage
+report_checks -path_count 5
+# A design with no timed path would report 1e30, which must not read as met.
+set slack [worst_slack -max]
+if {$slack > 1e29} {
+  puts "$top: no timed path"
+  exit 1
+}
+set verdict [expr {$slack < 0 ? "VIOLATED" : "MET"}]
+set report [open $out_dir/worst_setup_slack.txt w]
+puts $report "$top worst setup slack [format %.1f $slack] ps $verdict"
+close $report
+puts "$top worst setup slack [format %.1f $slack] ps $verdict"
+if {$slack < 0} {
+  exit 1
+}

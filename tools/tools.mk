@@ -1,0 +1,28 @@
+# Commands of the team's synthesis, layout, simulation and equivalence tools.
+# The Makefile calls only the variables below.
+
+TOOLS := gatesyn laypnr poppy eqcheck
+
+# Simulator run of one bench: file list, top, seed, module started from random
+# two-state values (optional). Runs go in parallel under make -j, so each
+# simulation keeps to one thread.
+SIM_THREADS ?= 1
+SIM_RUN = poppy sim -f $(1) --top $(2) --seed $(3) +seed=$(3) --threads $(SIM_THREADS) \
+	$(if $(strip $(4)),--two-state=random:$(3) --two-state-module $(strip $(4)))
+
+# Compile and elaborate a bench without running it
+SIM_CHECK = poppy sim --lint-only -f $(1) --top $(2)
+
+# Synthesis lint: file lists, top, macro simulation models (kept as black boxes).
+# Latches, combinational loops, undriven and multiply driven nets are refused.
+ELAB_RUN = gatesyn lint --top $(2) --rules chip --no-latches --blackbox czn_clock_gate \
+	$(foreach m,$(3),--ours $(m) --blackbox $(basename $(notdir $(m)))) \
+	$(addprefix -f ,$(1))
+
+# Synthesis of one top: top, output folder, constraints, file list, Liberty files
+# (macro libraries last, because the first file sets the time unit)
+SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) $(5)
+
+# One line per tool with the version it reports
+TOOL_VERSIONS = gatesyn --version | head -n 1; laypnr -version | head -n 1; \
+	poppy --version | head -n 1; eqcheck --version | head -n 1
