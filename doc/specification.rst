@@ -1,0 +1,212 @@
+Chaozhou-NPU numerics specification
+===================================
+
+Every output bit of the matrix path and the quantizer is defined here. The reference model in
+``dv/model`` implements these rules, and the RTL must match it bit for bit. The rules follow
+the MX block of *Microscaling Data Formats for Deep Learning* (Rouhani et al., 2023), section
+"Microscaling (MX) specification": 32 elements share one power-of-two scale. Where that paper
+leaves a choice open (the MXINT8 binary point, NaN, infinity and zero blocks), the choice made
+for this block is stated below.
+
+Formats
+-------
+
+Element encodings and special values are those of the ml-dtypes types named in the table.
+The scale is ``float8_e8m0fnu``: a byte X stands for 2^(X-127), X = 0xFF is NaN, and there is no
+zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 20 10 10 12 30
+
+   * - Format
+     - Code
+     - ml-dtypes type
+     - Largest
+     - Smallest step
+     - emax
+     - Special values
+   * - E4M3
+     - 0
+     - ``float8_e4m3fn``
+     - 448
+     - 2^-9
+     - 8
+     - NaN is S.1111.111, no infinity
+   * - E5M2
+     - 1
+     - ``float8_e5m2``
+     - 57,344
+     - 2^-16
+     - 15
+     - IEEE infinities and NaNs
+   * - E2M3
+     - 2
+     - ``float6_e2m3fn``
+     - 7.5
+     - 2^-3
+     - 2
+     - none
+   * - E3M2
+     - 3
+     - ``float6_e3m2fn``
+     - 28
+     - 2^-4
+     - 4
+     - none
+   * - E2M1
+     - 4
+     - ``float4_e2m1fn``
+     - 6
+     - 2^-1
+     - 2
+     - none
+   * - MXINT8
+     - 5
+     - 8-bit two's complement times 2^-6
+     - 127/64
+     - 2^-6
+     - 0
+     - none
+
+"Smallest step" is the value of one unit in the last place of the smallest subnormal, written
+``lsb(fmt)`` below. emax is the exponent of the format's largest normal value. MXINT8 has the
+binary point after the sign and one integer bit, so code 0x40 is 1.0 and code 0x81 is
+-127/64. The code -128 (0x80) is never produced by the quantizer, but it is accepted as an
+operand and means -2.
+
+A 6-bit element occupies the low six bits of a scratchpad byte, and E2M1 elements are packed
+two per byte, element 2j in bits [3:0] of byte j.
+
+Block products
+--------------
+
+A K block of A (32 elements of one row, with scale Xa) and the matching block of B (scale Xb)
+give one block value
+
+    V = 2^(Xa-127) * 2^(Xb-127) * sum over i of a_i * b_i
+
+which is computed exactly. Each product a_i * b_i is an integer multiple of
+``lsb(fmt_a) * lsb(fmt_b)``, so the sum is an exact integer S in units of that step. For the
+widest pair, E5M2 by E5M2, a product lies between 2^-32 and below 2^32, and the 32-product sum
+fits 70 bits with its sign. The matrix path carries the block value as S and the exponent of
+its least significant bit,
+
+    E = log2 lsb(fmt_a) + log2 lsb(fmt_b) + (Xa - 127) + (Xb - 127)
+
+so that V = S * 2^E. E ranges from -286 (E5M2 by E5M2 at Xa = Xb = 0) to +252 (E2M1 by E2M1 at
+Xa = Xb = 254). The combined scale is applied by this exponent arithmetic, never by multiplying
+values, so it can go far beyond the FP32 range without losing anything.
+
+Special values take precedence, in this order:
+
+1. The block value is NaN if either scale is 0xFF, if any element of either block is NaN, if
+   an infinity meets a zero in one product, or if products of opposite infinite signs occur.
+2. Otherwise, if any product is infinite, the block value is that infinity.
+3. Otherwise the block value is S * 2^E. An exact zero sum is +0.
+
+Only E5M2 has infinities and only E4M3 and E5M2 have NaNs. A NaN scale poisons the block even
+when every element is zero.
+
+Example. Let A's block hold 1.5 (E4M3 code 0x3C) in element 0 and zeros elsewhere, with Xa =
+127, and B's block hold 2.0 (E4M3 code 0x40) in element 0, with Xb = 129. The step of E4M3 by
+E4M3 is 2^-18, so S = 3.0 / 2^-18 = 786,432 and E = -9 - 9 + 0 + 2 = -16. The block value is
+786,432 * 2^-16 = 12.0.
+
+Accumulation
+------------
+
+Each output has one FP32 accumulator. It starts at the bias of its column when the GEMM has
+one, and at +0 otherwise. Then, for every K block in increasing K order,
+
+    acc = round(acc + V)
+
+where the addition is exact and ``round`` is IEEE 754 binary32 rounding to nearest, ties to
+even, with subnormal results and overflow to infinity. That is exactly one rounding per block,
+and the order of the blocks is fixed, so the result does not depend on the hardware's schedule.
+Special cases follow IEEE 754 addition: a NaN accumulator or block value gives NaN, infinities
+of opposite signs give NaN, an infinity plus anything finite is that infinity, and an exact
+zero sum of two values of opposite sign (or of -0 and +0) is +0. A sum that is not exactly
+zero but rounds to zero keeps its sign, so +0 plus a tiny negative block value gives -0. Every NaN result is the
+canonical quiet NaN 0x7FC00000. A NaN bias is such an accumulator from the start.
+
+Example. With acc = 1.0 and V = 2^-24, the exact sum lies halfway between 1.0 and the next FP32
+value 1 + 2^-23, so it rounds to the even one, 1.0 (0x3F800000). With V = 2^-24 + 2^-60
+instead, the exact sum is just above the halfway point and rounds to 1 + 2^-23 (0x3F800001).
+A design that first rounded V to FP32 would lose the 2^-60 and get the second case wrong, so
+the whole block sum takes part in the one rounding.
+
+Example. Continuing the block-product example with a bias of 0.5, the first block gives
+round(0.5 + 12.0) = 12.5 (0x41480000).
+
+Write-back stores the accumulator as FP32, or converts it to BF16 by rounding to nearest, ties
+to even, with overflow to infinity (0x7F7FFFFF becomes 0x7F80) and NaN written as 0x7FC0.
+
+K that is not a multiple of 32
+------------------------------
+
+Elements past K in the last block are treated as zero by the operand fetch, whatever the
+scratchpad holds, and the last block keeps its scale. NaN codes past K therefore have no
+effect, while a NaN scale on the last block still makes it NaN.
+
+Rows and columns past M and N in a partial tile are computed on zero operands and never
+written.
+
+Dual rate and quarter rate
+--------------------------
+
+When both operands are E2M1, every multiplier lane splits in two and an engine computes two
+block results per cycle, for two output rows with their own A scales and the same B block. When
+either operand is MXINT8, four lanes form one 8 x 8 multiplier and an engine finishes one block
+every four cycles. Neither mode changes the numerics above.
+
+Quantization
+------------
+
+The quantizer turns FP32 or BF16 values into MX blocks of 32 elements, along rows, along
+columns, or both. For each block, amax is the largest magnitude of its 32 values (values past
+the matrix edge count as +0). Then:
+
+* If any value of the block is NaN or infinite, the scale is 0xFF and every element is +0.
+* Otherwise, if amax is zero, the scale is 0x00 (X = -127) and every element is zero with the
+  sign of its input.
+* Otherwise X = floor(log2(amax)) - emax, clamped to [-127, 127], and the scale byte is X + 127.
+  Each element is v * 2^-X rounded to nearest, ties to even, in the element format, and
+  saturated to the format's largest finite magnitude. The sign of a zero result is kept in
+  the float formats (an input of -0 gives the -0 code). MXINT8 elements are rounded to a
+  multiple of 2^-6 and saturated to plus or minus 127/64, and a zero is the code 0.
+
+FP32 subnormal inputs take part with their exact values. BF16 inputs are converted to FP32
+exactly first.
+
+This places the block's largest element in the top binade of the element format, unless it
+rounds past the largest element and saturates, X was clamped at -127, or the block is zero.
+
+Example. An FP32 block with amax = 100.0 quantized to E4M3: floor(log2(100)) = 6, X = 6 - 8 =
+-2, scale byte 125. The value 100 becomes 400, halfway between the E4M3 values 384 and 416,
+and rounds to the even 384 (code 0x7C). An element 0.3 becomes 1.2 and rounds to 1.25 (code
+0x3A).
+
+Example. A block whose largest value is 479 quantized to E4M3 gets X = 8 - 8 = 0. 479 rounds to
+480, which is past the largest E4M3 value, so it saturates to 448 (code 0x7E).
+
+Quantizing along rows and transposing does not give the same result as transposing and
+quantizing along columns, because the scale belongs to one axis. The GEMM of the backward pass
+therefore reads the column output of the quantizer, never a transposed copy of the row output.
+A single pass that writes both axes gives exactly the same bytes as two separate passes.
+
+Scale layout
+------------
+
+Scales of an MX matrix with R rows (the non-K dimension) are stored K-block-major: the scale
+of row r in K block k is at ``scale base + k * scale stride + r``, with the stride a multiple of
+32 bytes. One 256-bit scale word holds one K block of 32 consecutive rows. A GEMM reads one
+scale word per K block and 32 rows, and the quantizer writes whole scale words.
+
+Error bound
+-----------
+
+The reference model's own tests compare each GEMM output with the float64 value of the same
+exact products. With n roundings (one per block, plus the bias), the error of the ordered sum
+stays within the recursive-summation bound gamma_n * sum of |terms|, with gamma_n = n*u / (1 -
+n*u) and u = 2^-24, as long as nothing overflows. ``make model-test`` runs that check.

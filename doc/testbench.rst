@@ -1,0 +1,220 @@
+Testbench
+=========
+
+The top-level bench ``tb_top`` (``dv/top``) puts the block between behavioural models of
+everything it talks to: an AXI4 DRAM, an AXI4-Lite host, an interrupt sink and a Q-Channel power
+controller. The models, an AXI4 protocol checker and a case player sit together in
+``czn_tb_env`` (``dv/common``), so unit benches can take the parts they need. A test is a case
+directory written by the reference model's generator. The bench loads the case's DRAM image,
+plays its host operations, and compares the DRAM image and the completion records with what the
+case expects. Nothing the bench compares against comes from the design.
+
+Models
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``czn_tb_axi_dram``
+     - AXI4 subordinate over a sparse byte memory (unwritten bytes read 0)
+   * - ``czn_tb_axi_chk``
+     - AXI4 protocol checker for the block's manager port
+   * - ``czn_tb_axil_host``
+     - AXI4-Lite host with ``write`` and ``read`` tasks
+   * - ``czn_tb_irq_sink``
+     - Records the cycles and times at which ``irq_done`` and ``irq_error`` rise and fall
+   * - ``czn_tb_qch``
+     - Q-Channel controller with ``request_stop`` and ``request_run``
+   * - ``czn_tb_case_pkg``
+     - Reads a case directory
+   * - ``czn_tb_env``
+     - Holds the models above and plays a case
+
+DRAM model
+~~~~~~~~~~
+
+Every burst waits its latency and then answers. The read latency is counted from the AR
+handshake to the first R beat that can be taken, and the write latency from the last W beat
+(or the AW, if it comes later) to the B response. Both default to 80 cycles. Responses keep
+their order within one ID. With reordering on, each burst gets a random extra delay of up to
+half the latency plus 8 cycles, and the next response is drawn at random from the oldest
+ready burst of each ID, so a later ID often overtakes an earlier one. A burst is always
+returned whole; R beats of different IDs are never interleaved.
+
+Backpressure is one percentage. Each cycle AWREADY, WREADY and ARREADY are dropped, and the
+next B or R beat is held back, each with that probability and independently. The model takes
+up to 64 bursts per direction, and up to 64 W beats ahead of their address.
+
+Writes land in memory as their beats meet their address, before the B response. A burst that
+touches an error range for its direction gets that range's response on every R beat or on its
+B, and a write burst in an error range changes no byte at all, not even bytes outside the
+range. R data of an error burst is 0xEE in every byte. Ranges are inclusive at both ends, and
+the first range added wins where ranges overlap.
+
+A low ``rst_n`` drops every burst in flight, including W beats held ahead of their address,
+and holds every READY and VALID low. Memory contents, error ranges and settings survive it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task or function
+     - Effect
+   * - ``write_byte(addr, data)``, ``read_byte(addr)``
+     - Backdoor access
+   * - ``load_hex(file)``, ``check_hex(file, checks, mismatches)``
+     - Image files in the case format below
+   * - ``add_fault(lo, hi, resp, dir)``, ``clear_faults()``
+     - Error ranges; ``resp`` is 2 (SLVERR) or 3 (DECERR), ``dir`` is "R", "W" or "RW"
+   * - ``set_latency(read, write)``, ``set_backpressure(pct)``, ``set_reorder(on)``
+     - Settings; backpressure stops at 99 percent
+   * - ``reads_outstanding()``, ``writes_outstanding()``
+     - Bursts accepted and not yet answered
+
+The counters ``aw_bursts``, ``ar_bursts``, ``b_responses``, ``r_bursts``, ``error_responses``,
+``reordered_responses``, ``dropped_bursts``, ``peak_reads_outstanding`` and
+``peak_writes_outstanding`` can be read by the bench. ``protocol_errors`` counts bursts the
+model could not serve (a burst type other than INCR, a size wider than the bus, a strobe outside
+the beat's lanes, a misplaced WLAST, an unreadable image line).
+
+AXI4 checker
+~~~~~~~~~~~~
+
+The checker uses concurrent assertions for the handshake rules: VALID held and the payload
+stable until READY, no VALID or READY while ``rst_n`` is low or in the first cycle it is seen
+high, at most 16 beats, full-width size, INCR, no burst crossing 4 KiB, and the fixed cache,
+lock, protection and QoS values of the interface specification. It also tracks AW lengths
+against W beats (WLAST on exactly the last beat, W allowed ahead of AW), R beats against AR
+lengths per ID, B only for a write whose data is complete, and at most 16 reads and 16 writes
+outstanding.
+
+Host, interrupts and power controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``write(addr, data, expected_resp)`` fails the run if the response differs.
+``read(addr, data, resp)`` returns both. AW and W start after independent random delays of 0 to
+3 cycles, so they come in either order or together, and BREADY and RREADY are raised after a
+random delay too. ``random_delays = 0`` makes every channel start at once. The host also asserts
+that the block keeps its READY and VALID outputs low in reset and holds B and R stable until
+taken.
+
+The Q-Channel controller moves ``qreq_n`` either on its own clock (7.3 ns, ``+qch_own_clock=1``)
+or after a random delay of up to 6 ns, never on an edge of ``clk``. It checks the device side of
+the handshake: ``qaccept_n`` falls only while requested and not denied, rises only after
+``qreq_n`` has risen, ``qdeny`` rises only while requested and falls only after ``qreq_n`` has
+risen, the two are never active together, and the device is in Q_RUN during reset.
+
+Case directories
+----------------
+
+A case is a directory under ``dv/tests/cases``. Lines starting with ``#`` and blank lines are
+ignored, and any other line that cannot be read fails the case. Numbers are hexadecimal without
+``0x``, except cycle counts, timeouts, latency and the backpressure percentage, which are
+decimal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``meta.txt``
+     - ``build small|large``, ``latency N``, ``backpressure PCT``, ``timeout CYCLES``, all four
+       required
+   * - ``dram.hex``
+     - ``ADDR DATA``: 40-bit address, 64-byte aligned, and 512-bit data whose bits [7:0] are
+       the byte at ADDR
+   * - ``expect.hex``
+     - ``ADDR DATA MASK``: as above, with a 64-bit mask whose bit i selects byte ADDR+i
+   * - ``host.txt``
+     - Host operations, played in order (table below)
+   * - ``records.txt``
+     - ``RING INDEX STATUS SEQ``, one per expected completion record, in any order
+   * - ``faults.txt``
+     - ``LO HI SLVERR|DECERR R|W|RW``, optional, with LO and HI inclusive
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Meaning
+   * - ``W REG DATA``
+     - Write, expecting OKAY
+   * - ``WE REG DATA RESP``
+     - Write, expecting RESP (0 to 3)
+   * - ``R REG DATA``
+     - Read, expecting OKAY and DATA
+   * - ``RM REG DATA MASK``
+     - Read, expecting OKAY and DATA in the bits of MASK
+   * - ``POLL REG MASK VALUE TIMEOUT``
+     - Read until the bits of MASK equal VALUE
+   * - ``WAIT CYCLES``
+     - Idle
+   * - ``WAITIDLE TIMEOUT``
+     - Poll STATUS until bit 16 (idle) is set
+   * - ``IRQ done|error TIMEOUT``
+     - Wait until the interrupt is high
+
+For example, ``POLL 0120 0000ffff 00000004 5000`` waits up to 5,000 cycles for ring 0's CQ_TAIL
+to reach 4.
+
+After the last operation the bench compares every masked byte of ``expect.hex``, then reads
+CQ_BASE, RING_SIZE and CQ_TAIL of all four rings and decodes records 0 to CQ_TAIL-1 of each.
+Every expected record must be found exactly once, in the completion queue of its own ring, and
+any other record is an error. A slot whose 8 bytes fall in a write error range is skipped,
+because the specification leaves a record lost to a completion-write error undefined. Counts
+start at reset, so a ring may complete at most 2^RING_SIZE descriptors in one case. The bench
+fails a case where it cannot check them all. A case must check at least one byte or one record.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+case=DIR``
+     - Case directory for ``tb_top`` (required)
+   * - ``+reset_test``
+     - Run the case with a reset in mid-traffic first (below)
+   * - ``+seed=N``
+     - Seeds the bench thread and the DRAM model; printed in the PASS line
+   * - ``+watchdog=CYCLES``
+     - Cycle limit of ``tb_top`` (default 2,000,000)
+   * - ``+dram_latency=N``, ``+dram_rd_latency=N``, ``+dram_wr_latency=N``
+     - DRAM latency before a case sets its own
+   * - ``+dram_backpressure=PCT``, ``+dram_reorder=0|1``
+     - DRAM settings; ``tb_top`` turns reordering on unless told otherwise
+   * - ``+qch_own_clock=1``
+     - Q-Channel requests on the controller's own clock
+
+The top bench compiles the small build from ``dv/top/tb.f`` and the large one from
+``dv/top/tb_large.f``, which defines ``CZN_LARGE``. A case for the other build fails. The
+self-test bench ``tb_tbenv`` runs the models against each other and needs no design.
+
+Reset in mid-traffic
+--------------------
+
+With ``+reset_test`` the bench starts the case and waits until a write burst is part-sent and a
+read is outstanding. It then pulls ``rst_n`` low between clock edges, which also resets the DRAM
+model, the host and the checker, and checks that the DRAM model dropped its bursts. The case
+stops where it was. During reset the DRAM image is loaded again. At the first edge that sees
+``rst_n`` high, the host starts a read of the ID register and the case's first operation
+together, and the whole case then runs again and is checked as usual. The bench also checks
+that the read's ARVALID (and the first write's AWVALID, when the case starts with a write)
+was raised in the first cycle after that edge. A case with no such traffic fails the test.
+
+Self-test
+---------
+
+``tb_tbenv`` drives the DRAM model from a small behavioural AXI4 manager that keeps its own
+byte image. It checks at least 32 bursts outstanding in each direction, responses overtaking
+older IDs with reordering on and never with it off, error responses by range and direction,
+unchanged memory under failed writes, and a reset with bursts in flight followed by traffic in
+the first cycle after release. The AXI4-Lite host runs against a small register file in the
+bench, with reads and writes from two threads at once, and the Q-Channel controller against a
+device that accepts when idle and denies when busy, on both ways of timing the request. Last,
+``dv/tests/cases/tbenv_smoke`` is played against the register file, with the bench standing in
+for ring 0, and the record and image checks are run again on spoiled copies of the case, which
+they must fail.

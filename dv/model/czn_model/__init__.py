@@ -1,0 +1,1 @@
+"""Reference model of the Chaozhou-NPU numerics, DMA moves and job semantics."""

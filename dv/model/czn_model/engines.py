@@ -1,0 +1,154 @@
+"""GEMM and QUANT jobs on the scratchpad image."""
+
+from . import fp32
+from .formats import BLOCK_ELEMS, FMT_E2M1, WIDTH
+from .gemm import dot
+from .quant import quantize
+
+STATUS_OK = 0x00
+STATUS_INVALID = 0x01
+MAX_FMT = 5
+
+
+def _blocks(count):
+    return -(-count // BLOCK_ELEMS)
+
+
+def gemm_valid(body):
+    if body["fmt_a"] > MAX_FMT or body["fmt_b"] > MAX_FMT:
+        return False
+    if 0 in (body["m"], body["n"], body["k"]):
+        return False
+    aligned_32 = ("a_addr", "b_addr", "a_stride", "b_stride", "a_scale_addr", "b_scale_addr", "a_scale_stride", "b_scale_stride")
+    if any(body[f] % 32 for f in aligned_32):
+        return False
+    out_align = 2 if body["out_bf16"] else 4
+    if body["c_addr"] % out_align or body["c_stride"] % out_align:
+        return False
+    if body["bias_en"] and body["bias_addr"] % 4:
+        return False
+    return True
+
+
+def _read_codes(spm, fmt, base, count, reads):
+    codes = []
+    for k in range(count):
+        if fmt == FMT_E2M1:
+            addr = base + k // 2
+            code = (spm.read_byte(addr) >> (4 * (k % 2))) & 0xF
+        else:
+            addr = base + k
+            # Six-bit elements sit in bits [5:0]; bits [7:6] are not part of the element
+            code = spm.read_byte(addr) & ((1 << WIDTH[fmt]) - 1)
+        reads.add(spm.canonical(addr))
+        codes.append(code)
+    return codes
+
+
+def run_gemm(spm, body):
+    """Returns (status, scratchpad bytes read, scratchpad bytes written)."""
+    if not gemm_valid(body):
+        return STATUS_INVALID, set(), set()
+    fmt_a, fmt_b, k = body["fmt_a"], body["fmt_b"], body["k"]
+    blocks = _blocks(k)
+    reads = set()
+
+    # Operands, scales and bias
+    a_rows, a_scales = [], []
+    for m in range(body["m"]):
+        a_rows.append(_read_codes(spm, fmt_a, body["a_addr"] + m * body["a_stride"], k, reads))
+        scales = []
+        for block in range(blocks):
+            addr = body["a_scale_addr"] + block * body["a_scale_stride"] + m
+            reads.add(spm.canonical(addr))
+            scales.append(spm.read_byte(addr))
+        a_scales.append(scales)
+    b_rows, b_scales = [], []
+    for n in range(body["n"]):
+        b_rows.append(_read_codes(spm, fmt_b, body["b_addr"] + n * body["b_stride"], k, reads))
+        scales = []
+        for block in range(blocks):
+            addr = body["b_scale_addr"] + block * body["b_scale_stride"] + n
+            reads.add(spm.canonical(addr))
+            scales.append(spm.read_byte(addr))
+        b_scales.append(scales)
+    bias = [0] * body["n"]
+    if body["bias_en"]:
+        for n in range(body["n"]):
+            addr = body["bias_addr"] + 4 * n
+            reads.update(spm.canonical(addr + i) for i in range(4))
+            bias[n] = int.from_bytes(spm.read(addr, 4), "little")
+    tainted = spm.is_undefined(reads)
+
+    # Outputs
+    size = 2 if body["out_bf16"] else 4
+    writes = set()
+    for m in range(body["m"]):
+        for n in range(body["n"]):
+            value = dot(fmt_a, fmt_b, a_rows[m], b_rows[n], a_scales[m], b_scales[n], k, bias[n])
+            if body["out_bf16"]:
+                value = fp32.to_bf16(value)
+            addr = body["c_addr"] + m * body["c_stride"] + size * n
+            spm.write(addr, value.to_bytes(size, "little"))
+            writes.update(spm.canonical(addr + i) for i in range(size))
+    if tainted:
+        spm.mark_undefined(writes)
+    return STATUS_OK, reads, writes
+
+
+def quant_valid(body):
+    return body["fmt"] <= MAX_FMT and body["m"] != 0 and body["n"] != 0
+
+
+def _write_codes(spm, fmt, base, codes, writes):
+    if fmt == FMT_E2M1:
+        for j in range(0, len(codes), 2):
+            spm.write_byte(base + j // 2, codes[j] | (codes[j + 1] << 4))
+            writes.add(spm.canonical(base + j // 2))
+    else:
+        for j, code in enumerate(codes):
+            spm.write_byte(base + j, code)
+            writes.add(spm.canonical(base + j))
+
+
+def run_quant(spm, body):
+    """Returns (status, scratchpad bytes read, scratchpad bytes written)."""
+    if not quant_valid(body):
+        return STATUS_INVALID, set(), set()
+    rows, cols, fmt = body["m"], body["n"], body["fmt"]
+    size = 2 if body["src_bf16"] else 4
+    reads = set()
+
+    # Source tile, padded with zeros to whole blocks on both axes
+    padded_rows = _blocks(rows) * BLOCK_ELEMS
+    padded_cols = _blocks(cols) * BLOCK_ELEMS
+    matrix = [[0] * padded_cols for _ in range(padded_rows)]
+    for m in range(rows):
+        for n in range(cols):
+            addr = body["src_addr"] + m * body["src_stride"] + size * n
+            reads.update(spm.canonical(addr + i) for i in range(size))
+            matrix[m][n] = int.from_bytes(spm.read(addr, size), "little")
+    tainted = spm.is_undefined(reads)
+
+    writes = set()
+    if body["row_en"]:
+        scales, codes = quantize(matrix, fmt, "row", src_bf16=bool(body["src_bf16"]))
+        for m in range(padded_rows):
+            for block in range(len(scales[m])):
+                addr = body["row_scale_addr"] + block * body["row_scale_stride"] + m
+                spm.write_byte(addr, scales[m][block])
+                writes.add(spm.canonical(addr))
+            if m < rows:
+                _write_codes(spm, fmt, body["row_addr"] + m * body["row_stride"], codes[m], writes)
+    if body["col_en"]:
+        scales, codes = quantize(matrix, fmt, "col", src_bf16=bool(body["src_bf16"]))
+        for n in range(padded_cols):
+            for block in range(len(scales[n])):
+                addr = body["col_scale_addr"] + block * body["col_scale_stride"] + n
+                spm.write_byte(addr, scales[n][block])
+                writes.add(spm.canonical(addr))
+            if n < cols:
+                _write_codes(spm, fmt, body["col_addr"] + n * body["col_stride"], codes[n], writes)
+    if tainted:
+        spm.mark_undefined(writes)
+    return STATUS_OK, reads, writes
