@@ -38,10 +38,10 @@ DRAM model
 Every burst waits its latency and then answers. The read latency is counted from the AR
 handshake to the first R beat that can be taken, and the write latency from the last W beat
 (or the AW, if it comes later) to the B response. Both default to 80 cycles. Responses keep
-their order within one ID. With reordering on, each burst gets a random extra delay of up to
-half the latency plus 8 cycles, and the next response is drawn at random from the oldest
+their order within one ID. With reordering on, each burst gets a random extra delay of less
+than half the latency plus 8 cycles, and the next response is drawn at random from the oldest
 ready burst of each ID, so a later ID often overtakes an earlier one. A burst is always
-returned whole; R beats of different IDs are never interleaved.
+returned whole, so R beats of different IDs are never interleaved.
 
 Backpressure is one percentage. Each cycle AWREADY, WREADY and ARREADY are dropped, and the
 next B or R beat is held back, each with that probability and independently. The model takes
@@ -61,14 +61,14 @@ and holds every READY and VALID low. Memory contents, error ranges and settings 
 
    * - Task or function
      - Effect
-   * - ``write_byte(addr, data)``, ``read_byte(addr)``
+   * - ``write_byte(addr, data)``, ``read_byte(addr)``, ``clear_memory()``
      - Backdoor access
    * - ``load_hex(file)``, ``check_hex(file, checks, mismatches)``
      - Image files in the case format below
    * - ``add_fault(lo, hi, resp, dir)``, ``clear_faults()``
-     - Error ranges; ``resp`` is 2 (SLVERR) or 3 (DECERR), ``dir`` is "R", "W" or "RW"
+     - Error ranges, with ``resp`` 2 (SLVERR) or 3 (DECERR) and ``dir`` "R", "W" or "RW"
    * - ``set_latency(read, write)``, ``set_backpressure(pct)``, ``set_reorder(on)``
-     - Settings; backpressure stops at 99 percent
+     - Settings (backpressure stops at 99 percent)
    * - ``reads_outstanding()``, ``writes_outstanding()``
      - Bursts accepted and not yet answered
 
@@ -169,23 +169,30 @@ fails a case where it cannot check them all. A case must check at least one byte
 Running
 -------
 
+Under ``make test-top`` the bench plays every case named in ``dv/top/cases`` (or
+``dv/top/cases_large`` on the large build) in one simulation, each from its own reset and with
+the DRAM memory cleared first. A line holds a case name, followed by ``reset_test`` for a run with
+a reset in mid-traffic. The plusargs below change what is run.
+
 .. list-table::
    :header-rows: 1
 
    * - Plusarg
      - Effect
    * - ``+case=DIR``
-     - Case directory for ``tb_top`` (required)
+     - Run this one case directory instead of the list
    * - ``+reset_test``
-     - Run the case with a reset in mid-traffic first (below)
+     - With ``+case``, run it with a reset in mid-traffic first (below)
+   * - ``+cases=FILE``, ``+case_root=DIR``
+     - Another case list, and the folder its names are under (default ``dv/tests/cases``)
    * - ``+seed=N``
-     - Seeds the bench thread and the DRAM model; printed in the PASS line
+     - Seeds the bench thread and the DRAM model, and is printed in the PASS line
    * - ``+watchdog=CYCLES``
      - Cycle limit of ``tb_top`` (default 2,000,000)
    * - ``+dram_latency=N``, ``+dram_rd_latency=N``, ``+dram_wr_latency=N``
      - DRAM latency before a case sets its own
    * - ``+dram_backpressure=PCT``, ``+dram_reorder=0|1``
-     - DRAM settings; ``tb_top`` turns reordering on unless told otherwise
+     - DRAM settings (``tb_top`` turns reordering on unless told otherwise)
    * - ``+qch_own_clock=1``
      - Q-Channel requests on the controller's own clock
 
@@ -209,8 +216,10 @@ Self-test
 ---------
 
 ``tb_tbenv`` drives the DRAM model from a small behavioural AXI4 manager that keeps its own
-byte image. It checks at least 32 bursts outstanding in each direction, responses overtaking
-older IDs with reordering on and never with it off, error responses by range and direction,
+byte image. It checks the read latency to the cycle and the write latency as a lower bound, at
+least 32 bursts outstanding in each direction, stalls on AW, W and AR and gaps in R bursts under
+backpressure, responses overtaking older IDs with reordering on and never with it off, error
+responses by range and direction,
 unchanged memory under failed writes, and a reset with bursts in flight followed by traffic in
 the first cycle after release. The AXI4-Lite host runs against a small register file in the
 bench, with reads and writes from two threads at once, and the Q-Channel controller against a

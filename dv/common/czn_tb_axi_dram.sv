@@ -1,0 +1,539 @@
+// Behavioural AXI4 DRAM for unit and top-level benches
+module czn_tb_axi_dram #(
+  parameter int DATA_W = 256,
+  parameter int ID_W = 4,
+  parameter int ADDR_W = 40,
+  parameter int MAX_OUTSTANDING = 64,
+  parameter int DEFAULT_LATENCY = 80
+) (
+  input  logic                clk,
+  input  logic                rst_n,
+
+  input  logic [ID_W-1:0]     s_axi_awid,
+  input  logic [ADDR_W-1:0]   s_axi_awaddr,
+  input  logic [7:0]          s_axi_awlen,
+  input  logic [2:0]          s_axi_awsize,
+  input  logic [1:0]          s_axi_awburst,
+  input  logic                s_axi_awlock,
+  input  logic [3:0]          s_axi_awcache,
+  input  logic [2:0]          s_axi_awprot,
+  input  logic [3:0]          s_axi_awqos,
+  input  logic                s_axi_awvalid,
+  output logic                s_axi_awready,
+
+  input  logic [DATA_W-1:0]   s_axi_wdata,
+  input  logic [DATA_W/8-1:0] s_axi_wstrb,
+  input  logic                s_axi_wlast,
+  input  logic                s_axi_wvalid,
+  output logic                s_axi_wready,
+
+  output logic [ID_W-1:0]     s_axi_bid,
+  output logic [1:0]          s_axi_bresp,
+  output logic                s_axi_bvalid,
+  input  logic                s_axi_bready,
+
+  input  logic [ID_W-1:0]     s_axi_arid,
+  input  logic [ADDR_W-1:0]   s_axi_araddr,
+  input  logic [7:0]          s_axi_arlen,
+  input  logic [2:0]          s_axi_arsize,
+  input  logic [1:0]          s_axi_arburst,
+  input  logic                s_axi_arlock,
+  input  logic [3:0]          s_axi_arcache,
+  input  logic [2:0]          s_axi_arprot,
+  input  logic [3:0]          s_axi_arqos,
+  input  logic                s_axi_arvalid,
+  output logic                s_axi_arready,
+
+  output logic [ID_W-1:0]     s_axi_rid,
+  output logic [DATA_W-1:0]   s_axi_rdata,
+  output logic [1:0]          s_axi_rresp,
+  output logic                s_axi_rlast,
+  output logic                s_axi_rvalid,
+  input  logic                s_axi_rready
+);
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  localparam int BYTES = DATA_W / 8;
+  localparam int BUS_SIZE_LOG2 = $clog2(BYTES);
+  localparam int W_BUFFER_BEATS = 64;
+  localparam int HEX_BYTES = 64;
+  localparam logic [7:0] ERROR_DATA_BYTE = 8'hEE;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  localparam addr_t LANE_MASK = {{(ADDR_W - BUS_SIZE_LOG2){1'b0}}, {BUS_SIZE_LOG2{1'b1}}};
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    addr_t           addr;
+    int unsigned     beats;
+    int unsigned     size_log2;
+    logic [1:0]      resp;
+    longint unsigned ready_cycle;
+  } burst_t;
+
+  typedef struct {
+    addr_t      lo;
+    addr_t      hi;
+    logic [1:0] resp;
+    bit         on_read;
+    bit         on_write;
+  } fault_t;
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [BYTES-1:0]  strb;
+    logic              last;
+  } write_beat_t;
+
+  // Memory and settings
+  logic [7:0] mem[addr_t];
+  fault_t faults[$];
+  int unsigned read_latency = DEFAULT_LATENCY;
+  int unsigned write_latency = DEFAULT_LATENCY;
+  int unsigned backpressure_pct = 0;
+  bit reorder = 1'b0;
+
+  // Counters, readable by the bench
+  int unsigned aw_bursts;
+  int unsigned ar_bursts;
+  int unsigned b_responses;
+  int unsigned r_bursts;
+  int unsigned error_responses;
+  int unsigned reordered_responses;
+  int unsigned dropped_bursts;
+  int unsigned peak_reads_outstanding;
+  int unsigned peak_writes_outstanding;
+  int unsigned protocol_errors;
+
+  // Transactions in flight
+  burst_t aw_queue[$];
+  int unsigned aw_beat;
+  write_beat_t w_buffer[$];
+  burst_t b_queue[$];
+  burst_t r_queue[$];
+  burst_t b_current;
+  burst_t r_current;
+  bit b_busy;
+  bit r_busy;
+  int unsigned r_beat;
+  longint unsigned cycle;
+  logic [63:0] random_state;
+
+  // Random source
+  function automatic logic [31:0] next_random();
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 7);
+    random_state = random_state ^ (random_state << 17);
+    return random_state[31:0];
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return (next_random() % 100) < pct;
+  endfunction
+
+  // Byte access
+  function automatic void write_byte(addr_t addr, logic [7:0] data);
+    mem[addr] = data;
+  endfunction
+
+  function automatic logic [7:0] read_byte(addr_t addr);
+    return mem.exists(addr) ? mem[addr] : 8'h00;
+  endfunction
+
+  function automatic void clear_memory();
+    mem.delete();
+  endfunction
+
+  // Settings
+  function automatic void set_latency(int unsigned read_cycles, int unsigned write_cycles);
+    read_latency = (read_cycles == 0) ? 1 : read_cycles;
+    write_latency = (write_cycles == 0) ? 1 : write_cycles;
+  endfunction
+
+  // Above 99 percent a channel could stall for good, so we stop there.
+  function automatic void set_backpressure(int unsigned pct);
+    backpressure_pct = (pct > 99) ? 99 : pct;
+  endfunction
+
+  function automatic void set_reorder(bit enable);
+    reorder = enable;
+  endfunction
+
+  function automatic void set_seed(int unsigned seed);
+    random_state = (64'(seed) * 64'h9E37_79B9_7F4A_7C15) | 64'h1;
+  endfunction
+
+  // Error ranges with lo and hi inclusive, dir "R", "W" or "RW"
+  function automatic void add_fault(addr_t lo, addr_t hi, logic [1:0] resp, string dir);
+    fault_t fault;
+    fault.lo = lo;
+    fault.hi = hi;
+    fault.resp = resp;
+    fault.on_read = (dir == "R") || (dir == "RW");
+    fault.on_write = (dir == "W") || (dir == "RW");
+    if (!(fault.on_read || fault.on_write) || (resp != 2'b10 && resp != 2'b11) || lo > hi) begin
+      $error("czn_tb_axi_dram: bad fault range %h..%h resp %0d dir '%s'", lo, hi, resp, dir);
+      protocol_errors++;
+      return;
+    end
+    faults.push_back(fault);
+  endfunction
+
+  function automatic void clear_faults();
+    faults.delete();
+  endfunction
+
+  function automatic void clear_counters();
+    aw_bursts = 0;
+    ar_bursts = 0;
+    b_responses = 0;
+    r_bursts = 0;
+    error_responses = 0;
+    reordered_responses = 0;
+    dropped_bursts = 0;
+    peak_reads_outstanding = 0;
+    peak_writes_outstanding = 0;
+  endfunction
+
+  function automatic int unsigned reads_outstanding();
+    return r_queue.size() + r_busy;
+  endfunction
+
+  function automatic int unsigned writes_outstanding();
+    return aw_queue.size() + b_queue.size() + b_busy;
+  endfunction
+
+  // Burst geometry
+  function automatic addr_t beat_addr(burst_t burst, int unsigned beat);
+    addr_t aligned;
+    aligned = (burst.addr >> burst.size_log2) << burst.size_log2;
+    return (beat == 0) ? burst.addr : aligned + (addr_t'(beat) << burst.size_log2);
+  endfunction
+
+  function automatic logic [1:0] burst_resp(burst_t burst, bit is_write);
+    addr_t first;
+    addr_t last;
+    first = burst.addr;
+    last = beat_addr(burst, burst.beats - 1);
+    last = ((last >> burst.size_log2) << burst.size_log2) + (addr_t'(1) << burst.size_log2) - 1;
+    foreach (faults[i]) begin
+      if ((is_write ? faults[i].on_write : faults[i].on_read) &&
+          first <= faults[i].hi && last >= faults[i].lo) begin
+        return faults[i].resp;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  function automatic burst_t make_burst(logic [ID_W-1:0] id, addr_t addr, logic [7:0] len,
+                                        logic [2:0] size, logic [1:0] burst_type, bit is_write);
+    burst_t burst;
+    burst.id = id;
+    burst.addr = addr;
+    burst.beats = int'(len) + 1;
+    burst.size_log2 = int'(size);
+    if (burst_type != 2'b01 || int'(size) > BUS_SIZE_LOG2) begin
+      $error("czn_tb_axi_dram: %s burst at %h with type %0d size %0d is not supported",
+             is_write ? "write" : "read", addr, burst_type, size);
+      protocol_errors++;
+      burst.size_log2 = BUS_SIZE_LOG2;
+    end
+    burst.resp = burst_resp(burst, is_write);
+    return burst;
+  endfunction
+
+  // Extra delay that lets a later ID overtake an earlier one
+  function automatic longint unsigned jitter(int unsigned latency);
+    int unsigned spread;
+    spread = latency / 2 + 8;
+    return reorder ? 64'(next_random() % spread) : 64'd0;
+  endfunction
+
+  // Write data, only into the lanes that belong to the beat
+  function automatic void apply_write_beat(burst_t burst, int unsigned beat, write_beat_t data);
+    addr_t address;
+    addr_t bus_base;
+    int unsigned first_lane;
+    int unsigned last_lane;
+    address = beat_addr(burst, beat);
+    bus_base = address & ~LANE_MASK;
+    first_lane = int'(address & LANE_MASK);
+    last_lane = int'(((address >> burst.size_log2) << burst.size_log2) & LANE_MASK) +
+                (1 << burst.size_log2) - 1;
+    for (int lane = 0; lane < BYTES; lane++) begin
+      if (!data.strb[lane]) continue;
+      if (lane < first_lane || lane > last_lane) begin
+        $error("czn_tb_axi_dram: strobe on lane %0d outside beat %0d of write burst at %h",
+               lane, beat, burst.addr);
+        protocol_errors++;
+      end else if (burst.resp == 2'b00) begin
+        mem[bus_base + addr_t'(lane)] = data.data[8*lane+:8];
+      end
+    end
+  endfunction
+
+  function automatic logic [DATA_W-1:0] read_beat_data(burst_t burst, int unsigned beat);
+    logic [DATA_W-1:0] data;
+    addr_t bus_base;
+    bus_base = beat_addr(burst, beat) & ~LANE_MASK;
+    for (int lane = 0; lane < BYTES; lane++) begin
+      data[8*lane+:8] = (burst.resp == 2'b00) ? read_byte(bus_base + addr_t'(lane)) : ERROR_DATA_BYTE;
+    end
+    return data;
+  endfunction
+
+  // Without reordering the oldest burst answers next, otherwise a random ready burst that is the
+  // oldest of its ID.
+  function automatic int pick_response(bit for_read);
+    bit seen[2**ID_W];
+    int candidates[$];
+    burst_t burst;
+    int count;
+    count = for_read ? r_queue.size() : b_queue.size();
+    if (!reorder) begin
+      if (count == 0) return -1;
+      burst = for_read ? r_queue[0] : b_queue[0];
+      return (burst.ready_cycle <= cycle) ? 0 : -1;
+    end
+    for (int i = 0; i < count; i++) begin
+      burst = for_read ? r_queue[i] : b_queue[i];
+      if (seen[burst.id]) continue;
+      seen[burst.id] = 1'b1;
+      if (burst.ready_cycle <= cycle) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[next_random() % candidates.size()];
+  endfunction
+
+  // Memory image files
+  function automatic bit skip_line(string line);
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == "#") return 1'b1;
+      if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != "\015") return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic load_hex(input string file);
+    int fd;
+    int line_number;
+    string line;
+    addr_t addr;
+    logic [8*HEX_BYTES-1:0] data;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      $error("czn_tb_axi_dram: cannot open %s", file);
+      protocol_errors++;
+      return;
+    end
+    line_number = 0;
+    while ($fgets(line, fd) > 0) begin
+      line_number++;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h", addr, data) != 2 || addr[5:0] != 0) begin
+        $error("czn_tb_axi_dram: %s line %0d not understood: %s", file, line_number, line);
+        protocol_errors++;
+        continue;
+      end
+      for (int i = 0; i < HEX_BYTES; i++) begin
+        mem[addr + addr_t'(i)] = data[8*i+:8];
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic check_hex(input string file, output int unsigned checks,
+                           output int unsigned mismatches, input bit quiet = 1'b0);
+    int fd;
+    int line_number;
+    string line;
+    addr_t addr;
+    logic [8*HEX_BYTES-1:0] data;
+    logic [HEX_BYTES-1:0] mask;
+    logic [7:0] actual;
+    checks = 0;
+    mismatches = 0;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      $error("czn_tb_axi_dram: cannot open %s", file);
+      mismatches++;
+      return;
+    end
+    line_number = 0;
+    while ($fgets(line, fd) > 0) begin
+      line_number++;
+      if (skip_line(line)) continue;
+      if ($sscanf(line, "%h %h %h", addr, data, mask) != 3 || addr[5:0] != 0) begin
+        $error("czn_tb_axi_dram: %s line %0d not understood: %s", file, line_number, line);
+        mismatches++;
+        continue;
+      end
+      for (int i = 0; i < HEX_BYTES; i++) begin
+        if (!mask[i]) continue;
+        checks++;
+        actual = read_byte(addr + addr_t'(i));
+        if (actual !== data[8*i+:8]) begin
+          mismatches++;
+          if (mismatches <= 20 && !quiet) begin
+            $error("czn_tb_axi_dram: byte %h is %h, expected %h", addr + addr_t'(i), actual,
+                   data[8*i+:8]);
+          end
+        end
+      end
+    end
+    $fclose(fd);
+    if (mismatches > 20 && !quiet) $error("czn_tb_axi_dram: %0d mismatching bytes in all", mismatches);
+  endtask
+
+  // Plusargs, overridden by calls from the bench after time 0
+  initial begin
+    int value;
+    random_state = {$urandom, $urandom} | 64'h1;
+    if ($value$plusargs("seed=%d", value)) set_seed(value);
+    if ($value$plusargs("dram_latency=%d", value)) set_latency(value, value);
+    if ($value$plusargs("dram_rd_latency=%d", value)) read_latency = (value == 0) ? 1 : value;
+    if ($value$plusargs("dram_wr_latency=%d", value)) write_latency = (value == 0) ? 1 : value;
+    if ($value$plusargs("dram_backpressure=%d", value)) set_backpressure(value);
+    if ($value$plusargs("dram_reorder=%d", value)) set_reorder(value != 0);
+  end
+
+  // Channels
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_bursts += reads_outstanding() + writes_outstanding();
+      aw_queue.delete();
+      w_buffer.delete();
+      b_queue.delete();
+      r_queue.delete();
+      aw_beat = 0;
+      b_busy = 1'b0;
+      r_busy = 1'b0;
+      r_beat = 0;
+      s_axi_awready <= 1'b0;
+      s_axi_wready <= 1'b0;
+      s_axi_arready <= 1'b0;
+      s_axi_bvalid <= 1'b0;
+      s_axi_bid <= '0;
+      s_axi_bresp <= 2'b00;
+      s_axi_rvalid <= 1'b0;
+      s_axi_rid <= '0;
+      s_axi_rdata <= '0;
+      s_axi_rresp <= 2'b00;
+      s_axi_rlast <= 1'b0;
+    end else begin
+      int index;
+      write_beat_t beat;
+      burst_t burst;
+      cycle++;
+
+      // Write address and data
+      if (s_axi_awvalid && s_axi_awready) begin
+        aw_queue.push_back(make_burst(s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize,
+                                      s_axi_awburst, 1'b1));
+        aw_bursts++;
+      end
+      if (s_axi_wvalid && s_axi_wready) begin
+        beat.data = s_axi_wdata;
+        beat.strb = s_axi_wstrb;
+        beat.last = s_axi_wlast;
+        w_buffer.push_back(beat);
+      end
+
+      // Writes are performed as their beats meet the address, before the B response
+      while (aw_queue.size() > 0 && w_buffer.size() > 0) begin
+        beat = w_buffer.pop_front();
+        apply_write_beat(aw_queue[0], aw_beat, beat);
+        aw_beat++;
+        if (beat.last != (aw_beat == aw_queue[0].beats)) begin
+          $error("czn_tb_axi_dram: wlast %0d on beat %0d of %0d", beat.last, aw_beat,
+                 aw_queue[0].beats);
+          protocol_errors++;
+        end
+        if (aw_beat == aw_queue[0].beats) begin
+          burst = aw_queue.pop_front();
+          burst.ready_cycle = cycle + longint'(write_latency) - 1 + jitter(write_latency);
+          b_queue.push_back(burst);
+          aw_beat = 0;
+        end
+      end
+
+      // Read address
+      if (s_axi_arvalid && s_axi_arready) begin
+        burst = make_burst(s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst,
+                           1'b0);
+        burst.ready_cycle = cycle + longint'(read_latency) - 1 + jitter(read_latency);
+        r_queue.push_back(burst);
+        ar_bursts++;
+      end
+
+      if (reads_outstanding() > peak_reads_outstanding) peak_reads_outstanding = reads_outstanding();
+      if (writes_outstanding() > peak_writes_outstanding) begin
+        peak_writes_outstanding = writes_outstanding();
+      end
+
+      // Write response
+      if (s_axi_bvalid && s_axi_bready) begin
+        b_busy = 1'b0;
+        b_responses++;
+      end
+      if (!s_axi_bvalid || s_axi_bready) begin
+        if (!b_busy) begin
+          index = pick_response(1'b0);
+          if (index >= 0) begin
+            if (index != 0) reordered_responses++;
+            b_current = b_queue[index];
+            b_queue.delete(index);
+            b_busy = 1'b1;
+            if (b_current.resp != 2'b00) error_responses++;
+          end
+        end
+        if (b_busy && !chance(backpressure_pct)) begin
+          s_axi_bvalid <= 1'b1;
+          s_axi_bid <= b_current.id;
+          s_axi_bresp <= b_current.resp;
+        end else begin
+          s_axi_bvalid <= 1'b0;
+        end
+      end
+
+      // Read data
+      if (s_axi_rvalid && s_axi_rready) begin
+        r_beat++;
+        if (r_beat == r_current.beats) begin
+          r_busy = 1'b0;
+          r_bursts++;
+        end
+      end
+      if (!s_axi_rvalid || s_axi_rready) begin
+        if (!r_busy) begin
+          index = pick_response(1'b1);
+          if (index >= 0) begin
+            if (index != 0) reordered_responses++;
+            r_current = r_queue[index];
+            r_queue.delete(index);
+            r_busy = 1'b1;
+            r_beat = 0;
+            if (r_current.resp != 2'b00) error_responses++;
+          end
+        end
+        if (r_busy && !chance(backpressure_pct)) begin
+          s_axi_rvalid <= 1'b1;
+          s_axi_rid <= r_current.id;
+          s_axi_rdata <= read_beat_data(r_current, r_beat);
+          s_axi_rresp <= r_current.resp;
+          s_axi_rlast <= (r_beat == r_current.beats - 1);
+        end else begin
+          s_axi_rvalid <= 1'b0;
+        end
+      end
+
+      // Ready for the next cycle, random and within capacity
+      s_axi_awready <= (writes_outstanding() < MAX_OUTSTANDING) && !chance(backpressure_pct);
+      s_axi_wready <= (w_buffer.size() < W_BUFFER_BEATS) && !chance(backpressure_pct);
+      s_axi_arready <= (reads_outstanding() < MAX_OUTSTANDING) && !chance(backpressure_pct);
+    end
+  end
+
+endmodule

@@ -1,0 +1,291 @@
+// Reader for test-case directories under dv/tests/cases
+package czn_tb_case_pkg;
+  timeunit 1ns;
+  timeprecision 1ps;
+
+  typedef enum {
+    HOST_WRITE,
+    HOST_WRITE_RESP,
+    HOST_READ,
+    HOST_READ_MASKED,
+    HOST_POLL,
+    HOST_WAIT,
+    HOST_WAIT_IDLE,
+    HOST_IRQ
+  } host_op_kind_e;
+
+  typedef struct {
+    host_op_kind_e kind;
+    logic [15:0]   register;
+    logic [31:0]   data;
+    logic [31:0]   mask;
+    logic [1:0]    resp;
+    int unsigned   cycles;
+    string         irq;
+    int            line;
+  } host_op_t;
+
+  typedef struct {
+    int unsigned ring;
+    logic [15:0] index;
+    logic [7:0]  status;
+    logic [31:0] seq;
+  } record_t;
+
+  typedef struct {
+    logic [39:0] lo;
+    logic [39:0] hi;
+    logic [1:0]  resp;
+    string       dir;
+  } fault_t;
+
+  typedef string word_list_t[$];
+
+  // Whitespace-separated words of a line
+  function automatic word_list_t split_words(string line);
+    word_list_t words;
+    string word;
+    word = "";
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " " || line[i] == "\t" || line[i] == "\n" || line[i] == "\015") begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(line[i])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+    return words;
+  endfunction
+
+  class czn_tb_case;
+    string dir;
+    string build;
+    int unsigned latency;
+    int unsigned backpressure;
+    int unsigned timeout;
+    bit has_build;
+    bit has_latency;
+    bit has_backpressure;
+    bit has_timeout;
+    host_op_t ops[$];
+    record_t records[$];
+    fault_t faults[$];
+    int unsigned errors;
+
+    function new(string dir);
+      this.dir = dir;
+    endfunction
+
+    function string path(string name);
+      return {dir, "/", name};
+    endfunction
+
+    function void fail(string file, int line, string message);
+      errors++;
+      $error("czn_tb_case: %s line %0d: %s", path(file), line, message);
+    endfunction
+
+    // Blank lines and lines starting with '#' carry nothing
+    static function bit skip_line(string line);
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] == "#") return 1'b1;
+        if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != "\015") return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function int open(string name, bit required);
+      int fd;
+      fd = $fopen(path(name), "r");
+      if (fd == 0 && required) begin
+        errors++;
+        $error("czn_tb_case: cannot open %s", path(name));
+      end
+      return fd;
+    endfunction
+
+    function void read_meta();
+      int fd;
+      int line_number;
+      string line;
+      string key;
+      string text;
+      int unsigned value;
+      fd = open("meta.txt", 1'b1);
+      if (fd == 0) return;
+      line_number = 0;
+      while ($fgets(line, fd) > 0) begin
+        line_number++;
+        if (skip_line(line)) continue;
+        if ($sscanf(line, "%s", key) != 1) begin
+          fail("meta.txt", line_number, line);
+        end else if (key == "build") begin
+          if ($sscanf(line, "%s %s", key, text) != 2 || !(text == "small" || text == "large")) begin
+            fail("meta.txt", line_number, line);
+          end else begin
+            build = text;
+            has_build = 1'b1;
+          end
+        end else if (key == "latency" || key == "backpressure" || key == "timeout") begin
+          if ($sscanf(line, "%s %d", key, value) != 2) begin
+            fail("meta.txt", line_number, line);
+          end else if (key == "latency") begin
+            latency = value;
+            has_latency = 1'b1;
+          end else if (key == "backpressure") begin
+            backpressure = value;
+            has_backpressure = 1'b1;
+          end else begin
+            timeout = value;
+            has_timeout = 1'b1;
+          end
+        end else begin
+          fail("meta.txt", line_number, {"unknown key: ", line});
+        end
+      end
+      $fclose(fd);
+      if (!(has_build && has_latency && has_backpressure && has_timeout)) begin
+        fail("meta.txt", line_number, "build, latency, backpressure and timeout are all required");
+      end
+    endfunction
+
+    function void read_host();
+      int fd;
+      int line_number;
+      string line;
+      string word;
+      host_op_t op;
+      host_op_t blank;
+      int fields;
+      fd = open("host.txt", 1'b1);
+      if (fd == 0) return;
+      line_number = 0;
+      while ($fgets(line, fd) > 0) begin
+        line_number++;
+        if (skip_line(line)) continue;
+        op = blank;
+        op.line = line_number;
+        void'($sscanf(line, "%s", word));
+        case (word)
+          "W": begin
+            op.kind = HOST_WRITE;
+            fields = $sscanf(line, "%s %h %h", word, op.register, op.data);
+            if (fields != 3) fail("host.txt", line_number, line);
+          end
+          "WE": begin
+            op.kind = HOST_WRITE_RESP;
+            fields = $sscanf(line, "%s %h %h %h", word, op.register, op.data, op.resp);
+            if (fields != 4) fail("host.txt", line_number, line);
+          end
+          "R": begin
+            op.kind = HOST_READ;
+            fields = $sscanf(line, "%s %h %h", word, op.register, op.data);
+            op.mask = '1;
+            if (fields != 3) fail("host.txt", line_number, line);
+          end
+          "RM": begin
+            op.kind = HOST_READ_MASKED;
+            fields = $sscanf(line, "%s %h %h %h", word, op.register, op.data, op.mask);
+            if (fields != 4) fail("host.txt", line_number, line);
+          end
+          "POLL": begin
+            op.kind = HOST_POLL;
+            fields = $sscanf(line, "%s %h %h %h %d", word, op.register, op.mask, op.data,
+                             op.cycles);
+            if (fields != 5) fail("host.txt", line_number, line);
+          end
+          "WAIT": begin
+            op.kind = HOST_WAIT;
+            fields = $sscanf(line, "%s %d", word, op.cycles);
+            if (fields != 2) fail("host.txt", line_number, line);
+          end
+          "WAITIDLE": begin
+            op.kind = HOST_WAIT_IDLE;
+            fields = $sscanf(line, "%s %d", word, op.cycles);
+            if (fields != 2) fail("host.txt", line_number, line);
+          end
+          "IRQ": begin
+            op.kind = HOST_IRQ;
+            fields = $sscanf(line, "%s %s %d", word, op.irq, op.cycles);
+            if (fields != 3 || !(op.irq == "done" || op.irq == "error")) begin
+              fail("host.txt", line_number, line);
+            end
+          end
+          default: begin
+            fail("host.txt", line_number, {"unknown operation: ", line});
+            continue;
+          end
+        endcase
+        ops.push_back(op);
+      end
+      $fclose(fd);
+    endfunction
+
+    function void read_records();
+      int fd;
+      int line_number;
+      string line;
+      record_t record;
+      fd = open("records.txt", 1'b1);
+      if (fd == 0) return;
+      line_number = 0;
+      while ($fgets(line, fd) > 0) begin
+        line_number++;
+        if (skip_line(line)) continue;
+        if ($sscanf(line, "%h %h %h %h", record.ring, record.index, record.status,
+                    record.seq) != 4 || record.ring > 3) begin
+          fail("records.txt", line_number, line);
+          continue;
+        end
+        records.push_back(record);
+      end
+      $fclose(fd);
+    endfunction
+
+    // Without faults.txt the case has no error ranges
+    function void read_faults();
+      int fd;
+      int line_number;
+      string line;
+      string resp;
+      fault_t fault;
+      fd = open("faults.txt", 1'b0);
+      if (fd == 0) return;
+      line_number = 0;
+      while ($fgets(line, fd) > 0) begin
+        line_number++;
+        if (skip_line(line)) continue;
+        if ($sscanf(line, "%h %h %s %s", fault.lo, fault.hi, resp, fault.dir) != 4 ||
+            !(resp == "SLVERR" || resp == "DECERR") ||
+            !(fault.dir == "R" || fault.dir == "W" || fault.dir == "RW") || fault.lo > fault.hi) begin
+          fail("faults.txt", line_number, line);
+          continue;
+        end
+        fault.resp = (resp == "SLVERR") ? 2'b10 : 2'b11;
+        faults.push_back(fault);
+      end
+      $fclose(fd);
+    endfunction
+
+    function void read_all();
+      read_meta();
+      read_host();
+      read_records();
+      read_faults();
+    endfunction
+
+    // A record slot at this address was written into an error range, so its contents are lost
+    function bit in_write_fault(logic [39:0] addr);
+      foreach (faults[i]) begin
+        if ((faults[i].dir == "W" || faults[i].dir == "RW") && addr + 7 >= faults[i].lo &&
+            addr <= faults[i].hi) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+  endclass
+
+endpackage
