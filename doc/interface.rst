@@ -124,7 +124,9 @@ mid-traffic abandons every job, every descriptor, every AXI transaction and all 
 contents. AXI requires both ends of an interface to share a reset, so ``rst_n`` must also
 reset the AXI4 subordinate (interconnect or memory) and the AXI4-Lite manager connected to the
 block. A transaction that a peer still holds across the reset is not answered. Nothing is
-carried across a reset, and the first register access after the release is served normally.
+carried across a reset. The Q-Channel leaves reset stopped and runs three cycles after the
+release when ``qreq_n`` is high (see Power control), so a register access in the first cycle
+after the release is served once the block runs.
 
 Registers
 ---------
@@ -757,12 +759,42 @@ Power control
 
 The Q-Channel lets a power controller stop the block's clock. The block drives ``qactive``
 while it has work, and also, combinationally, while the host presents an AXI4-Lite request,
-so the controller can wake it. When ``qreq_n`` falls (after its synchronizer), the block first
-closes the AXI4-Lite port to new transfers and waits until no register transaction is
-part-way (an address without its data, or a response not yet taken). One cycle later it judges
-idle, so a doorbell that has just landed counts. Idle means that every ring is empty, no job is
-dispatched or running, no completion is pending (from a job's end or a SYNC's dispatch until
-its record's response, signals and interrupt status are done), and no AXI transaction is
-outstanding. If idle, the block accepts (``qaccept_n`` low) and stops; otherwise it denies
-(``qdeny`` high), reopens the register port, and goes on. While stopped, the command unit
-fetches nothing and the register port accepts nothing. Raising ``qreq_n`` again runs the block.
+so the controller can wake it. When ``qreq_n`` falls (after its two-flop synchronizer), the
+block first closes the AXI4-Lite port to new transfers and waits until no register transaction
+is part-way (an address without its data, or a response not yet taken). One cycle later it
+judges idle, so a doorbell that has just landed counts. Idle means that every ring is empty, no
+job is dispatched or running, no completion is pending (from a job's end or a SYNC's dispatch
+until its record's response, signals and interrupt status are done), no unit is busy or has a
+request waiting, and no AXI transaction is outstanding. If idle, the block accepts
+(``qaccept_n`` low) and stops. Otherwise it denies (``qdeny`` high), reopens the register port
+at once, and goes on. While stopped, the command unit fetches nothing and the register port
+accepts nothing. Raising ``qreq_n`` again runs the block. ``qaccept_n`` and ``qdeny`` come
+straight from flops. At the earliest the answer comes five clock edges after ``qreq_n`` is
+first sampled low.
+
+The block follows the reset rule of the AMBA Low Power Interface Specification and leaves reset
+stopped: ``qaccept_n`` and ``qdeny`` are low while ``rst_n`` is low. If ``qreq_n`` is high at
+the release, ``qaccept_n`` rises three clock edges later (two synchronizer flops and the state
+flop) and the block runs. A register access presented in the first cycle after reset is
+therefore held for up to three cycles and then served. If ``qreq_n`` is low at the release, the
+block stays stopped until it rises.
+
+The power unit gates the clock of the DMA, the scratchpad, the matrix path (opf, dpe and acc)
+and the quantizer. A unit's clock is enabled while the unit reports busy, while any request for
+it or any output of it is valid, and, for the DMA, while an AXI transaction is outstanding. It
+stays enabled four cycles longer, because a scratchpad read granted in the last such cycle
+returns its data four cycles later. The command unit, the registers and the Q-Channel logic run
+on the free clock.
+
+.. list-table:: PWR_STATUS
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Meaning
+   * - [0]
+     - Stopped. Equal to the inverse of ``qaccept_n``.
+   * - [1]
+     - Last request denied. Set by a denial, cleared by an acceptance.
+   * - [12:8]
+     - Clock enables of the DMA, scratchpad, matrix path, quantizer and vector unit.

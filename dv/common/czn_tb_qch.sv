@@ -32,7 +32,7 @@ module czn_tb_qch #(
 
   always #(OWN_CLOCK_PERIOD_NS / 2.0) own_clk = ~own_clk;
 
-  // The controller is reset with the block and starts in Q_RUN
+  // The controller is reset with the block and asks for Q_RUN
   always @(negedge rst_n) qreq_n <= 1'b1;
 
   always @(posedge clk) if (rst_n && qactive) active_cycles++;
@@ -75,6 +75,10 @@ module czn_tb_qch #(
     accepted = 1'b0;
     ok = 1'b0;
     checks++;
+    if (qreq_n && qaccept_n !== 1'b1) begin
+      // Still leaving reset
+      wait_device(timeout, 1'b1, 1'b1, 1'b0, 1'b0, done);
+    end
     if (!(qreq_n && qaccept_n === 1'b1 && qdeny === 1'b0)) begin
       fail($sformatf("stop requested outside Q_RUN (qreq_n %b qaccept_n %b qdeny %b)", qreq_n,
                      qaccept_n, qdeny));
@@ -138,9 +142,10 @@ module czn_tb_qch #(
     $fell(qdeny) |-> qreq_n)
   else $error("czn_tb_qch: qdeny fell while qreq_n low");
 
-  a_run_in_reset: assert property (@(posedge clk)
-    !rst_n |-> qaccept_n && !qdeny)
-  else $error("czn_tb_qch: device not in Q_RUN during reset");
+  // The device leaves reset stopped and runs once it has seen qreq_n high
+  a_stopped_in_reset: assert property (@(posedge clk)
+    !rst_n |-> !qaccept_n && !qdeny)
+  else $error("czn_tb_qch: device not in Q_STOPPED during reset");
 
   // Controller side, checking this model
   a_request_from_run: assert property (@(posedge clk) disable iff (!rst_n)

@@ -237,16 +237,16 @@ module tb_tbenv;
     .qactive(qactive)
   );
 
-  // Q-Channel device stand-in: two-flop synchronizer, denies while busy
+  // Q-Channel device stand-in: two-flop synchronizer, denies while busy, leaves reset stopped
   logic qreq_meta;
   logic qreq_sync;
   bit device_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qreq_meta <= 1'b1;
-      qreq_sync <= 1'b1;
-      qaccept_n <= 1'b1;
+      qreq_meta <= 1'b0;
+      qreq_sync <= 1'b0;
+      qaccept_n <= 1'b0;
       qdeny <= 1'b0;
     end else begin
       qreq_meta <= qreq_n;

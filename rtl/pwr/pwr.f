@@ -1,0 +1,4 @@
+rtl/pwr/czn_pwr_pkg.sv
+rtl/pwr/czn_pwr.sv
+rtl/pwr/czn_pwr_chk.sv
+rtl/pwr/czn_pwr_bind.sv
