@@ -14,7 +14,7 @@ include tools/tools.mk
 # Units checked on their own until the top-level file lists exist, as unit:top.
 # A unit's files are rtl/<unit>/<unit>.f, read after rtl/common/common.f.
 LINT_UNITS ?= common:czn_fifo common:czn_skid common:czn_ram_sp common:czn_clock_gate \
-	common:czn_sync common:czn_reset_sync pwr:czn_pwr
+	common:czn_sync common:czn_reset_sync pwr:czn_pwr spm:czn_spm
 
 # Units whose rows in dv/mutants/mutants.csv run under "make mutants"
 MUTANT_UNITS ?=
@@ -43,7 +43,7 @@ ASAP7_MACRO_LIBS := \
 	$(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
 	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib
 
-.PHONY: help lint test model-test elab mutants tool-versions check-tools FORCE
+.PHONY: help lint test model-test elab formal mutants tool-versions check-tools FORCE
 FORCE:
 
 help:
@@ -192,3 +192,16 @@ synth-%: FORCE
 # Mutants
 mutants:
 	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)"
+
+# Formal proofs, one SymbiYosys configuration per folder under formal/
+FORMAL_CONFIGS := $(wildcard formal/*/*.sby)
+
+formal: $(addprefix formal-,$(basename $(notdir $(FORMAL_CONFIGS))))
+
+formal-%: FORCE
+	@mkdir -p $(BUILD_DIR)/formal
+	@config=$(firstword $(wildcard formal/*/$*.sby)); \
+	cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby \
+		> $(abspath $(BUILD_DIR))/formal/$*.log 2>&1; status=$$?; \
+	grep -E "DONE|PASS|FAIL|ERROR|UNKNOWN" $(abspath $(BUILD_DIR))/formal/$*.log | tail -n 5; \
+	exit $$status

@@ -712,6 +712,24 @@ Scales of an MX matrix are stored K-block-major: the scale of row r in K block k
 ``scale base + k * scale stride + r``, with the base and stride multiples of 32 bytes. Scales
 that software keeps row-major in DRAM are loaded with a 1-byte transposed LOAD.
 
+Scratchpad arbitration
+~~~~~~~~~~~~~~~~~~~~~~
+
+Ten client ports reach both stores: DMA write and read, operand fetch A and B, accumulator
+write, quantizer read, quantizer row write, quantizer column write, vector unit read and vector
+unit write. Each cycle one arbiter grants a set of ports whose banks do not overlap, in order
+from a rotating priority pointer. The banks of the top port are reserved for it even while it
+waits, a read-modify-write (a write with a partial byte mask) is not granted on banks that the
+next port in turn is requesting, and the pointer moves on only when the top port is granted or
+has no request. Read data returns exactly four cycles after the grant.
+
+A port therefore waits at most 19 cycles (with its request valid and not granted) and is
+granted at the latest in the 20th cycle of its request. The bound is 2 x 10 - 1: a port with a
+request is granted by its second cycle as the top port, because a read-modify-write holds a bank
+one extra cycle and nothing new is granted on reserved banks, and each of the nine other ports
+holds the pointer at most two cycles. ``make formal`` proves the bound at both bank counts by
+k-induction, and the same property is asserted in every simulation.
+
 Ordering
 --------
 

@@ -84,7 +84,11 @@ module czn_ram_sp #(
       );
     end
 
-    assign rdata = macro_rdata[read_select_q];
+    if (MACROS > 1) begin : g_read_select
+      assign rdata = macro_rdata[read_select_q];
+    end else begin : g_read_single
+      assign rdata = macro_rdata[0];
+    end
 
   end else begin : g_bad_shape
     $fatal(1, "czn_ram_sp: no mapping for %0d words of %0d bits", DEPTH, WIDTH);

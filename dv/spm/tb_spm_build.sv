@@ -1,0 +1,616 @@
+// Scratchpad bench for one build: drivers, memory model and wait measurement
+module tb_spm_build #(
+    parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              release_next,
+    input  logic        [2:0] phase,
+    output logic              fill_done,
+    output int unsigned       checks,
+    output int unsigned       errors
+);
+
+  import czn_pkg::*;
+
+  // Phases driven by tb_spm
+  localparam logic [2:0] PHASE_IDLE = 3'd0;
+  localparam logic [2:0] PHASE_FILL = 3'd1;
+  localparam logic [2:0] PHASE_RANDOM = 3'd2;
+  localparam logic [2:0] PHASE_HOT = 3'd3;
+  localparam logic [2:0] PHASE_MERGE = 3'd4;
+
+  // Geometry and port shapes
+  localparam bit LARGE = (BUILD == CZN_BUILD_LARGE);
+  localparam int unsigned PORTS = 10;
+  localparam int unsigned MAX_WORDS = 8;
+  localparam int unsigned BANKS = LARGE ? 32 : 16;
+  localparam int unsigned BANK_WORDS = LARGE ? 1024 : 512;
+  localparam int unsigned SCALE_BANK_WORDS = LARGE ? 256 : 64;
+  localparam int unsigned ELEM_WORDS = BANKS * BANK_WORDS;
+  localparam int unsigned SCALE_WORDS = 4 * SCALE_BANK_WORDS;
+  localparam int unsigned WIDE = LARGE ? 2 : 1;
+  localparam int unsigned OPF = LARGE ? 8 : 4;
+  localparam int unsigned LATENCY = 4;
+  localparam int unsigned WAIT_BOUND = 19;
+  localparam int unsigned WORDS[PORTS] = '{WIDE, WIDE, OPF, OPF, WIDE, 2, 1, 1, 4, 4};
+  localparam bit IS_WRITE[PORTS] = '{1, 0, 0, 0, 1, 0, 1, 1, 0, 1};
+  localparam string NAMES[PORTS] = '{
+      "dma_wr",
+      "dma_rd",
+      "opf_a",
+      "opf_b",
+      "acc_wr",
+      "qnt_rd",
+      "qnt_row_wr",
+      "qnt_col_wr",
+      "vpu_rd",
+      "vpu_wr"
+  };
+
+  // Ports of the directed merge test
+  localparam int unsigned MERGE_TOP = 2;
+  localparam int unsigned MERGE_ROW_WR = 6;
+  localparam int unsigned MERGE_COL_WR = 7;
+  localparam int unsigned MERGE_BANK = 2;
+
+  typedef struct {
+    int unsigned due;
+    logic [15:0] addr;
+    logic [MAX_WORDS-1:0] word_en;
+    logic [MAX_WORDS-1:0][255:0] old_data;
+    logic [MAX_WORDS-1:0][255:0] new_data;
+    logic [MAX_WORDS-1:0][31:0] known;
+  } expect_t;
+
+  typedef struct {
+    int unsigned cycle;
+    bit scale;
+    int unsigned index;
+    logic [31:0] mask;
+  } write_record_t;
+
+  logic [PORTS-1:0] valid;
+  logic [PORTS-1:0] ready;
+  spm_cmd_t [PORTS-1:0] req;
+  logic [PORTS-1:0][MAX_WORDS-1:0] word_en;
+  spm_word_t [PORTS-1:0][MAX_WORDS-1:0] wdata;
+  spm_mask_t [PORTS-1:0][MAX_WORDS-1:0] wmask;
+  logic [PORTS-1:0] rsp_valid;
+  spm_word_t [PORTS-1:0][MAX_WORDS-1:0] rsp_rdata;
+  logic busy;
+
+  logic [255:0] elem_mem[ELEM_WORDS];
+  logic [31:0] elem_known[ELEM_WORDS];
+  logic [255:0] scale_mem[SCALE_WORDS];
+  logic [31:0] scale_known[SCALE_WORDS];
+  expect_t expected[PORTS][$];
+  write_record_t recent[$];
+
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned rng[PORTS+1];
+  int unsigned wait_count[PORTS];
+  int unsigned wait_max[PORTS];
+  int unsigned grants[PORTS];
+  int unsigned merge_top_grants;
+  int unsigned merge_top_wait_max;
+  int unsigned merge_partials;
+  int unsigned merge_cycle;
+  int unsigned free_order;
+  int unsigned fill_elem;
+  int unsigned fill_scale;
+  int unsigned idle_percent[PORTS];
+  int unsigned scale_percent;
+  int unsigned hot_rows;
+
+  // Device under test
+  czn_spm #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .dma_wr_spm_req_valid      (valid[0]),
+      .spm_dma_wr_req_ready      (ready[0]),
+      .dma_wr_spm_req            (req[0]),
+      .dma_wr_spm_req_word_en    (word_en[0][WIDE-1:0]),
+      .dma_wr_spm_req_wdata      (wdata[0][WIDE-1:0]),
+      .dma_wr_spm_req_wmask      (wmask[0][WIDE-1:0]),
+      .dma_rd_spm_req_valid      (valid[1]),
+      .spm_dma_rd_req_ready      (ready[1]),
+      .dma_rd_spm_req            (req[1]),
+      .dma_rd_spm_req_word_en    (word_en[1][WIDE-1:0]),
+      .spm_dma_rd_rsp_valid      (rsp_valid[1]),
+      .spm_dma_rd_rsp_rdata      (rsp_rdata[1][WIDE-1:0]),
+      .opf_a_spm_req_valid       (valid[2]),
+      .spm_opf_a_req_ready       (ready[2]),
+      .opf_a_spm_req             (req[2]),
+      .opf_a_spm_req_word_en     (word_en[2][OPF-1:0]),
+      .spm_opf_a_rsp_valid       (rsp_valid[2]),
+      .spm_opf_a_rsp_rdata       (rsp_rdata[2][OPF-1:0]),
+      .opf_b_spm_req_valid       (valid[3]),
+      .spm_opf_b_req_ready       (ready[3]),
+      .opf_b_spm_req             (req[3]),
+      .opf_b_spm_req_word_en     (word_en[3][OPF-1:0]),
+      .spm_opf_b_rsp_valid       (rsp_valid[3]),
+      .spm_opf_b_rsp_rdata       (rsp_rdata[3][OPF-1:0]),
+      .acc_wr_spm_req_valid      (valid[4]),
+      .spm_acc_wr_req_ready      (ready[4]),
+      .acc_wr_spm_req            (req[4]),
+      .acc_wr_spm_req_word_en    (word_en[4][WIDE-1:0]),
+      .acc_wr_spm_req_wdata      (wdata[4][WIDE-1:0]),
+      .acc_wr_spm_req_wmask      (wmask[4][WIDE-1:0]),
+      .qnt_rd_spm_req_valid      (valid[5]),
+      .spm_qnt_rd_req_ready      (ready[5]),
+      .qnt_rd_spm_req            (req[5]),
+      .qnt_rd_spm_req_word_en    (word_en[5][1:0]),
+      .spm_qnt_rd_rsp_valid      (rsp_valid[5]),
+      .spm_qnt_rd_rsp_rdata      (rsp_rdata[5][1:0]),
+      .qnt_row_wr_spm_req_valid  (valid[6]),
+      .spm_qnt_row_wr_req_ready  (ready[6]),
+      .qnt_row_wr_spm_req        (req[6]),
+      .qnt_row_wr_spm_req_word_en(word_en[6][0:0]),
+      .qnt_row_wr_spm_req_wdata  (wdata[6][0:0]),
+      .qnt_row_wr_spm_req_wmask  (wmask[6][0:0]),
+      .qnt_col_wr_spm_req_valid  (valid[7]),
+      .spm_qnt_col_wr_req_ready  (ready[7]),
+      .qnt_col_wr_spm_req        (req[7]),
+      .qnt_col_wr_spm_req_word_en(word_en[7][0:0]),
+      .qnt_col_wr_spm_req_wdata  (wdata[7][0:0]),
+      .qnt_col_wr_spm_req_wmask  (wmask[7][0:0]),
+      .vpu_rd_spm_req_valid      (valid[8]),
+      .spm_vpu_rd_req_ready      (ready[8]),
+      .vpu_rd_spm_req            (req[8]),
+      .vpu_rd_spm_req_word_en    (word_en[8][3:0]),
+      .spm_vpu_rd_rsp_valid      (rsp_valid[8]),
+      .spm_vpu_rd_rsp_rdata      (rsp_rdata[8][3:0]),
+      .vpu_wr_spm_req_valid      (valid[9]),
+      .spm_vpu_wr_req_ready      (ready[9]),
+      .vpu_wr_spm_req            (req[9]),
+      .vpu_wr_spm_req_word_en    (word_en[9][3:0]),
+      .vpu_wr_spm_req_wdata      (wdata[9][3:0]),
+      .vpu_wr_spm_req_wmask      (wmask[9][3:0]),
+      .spm_busy                  (busy)
+  );
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_unused
+    if (IS_WRITE[p]) begin : g_write
+      assign rsp_valid[p] = 1'b0;
+      assign rsp_rdata[p] = '0;
+    end else begin : g_read
+      if (WORDS[p] < MAX_WORDS) begin : g_pad
+        assign rsp_rdata[p][MAX_WORDS-1:WORDS[p]] = '0;
+      end
+    end
+  end
+
+  // Random numbers
+  // Every port draws from its own xorshift stream so that one port's traffic
+  // does not shift another's when a knob changes.
+  function automatic int unsigned draw(int unsigned port, int unsigned range);
+    int unsigned x = rng[port];
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    rng[port] = x;
+    return (range == 0) ? x : x % range;
+  endfunction
+
+  function automatic logic [255:0] draw_word(int unsigned port);
+    logic [255:0] word;
+    for (int i = 0; i < 8; i++) begin
+      word[32*i+:32] = draw(port, 0);
+    end
+    return word;
+  endfunction
+
+  function automatic logic [31:0] draw_mask(int unsigned port);
+    int unsigned kind = draw(port, 10);
+    if (kind < 5) return '1;
+    if (kind < 8) return draw(port, 0);
+    if (kind < 9) return '0;
+    return 32'd1 << draw(port, 32);
+  endfunction
+
+  // Word address of word i of a request
+  function automatic int unsigned elem_index(logic [15:0] addr, int unsigned i, int unsigned words);
+    return ((int'(addr[14:0]) / words) * words + i) % ELEM_WORDS;
+  endfunction
+
+  function automatic int unsigned scale_index(logic [15:0] addr);
+    return int'(addr[14:0]) % SCALE_WORDS;
+  endfunction
+
+  // Element request address with random alias bits above the store
+  function automatic logic [15:0] draw_elem_addr(int unsigned port, int unsigned rows);
+    int unsigned row = draw(port, rows);
+    int unsigned group = draw(port, BANKS / WORDS[port]);
+    int unsigned alias_bits = draw(port, 32768 / ELEM_WORDS) * ELEM_WORDS;
+    return 16'(alias_bits + row * BANKS + group * WORDS[port]);
+  endfunction
+
+  function automatic logic [15:0] draw_scale_addr(int unsigned port, int unsigned words);
+    int unsigned alias_bits = draw(port, 32768 / SCALE_WORDS) * SCALE_WORDS;
+    return 16'h8000 | 16'(alias_bits + draw(port, words));
+  endfunction
+
+  // Drivers
+  for (genvar p = 0; p < PORTS; p++) begin : g_driver
+    always @(posedge clk) begin
+      if (!rst_n && !release_next) begin
+        valid[p] <= 1'b0;
+      end else if (!valid[p] || ready[p]) begin
+        logic issue;
+        logic [15:0] addr;
+        logic [MAX_WORDS-1:0] en;
+        spm_word_t [MAX_WORDS-1:0] data;
+        spm_mask_t [MAX_WORDS-1:0] mask;
+
+        issue = 1'b0;
+        addr = '0;
+        en = '0;
+        for (int i = 0; i < MAX_WORDS; i++) begin
+          data[i] = draw_word(p);
+          mask[i] = IS_WRITE[p] ? draw_mask(p) : '0;
+        end
+
+        case (phase)
+          PHASE_FILL: begin
+            int unsigned next_elem;
+            int unsigned next_scale;
+            next_elem  = fill_elem + ((valid[p] && ready[p]) ? 4 : 0);
+            next_scale = fill_scale + ((valid[p] && ready[p]) ? 1 : 0);
+            if (p == 9 && next_elem < ELEM_WORDS) begin
+              issue = 1'b1;
+              addr = 16'(next_elem);
+              en = 8'hF;
+              mask = '1;
+            end else if (p == 6 && next_scale < SCALE_WORDS) begin
+              issue = 1'b1;
+              addr = 16'h8000 | 16'(next_scale);
+              en = 8'h1;
+              mask = '1;
+            end
+          end
+
+          PHASE_RANDOM, PHASE_HOT: begin
+            issue = draw(p, 100) >= idle_percent[p];
+            if (draw(p, 100) < scale_percent) begin
+              addr = draw_scale_addr(p, (phase == PHASE_HOT) ? 8 : SCALE_WORDS);
+              en   = 8'h1;
+            end else begin
+              addr = draw_elem_addr(p, (phase == PHASE_HOT) ? hot_rows : BANK_WORDS);
+              en   = MAX_WORDS'(draw(p, 0));
+              if (draw(p, 8) != 0) begin
+                en |= MAX_WORDS'(1) << draw(p, WORDS[p]);
+              end
+            end
+          end
+
+          PHASE_MERGE: begin
+            // Each writer keeps one bank of the pair busy every other cycle,
+            // the second one cycle behind the first, so the pair is never
+            // free together unless the arbiter holds it for the reader.
+            if (p == MERGE_ROW_WR || (p == MERGE_COL_WR && merge_cycle > 0)) begin
+              issue = 1'b1;
+              addr = 16'((draw(p, 4) * BANKS) + MERGE_BANK + ((p == MERGE_COL_WR) ? 1 : 0));
+              en = 8'h1;
+              mask[0] = 32'h0000_FF00 | 32'(draw(p, 256));
+            end else if (p == MERGE_TOP) begin
+              issue = 1'b1;
+              addr = 16'(draw(p, 4) * BANKS);
+              en = '1;
+            end
+          end
+
+          default: issue = 1'b0;
+        endcase
+
+        for (int i = 0; i < MAX_WORDS; i++) begin
+          if (i >= WORDS[p]) begin
+            en[i] = 1'b0;
+          end
+        end
+
+        valid[p] <= issue;
+        req[p].write <= IS_WRITE[p];
+        req[p].addr <= addr;
+        word_en[p] <= en;
+        wdata[p] <= IS_WRITE[p] ? data : '0;
+        wmask[p] <= IS_WRITE[p] ? mask : '0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    merge_cycle <= (phase == PHASE_MERGE) ? merge_cycle + 1 : 0;
+  end
+
+  // Fill pointers
+  always @(posedge clk) begin
+    if (phase == PHASE_FILL && rst_n) begin
+      if (valid[9] && ready[9]) begin
+        fill_elem <= fill_elem + 4;
+      end
+      if (valid[6] && ready[6]) begin
+        fill_scale <= fill_scale + 1;
+      end
+    end
+  end
+
+  assign fill_done = (fill_elem >= ELEM_WORDS) && (fill_scale >= SCALE_WORDS);
+
+  // Traffic knobs, redrawn by tb_spm between windows
+  task automatic draw_knobs(bit heavy);
+    for (int p = 0; p < PORTS; p++) begin
+      idle_percent[p] = heavy ? draw(PORTS, 20) : draw(PORTS, 90);
+    end
+    scale_percent = draw(PORTS, 30);
+    hot_rows = 1 + draw(PORTS, 4);
+  endtask
+
+  task automatic fail(string message);
+    errors++;
+    $error("tb_spm %s: %s", LARGE ? "large" : "small", message);
+  endtask
+
+  // Reference memory
+  function automatic logic [255:0] model_word(bit scale, int unsigned index);
+    return scale ? scale_mem[index] : elem_mem[index];
+  endfunction
+
+  function automatic logic [31:0] model_known(bit scale, int unsigned index);
+    return scale ? scale_known[index] : elem_known[index];
+  endfunction
+
+  function automatic int unsigned word_index(int unsigned port, int unsigned i);
+    return req[port].addr[15] ? scale_index(req[port].addr) :
+        elem_index(req[port].addr, i, WORDS[port]);
+  endfunction
+
+  function automatic bit word_used(int unsigned port, int unsigned i);
+    if (req[port].addr[15] && i != 0) return 1'b0;
+    if (!word_en[port][i]) return 1'b0;
+    return !IS_WRITE[port] || (wmask[port][i] != '0);
+  endfunction
+
+  task automatic forget_recent();
+    foreach (recent[k]) begin
+      if (recent[k].scale) begin
+        scale_known[recent[k].index] &= ~recent[k].mask;
+      end else begin
+        elem_known[recent[k].index] &= ~recent[k].mask;
+      end
+    end
+    recent.delete();
+  endtask
+
+  // Grants, model updates and response checks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      // Writes still in the pipeline may or may not land
+      forget_recent();
+      for (int p = 0; p < PORTS; p++) begin
+        expected[p].delete();
+        wait_count[p] = 0;
+      end
+    end else begin
+      expect_t entry;
+      logic [PORTS-1:0] granted;
+      logic [MAX_WORDS-1:0][255:0] old_words[PORTS];
+
+      cycle++;
+      granted = valid & ready;
+
+      // Reads see the memory before this cycle's writes
+      for (int p = 0; p < PORTS; p++) begin
+        if (granted[p] && !IS_WRITE[p]) begin
+          for (int i = 0; i < MAX_WORDS; i++) begin
+            old_words[p][i] = '0;
+            if (word_used(p, i)) begin
+              old_words[p][i] = model_word(req[p].addr[15], word_index(p, i));
+            end
+          end
+        end
+      end
+
+      // Writes
+      while (recent.size() > 0 && recent[0].cycle + LATENCY < cycle) begin
+        void'(recent.pop_front());
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (granted[p] && IS_WRITE[p]) begin
+          for (int i = 0; i < WORDS[p]; i++) begin
+            if (word_used(p, i)) begin
+              int unsigned index;
+              bit scale;
+              logic [255:0] word;
+              index = word_index(p, i);
+              scale = req[p].addr[15];
+              word  = model_word(scale, index);
+              for (int b = 0; b < 32; b++) begin
+                if (wmask[p][i][b]) begin
+                  word[8*b+:8] = wdata[p][i][8*b+:8];
+                end
+              end
+              if (scale) begin
+                scale_mem[index] = word;
+                scale_known[index] |= wmask[p][i];
+              end else begin
+                elem_mem[index] = word;
+                elem_known[index] |= wmask[p][i];
+              end
+              recent.push_back('{cycle, scale, index, wmask[p][i]});
+              if (phase == PHASE_MERGE && wmask[p][i] != '1) begin
+                merge_partials++;
+              end
+            end
+          end
+        end
+      end
+
+      // Expected read data
+      // A write to the same word in the same cycle would leave either value
+      // acceptable, although the arbiter never grants both on one bank.
+      for (int p = 0; p < PORTS; p++) begin
+        if (granted[p] && !IS_WRITE[p]) begin
+          entry.due = cycle + LATENCY;
+          entry.addr = req[p].addr;
+          entry.word_en = '0;
+          for (int i = 0; i < MAX_WORDS; i++) begin
+            entry.old_data[i] = old_words[p][i];
+            entry.new_data[i] = '0;
+            entry.known[i] = '0;
+            if (word_used(p, i)) begin
+              entry.word_en[i] = 1'b1;
+              entry.new_data[i] = model_word(req[p].addr[15], word_index(p, i));
+              entry.known[i] = model_known(req[p].addr[15], word_index(p, i));
+              if (entry.new_data[i] != entry.old_data[i]) begin
+                free_order++;
+              end
+            end
+          end
+          expected[p].push_back(entry);
+        end
+      end
+
+      // Responses
+      for (int p = 0; p < PORTS; p++) begin
+        if (!IS_WRITE[p]) begin
+          if (rsp_valid[p]) begin
+            if (expected[p].size() == 0) begin
+              fail($sformatf("%s response without a read", NAMES[p]));
+            end else begin
+              entry = expected[p].pop_front();
+              if (entry.due != cycle) begin
+                fail($sformatf("%s response at cycle %0d, due at %0d", NAMES[p], cycle, entry.due));
+              end
+              for (int i = 0; i < MAX_WORDS; i++) begin
+                if (entry.word_en[i]) begin
+                  logic [255:0] care;
+                  for (int b = 0; b < 32; b++) begin
+                    care[8*b+:8] = {8{entry.known[i][b]}};
+                  end
+                  if (((rsp_rdata[p][i] ^ entry.old_data[i]) & care) != '0 &&
+                      ((rsp_rdata[p][i] ^ entry.new_data[i]) & care) != '0) begin
+                    fail($sformatf(
+                         "%s address %h word %0d read %h, expected %h (known bytes %h)",
+                         NAMES[p],
+                         entry.addr,
+                         i,
+                         rsp_rdata[p][i],
+                         entry.new_data[i],
+                         entry.known[i]
+                         ));
+                  end
+                  if (entry.known[i] != '0) begin
+                    checks++;
+                  end
+                end
+              end
+            end
+          end else if (expected[p].size() != 0 && expected[p][0].due <= cycle) begin
+            fail($sformatf("%s response missing at cycle %0d", NAMES[p], cycle));
+            void'(expected[p].pop_front());
+          end
+        end
+      end
+
+      // Waiting time
+      for (int p = 0; p < PORTS; p++) begin
+        if (granted[p]) begin
+          grants[p]++;
+          if (wait_count[p] > wait_max[p]) begin
+            wait_max[p] = wait_count[p];
+          end
+          if (wait_count[p] > WAIT_BOUND) begin
+            fail($sformatf("%s waited %0d cycles", NAMES[p], wait_count[p]));
+          end
+          checks++;
+          if (phase == PHASE_MERGE && p == MERGE_TOP) begin
+            merge_top_grants++;
+            if (wait_count[p] > merge_top_wait_max) begin
+              merge_top_wait_max = wait_count[p];
+            end
+          end
+          wait_count[p] = 0;
+        end else if (valid[p]) begin
+          wait_count[p]++;
+          if (wait_count[p] == WAIT_BOUND + 1) begin
+            fail($sformatf("%s still waiting after %0d cycles", NAMES[p], WAIT_BOUND));
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    merge_top_grants = 0;
+    merge_top_wait_max = 0;
+    merge_partials = 0;
+    free_order = 0;
+    fill_elem = 0;
+    fill_scale = 0;
+    scale_percent = 10;
+    hot_rows = 2;
+    for (int p = 0; p <= PORTS; p++) begin
+      rng[p] = seed * 32'h9E37_79B9 + (p + 1) * 32'h85EB_CA6B + (LARGE ? 32'h1234_5678 : 0);
+      if (rng[p] == 0) rng[p] = 1;
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      wait_count[p] = 0;
+      wait_max[p] = 0;
+      grants[p] = 0;
+      idle_percent[p] = 50;
+    end
+    for (int w = 0; w < ELEM_WORDS; w++) begin
+      elem_known[w] = '0;
+    end
+    for (int w = 0; w < SCALE_WORDS; w++) begin
+      scale_known[w] = '0;
+    end
+  end
+
+  // Checks after the ready-low cycles around reset
+  always @(posedge clk) begin
+    if (release_next || !rst_n) begin
+      if (ready != '0) begin
+        fail("ready asserted in reset or in the cycle it is released");
+      end
+      checks++;
+    end
+  end
+
+  task automatic report();
+    $display("tb_spm %s: waits (max cycles, grants) per port:", LARGE ? "large" : "small");
+    for (int p = 0; p < PORTS; p++) begin
+      $display("  %s: max wait %0d cycles, %0d grants", NAMES[p], wait_max[p], grants[p]);
+    end
+    $display("tb_spm %s: merge test top grants %0d, top max wait %0d, partial writes %0d",
+             LARGE ? "large" : "small", merge_top_grants, merge_top_wait_max, merge_partials);
+    if (merge_partials == 0) begin
+      fail("merge test issued no partial writes");
+    end
+    if (merge_top_grants == 0) begin
+      fail("merge test reader was never granted");
+    end
+    if (free_order != 0) begin
+      $display("tb_spm %s: %0d reads met a write in the same cycle", LARGE ? "large" : "small",
+               free_order);
+    end
+  endtask
+
+  function automatic bit drained();
+    for (int p = 0; p < PORTS; p++) begin
+      if (expected[p].size() != 0) return 1'b0;
+    end
+    return !busy;
+  endfunction
+
+endmodule

@@ -1,0 +1,109 @@
+// Formal harness of the bank arbiter: free requests on a reduced bank count
+module czn_spm_arb_formal #(
+    parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
+    parameter int unsigned BANKS = 4
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic [PORTS-1:0]            req_valid,
+    input logic [PORTS-1:0][BANKS-1:0] req_banks,
+    input logic [PORTS-1:0][BANKS-1:0] req_rmw_banks
+);
+
+  logic active_q;
+  logic [PORTS-1:0] req_grant;
+  logic [PORTS-1:0] top_port;
+  logic [BANKS-1:0] held_banks;
+  logic started_q;
+  logic [PORTS-1:0] pending_q;
+  logic [PORTS-1:0][BANKS-1:0] banks_q;
+  logic [PORTS-1:0][BANKS-1:0] rmw_banks_q;
+  logic [PORTS-1:0][5:0] wait_q;
+  logic [PORTS-1:0] at_bound;
+
+  // Same reset behaviour as the scratchpad
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  czn_spm_arb #(
+      .PORTS(PORTS),
+      .BANKS(BANKS)
+  ) u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_enable   (active_q),
+      .req_valid    (req_valid),
+      .req_banks    (req_banks),
+      .req_rmw_banks(req_rmw_banks),
+      .req_grant    (req_grant),
+      .top_port     (top_port),
+      .held_banks   (held_banks)
+  );
+
+  czn_spm_arb_chk #(
+      .PORTS     (PORTS),
+      .BANKS     (BANKS),
+      .WAIT_BOUND(2 * PORTS - 1)
+  ) u_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arb_enable   (active_q),
+      .req_valid    (req_valid),
+      .req_banks    (req_banks),
+      .req_rmw_banks(req_rmw_banks),
+      .req_grant    (req_grant),
+      .top_port     (top_port),
+      .held_banks   (held_banks)
+  );
+
+  // Client rules: a request stays, unchanged, until its grant
+  initial started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+    pending_q <= req_valid & ~req_grant;
+    banks_q <= req_banks;
+    rmw_banks_q <= req_rmw_banks;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      assume ((req_rmw_banks[p] & ~req_banks[p]) == '0);
+      if (started_q && rst_n && pending_q[p]) begin
+        assume (req_valid[p]);
+        assume (req_banks[p] == banks_q[p]);
+        assume (req_rmw_banks[p] == rmw_banks_q[p]);
+      end
+    end
+  end
+
+  // Reachability of the bound
+  for (genvar p = 0; p < PORTS; p++) begin : g_wait
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q[p] <= '0;
+      end else if (active_q && req_valid[p] && !req_grant[p]) begin
+        wait_q[p] <= wait_q[p] + 1'b1;
+      end else begin
+        wait_q[p] <= '0;
+      end
+    end
+
+    assign at_bound[p] = req_grant[p] && (wait_q[p] == 6'(2 * PORTS - 1));
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (|at_bound);
+    end
+  end
+
+endmodule

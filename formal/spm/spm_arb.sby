@@ -1,0 +1,26 @@
+[tasks]
+prove
+prove_small
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+prove_small: mode prove
+prove_small: depth 8
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc yices
+
+[script]
+~prove_small: read_slang -DFORMAL czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
+prove_small: read_slang -DFORMAL -G BANKS=20 czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
+prep -top czn_spm_arb_formal
+
+[files]
+../../rtl/common/czn_pkg.sv
+../../rtl/spm/czn_spm_arb.sv
+../../rtl/spm/czn_spm_arb_chk.sv
+czn_spm_arb_formal.sv

@@ -1,0 +1,77 @@
+// Assertions on the client ports of the scratchpad
+module czn_spm_chk #(
+    parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
+    parameter int unsigned MAX_WORDS = 4,
+    parameter logic [PORTS-1:0] WRITE_PORTS = '0
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic               [PORTS-1:0]                port_valid,
+    input logic               [PORTS-1:0]                port_grant,
+    input czn_pkg::spm_cmd_t  [PORTS-1:0]                port_req,
+    input logic               [PORTS-1:0][MAX_WORDS-1:0] port_word_en,
+    input czn_pkg::spm_word_t [PORTS-1:0][MAX_WORDS-1:0] port_wdata,
+    input czn_pkg::spm_mask_t [PORTS-1:0][MAX_WORDS-1:0] port_wmask,
+    input logic               [PORTS-1:0]                rsp_valid
+);
+
+  import czn_pkg::*;
+
+  logic settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  // Reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !settled_q |-> port_grant == '0 && rsp_valid == '0)
+  else $error("czn_spm: ready or response in reset or in the cycle it is released");
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    // Client holds its request
+    a_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[p] && !port_grant[p] |=> port_valid[p] && $stable(
+        port_req[p]
+    ) && $stable(
+        port_word_en[p]
+    ) && $stable(
+        port_wdata[p]
+    ) && $stable(
+        port_wmask[p]
+    ))
+    else $error("czn_spm: port %0d dropped or changed a request before its grant", p);
+
+    a_direction :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[p] |-> port_req[p].write == WRITE_PORTS[p])
+    else $error("czn_spm: port %0d request direction does not match the port", p);
+
+    // One response per granted read
+    if (WRITE_PORTS[p]) begin : g_write
+      a_no_response :
+      assert property (@(posedge clk) disable iff (!rst_n) !rsp_valid[p])
+      else $error("czn_spm: response on write port %0d", p);
+    end else begin : g_read
+      a_response_after_grant :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_grant[p] |-> ##SPM_RD_LATENCY rsp_valid[p])
+      else $error("czn_spm: port %0d read response missing", p);
+
+      a_response_needs_grant :
+      assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[p] |-> $past(
+          port_grant[p], SPM_RD_LATENCY
+      ))
+      else
+        $error(
+            "czn_spm: port %0d response without a read granted %0d cycles before", p, SPM_RD_LATENCY
+        );
+    end
+  end
+
+endmodule
