@@ -201,7 +201,8 @@ Global registers
      - Semaphore s (0 to 15). A read returns the count (0 to 255). A write adds the signed
        32-bit ``wdata`` to it (see Semaphores).
 
-The 64-bit counters are read low word first. A read of the low word latches the high word,
+The counters sample their inputs through a flop, so they lag the events by one cycle. The
+64-bit counters are read low word first. A read of the low word latches the high word,
 and the following read of the high word returns the latched value, so the pair is consistent.
 
 Ring registers
@@ -270,10 +271,11 @@ All head, tail and count registers are 16-bit counters that wrap. Descriptor num
 is at ``base + 64 * (c mod 2^n)``. The ring holds ``tail - head`` descriptors (modulo 2^16).
 
 * A write of ``RING_TAIL`` is accepted only if ``tail - head`` stays at most 2^n. Otherwise it
-  answers SLVERR and the tail keeps its value.
+  answers SLVERR and the tail keeps its value. The host must only move the tail forward.
+  Descriptors already prefetched past a tail that was moved back may still run.
 * ``RING_BASE_*``, ``RING_SIZE`` and ``CQ_BASE_*`` may be written only while the ring is empty
-  (tail equal to head, and nothing of the ring dispatched or waiting for its record). Otherwise
-  the write answers SLVERR.
+  (tail equal to head, nothing of the ring dispatched or waiting for its record, and no
+  descriptor read of the ring outstanding). Otherwise the write answers SLVERR.
 * A write of ``CQ_HEAD`` is accepted only if the new value lies between the old ``CQ_HEAD``
   and ``CQ_TAIL`` (modulo 2^16). Otherwise SLVERR.
 * ``RING_SIZE`` above 15 answers SLVERR.
@@ -575,7 +577,8 @@ but not yet consumed (``CQ_TAIL - CQ_HEAD``) equal 2^n. A record is therefore ne
 before the host has consumed it, and a host that stops reading records only stalls its own ring.
 
 Descriptors of one ring dispatch in ring order and may complete in any order. Completions of
-the whole block are serialized, at most one per cycle. When a descriptor completes with status
+the whole block are serialized, at most one per cycle, taken round-robin from the five engines
+and from the descriptors that complete at the head (SYNC, FENCE, failures and aborts). When a descriptor completes with status
 OK its signals are added in the same cycle as its record is issued. The ring's done bit in
 ``IRQ_STATUS`` is set when the record's write response returns OKAY, if the descriptor's
 ``irq`` bit is set. ``CQ_TAIL`` advances at the same time.
@@ -640,7 +643,8 @@ what meets on it in that cycle: ``new = old - dispatch wait + completion signal 
 * The dispatch check uses the old value. A dispatch in the same cycle as a completion signal
   does not see the signal.
 * A completion whose signals would take any semaphore past 255 completes with SEM_OVERFLOW
-  and applies none of its signals. The check includes a dispatch wait of the same cycle.
+  and applies none of its signals. The check adds the signal to the value at the start of the
+  cycle and does not subtract a dispatch wait of the same cycle, so it errs on the safe side.
 * A host write of ``SEM[s]`` is refused with SLVERR, and has no effect, if ``new`` would leave
   0 to 255 with the hardware terms of the same cycle included. Hardware updates take
   precedence in this way, so a semaphore never wraps.
@@ -660,8 +664,10 @@ ring's next dispatch. A dispatch decided in the same cycle as the write goes ahe
 after it. Halting a ring whose producer failed on another ring lets the host clear work
 stranded behind that producer.
 
-A resume write is accepted only while the ring is halted and if ``RING_CTRL[15:8]`` equals the
-ring's current error count. Otherwise it answers SLVERR and the ring stays halted. A second
+A resume write is accepted only while the ring is halted, not aborting, and if
+``RING_CTRL[15:8]`` equals the ring's current error count. Otherwise it answers SLVERR and the
+ring stays halted. An error that lands on the ring in the same cycle as the resume also makes it
+SLVERR. A second
 error that arrives after the host read the registers but before its resume therefore keeps the
 ring halted until the host has seen it. Resume continues at the current head, which is the
 descriptor after the failed one, since a failed descriptor has already been taken.
@@ -675,7 +681,8 @@ A descriptor whose fetch gets an AXI error keeps that error in its prefetch slot
 reaches the head of the ring it is taken and completes with FETCH_SLVERR or FETCH_DECERR, and
 the ring halts. Earlier descriptors of the ring are not affected, and resume continues with the
 following descriptor. A descriptor with an invalid opcode or a semaphore named twice is taken
-at the head, without waiting on its semaphores, and completes with INVALID in the same way. A
+at the head, without waiting on its semaphores or a fence, and completes with INVALID in the
+same way. Like every descriptor it still needs a free record slot and an unhalted ring. A
 descriptor aborted while its fetch had failed completes with ABORTED. Body fields are checked by the engine,
 which completes the job with INVALID without doing any work.
 

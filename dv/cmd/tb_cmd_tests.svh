@@ -1,0 +1,1010 @@
+// Directed and random tests, included in tb_cmd
+
+task automatic poll_reg(logic [15:0] addr, logic [31:0] mask, logic [31:0] value, string what,
+                        input int unsigned limit = 400);
+  logic [31:0] data;
+  int unsigned tries;
+  tries = 0;
+  read_reg(addr, data);
+  while (((data & mask) != value) && tries < limit) begin
+    ticks(2);
+    read_reg(addr, data);
+    tries++;
+  end
+  check((data & mask) == value, $sformatf(
+        "%s: 0x%04h reads 0x%08h, waiting for 0x%08h", what, addr, data, value));
+endtask
+
+task automatic resume(int unsigned ring, int unsigned count, logic [1:0] expected, string what);
+  write_expect(reg_ring(ring, R_CTRL), (count << 8) | 32'h2, expected, what);
+endtask
+
+task automatic test_registers();
+  logic [31:0] data;
+  logic [1:0] resp;
+  int unsigned first;
+  $display("test_registers");
+  reset_all();
+  read_expect(REG_ID, 32'h435A_4E31, "ID");
+  read_expect(REG_VERSION, 32'h0001_0000, "VERSION");
+  read_expect(REG_BUILD, {8'd16, 8'd4, 8'd16, 8'd4}, "BUILD of the small build");
+  read_expect(REG_PWR_STATUS, 32'(pwr_cmd_status), "PWR_STATUS follows the power unit");
+  axil_read(16'h004C, data, resp);
+  check(resp == AXI_RESP_SLVERR && data == 0, "unmapped read answers SLVERR");
+  axil_read(16'h0102, data, resp);
+  check(resp == AXI_RESP_SLVERR, "misaligned read answers SLVERR");
+  write_expect(REG_ID, 32'h1, AXI_RESP_SLVERR, "write to ID");
+  write_expect(REG_IRQ_ENABLE, 32'hFF, AXI_RESP_SLVERR, "partial strobe", 4'h7);
+  read_expect(REG_IRQ_ENABLE, 32'h0, "refused write has no effect");
+  write_ok(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  read_expect(REG_IRQ_ENABLE, 32'hFF, "IRQ_ENABLE keeps eight bits");
+  read_expect(REG_PERF_CTRL, 32'h0, "write-only PERF_CTRL reads 0");
+  read_expect(reg_ring(0, R_CTRL), 32'h0, "write-only RING_CTRL reads 0");
+  write_expect(reg_ring(0, R_HEAD), 32'h1, AXI_RESP_SLVERR, "RING_HEAD is read-only");
+  write_expect(reg_ring(0, R_CQ_TAIL), 32'h1, AXI_RESP_SLVERR, "CQ_TAIL is read-only");
+  write_expect(reg_ring(0, R_SIZE), 32'd16, AXI_RESP_SLVERR, "RING_SIZE above 15");
+  write_expect(reg_ring(0, R_CTRL), 32'h3, AXI_RESP_SLVERR, "two actions in one write");
+  write_expect(reg_ring(0, R_CTRL), 32'h2, AXI_RESP_SLVERR, "resume of a running ring");
+  write_expect(reg_ring(0, R_CTRL), 32'h4, AXI_RESP_SLVERR, "abort of a running ring");
+  write_expect(reg_ring(0, 'h30), 32'h0, AXI_RESP_SLVERR, "unmapped ring offset");
+  write_expect(reg_ring(0, R_CTRL), 32'h0, AXI_RESP_OKAY, "no action");
+
+  // Ring registers
+  ring_setup(1, 4);
+  write_ok(reg_ring(1, R_BASE_LO), 32'h1234_567F);
+  read_expect(reg_ring(1, R_BASE_LO), 32'h1234_5640, "RING_BASE_LO drops bits 5:0");
+  write_ok(reg_ring(1, R_CQ_BASE_LO), 32'h1234_567F);
+  read_expect(reg_ring(1, R_CQ_BASE_LO), 32'h1234_5678, "CQ_BASE_LO drops bits 2:0");
+  read_expect(reg_ring(1, R_BASE_HI), 32'(ring_base[1][39:32]), "RING_BASE_HI");
+  read_expect(reg_ring(1, R_SIZE), 32'd4, "RING_SIZE");
+  write_expect(reg_ring(1, R_TAIL), 32'd17, AXI_RESP_SLVERR, "tail past the ring size");
+  read_expect(reg_ring(1, R_TAIL), 32'd0, "refused tail has no effect");
+  write_expect(reg_ring(1, R_CQ_HEAD), 32'd1, AXI_RESP_SLVERR, "CQ_HEAD past CQ_TAIL");
+  read_expect(reg_ring(1, R_CQ_HEAD), 32'd0, "CQ_HEAD");
+  read_expect(reg_ring(1, R_CQ_BASE_HI), 32'(ring_cq_base[1][39:32]), "CQ_BASE_HI");
+  axil_read(reg_ring(1, 'h34), data, resp);
+  check(resp == AXI_RESP_SLVERR, "unmapped ring offset read answers SLVERR");
+  ring_status_expect(1, 0, 0, 1, 0);
+
+  // Engine busy inputs and protection bits
+  engine_cmd_busy = 5'b10110;
+  s_axil_awprot   = 3'b111;
+  s_axil_arprot   = 3'b111;
+  read_reg(REG_STATUS, data);
+  check(data[12:8] == 5'b10110 && !data[16], "STATUS shows engine busy and not idle");
+  engine_cmd_busy = '0;
+  s_axil_awprot   = '0;
+  s_axil_arprot   = '0;
+
+  // Semaphore deltas at the range limits
+  sem_write(3, 5, AXI_RESP_OKAY, "sem +5");
+  sem_expect(3, 5, "sem after +5");
+  sem_write(3, -6, AXI_RESP_SLVERR, "sem below zero");
+  sem_write(3, 251, AXI_RESP_SLVERR, "sem above 255");
+  sem_expect(3, 5, "refused deltas leave the count");
+  sem_write(3, 250, AXI_RESP_OKAY, "sem to 255");
+  sem_expect(3, 255, "sem at 255");
+  sem_write(3, 32'h0001_0000, AXI_RESP_SLVERR, "large positive delta");
+  sem_write(3, 32'h8000_0000, AXI_RESP_SLVERR, "large negative delta");
+  sem_write(3, -255, AXI_RESP_OKAY, "sem back to 0");
+  sem_expect(3, 0, "sem at 0");
+  sem_write(3, -1, AXI_RESP_SLVERR, "sem at 0 minus 1");
+  sem_write(15, 255, AXI_RESP_OKAY, "last semaphore to 255");
+  sem_expect(15, 255, "last semaphore");
+
+  // Performance counters
+  write_ok(REG_PERF_CTRL, 32'h1);
+  opf_cmd_macs = 16'd7;
+  opf_cmd_busy = 1'b1;
+  ticks(37);
+  opf_cmd_busy = 1'b0;
+  opf_cmd_macs = 16'd0;
+  read_expect(REG_PERF_BUSY_LO, 32'd37, "busy cycles after clear");
+  read_expect(REG_PERF_MACS_LO, 32'd259, "MACs after clear");
+  read_expect(REG_PERF_MACS_HI, 32'd0, "MACs high word latched");
+  read_expect(REG_PERF_BUSY_HI, 32'd0, "busy high word latched");
+  read_reg(REG_PERF_CYCLES_LO, data);
+  first = data;
+  read_expect(REG_PERF_CYCLES_HI, 32'd0, "cycles high word");
+  read_reg(REG_PERF_CYCLES_LO, data);
+  check(data > first && data - first < 40, "cycle counter advances");
+endtask
+
+task automatic test_basic();
+  logic [31:0] data;
+  $display("test_basic");
+  reset_all();
+  ring_setup(0, 3);
+  write_ok(REG_IRQ_ENABLE, 32'hFF);
+  ticks(4);
+  @(negedge clk);
+  check(cmd_pwr_idle && !cmd_pwr_active, "idle before any work");
+  tick();
+  for (int i = 0; i < 5; i++) begin
+    void'(post_desc(0, job(4'(OP_LOAD + i), $urandom_range(20, 1), STATUS_OK, 1'(i == 4))));
+  end
+  doorbell(0);
+  @(negedge clk);
+  check(!cmd_pwr_idle, "doorbell makes the unit busy before its write response is taken");
+  tick();
+  wait_records(5);
+  poll_reg(reg_ring(0, R_CQ_TAIL), 32'hFFFF, 32'd5, "CQ_TAIL after five records");
+  read_expect(reg_ring(0, R_HEAD), 32'd5, "RING_HEAD after five");
+  for (int i = 0; i < 5; i++) status_expect(0, i, STATUS_OK);
+  poll_reg(REG_IRQ_STATUS, 32'hFF, 32'h01, "done interrupt of ring 0");
+  check(irq_done && !irq_error, "irq_done pin follows the enabled status");
+  write_ok(REG_IRQ_STATUS, 32'h1);
+  read_expect(REG_IRQ_STATUS, 32'h0, "done status cleared");
+  check(!irq_done, "irq_done drops after the clear");
+  ring_status_expect(0, 0, 0, 1, 0);
+  ticks(3);
+  @(negedge clk);
+  check(cmd_pwr_idle, "idle after the work");
+  tick();
+  read_reg(REG_STATUS, data);
+  check(data[16] && data[7:0] == 0, "STATUS idle and no ring busy");
+  // A record address must follow CQ_BASE after the queue wraps
+  consume_all(0);
+  for (int i = 0; i < 8; i++) void'(post_desc(0, job(OP_SYNC, 0)));
+  doorbell(0);
+  wait_records(13);
+  consume_all(0);
+  void'(post_desc(0, job(OP_SYNC, 0)));
+  doorbell(0);
+  wait_records(14);
+  all_records_check();
+endtask
+
+// Host delta in the cycle of a dispatch: sem 1, a waiter of 1, delta -1
+task automatic test_sem_dispatch_race();
+  int unsigned accepted;
+  int unsigned refused;
+  $display("test_sem_dispatch_race");
+  accepted = 0;
+  refused  = 0;
+  for (int offset = 0; offset < 10; offset++) begin
+    logic [ 1:0] resp;
+    logic [31:0] head;
+    reset_all();
+    host_gap_max = 0;
+    engine_ready_pct = 100;
+    ring_setup(0, 3);
+    sem_write(1, 1, AXI_RESP_OKAY, "sem 1 to 1");
+    engine_hold[ENGINE_LOAD] = 1;
+    void'(post_desc(0, job(OP_LOAD, 2)));
+    void'(post_desc(0, job(OP_LOAD, 2)));
+    void'(post_desc(0, job(OP_LOAD, 2, STATUS_OK, 0, sem_use(1, 1))));
+    doorbell(0);
+    ticks(40);
+    fork
+      begin
+        ticks(3);
+        engine_hold[ENGINE_LOAD] = 0;
+      end
+      begin
+        ticks(offset);
+        axil_write(reg_sem(1), -32'sd1, resp);
+      end
+    join
+    ticks(30);
+    read_reg(reg_ring(0, R_HEAD), head);
+    check(resp == AXI_RESP_OKAY ? head == 2 : head == 3, $sformatf(
+          "offset %0d: delta resp %0d but head %0d", offset, resp, head));
+    sem_expect(1, 0, "semaphore never below zero");
+    if (resp == AXI_RESP_OKAY) begin
+      accepted++;
+      sem_write(1, 1, AXI_RESP_OKAY, "release the waiter");
+    end else begin
+      refused++;
+    end
+    wait_records(3);
+    sem_expect(1, 0, "semaphore after the waiter");
+  end
+  check(accepted > 0 && refused > 0, $sformatf(
+        "sweep crosses the dispatch (%0d accepted, %0d refused)", accepted, refused));
+  host_gap_max = 2;
+  engine_ready_pct = 80;
+endtask
+
+// Host delta in the cycle of a completion: sem 254, a signal of 1, delta +1
+task automatic test_sem_completion_race();
+  int unsigned accepted;
+  int unsigned refused;
+  $display("test_sem_completion_race");
+  accepted = 0;
+  refused  = 0;
+  for (int offset = 0; offset < 10; offset++) begin
+    logic [1:0] resp;
+    int k;
+    reset_all();
+    host_gap_max = 0;
+    ring_setup(0, 3);
+    sem_write(2, 254, AXI_RESP_OKAY, "sem 2 to 254");
+    engine_done_hold[ENGINE_GEMM] = 1;
+    void'(post_desc(0, job(OP_GEMM, 1, STATUS_OK, 1, '0, '0, sem_use(2, 1))));
+    allow(0, 0, STATUS_SEM_OVERFLOW);
+    doorbell(0);
+    ticks(40);
+    fork
+      begin
+        ticks(4);
+        engine_done_hold[ENGINE_GEMM] = 0;
+      end
+      begin
+        ticks(offset);
+        axil_write(reg_sem(2), 32'd1, resp);
+      end
+    join
+    wait_records(1);
+    k = key(0, 0);
+    check((resp == AXI_RESP_OKAY) == (got_status[k] == int'(STATUS_SEM_OVERFLOW)), $sformatf(
+          "offset %0d: delta resp %0d with completion status 0x%02h", offset, resp, got_status[k]));
+    sem_expect(2, 255, "semaphore saturates at 255 without wrapping");
+    if (resp == AXI_RESP_OKAY) begin
+      accepted++;
+      ring_status_expect(0, 1, 0, 1, 1);
+      read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_SEM_OVERFLOW), 16'h0},
+                  "RING_ERROR of the overflow");
+    end else begin
+      refused++;
+    end
+  end
+  check(accepted > 0 && refused > 0, $sformatf(
+        "sweep crosses the completion (%0d accepted, %0d refused)", accepted, refused));
+  host_gap_max = 2;
+endtask
+
+task automatic test_sem_edges();
+  $display("test_sem_edges");
+  reset_all();
+  ring_setup(0, 3);
+  // A zero-count wait at 0 and a zero-count signal at 255 are no-ops
+  sem_write(6, 255, AXI_RESP_OKAY, "sem 6 to 255");
+  void'(post_desc(0, job(OP_STORE, 3, STATUS_OK, 0, sem_use(0, 0), '0, sem_use(6, 0))));
+  doorbell(0);
+  wait_records(1);
+  status_expect(0, 0, STATUS_OK);
+  sem_expect(6, 255, "zero signal at 255");
+  sem_expect(0, 0, "zero wait at 0");
+
+  // A wait of 255 against 254 holds until the host adds one
+  sem_write(7, 254, AXI_RESP_OKAY, "sem 7 to 254");
+  void'(post_desc(0, job(OP_QUANT, 3, STATUS_OK, 0, sem_use(7, 255))));
+  doorbell(0);
+  ticks(50);
+  check(seen_records == 1, "wait of 255 holds at 254");
+  sem_write(7, 1, AXI_RESP_OKAY, "sem 7 to 255");
+  wait_records(2);
+  sem_expect(7, 0, "255 consumed");
+
+  // An overflow applies neither signal
+  void'(post_desc(
+      0,
+      job(
+          OP_VECTOR, 3, STATUS_OK, 0, '0, '0, sem_use(8, 1), sem_use(6, 1)
+      ),
+      int'(STATUS_SEM_OVERFLOW)
+  ));
+  doorbell(0);
+  wait_records(3);
+  status_expect(0, 2, STATUS_SEM_OVERFLOW);
+  sem_expect(8, 0, "no signal applied on overflow");
+  sem_expect(6, 255, "overflowing semaphore unchanged");
+  ring_status_expect(0, 1, 0, 1, 1);
+  read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_SEM_OVERFLOW), 16'd2}, "RING_ERROR");
+
+  // Waits at 1 on two semaphores both consumed by one dispatch
+  resume(0, 1, AXI_RESP_OKAY, "resume after overflow");
+  sem_write(9, 1, AXI_RESP_OKAY, "sem 9 to 1");
+  sem_write(10, 1, AXI_RESP_OKAY, "sem 10 to 1");
+  void'(post_desc(0, job(OP_LOAD, 3, STATUS_OK, 0, sem_use(9, 1), sem_use(10, 1))));
+  void'(post_desc(0, job(OP_LOAD, 3, STATUS_OK, 0, sem_use(9, 1))));
+  doorbell(0);
+  wait_records(4);
+  ticks(40);
+  check(seen_records == 4, "second waiter at 0 holds");
+  sem_expect(9, 0, "sem 9 consumed");
+  sem_expect(10, 0, "sem 10 consumed");
+  sem_write(9, 1, AXI_RESP_OKAY, "release");
+  wait_records(5);
+  all_records_check();
+endtask
+
+task automatic test_duplicates();
+  sem_ref_t disabled;
+  $display("test_duplicates");
+  reset_all();
+  ring_setup(0, 3);
+  sem_write(2, 2, AXI_RESP_OKAY, "sem 2 to 2");
+  void'(post_desc(0, job(OP_LOAD, 3, STATUS_OK, 0, sem_use(2, 1), sem_use(2, 1), sem_use(5, 1))));
+  void'(post_desc(0, job(OP_GEMM, 3, STATUS_OK, 0, '0, '0, sem_use(6, 1))));
+  doorbell(0);
+  wait_records(1);
+  ticks(30);
+  status_expect(0, 0, STATUS_INVALID);
+  check(!start_cycle.exists(key(0, 0)), "invalid descriptor never reaches an engine");
+  check(!start_cycle.exists(key(0, 1)), "halted ring dispatches nothing");
+  ring_status_expect(0, 1, 0, 0, 1);
+  read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_INVALID), 16'd0},
+              "RING_ERROR duplicate waits");
+  sem_expect(2, 2, "invalid descriptor consumes no wait");
+  sem_expect(5, 0, "invalid descriptor signals nothing");
+  resume(0, 0, AXI_RESP_SLVERR, "resume with a wrong count");
+  resume(0, 1, AXI_RESP_OKAY, "resume with the count");
+  wait_records(2);
+  status_expect(0, 1, STATUS_OK);
+  sem_expect(6, 1, "resumed job signals");
+
+  disabled = sem_use(2, 1);
+  disabled.enable = 1'b0;
+  void'(post_desc(0, job(OP_STORE, 3, STATUS_OK, 0, '0, '0, sem_use(7, 1), sem_use(7, 2))));
+  void'(post_desc(
+      0, job(OP_STORE, 3, STATUS_OK, 0, sem_use(2, 1), disabled, disabled, sem_use(11, 1))
+  ));
+  doorbell(0);
+  wait_records(3);
+  ticks(20);
+  status_expect(0, 2, STATUS_INVALID);
+  read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_INVALID), 16'd2},
+              "RING_ERROR duplicate signals");
+  sem_expect(7, 0, "duplicate signals apply nothing");
+  resume(0, 2, AXI_RESP_OKAY, "resume again");
+  wait_records(4);
+  status_expect(0, 3, STATUS_OK);
+  sem_expect(2, 1, "a disabled duplicate is ignored");
+  sem_expect(11, 1, "signal beside a disabled duplicate");
+
+  // A descriptor that fails at the head does not wait for its semaphores
+  void'(post_desc(0, job(OP_GEMM, 3, STATUS_OK, 0, sem_use(12, 1), sem_use(12, 1))));
+  doorbell(0);
+  wait_records(5);
+  status_expect(0, 4, STATUS_INVALID);
+  ring_status_expect(0, 1, 0, 1, 3);
+  sem_expect(12, 0, "unmet waits of an invalid descriptor");
+  all_records_check();
+endtask
+
+task automatic test_fence();
+  int unsigned a;
+  int unsigned b;
+  int unsigned f;
+  int unsigned c;
+  $display("test_fence");
+  reset_all();
+  ring_setup(0, 3);
+  a = post_desc(0, job(OP_LOAD, 80));
+  b = post_desc(0, job(OP_GEMM, 20, STATUS_OK, 0, '0, '0, sem_use(4, 1)));
+  f = post_desc(0, job(OP_FENCE, 0, STATUS_OK, 1, sem_use(4, 1)));
+  c = post_desc(0, job(OP_STORE, 5));
+  doorbell(0);
+  wait_records(4);
+  check(start_cycle[key(0, c)] > done_cycle[key(0, a)], "job behind the fence starts after A");
+  check(start_cycle[key(0, c)] > done_cycle[key(0, b)], "job behind the fence starts after B");
+  check(record_cycle[key(0, f)] > record_cycle[key(0, a)], "fence record after A");
+  check(record_cycle[key(0, f)] > record_cycle[key(0, b)], "fence record after B");
+  check(start_cycle[key(0, b)] < done_cycle[key(0, a)], "no fence between A and B");
+  sem_expect(4, 0, "fence consumed its wait");
+
+  // A SYNC signals at its completion and releases a waiter on another ring
+  ring_setup(1, 2);
+  void'(post_desc(1, job(OP_QUANT, 5, STATUS_OK, 0, sem_use(13, 2))));
+  doorbell(1);
+  ticks(40);
+  check(!start_cycle.exists(key(1, 0)), "waiter holds before the SYNC");
+  // With the record port always ready, the record goes out in the cycle after the signal
+  dram_ready_pct = 100;
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 0, '0, '0, sem_use(13, 2), sem_use(14, 1))));
+  doorbell(0);
+  wait_records(6);
+  check(start_cycle.exists(key(1, 0)) && start_cycle[key(1, 0)] > record_cycle[key(0, 4)],
+        "waiter starts after the SYNC completes");
+  dram_ready_pct = 80;
+  sem_expect(13, 0, "SYNC signal consumed");
+  sem_expect(14, 1, "second SYNC signal");
+  all_records_check();
+endtask
+
+task automatic test_priority();
+  $display("test_priority");
+  reset_all();
+  engine_ready_pct = 100;
+  for (int r = 0; r < RINGS; r++) ring_setup(r, 2);
+  for (int r = RINGS - 1; r >= 0; r--) begin
+    void'(post_desc(r, job(OP_LOAD, 5, STATUS_OK, 0, sem_use(0, 1))));
+    doorbell(r);
+  end
+  ticks(60);
+  check(seen_records == 0, "nothing runs before the semaphore");
+  sem_write(0, 4, AXI_RESP_OKAY, "release all four");
+  wait_records(4);
+  for (int r = 1; r < RINGS; r++) begin
+    check(start_cycle[key(r-1, 0)] < start_cycle[key(r, 0)], $sformatf(
+          "ring %0d dispatched before ring %0d", r - 1, r));
+  end
+  engine_ready_pct = 80;
+  all_records_check();
+endtask
+
+task automatic test_two_ring_errors();
+  $display("test_two_ring_errors");
+  reset_all();
+  ring_setup(0, 2);
+  ring_setup(1, 2);
+  write_ok(REG_IRQ_ENABLE, 32'hF0);
+  engine_ready_pct = 100;
+  void'(post_desc(0, job(OP_LOAD, 30, STATUS_DECERR)));
+  void'(post_desc(1, job(OP_STORE, 30, STATUS_SLVERR)));
+  doorbell(0);
+  doorbell(1);
+  wait_records(2);
+  poll_reg(reg_ring(1, R_CQ_TAIL), 32'hFFFF, 32'd1, "CQ_TAIL of ring 1");
+  poll_reg(reg_ring(0, R_CQ_TAIL), 32'hFFFF, 32'd1, "CQ_TAIL of ring 0");
+  read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_DECERR), 16'd0}, "RING_ERROR of ring 0");
+  read_expect(reg_ring(1, R_ERROR), {8'h0, 8'(STATUS_SLVERR), 16'd0}, "RING_ERROR of ring 1");
+  ring_status_expect(0, 1, 0, 1, 1);
+  ring_status_expect(1, 1, 0, 1, 1);
+  read_expect(REG_IRQ_STATUS, 32'h30, "error status of rings 0 and 1");
+  check(irq_error && !irq_done, "irq_error pin");
+  read_expect(REG_STATUS, {15'b0, 1'b1, 16'h0003}, "STATUS halted rings");
+  write_ok(REG_IRQ_STATUS, 32'h10);
+  read_expect(REG_IRQ_STATUS, 32'h20, "ring 0 error cleared");
+  check(irq_error, "irq_error stays for ring 1");
+  write_ok(REG_IRQ_STATUS, 32'h20);
+  check(!irq_error, "irq_error drops");
+  engine_ready_pct = 80;
+  all_records_check();
+endtask
+
+// A failed producer on ring 0 strands a consumer on ring 1 until the host halts and aborts both
+task automatic test_stranded_consumer();
+  logic [31:0] data;
+  $display("test_stranded_consumer");
+  reset_all();
+  ring_setup(0, 2);
+  ring_setup(1, 2);
+  void'(post_desc(0, job(OP_LOAD, 20, STATUS_DECERR, 0, '0, '0, sem_use(4, 1))));
+  void'(post_desc(0, job(OP_STORE, 5, STATUS_OK, 1, sem_use(9, 1))));
+  void'(post_desc(1, job(OP_GEMM, 5, STATUS_OK, 1, sem_use(4, 1))));
+  void'(post_desc(1, job(OP_QUANT, 5)));
+  doorbell(0);
+  doorbell(1);
+  wait_records(1);
+  ticks(40);
+  status_expect(0, 0, STATUS_DECERR);
+  ring_status_expect(1, 0, 0, 0, 0);
+  check(!start_cycle.exists(key(1, 0)), "consumer never starts");
+  write_ok(reg_ring(1, R_CTRL), 32'h1);
+  ring_status_expect(1, 1, 0, 0, 0);
+  read_expect(reg_ring(1, R_HEAD), 32'd0, "halted consumer ring head");
+  for (int i = 0; i < 2; i++) expect_only(1, i, STATUS_ABORTED);
+  expect_only(0, 1, STATUS_ABORTED);
+  write_ok(reg_ring(1, R_CTRL), 32'h4);
+  write_ok(reg_ring(0, R_CTRL), 32'h4);
+  wait_records(4);
+  poll_reg(reg_ring(1, R_STATUS), 32'h7, 32'h5, "ring 1 halted and empty after abort");
+  poll_reg(reg_ring(0, R_STATUS), 32'hFF07, 32'h0105, "ring 0 halted, empty, one error");
+  read_expect(REG_IRQ_STATUS, 32'h13, "done for aborts with irq on both rings, error for ring 0");
+  sem_expect(4, 0, "failed producer signals nothing");
+  check(!start_cycle.exists(key(1, 1)), "aborted job never runs");
+  // Both rings are usable again after a resume
+  resume(1, 0, AXI_RESP_OKAY, "resume ring 1");
+  resume(0, 1, AXI_RESP_OKAY, "resume ring 0");
+  consume_all(0);
+  consume_all(1);
+  void'(post_desc(1, job(OP_QUANT, 5)));
+  void'(post_desc(0, job(OP_QUANT, 5)));
+  doorbell(1);
+  doorbell(0);
+  wait_records(6);
+  read_reg(REG_STATUS, data);
+  all_records_check();
+endtask
+
+task automatic test_second_error();
+  $display("test_second_error");
+  reset_all();
+  ring_setup(0, 3);
+  void'(post_desc(0, job(OP_GEMM, 30, STATUS_DECERR)));
+  void'(post_desc(0, job(OP_QUANT, 50, STATUS_SLVERR)));
+  void'(post_desc(0, job(OP_LOAD, 5, STATUS_OK, 0, sem_use(5, 1))));
+  doorbell(0);
+  wait_records(2);
+  ticks(10);
+  ring_status_expect(0, 1, 0, 0, 2);
+  read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_SLVERR), 16'd1}, "last failing descriptor");
+  resume(0, 1, AXI_RESP_SLVERR, "resume with the stale count");
+  ring_status_expect(0, 1, 0, 0, 2);
+  resume(0, 2, AXI_RESP_OKAY, "resume with the current count");
+  ring_status_expect(0, 0, 0, 0, 2);
+  sem_write(5, 1, AXI_RESP_OKAY, "release the third job");
+  wait_records(3);
+  status_expect(0, 2, STATUS_OK);
+  all_records_check();
+endtask
+
+task automatic test_fetch_error();
+  logic [AXI_ADDR_W-1:0] bad;
+  logic [1:0] resp;
+  $display("test_fetch_error");
+  reset_all();
+  ring_setup(0, 3);
+  void'(post_desc(0, job(OP_LOAD, 5, STATUS_OK, 0, sem_use(3, 1))));
+  void'(post_desc(0, job(OP_GEMM, 5), int'(STATUS_FETCH_DECERR)));
+  void'(post_desc(0, job(OP_STORE, 5)));
+  bad = desc_addr(0, 1);
+  fetch_inject[bad] = AXI_RESP_DECERR;
+  fetch_cycle.delete();
+  doorbell(0);
+  ticks(60);
+  check(fetch_cycle.exists(bad), "second descriptor prefetched while the first waits");
+  check(seen_records == 0, "nothing completes before the semaphore");
+  axil_write(reg_sem(3), 32'd1, resp);
+  check(fetch_cycle.exists(bad) && fetch_cycle[bad] < cycle - 10, "fetch error held from early on");
+  wait_records(2);
+  ticks(20);
+  status_expect(0, 0, STATUS_OK);
+  status_expect(0, 1, STATUS_FETCH_DECERR);
+  check(!start_cycle.exists(key(0, 2)), "ring halts at the fetch error");
+  ring_status_expect(0, 1, 0, 0, 1);
+  read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_FETCH_DECERR), 16'd1}, "RING_ERROR fetch");
+  resume(0, 1, AXI_RESP_OKAY, "resume after the fetch error");
+  wait_records(3);
+  status_expect(0, 2, STATUS_OK);
+
+  // SLVERR on a descriptor at the head
+  void'(post_desc(0, job(OP_STORE, 5), int'(STATUS_FETCH_SLVERR)));
+  fetch_inject[desc_addr(0, 3)] = AXI_RESP_SLVERR;
+  doorbell(0);
+  wait_records(4);
+  ring_status_expect(0, 1, 0, 1, 2);
+  all_records_check();
+endtask
+
+task automatic test_cq_full();
+  logic [31:0] head;
+  $display("test_cq_full");
+  reset_all();
+  ring_setup(0, 2);
+  for (int i = 0; i < 4; i++) void'(post_desc(0, job(OP_LOAD, 3)));
+  doorbell(0);
+  wait_records(4);
+  poll_reg(reg_ring(0, R_CQ_TAIL), 32'hFFFF, 32'd4, "CQ_TAIL full");
+  for (int i = 0; i < 3; i++) void'(post_desc(0, job(OP_VECTOR, 3)));
+  doorbell(0);
+  ticks(100);
+  check(seen_records == 4, "no record while the queue is full");
+  read_reg(reg_ring(0, R_HEAD), head);
+  check(head == 4, "no descriptor taken while the queue is full");
+  write_expect(reg_ring(0, R_CQ_HEAD), 32'd5, AXI_RESP_SLVERR, "CQ_HEAD past CQ_TAIL");
+  host_cq_head[0] = 2;
+  write_ok(reg_ring(0, R_CQ_HEAD), 32'd2);
+  wait_records(6);
+  ticks(60);
+  check(seen_records == 6, "two slots freed, two records");
+  write_expect(reg_ring(0, R_CQ_HEAD), 32'd1, AXI_RESP_SLVERR, "CQ_HEAD moving back");
+  host_cq_head[0] = 3;
+  write_ok(reg_ring(0, R_CQ_HEAD), 32'd3);
+  wait_records(7);
+  all_records_check();
+endtask
+
+task automatic test_cq_error();
+  $display("test_cq_error");
+  reset_all();
+  ring_setup(2, 3);
+  write_ok(REG_IRQ_ENABLE, 32'hFF);
+  record_inject[key(2, 1)] = AXI_RESP_SLVERR;
+  void'(post_desc(2, job(OP_LOAD, 2)));
+  void'(post_desc(2, job(OP_GEMM, 60, STATUS_OK, 1)));
+  void'(post_desc(2, job(OP_STORE, 2, STATUS_OK, 1, sem_use(8, 1))));
+  doorbell(2);
+  wait_records(2);
+  poll_reg(reg_ring(2, R_CQ_TAIL), 32'hFFFF, 32'd2, "CQ_TAIL counts the failed record");
+  ring_status_expect(2, 1, 0, 0, 1);
+  read_expect(reg_ring(2, R_ERROR), {8'h0, 8'(STATUS_CQ_SLVERR), 16'd1}, "RING_ERROR of the write");
+  read_expect(REG_IRQ_STATUS, 32'h40, "no done for a lost record");
+  resume(2, 1, AXI_RESP_OKAY, "resume after the record error");
+  sem_write(8, 1, AXI_RESP_OKAY, "release");
+  wait_records(3);
+  poll_reg(REG_IRQ_STATUS, 32'hFF, 32'h44, "done after the good record");
+  record_inject.delete();
+  all_records_check();
+endtask
+
+task automatic test_pwr();
+  logic [31:0] data;
+  $display("test_pwr");
+  reset_all();
+  ring_setup(0, 2);
+  host_gap_max   = 0;
+
+  // An address accepted before the close still gets its data accepted
+  s_axil_awaddr  = REG_IRQ_ENABLE;
+  s_axil_awvalid = 1'b1;
+  @(negedge clk);
+  while (!s_axil_awready) @(negedge clk);
+  tick();
+  s_axil_awvalid = 1'b0;
+  pwr_cmd_axil_close = 1'b1;
+  s_axil_araddr = REG_ID;
+  s_axil_arvalid = 1'b1;
+  @(negedge clk);
+  check(cmd_pwr_axil_busy, "busy with an address held");
+  check(!s_axil_arready, "closed port takes no new read");
+  tick();
+  s_axil_wdata  = 32'h3;
+  s_axil_wstrb  = 4'hF;
+  s_axil_wvalid = 1'b1;
+  @(negedge clk);
+  check(s_axil_wready, "data of an accepted address is taken while closed");
+  tick();
+  s_axil_wvalid = 1'b0;
+  s_axil_bready = 1'b1;
+  @(negedge clk);
+  while (!s_axil_bvalid) @(negedge clk);
+  check(s_axil_bresp == AXI_RESP_OKAY, "write completes while closed");
+  tick();
+  s_axil_bready = 1'b0;
+  @(negedge clk);
+  check(!cmd_pwr_axil_busy, "not busy once the response is taken");
+  check(!s_axil_arready, "read still held off");
+  tick();
+  pwr_cmd_axil_close = 1'b0;
+  @(negedge clk);
+  while (!s_axil_arready) @(negedge clk);
+  tick();
+  s_axil_arvalid = 1'b0;
+  s_axil_rready  = 1'b1;
+  @(negedge clk);
+  while (!s_axil_rvalid) @(negedge clk);
+  check(s_axil_rdata == 32'h435A_4E31, "read after the port opens");
+  tick();
+  s_axil_rready = 1'b0;
+  read_expect(REG_IRQ_ENABLE, 32'h3, "write made while closed");
+
+  // Stopped: nothing accepted, nothing fetched
+  pwr_cmd_stop   = 1'b1;
+  s_axil_araddr  = REG_ID;
+  s_axil_arvalid = 1'b1;
+  s_axil_awaddr  = REG_ID;
+  s_axil_awvalid = 1'b1;
+  s_axil_wvalid  = 1'b1;
+  for (int i = 0; i < 10; i++) begin
+    @(negedge clk);
+    check(!s_axil_arready && !s_axil_awready && !s_axil_wready, "stopped port accepts nothing");
+  end
+  tick();
+  s_axil_arvalid = 1'b0;
+  s_axil_awvalid = 1'b0;
+  s_axil_wvalid  = 1'b0;
+  pwr_cmd_stop   = 1'b0;
+  tick();
+
+  // Idle and active follow the work
+  engine_hold[ENGINE_LOAD] = 1;
+  void'(post_desc(0, job(OP_LOAD, 3)));
+  doorbell(0);
+  ticks(20);
+  @(negedge clk);
+  check(!cmd_pwr_idle && cmd_pwr_active, "busy while a job waits");
+  tick();
+  engine_hold[ENGINE_LOAD] = 0;
+  wait_records(1);
+  ticks(30);
+  @(negedge clk);
+  check(cmd_pwr_idle && !cmd_pwr_active, "idle after the record response");
+  tick();
+  host_gap_max = 2;
+  all_records_check();
+endtask
+
+task automatic test_reset_midtraffic();
+  $display("test_reset_midtraffic");
+  reset_all();
+  for (int r = 0; r < RINGS; r++) begin
+    ring_setup(r, 3);
+    for (int i = 0; i < 6; i++)
+    void'(post_desc(r, job(4'($urandom_range(5, 1)), $urandom_range(60, 5))));
+    doorbell(r);
+  end
+  ticks($urandom_range(60, 10));
+  #3;
+  rst_n = 1'b0;
+  s_axil_awvalid = 1'b0;
+  s_axil_wvalid = 1'b0;
+  s_axil_arvalid = 1'b0;
+  ticks(3);
+  model_reset();
+
+  // Release, with a read presented in the release cycle
+  rst_n = 1'b1;
+  release_cycle = 1'b1;
+  s_axil_araddr = reg_ring(0, R_TAIL);
+  s_axil_arvalid = 1'b1;
+  s_axil_rready = 1'b1;
+  @(posedge clk);
+  release_cycle = 1'b0;
+  #1;
+  @(negedge clk);
+  check(s_axil_arready, "read accepted in the first cycle after release");
+  tick();
+  s_axil_arvalid = 1'b0;
+  @(negedge clk);
+  while (!s_axil_rvalid) @(negedge clk);
+  check(s_axil_rdata == 0 && s_axil_rresp == AXI_RESP_OKAY, "ring state is reset");
+  tick();
+  s_axil_rready = 1'b0;
+  read_expect(REG_ID, 32'h435A_4E31, "ID after reset");
+  sem_expect(0, 0, "semaphores reset");
+  ring_setup(0, 3);
+  void'(post_desc(0, job(OP_GEMM, 5)));
+  doorbell(0);
+  wait_records(1);
+  all_records_check();
+endtask
+
+// Random job graphs. Every semaphore is waited on only by its owning ring (sem mod 4), and each
+// wait takes tokens signalled by jobs earlier in one global order, so the graph cannot deadlock
+// while every job succeeds. With errors, failed producers strand their consumers; the host then
+// halts every ring, aborts what is left and resumes, as software would.
+task automatic test_random(int unsigned jobs, int unsigned round, bit with_errors);
+  desc_t plan[RINGS][$];
+  int tokens[SEMS];
+  bit posting_done;
+  bit stop;
+  int unsigned recoveries;
+  semaphore post_lock;
+  $display("test_random round=%0d jobs=%0d errors=%0d", round, jobs, with_errors);
+  reset_all();
+  post_lock = new(1);
+  recoveries = 0;
+  engine_ready_pct = $urandom_range(100, 30);
+  dram_ready_pct = $urandom_range(100, 30);
+  dram_delay_max = $urandom_range(40, 1);
+  host_gap_max = $urandom_range(3, 0);
+  for (int r = 0; r < RINGS; r++) ring_setup(r, $urandom_range(4, 1));
+  for (int s = 0; s < SEMS; s++) tokens[s] = 0;
+  if (with_errors) begin
+    for (int r = 0; r < RINGS; r++) begin
+      for (int i = 0; i < jobs; i++) begin
+        if ($urandom_range(99) < 2) record_inject[key(r, i)] = axi_resp_e'($urandom_range(3, 2));
+      end
+    end
+  end
+
+  for (int i = 0; i < jobs; i++) begin
+    int unsigned ring;
+    int unsigned pick;
+    logic [3:0] opcode;
+    status_e status;
+    sem_ref_t waits[2];
+    sem_ref_t signals[2];
+    ring   = $urandom_range(RINGS - 1);
+    pick   = $urandom_range(99);
+    opcode = (pick < 8) ? 4'(OP_SYNC) : (pick < 14) ? 4'(OP_FENCE) : 4'($urandom_range(5, 1));
+    status = STATUS_OK;
+    if (with_errors && $urandom_range(99) < 6) begin
+      case ($urandom_range(
+          3
+      ))
+        0: status = STATUS_SLVERR;
+        1: status = STATUS_DECERR;
+        2: status = STATUS_INVALID;
+        default: status = STATUS_VPU_FAULT;
+      endcase
+    end
+    waits[0]   = '0;
+    waits[1]   = '0;
+    signals[0] = '0;
+    signals[1] = '0;
+    for (int w = 0; w < 2; w++) begin
+      int unsigned sem;
+      sem = ring + RINGS * $urandom_range(3);
+      if ($urandom_range(
+              1
+          ) == 1 && tokens[sem] > 0 && !(w == 1 && waits[0].enable && waits[0].sem == sem)) begin
+        int unsigned count;
+        count = $urandom_range((tokens[sem] < 3) ? tokens[sem] : 3, 1);
+        waits[w] = sem_use(sem, count);
+        tokens[sem] -= count;
+      end
+    end
+    if (opcode != OP_SYNC && opcode != OP_FENCE) begin
+      for (int g = 0; g < 2; g++) begin
+        int unsigned sem;
+        int unsigned count;
+        sem   = $urandom_range(SEMS - 1);
+        count = $urandom_range(3, 1);
+        if ($urandom_range(
+                1
+            ) == 1 && tokens[sem] + count <= 200 &&
+                !(g == 1 && signals[0].enable && signals[0].sem == sem)) begin
+          signals[g] = sem_use(sem, count);
+          tokens[sem] += count;
+        end
+      end
+    end
+    plan[ring].push_back(make_desc(
+                         opcode,
+                         1'($urandom_range(
+                             1
+                         )),
+                         waits[0],
+                         waits[1],
+                         signals[0],
+                         signals[1],
+                         ring,
+                         0,
+                         status,
+                         $urandom_range(
+                             50, 1)
+                         ));
+  end
+
+  sem_check_on = 1;
+  posting_done = 0;
+  stop = 0;
+  fork
+    // Host posting within each ring's free space
+    begin
+      while (!posting_done) begin
+        posting_done = 1;
+        for (int r = 0; r < RINGS; r++) begin
+          if (plan[r].size() > 0) begin
+            logic [31:0] head;
+            int unsigned room;
+            int unsigned batch;
+            posting_done = 0;
+            post_lock.get();
+            read_reg(reg_ring(r, R_HEAD), head);
+            room  = (1 << ring_size_log2[r]) - ((tail_model[r] - head[15:0]) & 16'hFFFF);
+            batch = $urandom_range(4, 1);
+            if (batch > room) batch = room;
+            if (batch > plan[r].size()) batch = plan[r].size();
+            if (batch > 0) begin
+              for (int i = 0; i < batch; i++) begin
+                int unsigned seq;
+                seq = post_desc(r, plan[r].pop_front());
+                if (with_errors) begin
+                  allow(r, seq, STATUS_ABORTED);
+                  if ($urandom_range(99) < 3) begin
+                    axi_resp_e resp;
+                    resp = axi_resp_e'($urandom_range(3, 2));
+                    fetch_inject[desc_addr(r, seq)] = resp;
+                    expect_only(
+                        r, seq,
+                        resp == AXI_RESP_SLVERR ? STATUS_FETCH_SLVERR : STATUS_FETCH_DECERR);
+                    allow(r, seq, STATUS_ABORTED);
+                  end
+                end
+              end
+              doorbell(r);
+            end
+            post_lock.put();
+          end
+        end
+        ticks($urandom_range(20));
+      end
+    end
+    // Host consuming records
+    begin
+      while (!stop) begin
+        for (int r = 0; r < RINGS; r++) begin
+          logic [31:0] cq_tail;
+          read_reg(reg_ring(r, R_CQ_TAIL), cq_tail);
+          if (cq_tail[15:0] != 16'(host_cq_head[r]) && $urandom_range(3) != 0) begin
+            int unsigned ahead;
+            int unsigned step;
+            ahead = (cq_tail[15:0] - host_cq_head[r]) & 16'hFFFF;
+            step = $urandom_range(ahead, 1);
+            host_cq_head[r] = host_cq_head[r] + step;
+            write_ok(reg_ring(r, R_CQ_HEAD), host_cq_head[r] & 16'hFFFF);
+          end
+        end
+        ticks($urandom_range(30));
+      end
+    end
+    // Recovery once nothing has completed for a while
+    begin
+      while (!stop) begin
+        tick();
+        if (with_errors && seen_records < expected_records && cycle - last_record_cycle > 1500) begin
+          logic [31:0] data;
+          post_lock.get();
+          recoveries++;
+          for (int r = 0; r < RINGS; r++) write_ok(reg_ring(r, R_CTRL), 32'h1);
+          for (int r = 0; r < RINGS; r++) begin
+            read_reg(reg_ring(r, R_HEAD), data);
+            for (int unsigned seq = data[15:0]; seq < tail_model[r]; seq++) begin
+              must_abort[key(r, seq)] = 1;
+            end
+            write_ok(reg_ring(r, R_CTRL), 32'h4);
+          end
+          while (seen_records < expected_records) tick();
+          for (int r = 0; r < RINGS; r++) begin
+            // A record write error still to come would change the count under the resume
+            poll_reg(reg_ring(r, R_CQ_TAIL), 32'hFFFF, tail_model[r] & 16'hFFFF,
+                     "every record answered");
+            poll_reg(reg_ring(r, R_STATUS), 32'h3, 32'h1, "abort finished");
+            read_reg(reg_ring(r, R_STATUS), data);
+            resume(r, data[15:8], AXI_RESP_OKAY, "resume after recovery");
+          end
+          post_lock.put();
+        end
+      end
+    end
+    // End when every descriptor has its record
+    begin
+      while (!posting_done || seen_records < expected_records) tick();
+      stop = 1;
+    end
+  join
+
+  for (int r = 0; r < RINGS; r++) begin
+    poll_reg(reg_ring(r, R_CQ_TAIL), 32'hFFFF, tail_model[r] & 16'hFFFF, "CQ_TAIL at the end");
+    read_expect(reg_ring(r, R_HEAD), tail_model[r] & 16'hFFFF, "RING_HEAD at the end");
+  end
+  all_records_check();
+
+  // Semaphores from the observed completions: signals of OK jobs less waits of dispatched ones
+  begin
+    int expected[SEMS];
+    for (int s = 0; s < SEMS; s++) expected[s] = 0;
+    foreach (posted[k]) begin
+      desc_t desc;
+      desc = posted[k];
+      check(got_status.exists(k) && ((got_status[k] == STATUS_ABORTED) == must_abort.exists(k)),
+            $sformatf(
+            "ring %0d seq %0d aborted exactly when it lay behind the halt",
+            k >> KEY_RING_SHIFT,
+            k & 24'hFF_FFFF
+            ));
+      if (was_dispatched(k)) begin
+        if (desc.sync.wait0.enable) expected[desc.sync.wait0.sem] -= desc.sync.wait0.count;
+        if (desc.sync.wait1.enable) expected[desc.sync.wait1.sem] -= desc.sync.wait1.count;
+      end
+      if (got_status.exists(k) && got_status[k] == STATUS_OK) begin
+        if (desc.sync.signal0.enable) expected[desc.sync.signal0.sem] += desc.sync.signal0.count;
+        if (desc.sync.signal1.enable) expected[desc.sync.signal1.sem] += desc.sync.signal1.count;
+      end
+    end
+    for (int s = 0; s < SEMS; s++) begin
+      check(expected[s] >= 0 && (with_errors || expected[s] == tokens[s]), $sformatf(
+            "semaphore %0d model %0d against plan %0d", s, expected[s], tokens[s]));
+      sem_expect(s, expected[s], "semaphore left over at the end");
+    end
+  end
+  if (with_errors) $display("  recoveries=%0d", recoveries);
+  ticks(4);
+  @(negedge clk);
+  check(with_errors || cmd_pwr_idle, "idle after the random graph");
+  tick();
+  record_inject.delete();
+  fetch_inject.delete();
+  sem_check_on = 0;
+  engine_ready_pct = 80;
+  dram_ready_pct = 80;
+  dram_delay_max = 10;
+  host_gap_max = 2;
+endtask
+
+task automatic run_tests();
+  test_registers();
+  test_basic();
+  test_sem_edges();
+  test_sem_dispatch_race();
+  test_sem_completion_race();
+  test_duplicates();
+  test_fence();
+  test_priority();
+  test_two_ring_errors();
+  test_stranded_consumer();
+  test_second_error();
+  test_fetch_error();
+  test_cq_full();
+  test_cq_error();
+  test_pwr();
+  test_reset_midtraffic();
+  for (int round = 0; round < 4; round++) test_random(250, round, 0);
+  for (int round = 0; round < 4; round++) test_random(250, round, 1);
+endtask

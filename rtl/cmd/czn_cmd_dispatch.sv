@@ -1,0 +1,244 @@
+// Ring arbitration and the engine job queues.
+// Each cycle we take at most one descriptor, from the lowest ring whose head can go: an engine
+// job into its engine's two-entry queue, a SYNC or FENCE, a descriptor that failed fetch or
+// decode, or one being aborted. Everything but an engine job goes straight to the completion
+// unit. Wait counts are checked against the semaphore values at the start of the cycle and
+// subtracted in the same cycle, so the next decision already sees the new values.
+module czn_cmd_dispatch
+  import czn_pkg::*;
+  import czn_cmd_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic       [  RINGS-1:0]            fetch_dispatch_valid,
+    input  logic       [  RINGS-1:0]            fetch_ring_caught_up,
+    input  desc_t      [  RINGS-1:0]            fetch_dispatch_desc,
+    input  desc_info_t [  RINGS-1:0]            fetch_dispatch_info,
+    input  sem_op_t    [  RINGS-1:0]            fetch_ring_wait0,
+    input  sem_op_t    [  RINGS-1:0]            fetch_ring_wait1,
+    input  logic       [  RINGS-1:0]            regs_ring_halted,
+    input  logic       [  RINGS-1:0]            regs_ring_aborting,
+    input  ring_ptr_t  [  RINGS-1:0]            regs_ring_abort_end,
+    input  ring_ptr_t  [  RINGS-1:0]            regs_ring_tail,
+    input  ring_ptr_t  [  RINGS-1:0]            regs_ring_cq_head,
+    input  ring_size_t [  RINGS-1:0]            regs_ring_size,
+    input  ring_ptr_t  [  RINGS-1:0]            cpl_ring_issued,
+    input  logic                                cpl_dispatch_tag_valid,
+    input  job_tag_t                            cpl_dispatch_tag,
+    output logic                                dispatch_cpl_alloc_valid,
+    output job_entry_t                          dispatch_cpl_alloc_entry,
+    input  logic                                cpl_dispatch_imm_ready,
+    output logic                                dispatch_cpl_imm_valid,
+    output cpl_entry_t                          dispatch_cpl_imm_entry,
+    input  logic       [   SEMS-1:0][SEM_W-1:0] sem_ring_count,
+    output logic       [  RINGS-1:0]            dispatch_sem_take,
+    output logic                                dispatch_fetch_take_valid,
+    output ring_idx_t                           dispatch_fetch_take_ring,
+    output ring_ptr_t  [  RINGS-1:0]            dispatch_ring_head,
+    output logic                                dispatch_regs_fail_valid,
+    output ring_idx_t                           dispatch_regs_fail_ring,
+    output ring_ptr_t                           dispatch_regs_fail_index,
+    output status_e                             dispatch_regs_fail_status,
+    output logic       [ENGINES-1:0]            cmd_engine_job_valid,
+    input  logic       [ENGINES-1:0]            engine_cmd_job_ready,
+    output job_t       [ENGINES-1:0]            cmd_engine_job,
+    output logic                                dispatch_cmd_queues_empty
+);
+
+  logic [RINGS-1:0][SEQ_W-1:0] seq_q;
+  ring_ptr_t [RINGS-1:0] head;
+  logic [RINGS-1:0] run;
+  logic [RINGS-1:0] cq_room_q;
+  logic [RINGS-1:0] room_now;
+  logic [RINGS-1:0] room_after;
+  logic [RINGS-1:0] abort;
+  logic [RINGS-1:0] take;
+  logic [RINGS-1:0] taken;
+  logic take_valid;
+  ring_idx_t winner;
+  desc_t winner_desc;
+  desc_info_t winner_info;
+  logic winner_abort;
+  logic [ENGINES-1:0] queue_push_valid;
+  logic [ENGINES-1:0] queue_push_ready;
+  logic [ENGINES-1:0][$clog2(ENGINE_QUEUE_DEPTH+1)-1:0] queue_level;
+  job_t queue_push_data;
+  logic [2**$bits(engine_e)-1:0] queue_room;
+
+  // Every semaphore is compared while the index is decoded, to keep the mux off the compare
+  function automatic logic wait_met(sem_op_t wait_op, logic [SEMS-1:0][SEM_W-1:0] count);
+    logic met;
+    met = 1'b0;
+    for (int s = 0; s < SEMS; s++) begin
+      if ((wait_op.sem == SEM_IDX_W'(s)) && (count[s] >= wait_op.count)) met = 1'b1;
+    end
+    return !wait_op.enable || met;
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      head[r] = seq_q[r][RING_PTR_W-1:0];
+    end
+  end
+
+  // Opcodes map only onto the five engines, and the padding keeps the lookup in range
+  assign queue_room = $bits(queue_room)'(queue_push_ready);
+
+  // Per-ring readiness
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      logic has_work;
+      logic waits_ok;
+      logic fence_ok;
+      desc_kind_e kind;
+      engine_e engine;
+      kind = fetch_dispatch_info[r].kind;
+      engine = fetch_dispatch_info[r].engine;
+      has_work = (regs_ring_tail[r] != head[r]);
+      waits_ok = wait_met(fetch_ring_wait0[r], sem_ring_count) &&
+          wait_met(fetch_ring_wait1[r], sem_ring_count);
+      fence_ok = (cpl_ring_issued[r] == head[r]);
+      run[r] = 1'b0;
+      if (has_work && fetch_dispatch_valid[r] && cq_room_q[r] && !regs_ring_halted[r]) begin
+        case (kind)
+          KIND_ENGINE: run[r] = waits_ok && queue_room[engine] && cpl_dispatch_tag_valid;
+          KIND_SYNC: run[r] = waits_ok && cpl_dispatch_imm_ready;
+          KIND_FENCE: run[r] = waits_ok && fence_ok && cpl_dispatch_imm_ready;
+          default: run[r] = cpl_dispatch_imm_ready;
+        endcase
+      end
+      abort[r] = regs_ring_aborting[r] && (head[r] != regs_ring_abort_end[r]) &&
+          (fetch_dispatch_valid[r] || fetch_ring_caught_up[r]) && cq_room_q[r] &&
+          cpl_dispatch_imm_ready;
+      take[r] = run[r] || abort[r];
+    end
+  end
+
+  // Lowest ring wins
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      logic lower;
+      lower = 1'b0;
+      for (int q = 0; q < r; q++) lower = lower || take[q];
+      taken[r] = take[r] && !lower;
+    end
+  end
+
+  always_comb begin
+    winner = '0;
+    for (int r = RINGS - 1; r >= 0; r--) begin
+      if (take[r]) begin
+        winner = RING_W'(r);
+      end
+    end
+  end
+
+  assign take_valid   = |take;
+  assign winner_desc  = fetch_dispatch_desc[winner];
+  assign winner_info  = fetch_dispatch_info[winner];
+  assign winner_abort = abort[winner];
+
+  // Completion-queue reservation
+  // Room for the next record is worked out a cycle ahead from the head after this cycle's take.
+  // CQ_HEAD is used as it was before any write in this cycle. A write only adds room, so the
+  // one-cycle lag is on the safe side.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      ring_ptr_t reserved;
+      reserved = head[r] - regs_ring_cq_head[r];
+      room_now[r] = ({1'b0, reserved} < ring_entries(regs_ring_size[r]));
+      room_after[r] = ({1'b0, reserved} + 1'b1 < ring_entries(regs_ring_size[r]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_room_q <= '1;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        cq_room_q[r] <= taken[r] ? room_after[r] : room_now[r];
+      end
+    end
+  end
+
+  // Ring sequence counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (taken[r]) begin
+          seq_q[r] <= seq_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dispatch_ring_head = head;
+  assign dispatch_fetch_take_valid = take_valid;
+  assign dispatch_fetch_take_ring = winner;
+
+  // Completion entry for the taken descriptor
+  always_comb begin
+    job_entry_t entry;
+    entry.ring = winner;
+    entry.seq = seq_q[winner];
+    entry.irq = winner_desc.ctrl.irq;
+    entry.signal0 = sem_op(winner_desc.sync.signal0);
+    entry.signal1 = sem_op(winner_desc.sync.signal1);
+
+    dispatch_cpl_alloc_valid = take_valid && !winner_abort && (winner_info.kind == KIND_ENGINE);
+    dispatch_cpl_alloc_entry = entry;
+
+    dispatch_cpl_imm_valid = take_valid && (winner_abort || (winner_info.kind != KIND_ENGINE));
+    dispatch_cpl_imm_entry.job = entry;
+    dispatch_cpl_imm_entry.counted = !winner_abort && (winner_info.kind == KIND_FAIL);
+    if (winner_abort) begin
+      dispatch_cpl_imm_entry.status = STATUS_ABORTED;
+    end else if (winner_info.kind == KIND_FAIL) begin
+      dispatch_cpl_imm_entry.status = winner_info.status;
+    end else begin
+      dispatch_cpl_imm_entry.status = STATUS_OK;
+    end
+  end
+
+  // Semaphore waits
+  // One-hot ring whose waits are consumed, found beside the winner rather than from it
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      dispatch_sem_take[r] = taken[r] && run[r] && (fetch_dispatch_info[r].kind != KIND_FAIL);
+    end
+  end
+
+  // Head failures halt the ring in the next cycle
+  assign dispatch_regs_fail_valid = take_valid && !winner_abort && (winner_info.kind == KIND_FAIL);
+  assign dispatch_regs_fail_ring = winner;
+  assign dispatch_regs_fail_index = head[winner];
+  assign dispatch_regs_fail_status = winner_info.status;
+
+  // Engine job queues
+  assign queue_push_data.tag = cpl_dispatch_tag;
+  assign queue_push_data.desc = winner_desc;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_queue
+    assign queue_push_valid[e] = dispatch_cpl_alloc_valid && (winner_info.engine == engine_e'(e));
+
+    czn_fifo #(
+        .WIDTH($bits(job_t)),
+        .DEPTH(ENGINE_QUEUE_DEPTH)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(queue_push_valid[e]),
+        .push_ready(queue_push_ready[e]),
+        .push_data(queue_push_data),
+        .pop_valid(cmd_engine_job_valid[e]),
+        .pop_ready(engine_cmd_job_ready[e]),
+        .pop_data(cmd_engine_job[e]),
+        .level(queue_level[e])
+    );
+  end
+
+  assign dispatch_cmd_queues_empty = (queue_level == '0);
+
+endmodule

@@ -1,0 +1,95 @@
+// Dispatch checks: one take a cycle, no queue overflow, stable job outputs
+module czn_cmd_dispatch_chk
+  import czn_pkg::*;
+  import czn_cmd_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic      [  RINGS-1:0] take,
+    input logic                    take_valid,
+    input ring_idx_t               winner,
+    input logic      [  RINGS-1:0] regs_ring_halted,
+    input logic      [  RINGS-1:0] abort,
+    input logic      [ENGINES-1:0] queue_push_valid,
+    input logic      [ENGINES-1:0] queue_push_ready,
+    input logic      [ENGINES-1:0] cmd_engine_job_valid,
+    input logic      [ENGINES-1:0] engine_cmd_job_ready,
+    input job_t      [ENGINES-1:0] cmd_engine_job
+);
+
+  logic one_push;
+  logic winner_allowed;
+  logic queues_safe;
+  logic [ENGINES-1:0] held;
+  job_t [ENGINES-1:0] held_job_q;
+  logic [ENGINES-1:0] held_q;
+  // Read only by the formal properties, which have no $stable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic jobs_stable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign one_push = ((queue_push_valid & (queue_push_valid - 1'b1)) == '0);
+  assign winner_allowed = !take_valid ||
+      (take[winner] && (!regs_ring_halted[winner] || abort[winner]));
+  assign queues_safe = ((queue_push_valid & ~queue_push_ready) == '0);
+  assign held = cmd_engine_job_valid & ~engine_cmd_job_ready;
+
+  // A job offered and not taken must be offered again unchanged
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_job_q <= cmd_engine_job;
+  end
+
+  always_comb begin
+    jobs_stable = 1'b1;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (held_q[e] && !(cmd_engine_job_valid[e] && (cmd_engine_job[e] == held_job_q[e]))) begin
+        jobs_stable = 1'b0;
+      end
+    end
+  end
+
+`ifndef FORMAL
+  one_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n) one_push)
+  else $error("more than one job dispatched in a cycle");
+
+  halted_ring_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) winner_allowed)
+  else $error("a halted ring was taken from without an abort");
+
+  queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queues_safe)
+  else $error("an engine job queue was pushed while full");
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    job_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_engine_job_valid[e] && !engine_cmd_job_ready[e] |=>
+        cmd_engine_job_valid[e] && $stable(
+        cmd_engine_job[e]
+    ))
+    else $error("engine %0d job changed before it was taken", e);
+  end
+`else
+  formal_one_dispatch :
+  assert property (@(posedge clk) !rst_n || one_push);
+
+  formal_halted_ring_takes_nothing :
+  assert property (@(posedge clk) !rst_n || winner_allowed);
+
+  formal_queue_no_overflow :
+  assert property (@(posedge clk) !rst_n || queues_safe);
+
+  formal_jobs_stable :
+  assert property (@(posedge clk) !rst_n || jobs_stable);
+`endif
+
+endmodule

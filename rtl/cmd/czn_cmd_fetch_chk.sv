@@ -1,0 +1,93 @@
+// Prefetch checks: at most two ahead, consistent counts, responses into empty slots
+module czn_cmd_fetch_chk
+  import czn_pkg::*;
+  import czn_cmd_pkg::*;
+#(
+    parameter int unsigned AHEAD_W = 2
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic        [RINGS-1:0][AHEAD_W-1:0] ahead_q,
+    input ring_ptr_t   [RINGS-1:0]              fetch_count_q,
+    input ring_ptr_t   [RINGS-1:0]              dispatch_ring_head,
+    input logic        [RINGS-1:0]              head_slot_q,
+    input logic        [RINGS-1:0][  SLOTS-1:0] slot_valid_q,
+    input logic                                 response_fire,
+    input ring_idx_t                            rd_rsp_ring,
+    input logic                                 rd_rsp_slot,
+    input logic                                 cmd_dma_rd_req_valid,
+    input logic                                 cmd_dma_rd_req_ready,
+    input cmd_rd_req_t                          cmd_dma_rd_req
+);
+
+  logic within_slots;
+  logic counts_agree;
+  logic slot_free;
+  logic request_held_q;
+  cmd_rd_req_t request_q;
+  // Read only by the formal properties, which have no $stable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic request_stable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    within_slots = 1'b1;
+    counts_agree = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      if (ahead_q[r] > AHEAD_W'(SLOTS)) within_slots = 1'b0;
+      if (fetch_count_q[r] - dispatch_ring_head[r] != RING_PTR_W'(ahead_q[r])) counts_agree = 1'b0;
+      if (head_slot_q[r] != dispatch_ring_head[r][0]) counts_agree = 1'b0;
+    end
+  end
+
+  assign slot_free = !response_fire || !slot_valid_q[rd_rsp_ring][rd_rsp_slot];
+  assign request_stable = !request_held_q ||
+      (cmd_dma_rd_req_valid && (cmd_dma_rd_req == request_q));
+
+  // A request offered and not taken must be offered again unchanged
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_held_q <= 1'b0;
+    end else begin
+      request_held_q <= cmd_dma_rd_req_valid && !cmd_dma_rd_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    request_q <= cmd_dma_rd_req;
+  end
+
+`ifndef FORMAL
+  prefetch_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) within_slots)
+  else $error("a ring fetched more than two descriptors ahead");
+
+  prefetch_counts_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_agree)
+  else $error("prefetch counts and head disagree");
+
+  response_to_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_free)
+  else $error("descriptor response overwrites a full slot");
+
+  request_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_dma_rd_req_valid && !cmd_dma_rd_req_ready |=> cmd_dma_rd_req_valid && $stable(
+      cmd_dma_rd_req
+  ))
+  else $error("descriptor request changed before it was taken");
+`else
+  formal_prefetch_within_slots :
+  assert property (@(posedge clk) !rst_n || within_slots);
+
+  formal_prefetch_counts_agree :
+  assert property (@(posedge clk) !rst_n || counts_agree);
+
+  formal_response_to_free_slot :
+  assert property (@(posedge clk) !rst_n || slot_free);
+
+  formal_request_stable :
+  assert property (@(posedge clk) !rst_n || request_stable);
+`endif
+
+endmodule

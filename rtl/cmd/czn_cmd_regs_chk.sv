@@ -1,0 +1,78 @@
+// Register port checks: stable responses, nothing accepted out of reset
+module czn_cmd_regs_chk
+  import czn_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   cmd_live,
+    input logic                   s_axil_awready,
+    input logic                   s_axil_wready,
+    input logic                   s_axil_arready,
+    input logic                   s_axil_bvalid,
+    input logic                   s_axil_bready,
+    input logic [            1:0] s_axil_bresp,
+    input logic                   s_axil_rvalid,
+    input logic                   s_axil_rready,
+    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [            1:0] s_axil_rresp
+);
+
+  logic quiet_when_dead;
+  logic b_held_q;
+  logic r_held_q;
+  logic [1:0] bresp_q;
+  logic [AXIL_DATA_W+1:0] r_q;
+  // Read only by the formal properties, which have no $stable
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic responses_stable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign quiet_when_dead = cmd_live || !(s_axil_awready || s_axil_wready || s_axil_arready ||
+                                         s_axil_bvalid || s_axil_rvalid);
+
+  // A response offered and not taken must be offered again unchanged
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_held_q <= 1'b0;
+      r_held_q <= 1'b0;
+    end else begin
+      b_held_q <= s_axil_bvalid && !s_axil_bready;
+      r_held_q <= s_axil_rvalid && !s_axil_rready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bresp_q <= s_axil_bresp;
+    r_q <= {s_axil_rresp, s_axil_rdata};
+  end
+
+  assign responses_stable = (!b_held_q || (s_axil_bvalid && (s_axil_bresp == bresp_q))) &&
+      (!r_held_q || (s_axil_rvalid && ({s_axil_rresp, s_axil_rdata} == r_q)));
+
+`ifndef FORMAL
+  quiet_out_of_reset :
+  assert property (@(posedge clk) quiet_when_dead)
+  else $error("register port active in reset or in the cycle it is released");
+
+  b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("write response changed before it was taken");
+
+  r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ))
+  else $error("read response changed before it was taken");
+`else
+  formal_quiet_out_of_reset :
+  assert property (@(posedge clk) quiet_when_dead);
+
+  formal_responses_stable :
+  assert property (@(posedge clk) !rst_n || responses_stable);
+`endif
+
+endmodule

@@ -1,0 +1,163 @@
+// Sixteen counting semaphores with one combined update per cycle.
+// Each semaphore moves by old - dispatch wait + completion signal + host delta in one step.
+// The hardware terms go first: a completion whose signals would push any semaphore past the
+// maximum applies none of them and reports an overflow, and we accept the host delta only if
+// the full sum stays within 0 to SEM_MAX.
+module czn_cmd_sem
+  import czn_pkg::*;
+  import czn_cmd_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic    [      RINGS-1:0]            dispatch_sem_take,
+    input  sem_op_t [      RINGS-1:0]            fetch_ring_wait0,
+    input  sem_op_t [      RINGS-1:0]            fetch_ring_wait1,
+    input  logic                                 cpl_sem_valid,
+    input  sem_op_t                              cpl_sem_signal0,
+    input  sem_op_t                              cpl_sem_signal1,
+    output logic                                 sem_cpl_overflow,
+    input  logic                                 regs_sem_write_valid,
+    input  logic    [  SEM_IDX_W-1:0]            regs_sem_write_index,
+    input  logic    [AXIL_DATA_W-1:0]            regs_sem_write_delta,
+    output logic                                 sem_regs_write_accept,
+    output logic    [       SEMS-1:0][SEM_W-1:0] sem_ring_count
+);
+
+  // Sums carry three guard bits above the count and a sign
+  localparam int unsigned SUM_W = SEM_W + 4;
+  localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'(SEM_MAX);
+  localparam int unsigned DELTA_W = SEM_W + 2;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic [SEMS-1:0][SEM_W-1:0] count_q;
+  logic [SEMS-1:0][SEM_W-1:0] increment;
+  logic [SEMS-1:0] over;
+  logic signal_applied;
+  logic any_take;
+  sum_t hardware[SEMS];
+  logic delta_fits;
+  sum_t host_total;
+  logic host_ok;
+
+  // Dispatched descriptors never name one semaphore in both waits (that one is INVALID)
+  function automatic logic [SEM_W-1:0] wait_amount(sem_op_t wait0, sem_op_t wait1,
+                                                   logic [SEM_IDX_W-1:0] index);
+    if (wait0.enable && (wait0.sem == index)) return wait0.count;
+    if (wait1.enable && (wait1.sem == index)) return wait1.count;
+    return '0;
+  endfunction
+
+  function automatic logic in_range(sum_t value);
+    return (value >= $signed(SUM_W'(0))) && (value <= SUM_MAX);
+  endfunction
+
+  // Completion signals
+  // Overflow is judged on the count at the start of the cycle, without the wait of a dispatch
+  // in the same cycle. That keeps the dispatch decision out of the completion status, and the
+  // result still never exceeds SEM_MAX. A completion never names one semaphore twice (that
+  // descriptor is INVALID and signals nothing), so each semaphore gets at most one count.
+  always_comb begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      if (cpl_sem_signal0.enable && (cpl_sem_signal0.sem == SEM_IDX_W'(s))) begin
+        increment[s] = cpl_sem_signal0.count;
+      end else if (cpl_sem_signal1.enable && (cpl_sem_signal1.sem == SEM_IDX_W'(s))) begin
+        increment[s] = cpl_sem_signal1.count;
+      end else begin
+        increment[s] = '0;
+      end
+      over[s] = ({1'b0, count_q[s]} + {1'b0, increment[s]}) > (SEM_W + 1)'(SEM_MAX);
+    end
+  end
+
+  assign sem_cpl_overflow = cpl_sem_valid && (|over);
+  assign signal_applied = cpl_sem_valid && !(|over);
+  assign any_take = |dispatch_sem_take;
+
+  // Hardware update
+  // The dispatch winner and the overflow settle last, so every ring's wait is subtracted in
+  // parallel, with and without the signal, and the one-hot take and the overflow pick a result
+  // at the end.
+  function automatic sum_t pick_taken(logic [RINGS-1:0] take, sum_t idle,
+                                      sum_t [RINGS-1:0] by_ring);
+    sum_t result;
+    result = (take == '0) ? idle : '0;
+    for (int r = 0; r < RINGS; r++) begin
+      result = result | ({SUM_W{take[r]}} & by_ring[r]);
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      sum_t plain;
+      sum_t signalled;
+      sum_t [RINGS-1:0] plain_by_ring;
+      sum_t [RINGS-1:0] signalled_by_ring;
+      plain = $signed(SUM_W'(count_q[s]));
+      signalled = plain + $signed(SUM_W'(increment[s]));
+      for (int r = 0; r < RINGS; r++) begin
+        sum_t amount;
+        amount =
+            $signed(SUM_W'(wait_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], SEM_IDX_W'(s))));
+        plain_by_ring[r] = plain - amount;
+        signalled_by_ring[r] = signalled - amount;
+      end
+      hardware[s] = signal_applied ? pick_taken(dispatch_sem_take, signalled, signalled_by_ring) :
+          pick_taken(dispatch_sem_take, plain, plain_by_ring);
+    end
+  end
+
+  // Host delta
+  // Deltas outside -512..511 can never land in range, so only the low bits enter the sum.
+  assign delta_fits = (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '0) ||
+      (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '1);
+
+  always_comb begin
+    sum_t plain;
+    sum_t signalled;
+    sum_t [RINGS-1:0] plain_by_ring;
+    sum_t [RINGS-1:0] signalled_by_ring;
+    logic [RINGS-1:0] plain_ok;
+    logic [RINGS-1:0] signalled_ok;
+    plain = $signed(SUM_W'(count_q[regs_sem_write_index])) +
+        SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
+    signalled = plain + $signed(SUM_W'(increment[regs_sem_write_index]));
+    for (int r = 0; r < RINGS; r++) begin
+      sum_t amount;
+      amount = $signed(
+          SUM_W'(wait_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], regs_sem_write_index)));
+      plain_by_ring[r] = plain - amount;
+      signalled_by_ring[r] = signalled - amount;
+      plain_ok[r] = in_range(plain_by_ring[r]);
+      signalled_ok[r] = in_range(signalled_by_ring[r]);
+    end
+    if (signal_applied) begin
+      host_total = pick_taken(dispatch_sem_take, signalled, signalled_by_ring);
+      host_ok = (any_take ? 1'b0 : in_range(signalled)) || (|(dispatch_sem_take & signalled_ok));
+    end else begin
+      host_total = pick_taken(dispatch_sem_take, plain, plain_by_ring);
+      host_ok = (any_take ? 1'b0 : in_range(plain)) || (|(dispatch_sem_take & plain_ok));
+    end
+  end
+
+  assign sem_regs_write_accept = regs_sem_write_valid && delta_fits && host_ok;
+
+  // Counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < SEMS; s++) begin
+        if (sem_regs_write_accept && (regs_sem_write_index == SEM_IDX_W'(s))) begin
+          count_q[s] <= SEM_W'(host_total);
+        end else begin
+          count_q[s] <= SEM_W'(hardware[s]);
+        end
+      end
+    end
+  end
+
+  assign sem_ring_count = count_q;
+
+endmodule

@@ -1,0 +1,70 @@
+// Semaphore checks: no wrap, waits met at dispatch
+module czn_cmd_sem_chk
+  import czn_pkg::*;
+  import czn_cmd_pkg::*;
+#(
+    parameter int unsigned SUM_W = SEM_W + 4
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic        [RINGS-1:0]            dispatch_sem_take,
+    input sem_op_t     [RINGS-1:0]            fetch_ring_wait0,
+    input sem_op_t     [RINGS-1:0]            fetch_ring_wait1,
+    input logic                               sem_regs_write_accept,
+    input logic        [ SEMS-1:0][SEM_W-1:0] count_q,
+    input logic signed [SUM_W-1:0]            hardware             [SEMS],
+    input logic signed [SUM_W-1:0]            host_total
+);
+
+  localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'(SEM_MAX);
+
+  logic waits_met;
+  logic host_ok;
+  logic [SEMS-1:0] in_range;
+
+  function automatic logic wait_met(sem_op_t op, logic [SEMS-1:0][SEM_W-1:0] count);
+    return !op.enable || (count[op.sem] >= op.count);
+  endfunction
+
+  always_comb begin
+    waits_met = ((dispatch_sem_take & (dispatch_sem_take - 1'b1)) == '0);
+    for (int r = 0; r < RINGS; r++) begin
+      if (dispatch_sem_take[r] && !(wait_met(
+              fetch_ring_wait0[r], count_q
+          ) && wait_met(
+              fetch_ring_wait1[r], count_q
+          ))) begin
+        waits_met = 1'b0;
+      end
+    end
+    for (int s = 0; s < SEMS; s++) begin
+      in_range[s] = (hardware[s] >= 0) && (hardware[s] <= SUM_MAX);
+    end
+  end
+
+  assign host_ok = !sem_regs_write_accept || ((host_total >= 0) && (host_total <= SUM_MAX));
+
+`ifndef FORMAL
+  hardware_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) in_range == '1)
+  else $error("semaphore hardware update leaves 0..%0d: %b", SEM_MAX, in_range);
+
+  host_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) host_ok)
+  else $error("semaphore host delta accepted out of range");
+
+  dispatch_waits_met :
+  assert property (@(posedge clk) disable iff (!rst_n) waits_met)
+  else $error("dispatch before its waits are met, or from two rings");
+`else
+  formal_hardware_in_range :
+  assert property (@(posedge clk) !rst_n || (in_range == '1));
+
+  formal_host_in_range :
+  assert property (@(posedge clk) !rst_n || host_ok);
+
+  formal_dispatch_waits_met :
+  assert property (@(posedge clk) !rst_n || waits_met);
+`endif
+
+endmodule
