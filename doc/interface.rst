@@ -516,8 +516,10 @@ at ``col_addr + n*col_stride + m`` and the scale of block (m/32, n) at ``col_sca
 rows are padded with zero elements to whole blocks, so the row output writes
 ``ceil(N/32)*32`` elements per row for rows m < M. A scale word always holds 32 rows, and the
 scales of rows past M (or of columns past N for the column output) in the last word are written
-as 0x00. Source and destinations must not overlap. A QUANT is invalid when ``fmt`` is 6 or 7 or
-when M or N is zero. With neither ``row_en`` nor ``col_en`` set it completes OK without any
+as 0x00. Source and destinations must not overlap. A QUANT is invalid when ``fmt`` is 6 or 7,
+when M or N is zero, when ``src_addr`` or ``src_stride`` is not a multiple of 64 bytes, or when
+an enabled output has an element or scale address or stride that is not a multiple of 32 bytes.
+E2M1 blocks are written as 16-byte halves of a word. With neither ``row_en`` nor ``col_en`` set it completes OK without any
 access.
 
 VECTOR

@@ -1,0 +1,261 @@
+// MX quantizer. A job reads an M x N FP32 or BF16 matrix from the scratchpad
+// in 32x32 tiles and writes it as MX blocks along rows, along columns, or both
+// in one pass. Rows are quantized as they arrive, and columns come out of a
+// double-buffered tile buffer while the next tile loads. The next job starts
+// reading as soon as the last read of the previous one is issued, and jobs
+// complete in order, each once its last write has been granted.
+module czn_qnt
+  import czn_pkg::*;
+  import czn_qnt_pkg::*;
+#(
+    // Both builds have the same quantizer
+    /* verilator lint_off UNUSEDPARAM */
+    parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // Jobs
+    input  logic                         cmd_quant_job_valid,
+    output logic                         quant_cmd_job_ready,
+    input  job_t                         cmd_quant_job,
+    output logic                         quant_cmd_done_valid,
+    input  logic                         cmd_quant_done_ready,
+    output job_done_t                    quant_cmd_done,
+    // Source reads
+    output logic                         qnt_rd_spm_req_valid,
+    input  logic                         spm_qnt_rd_req_ready,
+    output spm_cmd_t                     qnt_rd_spm_req,
+    output logic      [QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
+    input  logic                         spm_qnt_rd_rsp_valid,
+    input  spm_word_t [QNT_RD_WORDS-1:0] spm_qnt_rd_rsp_rdata,
+    // Row output
+    output logic                         qnt_row_wr_spm_req_valid,
+    input  logic                         spm_qnt_row_wr_req_ready,
+    output spm_cmd_t                     qnt_row_wr_spm_req,
+    output logic      [             0:0] qnt_row_wr_spm_req_word_en,
+    output spm_word_t [             0:0] qnt_row_wr_spm_req_wdata,
+    output spm_mask_t [             0:0] qnt_row_wr_spm_req_wmask,
+    // Column output
+    output logic                         qnt_col_wr_spm_req_valid,
+    input  logic                         spm_qnt_col_wr_req_ready,
+    output spm_cmd_t                     qnt_col_wr_spm_req,
+    output logic      [             0:0] qnt_col_wr_spm_req_word_en,
+    output spm_word_t [             0:0] qnt_col_wr_spm_req_wdata,
+    output spm_mask_t [             0:0] qnt_col_wr_spm_req_wmask,
+    output logic                         qnt_busy
+);
+
+  // Source pairs start on two-word boundaries, output blocks and scale words on one-word ones
+  localparam int unsigned SRC_ALIGN_BITS = $clog2(QNT_RD_WORDS * SPM_WORD_BYTES);
+  localparam int unsigned OUT_ALIGN_BITS = WORD_SHIFT;
+  localparam logic [2:0] FMT_LAST = 3'(FMT_INT8);
+
+  typedef struct packed {
+    job_done_t done;
+    logic      row_wait;
+    logic      col_wait;
+  } job_entry_t;
+
+  localparam int unsigned JOBS = 2;
+  localparam int unsigned JOBS_W = $clog2(JOBS + 1);
+
+  quant_body_t body;
+  job_entry_t push_job;
+  job_entry_t head_job;
+  logic head_valid;
+  logic [JOBS_W-1:0] jobs;
+  logic jobs_push_ready;
+  logic [JOBS_W-1:0] row_ends_q;
+  logic [JOBS_W-1:0] col_ends_q;
+  logic row_job_end;
+  logic col_job_end;
+  logic done_fire;
+
+  logic job_fire;
+  logic job_valid;
+  logic job_empty;
+  logic src_aligned;
+  logic row_aligned;
+  logic col_aligned;
+  logic start;
+
+  logic reader_busy;
+  logic pair_valid;
+  logic pair_ready;
+  logic [PAIR_W-1:0] pair_data;
+  qnt_tag_t pair_tag;
+
+  logic lanes_valid;
+  logic lanes_ready;
+  logic lanes_fire;
+  qnt_elem_t [LANES-1:0] lanes_elem;
+  biased_t [LANES-1:0] lanes_biased;
+  qnt_tag_t lanes_tag;
+
+  logic rows_room;
+  logic rows_valid;
+  logic rows_ready;
+  qnt_block_t rows_block;
+  qnt_scale_t rows_scale;
+  logic xpose_ready;
+  logic cols_valid;
+  logic cols_ready;
+  qnt_block_t cols_block;
+  qnt_scale_t cols_scale;
+
+  // Job checks
+  assign body = quant_body_t'(cmd_quant_job.desc.body);
+  assign src_aligned = (body.src_addr[SRC_ALIGN_BITS-1:0] == '0) &&
+      (body.src_stride[SRC_ALIGN_BITS-1:0] == '0);
+  assign row_aligned = !body.row_en || ((body.row_addr[OUT_ALIGN_BITS-1:0] == '0) &&
+      (body.row_stride[OUT_ALIGN_BITS-1:0] == '0) &&
+      (body.row_scale_addr[OUT_ALIGN_BITS-1:0] == '0) &&
+      (body.row_scale_stride[OUT_ALIGN_BITS-1:0] == '0));
+  assign col_aligned = !body.col_en || ((body.col_addr[OUT_ALIGN_BITS-1:0] == '0) &&
+      (body.col_stride[OUT_ALIGN_BITS-1:0] == '0) &&
+      (body.col_scale_addr[OUT_ALIGN_BITS-1:0] == '0) &&
+      (body.col_scale_stride[OUT_ALIGN_BITS-1:0] == '0));
+  assign job_valid = (body.fmt <= FMT_LAST) && (body.m != '0) && (body.n != '0) &&
+      src_aligned && row_aligned && col_aligned;
+  assign job_empty = !body.row_en && !body.col_en;
+
+  // Job handshake. The job queue keeps ready low in reset and in the cycle reset is released.
+  assign quant_cmd_job_ready = jobs_push_ready && !reader_busy;
+  assign job_fire = cmd_quant_job_valid && quant_cmd_job_ready;
+  assign start = job_fire && job_valid && !job_empty;
+
+  always_comb begin
+    push_job.done.tag = cmd_quant_job.tag;
+    push_job.done.status = job_valid ? STATUS_OK : STATUS_INVALID;
+    push_job.row_wait = start && body.row_en;
+    push_job.col_wait = start && body.col_en;
+  end
+
+  czn_fifo #(
+      .WIDTH($bits(job_entry_t)),
+      .DEPTH(JOBS)
+  ) u_jobs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(job_fire),
+      .push_ready(jobs_push_ready),
+      .push_data (push_job),
+      .pop_valid (head_valid),
+      .pop_ready (done_fire),
+      .pop_data  (head_job),
+      .level     (jobs)
+  );
+
+  // Completion in job order, once the last block of each enabled axis has left
+  assign quant_cmd_done_valid = head_valid && (!head_job.row_wait || (row_ends_q != '0)) &&
+      (!head_job.col_wait || (col_ends_q != '0));
+  assign quant_cmd_done = head_job.done;
+  assign done_fire = quant_cmd_done_valid && cmd_quant_done_ready;
+  assign qnt_busy = head_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_ends_q <= '0;
+      col_ends_q <= '0;
+    end else begin
+      row_ends_q <= row_ends_q + JOBS_W'(row_job_end) - JOBS_W'(done_fire && head_job.row_wait);
+      col_ends_q <= col_ends_q + JOBS_W'(col_job_end) - JOBS_W'(done_fire && head_job.col_wait);
+    end
+  end
+
+  // Source
+  czn_qnt_reader u_reader (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .start                 (start),
+      .body                  (body),
+      .busy                  (reader_busy),
+      .qnt_rd_spm_req_valid  (qnt_rd_spm_req_valid),
+      .spm_qnt_rd_req_ready  (spm_qnt_rd_req_ready),
+      .qnt_rd_spm_req        (qnt_rd_spm_req),
+      .qnt_rd_spm_req_word_en(qnt_rd_spm_req_word_en),
+      .spm_qnt_rd_rsp_valid  (spm_qnt_rd_rsp_valid),
+      .spm_qnt_rd_rsp_rdata  (spm_qnt_rd_rsp_rdata),
+      .pair_valid            (pair_valid),
+      .pair_ready            (pair_ready),
+      .pair_data             (pair_data),
+      .pair_tag              (pair_tag)
+  );
+
+  czn_qnt_unpack u_unpack (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pair_valid  (pair_valid),
+      .pair_ready  (pair_ready),
+      .pair_data   (pair_data),
+      .pair_tag    (pair_tag),
+      .lanes_valid (lanes_valid),
+      .lanes_ready (lanes_ready),
+      .lanes_elem  (lanes_elem),
+      .lanes_biased(lanes_biased),
+      .lanes_tag   (lanes_tag)
+  );
+
+  // A pair moves on when the row queue has room for a finished row and the tile buffer is free
+  assign lanes_ready = (!lanes_tag.mode.row_en || !lanes_tag.row_end || rows_room) &&
+      (!lanes_tag.mode.col_en || xpose_ready);
+  assign lanes_fire = lanes_valid && lanes_ready;
+
+  // Outputs
+  czn_qnt_rows u_rows (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lanes_fire  (lanes_fire && lanes_tag.mode.row_en),
+      .lanes_elem  (lanes_elem),
+      .lanes_biased(lanes_biased),
+      .lanes_tag   (lanes_tag),
+      .room        (rows_room),
+      .out_valid   (rows_valid),
+      .out_ready   (rows_ready),
+      .out_block   (rows_block),
+      .out_scale   (rows_scale)
+  );
+
+  czn_qnt_xpose u_xpose (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lanes_ready (xpose_ready),
+      .lanes_fire  (lanes_fire && lanes_tag.mode.col_en),
+      .lanes_elem  (lanes_elem),
+      .lanes_biased(lanes_biased),
+      .lanes_tag   (lanes_tag),
+      .out_valid   (cols_valid),
+      .out_ready   (cols_ready),
+      .out_block   (cols_block),
+      .out_scale   (cols_scale)
+  );
+
+  czn_qnt_writer u_writer (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .row_valid                 (rows_valid),
+      .row_ready                 (rows_ready),
+      .row_block                 (rows_block),
+      .row_scale                 (rows_scale),
+      .col_valid                 (cols_valid),
+      .col_ready                 (cols_ready),
+      .col_block                 (cols_block),
+      .col_scale                 (cols_scale),
+      .row_job_end               (row_job_end),
+      .col_job_end               (col_job_end),
+      .qnt_row_wr_spm_req_valid  (qnt_row_wr_spm_req_valid),
+      .spm_qnt_row_wr_req_ready  (spm_qnt_row_wr_req_ready),
+      .qnt_row_wr_spm_req        (qnt_row_wr_spm_req),
+      .qnt_row_wr_spm_req_word_en(qnt_row_wr_spm_req_word_en),
+      .qnt_row_wr_spm_req_wdata  (qnt_row_wr_spm_req_wdata),
+      .qnt_row_wr_spm_req_wmask  (qnt_row_wr_spm_req_wmask),
+      .qnt_col_wr_spm_req_valid  (qnt_col_wr_spm_req_valid),
+      .spm_qnt_col_wr_req_ready  (spm_qnt_col_wr_req_ready),
+      .qnt_col_wr_spm_req        (qnt_col_wr_spm_req),
+      .qnt_col_wr_spm_req_word_en(qnt_col_wr_spm_req_word_en),
+      .qnt_col_wr_spm_req_wdata  (qnt_col_wr_spm_req_wdata),
+      .qnt_col_wr_spm_req_wmask  (qnt_col_wr_spm_req_wmask)
+  );
+
+endmodule

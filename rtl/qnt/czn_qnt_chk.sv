@@ -1,0 +1,175 @@
+// Assertions for czn_qnt: handshakes, read credits, queues, tile buffers and jobs
+module czn_qnt_chk
+  import czn_pkg::*;
+  import czn_qnt_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         quant_cmd_job_ready,
+    input logic                         quant_cmd_done_valid,
+    input logic                         cmd_quant_done_ready,
+    input job_done_t                    quant_cmd_done,
+    input logic                         qnt_rd_spm_req_valid,
+    input logic                         spm_qnt_rd_req_ready,
+    input spm_cmd_t                     qnt_rd_spm_req,
+    input logic      [QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
+    input logic                         spm_qnt_rd_rsp_valid,
+    input logic                         qnt_row_wr_spm_req_valid,
+    input logic                         spm_qnt_row_wr_req_ready,
+    input spm_cmd_t                     qnt_row_wr_spm_req,
+    input spm_word_t                    qnt_row_wr_spm_req_wdata,
+    input spm_mask_t                    qnt_row_wr_spm_req_wmask,
+    input logic                         qnt_col_wr_spm_req_valid,
+    input logic                         spm_qnt_col_wr_req_ready,
+    input spm_cmd_t                     qnt_col_wr_spm_req,
+    input spm_word_t                    qnt_col_wr_spm_req_wdata,
+    input spm_mask_t                    qnt_col_wr_spm_req_wmask,
+    input logic                         qnt_busy,
+    // Internal state
+    input logic                         running,
+    input logic      [             1:0] jobs,
+    input logic      [             1:0] row_ends,
+    input logic      [             1:0] col_ends,
+    input logic                         response_expected,
+    input logic                         response_room,
+    input logic      [             3:0] outstanding,
+    input logic                         tag_valid,
+    input logic                         pair_valid,
+    input logic                         rows_push,
+    input logic                         rows_push_ready,
+    input logic      [             3:0] rows_level,
+    input logic                         rows_scale_needed,
+    input logic                         rows_scale_valid,
+    input logic                         rows_scale_push_ready,
+    input logic      [             3:0] rows_inflight,
+    input logic                         cols_push,
+    input logic                         cols_push_ready,
+    input logic      [             3:0] cols_level,
+    input logic                         cols_scale_needed,
+    input logic                         cols_scale_valid,
+    input logic                         cols_scale_push_ready,
+    input logic      [             3:0] cols_inflight,
+    input logic                         buffer_fill,
+    input logic                         buffer_fill_full,
+    input logic                         buffer_read,
+    input logic                         buffer_read_full
+);
+
+  // Requests hold until granted
+  property hold_request(logic valid, logic ready, logic [$bits(
+spm_cmd_t
+)-1:0] request);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        request
+    );
+  endproperty
+
+  assert_rd_hold :
+  assert property (hold_request(qnt_rd_spm_req_valid, spm_qnt_rd_req_ready, qnt_rd_spm_req));
+  assert_row_hold :
+  assert property (hold_request(
+      qnt_row_wr_spm_req_valid, spm_qnt_row_wr_req_ready, qnt_row_wr_spm_req
+  ));
+  assert_col_hold :
+  assert property (hold_request(
+      qnt_col_wr_spm_req_valid, spm_qnt_col_wr_req_ready, qnt_col_wr_spm_req
+  ));
+
+  assert_row_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qnt_row_wr_spm_req_valid && !spm_qnt_row_wr_req_ready |=>
+      $stable(
+      qnt_row_wr_spm_req_wdata
+  ) && $stable(
+      qnt_row_wr_spm_req_wmask
+  ));
+  assert_col_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qnt_col_wr_spm_req_valid && !spm_qnt_col_wr_req_ready |=>
+      $stable(
+      qnt_col_wr_spm_req_wdata
+  ) && $stable(
+      qnt_col_wr_spm_req_wmask
+  ));
+
+  // Reads are aligned pairs in the element store, writes are never empty
+  assert_rd_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qnt_rd_spm_req_valid |-> !qnt_rd_spm_req.write && (qnt_rd_spm_req_word_en == '1) &&
+      !qnt_rd_spm_req.addr[0]);
+  assert_row_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qnt_row_wr_spm_req_valid |-> qnt_row_wr_spm_req.write && (qnt_row_wr_spm_req_wmask != '0));
+  assert_col_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qnt_col_wr_spm_req_valid |-> qnt_col_wr_spm_req.write && (qnt_col_wr_spm_req_wmask != '0));
+
+  // Read data arrives exactly when a read of ours is due, and always finds room
+  assert_response_due :
+  assert property (@(posedge clk) disable iff (!rst_n) spm_qnt_rd_rsp_valid == response_expected);
+  assert_response_room :
+  assert property (@(posedge clk) disable iff (!rst_n) spm_qnt_rd_rsp_valid |-> response_room);
+  assert_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'(RSP_DEPTH));
+  assert_tag_with_data :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_valid |-> tag_valid);
+
+  // Output queues never refuse a block and never promise more than they hold
+  assert_rows_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_push |-> rows_push_ready);
+  assert_cols_push :
+  assert property (@(posedge clk) disable iff (!rst_n) cols_push |-> cols_push_ready);
+  assert_rows_scale_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_push |-> rows_scale_push_ready);
+  assert_cols_scale_push :
+  assert property (@(posedge clk) disable iff (!rst_n) cols_push |-> cols_scale_push_ready);
+  assert_rows_scale_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_scale_needed |-> rows_scale_valid);
+  assert_cols_scale_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) cols_scale_needed |-> cols_scale_valid);
+  assert_rows_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (5'(rows_level) + 5'(rows_inflight)) <= 5'(OUT_DEPTH));
+  assert_cols_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (5'(cols_level) + 5'(cols_inflight)) <= 5'(OUT_DEPTH));
+
+  // A tile buffer is filled only when free and read only when full
+  assert_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_fill |-> !buffer_fill_full);
+  assert_read_full :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read |-> buffer_read_full);
+
+  // Jobs and completion
+  assert_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quant_cmd_done_valid && !cmd_quant_done_ready |=>
+      quant_cmd_done_valid && $stable(
+      quant_cmd_done
+  ));
+  assert_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n) quant_cmd_job_ready |-> (jobs < 2'd2));
+  assert_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) qnt_busy == (jobs != '0));
+  assert_requests_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (qnt_rd_spm_req_valid || qnt_row_wr_spm_req_valid || qnt_col_wr_spm_req_valid) |-> running);
+  assert_done_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quant_cmd_done_valid && (jobs == 2'd1) |-> !qnt_rd_spm_req_valid &&
+      !qnt_row_wr_spm_req_valid && !qnt_col_wr_spm_req_valid);
+  assert_job_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_ends <= jobs) && (col_ends <= jobs));
+  assert_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        quant_cmd_job_ready,
+        quant_cmd_done_valid,
+        qnt_rd_spm_req_valid,
+        qnt_row_wr_spm_req_valid,
+        qnt_col_wr_spm_req_valid,
+        qnt_busy
+      }
+  ));
+
+endmodule

@@ -1,0 +1,192 @@
+// Quantizer widths, records and element format constants
+package czn_qnt_pkg;
+
+  import czn_pkg::*;
+
+  localparam int unsigned LANES = BLOCK_ELEMS;
+  localparam int unsigned HALF_LANES = LANES / 2;
+  localparam int unsigned INDEX_W = $clog2(LANES);
+  localparam int unsigned COUNT_W = INDEX_W + 1;
+  localparam int unsigned TILES_W = 11;
+  localparam int unsigned BYTE_ADDR_W = SPM_FIELD_W;
+  localparam int unsigned WORD_SHIFT = $clog2(SPM_WORD_BYTES);
+  localparam int unsigned BIASED_W = 8;
+  localparam int unsigned EXP_W = 10;
+  localparam int unsigned SIG_W = 8;
+  localparam int unsigned SHIFT_W = 4;
+  localparam int unsigned BASE_W = 5;
+  localparam int unsigned MAG_W = 9;
+  localparam int unsigned PAIR_W = QNT_RD_WORDS * SPM_WORD_W;
+  localparam int unsigned RSP_DEPTH = 8;
+  localparam int unsigned OUT_DEPTH = 8;
+
+  localparam logic [BIASED_W-1:0] BIASED_SPECIAL = 8'hFF;
+  // A rounding shift past the whole significand and its round bit leaves only sticky
+  localparam logic [SHIFT_W-1:0] SHIFT_MAX = 4'd9;
+
+  typedef logic [BIASED_W-1:0] biased_t;
+  typedef logic [SCALE_W-1:0] scale_t;
+  typedef logic [BYTE_ADDR_W-1:0] byte_addr_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [INDEX_W-1:0] index_t;
+
+  // FP32 value ready for rounding. exp is the biased exponent of the leading
+  // one, at or below zero for a normalized subnormal, and 255 for NaN or infinity.
+  // sig holds the leading one and the next seven bits, and sticky the rest.
+  // A zero has sig[7] clear.
+  typedef struct packed {
+    logic                    sign;
+    logic signed [EXP_W-1:0] exp;
+    logic [SIG_W-1:0]        sig;
+    logic                    sticky;
+  } qnt_elem_t;
+
+  // Destination of one element block. upper places an E2M1 block in bytes 16 to 31.
+  typedef struct packed {
+    spm_waddr_t waddr;
+    logic       upper;
+  } qnt_place_t;
+
+  // Settings of one job. Jobs overlap in the pipeline, so every read carries them.
+  typedef struct packed {
+    elem_fmt_e  fmt;
+    logic       src_bf16;
+    logic       row_en;
+    logic       col_en;
+    spm_waddr_t col_stride_words;
+  } qnt_mode_t;
+
+  // Travels with every source read
+  typedef struct packed {
+    qnt_mode_t  mode;
+    index_t     row;
+    logic       half;
+    logic       row_end;
+    logic       tile_end;
+    logic       job_end;
+    count_t     rows;
+    count_t     cols;
+    qnt_place_t row_place;
+    spm_waddr_t row_scale_waddr;
+    qnt_place_t col_place;
+    spm_waddr_t col_scale_waddr;
+  } qnt_tag_t;
+
+  // One element block for a write port. A block with has_scale is followed by
+  // the next scale word of its queue, which goes out on the other port when
+  // the job writes one axis only. job_end marks the last block of a job.
+  typedef struct packed {
+    spm_waddr_t waddr;
+    spm_word_t  data;
+    spm_mask_t  mask;
+    logic       has_scale;
+    logic       scale_elsewhere;
+    logic       job_end;
+  } qnt_block_t;
+
+  typedef struct packed {
+    spm_waddr_t waddr;
+    spm_word_t  data;
+  } qnt_scale_t;
+
+  // Element formats
+  function automatic logic [2:0] fmt_mant_bits(elem_fmt_e fmt);
+    case (fmt)
+      FMT_E4M3: return 3'd3;
+      FMT_E5M2: return 3'd2;
+      FMT_E2M3: return 3'd3;
+      FMT_E3M2: return 3'd2;
+      FMT_E2M1: return 3'd1;
+      default:  return 3'd6;
+    endcase
+  endfunction
+
+  // Exponent of the format's largest normal (emax)
+  function automatic biased_t fmt_emax(elem_fmt_e fmt);
+    case (fmt)
+      FMT_E4M3: return 8'd8;
+      FMT_E5M2: return 8'd15;
+      FMT_E2M3: return 8'd2;
+      FMT_E3M2: return 8'd4;
+      FMT_E2M1: return 8'd2;
+      default:  return 8'd0;
+    endcase
+  endfunction
+
+  // Exponent of the smallest normal. MXINT8 acts as a format whose codes are all
+  // subnormal with a step of 2^-6.
+  function automatic logic signed [EXP_W-1:0] fmt_emin(elem_fmt_e fmt);
+    case (fmt)
+      FMT_E4M3: return -10'sd6;
+      FMT_E5M2: return -10'sd14;
+      FMT_E3M2: return -10'sd2;
+      default:  return 10'sd0;
+    endcase
+  endfunction
+
+  function automatic logic [MAG_W-1:0] fmt_max_code(elem_fmt_e fmt);
+    case (fmt)
+      FMT_E4M3: return 9'h07E;
+      FMT_E5M2: return 9'h07B;
+      FMT_E2M3: return 9'h01F;
+      FMT_E3M2: return 9'h01F;
+      FMT_E2M1: return 9'h007;
+      default:  return 9'h07F;
+    endcase
+  endfunction
+
+  function automatic logic [2:0] fmt_sign_bit(elem_fmt_e fmt);
+    case (fmt)
+      FMT_E2M3, FMT_E3M2: return 3'd5;
+      FMT_E2M1: return 3'd3;
+      default: return 3'd7;
+    endcase
+  endfunction
+
+  // Shared scale byte from the largest biased exponent of a block
+  function automatic scale_t scale_of(biased_t max_biased, elem_fmt_e fmt);
+    biased_t emax;
+    emax = fmt_emax(fmt);
+    if (max_biased == BIASED_SPECIAL) begin
+      return scale_t'(SCALE_NAN);
+    end
+    return (max_biased > emax) ? max_biased - emax : '0;
+  endfunction
+
+  function automatic logic [4:0] leading_zeros(logic [22:0] value);
+    logic [4:0] count;
+    count = 5'd23;
+    for (int bit_index = 0; bit_index < 23; bit_index++) begin
+      if (value[bit_index]) begin
+        count = 5'(22 - bit_index);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic qnt_elem_t normalize(logic [31:0] value);
+    qnt_elem_t result;
+    biased_t biased;
+    logic [22:0] mant;
+    logic [22:0] shifted;
+    logic [4:0] zeros;
+
+    biased = value[30:23];
+    mant = value[22:0];
+    zeros = leading_zeros(mant);
+    shifted = mant << zeros;
+    result.sign = value[31];
+    if (biased != '0) begin
+      result.exp = EXP_W'(biased);
+      result.sig = {1'b1, mant[22:16]};
+      result.sticky = |mant[15:0];
+    end else begin
+      // The leading one of a subnormal mantissa becomes the hidden bit
+      result.exp = -EXP_W'(zeros);
+      result.sig = shifted[22:15];
+      result.sticky = |shifted[14:0];
+    end
+    return result;
+  endfunction
+
+endpackage

@@ -1,0 +1,257 @@
+// Walks the source of a job in 32x32 tiles, row by row, and reads one word
+// pair per cycle. Every read queues a tag with its place in the tile and the
+// output addresses of its row and tile, and its data joins the tag when it
+// returns. Read data can't be refused, so a read is issued only while the tag
+// queue has room, and the data queue is as deep as the tag queue.
+module czn_qnt_reader
+  import czn_pkg::*;
+  import czn_qnt_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // Job
+    input  logic                           start,
+    // Reserved fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  quant_body_t                    body,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           busy,
+    // Source reads
+    output logic                           qnt_rd_spm_req_valid,
+    input  logic                           spm_qnt_rd_req_ready,
+    output spm_cmd_t                       qnt_rd_spm_req,
+    output logic        [QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
+    input  logic                           spm_qnt_rd_rsp_valid,
+    input  spm_word_t   [QNT_RD_WORDS-1:0] spm_qnt_rd_rsp_rdata,
+    // Source pairs in order
+    output logic                           pair_valid,
+    input  logic                           pair_ready,
+    output logic        [      PAIR_W-1:0] pair_data,
+    output qnt_tag_t                       pair_tag
+);
+
+  localparam int unsigned LATENCY = SPM_RD_LATENCY;
+  localparam int unsigned OUTSTANDING_W = $clog2(RSP_DEPTH + 1);
+  localparam byte_addr_t PAIR_BYTES = byte_addr_t'(QNT_RD_WORDS * SPM_WORD_BYTES);
+
+  // Job constants
+  logic active_q;
+  qnt_mode_t mode_q;
+  logic e2m1_q;
+  logic [TILES_W-1:0] last_tile_row_q;
+  logic [TILES_W-1:0] last_tile_col_q;
+  index_t last_rows_q;
+  index_t last_cols_q;
+  byte_addr_t src_stride_q;
+  byte_addr_t row_stride_q;
+  byte_addr_t row_scale_stride_q;
+  byte_addr_t col_stride_q;
+  byte_addr_t col_scale_stride_q;
+
+  // Walk position
+  logic [TILES_W-1:0] tile_row_q;
+  logic [TILES_W-1:0] tile_col_q;
+  index_t row_q;
+  logic half_q;
+
+  // Source, row output and column output pointers
+  byte_addr_t src_tile_row_q;
+  byte_addr_t src_tile_q;
+  byte_addr_t src_line_q;
+  byte_addr_t row_tile_row_q;
+  byte_addr_t row_tile_q;
+  byte_addr_t row_line_q;
+  byte_addr_t row_scale_tile_row_q;
+  byte_addr_t row_scale_q;
+  byte_addr_t col_tile_row_q;
+  byte_addr_t col_tile_q;
+  byte_addr_t col_scale_tile_row_q;
+  byte_addr_t col_scale_q;
+
+  logic tag_push_ready;
+  // Reads due per cycle and the queue states are only for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LATENCY-1:0] flight_valid_q;
+  logic rsp_push_ready;
+  logic tag_valid;
+  logic [OUTSTANDING_W-1:0] outstanding;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  index_t tile_last_row;
+  index_t tile_last_col;
+  logic last_half;
+  logic row_end;
+  logic tile_end;
+  logic tile_row_end;
+  logic job_end;
+  logic issue;
+  logic pop;
+  byte_addr_t src_tile_bytes;
+  byte_addr_t block_bytes;
+  byte_addr_t src_pair;
+  qnt_tag_t issue_tag;
+
+  // Position in the walk
+  assign tile_last_row = (tile_row_q == last_tile_row_q) ? last_rows_q : index_t'(LANES - 1);
+  assign tile_last_col = (tile_col_q == last_tile_col_q) ? last_cols_q : index_t'(LANES - 1);
+  assign last_half = !mode_q.src_bf16 && tile_last_col[INDEX_W-1];
+  assign row_end = (half_q == last_half);
+  assign tile_end = row_end && (row_q == tile_last_row);
+  assign tile_row_end = tile_end && (tile_col_q == last_tile_col_q);
+  assign job_end = tile_row_end && (tile_row_q == last_tile_row_q);
+  assign src_tile_bytes = mode_q.src_bf16 ? PAIR_BYTES : 2 * PAIR_BYTES;
+  assign block_bytes = e2m1_q ? byte_addr_t'(SPM_WORD_BYTES / 2) : byte_addr_t'(SPM_WORD_BYTES);
+  assign src_pair = src_line_q + (half_q ? PAIR_BYTES : '0);
+
+  always_comb begin
+    issue_tag.mode = mode_q;
+    issue_tag.job_end = job_end;
+    issue_tag.row = row_q;
+    issue_tag.half = half_q;
+    issue_tag.row_end = row_end;
+    issue_tag.tile_end = tile_end;
+    issue_tag.rows = count_t'(tile_last_row) + 1'b1;
+    issue_tag.cols = count_t'(tile_last_col) + 1'b1;
+    issue_tag.row_place.waddr = spm_waddr_t'(row_line_q >> WORD_SHIFT);
+    issue_tag.row_place.upper = row_line_q[WORD_SHIFT-1];
+    issue_tag.row_scale_waddr = spm_waddr_t'(row_scale_q >> WORD_SHIFT);
+    issue_tag.col_place.waddr = spm_waddr_t'(col_tile_q >> WORD_SHIFT);
+    issue_tag.col_place.upper = col_tile_q[WORD_SHIFT-1];
+    issue_tag.col_scale_waddr = spm_waddr_t'(col_scale_q >> WORD_SHIFT);
+  end
+
+  // Read requests
+  assign qnt_rd_spm_req_valid = active_q && tag_push_ready;
+  assign qnt_rd_spm_req.write = 1'b0;
+  assign qnt_rd_spm_req.addr = spm_waddr_t'(src_pair >> WORD_SHIFT);
+  assign qnt_rd_spm_req_word_en = '1;
+  assign issue = qnt_rd_spm_req_valid && spm_qnt_rd_req_ready;
+  assign pop = pair_valid && pair_ready;
+  assign busy = active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      flight_valid_q <= '0;
+    end else begin
+      if (start) begin
+        active_q <= 1'b1;
+      end else if (issue && job_end) begin
+        active_q <= 1'b0;
+      end
+      flight_valid_q <= {flight_valid_q[LATENCY-2:0], issue};
+    end
+  end
+
+  // Job constants
+  always_ff @(posedge clk) begin
+    if (start) begin
+      mode_q.fmt <= elem_fmt_e'(body.fmt);
+      mode_q.src_bf16 <= body.src_bf16;
+      mode_q.row_en <= body.row_en;
+      mode_q.col_en <= body.col_en;
+      mode_q.col_stride_words <= spm_waddr_t'(body.col_stride >> WORD_SHIFT);
+      e2m1_q <= (body.fmt == FMT_E2M1);
+      last_tile_row_q <= TILES_W'((body.m - 1'b1) >> INDEX_W);
+      last_tile_col_q <= TILES_W'((body.n - 1'b1) >> INDEX_W);
+      last_rows_q <= index_t'(body.m - 1'b1);
+      last_cols_q <= index_t'(body.n - 1'b1);
+      src_stride_q <= body.src_stride;
+      row_stride_q <= body.row_stride;
+      row_scale_stride_q <= body.row_scale_stride;
+      col_stride_q <= body.col_stride;
+      col_scale_stride_q <= body.col_scale_stride;
+    end
+  end
+
+  // Walk: half, row, tile column, tile row
+  always_ff @(posedge clk) begin
+    if (start) begin
+      tile_row_q <= '0;
+      tile_col_q <= '0;
+      row_q <= '0;
+      half_q <= 1'b0;
+      src_tile_row_q <= body.src_addr;
+      src_tile_q <= body.src_addr;
+      src_line_q <= body.src_addr;
+      row_tile_row_q <= body.row_addr;
+      row_tile_q <= body.row_addr;
+      row_line_q <= body.row_addr;
+      row_scale_tile_row_q <= body.row_scale_addr;
+      row_scale_q <= body.row_scale_addr;
+      col_tile_row_q <= body.col_addr;
+      col_tile_q <= body.col_addr;
+      col_scale_tile_row_q <= body.col_scale_addr;
+      col_scale_q <= body.col_scale_addr;
+    end else if (issue) begin
+      if (!row_end) begin
+        half_q <= 1'b1;
+      end else if (!tile_end) begin
+        half_q <= 1'b0;
+        row_q <= row_q + 1'b1;
+        src_line_q <= src_line_q + src_stride_q;
+        row_line_q <= row_line_q + row_stride_q;
+      end else if (!tile_row_end) begin
+        half_q <= 1'b0;
+        row_q <= '0;
+        tile_col_q <= tile_col_q + 1'b1;
+        src_tile_q <= src_tile_q + src_tile_bytes;
+        src_line_q <= src_tile_q + src_tile_bytes;
+        row_tile_q <= row_tile_q + block_bytes;
+        row_line_q <= row_tile_q + block_bytes;
+        row_scale_q <= row_scale_q + row_scale_stride_q;
+        col_tile_q <= col_tile_q + (col_stride_q << INDEX_W);
+        col_scale_q <= col_scale_q + byte_addr_t'(LANES);
+      end else begin
+        half_q <= 1'b0;
+        row_q <= '0;
+        tile_col_q <= '0;
+        tile_row_q <= tile_row_q + 1'b1;
+        src_tile_row_q <= src_tile_row_q + (src_stride_q << INDEX_W);
+        src_tile_q <= src_tile_row_q + (src_stride_q << INDEX_W);
+        src_line_q <= src_tile_row_q + (src_stride_q << INDEX_W);
+        row_tile_row_q <= row_tile_row_q + (row_stride_q << INDEX_W);
+        row_tile_q <= row_tile_row_q + (row_stride_q << INDEX_W);
+        row_line_q <= row_tile_row_q + (row_stride_q << INDEX_W);
+        row_scale_tile_row_q <= row_scale_tile_row_q + byte_addr_t'(LANES);
+        row_scale_q <= row_scale_tile_row_q + byte_addr_t'(LANES);
+        col_tile_row_q <= col_tile_row_q + block_bytes;
+        col_tile_q <= col_tile_row_q + block_bytes;
+        col_scale_tile_row_q <= col_scale_tile_row_q + col_scale_stride_q;
+        col_scale_q <= col_scale_tile_row_q + col_scale_stride_q;
+      end
+    end
+  end
+
+  // Tags from the issue, data from the scratchpad, in the same order
+  czn_fifo #(
+      .WIDTH($bits(qnt_tag_t)),
+      .DEPTH(RSP_DEPTH)
+  ) u_tags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(issue),
+      .push_ready(tag_push_ready),
+      .push_data (issue_tag),
+      .pop_valid (tag_valid),
+      .pop_ready (pop),
+      .pop_data  (pair_tag),
+      .level     (outstanding)
+  );
+
+  czn_fifo #(
+      .WIDTH(PAIR_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(spm_qnt_rd_rsp_valid),
+      .push_ready(rsp_push_ready),
+      .push_data (spm_qnt_rd_rsp_rdata),
+      .pop_valid (pair_valid),
+      .pop_ready (pair_ready),
+      .pop_data  (pair_data),
+      .level     ()
+  );
+
+endmodule

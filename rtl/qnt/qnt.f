@@ -1,0 +1,10 @@
+rtl/qnt/czn_qnt_pkg.sv
+rtl/qnt/czn_qnt_block.sv
+rtl/qnt/czn_qnt_reader.sv
+rtl/qnt/czn_qnt_unpack.sv
+rtl/qnt/czn_qnt_rows.sv
+rtl/qnt/czn_qnt_xpose.sv
+rtl/qnt/czn_qnt_writer.sv
+rtl/qnt/czn_qnt.sv
+rtl/qnt/czn_qnt_chk.sv
+rtl/qnt/czn_qnt_bind.sv
