@@ -111,7 +111,8 @@ The manager always uses full-width beats (``size`` is log2 of ``AXI_DW/8``) with
 INCR bursts of at most 16 beats that never cross a 4 KiB boundary, ``lock`` 0, ``cache``
 ``0011``, ``prot`` ``000`` and ``qos`` 0. Job data uses ID 0 in each direction. Descriptor
 reads and completion-record writes use ID 1. Responses may come back in any order between the
-two IDs and in order within one. At most 16 read bursts and 16 write bursts are outstanding at
+two IDs and in order within one. Job data and command traffic share the R and B channels, so a
+stalled consumer of one ID holds the other back. At most 16 read bursts and 16 write bursts are outstanding at
 once, command traffic included, which covers 80 cycles of DRAM latency at full rate.
 
 Reset
@@ -418,9 +419,10 @@ non-zero offset, a packed job's ``spm_addr`` or scratchpad strides are not multi
 bytes (FP4) or 32 bytes (FP6), a transposed job is packed, has ``elem_size_log2`` 3, or has
 ``count2`` or ``count3`` other than 1.
 
-An AXI SLVERR or DECERR on any burst of a job fails that job. The DMA issues no more of its
-bursts, completes write bursts it has started, waits for every outstanding response of the
-job, and then completes it with status SLVERR or DECERR (the first error seen). The contents of
+An AXI SLVERR or DECERR on any burst of a job fails that job. The DMA stops issuing its bursts
+(at most two bursts already queued when the error response arrives still go out), completes
+write bursts it has started, waits for every outstanding response of the job, and then
+completes it with status SLVERR or DECERR (the first error seen). The contents of
 the failed job's destination are undefined. Other jobs and command traffic continue.
 
 GEMM

@@ -1,0 +1,76 @@
+// Checker binds for the DMA
+`ifndef SYNTHESIS
+bind czn_dma czn_dma_chk #(
+    .BUILD(BUILD)
+) u_dma_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_axi_awid          (m_axi_awid),
+    .m_axi_awaddr        (m_axi_awaddr),
+    .m_axi_awlen         (m_axi_awlen),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_bid           (m_axi_bid),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .m_axi_arid          (m_axi_arid),
+    .m_axi_araddr        (m_axi_araddr),
+    .m_axi_arlen         (m_axi_arlen),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_arready       (m_axi_arready),
+    .m_axi_rid           (m_axi_rid),
+    .m_axi_rlast         (m_axi_rlast),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .cmd_dma_rd_req_ready(cmd_dma_rd_req_ready),
+    .dma_cmd_rd_rsp_valid(dma_cmd_rd_rsp_valid),
+    .cmd_dma_rd_rsp_ready(cmd_dma_rd_rsp_ready),
+    .dma_cmd_rd_rsp      (dma_cmd_rd_rsp),
+    .cmd_dma_wr_req_ready(cmd_dma_wr_req_ready),
+    .dma_cmd_wr_rsp_valid(dma_cmd_wr_rsp_valid),
+    .cmd_dma_wr_rsp_ready(cmd_dma_wr_rsp_ready),
+    .dma_cmd_wr_rsp      (dma_cmd_wr_rsp),
+    .load_cmd_job_ready  (load_cmd_job_ready),
+    .load_cmd_done_valid (load_cmd_done_valid),
+    .cmd_load_done_ready (cmd_load_done_ready),
+    .load_cmd_done       (load_cmd_done),
+    .store_cmd_job_ready (store_cmd_job_ready),
+    .store_cmd_done_valid(store_cmd_done_valid),
+    .cmd_store_done_ready(cmd_store_done_ready),
+    .store_cmd_done      (store_cmd_done),
+    .dma_wr_spm_req_valid(dma_wr_spm_req_valid),
+    .spm_dma_wr_req_ready(spm_dma_wr_req_ready),
+    .dma_wr_spm_req      (dma_wr_spm_req),
+    .dma_rd_spm_req_valid(dma_rd_spm_req_valid),
+    .spm_dma_rd_req_ready(spm_dma_rd_req_ready),
+    .dma_rd_spm_req      (dma_rd_spm_req),
+    .dma_busy            (dma_busy),
+    .dma_pwr_outstanding (dma_pwr_outstanding)
+);
+
+bind czn_dma_align_out czn_dma_path_chk u_path_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .row_valid (row_valid),
+    .row       (row),
+    .chunk_fire(chunk_fire),
+    .chunk_tag (chunk_tag),
+    .last_chunk(last_chunk)
+);
+
+bind czn_dma_spm_rd czn_dma_spm_rd_chk #(
+    .RSP_DEPTH(RSP_DEPTH)
+) u_spm_rd_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .fifo_push           (fifo_push),
+    .fifo_push_ready     (fifo_push_ready),
+    .credits_q           (credits_q),
+    .spm_dma_rd_rsp_valid(spm_dma_rd_rsp_valid),
+    .rsp_expected        (tag_valid_q[czn_pkg::SPM_RD_LATENCY-1]),
+    .rsp_synthetic       (rsp_tag.synthetic)
+);
+`endif

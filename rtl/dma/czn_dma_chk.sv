@@ -1,0 +1,280 @@
+// Assertions at the DMA ports: AXI bursts, handshakes and the outstanding limit
+module czn_dma_chk
+  import czn_pkg::*;
+#(
+    parameter czn_build_e BUILD = CZN_BUILD_SMALL
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic        [  AXI_ID_W-1:0] m_axi_awid,
+    input logic        [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic        [ AXI_LEN_W-1:0] m_axi_awlen,
+    input logic                         m_axi_awvalid,
+    input logic                         m_axi_awready,
+    input logic                         m_axi_wlast,
+    input logic                         m_axi_wvalid,
+    input logic                         m_axi_wready,
+    input logic        [  AXI_ID_W-1:0] m_axi_bid,
+    input logic                         m_axi_bvalid,
+    input logic                         m_axi_bready,
+    input logic        [  AXI_ID_W-1:0] m_axi_arid,
+    input logic        [AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic        [ AXI_LEN_W-1:0] m_axi_arlen,
+    input logic                         m_axi_arvalid,
+    input logic                         m_axi_arready,
+    input logic        [  AXI_ID_W-1:0] m_axi_rid,
+    input logic                         m_axi_rlast,
+    input logic                         m_axi_rvalid,
+    input logic                         m_axi_rready,
+    input logic                         cmd_dma_rd_req_ready,
+    input logic                         dma_cmd_rd_rsp_valid,
+    input logic                         cmd_dma_rd_rsp_ready,
+    input cmd_rd_rsp_t                  dma_cmd_rd_rsp,
+    input logic                         cmd_dma_wr_req_ready,
+    input logic                         dma_cmd_wr_rsp_valid,
+    input logic                         cmd_dma_wr_rsp_ready,
+    input cmd_wr_rsp_t                  dma_cmd_wr_rsp,
+    input logic                         load_cmd_job_ready,
+    input logic                         load_cmd_done_valid,
+    input logic                         cmd_load_done_ready,
+    input job_done_t                    load_cmd_done,
+    input logic                         store_cmd_job_ready,
+    input logic                         store_cmd_done_valid,
+    input logic                         cmd_store_done_ready,
+    input job_done_t                    store_cmd_done,
+    input logic                         dma_wr_spm_req_valid,
+    input logic                         spm_dma_wr_req_ready,
+    input spm_cmd_t                     dma_wr_spm_req,
+    input logic                         dma_rd_spm_req_valid,
+    input logic                         spm_dma_rd_req_ready,
+    input spm_cmd_t                     dma_rd_spm_req,
+    input logic        [           1:0] dma_busy,
+    input logic                         dma_pwr_outstanding
+);
+
+  localparam int unsigned BYTES = build_axi_data_w(BUILD) / 8;
+  localparam int unsigned BEAT_SHIFT = $clog2(BYTES);
+  localparam int unsigned COUNT_W = 6;
+  localparam logic [COUNT_W-1:0] LIMIT = COUNT_W'(AXI_MAX_OUTSTANDING);
+
+  logic settled_q;
+  logic [COUNT_W-1:0] reads_job_q;
+  logic [COUNT_W-1:0] reads_cmd_q;
+  logic [COUNT_W-1:0] writes_job_q;
+  logic [COUNT_W-1:0] writes_cmd_q;
+  logic [COUNT_W-1:0] w_bursts_ahead_q;
+  logic [COUNT_W-1:0] reads;
+  logic [COUNT_W-1:0] writes;
+  logic ar_fire;
+  logic r_last_fire;
+  logic aw_fire;
+  logic w_last_fire;
+  logic b_fire;
+  logic r_matched;
+  logic b_matched;
+  logic w_matched;
+  logic ar_in_page;
+  logic aw_in_page;
+
+  assign ar_fire = m_axi_arvalid && m_axi_arready;
+  assign r_last_fire = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_last_fire = m_axi_wvalid && m_axi_wready && m_axi_wlast;
+  assign b_fire = m_axi_bvalid && m_axi_bready;
+  assign reads = reads_job_q + reads_cmd_q;
+  assign writes = writes_job_q + writes_cmd_q;
+
+  // A response must belong to a burst of its ID still waiting for one
+  assign r_matched = (m_axi_rid == AXI_ID_JOB) ? (reads_job_q != '0) :
+      (m_axi_rid == AXI_ID_CMD) && (reads_cmd_q != '0);
+  assign b_matched = (m_axi_bid == AXI_ID_JOB) ? (writes_job_q != '0) :
+      (m_axi_bid == AXI_ID_CMD) && (writes_cmd_q != '0);
+  assign w_matched = (w_bursts_ahead_q != '0) || aw_fire;
+
+  // Burst end within its 4 KiB page
+  assign ar_in_page = (13'(m_axi_araddr[11:BEAT_SHIFT]) + 13'(m_axi_arlen) + 13'd1) <=
+      13'(4096 / BYTES);
+  assign aw_in_page = (13'(m_axi_awaddr[11:BEAT_SHIFT]) + 13'(m_axi_awlen) + 13'd1) <=
+      13'(4096 / BYTES);
+
+  // Burst bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+      reads_job_q <= '0;
+      reads_cmd_q <= '0;
+      writes_job_q <= '0;
+      writes_cmd_q <= '0;
+      w_bursts_ahead_q <= '0;
+    end else begin
+      settled_q <= 1'b1;
+      reads_job_q <= reads_job_q + COUNT_W'(ar_fire && (m_axi_arid == AXI_ID_JOB)) -
+          COUNT_W'(r_last_fire && (m_axi_rid == AXI_ID_JOB));
+      reads_cmd_q <= reads_cmd_q + COUNT_W'(ar_fire && (m_axi_arid == AXI_ID_CMD)) -
+          COUNT_W'(r_last_fire && (m_axi_rid == AXI_ID_CMD));
+      writes_job_q <= writes_job_q + COUNT_W'(aw_fire && (m_axi_awid == AXI_ID_JOB)) -
+          COUNT_W'(b_fire && (m_axi_bid == AXI_ID_JOB));
+      writes_cmd_q <= writes_cmd_q + COUNT_W'(aw_fire && (m_axi_awid == AXI_ID_CMD)) -
+          COUNT_W'(b_fire && (m_axi_bid == AXI_ID_CMD));
+      w_bursts_ahead_q <= w_bursts_ahead_q + COUNT_W'(aw_fire) - COUNT_W'(w_last_fire);
+    end
+  end
+
+`ifdef FORMAL
+  formal_reads_limit :
+  assert property (@(posedge clk) !rst_n || (reads <= LIMIT));
+
+  formal_writes_limit :
+  assert property (@(posedge clk) !rst_n || (writes <= LIMIT));
+
+  formal_r_balanced :
+  assert property (@(posedge clk) !rst_n || !r_last_fire || r_matched);
+
+  formal_b_balanced :
+  assert property (@(posedge clk) !rst_n || !b_fire || b_matched);
+
+  formal_w_after_aw :
+  assert property (@(posedge clk) !rst_n || !w_last_fire || w_matched);
+
+  formal_ar_in_page :
+  assert property (@(posedge clk) !rst_n || !m_axi_arvalid ||
+      ((m_axi_arlen < AXI_LEN_W'(AXI_MAX_BEATS)) && ar_in_page));
+
+  formal_aw_in_page :
+  assert property (@(posedge clk) !rst_n || !m_axi_awvalid ||
+      ((m_axi_awlen < AXI_LEN_W'(AXI_MAX_BEATS)) && aw_in_page));
+
+  formal_busy_until_done_taken :
+  assert property (@(posedge clk) !rst_n || ((!load_cmd_done_valid || dma_busy[0]) &&
+      (!store_cmd_done_valid || dma_busy[1])));
+
+  formal_outstanding_until_delivered :
+  assert property (@(posedge clk) !rst_n || dma_pwr_outstanding ||
+      !(dma_cmd_rd_rsp_valid || dma_cmd_wr_rsp_valid));
+
+  formal_idle_means_idle :
+  assert property (@(posedge clk) !rst_n || dma_pwr_outstanding ||
+      ((reads == '0) && (writes == '0)));
+`else
+  // Reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !settled_q |-> !(m_axi_awvalid || m_axi_wvalid ||
+      m_axi_bready || m_axi_arvalid || m_axi_rready || cmd_dma_rd_req_ready ||
+      dma_cmd_rd_rsp_valid || cmd_dma_wr_req_ready || dma_cmd_wr_rsp_valid ||
+      load_cmd_job_ready || load_cmd_done_valid || store_cmd_job_ready ||
+      store_cmd_done_valid || dma_wr_spm_req_valid || dma_rd_spm_req_valid))
+  else $error("czn_dma: a valid or ready is high in reset or in the cycle it is released");
+
+  // Outstanding bursts
+  a_reads_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) reads <= LIMIT)
+  else $error("czn_dma: %0d read bursts outstanding", reads);
+
+  a_writes_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) writes <= LIMIT)
+  else $error("czn_dma: %0d write bursts outstanding", writes);
+
+  a_r_balanced :
+  assert property (@(posedge clk) disable iff (!rst_n) r_last_fire |-> r_matched)
+  else $error("czn_dma: last R beat of ID %0d with no read burst waiting", m_axi_rid);
+
+  a_b_balanced :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_matched)
+  else $error("czn_dma: B of ID %0d with no write burst waiting", m_axi_bid);
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_last_fire |-> w_matched)
+  else $error("czn_dma: a W burst ended before its AW");
+
+  a_load_busy_until_done_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) load_cmd_done_valid |-> dma_busy[0])
+  else $error("czn_dma: a load done is pending while the load engine reports idle");
+
+  a_store_busy_until_done_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) store_cmd_done_valid |-> dma_busy[1])
+  else $error("czn_dma: a store done is pending while the store engine reports idle");
+
+  a_outstanding_until_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cmd_rd_rsp_valid || dma_cmd_wr_rsp_valid |-> dma_pwr_outstanding)
+  else $error("czn_dma: a command response is pending while nothing is outstanding");
+
+  a_idle_means_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dma_pwr_outstanding |-> (reads == '0) && (writes == '0))
+  else $error("czn_dma: outstanding flag low with %0d reads and %0d writes", reads, writes);
+
+  // Burst shape
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (m_axi_arlen < AXI_LEN_W'(AXI_MAX_BEATS)) && ar_in_page &&
+      (m_axi_araddr[BEAT_SHIFT-1:0] == '0))
+  else $error("czn_dma: read burst at %h len %0d", m_axi_araddr, m_axi_arlen);
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> (m_axi_awlen < AXI_LEN_W'(AXI_MAX_BEATS)) && aw_in_page &&
+      (m_axi_awaddr[BEAT_SHIFT-1:0] == '0))
+  else $error("czn_dma: write burst at %h len %0d", m_axi_awaddr, m_axi_awlen);
+
+  // Handshakes hold until taken
+  a_done_load_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_cmd_done_valid && !cmd_load_done_ready |=> load_cmd_done_valid &&
+      $stable(
+      load_cmd_done
+  ))
+  else $error("czn_dma: load done withdrawn or changed");
+
+  a_done_store_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_cmd_done_valid && !cmd_store_done_ready |=> store_cmd_done_valid &&
+      $stable(
+      store_cmd_done
+  ))
+  else $error("czn_dma: store done withdrawn or changed");
+
+  a_rd_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cmd_rd_rsp_valid && !cmd_dma_rd_rsp_ready |=> dma_cmd_rd_rsp_valid &&
+      $stable(
+      dma_cmd_rd_rsp
+  ))
+  else $error("czn_dma: descriptor response withdrawn or changed");
+
+  a_wr_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cmd_wr_rsp_valid && !cmd_dma_wr_rsp_ready |=> dma_cmd_wr_rsp_valid &&
+      $stable(
+      dma_cmd_wr_rsp
+  ))
+  else $error("czn_dma: completion write response withdrawn or changed");
+
+  a_spm_wr_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_wr_spm_req_valid && !spm_dma_wr_req_ready |=> dma_wr_spm_req_valid &&
+      $stable(
+      dma_wr_spm_req
+  ))
+  else $error("czn_dma: scratchpad write request withdrawn or changed");
+
+  a_spm_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_rd_spm_req_valid && !spm_dma_rd_req_ready |=> dma_rd_spm_req_valid &&
+      $stable(
+      dma_rd_spm_req
+  ))
+  else $error("czn_dma: scratchpad read request withdrawn or changed");
+
+  a_spm_wr_is_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_wr_spm_req_valid |-> dma_wr_spm_req.write)
+  else $error("czn_dma: write port request without write");
+
+  a_spm_rd_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_rd_spm_req_valid |-> !dma_rd_spm_req.write)
+  else $error("czn_dma: read port request with write");
+`endif
+
+endmodule

@@ -1,0 +1,183 @@
+// Store data from the scratchpad read port
+//
+// We read every aligned word of each source row. The read port never
+// refuses data, so a request goes out only against a free slot in the
+// response FIFO. On the wide port a word of the scale store is read as two
+// one-word requests and the halves are joined again on return. Rows of a
+// failed job are not read at all: their words pass down the same latency pipe
+// as zeros, so the data path still sees every word it expects.
+module czn_dma_spm_rd
+  import czn_pkg::*;
+  import czn_dma_pkg::*;
+#(
+    parameter int unsigned WORDS = 1,
+    parameter int unsigned RSP_DEPTH = 8
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic      [ (1<<DMA_SLOT_W)-1:0] slot_failed,
+    input  logic                             row_in_valid,
+    output logic                             row_in_ready,
+    input  dma_row_t                         row_in,
+    output logic                             row_out_valid,
+    input  logic                             row_out_ready,
+    output dma_row_t                         row_out,
+    output logic                             dma_rd_spm_req_valid,
+    input  logic                             spm_dma_rd_req_ready,
+    output spm_cmd_t                         dma_rd_spm_req,
+    output logic      [           WORDS-1:0] dma_rd_spm_req_word_en,
+    input  logic                             spm_dma_rd_rsp_valid,
+    input  spm_word_t [           WORDS-1:0] spm_dma_rd_rsp_rdata,
+    output logic                             word_valid,
+    input  logic                             word_ready,
+    output logic      [WORDS*SPM_WORD_W-1:0] word_data
+);
+
+  localparam int unsigned WORD_SHIFT = $clog2(SPM_WORD_BYTES);
+  localparam int unsigned DATA_W = WORDS * SPM_WORD_W;
+  localparam int unsigned CREDIT_W = $clog2(RSP_DEPTH + 1);
+
+  typedef struct packed {
+    logic synthetic;
+    logic split;
+    logic upper;
+  } read_tag_t;
+
+  logic row_valid_q;
+  spm_waddr_t addr_q;
+  logic [DMA_BYTES_W-1:0] words_left_q;
+  logic [DMA_SLOT_W-1:0] slot_q;
+  logic skip;
+  logic skip_issue;
+  logic offered_q;
+  logic tag_valid_q[SPM_RD_LATENCY];
+  logic part_q;
+  logic split;
+  logic issue;
+  logic word_final;
+  logic row_final;
+  logic row_take;
+  logic [CREDIT_W-1:0] credits_q;
+  logic credit_take;
+  logic credit_return;
+  read_tag_t tag_pipe_q[SPM_RD_LATENCY];
+  read_tag_t rsp_tag;
+  logic [SPM_WORD_W-1:0] lower_q;
+  logic fifo_push;
+  logic [DATA_W-1:0] fifo_data;
+  logic fifo_push_ready;
+
+  // Read issue
+  // A request already offered, or a split read that has sent its lower half,
+  // finishes before skipping starts
+  assign skip = slot_failed[slot_q] && !part_q && !offered_q;
+  assign split = (WORDS > 1) && addr_q[SPM_WADDR_W-1] && !skip;
+  assign word_final = !split || part_q;
+  assign credit_take = issue && (!split || !part_q);
+  assign dma_rd_spm_req_valid = row_valid_q && !skip && ((credits_q != '0) || (split && part_q));
+  assign skip_issue = row_valid_q && skip && (credits_q != '0);
+  assign issue = (dma_rd_spm_req_valid && spm_dma_rd_req_ready) || skip_issue;
+  assign row_final = issue && word_final && (words_left_q == DMA_BYTES_W'(1));
+  assign row_in_ready = row_out_ready && (!row_valid_q || row_final);
+  assign row_out_valid = row_in_valid && (!row_valid_q || row_final);
+  assign row_out = row_in;
+  assign row_take = row_in_valid && row_in_ready;
+
+  always_comb begin
+    dma_rd_spm_req.write = 1'b0;
+    dma_rd_spm_req.addr = split ? (addr_q | spm_waddr_t'(part_q)) : addr_q;
+    dma_rd_spm_req_word_en = split ? WORDS'(1) : '1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= 1'b0;
+      part_q <= 1'b0;
+      credits_q <= CREDIT_W'(RSP_DEPTH);
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= dma_rd_spm_req_valid && !spm_dma_rd_req_ready;
+      if (row_take) begin
+        row_valid_q <= 1'b1;
+      end else if (row_final) begin
+        row_valid_q <= 1'b0;
+      end
+      if (issue) begin
+        part_q <= split && !part_q;
+      end
+      credits_q <= credits_q - CREDIT_W'(credit_take) + CREDIT_W'(credit_return);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_take) begin
+      addr_q <= spm_waddr_t'(row_in.addr >> WORD_SHIFT) & ~spm_waddr_t'(WORDS - 1);
+      words_left_q <= row_in.words;
+      slot_q <= row_in.slot;
+    end else if (issue && word_final) begin
+      addr_q <= addr_q + spm_waddr_t'(WORDS);
+      words_left_q <= words_left_q - 1'b1;
+    end
+  end
+
+  // Response tags, SPM_RD_LATENCY cycles behind the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < SPM_RD_LATENCY; stage++) begin
+        tag_valid_q[stage] <= 1'b0;
+      end
+    end else begin
+      tag_valid_q[0] <= issue;
+      for (int stage = 1; stage < SPM_RD_LATENCY; stage++) begin
+        tag_valid_q[stage] <= tag_valid_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_pipe_q[0].synthetic <= skip;
+    tag_pipe_q[0].split <= split;
+    tag_pipe_q[0].upper <= part_q;
+    for (int stage = 1; stage < SPM_RD_LATENCY; stage++) begin
+      tag_pipe_q[stage] <= tag_pipe_q[stage-1];
+    end
+  end
+
+  assign rsp_tag = tag_pipe_q[SPM_RD_LATENCY-1];
+
+  // Join halves
+  always_ff @(posedge clk) begin
+    if (spm_dma_rd_rsp_valid && rsp_tag.split && !rsp_tag.upper) begin
+      lower_q <= spm_dma_rd_rsp_rdata[0];
+    end
+  end
+
+  assign fifo_push = (tag_valid_q[SPM_RD_LATENCY-1] && rsp_tag.synthetic) ||
+      (spm_dma_rd_rsp_valid && (!rsp_tag.split || rsp_tag.upper));
+  always_comb begin
+    fifo_data = spm_dma_rd_rsp_rdata;
+    if (rsp_tag.synthetic) begin
+      fifo_data = '0;
+    end else if (rsp_tag.split) begin
+      fifo_data = DATA_W'({spm_dma_rd_rsp_rdata[0], lower_q});
+    end
+  end
+
+  czn_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fifo_push),
+      .push_ready(fifo_push_ready),
+      .push_data (fifo_data),
+      .pop_valid (word_valid),
+      .pop_ready (word_ready),
+      .pop_data  (word_data),
+      .level     ()
+  );
+
+  assign credit_return = word_valid && word_ready;
+
+endmodule
