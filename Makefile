@@ -14,7 +14,7 @@ include tools/tools.mk
 # Units checked on their own until the top-level file lists exist, as unit:top.
 # A unit's files are rtl/<unit>/<unit>.f, read after rtl/common/common.f.
 LINT_UNITS ?= common:czn_fifo common:czn_skid common:czn_ram_sp common:czn_clock_gate \
-	common:czn_sync common:czn_reset_sync pwr:czn_pwr spm:czn_spm cmd:czn_cmd qnt:czn_qnt dma:czn_dma
+	common:czn_sync common:czn_reset_sync pwr:czn_pwr spm:czn_spm cmd:czn_cmd qnt:czn_qnt dma:czn_dma dpe:czn_dpe_grid opf:czn_opf
 
 # Units whose rows in dv/mutants/mutants.csv run under "make mutants"
 MUTANT_UNITS ?=
@@ -49,7 +49,11 @@ FORCE:
 help:
 	@echo "make lint test elab    checks run by CI"
 	@echo "make test-<bench>      one bench, every seed"
+	@echo "make synth             synthesis of both builds, whole"
 	@echo "make synth-<unit>      synthesis of one unit, or czn_npu_small / czn_npu_large"
+	@echo "make pnr               layout and equivalence of the units in PNR_UNITS (outside CI)"
+	@echo "make pnr-<unit>        layout, checks and equivalence of one unit"
+	@echo "make eqcheck-<unit>    equivalence of the routed netlist of one unit"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 
 OPEN_TOOLS := verilator slang sby
@@ -115,10 +119,20 @@ elab-unit-%: FORCE
 # A bench is a folder dv/<bench>/ with tb.f and top module tb_<bench>. Its
 # seeds come from dv/<bench>/seeds (default 1), and dv/<bench>/dut names the
 # module that starts from random state.
+# A bench with a case list dv/<bench>/cases (a case name a line, then reset_test
+# where wanted) has one run per case instead, so that long lists run in parallel.
 BENCHES := $(sort $(patsubst dv/%/tb.f,%,$(wildcard dv/*/tb.f)))
 seeds_of = $(or $(shell sed -e 's/#.*//' dv/$(1)/seeds 2>/dev/null),1)
 dut_of = $(shell sed -e 's/#.*//' dv/$(1)/dut 2>/dev/null)
-bench_results = $(foreach s,$(call seeds_of,$(1)),$(BUILD_DIR)/test/$(1)/seed$(s).result)
+case_table = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' dv/$(1)/cases | \
+	awk '{ name = $$1; args = "+case=dv/tests/cases/" $$1; \
+	if ($$2 == "reset_test") { name = name "_reset"; args = args " +reset_test" } \
+	print name, NR, args }'
+runs_of = $(shell $(call case_table,$(1)) | awk '{ print $$1 }')
+run_line = $(shell $(call case_table,$(1)) | awk -v r=$(2) '$$1 == r')
+run_seed = $(word 2,$(call run_line,$(1),$(2)))
+run_args = $(wordlist 3,99,$(call run_line,$(1),$(2)))
+bench_results = $(if $(wildcard dv/$(1)/cases),$(foreach r,$(call runs_of,$(1)),$(BUILD_DIR)/test/$(1)/run_$(r).result),$(foreach s,$(call seeds_of,$(1)),$(BUILD_DIR)/test/$(1)/seed$(s).result))
 MODEL_RESULT := $(if $(wildcard dv/model),$(BUILD_DIR)/test/model.result)
 TEST_RESULTS := $(MODEL_RESULT) $(foreach b,$(BENCHES),$(call bench_results,$(b)))
 
@@ -166,8 +180,10 @@ $(BUILD_DIR)/test/model.result: FORCE
 KNOWN_FAILURES := dv/known_failures
 $(BUILD_DIR)/test/%.result: FORCE
 	@mkdir -p $(@D)
-	@bench=$(*D); seed=$(patsubst seed%,%,$(*F)); log=$(BUILD_DIR)/test/$*.log; \
-	timeout $(TEST_TIMEOUT) $(call SIM_RUN,dv/$(*D)/tb.f,tb_$(*D),$(patsubst seed%,%,$(*F)),$(call dut_of,$(*D))) \
+	@bench=$(*D); seed=$(if $(filter run_%,$(*F)),$(call run_seed,$(*D),$(patsubst run_%,%,$(*F))),$(patsubst seed%,%,$(*F))); \
+	log=$(BUILD_DIR)/test/$*.log; \
+	timeout $(TEST_TIMEOUT) $(call SIM_RUN,dv/$(*D)/tb.f,tb_$(*D),$$seed,$(call dut_of,$(*D))) \
+		$(if $(filter run_%,$(*F)),$(call run_args,$(*D),$(patsubst run_%,%,$(*F)))) \
 		> $$log 2>&1 < /dev/null; \
 	status=$$?; \
 	if [ $$status -eq 124 ]; then verdict="FAIL (time-out after $(TEST_TIMEOUT) s)"; \
@@ -190,6 +206,9 @@ sim-check-%: FORCE
 	@$(call SIM_CHECK,dv/$*/tb.f,tb_$*)
 
 # Synthesis of one unit or build, worst setup slack in build/synth/<name>/
+.PHONY: synth
+synth: synth-czn_npu_small synth-czn_npu_large
+
 synth_sdc = $(firstword $(wildcard syn/$(1).sdc) syn/czn_npu.sdc)
 
 synth-czn_npu_%: FORCE
@@ -197,11 +216,81 @@ synth-czn_npu_%: FORCE
 	$(call SYNTH_RUN,czn_npu_$*,$(BUILD_DIR)/synth/czn_npu_$*,$(call synth_sdc,czn_npu_$*),rtl/czn_npu_$*.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 		2>&1 | tee $(BUILD_DIR)/synth/czn_npu_$*/synth.log; exit $${PIPESTATUS[0]}
 
+unit_top = $(or $(SYNTH_TOP),$(call first_top,$(1)),czn_$(1))
+
 synth-%: FORCE
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	@printf -- '-f %s\n' $(call unit_lists,$*) > $(BUILD_DIR)/synth/$*/files.f
-	$(call SYNTH_RUN,$(or $(SYNTH_TOP),$(call first_top,$*)),$(BUILD_DIR)/synth/$*,$(call synth_sdc,$*),$(BUILD_DIR)/synth/$*/files.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	$(call SYNTH_RUN,$(call unit_top,$*),$(BUILD_DIR)/synth/$*,$(call synth_sdc,$*),$(BUILD_DIR)/synth/$*/files.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 		2>&1 | tee $(BUILD_DIR)/synth/$*/synth.log; exit $${PIPESTATUS[0]}
+
+# Layout, outside CI
+# Each unit is placed and routed on its own from its synthesized netlist, with
+# one layout config and the synthesis SDC for all of them. The flow's own
+# synthesis is skipped by marking its netlist and SDC as up to date.
+PNR_UNITS ?= pwr spm cmd qnt dma
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/czn_npu.sdc
+PNR_CHECKS := syn/pnr/signoff.tcl
+EQUIV_BUDGET ?= 1800
+
+pnr_dir = $(abspath $(BUILD_DIR)/pnr/$(1))
+pnr_results = $(call pnr_dir,$(1))/results/asap7/$(call unit_top,$(1))/base
+pnr_args = WORK_HOME=$(call pnr_dir,$(1)) PNR_TOP=$(call unit_top,$(1)) \
+	PNR_NETLIST=$(call pnr_results,$(1))/1_2_yosys.v PNR_SDC=$(abspath $(PNR_SDC))
+
+.PHONY: pnr
+pnr:
+	@failed=0; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-$$unit || failed=1; \
+	done; \
+	for unit in $(PNR_UNITS); do \
+		for result in $(BUILD_DIR)/pnr/$$unit/layout.txt $(BUILD_DIR)/pnr/$$unit/eqcheck.txt; do \
+			if [ -f $$result ]; then echo "$$unit: $$(tr '\n' ' ' < $$result)"; \
+			else echo "$$unit: no result $$result"; failed=1; fi; \
+		done; \
+	done; \
+	[ $$failed -eq 0 ]
+
+pnr-%: FORCE
+	@status=0; \
+	$(MAKE) --no-print-directory layout-$* || status=1; \
+	$(MAKE) --no-print-directory eqcheck-$* || status=1; \
+	exit $$status
+
+# Layout of one unit, then open nets, router DRC and slack at each corner
+layout-%: synth-% FORCE
+	@rm -rf $(call pnr_dir,$*)
+	@mkdir -p $(call pnr_results,$*)
+	@cp $(BUILD_DIR)/synth/$*/$(call unit_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
+	@cp $(PNR_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@echo "layout $* in $(BUILD_DIR)/pnr/$*"
+	@$(call LAYOUT_RUN,$(call pnr_dir,$*),$(abspath $(PNR_CONFIG)),$(call pnr_args,$*) \
+		-o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc) \
+		> $(BUILD_DIR)/pnr/$*/flow.log 2>&1 \
+		|| { tail -n 30 $(BUILD_DIR)/pnr/$*/flow.log; echo "layout $*: flow failed"; exit 1; }
+	@$(call LAYOUT_RUN,$(call pnr_dir,$*),$(abspath $(PNR_CONFIG)),$(call pnr_args,$*) \
+		run RUN_SCRIPT=$(abspath $(PNR_CHECKS)) PNR_RESULT=$(call pnr_dir,$*)/layout.txt) \
+		> $(BUILD_DIR)/pnr/$*/checks.log 2>&1
+	@if [ ! -f $(BUILD_DIR)/pnr/$*/layout.txt ]; then \
+		tail -n 30 $(BUILD_DIR)/pnr/$*/checks.log; echo "layout $*: checks did not run"; exit 1; fi
+	@cat $(BUILD_DIR)/pnr/$*/layout.txt
+	@grep -qx 'verdict PASS' $(BUILD_DIR)/pnr/$*/layout.txt
+
+# Equivalence of the routed netlist with the RTL
+eqcheck-%: FORCE
+	@rm -f $(BUILD_DIR)/pnr/$*/eqcheck.txt
+	@test -f $(call pnr_results,$*)/6_final.v || { echo "eqcheck $*: no routed netlist, run make layout-$*"; exit 1; }
+	@echo "eqcheck $*"
+	@$(call EQUIV_RUN,$(call unit_top,$*),$(BUILD_DIR)/pnr/$*/eqcheck,$(BUILD_DIR)/synth/$*/files.f,$(call pnr_results,$*)/6_final.v,$(BUILD_DIR)/synth/$*/stages,$(EQUIV_BUDGET),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		> $(BUILD_DIR)/pnr/$*/eqcheck.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (exit $$status)"; fi; \
+	echo "equivalence $$verdict" > $(BUILD_DIR)/pnr/$*/eqcheck.txt; \
+	tail -n 3 $(BUILD_DIR)/pnr/$*/eqcheck.log; \
+	echo "eqcheck $*: $$verdict"; \
+	[ $$status -eq 0 ]
 
 # Mutants
 mutants:

@@ -1,0 +1,717 @@
+// Operand fetch of one build against a model of the grid stream it must produce from
+// scratchpad contents
+module tb_opf_env #(
+    parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL
+);
+  import czn_pkg::*;
+
+  localparam int unsigned GRID = build_grid(BUILD);
+  localparam int unsigned WORDS = build_opf_port_words(BUILD);
+  localparam int unsigned COLS = 2 * GRID;
+  localparam int unsigned RANDOM_JOBS = 40;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned SCALE_BASE_WORD = SPM_SCALE_BASE / SPM_WORD_BYTES;
+  localparam int unsigned UTIL_K = 512;
+  localparam int unsigned UTIL_TARGET_PERCENT = 95;
+
+  typedef struct {
+    grid_ctrl_t ctrl;
+    opnd_bus_t  a_bus[GRID];
+    opnd_bus_t  b_bus[GRID];
+    logic       a_low_valid[GRID];
+    logic       a_high_valid[GRID];
+    logic       b_valid[GRID];
+  } issue_t;
+
+  typedef struct {
+    acc_tile_t   tile;
+    logic [31:0] bias[TILE_COLS_MAX];
+  } tile_t;
+
+  logic                                  clk;
+  logic                                  rst_n;
+  int unsigned                           seed;
+  int unsigned                           cycle;
+  int unsigned                           checks;
+  int unsigned                           errors;
+  bit                                    done;
+
+  // Scratchpad contents, filled with random words on first touch
+  spm_word_t                             memory                [int unsigned];
+
+  // DUT ports
+  logic                                  cmd_gemm_job_valid;
+  logic                                  gemm_cmd_job_ready;
+  job_t                                  cmd_gemm_job;
+  logic                                  opf_cmd_done_valid;
+  logic                                  cmd_opf_done_ready;
+  job_done_t                             opf_cmd_done;
+  logic                                  opf_cmd_busy;
+  logic        [             15:0]       opf_cmd_macs;
+  logic                                  opf_a_spm_req_valid;
+  logic                                  spm_opf_a_req_ready;
+  spm_cmd_t                              opf_a_spm_req;
+  logic        [        WORDS-1:0]       opf_a_spm_req_word_en;
+  logic                                  spm_opf_a_rsp_valid;
+  spm_word_t   [        WORDS-1:0]       spm_opf_a_rsp_rdata;
+  logic                                  opf_b_spm_req_valid;
+  logic                                  spm_opf_b_req_ready;
+  spm_cmd_t                              opf_b_spm_req;
+  logic        [        WORDS-1:0]       opf_b_spm_req_word_en;
+  logic                                  spm_opf_b_rsp_valid;
+  spm_word_t   [        WORDS-1:0]       spm_opf_b_rsp_rdata;
+  opnd_bus_t   [         GRID-1:0]       opf_dpe_a_bus;
+  opnd_bus_t   [         GRID-1:0]       opf_dpe_b_bus;
+  grid_ctrl_t                            opf_dpe_ctrl;
+  logic                                  opf_acc_tile_valid;
+  logic                                  acc_opf_tile_ready;
+  acc_tile_t                             opf_acc_tile;
+  logic        [TILE_COLS_MAX-1:0][31:0] opf_acc_tile_bias;
+  logic                                  acc_opf_credit;
+
+  czn_opf #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_gemm_job_valid   (cmd_gemm_job_valid),
+      .gemm_cmd_job_ready   (gemm_cmd_job_ready),
+      .cmd_gemm_job         (cmd_gemm_job),
+      .opf_cmd_done_valid   (opf_cmd_done_valid),
+      .cmd_opf_done_ready   (cmd_opf_done_ready),
+      .opf_cmd_done         (opf_cmd_done),
+      .opf_cmd_busy         (opf_cmd_busy),
+      .opf_cmd_macs         (opf_cmd_macs),
+      .opf_a_spm_req_valid  (opf_a_spm_req_valid),
+      .spm_opf_a_req_ready  (spm_opf_a_req_ready),
+      .opf_a_spm_req        (opf_a_spm_req),
+      .opf_a_spm_req_word_en(opf_a_spm_req_word_en),
+      .spm_opf_a_rsp_valid  (spm_opf_a_rsp_valid),
+      .spm_opf_a_rsp_rdata  (spm_opf_a_rsp_rdata),
+      .opf_b_spm_req_valid  (opf_b_spm_req_valid),
+      .spm_opf_b_req_ready  (spm_opf_b_req_ready),
+      .opf_b_spm_req        (opf_b_spm_req),
+      .opf_b_spm_req_word_en(opf_b_spm_req_word_en),
+      .spm_opf_b_rsp_valid  (spm_opf_b_rsp_valid),
+      .spm_opf_b_rsp_rdata  (spm_opf_b_rsp_rdata),
+      .opf_dpe_a_bus        (opf_dpe_a_bus),
+      .opf_dpe_b_bus        (opf_dpe_b_bus),
+      .opf_dpe_ctrl         (opf_dpe_ctrl),
+      .opf_acc_tile_valid   (opf_acc_tile_valid),
+      .acc_opf_tile_ready   (acc_opf_tile_ready),
+      .opf_acc_tile         (opf_acc_tile),
+      .opf_acc_tile_bias    (opf_acc_tile_bias),
+      .acc_opf_credit       (acc_opf_credit)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  // Scratchpad model
+  function automatic spm_word_t word_at(int unsigned word_addr);
+    int unsigned key;
+    key = word_addr & 32'hFFFF;
+    if (!memory.exists(key)) begin
+      spm_word_t value;
+      for (int b = 0; b < SPM_WORD_W / 32; b++) begin
+        value[32*b+:32] = $urandom;
+      end
+      memory[key] = value;
+    end
+    return memory[key];
+  endfunction
+
+  function automatic logic [7:0] byte_at(int unsigned byte_addr);
+    spm_word_t word;
+    word = word_at((byte_addr >> 5) & 32'hFFFF);
+    return word[8*(byte_addr%32)+:8];
+  endfunction
+
+  int unsigned port_grant_percent;
+
+  for (genvar p = 0; p < 2; p++) begin : g_port
+    logic                           req_valid;
+    spm_cmd_t                       req;
+    logic        [       WORDS-1:0] word_en;
+    logic                           ready;
+    logic        [SPM_RD_LATENCY:0] pending_valid;
+    spm_word_t   [       WORDS-1:0] pending_data  [SPM_RD_LATENCY+1];
+    int unsigned                    requests;
+
+    if (p == 0) begin : g_a
+      assign req_valid = opf_a_spm_req_valid;
+      assign req = opf_a_spm_req;
+      assign word_en = opf_a_spm_req_word_en;
+      assign spm_opf_a_req_ready = ready;
+      assign spm_opf_a_rsp_valid = pending_valid[SPM_RD_LATENCY-1];
+      assign spm_opf_a_rsp_rdata = pending_data[SPM_RD_LATENCY-1];
+    end else begin : g_b
+      assign req_valid = opf_b_spm_req_valid;
+      assign req = opf_b_spm_req;
+      assign word_en = opf_b_spm_req_word_en;
+      assign spm_opf_b_req_ready = ready;
+      assign spm_opf_b_rsp_valid = pending_valid[SPM_RD_LATENCY-1];
+      assign spm_opf_b_rsp_rdata = pending_data[SPM_RD_LATENCY-1];
+    end
+
+    // Grants at random, data SPM_RD_LATENCY cycles after the grant
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready <= 1'b0;
+        pending_valid <= '0;
+        requests <= 0;
+      end else begin
+        spm_word_t [WORDS-1:0] data;
+        ready <= $urandom_range(99) < port_grant_percent;
+        data = '0;
+        if (req_valid && ready) begin
+          for (int w = 0; w < WORDS; w++) begin
+            data[w] = word_en[w] ? word_at(32'(req.addr) + w) : {SPM_WORD_W / 32{$urandom}};
+          end
+          checks++;
+          requests <= requests + 1;
+          if (req.write) begin
+            fail($sformatf("port %0d: write request", p));
+          end
+          if (req.addr[15]) begin
+            if (word_en != WORDS'(1)) begin
+              fail($sformatf("port %0d: scale request with words %b", p, word_en));
+            end
+          end else if (req.addr % WORDS != 0 || word_en == '0) begin
+            fail($sformatf("port %0d: element request at %h words %b", p, req.addr, word_en));
+          end
+        end
+        pending_valid   <= {pending_valid[SPM_RD_LATENCY-1:0], req_valid && ready};
+        pending_data[0] <= data;
+        for (int s = 1; s <= SPM_RD_LATENCY; s++) begin
+          pending_data[s] <= pending_data[s-1];
+        end
+      end
+    end
+  end
+
+  // Expected grid stream and tiles
+  issue_t                           expected_issue [$];
+  tile_t                            expected_tile  [$];
+  job_done_t                        expected_done  [$];
+  logic            [TILE_TAG_W-1:0] model_tile_tag;
+  longint unsigned                  expected_macs;
+  longint unsigned                  counted_macs;
+
+  function automatic logic [255:0] block_bits(int unsigned base, int unsigned row,
+                                              int unsigned stride, int unsigned kb, elem_fmt_e fmt,
+                                              int unsigned k);
+    logic [255:0] bits;
+    int unsigned addr;
+    int unsigned valid_elems;
+    bits = '0;
+    valid_elems = (k - 32 * kb >= 32) ? 32 : k - 32 * kb;
+    if (fmt == FMT_E2M1) begin
+      addr = base + row * stride + 16 * kb;
+      for (int b = 0; b < 16; b++) begin
+        bits[8*b+:8] = byte_at(addr + b);
+      end
+      for (int e = 0; e < 32; e++) begin
+        if (e >= int'(valid_elems)) bits[4*e+:4] = 4'h0;
+      end
+    end else begin
+      addr = base + row * stride + 32 * kb;
+      for (int b = 0; b < 32; b++) begin
+        bits[8*b+:8] = byte_at(addr + b);
+      end
+      for (int e = 0; e < 32; e++) begin
+        if (e >= int'(valid_elems)) bits[8*e+:8] = 8'h00;
+      end
+    end
+    return bits;
+  endfunction
+
+  function automatic bit job_is_valid(gemm_body_t body);
+    if (body.fmt_a > 5 || body.fmt_b > 5) return 0;
+    if (body.m == 0 || body.n == 0 || body.k == 0) return 0;
+    if (body.a_addr % 32 != 0 || body.b_addr % 32 != 0 || body.a_stride % 32 != 0
+        || body.b_stride % 32 != 0 || body.a_scale_addr % 32 != 0
+        || body.b_scale_addr % 32 != 0 || body.a_scale_stride % 32 != 0
+        || body.b_scale_stride % 32 != 0) begin
+      return 0;
+    end
+    if (body.out_bf16) begin
+      if (body.c_addr % 2 != 0 || body.c_stride % 2 != 0 || (body.bias_en && body.bias_addr % 2 != 0))
+        return 0;
+    end else if (body.c_addr % 4 != 0 || body.c_stride % 4 != 0
+        || (body.bias_en && body.bias_addr % 4 != 0)) begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Every block the grid should see for one job, in order
+  function automatic void expect_job(job_t job);
+    gemm_body_t  body;
+    elem_fmt_e   fmt_a;
+    elem_fmt_e   fmt_b;
+    bit          dual;
+    bit          int8_pair;
+    int unsigned tile_rows;
+    int unsigned k_blocks;
+    body = gemm_body_t'(job.desc.body);
+    if (!job_is_valid(body)) begin
+      expected_done.push_back('{tag: job.tag, status: STATUS_INVALID});
+      return;
+    end
+    fmt_a = elem_fmt_e'(body.fmt_a);
+    fmt_b = elem_fmt_e'(body.fmt_b);
+    dual = fmt_a == FMT_E2M1 && fmt_b == FMT_E2M1;
+    int8_pair = fmt_a == FMT_INT8 || fmt_b == FMT_INT8;
+    tile_rows = dual ? 2 * COLS : COLS;
+    k_blocks = (body.k + 31) / 32;
+    for (int unsigned m0 = 0; m0 < body.m; m0 += tile_rows) begin
+      for (int unsigned n0 = 0; n0 < body.n; n0 += COLS) begin
+        tile_t tile;
+        tile.tile.job_tag = job.tag;
+        tile.tile.job_last = (m0 + tile_rows >= body.m) && (n0 + COLS >= body.n);
+        tile.tile.c_addr = body.c_addr + m0 * body.c_stride + n0 * (body.out_bf16 ? 2 : 4);
+        tile.tile.c_stride = body.c_stride;
+        tile.tile.rows = 6'((body.m - m0 < tile_rows) ? body.m - m0 : tile_rows);
+        tile.tile.cols = 5'((body.n - n0 < COLS) ? body.n - n0 : COLS);
+        tile.tile.out_bf16 = body.out_bf16;
+        tile.tile.dual = dual;
+        tile.tile.bias_en = body.bias_en;
+        for (int c = 0; c < TILE_COLS_MAX; c++) begin
+          tile.bias[c] = '0;
+          if (body.bias_en && c < int'(tile.tile.cols)) begin
+            for (int b = 0; b < 4; b++) begin
+              tile.bias[c][8*b+:8] = byte_at(body.bias_addr + 4 * (n0 + c) + b);
+            end
+          end
+        end
+        expected_tile.push_back(tile);
+
+        for (int unsigned kb = 0; kb < k_blocks; kb++) begin
+          for (int slot = 0; slot < 4; slot++) begin
+            for (int phase = 0; phase < (int8_pair ? 4 : 1); phase++) begin
+              issue_t issue;
+              issue.ctrl = '0;
+              issue.ctrl.valid = 1'b1;
+              issue.ctrl.slot = 2'(slot);
+              issue.ctrl.phase = 2'(phase);
+              issue.ctrl.first = kb == 0;
+              issue.ctrl.last = kb == k_blocks - 1;
+              issue.ctrl.dual = dual;
+              issue.ctrl.fmt_a = fmt_a;
+              issue.ctrl.fmt_b = fmt_b;
+              issue.ctrl.tile = model_tile_tag;
+              for (int i = 0; i < GRID; i++) begin
+                int unsigned row;
+                int unsigned column;
+                row = m0 + 2 * i + slot / 2;
+                column = n0 + 2 * i + slot % 2;
+                issue.a_bus[i] = '0;
+                issue.a_low_valid[i] = row < body.m;
+                issue.a_high_valid[i] = dual && row + COLS < body.m;
+                if (issue.a_low_valid[i]) begin
+                  issue.a_bus[i].data =
+                      block_bits(body.a_addr, row, body.a_stride, kb, fmt_a, body.k);
+                  issue.a_bus[i].scale0 =
+                      byte_at(body.a_scale_addr + kb * body.a_scale_stride + row);
+                end
+                if (issue.a_high_valid[i]) begin
+                  logic [255:0] upper;
+                  upper = block_bits(body.a_addr, row + COLS, body.a_stride, kb, fmt_a, body.k);
+                  issue.a_bus[i].data[255:128] = upper[127:0];
+                  issue.a_bus[i].scale1 =
+                      byte_at(body.a_scale_addr + kb * body.a_scale_stride + row + COLS);
+                end
+                issue.b_bus[i]   = '0;
+                issue.b_valid[i] = column < body.n;
+                if (issue.b_valid[i]) begin
+                  issue.b_bus[i].data =
+                      block_bits(body.b_addr, column, body.b_stride, kb, fmt_b, body.k);
+                  issue.b_bus[i].scale0 =
+                      byte_at(body.b_scale_addr + kb * body.b_scale_stride + column);
+                end
+              end
+              expected_issue.push_back(issue);
+              if (phase == (int8_pair ? 3 : 0)) begin
+                expected_macs += GRID * GRID * BLOCK_ELEMS * (dual ? 2 : 1);
+              end
+            end
+          end
+        end
+        model_tile_tag = model_tile_tag + 1'b1;
+      end
+    end
+  endfunction
+
+  // Grid stream check; scales of masked rows and columns are free
+  int unsigned issued_blocks;
+  int unsigned busy_cycles;
+  int unsigned resets;
+
+  always @(posedge clk) begin
+    if (rst_n && opf_dpe_ctrl.valid) begin
+      issued_blocks++;
+      checks++;
+      if (expected_issue.size() == 0) begin
+        fail($sformatf("unexpected block at cycle %0d", cycle));
+      end else begin
+        issue_t want;
+        want = expected_issue.pop_front();
+        if (opf_dpe_ctrl !== want.ctrl) begin
+          fail($sformatf("block %0d: ctrl %p, expected %p", issued_blocks, opf_dpe_ctrl, want.ctrl
+               ));
+        end
+        for (int i = 0; i < GRID; i++) begin
+          checks++;
+          if (opf_dpe_a_bus[i].data !== want.a_bus[i].data
+              || (want.a_low_valid[i] && opf_dpe_a_bus[i].scale0 !== want.a_bus[i].scale0)
+              || (want.a_high_valid[i] && opf_dpe_a_bus[i].scale1 !== want.a_bus[i].scale1)) begin
+            fail($sformatf(
+                 "block %0d: A bus %0d is %h/%h/%h, expected %h/%h/%h",
+                 issued_blocks,
+                 i,
+                 opf_dpe_a_bus[i].data,
+                 opf_dpe_a_bus[i].scale1,
+                 opf_dpe_a_bus[i].scale0,
+                 want.a_bus[i].data,
+                 want.a_bus[i].scale1,
+                 want.a_bus[i].scale0
+                 ));
+          end
+          checks++;
+          if (opf_dpe_b_bus[i].data !== want.b_bus[i].data
+              || (want.b_valid[i] && opf_dpe_b_bus[i].scale0 !== want.b_bus[i].scale0)) begin
+            fail($sformatf(
+                 "block %0d: B bus %0d is %h/%h, expected %h/%h",
+                 issued_blocks,
+                 i,
+                 opf_dpe_b_bus[i].data,
+                 opf_dpe_b_bus[i].scale0,
+                 want.b_bus[i].data,
+                 want.b_bus[i].scale0
+                 ));
+          end
+        end
+      end
+    end
+  end
+
+  // acc model: takes tiles at random and frees each tile buffer some time after its last block
+  int unsigned credits_held;
+  int unsigned credit_delay[$];
+  int unsigned tile_ready_percent;
+  int unsigned tiles_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_opf_tile_ready <= 1'b0;
+      acc_opf_credit <= 1'b0;
+      credits_held = 2;
+      credit_delay.delete();
+    end else begin
+      acc_opf_tile_ready <= $urandom_range(99) < tile_ready_percent;
+      acc_opf_credit <= 1'b0;
+      if (credit_delay.size() != 0) begin
+        if (credit_delay[0] == 0) begin
+          void'(credit_delay.pop_front());
+          acc_opf_credit <= 1'b1;
+          credits_held++;
+        end else begin
+          credit_delay[0]--;
+        end
+      end
+
+      if (opf_acc_tile_valid && acc_opf_tile_ready) begin
+        tiles_seen++;
+        checks++;
+        if (expected_tile.size() == 0) begin
+          fail("unexpected tile");
+        end else begin
+          tile_t want;
+          want = expected_tile.pop_front();
+          if (opf_acc_tile !== want.tile) begin
+            fail($sformatf("tile %0d: %p, expected %p", tiles_seen, opf_acc_tile, want.tile));
+          end
+          for (int c = 0; c < TILE_COLS_MAX; c++) begin
+            if ((c < int'(want.tile.cols) || c >= int'(COLS))
+                && opf_acc_tile_bias[c] !== want.bias[c]) begin
+              fail($sformatf(
+                   "tile %0d: bias %0d is %h, expected %h",
+                   tiles_seen,
+                   c,
+                   opf_acc_tile_bias[c],
+                   want.bias[c]
+                   ));
+            end
+          end
+        end
+      end
+
+      // A tile's first block takes a credit; its last block starts the write-back
+      if (opf_dpe_ctrl.valid && opf_dpe_ctrl.first && opf_dpe_ctrl.slot == 0
+          && opf_dpe_ctrl.phase == 0) begin
+        checks++;
+        if (credits_held == 0) begin
+          fail("tile started without a credit");
+        end else begin
+          credits_held--;
+        end
+      end
+      if (opf_dpe_ctrl.valid && opf_dpe_ctrl.last && opf_dpe_ctrl.slot == 3
+          && (opf_dpe_ctrl.phase == 3 || !(opf_dpe_ctrl.fmt_a == FMT_INT8
+          || opf_dpe_ctrl.fmt_b == FMT_INT8))) begin
+        credit_delay.push_back($urandom_range(tile_ready_percent == 100 ? 2 : 40));
+      end
+    end
+  end
+
+  // Done port for invalid jobs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_opf_done_ready <= 1'b0;
+    end else begin
+      cmd_opf_done_ready <= $urandom_range(1);
+      if (opf_cmd_done_valid && cmd_opf_done_ready) begin
+        checks++;
+        if (expected_done.size() == 0) begin
+          fail("unexpected done");
+        end else begin
+          job_done_t want;
+          want = expected_done.pop_front();
+          if (opf_cmd_done !== want) begin
+            fail($sformatf("done %p, expected %p", opf_cmd_done, want));
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      checks++;
+      if (opf_cmd_busy !== opf_dpe_ctrl.valid) begin
+        fail($sformatf("busy %b with grid valid %b", opf_cmd_busy, opf_dpe_ctrl.valid));
+      end
+      counted_macs += opf_cmd_macs;
+    end
+    if (opf_dpe_ctrl.valid) begin
+      busy_cycles++;
+    end
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_opf %s: watchdog expired after %0d cycles", BUILD.name(), cycle);
+    end
+  end
+
+  // Jobs
+  function automatic job_t random_job(int unsigned index);
+    job_t        job;
+    gemm_body_t  body;
+    int unsigned row_bytes_a;
+    int unsigned row_bytes_b;
+    body = '0;
+    body.fmt_a = 3'($urandom_range(5));
+    body.fmt_b = 3'($urandom_range(5));
+    if ($urandom_range(5) == 0) begin
+      body.fmt_a = 3'(FMT_E2M1);
+      body.fmt_b = 3'(FMT_E2M1);
+    end
+    body.m = 16'($urandom_range(1, 3 * COLS + 3));
+    body.n = 16'($urandom_range(1, 2 * COLS + 3));
+    body.k = 16'($urandom_range(1, 10) == 1 ? $urandom_range(1, 40) : $urandom_range(1, 300));
+    row_bytes_a = (body.fmt_a == FMT_E2M1) ? (body.k + 1) / 2 : body.k;
+    row_bytes_b = (body.fmt_b == FMT_E2M1) ? (body.k + 1) / 2 : body.k;
+    body.a_stride = 24'(((row_bytes_a + 31) / 32 + $urandom_range(2)) * 32);
+    body.b_stride = 24'(((row_bytes_b + 31) / 32 + $urandom_range(2)) * 32);
+    body.a_addr = 24'($urandom_range(0, 2047) * 32);
+    body.b_addr = 24'($urandom_range(2048, 4095) * 32);
+    body.a_scale_addr = 24'(SPM_SCALE_BASE + $urandom_range(0, 63) * 32);
+    body.b_scale_addr = 24'(SPM_SCALE_BASE + $urandom_range(64, 127) * 32);
+    body.a_scale_stride = 24'(((body.m + 31) / 32 + $urandom_range(1)) * 32);
+    body.b_scale_stride = 24'(((body.n + 31) / 32 + $urandom_range(1)) * 32);
+    body.out_bf16 = 1'($urandom);
+    body.bias_en = 1'($urandom);
+    body.bias_addr = 24'($urandom_range(6000, 7000) * 4);
+    body.c_addr = 24'($urandom_range(0, 1000) * 4);
+    body.c_stride = 24'(($urandom_range(16, 40)) * 4);
+
+    // Some jobs break one rule
+    if ($urandom_range(7) == 0) begin
+      unique case ($urandom_range(
+          5
+      ))
+        0: body.fmt_a = 3'($urandom_range(6, 7));
+        1: body.k = '0;
+        2: body.a_addr[4:0] = 5'($urandom_range(1, 31));
+        3: body.b_scale_stride[3:0] = 4'($urandom_range(1, 15));
+        4: body.c_addr[0] = 1'b1;
+        default: body.m = '0;
+      endcase
+    end
+
+    job = '0;
+    job.tag = job_tag_t'(index);
+    job.desc.ctrl.opcode = 4'(OP_GEMM);
+    job.desc.body = body;
+    return job;
+  endfunction
+
+  // The job is offered and ready sampled at the falling edge, so the handshake is the rising
+  // edge after it. Driving with nonblocking writes from this task lost the valid in one of the
+  // two simulators.
+  task automatic send_job(job_t job);
+    @(negedge clk);
+    cmd_gemm_job_valid = 1'b1;
+    cmd_gemm_job = job;
+    while (!gemm_cmd_job_ready) @(negedge clk);
+    @(posedge clk);
+    expect_job(job);
+    @(negedge clk);
+    cmd_gemm_job_valid = 1'b0;
+  endtask
+
+  // Everything in flight is abandoned, and the next job is offered as the reset ends
+  task automatic reset_in_traffic();
+    rst_n <= 1'b0;
+    repeat ($urandom_range(1, 3)) @(posedge clk);
+    expected_issue.delete();
+    expected_tile.delete();
+    expected_done.delete();
+    model_tile_tag = '0;
+    expected_macs  = 0;
+    counted_macs   = 0;
+    resets++;
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_idle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      if (expected_issue.size() == 0 && expected_tile.size() == 0 && expected_done.size() == 0
+          && !opf_dpe_ctrl.valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned util_start_blocks;
+    int unsigned util_start_cycle;
+    int unsigned util_blocks;
+    int unsigned util_cycles;
+    job_t        job;
+    gemm_body_t  body;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    process::self().srandom(seed * 2 + int'(BUILD));
+    done = 1'b0;
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    issued_blocks = 0;
+    busy_cycles = 0;
+    tiles_seen = 0;
+    model_tile_tag = '0;
+    expected_macs = 0;
+    counted_macs = 0;
+    resets = 0;
+    port_grant_percent = 70;
+    tile_ready_percent = 60;
+    cmd_gemm_job_valid = 1'b0;
+    cmd_gemm_job = '0;
+
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Random jobs back to back under random grants
+    for (int unsigned j = 0; j < RANDOM_JOBS; j++) begin
+      if (j == RANDOM_JOBS / 3) begin
+        repeat ($urandom_range(1, 60)) @(posedge clk);
+        reset_in_traffic();
+      end
+      if (j == RANDOM_JOBS / 2) begin
+        port_grant_percent = 100;
+        tile_ready_percent = 100;
+      end
+      send_job(random_job(j));
+    end
+    wait_idle();
+
+    // Utilization on a long-K MXFP8 job with prompt grants
+    port_grant_percent = 100;
+    tile_ready_percent = 100;
+    job = random_job(RANDOM_JOBS);
+    body = '0;
+    body.fmt_a = 3'(FMT_E4M3);
+    body.fmt_b = 3'(FMT_E5M2);
+    body.m = 16'(4 * COLS);
+    body.n = 16'(4 * COLS);
+    body.k = 16'(UTIL_K);
+    body.a_addr = 24'h0;
+    body.a_stride = 24'(UTIL_K);
+    body.b_addr = 24'h10000;
+    body.b_stride = 24'(UTIL_K);
+    body.a_scale_addr = 24'(SPM_SCALE_BASE);
+    body.a_scale_stride = 24'd32;
+    body.b_scale_addr = 24'(SPM_SCALE_BASE + 4096);
+    body.b_scale_stride = 24'd32;
+    body.c_addr = 24'h20000;
+    body.c_stride = 24'(16 * COLS);
+    body.bias_en = 1'b1;
+    body.bias_addr = 24'h30000;
+    job.desc.body = body;
+    util_start_blocks = issued_blocks;
+    send_job(job);
+    while (issued_blocks == util_start_blocks) @(posedge clk);
+    util_start_cycle  = cycle;
+    util_start_blocks = issued_blocks;
+    while (expected_issue.size() != 0) @(posedge clk);
+    util_blocks = issued_blocks - util_start_blocks;
+    util_cycles = cycle - util_start_cycle;
+    wait_idle();
+
+    checks++;
+    if (util_blocks * 100 < util_cycles * UTIL_TARGET_PERCENT) begin
+      fail($sformatf(
+           "grid busy %0d of %0d cycles on K = %0d, below %0d%%",
+           util_blocks,
+           util_cycles,
+           UTIL_K,
+           UTIL_TARGET_PERCENT
+           ));
+    end
+    checks++;
+    if (counted_macs != expected_macs || resets != 1) begin
+      fail($sformatf(
+           "%0d MACs counted, %0d expected, %0d resets", counted_macs, expected_macs, resets));
+    end
+    checks++;
+    if (expected_issue.size() != 0 || expected_tile.size() != 0 || expected_done.size() != 0) begin
+      fail($sformatf(
+           "left over: %0d blocks, %0d tiles, %0d done",
+           expected_issue.size(),
+           expected_tile.size(),
+           expected_done.size()
+           ));
+    end
+
+    $display("tb_opf %s: %0d blocks, %0d tiles, grid busy %0d of %0d cycles on K = %0d",
+             BUILD.name(), issued_blocks, tiles_seen, util_blocks, util_cycles, UTIL_K);
+    done = 1'b1;
+  end
+
+endmodule

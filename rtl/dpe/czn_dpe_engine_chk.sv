@@ -1,0 +1,151 @@
+// Assertions for czn_dpe_engine
+module czn_dpe_engine_chk #(
+    parameter int unsigned LATENCY = 3,
+    parameter int unsigned SLICE_W = 24
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input czn_pkg::grid_ctrl_t                           opf_dpe_ctrl,
+    input czn_pkg::dpe_result_t [                   1:0] dpe_acc_result,
+    input logic                                          dpe_busy,
+    input logic                                          tree_valid,
+    input logic                 [                   2:0] tree_slices,
+    input logic                 [czn_pkg::DPE_SUM_W-1:0] tree_sum,
+    input logic                 [czn_pkg::DPE_SUM_W-1:0] tree_carry,
+    input logic                                          final_valid,
+    input logic                 [                   2:0] final_slices,
+    input logic                 [czn_pkg::DPE_SUM_W-1:0] final_total
+);
+  import czn_pkg::*;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  dual;
+    logic [1:0]            slot;
+    logic                  first;
+    logic                  last;
+    logic [TILE_TAG_W-1:0] tile;
+  } issue_t;
+
+  logic int8_pair;
+  issue_t issue;
+  issue_t issue_q[LATENCY];
+  logic previous_valid_q;
+  logic previous_int8_q;
+  logic [1:0] previous_phase_q;
+  logic [1:0] previous_slot_q;
+
+  assign int8_pair = opf_dpe_ctrl.fmt_a == FMT_INT8 || opf_dpe_ctrl.fmt_b == FMT_INT8;
+
+  // A block is issued with its last phase
+  always_comb begin
+    issue.valid = opf_dpe_ctrl.valid && (!int8_pair || opf_dpe_ctrl.phase == 2'd3);
+    issue.dual  = opf_dpe_ctrl.valid && opf_dpe_ctrl.dual;
+    issue.slot  = opf_dpe_ctrl.slot;
+    issue.first = opf_dpe_ctrl.first;
+    issue.last  = opf_dpe_ctrl.last;
+    issue.tile  = opf_dpe_ctrl.tile;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < LATENCY; s++) begin
+        issue_q[s] <= '0;
+      end
+      previous_valid_q <= 1'b0;
+      previous_int8_q  <= 1'b0;
+      previous_phase_q <= '0;
+      previous_slot_q  <= '0;
+    end else begin
+      issue_q[0] <= issue;
+      for (int s = 1; s < LATENCY; s++) begin
+        issue_q[s] <= issue_q[s-1];
+      end
+      if (opf_dpe_ctrl.valid) begin
+        previous_valid_q <= 1'b1;
+        previous_int8_q  <= int8_pair;
+        previous_phase_q <= opf_dpe_ctrl.phase;
+        previous_slot_q  <= opf_dpe_ctrl.slot;
+      end
+    end
+  end
+
+  // Control input
+  a_known_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(opf_dpe_ctrl.valid));
+
+  a_dual_formats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opf_dpe_ctrl.valid && opf_dpe_ctrl.dual
+      |-> opf_dpe_ctrl.fmt_a == FMT_E2M1 && opf_dpe_ctrl.fmt_b == FMT_E2M1);
+
+  a_int8_phase_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opf_dpe_ctrl.valid && int8_pair && opf_dpe_ctrl.phase != 2'd0
+      |-> previous_valid_q && previous_int8_q && previous_slot_q == opf_dpe_ctrl.slot
+          && previous_phase_q == opf_dpe_ctrl.phase - 2'd1);
+
+  a_int8_block_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opf_dpe_ctrl.valid && int8_pair && opf_dpe_ctrl.phase == 2'd0 && previous_valid_q
+      && previous_int8_q |-> previous_phase_q == 2'd3);
+
+  // Fixed latency with the tag of the issuing block
+  a_known_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {dpe_acc_result[0].valid, dpe_acc_result[1].valid, dpe_busy}
+  ));
+
+  a_result_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpe_acc_result[0].valid == issue_q[LATENCY-1].valid
+      && dpe_acc_result[1].valid == issue_q[LATENCY-1].dual);
+
+  a_result_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpe_acc_result[0].valid |-> dpe_acc_result[0].slot == issue_q[LATENCY-1].slot
+          && dpe_acc_result[0].first == issue_q[LATENCY-1].first
+          && dpe_acc_result[0].last == issue_q[LATENCY-1].last
+          && dpe_acc_result[0].tile == issue_q[LATENCY-1].tile);
+
+  // Special values
+  for (genvar p = 0; p < 2; p++) begin : g_pipe
+    a_flags_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dpe_acc_result[p].valid |-> !(dpe_acc_result[p].nan && dpe_acc_result[p].inf)
+            && (!dpe_acc_result[p].inf_neg || dpe_acc_result[p].inf));
+
+    a_special_sum_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dpe_acc_result[p].valid && (dpe_acc_result[p].nan || dpe_acc_result[p].inf)
+        |-> dpe_acc_result[p].sum == '0);
+  end
+
+  a_dual_finite :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpe_acc_result[1].valid |-> !dpe_acc_result[1].inf && dpe_acc_result[0].valid);
+
+  // Inactive adder slices stay at zero in the tree and the final adder
+  logic [DPE_SUM_W-1:0] tree_inactive;
+  logic [DPE_SUM_W-1:0] final_inactive;
+
+  always_comb begin
+    for (int b = 0; b < DPE_SUM_W; b++) begin
+      tree_inactive[b]  = !tree_slices[b/SLICE_W];
+      final_inactive[b] = !final_slices[b/SLICE_W];
+    end
+  end
+
+  a_tree_slices_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_valid |-> ((tree_sum | tree_carry) & tree_inactive) == '0);
+
+  a_final_slices_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_valid |-> (final_total & final_inactive) == '0);
+
+  a_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (opf_dpe_ctrl.valid || dpe_acc_result[0].valid) |-> dpe_busy);
+
+endmodule

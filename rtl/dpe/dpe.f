@@ -1,0 +1,7 @@
+rtl/dpe/czn_dpe_decode.sv
+rtl/dpe/czn_dpe_lane.sv
+rtl/dpe/czn_dpe_tree.sv
+rtl/dpe/czn_dpe_engine.sv
+rtl/dpe/czn_dpe_grid.sv
+rtl/dpe/czn_dpe_engine_chk.sv
+rtl/dpe/czn_dpe_bind.sv

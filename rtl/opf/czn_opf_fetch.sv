@@ -1,0 +1,408 @@
+// Operand fetch for one side of the grid (A rows or B columns). For each chunk command we read
+// the blocks of every valid row, one scratchpad request per aligned group of words, then one
+// scale word per K block, and on B the bias row at the start of a tile. Data lands in one of
+// two staging buffers while the issue stage reads the other. A buffer counts as full once its
+// last response is in, and the issue stage frees it when the chunk has gone to the grid.
+module czn_opf_fetch #(
+    parameter  int unsigned GRID         = 4,
+    parameter  int unsigned WORDS        = 4,
+    parameter  int unsigned CHUNK_BLOCKS = 4,
+    parameter  bit          SIDE_A       = 1'b1,
+    localparam int unsigned ENTRIES      = 2 * GRID,
+    localparam int unsigned BIAS_WORDS   = ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic chunk_valid,
+    output logic chunk_ready,
+    // Each side reads only its own operand fields of the chunk
+    /* verilator lint_off UNUSEDSIGNAL */
+    input czn_opf_pkg::chunk_t chunk,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic opf_spm_req_valid,
+    input logic spm_opf_req_ready,
+    output czn_pkg::spm_cmd_t opf_spm_req,
+    output logic [WORDS-1:0] opf_spm_req_word_en,
+    input logic spm_opf_rsp_valid,
+    input czn_pkg::spm_word_t [WORDS-1:0] spm_opf_rsp_rdata,
+    input logic stage_release,
+    output logic [1:0] stage_full,
+    output czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] stage_data,
+    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] stage_scale0,
+    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] stage_scale1,
+    output czn_pkg::spm_word_t [1:0][BIAS_WORDS-1:0] stage_bias
+);
+  import czn_pkg::*;
+  import czn_opf_pkg::*;
+
+  localparam int unsigned WORD_LOG2 = $clog2(WORDS);
+  localparam int unsigned ENTRY_LOG2 = $clog2(ENTRIES);
+  localparam int unsigned REL_W = WORD_LOG2 + 2;
+  localparam int unsigned ROW_W = ENTRY_LOG2 + 1;
+  localparam int unsigned BLOCK_W = $clog2(CHUNK_BLOCKS);
+
+  typedef enum logic [1:0] {
+    FETCH_ROWS,
+    FETCH_SCALES,
+    FETCH_BIAS
+  } fetch_phase_e;
+
+  typedef enum logic [1:0] {
+    KIND_DATA,
+    KIND_SCALE,
+    KIND_BIAS
+  } fetch_kind_e;
+
+  typedef struct packed {
+    fetch_kind_e             kind;
+    logic                    buffer;
+    logic [ROW_W-1:0]        row;
+    logic [BLOCK_W-1:0]      block;
+    logic signed [REL_W-1:0] rel;
+    logic [WORDS-1:0]        word_en;
+    logic                    last;
+  } request_meta_t;
+
+  // Per-buffer chunk facts the responses need after the command has gone
+  typedef struct packed {
+    logic               half_blocks;
+    logic               tail_valid;
+    logic [BLOCK_W-1:0] tail_block;
+    logic [4:0]         k_tail;
+    logic [4:0]         scale_offset;
+  } buffer_info_t;
+
+  logic                               started_q;
+  logic                               buffer_q;
+  fetch_phase_e                       phase_q;
+  logic          [         ROW_W-1:0] row_q;
+  logic                               part_q;
+  logic          [       BLOCK_W-1:0] block_q;
+  addr_t                              row_addr_q;
+  addr_t                              scale_addr_q;
+  logic          [               1:0] full_q;
+  logic                               release_buffer_q;
+  buffer_info_t  [               1:0] info_q;
+  request_meta_t [SPM_RD_LATENCY-1:0] meta_q;
+
+  // Chunk facts on this side
+  logic                               half_blocks;
+  logic          [               6:0] rows;
+  addr_t                              first_addr;
+  addr_t                              stride;
+  addr_t                              scale_first_addr;
+  addr_t                              scale_stride;
+  logic                               bias_needed;
+
+  always_comb begin
+    if (SIDE_A) begin
+      half_blocks = chunk.fmt_a == FMT_E2M1;
+      rows = 7'(chunk.rows);
+      first_addr = chunk.a_addr;
+      stride = chunk.a_stride;
+      scale_first_addr = chunk.a_scale_addr;
+      scale_stride = chunk.a_scale_stride;
+      bias_needed = 1'b0;
+    end else begin
+      half_blocks = chunk.fmt_b == FMT_E2M1;
+      rows = 7'(chunk.cols);
+      first_addr = chunk.b_addr;
+      stride = chunk.b_stride;
+      scale_first_addr = chunk.b_scale_addr;
+      scale_stride = chunk.b_scale_stride;
+      bias_needed = chunk.tile_first && chunk.bias_en;
+    end
+  end
+
+  // The first request of a chunk goes out in the cycle the chunk is taken, so the state
+  // registers only take over from the second request on.
+  logic                       first_request;
+  fetch_phase_e               phase;
+  logic         [  ROW_W-1:0] row;
+  logic                       part;
+  logic         [BLOCK_W-1:0] block;
+  addr_t                      row_addr;
+  addr_t                      scale_addr;
+
+  assign first_request = !started_q;
+  assign phase = first_request ? FETCH_ROWS : phase_q;
+  assign row = first_request ? '0 : row_q;
+  assign part = first_request ? 1'b0 : part_q;
+  assign block = first_request ? '0 : block_q;
+  assign row_addr = first_request ? first_addr : row_addr_q;
+  assign scale_addr = first_request ? scale_first_addr : scale_addr_q;
+
+  // Word range of the current request group
+  logic [  SPM_WADDR_W-1:0] range_first;
+  logic [  SPM_WADDR_W-1:0] range_last;
+  logic [BLOCK_COUNT_W-1:0] row_words;
+  logic                     range_split;
+  logic [  SPM_WADDR_W-1:0] group_first;
+  logic [    WORD_LOG2-1:0] low_word;
+  logic [    WORD_LOG2-1:0] high_word;
+  logic [  SPM_WADDR_W-1:0] bias_last_word;
+
+  assign row_words = half_blocks ? (chunk.blocks + 1'b1) >> 1 : chunk.blocks;
+  assign bias_last_word = SPM_WADDR_W'((chunk.bias_addr[SPM_ADDR_W-1:0]
+      + SPM_ADDR_W'(ENTRIES * 4 - 1)) >> 5);
+
+  always_comb begin
+    if (phase == FETCH_BIAS) begin
+      range_first = chunk.bias_addr[SPM_ADDR_W-1:5];
+      range_last  = bias_last_word;
+    end else begin
+      range_first = row_addr[SPM_ADDR_W-1:5];
+      range_last  = range_first + SPM_WADDR_W'(row_words) - 1'b1;
+    end
+    range_split = (range_first >> WORD_LOG2) != (range_last >> WORD_LOG2);
+    group_first = (range_first >> WORD_LOG2) << WORD_LOG2;
+    low_word = part ? '0 : range_first[WORD_LOG2-1:0];
+    high_word = (range_split && !part) ? WORD_LOG2'(WORDS - 1) : range_last[WORD_LOG2-1:0];
+  end
+
+  // Request
+  logic          request_fire;
+  logic          request_last;
+  logic          group_done;
+  request_meta_t request_meta;
+
+  assign opf_spm_req_valid = started_q || (chunk_valid && !full_q[buffer_q]);
+  assign request_fire = opf_spm_req_valid && spm_opf_req_ready;
+
+  always_comb begin
+    opf_spm_req.write = 1'b0;
+    opf_spm_req_word_en = '0;
+    request_meta = '0;
+    request_meta.buffer = buffer_q;
+    request_meta.row = row;
+    request_meta.block = block;
+    group_done = !range_split || part;
+
+    unique case (phase)
+      FETCH_ROWS, FETCH_BIAS: begin
+        opf_spm_req.addr = part ? group_first + SPM_WADDR_W'(WORDS) : group_first;
+        for (int w = 0; w < WORDS; w++) begin
+          opf_spm_req_word_en[w] = w >= int'(low_word) && w <= int'(high_word);
+        end
+        request_meta.kind = (phase == FETCH_BIAS) ? KIND_BIAS : KIND_DATA;
+        request_meta.rel = part ? REL_W'(WORDS) - REL_W'(range_first[WORD_LOG2-1:0])
+                                  : -REL_W'(range_first[WORD_LOG2-1:0]);
+      end
+      default: begin
+        opf_spm_req.addr = scale_addr[SPM_ADDR_W-1:5];
+        opf_spm_req_word_en[0] = 1'b1;
+        request_meta.kind = KIND_SCALE;
+        group_done = 1'b1;
+      end
+    endcase
+    request_meta.word_en = opf_spm_req_word_en;
+
+    unique case (phase)
+      FETCH_ROWS: request_last = 1'b0;
+      FETCH_SCALES: request_last = (block == BLOCK_W'(chunk.blocks - 1'b1)) && !bias_needed;
+      default: request_last = group_done;
+    endcase
+    request_meta.last = request_last;
+  end
+
+  assign chunk_ready = request_fire && request_last;
+
+  // Sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      buffer_q <= 1'b0;
+      phase_q <= FETCH_ROWS;
+      row_q <= '0;
+      part_q <= 1'b0;
+      block_q <= '0;
+    end else if (request_fire) begin
+      started_q <= !request_last;
+      phase_q <= phase;
+      row_q <= row;
+      part_q <= part;
+      block_q <= block;
+      unique case (phase)
+        FETCH_ROWS: begin
+          if (!group_done) begin
+            part_q <= 1'b1;
+          end else begin
+            part_q <= 1'b0;
+            row_q  <= row + 1'b1;
+            if (7'(row) + 7'd1 == rows) begin
+              phase_q <= FETCH_SCALES;
+            end
+          end
+        end
+        FETCH_SCALES: begin
+          block_q <= block + 1'b1;
+          if (block == BLOCK_W'(chunk.blocks - 1'b1)) begin
+            phase_q <= FETCH_BIAS;
+            part_q  <= 1'b0;
+          end
+        end
+        default: begin
+          part_q <= 1'b1;
+        end
+      endcase
+      if (request_last) begin
+        buffer_q <= !buffer_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_fire) begin
+      row_addr_q   <= row_addr;
+      scale_addr_q <= scale_addr;
+      if (phase == FETCH_ROWS && group_done) begin
+        row_addr_q <= row_addr + stride;
+      end
+      if (phase == FETCH_SCALES) begin
+        scale_addr_q <= scale_addr + scale_stride;
+      end
+    end
+  end
+
+  // Buffer facts, taken when a chunk starts
+  always_ff @(posedge clk) begin
+    if (request_fire && first_request) begin
+      info_q[buffer_q].half_blocks <= half_blocks;
+      info_q[buffer_q].tail_valid <= chunk.tile_last && chunk.k_tail != '0;
+      info_q[buffer_q].tail_block <= BLOCK_W'(chunk.blocks - 1'b1);
+      info_q[buffer_q].k_tail <= chunk.k_tail;
+      info_q[buffer_q].scale_offset <= scale_first_addr[4:0];
+    end
+  end
+
+  // Requests in flight, one stage per cycle of read latency
+  logic [SPM_RD_LATENCY-1:0] meta_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_valid_q <= '0;
+    end else begin
+      meta_valid_q <= {meta_valid_q[SPM_RD_LATENCY-2:0], request_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_fire) begin
+      meta_q[0] <= request_meta;
+    end
+    for (int s = 1; s < SPM_RD_LATENCY; s++) begin
+      if (meta_valid_q[s-1]) begin
+        meta_q[s] <= meta_q[s-1];
+      end
+    end
+  end
+
+  // Responses
+  request_meta_t                  response;
+  buffer_info_t                   response_info;
+  logic                           response_valid;
+  logic          [ENTRY_LOG2-1:0] response_entry;
+  logic                           response_upper;
+
+  assign response = meta_q[SPM_RD_LATENCY-1];
+  assign response_valid = spm_opf_rsp_valid && meta_valid_q[SPM_RD_LATENCY-1];
+  assign response_info = info_q[response.buffer];
+  assign response_entry = response.row[ENTRY_LOG2-1:0];
+  assign response_upper = SIDE_A && response.row[ENTRY_LOG2];
+
+  // Each staged block picks the response word that holds it, masked past K in the last block
+  spm_word_t [CHUNK_BLOCKS-1:0] block_word;
+  logic      [CHUNK_BLOCKS-1:0] block_hit;
+
+  always_comb begin
+    for (int j = 0; j < CHUNK_BLOCKS; j++) begin
+      int word;
+      spm_word_t value;
+      word = response_info.half_blocks ? (j >> 1) - int'(response.rel) : j - int'(response.rel);
+      value = '0;
+      block_hit[j] = 1'b0;
+      for (int w = 0; w < WORDS; w++) begin
+        if (word == w) begin
+          block_hit[j] = response.word_en[w];
+          value = spm_opf_rsp_rdata[w];
+        end
+      end
+      if (response_info.half_blocks) begin
+        value = {128'h0, value[128*(j%2)+:128]};
+      end
+      if (response_info.tail_valid && BLOCK_W'(j) == response_info.tail_block) begin
+        for (int e = 0; e < BLOCK_ELEMS; e++) begin
+          if (e >= int'(response_info.k_tail)) begin
+            if (response_info.half_blocks) begin
+              value[4*e+:4] = 4'h0;
+            end else begin
+              value[8*e+:8] = 8'h00;
+            end
+          end
+        end
+      end
+      block_word[j] = value;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (response_valid && response.kind == KIND_DATA) begin
+      for (int j = 0; j < CHUNK_BLOCKS; j++) begin
+        if (block_hit[j]) begin
+          if (!response_info.half_blocks) begin
+            stage_data[response.buffer][response_entry][j] <= block_word[j];
+          end else if (response_upper) begin
+            stage_data[response.buffer][response_entry][j][255:128] <= block_word[j][127:0];
+          end else begin
+            stage_data[response.buffer][response_entry][j][127:0] <= block_word[j][127:0];
+          end
+        end
+      end
+    end
+
+    if (response_valid && response.kind == KIND_SCALE) begin
+      for (int r = 0; r < ENTRIES; r++) begin
+        logic [4:0] low_byte;
+        logic [4:0] high_byte;
+        low_byte  = response_info.scale_offset + 5'(r);
+        high_byte = response_info.scale_offset + 5'(r + ENTRIES);
+        stage_scale0[response.buffer][response.block][r] <= spm_opf_rsp_rdata[0][8*low_byte+:8];
+        stage_scale1[response.buffer][response.block][r] <= spm_opf_rsp_rdata[0][8*high_byte+:8];
+      end
+    end
+
+    if (response_valid && response.kind == KIND_BIAS) begin
+      for (int b = 0; b < BIAS_WORDS; b++) begin
+        int word;
+        word = b - int'(response.rel);
+        for (int w = 0; w < WORDS; w++) begin
+          if (word == w && response.word_en[w]) begin
+            stage_bias[response.buffer][b] <= spm_opf_rsp_rdata[w];
+          end
+        end
+      end
+    end
+  end
+
+  // Buffer state. The issue stage frees buffers in fill order.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_q <= '0;
+      release_buffer_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (response_valid && response.last && response.buffer == 1'(b)) begin
+          full_q[b] <= 1'b1;
+        end else if (stage_release && release_buffer_q == 1'(b)) begin
+          full_q[b] <= 1'b0;
+        end
+      end
+      if (stage_release) begin
+        release_buffer_q <= !release_buffer_q;
+      end
+    end
+  end
+
+  assign stage_full = full_q;
+
+endmodule
