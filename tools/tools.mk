@@ -16,6 +16,7 @@ SIM_CHECK = poppy sim --lint-only -f $(1) --top $(2)
 # Synthesis lint: file lists, top, macro simulation models (kept as black boxes).
 # Latches, combinational loops, undriven and multiply driven nets are refused.
 ELAB_RUN = gatesyn lint --top $(2) --rules chip --no-latches --blackbox czn_clock_gate \
+	--ours syn/asap7_cells.sv --empty-blackboxes \
 	$(foreach m,$(3),--ours $(m) --blackbox $(basename $(notdir $(m)))) \
 	$(addprefix -f ,$(1))
 
@@ -26,3 +27,13 @@ SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) $(5)
 # One line per tool with the version it reports
 TOOL_VERSIONS = gatesyn --version | head -n 1; laypnr -version | head -n 1; \
 	poppy --version | head -n 1; eqcheck --version | head -n 1
+
+# Stock layout flow with the router in place of OpenROAD: run folder, layout
+# config, further make arguments
+LAYOUT_EXE := $(shell command -v laypnr)
+LAYOUT_RUN = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(2) OPENROAD_EXE=$(LAYOUT_EXE) $(3)
+
+# Equivalence of a netlist with its RTL: top, run folder, file list, netlist,
+# stages folder of its synthesis, time budget in seconds, Liberty files
+EQUIV_RUN = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7)
