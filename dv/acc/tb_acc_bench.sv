@@ -1,0 +1,369 @@
+// Accumulator bench for one build: opf and dpe driver, scratchpad and cmd models
+module tb_acc_bench
+  import tb_acc_pkg::*;
+#(
+    parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        finished,
+    output int unsigned checks,
+    output int unsigned errors
+);
+
+  localparam int unsigned GRID = czn_pkg::build_grid(BUILD);
+  localparam int unsigned WORDS = czn_pkg::build_wide_port_words(BUILD);
+  localparam int unsigned WORD_BYTES = czn_pkg::SPM_WORD_BYTES;
+  localparam int unsigned ADDR_MASK = (1 << czn_pkg::SPM_ADDR_W) - 1;
+  localparam string NAME = (BUILD == czn_pkg::CZN_BUILD_LARGE) ? "large" : "small";
+
+  czn_pkg::dpe_result_t [                  GRID-1:0][GRID-1:0][1:0] dpe_acc_result;
+  logic                                                             opf_acc_tile_valid;
+  logic                                                             acc_opf_tile_ready;
+  czn_pkg::acc_tile_t                                               opf_acc_tile;
+  logic                 [czn_pkg::TILE_COLS_MAX-1:0][    31:0]      opf_acc_tile_bias;
+  logic                                                             acc_opf_credit;
+  logic                                                             acc_wr_spm_req_valid;
+  logic                                                             spm_acc_wr_req_ready;
+  czn_pkg::spm_cmd_t                                                acc_wr_spm_req;
+  logic                 [                 WORDS-1:0]                acc_wr_spm_req_word_en;
+  czn_pkg::spm_word_t   [                 WORDS-1:0]                acc_wr_spm_req_wdata;
+  czn_pkg::spm_mask_t   [                 WORDS-1:0]                acc_wr_spm_req_wmask;
+  logic                                                             acc_cmd_done_valid;
+  logic                                                             cmd_acc_done_ready;
+  czn_pkg::job_done_t                                               acc_cmd_done;
+  logic                                                             acc_busy;
+
+  czn_acc #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .dpe_acc_result        (dpe_acc_result),
+      .opf_acc_tile_valid    (opf_acc_tile_valid),
+      .acc_opf_tile_ready    (acc_opf_tile_ready),
+      .opf_acc_tile          (opf_acc_tile),
+      .opf_acc_tile_bias     (opf_acc_tile_bias),
+      .acc_opf_credit        (acc_opf_credit),
+      .acc_wr_spm_req_valid  (acc_wr_spm_req_valid),
+      .spm_acc_wr_req_ready  (spm_acc_wr_req_ready),
+      .acc_wr_spm_req        (acc_wr_spm_req),
+      .acc_wr_spm_req_word_en(acc_wr_spm_req_word_en),
+      .acc_wr_spm_req_wdata  (acc_wr_spm_req_wdata),
+      .acc_wr_spm_req_wmask  (acc_wr_spm_req_wmask),
+      .acc_cmd_done_valid    (acc_cmd_done_valid),
+      .cmd_acc_done_ready    (cmd_acc_done_ready),
+      .acc_cmd_done          (acc_cmd_done),
+      .acc_busy              (acc_busy)
+  );
+
+  // Cases and the expected scratchpad image
+  acc_case                 cases               [ $];
+  int unsigned             seed;
+  bit                      loaded;
+  logic              [7:0] expected_byte       [int unsigned];
+  int unsigned             byte_owner          [int unsigned];
+  bit                      byte_written        [int unsigned];
+  int unsigned             bytes_left          [];
+  int unsigned             oldest_open;
+  int unsigned             job_end             [ $];
+  czn_pkg::job_tag_t       job_tag_expected    [ $];
+  int unsigned             dones_seen;
+  bit                      done_due;
+
+  // Flow state shared by the processes
+  int unsigned             tiles_accepted;
+  int                      credits;
+  int unsigned             credit_stall_cycles;
+  int unsigned             grant_percent;
+  int unsigned             done_percent;
+  acc_random               spm_random;
+  acc_random               cmd_random;
+
+  task automatic fail(string message);
+    errors++;
+    $error("tb_acc %s: %s", NAME, message);
+  endtask
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endtask
+
+  // Load
+  initial begin
+    string directory;
+    string path;
+    int unsigned problems;
+
+    finished = 1'b0;
+    checks = 0;
+    errors = 0;
+    loaded = 1'b0;
+    dones_seen = 0;
+    done_due = 1'b0;
+    oldest_open = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("acc_cases=%s", directory)) directory = "dv/tests/cases/acc";
+    path = {directory, "/acc_", NAME, ".hex"};
+    problems = read_cases(path, GRID, cases);
+    if (problems != 0) $fatal(1, "tb_acc %s: %0d problems reading %s", NAME, problems, path);
+
+    bytes_left = new[cases.size()];
+    foreach (cases[tile]) begin
+      automatic acc_case current = cases[tile];
+      automatic int unsigned esize = current.desc.out_bf16 ? 2 : 4;
+
+      // Every engine pipe has a result in every slot of every block
+      foreach (current.results[position]) begin
+        automatic bit pipe_one = (position % 2) == 1;
+        if (current.results[position].valid != (!pipe_one || current.desc.dual)) begin
+          $fatal(1, "tb_acc %s: tile %0d has no result at %0d", NAME, tile, position);
+        end
+      end
+      if (current.expected_value.size() != current.desc.rows * current.desc.cols) begin
+        $fatal(1, "tb_acc %s: tile %0d has %0d expected outputs", NAME, tile,
+               current.expected_value.size());
+      end
+
+      bytes_left[tile] = 0;
+      foreach (current.expected_value[output_index]) begin
+        automatic int unsigned row = current.expected_row[output_index];
+        automatic int unsigned column = current.expected_col[output_index];
+        int unsigned element;
+        element = int'(current.desc.c_addr) + row * int'(current.desc.c_stride) + column * esize;
+        for (int unsigned byte_index = 0; byte_index < esize; byte_index++) begin
+          automatic int unsigned address = (element + byte_index) & ADDR_MASK;
+          if (expected_byte.exists(address)) begin
+            $fatal(1, "tb_acc %s: tiles overlap at byte %0h", NAME, address);
+          end
+          expected_byte[address] = current.expected_value[output_index][8*byte_index+:8];
+          byte_owner[address] = tile;
+          bytes_left[tile]++;
+        end
+      end
+      if (current.desc.job_last) begin
+        job_end.push_back(tile);
+        job_tag_expected.push_back(current.desc.job_tag);
+      end
+    end
+    $display("tb_acc %s: %0d tiles, %0d bytes, %0d jobs from %s", NAME, cases.size(),
+             expected_byte.num(), job_end.size(), path);
+    loaded = 1'b1;
+  end
+
+  // Inputs change and outputs are sampled at the falling edge, so the bench
+  // never races the design's flops in any simulator. Nothing is sampled
+  // before the first reset has been released.
+  bit reset_done;
+
+  initial reset_done = 1'b0;
+
+  always @(posedge rst_n) reset_done = 1'b1;
+
+  // Tile FIFO, as opf pushes it
+  initial begin
+    acc_random random;
+    opf_acc_tile_valid = 1'b0;
+    opf_acc_tile = '0;
+    opf_acc_tile_bias = '0;
+    tiles_accepted = 0;
+    wait (loaded);
+    random = new(seed * 3 + 1);
+    @(negedge clk iff rst_n);
+    foreach (cases[tile]) begin
+      repeat (random.below(4)) @(negedge clk);
+      opf_acc_tile_valid = 1'b1;
+      opf_acc_tile = cases[tile].desc;
+      opf_acc_tile_bias = cases[tile].bias;
+      while (!acc_opf_tile_ready) @(negedge clk);
+      @(posedge clk);
+      tiles_accepted++;
+      @(negedge clk);
+      opf_acc_tile_valid = 1'b0;
+      opf_acc_tile = czn_pkg::acc_tile_t'({random.next(), random.next(), random.next()});
+    end
+  end
+
+  // Block results, as the grid delivers them, a tile starting only on a credit
+  task automatic drive_cycle(input czn_pkg::dpe_result_t [GRID-1:0][GRID-1:0][1:0] value);
+    @(negedge clk);
+    dpe_acc_result = value;
+  endtask
+
+  function automatic czn_pkg::dpe_result_t [GRID-1:0][GRID-1:0][1:0] idle_beat(acc_random random);
+    czn_pkg::dpe_result_t [GRID-1:0][GRID-1:0][1:0] beat;
+    for (int row = 0; row < GRID; row++) begin
+      for (int column = 0; column < GRID; column++) begin
+        for (int pipe = 0; pipe < 2; pipe++) begin
+          beat[row][column][pipe] = czn_pkg::dpe_result_t'({
+            random.next(), random.next(), random.next()
+          });
+          beat[row][column][pipe].valid = 1'b0;
+        end
+      end
+    end
+    return beat;
+  endfunction
+
+  initial begin
+    acc_random   random;
+    int unsigned bubble_percent;
+    for (int row = 0; row < GRID; row++) begin
+      for (int column = 0; column < GRID; column++) begin
+        dpe_acc_result[row][column] = '0;
+      end
+    end
+    credits = 2;
+    credit_stall_cycles = 0;
+    grant_percent = 80;
+    done_percent = 70;
+    wait (loaded);
+    random = new(seed * 5 + 2);
+    @(posedge clk iff rst_n);
+    foreach (cases[tile]) begin
+      automatic acc_case current = cases[tile];
+
+      // Wait for the descriptor and a credit
+      while (tiles_accepted <= tile || credits == 0) begin
+        if (credits == 0 && current.slow) credit_stall_cycles++;
+        drive_cycle(idle_beat(random));
+      end
+      credits--;
+      grant_percent  = current.slow ? 8 : 30 + random.below(71);
+      done_percent   = random.chance(50) ? 5 : 50 + random.below(51);
+      bubble_percent = random.chance(50) ? 0 : random.below(40);
+
+      // Slots 0 to 3 of every block, one slot every four cycles for MXINT8 pairs
+      for (int unsigned block = 0; block < current.blocks; block++) begin
+        for (int unsigned slot = 0; slot < 4; slot++) begin
+          czn_pkg::dpe_result_t [GRID-1:0][GRID-1:0][1:0] beat;
+          if (random.chance(bubble_percent)) begin
+            repeat (1 + random.below(3)) drive_cycle(idle_beat(random));
+          end
+          beat = idle_beat(random);
+          for (int unsigned row = 0; row < GRID; row++) begin
+            for (int unsigned column = 0; column < GRID; column++) begin
+              for (int unsigned pipe = 0; pipe < 2; pipe++) begin
+                czn_pkg::dpe_result_t result;
+                result = current.results[current.index(block, slot, row, column, pipe)];
+                if (result.valid) begin
+                  result.tile = czn_pkg::TILE_TAG_W'(tile % 2);
+                  beat[row][column][pipe] = result;
+                end
+              end
+            end
+          end
+          drive_cycle(beat);
+          if (current.int8) repeat (3) drive_cycle(idle_beat(random));
+        end
+      end
+    end
+    forever drive_cycle(idle_beat(random));
+  end
+
+  always @(negedge clk) begin
+    if (reset_done && rst_n && acc_opf_credit) begin
+      credits++;
+      check(credits <= 2, $sformatf("credit count %0d above 2", credits));
+    end
+  end
+
+  // Scratchpad write port with random grants, checking every written byte
+  task automatic record_write();
+    for (int unsigned word = 0; word < WORDS; word++) begin
+      for (int unsigned byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
+        int unsigned address;
+        if (!acc_wr_spm_req_word_en[word] || !acc_wr_spm_req_wmask[word][byte_index]) continue;
+        address = ((int'(acc_wr_spm_req.addr) + word) * WORD_BYTES + byte_index) & ADDR_MASK;
+        checks++;
+        if (!expected_byte.exists(address)) begin
+          fail($sformatf("byte %0h written outside every tile", address));
+          continue;
+        end
+        if (byte_owner[address] != oldest_open && byte_owner[address] != oldest_open + 1) begin
+          fail($sformatf(
+               "byte %0h of tile %0d written while tile %0d is open",
+               address,
+               byte_owner[address],
+               oldest_open
+               ));
+        end
+        if (byte_written.exists(address)) begin
+          fail($sformatf("byte %0h written twice", address));
+          continue;
+        end
+        if (acc_wr_spm_req_wdata[word][8*byte_index+:8] !== expected_byte[address]) begin
+          fail($sformatf(
+               "byte %0h of tile %0d is %02h, expected %02h",
+               address,
+               byte_owner[address],
+               acc_wr_spm_req_wdata[word][8*byte_index+:8],
+               expected_byte[address]
+               ));
+        end
+        byte_written[address] = 1'b1;
+        bytes_left[byte_owner[address]]--;
+        if (bytes_left[byte_owner[address]] == 0 && cases[byte_owner[address]].desc.job_last) begin
+          done_due = 1'b1;
+        end
+      end
+    end
+    while (oldest_open < cases.size() && bytes_left[oldest_open] == 0) oldest_open++;
+  endtask
+
+  initial begin
+    spm_acc_wr_req_ready = 1'b0;
+    cmd_acc_done_ready   = 1'b0;
+    wait (loaded);
+    spm_random = new(seed * 7 + 3);
+    cmd_random = new(seed * 11 + 4);
+  end
+
+  // Ready for the coming edge is drawn first, then the transfers that edge
+  // will make are recorded
+  always @(negedge clk) begin
+    if (loaded && reset_done) begin
+      spm_acc_wr_req_ready = spm_random.chance(grant_percent);
+      cmd_acc_done_ready   = cmd_random.chance(done_percent);
+
+      // The done follows the grant of the job's last write by one cycle
+      if (done_due) begin
+        check(acc_cmd_done_valid, "no done in the cycle after the job's last write");
+        done_due = 1'b0;
+      end
+      if (rst_n && acc_wr_spm_req_valid && spm_acc_wr_req_ready) record_write();
+      if (rst_n && acc_cmd_done_valid && cmd_acc_done_ready) begin
+        if (dones_seen >= job_end.size()) begin
+          fail("done with no job left");
+        end else begin
+          check(acc_cmd_done.tag == job_tag_expected[dones_seen], $sformatf(
+                "done for job %0d, expected %0d", acc_cmd_done.tag, job_tag_expected[dones_seen]));
+          check(acc_cmd_done.status == czn_pkg::STATUS_OK, "done status not OK");
+          check(oldest_open > job_end[dones_seen], $sformatf(
+                "done for job %0d before its writes", acc_cmd_done.tag));
+          dones_seen++;
+        end
+      end
+    end
+  end
+
+  // End of run
+  initial begin
+    wait (loaded);
+    wait (dones_seen == job_end.size() && oldest_open == cases.size());
+    repeat (20) @(posedge clk);
+    check(!acc_busy, "busy after the last job");
+    check(credits == 2, $sformatf("%0d credits after the last job", credits));
+    check(!acc_wr_spm_req_valid && !acc_cmd_done_valid, "requests after the last job");
+    foreach (expected_byte[address]) begin
+      check(byte_written.exists(address), $sformatf("byte %0h never written", address));
+    end
+    check(credit_stall_cycles > 0, "one-block tiles never waited for a credit");
+    $display(
+        "tb_acc %s: %0d checks, %0d errors, %0d cycles of one-block tiles waiting for a credit",
+        NAME, checks, errors, credit_stall_cycles);
+    finished = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,283 @@
+// FP32 accumulate loop of one pipe: acc = round(acc + S * 2^E), one rounding
+// per block. The loop has four stages (align, add, normalize, round), and the
+// four slots of an engine follow each other, so a slot register written by
+// the round stage is read by the align stage exactly when the slot comes back.
+// Both addends sit in a 74-bit window (carry, 70-bit significand, guard,
+// round, sticky), wide enough to hold the block sum whole.
+module czn_acc_loop
+  import czn_acc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic norm_loop_valid_n2,
+    input czn_acc_pkg::acc_operand_t norm_loop_operand_n2,
+    output logic loop_buffer_valid_l4,
+    output czn_acc_pkg::acc_result_t loop_buffer_result_l4
+);
+
+  localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned LZC_W = $clog2(WIN_W + 1);
+
+  acc_operand_t operand;
+  logic [SLOTS-1:0][31:0] slot_value_q;
+
+  assign operand = norm_loop_operand_n2;
+
+  // Accumulator in, from the slot or from the bias on a tile's first block.
+  // A tile without bias holds zeros as its bias.
+  logic        [SOURCES-1:0][31:0] source_value;
+  logic        [       31:0]       acc_value;
+  logic                            acc_sign;
+  logic        [        7:0]       acc_exp_field;
+  logic                            acc_nan;
+  logic                            acc_inf;
+  logic signed [  EXP_W-1:0]       acc_exp;
+  logic        [  SIG_W-1:0]       acc_sig;
+
+  assign source_value = {operand.start, slot_value_q};
+
+  always_comb begin
+    acc_value = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      acc_value |= source_value[source] & {32{operand.source[source]}};
+    end
+  end
+
+  assign acc_sign = acc_value[31];
+  assign acc_exp_field = acc_value[30:23];
+  assign acc_nan = (acc_exp_field == 8'hFF) && (acc_value[22:0] != '0);
+  assign acc_inf = (acc_exp_field == 8'hFF) && (acc_value[22:0] == '0);
+  assign acc_exp = (acc_exp_field == 8'd0) ? EXP_W'(1) : EXP_W'(acc_exp_field);
+  assign acc_sig = {acc_exp_field != 8'd0, acc_value[22:0], {(SIG_W - 24) {1'b0}}};
+
+  // Align
+  logic signed  [  EXP_W-1:0] exp_difference;
+  logic signed  [  EXP_W-1:0] exp_reverse;
+  logic                       acc_large;
+  logic         [SHIFT_W-1:0] operand_shift;
+  logic         [SHIFT_W-1:0] acc_shift;
+  logic         [  WIN_W-2:0] operand_shifted;
+  logic         [  WIN_W-2:0] acc_shifted;
+  logic                       operand_sticky;
+  logic                       acc_sticky;
+  logic         [        4:0] acc_trailing_24;
+  logic         [        8:0] acc_lowest;
+  logic         [        8:0] operand_lowest;
+  logic                       block_inf;
+  logic                       valid_l1;
+  acc_aligned_t               aligned_l1;
+
+  // Both differences at once, to keep a negation off the shift path
+  /* verilator lint_off PINCONNECTEMPTY */
+  czn_acc_adder #(
+      .WIDTH  (EXP_W),
+      .SEGMENT(5)
+  ) u_exp_difference (
+      .augend   (acc_exp),
+      .addend   (~operand.exp),
+      .carry_in (1'b1),
+      .sum      (exp_difference),
+      .carry_out()
+  );
+
+  czn_acc_adder #(
+      .WIDTH  (EXP_W),
+      .SEGMENT(5)
+  ) u_exp_reverse (
+      .augend   (operand.exp),
+      .addend   (~acc_exp),
+      .carry_in (1'b1),
+      .sum      (exp_reverse),
+      .carry_out()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Both operands are shifted, each by its own difference, and the smaller
+  // one is picked last, which keeps the comparison off the shifter's select.
+  assign acc_large = !exp_difference[EXP_W-1];
+  assign operand_shift = (exp_difference[EXP_W-1:SHIFT_W] != '0) ? '1 : exp_difference[SHIFT_W-1:0];
+  assign acc_shift = (exp_reverse[EXP_W-1:SHIFT_W] != '0) ? '1 : exp_reverse[SHIFT_W-1:0];
+  assign operand_shifted = {1'b0, operand.sig, 2'b00} >> operand_shift;
+  assign acc_shifted = {1'b0, acc_sig, 2'b00} >> acc_shift;
+
+  // The sticky bit is set when the lowest one of the smaller operand lands at
+  // or below window bit 0. Comparing its position with the shift is quicker
+  // than masking the shifted-out bits.
+  czn_acc_lzc #(
+      .WIDTH(24)
+  ) u_acc_tzc (
+      .value({<<{acc_sig[SIG_W-1-:24]}}),
+      .count(acc_trailing_24)
+  );
+
+  assign acc_lowest = (acc_sig == '0) ? '1 : 9'(3 + SIG_W - 24) + 9'(acc_trailing_24);
+  assign operand_lowest = 9'(3) + 9'(operand.trailing);
+  assign operand_sticky = operand_lowest <= 9'(operand_shift);
+  assign acc_sticky = acc_lowest <= 9'(acc_shift);
+  assign block_inf = operand.flags.is_inf && !operand.flags.is_nan;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_l1 <= 1'b0;
+    end else begin
+      valid_l1 <= norm_loop_valid_n2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_loop_valid_n2) begin
+      aligned_l1.ctrl <= operand.ctrl;
+      aligned_l1.special.is_nan <= operand.flags.is_nan || acc_nan
+          || (block_inf && acc_inf && (operand.flags.inf_neg != acc_sign));
+      aligned_l1.special.is_inf <= block_inf || acc_inf;
+      aligned_l1.special.inf_sign <= block_inf ? operand.flags.inf_neg : acc_sign;
+      aligned_l1.subtract <= acc_sign ^ operand.sign;
+      aligned_l1.large_sign <= acc_large ? acc_sign : operand.sign;
+      aligned_l1.small_sign <= acc_large ? operand.sign : acc_sign;
+      aligned_l1.exp <= acc_large ? acc_exp : operand.exp;
+      aligned_l1.larger <= {1'b0, acc_large ? acc_sig : operand.sig, 3'b000};
+      aligned_l1.addend <= {WIN_W{acc_sign ^ operand.sign}}
+          ^ (acc_large ? {operand_shifted, operand_sticky} : {acc_shifted, acc_sticky});
+    end
+  end
+
+  // Add. A subtraction forms both differences and keeps the positive one.
+  logic     [WIN_W-1:0] forward_sum;
+  logic                 forward_carry;
+  logic     [WIN_W-1:0] reverse_sum;
+  logic                 reversed;
+  logic                 valid_l2;
+  acc_sum_t             sum_l2;
+
+  czn_acc_adder #(
+      .WIDTH(WIN_W)
+  ) u_forward (
+      .augend   (aligned_l1.larger),
+      .addend   (aligned_l1.addend),
+      .carry_in (aligned_l1.subtract),
+      .sum      (forward_sum),
+      .carry_out(forward_carry)
+  );
+
+  // The carry out of the reverse difference is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  czn_acc_adder #(
+      .WIDTH(WIN_W)
+  ) u_reverse (
+      .augend   (~aligned_l1.addend),
+      .addend   (~aligned_l1.larger),
+      .carry_in (1'b1),
+      .sum      (reverse_sum),
+      .carry_out()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign reversed = aligned_l1.subtract && !forward_carry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_l2 <= 1'b0;
+    end else begin
+      valid_l2 <= valid_l1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_l1) begin
+      sum_l2.ctrl <= aligned_l1.ctrl;
+      sum_l2.special <= aligned_l1.special;
+      sum_l2.sign <= reversed ? aligned_l1.small_sign : aligned_l1.large_sign;
+      sum_l2.exp <= aligned_l1.exp;
+      sum_l2.total <= reversed ? reverse_sum : forward_sum;
+    end
+  end
+
+  // Normalize. The shift stops at the smallest normal exponent, which leaves
+  // subnormal results with their rounding point in the right place.
+  logic          [LZC_W-1:0] leading_zeros;
+  logic signed   [EXP_W-1:0] shift_limit;
+  logic                      shift_limited;
+  logic signed   [EXP_W-1:0] exp_unlimited;
+  logic          [LZC_W-1:0] norm_shift;
+  logic          [WIN_W-1:0] normalized;
+  logic                      valid_l3;
+  acc_rounding_t             rounding_l3;
+
+  czn_acc_lzc #(
+      .WIDTH(WIN_W)
+  ) u_lzc (
+      .value(sum_l2.total),
+      .count(leading_zeros)
+  );
+
+  assign shift_limit = sum_l2.exp;
+  assign shift_limited = shift_limit < signed'(EXP_W'(leading_zeros));
+  assign norm_shift = shift_limited ? LZC_W'(shift_limit) : leading_zeros;
+
+  // A limited shift always ends at biased exponent 1, so the exponent does
+  // not wait for the shift amount
+  assign exp_unlimited = sum_l2.exp + EXP_W'(1) - EXP_W'(leading_zeros);
+  assign normalized = sum_l2.total << norm_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_l3 <= 1'b0;
+    end else begin
+      valid_l3 <= valid_l2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_l2) begin
+      rounding_l3.ctrl <= sum_l2.ctrl;
+      rounding_l3.special <= sum_l2.special;
+      rounding_l3.sign <= sum_l2.sign;
+      rounding_l3.zero <= (sum_l2.total == '0);
+      rounding_l3.exp <= shift_limited ? EXP_W'(1) : exp_unlimited;
+      rounding_l3.sig <= normalized[WIN_W-1-:24];
+      rounding_l3.guard <= normalized[WIN_W-25];
+      rounding_l3.sticky <= (normalized[WIN_W-26:0] != '0);
+    end
+  end
+
+  // Round. The carry of the increment runs into the exponent field, which
+  // also covers subnormal to normal and overflow to infinity.
+  logic        round_up;
+  logic        overflow;
+  logic [ 7:0] exp_field_base;
+  logic [30:0] magnitude;
+  logic [31:0] result_value;
+
+  assign round_up = rounding_l3.guard && (rounding_l3.sticky || rounding_l3.sig[0]);
+  assign overflow = (rounding_l3.exp > EXP_FIELD_MAX);
+  assign exp_field_base = 8'(rounding_l3.exp - EXP_W'(1));
+  assign magnitude = {exp_field_base, 23'd0} + {7'd0, rounding_l3.sig} + {30'd0, round_up};
+
+  always_comb begin
+    if (rounding_l3.special.is_nan) begin
+      result_value = czn_pkg::FP32_QNAN;
+    end else if (rounding_l3.special.is_inf) begin
+      result_value = {rounding_l3.special.inf_sign, 8'hFF, 23'd0};
+    end else if (overflow) begin
+      result_value = {rounding_l3.sign, 8'hFF, 23'd0};
+    end else if (rounding_l3.zero) begin
+      result_value = 32'd0;
+    end else begin
+      result_value = {rounding_l3.sign, magnitude};
+    end
+  end
+
+  // Slot registers
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (valid_l3 && rounding_l3.ctrl.slot == 2'(slot)) begin
+        slot_value_q[slot] <= result_value;
+      end
+    end
+  end
+
+  assign loop_buffer_valid_l4 = valid_l3;
+  assign loop_buffer_result_l4.ctrl = rounding_l3.ctrl;
+  assign loop_buffer_result_l4.value = result_value;
+
+endmodule
