@@ -1,0 +1,666 @@
+Vector unit
+===========
+
+The vector unit runs the parts of a network that are not matrix products: softmax, LayerNorm,
+activations, residual adds and the Adam update of the FP32 master weights. It is a small
+in-order processor with 32 FP32 lanes (64 in BF16), sixteen 1024-bit vector registers, sixteen
+32-bit scalar registers and a program memory of 1,024 64-bit instructions. It issues one
+instruction per cycle, and a scoreboard holds an instruction until the registers it reads and
+writes are no longer waiting for a result. There are no branches other than counted loops, so
+every program ends.
+
+Every result bit is defined here. The reference model follows this document, and the RTL must
+match it bit for bit.
+
+Jobs
+----
+
+The vector unit takes VECTOR descriptors (see the interface specification, section VECTOR). A
+job either loads a program into the program memory or runs one.
+
+A program load (``load`` = 1) copies ``count`` instructions, four per 256-bit scratchpad word
+starting at ``ucode_addr``, into the program memory from entry ``pm_addr``. Instruction i of a
+scratchpad word is in bits [64i+63:64i]. The program memory is written one whole word of four
+entries at a time, so when ``count`` is not a multiple of four, the last word also fills the
+entries up to the next multiple of four with the instructions that follow in the scratchpad.
+The load completes with INVALID, without any access, when any of the following holds:
+
+* ``count`` is zero,
+* ``pm_addr`` is not a multiple of four,
+* ``pm_addr + count`` is above 1,024,
+* ``ucode_addr`` is not a multiple of 32,
+* ``ucode_addr + 32 * ceil(count / 4)`` is above the size of the element store (1 MiB on the
+  large build, 256 KiB on the small one).
+
+A run (``load`` = 0) starts at entry ``pm_addr`` with ``param[0]`` to ``param[7]`` in s0 to s7
+and zero in s8 to s15. It ends at an ``END`` instruction with status OK, or at a fault with
+VPU_FAULT. Vector registers keep their contents from one job to the next, but a program must
+write a register before it reads it, because nothing defines them at the first job. A reset
+keeps neither the vector registers nor the program memory, so after a reset the program must
+be loaded again.
+
+A job completes only after every instruction before its ``END`` (or before the faulting
+instruction) has finished, its results are written, and every store has been granted by the
+scratchpad.
+
+Registers and data layout
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Registers
+     - Width
+     - Use
+   * - v0 to v15
+     - 1024 bits
+     - 32 FP32 lanes (lane i in bits [32i+31:32i]) or 64 BF16 lanes (lane i in bits
+       [16i+15:16i]).
+   * - s0 to s15
+     - 32 bits
+     - Addresses, counts and constants. s0 to s7 receive the descriptor parameters.
+
+A vector occupies 128 consecutive scratchpad bytes, little-endian: byte j of the vector is bits
+[8j+7:8j] of the register, so FP32 lane i is bytes 4i to 4i+3.
+
+Instruction encoding
+--------------------
+
+Every instruction is 64 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - ``op``
+     - Opcode, listed below. Every other value is illegal.
+   * - [8]
+     - ``b``
+     - BF16 form. Allowed only where the table says so, illegal elsewhere.
+   * - [15:9]
+     - 
+     - Reserved, ignored.
+   * - [19:16]
+     - ``rd``
+     - Destination register (or the stored register of ``VST``).
+   * - [23:20]
+     - ``ra``
+     - First source register.
+   * - [27:24]
+     - ``rb``
+     - Second source register.
+   * - [31:28]
+     - ``rc``
+     - Third source register.
+   * - [63:32]
+     - ``imm``
+     - 32-bit immediate, sign-extended where it is added to a scalar.
+
+The register fields name a vector or a scalar register depending on the instruction. Fields an
+instruction does not use are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 8 62
+
+   * - op
+     - Assembly
+     - ``b``
+     - Operation
+   * - 0x00
+     - ``NOP``
+     - 
+     - Nothing.
+   * - 0x01
+     - ``END``
+     - 
+     - Ends the job with status OK.
+   * - 0x02
+     - ``LOOP sa, len``
+     - 
+     - Counted loop over the next ``len = imm[9:0]`` instructions, ``s[ra]`` times.
+   * - 0x08
+     - ``SLI sd, imm``
+     - 
+     - s[rd] = imm.
+   * - 0x09
+     - ``SADD sd, sa, sb``
+     - 
+     - s[rd] = s[ra] + s[rb] (modulo 2^32).
+   * - 0x0A
+     - ``SSUB sd, sa, sb``
+     - 
+     - s[rd] = s[ra] - s[rb] (modulo 2^32).
+   * - 0x0B
+     - ``SADDI sd, sa, imm``
+     - 
+     - s[rd] = s[ra] + imm (modulo 2^32).
+   * - 0x0C
+     - ``SSHLI sd, sa, imm``
+     - 
+     - s[rd] = s[ra] shifted left by imm[4:0].
+   * - 0x0D
+     - ``SSHRI sd, sa, imm``
+     - 
+     - s[rd] = s[ra] shifted right by imm[4:0], zeros shifted in.
+   * - 0x10
+     - ``VLD vd, sa, sn, imm``
+     - yes
+     - Loads the 128 bytes at address s[ra] into vd. Lanes from s[rb] upward are zero. Then
+       s[ra] += imm.
+   * - 0x11
+     - ``VST vs, sa, sn, imm``
+     - yes
+     - Stores lanes below s[rb] of register rd at address s[ra]. Then s[ra] += imm.
+   * - 0x20
+     - ``VADD vd, va, vb``
+     - yes
+     - va + vb.
+   * - 0x21
+     - ``VSUB vd, va, vb``
+     - yes
+     - va - vb.
+   * - 0x22
+     - ``VMUL vd, va, vb``
+     - yes
+     - va * vb.
+   * - 0x23
+     - ``VFMA vd, va, vb, vc``
+     - yes
+     - va * vb + vc with one rounding.
+   * - 0x24
+     - ``VMIN vd, va, vb``
+     - 
+     - Lane minimum.
+   * - 0x25
+     - ``VMAX vd, va, vb``
+     - 
+     - Lane maximum.
+   * - 0x26
+     - ``VCMPLT vd, va, vb``
+     - 
+     - 0xFFFFFFFF where va < vb, else 0.
+   * - 0x27
+     - ``VCMPLE vd, va, vb``
+     - 
+     - 0xFFFFFFFF where va <= vb, else 0.
+   * - 0x28
+     - ``VCMPEQ vd, va, vb``
+     - 
+     - 0xFFFFFFFF where va = vb, else 0.
+   * - 0x29
+     - ``VSEL vd, va, vb, vc``
+     - 
+     - Bitwise (vc AND va) OR (NOT vc AND vb).
+   * - 0x2A
+     - ``VBCS vd, sa``
+     - 
+     - Every FP32 lane = s[ra].
+   * - 0x2B
+     - ``VBCI vd, imm``
+     - 
+     - Every FP32 lane = imm.
+   * - 0x30
+     - ``VCVTBF vd, va``
+     - 
+     - BF16 lane i (i < 32) = FP32 lane i of va rounded to BF16. Bits [1023:512] are zero.
+   * - 0x31
+     - ``VCVTF vd, va, imm``
+     - 
+     - FP32 lane i = BF16 lane 32 * imm[0] + i of va.
+   * - 0x38
+     - ``VEXP2 vd, va``
+     - 
+     - 2^va.
+   * - 0x39
+     - ``VRCP vd, va``
+     - 
+     - 1 / va.
+   * - 0x3A
+     - ``VRSQRT vd, va``
+     - 
+     - 1 / sqrt(va).
+   * - 0x40
+     - ``VRSUM vd, va, sn``
+     - 
+     - Sum of the lanes of va below s[rb], in every lane of vd.
+   * - 0x41
+     - ``VRMAX vd, va, sn``
+     - 
+     - Maximum of the lanes of va below s[rb], in every lane of vd.
+
+Unless ``b`` is set, vector instructions work on 32 FP32 lanes. With ``b`` set, ``VADD``,
+``VSUB``, ``VMUL`` and ``VFMA`` work on 64 BF16 lanes, and the lane count of ``VLD`` and
+``VST`` is in 16-bit lanes. A scalar register may be read and written by one instruction (for
+example ``SADDI s2, s2, -32``).
+
+Example. ``VFMA v3, v1, v2, v0`` is op 0x23, rd 3, ra 1, rb 2, rc 0, so the instruction is
+``0x0000_0000_0213_0023``.
+
+Loops
+-----
+
+``LOOP sa, len`` runs the body, the ``len`` instructions that follow it, ``s[ra]`` times. The
+count is read once, as an unsigned number, when the ``LOOP`` issues. A count of zero skips the
+body, and the skipped body's last instruction then counts as executed for an enclosing loop that
+ends at the same instruction. Loops nest two deep. When the last instruction of the inner body has executed, the inner
+loop either starts its body again or ends, and if it ends at the same instruction as the outer
+body, the outer loop then does the same. The ``LOOP`` instruction is illegal when:
+
+* ``len`` is zero,
+* the body would reach past entry 1,023,
+* two loops are already open,
+* the body would reach past the end of the enclosing loop's body.
+
+Execution that runs past entry 1,023 without an ``END`` is a fault.
+
+Memory access
+-------------
+
+``VLD`` and ``VST`` access the 128 bytes from the address in s[ra]. The address must be a
+multiple of 32, and all 128 bytes must lie in the element store (address plus 128 at most 1 MiB
+on the large build, 256 KiB on the small one). Otherwise the instruction faults. The lane count
+n = s[rb] is unsigned. A load writes zero to lanes n and above, and a store writes no byte of
+lanes n and above (nothing at all when n is zero). A count of 32 or more (64 in BF16) covers
+every lane. The address register is incremented by the sign-extended ``imm`` after the access,
+so ``imm`` is the stride of a walk through memory. When ra is also rd of a ``VLD`` (a scalar
+and a vector register with the same number), there is no conflict, because the two files are
+separate.
+
+Within the unit, accesses take effect in program order. A load is not sent to the scratchpad
+while an earlier store of the unit awaits its grant, and a store is not sent while an earlier
+load awaits its grant. A store followed by a load of the same words therefore returns the
+stored data, whatever the traffic of other units. Between the vector unit and other units,
+order exists only through semaphores.
+
+FP32 and BF16 arithmetic
+------------------------
+
+``VADD``, ``VSUB``, ``VMUL`` and ``VFMA`` follow IEEE 754 binary32 with rounding to nearest,
+ties to even, subnormal inputs and results, and overflow to infinity. ``VFMA`` rounds once.
+The results equal those of Berkeley SoftFloat (``f32_add``, ``f32_sub``, ``f32_mul``,
+``f32_mulAdd``) bit for bit, except that every NaN result is the canonical quiet NaN
+0x7FC00000. An exact zero sum of two values of opposite sign is +0.
+
+In the BF16 form the operands are BF16 values. The exact result of the operation is rounded
+once to BF16 (8-bit significand, the FP32 exponent range, subnormals, RNE, overflow to
+infinity). A NaN result is 0x7FC0. Rounding to FP32 first and then to BF16 can differ from
+this, so the unit never does it.
+
+Example. In BF16, 1.0 + 2^-8 is a tie between 1.0 and 1 + 2^-7, and rounds to 1.0 (0x3F80).
+The fused multiply-add of 0x3F8C, 0x3FB0 and 0x2B80 (1.09375 x 1.375 + 2^-40) has an exact
+result just above the BF16 tie 1.50390625 and rounds up to 0x3FC1. Rounding the product to
+FP32 first would give the tie itself and then 0x3FC0, so the single rounding matters.
+
+``VMIN`` and ``VMAX`` return 0x7FC00000 if either operand is NaN. Otherwise they order -0
+below +0, so ``VMIN(+0, -0)`` is -0 and ``VMAX(+0, -0)`` is +0. The compares are the quiet IEEE
+compares: any NaN operand gives false, and -0 equals +0. ``VSEL`` and the broadcasts move bits
+unchanged.
+
+``VCVTBF`` rounds to nearest even as in the BF16 form above, and NaN gives 0x7FC0. ``VCVTF`` is
+exact except that a NaN gives 0x7FC00000.
+
+Reductions
+----------
+
+``VRSUM`` and ``VRMAX`` replace lanes n = s[rb] and above by the identity, -0 for the sum and
+-inf for the maximum, and then combine the 32 lanes in a fixed tree of five levels:
+
+    level 1: x[i] = x[i] op x[i + 16] for i < 16
+    level 2: x[i] = x[i] op x[i + 8] for i < 8
+    level 3: x[i] = x[i] op x[i + 4] for i < 4
+    level 4: x[i] = x[i] op x[i + 2] for i < 2
+    level 5: x[0] = x[0] op x[1]
+
+Each op is an FP32 ``VADD`` or ``VMAX`` with the rules above, rounded at every step. The result
+x[0] is written to all 32 lanes of vd, which is what softmax and LayerNorm need next.
+
+Transcendental functions
+------------------------
+
+``VEXP2``, ``VRCP`` and ``VRSQRT`` are defined by the exact sequence of operations below. Every
+step is a fused multiply-add with one rounding, written fma(a, b, c), or a scaled one,
+fma(a, b, c) * 2^k, which rounds the exact value (a * b + c) * 2^k once, so a result can become
+subnormal or overflow in the last step without a second rounding. Both follow the FP32 rules
+above. Every result is within 2 ulp of the exact function. Inputs and constants are FP32 bit
+patterns.
+For a finite non-zero x, m and E are defined by ``|x| = m * 2^E`` with m in [1, 2), and f is
+the 23-bit fraction of m. A subnormal x is normalized first, so it is treated like any other
+value. In the seed tables, a seed s in [256, 511] stands for s * 2^-9, the FP32 value with
+exponent field 126 and fraction ``s[7:0]`` followed by fifteen zeros.
+
+Reciprocal
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Input
+     - Result
+   * - NaN
+     - 0x7FC00000
+   * - +0, -0
+     - +inf, -inf
+   * - +inf, -inf
+     - +0, -0
+   * - Finite, non-zero (subnormals included)
+     - The steps below. Results past the FP32 range become infinity, tiny results subnormal
+       or zero.
+
+With a = m (sign +, exponent field 127, fraction f) and i = f[22:16], the seed is
+``R[i] = (floor(2^18 / (257 + 2i)) + 1) >> 1``, which is 1/m at the middle of interval i
+rounded to nine bits.
+
+1. y0 = R[i] * 2^-9
+2. e0 = fma(-a, y0, 1.0)
+3. y1 = fma(y0, e0, y0)
+4. e1 = fma(-a, y1, 1.0)
+5. r = fma(y1, e1, y1) * 2^-E
+6. The result is r with the sign of x.
+
+Example. For x = 3.0, a = 1.5, i = 64, R[64] = 340 and y0 = 0.6640625. Then e0 = 0.00390625,
+y1 = 0.666656494140625, and the result is 0x3EAAAAAB.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Input
+     - Result
+   * - NaN, or any value below zero (-inf included)
+     - 0x7FC00000
+   * - +0, -0
+     - +inf, -inf
+   * - +inf
+     - +0
+   * - Finite, positive (subnormals included)
+     - The steps below
+
+Let d = E mod 2 (0 or 1). The reduced argument is a = m * 2^d (exponent field 127 + d, fraction
+f), so that x = a * 2^(E - d) with an even exponent. With j = f[22:17] and the table index
+i = 64d + j, the seed is
+
+* ``Q[i] = (isqrt(floor(2^27 / (129 + 2j))) + 1) >> 1`` for d = 0,
+* ``Q[i] = (isqrt(floor(2^26 / (129 + 2j))) + 1) >> 1`` for d = 1,
+
+where isqrt is the integer square root (rounded down). That is 1/sqrt(a) at the middle of the
+interval, rounded to nine bits.
+
+1. y0 = Q[i] * 2^-9
+2. t0 = fma(y0, y0, -0)
+3. h0 = fma(-a, t0, 1.0) * 2^-1
+4. y1 = fma(y0, h0, y0)
+5. t1 = fma(y1, y1, -0)
+6. h1 = fma(-a, t1, 1.0) * 2^-1
+7. The result is fma(y1, h1, y1) * 2^(-(E - d) / 2).
+
+Base-2 exponential
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Input
+     - Result
+   * - NaN
+     - 0x7FC00000
+   * - -inf, or any x below -151
+     - +0
+   * - +inf, or any x of 128 or more
+     - +inf
+   * - Other finite x (-0, +0 and subnormals included)
+     - The steps below. Results below the normal range come out subnormal or +0.
+
+The constant K = 0x4B400000 (1.5 * 2^23) rounds x to an integer.
+
+1. t = fma(x, 1.0, K)
+2. n = t[22:0] - 2^22, a signed integer (the nearest integer to x, ties to even)
+3. u = fma(t, 1.0, -K), which is n as FP32
+4. g = fma(-u, 1.0, x), which is x - n, exact, in [-0.5, 0.5]
+5. p = C0, then p = fma(p, g, Ck) for k = 1 to 5
+6. The result is fma(p, g, 1.0) * 2^n.
+
+.. list-table:: Polynomial coefficients
+   :header-rows: 1
+
+   * - C0
+     - C1
+     - C2
+     - C3
+     - C4
+     - C5
+   * - 0x3920FDDE
+     - 0x3AAF9F2A
+     - 0x3C1D96A6
+     - 0x3D635774
+     - 0x3E75FDEE
+     - 0x3F317218
+
+The polynomial is a fit of 2^g on [-0.5, 0.5] with a relative error of 2^-25.9 before rounding.
+
+Faults
+------
+
+A fault ends the job with VPU_FAULT. The faulting instruction has no effect (no register write,
+no access, no address increment), no later instruction is issued, and every earlier instruction
+completes. A fault is raised by:
+
+* an illegal instruction: an opcode not in the table, ``b`` set on an instruction without a
+  BF16 form, or a ``LOOP`` that breaks the loop rules,
+* a ``VLD`` or ``VST`` address that is not a multiple of 32 or whose 128 bytes leave the
+  element store,
+* execution past entry 1,023.
+
+Writing kernels
+---------------
+
+Softmax over rows of N <= 32 FP32 values, with s0 the source, s1 the destination, s2 = N and
+s3 the number of rows, rows 128 bytes apart, is:
+
+.. code-block:: text
+
+       VBCI   v15, 0x3FB8AA3B      ; log2(e)
+       LOOP   s3, 9
+       VLD    v0, s0, s2, 128      ; one row, lanes past N read as zero
+       VRMAX  v1, v0, s2
+       VSUB   v2, v0, v1
+       VMUL   v2, v2, v15
+       VEXP2  v3, v2
+       VRSUM  v4, v3, s2
+       VRCP   v5, v4
+       VMUL   v6, v3, v5
+       VST    v6, s1, s2, 128      ; only the first N lanes are written
+       END
+
+Longer rows take an inner loop over 32-lane pieces with ``VMAX`` and ``VADD`` between the
+broadcast partial results, and a count register stepped down by ``SADDI s2, s2, -32``. Note
+that a count that goes below zero wraps to a large unsigned value, which covers every lane.
+
+LayerNorm uses ``VRSUM`` twice (mean, then the sum of squared differences), multiplies by a
+broadcast 1/N, adds epsilon and takes ``VRSQRT``, and then applies gamma and beta with
+``VFMA``.
+
+GELU uses the sigmoid form x * sigmoid(1.702 x), computed as
+``x * VRCP(1 + VEXP2(-2.4554669 * x))``, where 2.4554669 is 1.702 * log2(e) (FP32
+0x401D265F). For very negative x the exponential overflows to +inf, the reciprocal gives +0,
+and the product is -0.
+
+The Adam update of FP32 master weights keeps m, v and w in FP32. With the bias-corrected
+rates passed as parameters and broadcast with ``VBCS``, the step is m = b1 * m + (1 - b1) * g
+and v = b2 * v + (1 - b2) * g * g (``VMUL`` and ``VFMA``), then sqrt(v) = v * ``VRSQRT``(v)
+with ``VCMPEQ`` and ``VSEL`` giving 0 where v is 0, then ``VRCP`` of sqrt(v) + epsilon, and
+finally w = w - lr * m * that reciprocal.
+
+Microarchitecture
+-----------------
+
+The front end reads the program memory, one 256-bit word of four instructions in a 256 x 256
+macro, one cycle ahead of issue. It keeps the loop registers (start, end and remaining count
+for each of the two levels) beside the program counter, so a loop's back edge costs no cycle.
+Scalar instructions and ``LOOP`` complete at issue, so a scalar result is ready for the next
+instruction.
+
+Vector arithmetic goes through one pipeline of 32 lanes. Each lane is a fused multiply-add of
+nine stages with a selectable rounding precision (24 bits for FP32, 8 for BF16) and an exponent
+offset for the scaled steps. The stages are unpacking, three 24 x 8 partial products beside the
+addend alignment, the product sum, a 103-bit addition in two carry-selected halves, the
+magnitude in two steps, the leading-zero count, normalization and rounding. Add is fma(a, 1.0, b) and multiply is fma(a, b, -0), which give
+the same bits as the separate operations. Min, max, compares, select, broadcasts and BF16 to
+FP32 conversion are computed in the first stage and ride along, so every result is written at
+a fixed distance behind its issue and one write port suffices. An instruction that depends on
+a lane result issues eleven cycles after its producer. A BF16 instruction uses the lanes twice,
+for lanes 0 to 31 and then 32 to 63.
+
+Transcendental functions and reductions hold issue while a sequencer prepares each lane (a
+cycle to normalize the input, a cycle for the seed lookup and special cases) and then sends
+their steps through the lanes one after the other, with the intermediate values in lane-local
+temporaries. A step takes eleven cycles, so ``VEXP2`` (nine steps) holds issue for 102 cycles,
+``VRSQRT`` and the reductions (six) for 69 and ``VRCP`` (four) for 47.
+
+The window of the multiply-add holds the whole exact sum only when a positively scaled step has
+a normal addend. The steps above scale positively only with the addend 1.0 or y1, and the
+checker asserts this.
+
+The memory side has a load queue and a store queue of two entries each. A load becomes one
+scratchpad request when its address is a multiple of 128, and two (with word enables) when it
+is not, because a vector request must be aligned to its four words. Read data returns four
+cycles after each grant, and a delay line of tags beside it says where it goes. The data is
+written straight into the register file through its own write port, so nothing is ever
+refused. A store reads its register at issue and waits in the store queue for its grants, and
+a request whose byte mask is empty is not sent. A program load reads one scratchpad word per
+request and writes it into the program memory when it returns.
+
+Verification
+------------
+
+The unit bench ``tb_vpu`` (``dv/vpu``) connects the unit to a behavioural scratchpad that grants
+each port at random, at a rate set per case, and returns read data four cycles after each
+grant. It plays the cases in ``dv/tests/cases/vpu/vpu_small.hex``, which
+``dv/vpu/gen_vectors.py`` writes from an instruction-level model of this document
+(``dv/vpu/vpu_iss.py``). Programs are assembled by ``dv/vpu/asm.py``. Expected FP32 add, multiply
+and fused multiply-add results come from softfloatpy, and BF16 results and the transcendental
+steps from exact rational arithmetic (``dv/vpu/vpu_ref.py``). The generator also checks every
+transcendental result against NumPy float64 and stops if one is more than 2 ulp away. The bench
+compares every word that a case initializes or the model writes, reports any other word the
+unit writes, and checks each job's tag and status. The checker ``czn_vpu_chk`` asserts the
+handshakes, the shape and stability of scratchpad requests, the read response timing, the
+ordering of loads and stores, and the scoreboard.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cases
+     - Content
+   * - ``fp32_directed_*``
+     - Every pair of 28 corner values (zeros, subnormals, the normal boundary, the largest
+       value, infinities, quiet and signalling NaNs, ties) for add, subtract and multiply, and
+       corner triples and exact product cancellations for the fused multiply-add.
+   * - ``fp32_random_*``
+     - 5,120 random operand sets per operation.
+   * - ``bf16_*``
+     - BF16 add, subtract, multiply and fused multiply-add on 64 lanes.
+   * - ``minmax_compare_select``, ``convert``
+     - Min, max, compares with NaN and signed zeros, select, broadcasts, both conversions.
+   * - ``transcendental_*``
+     - 1,280 inputs per function, special values and subnormal results included.
+   * - ``reductions``
+     - Sums and maxima with lane counts of 0, 1, 4, 5, 17, 32 and above, and a NaN lane.
+   * - ``loops``
+     - Nested loops with a shared end, zero-trip loops and scalar arithmetic.
+   * - ``unaligned_tails``
+     - Loads and stores at 32-byte steps with tail counts, FP32 and BF16.
+   * - ``store_then_load``, ``load_then_store``
+     - Accesses to the same words while the port of the earlier access is granted rarely.
+   * - ``fault_*``, ``program_load_invalid``
+     - Illegal instructions, loop rule violations, bad addresses, running off the program
+       memory, and every INVALID rule of a program load.
+   * - ``reset_mid_run``
+     - A reset 3, 40 and 150 cycles into a run, then a program load in the first cycle after it.
+   * - ``softmax``
+     - The softmax program above on rows of 32 and 20 values, also checked against NumPy.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make test-vpu`` (seeds 1, 2, 3)
+     - 27 cases, 18,191 checks per seed, all passing
+   * - ``make synth-vpu SYNTH_TOP=czn_vpu`` (400 MHz, slow corner)
+     - 423,373 cells, 76,054 flops, worst setup slack -251 ps, not met (see the known-issues list)
+   * - Worst transcendental error against NumPy float64 (printed by ``dv/vpu/gen_vectors.py``)
+     - exp2 0.86 ulp, reciprocal 0.50 ulp, reciprocal square root 0.77 ulp
+
+Ports
+-----
+
+``czn_vpu`` has the parameter ``BUILD`` (``czn_pkg::czn_build_e``), which sets the size of the
+element store for the range check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 20 36
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - Clock and active-low asynchronous reset.
+   * - ``cmd_vector_job_valid``, ``vector_cmd_job_ready``
+     - in, out
+     - 1 each
+     - Job handshake. Ready only while the unit is idle.
+   * - ``cmd_vector_job``
+     - in
+     - ``job_t``
+     - Tag and descriptor.
+   * - ``vector_cmd_done_valid``, ``cmd_vector_done_ready``
+     - out, in
+     - 1 each
+     - Completion handshake.
+   * - ``vector_cmd_done``
+     - out
+     - ``job_done_t``
+     - Tag and status (OK, INVALID or VPU_FAULT).
+   * - ``vpu_rd_spm_req_valid``, ``spm_vpu_rd_req_ready``
+     - out, in
+     - 1 each
+     - Read request and grant.
+   * - ``vpu_rd_spm_req``, ``vpu_rd_spm_req_word_en``
+     - out
+     - ``spm_cmd_t``, 4
+     - Word address (multiple of 4) and the words wanted.
+   * - ``spm_vpu_rd_rsp_valid``, ``spm_vpu_rd_rsp_rdata``
+     - in
+     - 1, 4 x 256
+     - Read data, four cycles after the grant, never refused.
+   * - ``vpu_wr_spm_req_valid``, ``spm_vpu_wr_req_ready``
+     - out, in
+     - 1 each
+     - Write request and grant.
+   * - ``vpu_wr_spm_req``, ``vpu_wr_spm_req_word_en``
+     - out
+     - ``spm_cmd_t``, 4
+     - Word address (multiple of 4) and the words written.
+   * - ``vpu_wr_spm_req_wdata``, ``vpu_wr_spm_req_wmask``
+     - out
+     - 4 x 256, 4 x 32
+     - Data and byte enables.
+   * - ``vpu_busy``
+     - out
+     - 1
+     - High from the accepted job until its completion has been taken.

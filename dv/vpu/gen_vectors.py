@@ -1,0 +1,735 @@
+#!/usr/bin/env python3
+"""Writes the vector unit bench's cases: programs, scratchpad images, jobs and expected results.
+
+Expected FP32 add, multiply and fused multiply-add results come from softfloatpy, and the
+transcendental functions from an implementation of the algorithms of doc/vector_unit.rst in
+exact arithmetic, each result also checked to lie within 2 ulp of NumPy float64.
+"""
+
+import argparse
+import math
+import pathlib
+import random
+import struct
+import sys
+
+import numpy as np
+
+HERE = pathlib.Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+sys.path.insert(0, str(HERE))
+
+import asm  # noqa: E402
+import vpu_iss  # noqa: E402
+import vpu_ref as ref  # noqa: E402
+
+PROGRAM_BASE = 0x38000
+DATA_A = 0x10000
+DATA_B = 0x18000
+DATA_C = 0x20000
+DATA_OUT = 0x28000
+MAX_ULP = 2.0
+
+CORNERS = [
+    0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001, 0x80000001, 0x007FFFFF,
+    0x00800000, 0x80800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x7F800000, 0xFF800000, 0x7FC00000,
+    0x7F800001, 0xFFC00001, 0x3FC00000, 0x3F800001, 0x33800000, 0x33800001, 0x34000000,
+    0x4B800000, 0x3EFFFFFF, 0x00400000, 0x3F000000, 0x7F000000, 0x0C000000, 0x33FFFFFF,
+]
+
+
+def f32_value(bits):
+    return struct.unpack(">f", struct.pack(">I", bits))[0]
+
+
+def f32_bits(value):
+    return struct.unpack(">I", struct.pack(">f", value))[0]
+
+
+def join_lanes(lanes):
+    return vpu_iss.join32(lanes)
+
+
+class Case:
+    """One bench case: grant rates, scratchpad image, jobs, and what the model expects."""
+
+    def __init__(self, name, read_grant=70, write_grant=70, build="small"):
+        self.name = name
+        self.read_grant = read_grant
+        self.write_grant = write_grant
+        self.unit = vpu_iss.VectorUnit(build)
+        self.initial = {}
+        self.jobs = []
+        self.written = set()
+        self.dont_care = set()
+        original_write = self.unit.write_bytes
+
+        def tracked_write(address, data, byte_mask):
+            for w in range(4):
+                if (byte_mask >> (32 * w)) & 0xFFFFFFFF:
+                    self.written.add((address >> 5) + w)
+            original_write(address, data, byte_mask)
+
+        self.unit.write_bytes = tracked_write
+
+    def check_fresh(self, waddr, value):
+        # the bench writes a case's whole image before its first job
+        assert waddr not in self.written, hex(waddr)
+        assert self.initial.get(waddr, value) == value, hex(waddr)
+
+    def put_vector(self, address, lanes):
+        data = join_lanes(lanes)
+        for w in range(4):
+            waddr = (address >> 5) + w
+            value = (data >> (256 * w)) & ((1 << 256) - 1)
+            self.check_fresh(waddr, value)
+            self.initial[waddr] = value
+            self.unit.memory[waddr] = value
+
+    def put_words(self, address, words64):
+        for index in range(0, len(words64), 4):
+            value = 0
+            for i, word in enumerate(words64[index:index + 4]):
+                value |= word << (64 * i)
+            waddr = (address >> 5) + index // 4
+            self.check_fresh(waddr, value)
+            self.initial[waddr] = value
+            self.unit.memory[waddr] = value
+
+    def load_program(self, text, pm_addr=0, ucode_addr=PROGRAM_BASE, count=None):
+        words = asm.assemble(text)
+        self.put_words(ucode_addr, words + [0] * (-len(words) % 4))
+        count = len(words) if count is None else count
+        status = self.unit.program_load(pm_addr, count, ucode_addr)
+        self.jobs.append((1, pm_addr, count, ucode_addr, [0] * 8, status))
+        return status
+
+    def run(self, pm_addr=0, params=()):
+        params = list(params) + [0] * (8 - len(params))
+        status = self.unit.run(pm_addr, params)
+        self.jobs.append((0, pm_addr, 0, 0, params, status))
+        return status
+
+    def run_reset(self, pm_addr, params, cycles, scratch_address, scratch_bytes):
+        """A run cut short by a reset; it may leave anything in its scratch region."""
+        params = list(params) + [0] * (8 - len(params))
+        self.jobs.append(("reset", cycles, pm_addr, params))
+        for waddr in range(scratch_address >> 5, (scratch_address + scratch_bytes) >> 5):
+            self.dont_care.add(waddr)
+
+    def lines(self):
+        out = ["C %s %d %d" % (self.name, self.read_grant, self.write_grant)]
+        for waddr in sorted(self.initial):
+            out.append("M %04x %064x" % (waddr, self.initial[waddr]))
+        for job in self.jobs:
+            if job[0] == "reset":
+                _, cycles, pm_addr, params = job
+                out.append("R %d" % cycles)
+                out.append("J 0 %03x 0000 000000 %s 00" % (pm_addr, " ".join(
+                    "%08x" % p for p in params)))
+                continue
+            load, pm_addr, count, ucode_addr, params, status = job
+            out.append("J %d %03x %04x %06x %s %02x" % (
+                load, pm_addr, count, ucode_addr, " ".join("%08x" % p for p in params), status))
+        for waddr in sorted(self.dont_care):
+            out.append("D %04x" % waddr)
+        for waddr in sorted((self.written | set(self.initial)) - self.dont_care):
+            out.append("E %04x %064x" % (waddr, self.unit.memory.get(waddr, 0)))
+        out.append("Z")
+        return out
+
+
+def stream_program(op, operands):
+    """Applies op to vectors streamed from DATA_A, DATA_B and DATA_C, s3 vectors long."""
+    loads = ["VLD%s v%d, s%d, s4, 128" % (op[1], i, i) for i in range(operands)]
+    regs = ", ".join("v%d" % i for i in range(operands))
+    body = loads + ["%s%s v8, %s" % (op[0], op[1], regs), "VST%s v8, s5, s4, 128" % op[1]]
+    return "\n".join(["LOOP s3, %d" % len(body)] + body + ["END"])
+
+
+def stream_case(name, op, operands, vectors, bf16=False, grants=(70, 70)):
+    case = Case(name, *grants)
+    for v, lanes in enumerate(vectors):
+        for k in range(operands):
+            case.put_vector([DATA_A, DATA_B, DATA_C][k] + 128 * v, lanes[k])
+    suffix = ".B" if bf16 else ""
+    case.load_program(stream_program((op, suffix), operands))
+    status = case.run(0, [DATA_A, DATA_B, DATA_C, len(vectors), 64, DATA_OUT])
+    assert status == vpu_iss.STATUS_OK
+    return case
+
+
+def random_fp32(rng):
+    choice = rng.random()
+    if choice < 0.15:
+        return rng.choice(CORNERS)
+    if choice < 0.3:
+        return rng.getrandbits(32)
+    exponent = rng.choice([0, 1, 2, 3, 100, 126, 127, 128, 129, 150, 200, 252, 253, 254])
+    if choice < 0.6:
+        exponent = rng.randint(110, 145)
+    return (rng.getrandbits(1) << 31) | (exponent << 23) | rng.getrandbits(23)
+
+
+def lanes_of(values):
+    values = list(values)
+    while len(values) % 32:
+        values.append(0)
+    return [values[i:i + 32] for i in range(0, len(values), 32)]
+
+
+def fp32_directed(rng):
+    cases = []
+    pairs = [(a, b) for a in CORNERS for b in CORNERS]
+    # ties, cancellation and exact zeros
+    pairs += [(0x3F800000, 0x33800000), (0x3F800001, 0x33800000), (0x3F800000, 0x33800001),
+              (0x3F800000, 0xBF800000), (0x80000000, 0x80000000), (0x00000001, 0x80000001),
+              (0x7F7FFFFF, 0x7F7FFFFF), (0x7F7FFFFF, 0x73800000), (0x7F7FFFFF, 0x73000000),
+              (0x00800000, 0x80000001), (0x00FFFFFF, 0x80800000)]
+    for op in ("VADD", "VSUB", "VMUL"):
+        a_lanes = lanes_of([p[0] for p in pairs])
+        b_lanes = lanes_of([p[1] for p in pairs])
+        vectors = [(a, b) for a, b in zip(a_lanes, b_lanes)]
+        cases.append(stream_case("fp32_directed_%s" % op.lower(), op, 2, vectors))
+    triples = []
+    for _ in range(32 * 24):
+        a, b = rng.choice(CORNERS), rng.choice(CORNERS)
+        c = rng.choice(CORNERS)
+        triples.append((a, b, c))
+    # products cancelled by their rounded value leave the rounding error
+    for _ in range(32 * 8):
+        a = random_fp32(rng)
+        b = random_fp32(rng)
+        product = vpu_iss.sf_mul(a, b)
+        if not ref.is_nan(product) and not ref.is_inf(product):
+            triples.append((a, b, product ^ 0x80000000))
+            triples.append((a, b, product ^ 0x80000000 ^ rng.choice([1, 2, 0x400000])))
+    vectors = [tuple(lanes_of([t[k] for t in triples])[v] for k in range(3))
+               for v in range(len(lanes_of(triples)))]
+    cases.append(stream_case("fp32_directed_vfma", "VFMA", 3, vectors))
+    return cases
+
+
+def fp32_random(rng, vectors):
+    cases = []
+    for op, operands in (("VADD", 2), ("VSUB", 2), ("VMUL", 2), ("VFMA", 3)):
+        data = []
+        for _ in range(vectors):
+            data.append(tuple([random_fp32(rng) for _ in range(32)] for _ in range(operands)))
+        cases.append(stream_case("fp32_random_%s" % op.lower(), op, operands, data,
+                                 grants=(50, 50)))
+    return cases
+
+
+def random_bf16(rng):
+    return random_fp32(rng) >> 16
+
+
+def bf16_cases(rng, vectors):
+    cases = []
+    corners = [c >> 16 for c in CORNERS] + [0x3F80, 0x3B80, 0x3B81, 0x3F81, 0x0001, 0x8001,
+                                              0x7F7F, 0x0080, 0x3C00]
+    for op, operands in (("VADD", 2), ("VSUB", 2), ("VMUL", 2), ("VFMA", 3)):
+        data = []
+        for v in range(vectors):
+            vector = []
+            for _ in range(operands):
+                halves = [rng.choice(corners) if v < 2 else random_bf16(rng) for _ in range(64)]
+                vector.append([halves[2 * i] | (halves[2 * i + 1] << 16) for i in range(32)])
+            data.append(tuple(vector))
+        cases.append(stream_case("bf16_%s" % op.lower(), op, operands, data, bf16=True))
+    return cases
+
+
+def simple_ops_case(rng):
+    case = Case("minmax_compare_select")
+    values = CORNERS + [random_fp32(rng) for _ in range(36)]
+    a = [rng.choice(values) for _ in range(32 * 4)]
+    b = [rng.choice(values) if rng.random() < 0.7 else a[i] for i in range(32 * 4)]
+    for i in range(0, 32 * 4, 7):
+        b[i] = a[i] ^ 0x80000000 if ref.is_zero(a[i]) else b[i]
+    for v in range(4):
+        case.put_vector(DATA_A + 128 * v, a[32 * v:32 * v + 32])
+        case.put_vector(DATA_B + 128 * v, b[32 * v:32 * v + 32])
+    program = """
+        SLI s6, 32
+        LOOP s3, 12
+        VLD v0, s0, s6, 128
+        VLD v1, s1, s6, 128
+        VMIN v2, v0, v1
+        VMAX v3, v0, v1
+        VCMPLT v4, v0, v1
+        VCMPLE v5, v0, v1
+        VCMPEQ v6, v0, v1
+        VSEL v7, v0, v1, v4
+        VST v2, s5, s6, 128
+        VST v3, s5, s6, 128
+        VST v4, s5, s6, 128
+        VST v7, s5, s6, 128
+        VST v6, s5, s6, 128
+        VBCS v9, s7
+        VBCI v10, 0xC0490FDB
+        VST v9, s5, s6, 128
+        VST v10, s5, s6, 128
+        END
+    """
+    case.load_program(program)
+    case.run(0, [DATA_A, DATA_B, 0, 4, 0, DATA_OUT, 0, 0x12345678])
+    return case
+
+
+def convert_case(rng):
+    case = Case("convert")
+    values = CORNERS + [0x3F808000, 0x3F818000, 0x3F808001, 0x7F7FFFFF, 0x7F7F8000,
+                        0x007F8000, 0x00008000, 0x00018000, 0xFF7FC000]
+    lanes = [rng.choice(values) if rng.random() < 0.5 else random_fp32(rng) for _ in range(64)]
+    case.put_vector(DATA_A, lanes[:32])
+    case.put_vector(DATA_A + 128, lanes[32:])
+    halves = [random_bf16(rng) for _ in range(64)]
+    halves[:8] = [0x7F81, 0xFFC0, 0x0001, 0x8000, 0x7F80, 0x3F80, 0xFF81, 0x0080]
+    case.put_vector(DATA_B, [halves[2 * i] | (halves[2 * i + 1] << 16) for i in range(32)])
+    program = """
+        SLI s6, 64
+        VLD v0, s0, s6, 128
+        VLD v1, s0, s6, 128
+        VCVTBF v2, v0
+        VCVTBF v3, v1
+        VST v2, s5, s6, 128
+        VST v3, s5, s6, 128
+        VLD v4, s1, s6, 0
+        VCVTF v5, v4, 0
+        VCVTF v6, v4, 1
+        VST v5, s5, s6, 128
+        VST v6, s5, s6, 128
+        END
+    """
+    case.load_program(program)
+    case.run(0, [DATA_A, DATA_B, 0, 0, 0, DATA_OUT])
+    return case
+
+
+def ulp_error(result, exact):
+    """Distance of an FP32 result from an exact float64 value in FP32 ulps at that value."""
+    value = f32_value(result)
+    if math.isinf(exact) or math.isinf(value):
+        return 0.0 if value == exact else float("inf")
+    magnitude = abs(exact)
+    exponent = max(math.floor(math.log2(magnitude)), -126) if magnitude else -126
+    return abs(value - exact) / 2.0 ** (exponent - 23)
+
+
+def exact_function(name, bits):
+    x = np.float64(f32_value(bits))
+    with np.errstate(over="ignore", divide="ignore", invalid="ignore"):
+        if name == "VEXP2":
+            exact = np.exp2(x)
+        elif name == "VRCP":
+            exact = np.float64(1.0) / x
+        else:
+            exact = np.float64(1.0) / np.sqrt(x)
+    if abs(exact) >= 2.0 ** 128 * (1 - 2.0 ** -25):
+        exact = math.copysign(math.inf, exact)
+    return float(exact)
+
+
+def transcendental_inputs(name, rng, count):
+    specials = [0x00000000, 0x80000000, 0x7F800000, 0xFF800000, 0x7FC00000, 0xFFC00001,
+                0x00000001, 0x007FFFFF, 0x00400000, 0x80000001, 0x3F800000, 0xBF800000,
+                0x7F7FFFFF, 0xFF7FFFFF, 0x40400000, 0x3F7FFFFF]
+    if name == "VEXP2":
+        specials += [f32_bits(v) for v in (127.99, 128.0, -126.0, -149.0, -149.5, -150.0,
+                                           -150.25, -151.0, -151.01, 0.5, -0.5, 1.5, 2.5,
+                                           -0.49999997, 100.3, -100.7)]
+    values = list(specials)
+    if name == "VRCP":
+        # reciprocals of the top binades come out subnormal
+        values += [(rng.getrandbits(1) << 31) | (rng.choice([253, 254]) << 23) |
+                   rng.getrandbits(23) for _ in range(32)]
+    while len(values) < count:
+        if name == "VEXP2":
+            values.append(f32_bits(rng.uniform(-155.0, 130.0)) if rng.random() < 0.7 else
+                          f32_bits(rng.uniform(-2.0, 2.0)))
+        elif name == "VRSQRT":
+            values.append(rng.getrandbits(31) & 0x7F7FFFFF if rng.random() < 0.9 else
+                          rng.getrandbits(23))
+        else:
+            values.append((rng.getrandbits(1) << 31) | (rng.getrandbits(31) & 0x7F7FFFFF))
+    return values[:count]
+
+
+def transcendental_cases(rng, vectors):
+    cases = []
+    for name in ("VEXP2", "VRCP", "VRSQRT"):
+        values = transcendental_inputs(name, rng, 32 * vectors)
+        worst = 0.0
+        for x in values:
+            result = {"VEXP2": ref.exp2, "VRCP": ref.recip, "VRSQRT": ref.rsqrt}[name](x)
+            if ref.is_nan(x) or (name == "VRSQRT" and x >> 31 and not ref.is_zero(x)):
+                assert result == ref.FP32_QNAN, (name, hex(x), hex(result))
+                continue
+            error = ulp_error(result, exact_function(name, x))
+            if error > MAX_ULP:
+                raise SystemExit("%s(%08x) = %08x is %.2f ulp from float64" % (
+                    name, x, result, error))
+            worst = max(worst, error)
+        print("%s: %d inputs, worst %.3f ulp against NumPy float64" % (name, len(values), worst))
+        vectors_data = [(lanes,) for lanes in lanes_of(values)]
+        cases.append(stream_case("transcendental_%s" % name.lower(), name, 1, vectors_data))
+    return cases
+
+
+def reduction_case(rng):
+    case = Case("reductions")
+    vectors = []
+    for v in range(8):
+        if v == 0:
+            lanes = [f32_bits(-float(i + 1)) for i in range(32)]
+        elif v == 1:
+            lanes = [0x80000000] * 32
+        elif v == 2:
+            lanes = [0x3F800000, 0x4B800000, 0xCB800000] + [0x33800000] * 29
+        elif v == 3:
+            lanes = [random_fp32(rng) for _ in range(32)]
+            lanes[5] = 0x7FC00000
+        else:
+            lanes = [f32_bits(rng.uniform(-100, 100)) for _ in range(32)]
+        vectors.append(lanes)
+        case.put_vector(DATA_A + 128 * v, lanes)
+    counts = [32, 32, 32, 4, 1, 0, 17, 40]
+    case.put_vector(DATA_B, counts + [0] * 24)
+    program = """
+        SLI s6, 32
+        LOOP s3, 6
+        VLD v0, s0, s6, 128
+        VRSUM v1, v0, s7
+        VRMAX v2, v0, s7
+        VST v1, s5, s6, 128
+        VST v2, s5, s6, 128
+        SADDI s7, s7, -3
+        END
+    """
+    case.load_program(program)
+    case.run(0, [DATA_A, 0, 0, 8, 0, DATA_OUT, 0, 32])
+    program2 = """
+        SLI s6, 32
+        SLI s8, 5
+        VLD v0, s0, s6, 0
+        VRSUM v1, v0, s8
+        VRMAX v2, v0, s8
+        VST v1, s5, s6, 128
+        VST v2, s5, s6, 128
+        SLI s8, 0
+        VRSUM v3, v0, s8
+        VRMAX v4, v0, s8
+        VST v3, s5, s6, 128
+        VST v4, s5, s6, 128
+        END
+    """
+    case.load_program(program2, pm_addr=64, ucode_addr=PROGRAM_BASE + 0x800)
+    case.run(64, [DATA_A + 128 * 3, 0, 0, 0, 0, DATA_OUT + 0x800])
+    return case
+
+
+def loop_case():
+    case = Case("loops")
+    # nested loops with a shared end, a zero-trip inner loop and scalar arithmetic; every
+    # iteration stores its counters so the trip counts are visible in memory
+    program = """
+        SLI s6, 32
+        SLI s8, 0
+        LOOP s0, 7
+        SADDI s8, s8, 1
+        LOOP s1, 4
+        SADDI s9, s9, 1
+        SADD s10, s8, s9
+        VBCS v0, s10
+        VST v0, s5, s6, 128
+        LOOP s2, 2
+        SADDI s11, s11, 1
+        SSHLI s12, s11, 3
+        VBCS v1, s11
+        VBCS v2, s12
+        VST v1, s5, s6, 128
+        VST v2, s5, s6, 128
+        SLI s13, 0
+        LOOP s13, 1
+        SADDI s14, s14, 1
+        VBCS v3, s14
+        VST v3, s5, s6, 128
+        SSHRI s15, s12, 2
+        VBCS v4, s15
+        VST v4, s5, s6, 128
+        SSUB s15, s8, s9
+        VBCS v5, s15
+        VST v5, s5, s6, 128
+        END
+    """
+    case.load_program(program)
+    case.run(0, [3, 2, 4, 0, 0, DATA_OUT])
+    # a zero-trip inner loop that ends where the outer one does
+    program2 = """
+        SLI s6, 32
+        LOOP s0, 3
+        SADDI s8, s8, 1
+        LOOP s1, 1
+        SADDI s9, s9, 1
+        VBCS v0, s8
+        VBCS v1, s9
+        VST v0, s5, s6, 128
+        VST v1, s5, s6, 128
+        END
+    """
+    case.load_program(program2, pm_addr=128, ucode_addr=PROGRAM_BASE + 0x1000)
+    case.run(128, [5, 0, 0, 0, 0, DATA_OUT + 0x1000])
+    # both loops end at the same instruction, and the inner one runs
+    program3 = """
+        SLI s6, 32
+        LOOP s0, 4
+        SADDI s8, s8, 1
+        VBCS v0, s8
+        LOOP s1, 1
+        SADDI s9, s9, 1
+        VBCS v1, s9
+        VST v0, s5, s6, 128
+        VST v1, s5, s6, 128
+        END
+    """
+    case.load_program(program3, pm_addr=256, ucode_addr=PROGRAM_BASE + 0x2000)
+    case.run(256, [3, 4, 0, 0, 0, DATA_OUT + 0x2000])
+    return case
+
+
+def unaligned_case(rng):
+    case = Case("unaligned_tails", 60, 60)
+    for v in range(6):
+        case.put_vector(DATA_A + 128 * v, [random_fp32(rng) for _ in range(32)])
+    for v in range(6):
+        case.put_vector(DATA_OUT + 128 * v, [0xDEADBEEF] * 32)
+    # 32-byte steps through memory with assorted tail counts, FP32 and BF16 lanes
+    program = """
+        SLI s6, 32
+        LOOP s3, 8
+        VLD v0, s0, s7, 32
+        VLD.B v1, s1, s7, 96
+        VADD v2, v0, v0
+        VST v2, s5, s6, 160
+        VST.B v1, s4, s7, 64
+        SADDI s7, s7, 7
+        NOP
+        NOP
+        END
+    """
+    case.load_program(program)
+    case.run(0, [DATA_A + 32, DATA_A + 64, 0, 9, DATA_OUT + 0x800 + 96, DATA_OUT + 32, 0, 3])
+    return case
+
+
+def r8_case(rng):
+    # the write port is granted rarely, so a load that did not wait for the earlier store of
+    # the same words would read the old data
+    case = Case("store_then_load", 100, 8)
+    for v in range(4):
+        case.put_vector(DATA_A + 128 * v, [random_fp32(rng) for _ in range(32)])
+        case.put_vector(DATA_OUT + 128 * v, [0x11111111 * (v + 1)] * 32)
+    program = """
+        SLI s6, 32
+        LOOP s3, 8
+        VLD v0, s0, s6, 128
+        VMUL v1, v0, v0
+        VST v1, s5, s6, 0
+        VLD v2, s5, s6, 32
+        VADD v3, v2, v2
+        VST v3, s5, s6, 0
+        VLD v4, s5, s6, 96
+        VST v4, s1, s6, 128
+        END
+    """
+    case.load_program(program)
+    case.run(0, [DATA_A, DATA_B, 0, 4, 0, DATA_OUT])
+    return case
+
+
+def war_case(rng):
+    # the read port is granted rarely, so a store that did not wait for the earlier load of
+    # the same words would change what the load returns
+    case = Case("load_then_store", 8, 100)
+    for v in range(4):
+        case.put_vector(DATA_A + 128 * v, [random_fp32(rng) for _ in range(32)])
+    program = """
+        SLI s6, 32
+        VBCI v1, 0x5555AAAA
+        LOOP s3, 4
+        VLD v0, s0, s6, 0
+        VST v1, s0, s6, 128
+        VADD v2, v0, v0
+        VST v2, s5, s6, 128
+        END
+    """
+    case.load_program(program)
+    case.run(0, [DATA_A, 0, 0, 4, 0, DATA_OUT])
+    return case
+
+
+def fault_cases():
+    cases = []
+    illegal = Case("fault_illegal")
+    illegal.put_vector(DATA_A, [0x3F800000 + i for i in range(32)])
+    program = """
+        SLI s6, 32
+        VLD v0, s0, s6, 0
+        VADD v1, v0, v0
+        VST v1, s5, s6, 128
+        .word 0x00000000000000FF
+        VST v0, s5, s6, 128
+        END
+    """
+    illegal.load_program(program)
+    assert illegal.run(0, [DATA_A, 0, 0, 0, 0, DATA_OUT]) == vpu_iss.STATUS_VPU_FAULT
+    # the unit keeps working after a fault
+    illegal.load_program("SLI s6, 32\nVBCI v2, 0x40490FDB\nVST v2, s5, s6, 0\nEND",
+                         pm_addr=16, ucode_addr=PROGRAM_BASE + 0x400)
+    assert illegal.run(16, [0, 0, 0, 0, 0, DATA_OUT + 0x400]) == vpu_iss.STATUS_OK
+    cases.append(illegal)
+
+    faults = Case("fault_address")
+    faults.put_vector(DATA_A, [0x40000000] * 32)
+    programs = [
+        ("out_of_range", "SLI s6, 32\nVLD v0, s0, s6, 0\nVST v0, s5, s6, 0\nSLI s1, 0x3FFA0\n"
+         "VLD v1, s1, s6, 0\nVST v0, s5, s6, 0\nEND"),
+        ("misaligned", "SLI s6, 32\nVBCI v0, 1\nVST v0, s5, s6, 0x20\nSADDI s5, s5, 16\n"
+         "VST v0, s5, s6, 0\nEND"),
+        ("bf16_min", "VBCI v0, 1\nVMIN.B v1, v0, v0\nEND"),
+        ("loop_depth", "SLI s1, 2\nLOOP s1, 3\nLOOP s1, 2\nLOOP s1, 1\nNOP\nEND"),
+        ("loop_past_outer", "SLI s1, 2\nLOOP s1, 2\nNOP\nLOOP s1, 2\nNOP\nNOP\nEND"),
+        ("loop_zero_length", "SLI s1, 2\nLOOP s1, 0\nEND"),
+        ("high_address", "SLI s6, 32\nSLI s1, 0x100000\nVLD v1, s1, s6, 0\nEND"),
+    ]
+    pm = 0
+    for index, (label, text) in enumerate(programs):
+        ucode = PROGRAM_BASE + 0x400 * index
+        faults.load_program(text, pm_addr=pm, ucode_addr=ucode)
+        status = faults.run(pm, [DATA_A, 0, 0, 0, 0, DATA_OUT + 0x200 * index])
+        assert status == vpu_iss.STATUS_VPU_FAULT, label
+        pm += 16
+    # running off the end of the program memory
+    faults.load_program("\n".join(["NOP"] * 8), pm_addr=1016, ucode_addr=PROGRAM_BASE + 0x3000)
+    assert faults.run(1016) == vpu_iss.STATUS_VPU_FAULT
+    cases.append(faults)
+
+    invalid = Case("program_load_invalid")
+    text = "END"
+    for pm_addr, count, ucode in ((2, 1, PROGRAM_BASE), (0, 0, PROGRAM_BASE),
+                                  (1020, 8, PROGRAM_BASE), (0, 1, PROGRAM_BASE + 16),
+                                  (0, 8, 0x3FFF0 - 0x10), (0, 4, 0x100000)):
+        status = invalid.load_program(text, pm_addr=pm_addr, ucode_addr=ucode, count=count)
+        assert status == vpu_iss.STATUS_INVALID, (pm_addr, count, ucode)
+    # a partial last word fills the rest of the program memory word from the scratchpad
+    invalid.load_program("SLI s6, 32\nVBCI v0, 7\nVST v0, s5, s6, 0\nEND\n"
+                         "VBCI v0, 9\nVST v0, s5, s6, 0\nEND", pm_addr=32, count=3,
+                         ucode_addr=PROGRAM_BASE + 0x400)
+    assert invalid.run(32, [0, 0, 0, 0, 0, DATA_OUT]) == vpu_iss.STATUS_OK
+    cases.append(invalid)
+    return cases
+
+
+def reset_case(rng):
+    # a reset in the middle of a run, then a program load in the first cycle after it; the
+    # program memory and registers are not kept across the reset, so everything is reloaded
+    case = Case("reset_mid_run", 60, 60)
+    for v in range(4):
+        case.put_vector(DATA_A + 128 * v, [random_fp32(rng) for _ in range(32)])
+    busy = """
+        SLI s6, 32
+        LOOP s3, 4
+        VLD v0, s0, s6, 0
+        VEXP2 v1, v0
+        VRCP v2, v1
+        VST v2, s5, s6, 128
+        END
+    """
+    case.load_program(busy)
+    for cycles in (3, 40, 150):
+        case.run_reset(0, [DATA_A, 0, 0, 64, 0, DATA_C], cycles, DATA_C, 64 * 128)
+        case.load_program(busy, ucode_addr=PROGRAM_BASE)
+        assert case.run(0, [DATA_A, 0, 0, 4, 0, DATA_OUT]) == vpu_iss.STATUS_OK
+    return case
+
+
+def softmax_case(rng, rows):
+    case = Case("softmax", 60, 60)
+    program = """
+        SLI s6, 32
+        VBCI v15, 0x3FB8AA3B
+        LOOP s3, 9
+        VLD v0, s0, s2, 128
+        VRMAX v1, v0, s2
+        VSUB v2, v0, v1
+        VMUL v2, v2, v15
+        VEXP2 v3, v2
+        VRSUM v4, v3, s2
+        VRCP v5, v4
+        VMUL v6, v3, v5
+        VST v6, s1, s2, 128
+        END
+    """
+    lengths = (32, 20)
+    for run, length in enumerate(lengths):
+        for r in range(rows):
+            base = 0x1000 * run + 128 * r
+            case.put_vector(DATA_A + base, [f32_bits(rng.gauss(0, 3)) for _ in range(32)])
+            case.put_vector(DATA_OUT + base, [0xDEADBEEF] * 32)
+    case.load_program(program)
+    for run, length in enumerate(lengths):
+        status = case.run(0, [DATA_A + 0x1000 * run, DATA_OUT + 0x1000 * run, length, rows])
+        assert status == vpu_iss.STATUS_OK
+        # the model's softmax stays close to NumPy's
+        for r in range(rows):
+            base = 0x1000 * run + 128 * r
+            x = np.array([f32_value(v) for v in vpu_iss.split32(
+                case.unit.read_bytes(DATA_A + base, 128))[:length]], dtype=np.float64)
+            got = np.array([f32_value(v) for v in vpu_iss.split32(
+                case.unit.read_bytes(DATA_OUT + base, 128))[:length]])
+            expect = np.exp(x - x.max()) / np.exp(x - x.max()).sum()
+            assert np.max(np.abs(got - expect) / expect) < 1e-5
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--out", default=str(REPO / "dv" / "tests" / "cases" / "vpu" /
+                                             "vpu_small.hex"))
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    cases = []
+    cases += fp32_directed(rng)
+    cases += fp32_random(rng, 160)
+    cases += bf16_cases(rng, 40)
+    cases.append(simple_ops_case(rng))
+    cases.append(convert_case(rng))
+    cases += transcendental_cases(rng, 40)
+    cases.append(reduction_case(rng))
+    cases.append(loop_case())
+    cases.append(unaligned_case(rng))
+    cases.append(r8_case(rng))
+    cases.append(war_case(rng))
+    cases += fault_cases()
+    cases.append(reset_case(rng))
+    cases.append(softmax_case(rng, 6))
+
+    lines = ["# generated by dv/vpu/gen_vectors.py",
+             "# build small, seed %d, %d cases" % (args.seed, len(cases)),
+             "# C name read_grant_percent write_grant_percent / M word data / "
+             "J load pm_addr count ucode_addr param0..7 status / R cycles (reset the next job "
+             "after that many cycles) / D word (not compared) / E word data / Z"]
+    for case in cases:
+        lines += case.lines()
+    out = pathlib.Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text("\n".join(lines) + "\n")
+    print("wrote %s: %d cases, %d lines" % (out, len(cases), len(lines)))
+
+
+if __name__ == "__main__":
+    main()

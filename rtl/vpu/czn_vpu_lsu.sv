@@ -1,0 +1,308 @@
+// Scratchpad side of the vector unit: load and store queues and program loads.
+// A vector request must be aligned to its four words, so a vector at an address that is not a
+// multiple of 128 bytes takes two requests with word enables. Read data comes back a fixed
+// four cycles after each grant, and a delay line of tags says where it goes, so the unit never
+// refuses it. Program loads read one scratchpad word per request into the program memory.
+module czn_vpu_lsu
+  import czn_vpu_pkg::*;
+(
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    // Commands from issue
+    input  logic                                              load_push_valid,
+    output logic                                              load_push_ready,
+    input  load_cmd_t                                         load_push,
+    input  logic                                              store_push_valid,
+    output logic                                              store_push_ready,
+    input  store_cmd_t                                        store_push,
+    output logic                                              loads_waiting,
+    output logic                                              stores_waiting,
+    output logic                                              idle,
+    // Program load
+    input  logic                                              program_start,
+    input  czn_pkg::spm_waddr_t                               program_word,
+    input  logic                [         PM_WORD_ADDR_W-1:0] program_pm_word,
+    input  logic                [           PM_WORD_ADDR_W:0] program_words,
+    output logic                                              program_done,
+    output logic                                              pm_write_valid,
+    output logic                [         PM_WORD_ADDR_W-1:0] pm_write_addr,
+    output czn_pkg::spm_word_t                                pm_write_data,
+    // Register file writes
+    output logic                                              load_write_valid,
+    output reg_idx_t                                          load_write_rd,
+    output vreg_t                                             load_write_data,
+    // Scratchpad read port
+    output logic                                              vpu_rd_spm_req_valid,
+    input  logic                                              spm_vpu_rd_req_ready,
+    output czn_pkg::spm_cmd_t                                 vpu_rd_spm_req,
+    output logic                [czn_pkg::VPU_PORT_WORDS-1:0] vpu_rd_spm_req_word_en,
+    // Responses are timed by the tag line, and the checker compares it with this valid
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                              spm_vpu_rd_rsp_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  czn_pkg::spm_word_t  [czn_pkg::VPU_PORT_WORDS-1:0] spm_vpu_rd_rsp_rdata,
+    // Scratchpad write port
+    output logic                                              vpu_wr_spm_req_valid,
+    input  logic                                              spm_vpu_wr_req_ready,
+    output czn_pkg::spm_cmd_t                                 vpu_wr_spm_req,
+    output logic                [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_word_en,
+    output czn_pkg::spm_word_t  [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wdata,
+    output czn_pkg::spm_mask_t  [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wmask
+);
+
+  localparam int unsigned WORDS = czn_pkg::VPU_PORT_WORDS;
+  localparam int unsigned LATENCY = czn_pkg::SPM_RD_LATENCY;
+  localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned WORD_BYTES = czn_pkg::SPM_WORD_BYTES;
+
+  // Load queue
+  logic load_head_valid;
+  logic load_head_pop;
+  load_cmd_t load_head;
+  logic load_part_q;
+  logic load_split;
+
+  czn_fifo #(
+      .WIDTH($bits(load_cmd_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_load_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(load_push_valid),
+      .push_ready(load_push_ready),
+      .push_data (load_push),
+      .pop_valid (load_head_valid),
+      .pop_ready (load_head_pop),
+      .pop_data  (load_head),
+      .level     ()
+  );
+
+  assign load_split = load_head.offset != 2'd0;
+
+  // Program load counters
+  logic program_active_q;
+  logic [PM_WORD_ADDR_W:0] program_issued_q;
+  logic [PM_WORD_ADDR_W:0] program_written_q;
+  logic [PM_WORD_ADDR_W:0] program_words_q;
+  czn_pkg::spm_waddr_t program_word_q;
+  logic [PM_WORD_ADDR_W-1:0] program_pm_word_q;
+  czn_pkg::spm_waddr_t program_next_word;
+
+  assign program_next_word = program_word_q + czn_pkg::spm_waddr_t'(program_issued_q);
+
+  // Read requests
+  logic read_grant;
+  load_tag_t read_tag;
+
+  always_comb begin
+    vpu_rd_spm_req = '0;
+    vpu_rd_spm_req_word_en = '0;
+    read_tag = '0;
+    if (program_active_q) begin
+      vpu_rd_spm_req_valid = program_issued_q != program_words_q;
+      vpu_rd_spm_req.addr = {program_next_word[czn_pkg::SPM_WADDR_W-1:2], 2'b00};
+      vpu_rd_spm_req_word_en = WORDS'(1) << program_next_word[1:0];
+      read_tag.part = PART_PROGRAM;
+      read_tag.offset = program_next_word[1:0];
+      read_tag.pm_word = program_pm_word_q + PM_WORD_ADDR_W'(program_issued_q);
+    end else begin
+      vpu_rd_spm_req_valid = load_head_valid;
+      read_tag.offset = load_head.offset;
+      read_tag.rd = load_head.rd;
+      read_tag.count = load_head.count;
+      read_tag.bf16 = load_head.bf16;
+      if (!load_split) begin
+        vpu_rd_spm_req.addr = load_head.base;
+        vpu_rd_spm_req_word_en = '1;
+        read_tag.part = PART_WHOLE;
+      end else if (!load_part_q) begin
+        vpu_rd_spm_req.addr = load_head.base;
+        vpu_rd_spm_req_word_en = WORDS'(4'b1111 << load_head.offset);
+        read_tag.part = PART_FIRST;
+      end else begin
+        vpu_rd_spm_req.addr = load_head.base + czn_pkg::spm_waddr_t'(WORDS);
+        vpu_rd_spm_req_word_en = WORDS'((4'b0001 << load_head.offset) - 4'b0001);
+        read_tag.part = PART_SECOND;
+      end
+    end
+  end
+
+  assign read_grant = vpu_rd_spm_req_valid && spm_vpu_rd_req_ready;
+  assign load_head_pop = read_grant && !program_active_q && (!load_split || load_part_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_part_q <= 1'b0;
+      program_active_q <= 1'b0;
+      program_issued_q <= '0;
+      program_written_q <= '0;
+      program_words_q <= '0;
+    end else begin
+      if (read_grant && !program_active_q && load_split) begin
+        load_part_q <= !load_part_q;
+      end
+      if (program_start) begin
+        program_active_q  <= 1'b1;
+        program_issued_q  <= '0;
+        program_written_q <= '0;
+        program_words_q   <= program_words;
+      end else begin
+        if (program_done) begin
+          program_active_q <= 1'b0;
+        end
+        if (read_grant && program_active_q) begin
+          program_issued_q <= program_issued_q + 1'b1;
+        end
+        if (pm_write_valid) begin
+          program_written_q <= program_written_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (program_start) begin
+      program_word_q <= program_word;
+      program_pm_word_q <= program_pm_word;
+    end
+  end
+
+  assign program_done = program_active_q && (program_written_q == program_words_q);
+
+  // Tags of granted reads, one stage per cycle of read latency
+  logic [LATENCY-1:0] tag_valid_q;
+  load_tag_t [LATENCY-1:0] tag_q;
+  load_tag_t response_tag;
+  logic response_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[LATENCY-2:0], read_grant};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_grant) begin
+      tag_q[0] <= read_tag;
+    end
+    for (int unsigned s = 1; s < LATENCY; s++) begin
+      if (tag_valid_q[s-1]) begin
+        tag_q[s] <= tag_q[s-1];
+      end
+    end
+  end
+
+  assign response_valid = tag_valid_q[LATENCY-1];
+  assign response_tag   = tag_q[LATENCY-1];
+
+  // Response assembly
+  czn_pkg::spm_word_t [WORDS-1:0] first_part_q;
+  czn_pkg::spm_word_t [WORDS-1:0] vector_words;
+  vreg_t tail_mask;
+
+  always_ff @(posedge clk) begin
+    if (response_valid && (response_tag.part == PART_FIRST)) begin
+      first_part_q <= spm_vpu_rd_rsp_rdata;
+    end
+  end
+
+  // Vector word k is memory word k + offset, found in the first response or, past the end of
+  // the four-word group, in the second
+  always_comb begin
+    for (int unsigned k = 0; k < WORDS; k++) begin
+      logic [1:0] source_word;
+      source_word = 2'(k + 32'(response_tag.offset));
+      if (response_tag.part != PART_SECOND) begin
+        vector_words[k] = spm_vpu_rd_rsp_rdata[k];
+      end else if (k < WORDS - 32'(response_tag.offset)) begin
+        vector_words[k] = first_part_q[source_word];
+      end else begin
+        vector_words[k] = spm_vpu_rd_rsp_rdata[source_word];
+      end
+    end
+    for (int unsigned b = 0; b < VREG_BYTES; b++) begin
+      tail_mask[8*b+:8] = {8{lane_bytes(response_tag.count, response_tag.bf16) [b]}};
+    end
+  end
+
+  assign load_write_valid = response_valid &&
+      ((response_tag.part == PART_WHOLE) || (response_tag.part == PART_SECOND));
+  assign load_write_rd = response_tag.rd;
+  assign load_write_data = vector_words & tail_mask;
+
+  assign pm_write_valid = response_valid && (response_tag.part == PART_PROGRAM);
+  assign pm_write_addr = response_tag.pm_word;
+  assign pm_write_data = spm_vpu_rd_rsp_rdata[response_tag.offset];
+
+  // Store queue
+  logic store_head_valid;
+  logic store_head_pop;
+  store_cmd_t store_head;
+  logic store_part_q;
+  logic store_split;
+  logic write_grant;
+  logic store_advance;
+
+  czn_fifo #(
+      .WIDTH($bits(store_cmd_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_store_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(store_push_valid),
+      .push_ready(store_push_ready),
+      .push_data (store_push),
+      .pop_valid (store_head_valid),
+      .pop_ready (store_head_pop),
+      .pop_data  (store_head),
+      .level     ()
+  );
+
+  assign store_split = store_head.offset != 2'd0;
+
+  // Word k of the vector goes to request word k + offset, or to word k + offset - 4 of the
+  // second request.
+  always_comb begin
+    vpu_wr_spm_req = '0;
+    vpu_wr_spm_req.write = 1'b1;
+    vpu_wr_spm_req.addr = store_part_q ? (store_head.base + czn_pkg::spm_waddr_t'(WORDS)) :
+        store_head.base;
+    for (int unsigned j = 0; j < WORDS; j++) begin
+      int unsigned k;
+      logic in_part;
+      if (!store_part_q) begin
+        in_part = j >= 32'(store_head.offset);
+        k = j - 32'(store_head.offset);
+      end else begin
+        in_part = j < 32'(store_head.offset);
+        k = j + WORDS - 32'(store_head.offset);
+      end
+      k = k % WORDS;
+      vpu_wr_spm_req_wdata[j] = store_head.data[czn_pkg::SPM_WORD_W*k+:czn_pkg::SPM_WORD_W];
+      vpu_wr_spm_req_wmask[j] = in_part ? store_head.mask[WORD_BYTES*k+:WORD_BYTES] : '0;
+      vpu_wr_spm_req_word_en[j] = in_part && (vpu_wr_spm_req_wmask[j] != '0);
+    end
+  end
+
+  // A request with no byte to write is dropped without a grant
+  assign vpu_wr_spm_req_valid = store_head_valid && (vpu_wr_spm_req_word_en != '0);
+  assign write_grant = vpu_wr_spm_req_valid && spm_vpu_wr_req_ready;
+  assign store_advance = store_head_valid && (write_grant || (vpu_wr_spm_req_word_en == '0));
+  assign store_head_pop = store_advance && (!store_split || store_part_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_part_q <= 1'b0;
+    end else if (store_advance && store_split) begin
+      store_part_q <= !store_part_q;
+    end
+  end
+
+  // Status
+  assign loads_waiting = load_head_valid;
+  assign stores_waiting = store_head_valid;
+  assign idle = !load_head_valid && !store_head_valid && (tag_valid_q == '0) && !program_active_q;
+
+endmodule
