@@ -14,7 +14,7 @@ include tools/tools.mk
 # Units checked on their own until the top-level file lists exist, as unit:top.
 # A unit's files are rtl/<unit>/<unit>.f, read after rtl/common/common.f.
 LINT_UNITS ?= common:czn_fifo common:czn_skid common:czn_ram_sp common:czn_clock_gate \
-	common:czn_sync common:czn_reset_sync pwr:czn_pwr spm:czn_spm cmd:czn_cmd qnt:czn_qnt dma:czn_dma dpe:czn_dpe_grid opf:czn_opf
+	common:czn_sync common:czn_reset_sync pwr:czn_pwr spm:czn_spm cmd:czn_cmd qnt:czn_qnt dma:czn_dma dpe:czn_dpe_grid opf:czn_opf vpu:czn_vpu acc:czn_acc
 
 # Units whose rows in dv/mutants/mutants.csv run under "make mutants"
 MUTANT_UNITS ?=
@@ -55,6 +55,7 @@ help:
 	@echo "make pnr-<unit>        layout, checks and equivalence of one unit"
 	@echo "make eqcheck-<unit>    equivalence of the routed netlist of one unit"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
+	@echo "make perf              utilization runs on the large build (outside CI)"
 
 OPEN_TOOLS := verilator slang sby
 
@@ -216,7 +217,9 @@ synth-czn_npu_%: FORCE
 	$(call SYNTH_RUN,czn_npu_$*,$(BUILD_DIR)/synth/czn_npu_$*,$(call synth_sdc,czn_npu_$*),rtl/czn_npu_$*.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 		2>&1 | tee $(BUILD_DIR)/synth/czn_npu_$*/synth.log; exit $${PIPESTATUS[0]}
 
-unit_top = $(or $(SYNTH_TOP),$(call first_top,$(1)),czn_$(1))
+# A unit's top is czn_<unit> unless LINT_UNITS or SYNTH_UNIT_TOPS names another.
+SYNTH_UNIT_TOPS ?= dpe:czn_dpe_grid
+unit_top = $(or $(SYNTH_TOP),$(call first_top,$(1)),$(word 2,$(subst :, ,$(filter $(1):%,$(SYNTH_UNIT_TOPS)))),czn_$(1))
 
 synth-%: FORCE
 	@mkdir -p $(BUILD_DIR)/synth/$*
@@ -226,11 +229,11 @@ synth-%: FORCE
 
 # Layout, outside CI
 # Each unit is placed and routed on its own from its synthesized netlist, with
-# one layout config and the synthesis SDC for all of them. The flow's own
+# one layout config and one layout SDC for all of them. The flow's own
 # synthesis is skipped by marking its netlist and SDC as up to date.
 PNR_UNITS ?= pwr spm cmd qnt dma
 PNR_CONFIG := syn/pnr/config.mk
-PNR_SDC := syn/czn_npu.sdc
+PNR_SDC := syn/pnr/layout.sdc
 PNR_CHECKS := syn/pnr/signoff.tcl
 EQUIV_BUDGET ?= 1800
 
@@ -259,8 +262,11 @@ pnr-%: FORCE
 	$(MAKE) --no-print-directory eqcheck-$* || status=1; \
 	exit $$status
 
-# Layout of one unit, then open nets, router DRC and slack at each corner
-layout-%: synth-% FORCE
+# Layout of one unit, then open nets, router DRC and slack at each corner.
+# PNR_RESYNTH=no lays out the netlist of the last synthesis run.
+PNR_RESYNTH ?= yes
+layout-%: $(if $(filter no,$(PNR_RESYNTH)),,synth-%) FORCE
+	@test -f $(BUILD_DIR)/synth/$*/$(call unit_top,$*).v || { echo "layout $*: no netlist, run make synth-$*"; exit 1; }
 	@rm -rf $(call pnr_dir,$*)
 	@mkdir -p $(call pnr_results,$*)
 	@cp $(BUILD_DIR)/synth/$*/$(call unit_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
@@ -308,3 +314,43 @@ formal-%: FORCE
 		> $(abspath $(BUILD_DIR))/formal/$*.log 2>&1; status=$$?; \
 	grep -E "DONE|PASS|FAIL|ERROR|UNKNOWN" $(abspath $(BUILD_DIR))/formal/$*.log | tail -n 5; \
 	exit $$status
+
+# Line and branch coverage
+# Every bench is built in Verilator with the monitors of dv/coverage and runs its
+# seeds or cases with the plusargs of make test. Use make -j to build in parallel.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_TARGET := 90
+COVERAGE_CXX_JOBS ?= 2
+COVERAGE_MONITORS := $(sort $(wildcard dv/coverage/*.sv))
+COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style
+coverage_results = $(patsubst $(BUILD_DIR)/test/%,$(COVERAGE_DIR)/%,$(call bench_results,$(1)))
+COVERAGE_RESULTS := $(foreach b,$(BENCHES),$(call coverage_results,$(b)))
+
+.PHONY: coverage
+coverage: $(COVERAGE_RESULTS)
+	@$(PYTHON) dv/coverage/coverage.py report --build $(COVERAGE_DIR) --target $(COVERAGE_TARGET) \
+		--exclusions dv/coverage/exclusions --points dv/coverage/cover_points $(COVERAGE_RESULTS)
+
+$(foreach b,$(BENCHES),$(eval $(call coverage_results,$(b)): $(COVERAGE_DIR)/$(b)/build.done))
+
+# A failed build leaves no binary, so each of its runs reports the failure.
+$(COVERAGE_DIR)/%/build.done: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@ $(@D)/obj/Vtb_$*
+	@echo "coverage build $*"
+	@verilator $(COVERAGE_FLAGS) -j $(COVERAGE_CXX_JOBS) --top-module tb_$* --Mdir $(@D)/obj \
+		-f dv/$*/tb.f $(COVERAGE_MONITORS) > $(@D)/build.log 2>&1 \
+		&& touch $@ || echo "coverage build $*: failed, see $(@D)/build.log"
+
+$(COVERAGE_DIR)/%.result: FORCE
+	@$(PYTHON) dv/coverage/coverage.py run --bench $(*D) \
+		--seed $(if $(filter run_%,$(*F)),$(call run_seed,$(*D),$(patsubst run_%,%,$(*F))),$(patsubst seed%,%,$(*F))) \
+		--binary $(COVERAGE_DIR)/$(*D)/obj/Vtb_$(*D) --build-log $(COVERAGE_DIR)/$(*D)/build.log \
+		--database $(COVERAGE_DIR)/$*.dat --log $(COVERAGE_DIR)/$*.log --result $@ \
+		--timeout $(TEST_TIMEOUT) --known-failures $(KNOWN_FAILURES) \
+		-- $(if $(filter run_%,$(*F)),$(call run_args,$(*D),$(patsubst run_%,%,$(*F))))
+	@cat $@
+
+# Utilization runs, outside CI
+include dv/perf/perf.mk

@@ -632,6 +632,8 @@ Dispatch
 --------
 
 Each ring keeps up to two descriptors prefetched, so dispatch does not wait for DRAM latency.
+Every descriptor is read with a burst of its own (two beats on the small build, one on the
+large), so an AXI error belongs to exactly one descriptor.
 A ring's head-of-line descriptor is ready when it has been fetched, its waits are satisfied
 (each waited semaphore is at least its count), its engine's two-entry job queue has room, it is
 not a FENCE with earlier descriptors outstanding, a completion record slot is free, and the
@@ -659,8 +661,9 @@ Errors, halt, resume and abort
 A descriptor that completes with any status other than OK or ABORTED halts its ring, and so
 does an AXI error on a completion record's write. Each such event increments the ring's 8-bit
 error count, records the descriptor's index and status in ``RING_ERROR``, and sets the ring's
-error bit in ``IRQ_STATUS``. A halted ring dispatches nothing. Jobs it had already dispatched
-run to completion, and their records are written as usual. A later error of such a job counts
+error bit in ``IRQ_STATUS``. A halted ring dispatches nothing, from the cycle after the failing
+completion on, so a FENCE behind a failed descriptor never runs before the host has acted. Jobs
+it had already dispatched run to completion, and their records are written as usual. A later error of such a job counts
 again.
 
 The host can halt any ring by writing ``RING_CTRL.halt``. The halt takes effect before the

@@ -158,21 +158,28 @@ decimal.
 For example, ``POLL 0120 0000ffff 00000004 5000`` waits up to 5,000 cycles for ring 0's CQ_TAIL
 to reach 4.
 
-After the last operation the bench compares every masked byte of ``expect.hex``, then reads
-CQ_BASE, RING_SIZE and CQ_TAIL of all four rings and decodes records 0 to CQ_TAIL-1 of each.
-Every expected record must be found exactly once, in the completion queue of its own ring, and
-any other record is an error. A slot whose 8 bytes fall in a write error range is skipped,
-because the specification leaves a record lost to a completion-write error undefined. Counts
-start at reset, so a ring may complete at most 2^RING_SIZE descriptors in one case. The bench
-fails a case where it cannot check them all. A case must check at least one byte or one record.
+When the host script writes a ring's CQ_HEAD, the bench first copies the records between the
+old and the new head out of DRAM, because the design may reuse those slots once the write has
+landed. After the last operation the bench compares every masked byte of ``expect.hex``, then
+reads CQ_BASE, RING_SIZE and CQ_TAIL of all four rings and decodes the records from the last
+CQ_HEAD up to CQ_TAIL of each. Every expected record must be found exactly once, among the
+copied records or in the completion queue of its own ring, and any other record is an error. A
+slot whose 8 bytes fall in a write error range is skipped, because the specification leaves a
+record lost to a completion-write error undefined. A case must check at least one byte or one
+record.
 
 Running
 -------
 
-Under ``make test-top`` the bench plays every case named in ``dv/top/cases`` (or
-``dv/top/cases_large`` on the large build) in one simulation, each from its own reset and with
-the DRAM memory cleared first. A line holds a case name, followed by ``reset_test`` for a run with
-a reset in mid-traffic. The plusargs below change what is run.
+Run alone, the bench plays every case named in ``dv/top/cases`` (or ``dv/top_large/cases`` on
+the large build) in one simulation, each from its own reset and with the DRAM memory cleared
+first. A line holds a case name, followed by ``reset_test`` for a run with a reset in
+mid-traffic. ``make test-top`` and ``make test-top_large`` instead start one simulation per line
+of the list, in parallel, with ``+case`` and the line's number as the seed. The design starts
+from unknown (X) values rather than random ones, because its reset synchronizer would otherwise
+start some runs with reset already low and no edge for the flops to see. Control state that the
+reset does not clear then shows up as X at a checked output. The plusargs below change what is
+run.
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +204,8 @@ a reset in mid-traffic. The plusargs below change what is run.
      - Q-Channel requests on the controller's own clock
 
 The top bench compiles the small build from ``dv/top/tb.f`` and the large one from
-``dv/top/tb_large.f``, which defines ``CZN_LARGE``. A case for the other build fails. The
+``dv/top/tb_large.f``, which defines ``CZN_LARGE``. ``dv/top_large`` wraps the large one as a bench
+of its own (``tb_top_large``). A case for the other build fails. The
 self-test bench ``tb_tbenv`` runs the models against each other and needs no design.
 
 Reset in mid-traffic

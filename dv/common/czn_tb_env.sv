@@ -88,6 +88,7 @@ module czn_tb_env #(
   localparam logic [15:0] RING_SIZE = 16'h0008;
   localparam logic [15:0] RING_CQ_BASE_LO = 16'h0014;
   localparam logic [15:0] RING_CQ_BASE_HI = 16'h0018;
+  localparam logic [15:0] RING_CQ_HEAD = 16'h001C;
   localparam logic [15:0] RING_CQ_TAIL = 16'h0020;
   localparam logic [31:0] STATUS_IDLE = 32'h0001_0000;
   localparam int RINGS = 4;
@@ -254,6 +255,16 @@ module czn_tb_env #(
     return REG_RING_BASE + RING_STRIDE * 16'(ring) + offset;
   endfunction
 
+  // Records the host consumed by moving CQ_HEAD, taken from DRAM just before the move
+  typedef struct {
+    int unsigned ring;
+    int unsigned count;
+    logic [39:0] slot;
+    logic [63:0] raw;
+  } consumed_t;
+  consumed_t consumed[$];
+  logic [15:0] cq_head_seen[RINGS];
+
   task automatic read_expect_okay(input logic [15:0] register, output logic [31:0] data);
     logic [1:0] resp;
     host.read(register, data, resp);
@@ -284,6 +295,34 @@ module czn_tb_env #(
     if (!case_abort) check(condition, what);
   endfunction
 
+  function automatic bit is_cq_head(input logic [15:0] register, output int unsigned ring);
+    ring = (register - REG_RING_BASE) / RING_STRIDE;
+    return register >= REG_RING_BASE && register < REG_RING_BASE + RINGS * RING_STRIDE &&
+        (register - REG_RING_BASE) % RING_STRIDE == RING_CQ_HEAD;
+  endfunction
+
+  task automatic capture_records(input int unsigned ring, input logic [15:0] new_head);
+    logic [31:0] base_lo;
+    logic [31:0] base_hi;
+    logic [31:0] size_log2;
+    logic [39:0] base;
+    int unsigned size;
+    read_expect_okay(ring_register(ring, RING_CQ_BASE_LO), base_lo);
+    read_expect_okay(ring_register(ring, RING_CQ_BASE_HI), base_hi);
+    read_expect_okay(ring_register(ring, RING_SIZE), size_log2);
+    base = {base_hi[7:0], base_lo[31:3], 3'b000};
+    size = 1 << size_log2[3:0];
+    for (logic [15:0] count = cq_head_seen[ring]; count != new_head; count++) begin
+      consumed_t entry;
+      entry.ring = ring;
+      entry.count = count;
+      entry.slot = base + 40'(8 * (int'(count) % size));
+      for (int b = 0; b < 8; b++) entry.raw[8*b+:8] = dram.read_byte(entry.slot + 40'(b));
+      consumed.push_back(entry);
+    end
+    cq_head_seen[ring] = new_head;
+  endtask
+
   task automatic run_host_op(host_op_t op);
     logic [31:0] data;
     logic [1:0] resp;
@@ -291,8 +330,16 @@ module czn_tb_env #(
     string where;
     where = $sformatf("%s/host.txt line %0d", case_dir, op.line);
     case (op.kind)
-      HOST_WRITE: host.write(op.register, op.data, 2'b00);
-      HOST_WRITE_RESP: host.write(op.register, op.data, op.resp);
+      HOST_WRITE: begin
+        int unsigned ring;
+        if (is_cq_head(op.register, ring)) capture_records(ring, op.data[15:0]);
+        host.write(op.register, op.data, 2'b00);
+      end
+      HOST_WRITE_RESP: begin
+        int unsigned ring;
+        if (op.resp == 2'b00 && is_cq_head(op.register, ring)) capture_records(ring, op.data[15:0]);
+        host.write(op.register, op.data, op.resp);
+      end
       HOST_READ, HOST_READ_MASKED: begin
         host.read(op.register, data, resp);
         judge(resp === 2'b00 && (data & op.mask) === (op.data & op.mask),
@@ -319,8 +366,21 @@ module czn_tb_env #(
     endcase
   endtask
 
-  // Completion records of every ring, read back through CQ_TAIL, against the expected set.
-  // Counting starts at reset, so a ring may write at most its queue size of records per case.
+  // Completion records of every ring against the expected set: those the host consumed while
+  // the case ran, then those from the last CQ_HEAD up to CQ_TAIL
+  function automatic bit match_record(input int unsigned ring, input logic [63:0] raw,
+                                      ref record_t expected[$], ref bit matched[$]);
+    foreach (expected[i]) begin
+      if (!matched[i] && expected[i].ring == ring && 32'(raw[25:24]) == ring &&
+          expected[i].index == raw[15:0] && expected[i].status == raw[23:16] &&
+          expected[i].seq == raw[63:32]) begin
+        matched[i] = 1'b1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic check_records(input czn_tb_case test_case, input bit quiet,
                                output int unsigned problems);
     record_t expected[$];
@@ -333,10 +393,20 @@ module czn_tb_env #(
     logic [39:0] slot;
     logic [63:0] raw;
     int unsigned size;
-    bit found;
+    int unsigned pending;
     problems = 0;
     expected = test_case.records;
     foreach (expected[i]) matched.push_back(1'b0);
+
+    foreach (consumed[c]) begin
+      if (test_case.in_write_fault(consumed[c].slot)) continue;
+      checks++;
+      if (!match_record(consumed[c].ring, consumed[c].raw, expected, matched)) begin
+        problems++;
+        if (!quiet) $error("czn_tb_env: ring %0d consumed record %0d at %h unexpected: %h",
+                           consumed[c].ring, consumed[c].count, consumed[c].slot, consumed[c].raw);
+      end
+    end
 
     for (int unsigned ring = 0; ring < RINGS; ring++) begin
       read_expect_okay(ring_register(ring, RING_CQ_BASE_LO), base_lo);
@@ -345,40 +415,25 @@ module czn_tb_env #(
       read_expect_okay(ring_register(ring, RING_CQ_TAIL), tail);
       base = {base_hi[7:0], base_lo[31:3], 3'b000};
       size = 1 << size_log2[3:0];
-      tail = tail & 32'hFFFF;
-      if (tail > size) begin
+      pending = 32'(16'(tail[15:0] - cq_head_seen[ring]));
+      if (pending > size) begin
         problems++;
-        if (!quiet) $error("czn_tb_env: ring %0d wrote %0d records into a queue of %0d, so they cannot all be checked",
-                           ring, tail, size);
+        if (!quiet) $error("czn_tb_env: ring %0d holds %0d unread records in a queue of %0d",
+                           ring, pending, size);
         continue;
       end
 
-      for (int unsigned count = 0; count < tail; count++) begin
-        record_t actual;
-        int unsigned offset;
-        offset = 8 * (count % size);
-        slot = base + 40'(offset);
+      for (int unsigned offset = 0; offset < pending; offset++) begin
+        int unsigned count;
+        count = int'(cq_head_seen[ring]) + offset;
+        slot = base + 40'(8 * (count % size));
         if (test_case.in_write_fault(slot)) continue;
         for (int b = 0; b < 8; b++) raw[8*b+:8] = dram.read_byte(slot + 40'(b));
-        actual.index = raw[15:0];
-        actual.status = raw[23:16];
-        actual.ring = 32'(raw[25:24]);
-        actual.seq = raw[63:32];
-        found = 1'b0;
-        foreach (expected[i]) begin
-          if (!matched[i] && expected[i].ring == ring && actual.ring == ring &&
-              expected[i].index == actual.index && expected[i].status == actual.status &&
-              expected[i].seq == actual.seq) begin
-            matched[i] = 1'b1;
-            found = 1'b1;
-            break;
-          end
-        end
         checks++;
-        if (!found) begin
+        if (!match_record(ring, raw, expected, matched)) begin
           problems++;
           if (!quiet) $error("czn_tb_env: ring %0d record %0d at %h unexpected: ring %0d index %h status %h seq %h",
-                             ring, count, slot, actual.ring, actual.index, actual.status, actual.seq);
+                             ring, count, slot, raw[25:24], raw[15:0], raw[23:16], raw[63:32]);
         end
       end
     end
@@ -396,6 +451,8 @@ module czn_tb_env #(
   // first, so that nothing left by an earlier case can match what this one expects.
   task automatic load_case(input string dir, output czn_tb_case test_case);
     case_dir = dir;
+    consumed.delete();
+    foreach (cq_head_seen[ring]) cq_head_seen[ring] = '0;
     test_case = new(dir);
     test_case.read_all();
     check(test_case.errors == 0, $sformatf("%s: %0d lines not understood", dir, test_case.errors));

@@ -234,8 +234,8 @@ module tb_dpe;
       fail($sformatf("%s (%0d,%0d) pipe %0d beat %0d: no result", grid, i, j, pipe, beat));
       return;
     end
-    if (got.nan !== want.nan || got.inf !== want.infinite || got.inf_neg !== want.inf_neg
-        || got.exp !== want.exp || got.sum !== want.sum || got.slot !== tag.slot
+    if (got.nan !== want.nan || got.infinite !== want.infinite || got.infinite_neg !== want.inf_neg
+        || got.exp !== want.exp || got.total !== want.sum || got.slot !== tag.slot
         || got.first !== tag.first || got.last !== tag.last || got.tile !== tag.tile) begin
       fail($sformatf(
            "%s (%0d,%0d) pipe %0d beat %0d %s x %s: got nan %0b inf %0b neg %0b exp %0d sum %0h tag %p, expected nan %0b inf %0b neg %0b exp %0d sum %0h tag %p",
@@ -247,10 +247,10 @@ module tb_dpe;
            beats[beat].fmt_a.name(),
            beats[beat].fmt_b.name(),
            got.nan,
-           got.inf,
-           got.inf_neg,
+           got.infinite,
+           got.infinite_neg,
            got.exp,
-           got.sum,
+           got.total,
            {
              got.slot, got.first, got.last, got.tile
            },

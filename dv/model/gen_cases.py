@@ -2,15 +2,32 @@
 """Write the top-level test cases under dv/tests/cases from the reference model."""
 
 import argparse
+import bisect
+import functools
 import os
 import random
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from czn_model import desc, fp32, gemm  # noqa: E402
+from czn_model import desc, engines, fp32, gemm  # noqa: E402
 from czn_model.case import Case, evaluate  # noqa: E402
-from czn_model.formats import FMT_E4M3, WIDTH, element  # noqa: E402
+from czn_model.formats import (  # noqa: E402
+    ELEMENT_TABLE,
+    FMT_E2M1,
+    FMT_E2M3,
+    FMT_E3M2,
+    FMT_E4M3,
+    FMT_E5M2,
+    FMT_INT8,
+    FORMAT_NAMES,
+    FORMATS,
+    LSB_EXP,
+    WIDTH,
+    element,
+    encode_float,
+    encode_int8,
+)
 from czn_model.jobs import (  # noqa: E402
     CQ_BASE_HI,
     CQ_BASE_LO,
@@ -20,6 +37,13 @@ from czn_model.jobs import (  # noqa: E402
     REG_ID,
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
+    REG_PERF_BUSY_HI,
+    REG_PERF_BUSY_LO,
+    REG_PERF_CTRL,
+    REG_PERF_CYCLES_HI,
+    REG_PERF_CYCLES_LO,
+    REG_PERF_MACS_HI,
+    REG_PERF_MACS_LO,
     REG_STATUS,
     REG_VERSION,
     RING_BASE_HI,
@@ -307,7 +331,1281 @@ def dma_faults(rng):
     return case, {}
 
 
-CASES = [gemm_mxfp8, sync_fence, dma_faults]
+# Common pieces of the larger cases
+
+RING_AREA = 0x10000
+RING_AREA_STEP = 0x8000
+CQ_AREA = 0x50000
+CQ_AREA_STEP = 0x2000
+DATA_AREA = 0x100000
+SPM_ELEMENTS = {"small": 256 << 10, "large": 1 << 20}
+SPM_SCALE_BYTES = {"small": 8 << 10, "large": 32 << 10}
+
+
+def round_up(value, align):
+    return -(-value // align) * align
+
+
+class Arena:
+    """Bump allocator for DRAM or scratchpad buffers."""
+
+    def __init__(self, base, limit):
+        self.next = base
+        self.limit = limit
+
+    def take(self, size, align=64):
+        addr = round_up(self.next, align)
+        self.next = addr + size
+        if self.next > self.limit:
+            raise ValueError(f"arena overflow at {self.next:#x}")
+        return addr
+
+
+class Rings:
+    """Descriptors of the four rings, placed in DRAM and started by the host."""
+
+    def __init__(self, count=4):
+        self.queues = [[] for _ in range(count)]
+
+    def add(self, ring, opcode, body=None, irq=False, waits=(), signals=()):
+        self.queues[ring].append(desc.encode(opcode, body, irq=irq, waits=list(waits), signals=list(signals)))
+        return len(self.queues[ring]) - 1
+
+    def used(self):
+        return [ring for ring, queue in enumerate(self.queues) if queue]
+
+    def size_log2(self, ring):
+        return max(1, (len(self.queues[ring]) - 1).bit_length())
+
+    @staticmethod
+    def base(ring):
+        return RING_AREA + RING_AREA_STEP * ring
+
+    @staticmethod
+    def cq_base(ring):
+        return CQ_AREA + CQ_AREA_STEP * ring
+
+    def start(self, case, order=None, irq_enable=0xFF):
+        for ring in self.used():
+            post(case, self.base(ring), self.size_log2(ring), 0, self.queues[ring])
+        case.write(REG_IRQ_ENABLE, irq_enable)
+        for ring in self.used():
+            configure_ring(case, ring, self.base(ring), self.size_log2(ring), self.cq_base(ring))
+        for ring in order or self.used():
+            case.write(ring_reg(ring, RING_TAIL), len(self.queues[ring]))
+
+
+def check_out(case, rings, sems=()):
+    """Idle, then the ring counters, status and interrupt bits the model predicts."""
+    case.wait_idle()
+    for ring in rings.used():
+        case.read(ring_reg(ring, RING_HEAD))
+        case.read(ring_reg(ring, CQ_TAIL))
+        case.read(ring_reg(ring, RING_STATUS))
+    case.read(REG_STATUS)
+    for sem in sems:
+        case.read(sem_reg(sem))
+    case.read(REG_IRQ_STATUS)
+    case.write(REG_IRQ_STATUS, 0xFF)
+    case.read(REG_IRQ_STATUS)
+
+
+# Element codes
+
+def code_of(fmt, steps):
+    """Code of a signed value given in steps of the format's smallest step."""
+    if fmt == FMT_INT8:
+        return encode_int8(steps)
+    return encode_float(fmt, abs(steps), steps < 0)
+
+
+def largest_steps(fmt):
+    return max(item.steps for item in ELEMENT_TABLE[fmt] if item.kind == "finite")
+
+
+def one_steps(fmt):
+    return 1 << -LSB_EXP[fmt]
+
+
+def codes_of_kind(fmt, kind):
+    return [code for code, item in enumerate(ELEMENT_TABLE[fmt]) if item.kind == kind]
+
+
+def pad_codes(rng, fmt, count):
+    """Codes for elements past K: NaN where the format has one, else arbitrary non-zero codes."""
+    nans = codes_of_kind(fmt, "nan")
+    infs = codes_of_kind(fmt, "inf")
+    out = []
+    for _ in range(count):
+        if nans and rng.random() < 0.6:
+            out.append(rng.choice(nans))
+        elif infs and rng.random() < 0.5:
+            out.append(rng.choice(infs))
+        else:
+            out.append(rng.randrange(1, 1 << WIDTH[fmt]))
+    return out
+
+
+def random_rows(rng, fmt, rows, k, pad=None):
+    """Rows of k random finite codes, padded to whole blocks with codes that must be ignored."""
+    k_padded = round_up(k, 32)
+    out = []
+    for _ in range(rows):
+        tail = pad_codes(rng, fmt, k_padded - k) if pad is None else [pad] * (k_padded - k)
+        out.append(random_codes(rng, fmt, k) + tail)
+    return out
+
+
+def directed_rows(rng, fmt, k, operand):
+    """Rows of fixed patterns: largest magnitudes, smallest steps, alternating signs, ones, zeros."""
+    big, one = largest_steps(fmt), one_steps(fmt)
+    if operand == "a":
+        patterns = [
+            [big] * k,
+            [1] * k,
+            [big if i % 2 else -big for i in range(k)],
+            [0] * k,
+        ]
+    else:
+        patterns = [
+            [one] * k,
+            [-big] * k,
+            [1 if i % 3 else -1 for i in range(k)],
+            [rng.choice((1, -1)) * rng.randrange(0, big + 1) for _ in range(k)],
+        ]
+    rows = []
+    for pattern in patterns:
+        codes = [code_of(fmt, representable(fmt, steps)) for steps in pattern]
+        rows.append(codes + pad_codes(rng, fmt, round_up(k, 32) - k))
+    return rows
+
+
+def representable(fmt, steps):
+    """The value of the format nearest to zero from steps, so not larger in magnitude."""
+    magnitudes = sorted({item.steps for item in ELEMENT_TABLE[fmt] if item.kind == "finite" and item.steps >= 0})
+    found = magnitudes[bisect.bisect_right(magnitudes, abs(steps)) - 1]
+    return -found if steps < 0 else found
+
+
+def row_bytes(fmt, codes):
+    if fmt == FMT_E2M1:
+        return bytes(codes[j] | (codes[j + 1] << 4) for j in range(0, len(codes), 2))
+    return bytes(codes)
+
+
+def random_bias(rng, count, low=-16.0, high=16.0):
+    return [fp32.float_to_bits(rng.uniform(low, high)) for _ in range(count)]
+
+
+# GEMM staging
+
+
+class Gemm:
+    """One GEMM with its operands in DRAM, the loads that bring them in, and the store of C."""
+
+    def __init__(self, fmt_a, fmt_b, a, b, a_scales, b_scales, k, bias=None, out_bf16=False):
+        self.fmt_a, self.fmt_b = fmt_a, fmt_b
+        self.a, self.b = a, b
+        self.a_scales, self.b_scales = a_scales, b_scales
+        self.k = k
+        self.bias = bias
+        self.out_bf16 = out_bf16
+        self.m, self.n = len(a), len(b)
+        self.blocks = round_up(k, 32) // 32
+
+    def stage(self, case, dram, spm, scales, c_stride=None):
+        """Preload DRAM; returns the load bodies, the GEMM body, the store body and the expected C."""
+        loads = []
+        operand = {}
+        for name, fmt, rows, table in (("a", self.fmt_a, self.a, self.a_scales), ("b", self.fmt_b, self.b, self.b_scales)):
+            packed = [row_bytes(fmt, row) for row in rows]
+            length = len(packed[0])
+            stride = round_up(length, 32)
+            dram_rows = dram.take(length * len(rows))
+            case.load(dram_rows, b"".join(packed))
+            spm_rows = spm.take(stride * len(rows), 32)
+            loads.append(dma_body(dram_addr=dram_rows, spm_addr=spm_rows, row_len=length, count1=len(rows),
+                                  dram_stride1=length, spm_stride1=stride))
+
+            # Scales are row-major in DRAM and K-block-major in the scratchpad
+            scale_stride = round_up(len(rows), 32)
+            dram_scales = dram.take(len(rows) * self.blocks)
+            case.load(dram_scales, b"".join(bytes(row) for row in table))
+            spm_scales = scales.take(scale_stride * self.blocks, 32)
+            loads.append(dma_body(dram_addr=dram_scales, spm_addr=spm_scales, row_len=self.blocks, count1=len(rows),
+                                  dram_stride1=self.blocks, spm_stride1=scale_stride, transpose=1))
+            operand[name] = (spm_rows, stride, spm_scales, scale_stride)
+
+        body = {
+            "fmt_a": self.fmt_a, "fmt_b": self.fmt_b, "m": self.m, "n": self.n, "k": self.k,
+            "a_addr": operand["a"][0], "a_stride": operand["a"][1],
+            "a_scale_addr": operand["a"][2], "a_scale_stride": operand["a"][3],
+            "b_addr": operand["b"][0], "b_stride": operand["b"][1],
+            "b_scale_addr": operand["b"][2], "b_scale_stride": operand["b"][3],
+            "out_bf16": int(self.out_bf16),
+        }
+        if self.bias is not None:
+            dram_bias = dram.take(4 * self.n)
+            case.load(dram_bias, b"".join(v.to_bytes(4, "little") for v in self.bias))
+            spm_bias = spm.take(4 * self.n, 32)
+            loads.append(dma_body(dram_addr=dram_bias, spm_addr=spm_bias, row_len=4 * self.n))
+            body.update(bias_en=1, bias_addr=spm_bias)
+
+        size = 2 if self.out_bf16 else 4
+        c_stride = c_stride or size * self.n
+        spm_c = spm.take(c_stride * self.m, 32)
+        dram_c = dram.take(size * self.n * self.m)
+        body.update(c_addr=spm_c, c_stride=c_stride)
+        store = dma_body(dram_addr=dram_c, spm_addr=spm_c, row_len=size * self.n, count1=self.m,
+                         dram_stride1=size * self.n, spm_stride1=c_stride)
+
+        # Bits above the element width (junk in bits [7:6] of six-bit elements) are not part of it
+        a = [[code & ((1 << WIDTH[self.fmt_a]) - 1) for code in row] for row in self.a]
+        b = [[code & ((1 << WIDTH[self.fmt_b]) - 1) for code in row] for row in self.b]
+        expected = gemm.gemm(self.fmt_a, self.fmt_b, a, b, self.a_scales, self.b_scales, self.k, self.bias,
+                             self.out_bf16)
+        checks = {dram_c + size * (m * self.n + n): value.to_bytes(size, "little")
+                  for m, row in enumerate(expected) for n, value in enumerate(row)}
+        return loads, body, store, checks
+
+
+def random_scales(rng, rows, blocks, low=120, high=134):
+    return [[rng.randrange(low, high + 1) for _ in range(blocks)] for _ in range(rows)]
+
+
+def pipeline(rings, staged, load_ring, gemm_ring, store_ring, first_sem=0):
+    """Loads, GEMM and store of each staged GEMM, with one semaphore from loads to GEMM and one
+    from GEMM to store per GEMM."""
+    count = len(staged)
+    if first_sem + 2 * count > 16:
+        raise ValueError("not enough semaphores")
+    for index, (loads, body, store, _) in enumerate(staged):
+        loaded, computed = first_sem + index, first_sem + count + index
+        for load_body in loads:
+            rings.add(load_ring, desc.OP_LOAD, load_body, signals=[(loaded, 1)])
+        rings.add(gemm_ring, desc.OP_GEMM, body, waits=[(loaded, len(loads))], signals=[(computed, 1)])
+        rings.add(store_ring, desc.OP_STORE, store, irq=index == count - 1, waits=[(computed, 1)])
+
+
+# Case 1: every format pair
+
+PAIR_SHAPES = [(16, 16, 96), (8, 8, 64), (12, 16, 45), (16, 9, 96), (5, 16, 70), (16, 16, 33)]
+
+
+def gemm_pairs(fmt_a, rng):
+    """GEMMs of one A format against every B format, directed rows first and random rows after."""
+    case = Case(f"gemm_pairs_{FORMAT_NAMES[fmt_a]}", backpressure=10 * (fmt_a % 3))
+    dram = Arena(DATA_AREA, 0x400000)
+    spm = Arena(0, SPM_ELEMENTS["small"])
+    scales = Arena(SPM_SCALES, SPM_SCALES + SPM_SCALE_BYTES["small"])
+    staged, checks = [], {}
+    for index, fmt_b in enumerate(FORMATS):
+        rows, cols, k = PAIR_SHAPES[(index + fmt_a) % len(PAIR_SHAPES)]
+        mode = (index + fmt_a) % 4
+        a = directed_rows(rng, fmt_a, k, "a")[:rows]
+        a += random_rows(rng, fmt_a, rows - len(a), k)
+        b = directed_rows(rng, fmt_b, k, "b")[:cols]
+        b += random_rows(rng, fmt_b, cols - len(b), k)
+        blocks = round_up(k, 32) // 32
+        bias = random_bias(rng, cols) if mode >> 1 else None
+        job = Gemm(fmt_a, fmt_b, a, b, random_scales(rng, rows, blocks), random_scales(rng, cols, blocks), k,
+                   bias, out_bf16=bool(mode & 1))
+        staged.append(job.stage(case, dram, spm, scales))
+        checks.update(staged[-1][3])
+
+    rings = Rings()
+    load_ring, gemm_ring, store_ring = fmt_a % 4, (fmt_a + 1) % 4, (fmt_a + 2) % 4
+    pipeline(rings, staged, load_ring, gemm_ring, store_ring)
+    rings.start(case, order=[store_ring, gemm_ring, load_ring])
+    case.irq("done")
+    check_out(case, rings, sems=range(12))
+    return case, checks
+
+
+# Case 2: GEMM corner cases
+
+
+def gemm_edges(rng):
+    """Shapes, special values and scales at the edges of the numerics, and back-to-back K = 32 GEMMs
+    against heavy DMA traffic into the same banks."""
+    case = Case("gemm_edges", latency=30)
+    dram = Arena(DATA_AREA, 0x400000)
+    spm = Arena(0, 0x20000)
+    scales = Arena(SPM_SCALES, SPM_SCALES + SPM_SCALE_BYTES["small"])
+    jobs = []
+    e4m3_nan, e5m2_inf, e5m2_nan = 0x7F, 0x7C, 0x7E
+
+    # K = 1 and K = 33 with partial tiles and NaN codes past K
+    jobs.append(Gemm(FMT_E4M3, FMT_E4M3, random_rows(rng, FMT_E4M3, 5, 1, pad=e4m3_nan),
+                     random_rows(rng, FMT_E4M3, 7, 1, pad=0xFF), random_scales(rng, 5, 1), random_scales(rng, 7, 1),
+                     1, random_bias(rng, 7)))
+    jobs.append(Gemm(FMT_E5M2, FMT_E5M2, random_rows(rng, FMT_E5M2, 9, 33), random_rows(rng, FMT_E5M2, 10, 33),
+                     random_scales(rng, 9, 2), random_scales(rng, 10, 2), 33, out_bf16=True))
+
+    # Six-bit elements with junk in bits [7:6]
+    a = [[code | (rng.getrandbits(2) << 6) for code in row] for row in random_rows(rng, FMT_E2M3, 3, 70)]
+    b = [[code | (rng.getrandbits(2) << 6) for code in row] for row in random_rows(rng, FMT_E3M2, 17, 70)]
+    jobs.append(Gemm(FMT_E2M3, FMT_E3M2, a, b, random_scales(rng, 3, 3), random_scales(rng, 17, 3), 70,
+                     random_bias(rng, 17)))
+
+    # E2M1 dual mode, a distinct scale on every row of every block
+    for rows, cols, k in ((16, 8, 64), (13, 5, 33)):
+        blocks = round_up(k, 32) // 32
+        a_scales = [list(column) for column in zip(*[rng.sample(range(100, 160), rows) for _ in range(blocks)])]
+        jobs.append(Gemm(FMT_E2M1, FMT_E2M1, random_rows(rng, FMT_E2M1, rows, k), random_rows(rng, FMT_E2M1, cols, k),
+                         a_scales, random_scales(rng, cols, blocks, 110, 150), k, random_bias(rng, cols)))
+
+    # All-zero blocks, some of them under a NaN scale or an extreme one
+    a = random_rows(rng, FMT_E4M3, 8, 96)
+    b = random_rows(rng, FMT_E4M3, 8, 96)
+    for row in (0, 1, 2):
+        a[row][32:64] = [0x00 if i % 2 else 0x80 for i in range(32)]
+    a[3] = [0x00] * 96
+    b[5][0:32] = [0x80] * 32
+    a_scales, b_scales = random_scales(rng, 8, 3), random_scales(rng, 8, 3)
+    a_scales[0][1], a_scales[1][1], a_scales[2][1] = 0x00, 0xFE, 0xFF
+    b_scales[5][0] = 0xFF
+    jobs.append(Gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, 96, random_bias(rng, 8)))
+
+    # Combined scales past the FP32 range: overflow, underflow to zero and to subnormals
+    a = random_rows(rng, FMT_E5M2, 8, 64)
+    b = random_rows(rng, FMT_E4M3, 8, 64)
+    a_scales = [[254, 254], [250, 240], [0, 0], [2, 10], [40, 60], [44, 48], [250, 0], [30, 200]]
+    b_scales = [[254, 220], [200, 0], [0, 4], [60, 50], [127, 127], [30, 36], [45, 41], [10, 255]]
+    for out_bf16 in (False, True):
+        jobs.append(Gemm(FMT_E5M2, FMT_E4M3, a, b, a_scales, b_scales, 64, out_bf16=out_bf16))
+    jobs.append(Gemm(FMT_E4M3, FMT_E2M1, random_rows(rng, FMT_E4M3, 6, 32), random_rows(rng, FMT_E2M1, 6, 32),
+                     [[50], [53], [55], [57], [59], [62]], [[51], [54], [56], [58], [60], [63]], 32))
+
+    # A tiny negative block on +0 gives -0, and the largest FP32 bias overflows BF16 on write-back
+    a = [[code_of(FMT_E4M3, -1)] + [0] * 31, [code_of(FMT_E4M3, 1)] + [0] * 31]
+    b = [[code_of(FMT_E4M3, 1)] + [0] * 31, [code_of(FMT_E4M3, 3)] + [0] * 31]
+    bias = [0x00000000, 0x7F7FFFFF]
+    for out_bf16 in (False, True):
+        jobs.append(Gemm(FMT_E4M3, FMT_E4M3, a, b, [[1], [1]], [[1], [200]], 32, bias, out_bf16))
+
+    # NaN scales and NaN or infinite biases
+    a = random_rows(rng, FMT_E4M3, 4, 64)
+    b = random_rows(rng, FMT_E5M2, 6, 64)
+    a_scales, b_scales = random_scales(rng, 4, 2), random_scales(rng, 6, 2)
+    a_scales[1][0] = 0xFF
+    b_scales[2][1] = 0xFF
+    bias = random_bias(rng, 6)
+    bias[3], bias[4], bias[5] = 0x7FC00001, 0xFF800000, 0x7F800000
+    jobs.append(Gemm(FMT_E4M3, FMT_E5M2, a, b, a_scales, b_scales, 64, bias))
+
+    # NaN and infinite elements: inf times zero, opposite infinities in one block and across blocks
+    a = random_rows(rng, FMT_E5M2, 6, 64)
+    b = random_rows(rng, FMT_E5M2, 6, 64)
+    b[0][3] = 0x00
+    a[0][3] = e5m2_inf
+    a[1][10] = e5m2_inf
+    a[2][4], a[2][20] = e5m2_inf, e5m2_inf | 0x80
+    a[3][5], a[3][40] = e5m2_inf, e5m2_inf | 0x80
+    a[4][50] = e5m2_nan
+    a[5][0] = e5m2_inf | 0x80
+    b[3][:] = [max(code, 0x01) & 0x7F for code in b[3]]
+    for out_bf16 in (False, True):
+        jobs.append(Gemm(FMT_E5M2, FMT_E5M2, a, b, random_scales(rng, 6, 2), random_scales(rng, 6, 2), 64,
+                         random_bias(rng, 6), out_bf16))
+    a = random_rows(rng, FMT_E4M3, 3, 40)
+    a[1][7] = e4m3_nan
+    jobs.append(Gemm(FMT_E4M3, FMT_INT8, a, random_rows(rng, FMT_INT8, 4, 40), random_scales(rng, 3, 2),
+                     random_scales(rng, 4, 2), 40))
+
+    staged = [job.stage(case, dram, spm, scales) for job in jobs]
+    checks = {}
+    for item in staged:
+        checks.update(item[3])
+
+    # Tile-buffer credit stress: back-to-back K = 32 and K = 1 GEMMs from one set of loads
+    stress_rows = 16
+    stress_count = 14
+    stress_k1 = 10
+    stress_a = [random_rows(rng, FMT_E4M3, stress_rows, 32) for _ in range(stress_count)]
+    stress_b = [random_rows(rng, FMT_E5M2, stress_rows, 32) for _ in range(stress_count)]
+    for g in range(stress_k1, stress_count):
+        for row in stress_a[g]:
+            row[1:] = [e4m3_nan] * 31
+        for row in stress_b[g]:
+            row[1:] = [e5m2_nan] * 31
+    stress_as = [random_scales(rng, stress_rows, 1) for _ in range(stress_count)]
+    stress_bs = [random_scales(rng, stress_rows, 1) for _ in range(stress_count)]
+    operand_bytes = stress_count * stress_rows * 32
+    dram_a, dram_b = dram.take(operand_bytes), dram.take(operand_bytes)
+    case.load(dram_a, b"".join(bytes(row) for group in stress_a for row in group))
+    case.load(dram_b, b"".join(bytes(row) for group in stress_b for row in group))
+    dram_as, dram_bs = dram.take(32 * stress_count), dram.take(32 * stress_count)
+    # One scale word per GEMM, so rows 16 to 31 of each word are padding
+    case.load(dram_as, b"".join(bytes(s[0] for s in group) + bytes(16) for group in stress_as))
+    case.load(dram_bs, b"".join(bytes(s[0] for s in group) + bytes(16) for group in stress_bs))
+    spm_a, spm_b = spm.take(operand_bytes, 32), spm.take(operand_bytes, 32)
+    spm_as, spm_bs = scales.take(32 * stress_count, 32), scales.take(32 * stress_count, 32)
+    stress_loads = [
+        dma_body(dram_addr=dram_a, spm_addr=spm_a, row_len=operand_bytes),
+        dma_body(dram_addr=dram_b, spm_addr=spm_b, row_len=operand_bytes),
+        dma_body(dram_addr=dram_as, spm_addr=spm_as, row_len=1, count1=32 * stress_count, dram_stride1=1,
+                 spm_stride1=32, transpose=1),
+        dma_body(dram_addr=dram_bs, spm_addr=spm_bs, row_len=1, count1=32 * stress_count, dram_stride1=1,
+                 spm_stride1=32, transpose=1),
+    ]
+    stress_gemms, stress_stores = [], []
+    for g in range(stress_count):
+        k = 32 if g < stress_k1 else 1
+        spm_c = spm.take(stress_rows * 64, 32)
+        dram_c = dram.take(stress_rows * 64)
+        stress_gemms.append({"fmt_a": FMT_E4M3, "fmt_b": FMT_E5M2, "m": stress_rows, "n": stress_rows, "k": k,
+                             "a_addr": spm_a + 512 * g, "a_stride": 32, "a_scale_addr": spm_as + 32 * g,
+                             "a_scale_stride": 32, "b_addr": spm_b + 512 * g, "b_stride": 32,
+                             "b_scale_addr": spm_bs + 32 * g, "b_scale_stride": 32,
+                             "c_addr": spm_c, "c_stride": 64})
+        stress_stores.append(dma_body(dram_addr=dram_c, spm_addr=spm_c, row_len=64, count1=stress_rows,
+                                      dram_stride1=64, spm_stride1=64))
+        expected = gemm.gemm(FMT_E4M3, FMT_E5M2, stress_a[g], stress_b[g], stress_as[g], stress_bs[g], k)
+        checks.update({dram_c + 4 * (m * stress_rows + n): value.to_bytes(4, "little")
+                       for m, row in enumerate(expected) for n, value in enumerate(row)})
+
+    # Background traffic through every bank while the stress GEMMs run
+    traffic = []
+    spm_traffic = spm.take(0x8000, 32)
+    dram_traffic = dram.take(0x8000)
+    case.load(dram_traffic, bytes(rng.getrandbits(8) for _ in range(0x8000)))
+    for part in range(4):
+        traffic.append((desc.OP_LOAD, dma_body(dram_addr=dram_traffic + 0x2000 * part, spm_addr=spm_traffic + 0x2000 * part,
+                                               row_len=0x2000)))
+    dram_back = dram.take(0x8000)
+    traffic.append((desc.OP_STORE, dma_body(dram_addr=dram_back, spm_addr=spm_traffic, row_len=0x8000)))
+
+    # Ring 0 loads everything, ring 1 computes, ring 2 stores and ring 3 carries the traffic.
+    # S0 counts numeric loads, S1 stress loads, S2 numeric GEMMs and S3 stress GEMMs. S5 lets the
+    # traffic start with the stress GEMMs.
+    rings = Rings()
+    numeric_loads = [body for loads, *_ in staged for body in loads]
+    for body in stress_loads:
+        rings.add(0, desc.OP_LOAD, body, signals=[(1, 1), (5, 1)])
+    for body in numeric_loads:
+        rings.add(0, desc.OP_LOAD, body, signals=[(0, 1)])
+    for g, body in enumerate(stress_gemms):
+        waits = [(1, len(stress_loads))] if g == 0 else []
+        rings.add(1, desc.OP_GEMM, body, waits=waits, signals=[(3, 1)])
+    rings.add(1, desc.OP_SYNC, waits=[(0, len(numeric_loads))])
+    for item in staged:
+        rings.add(1, desc.OP_GEMM, item[1], signals=[(2, 1)])
+    rings.add(2, desc.OP_SYNC, waits=[(3, stress_count)])
+    for body in stress_stores:
+        rings.add(2, desc.OP_STORE, body)
+    rings.add(2, desc.OP_SYNC, waits=[(2, len(staged))])
+    for item in staged:
+        rings.add(2, desc.OP_STORE, item[2])
+    rings.add(2, desc.OP_FENCE, irq=True)
+    rings.add(3, desc.OP_SYNC, waits=[(5, len(stress_loads))])
+    for opcode, body in traffic[:-1]:
+        rings.add(3, opcode, body)
+    rings.add(3, desc.OP_FENCE)
+    rings.add(3, traffic[-1][0], traffic[-1][1])
+
+    rings.start(case, order=[3, 2, 1, 0])
+    case.irq("done")
+    check_out(case, rings, sems=range(6))
+    return case, checks
+
+
+def quant_gemm(rng):
+    """Quantizer blocks whose largest value rounds past the largest element (479 in E4M3, 7.9 in
+    E2M3) feed a GEMM. One source is quantized along both axes in one pass, the other along
+    columns, and every output is stored to DRAM."""
+    case = Case("gemm_edges_quant", latency=30)
+    source_align = 64
+    dram, spm, scales = arenas()
+    source_a = [[rng.uniform(-400.0, 400.0) for _ in range(64)] for _ in range(8)]
+    source_a[0][5], source_a[1][40], source_a[2][33] = 479.0, -479.5, 470.0
+    source_b = [[rng.uniform(-7.0, 7.0) for _ in range(8)] for _ in range(64)]
+    source_b[3][0], source_b[40][1], source_b[10][2] = 7.9, -7.8, 7.76
+
+    # Sources: the B source rows are 32 bytes long and are placed 64 bytes apart
+    loads, placed = [], {}
+    for label, matrix in (("a", source_a), ("b", source_b)):
+        rows, cols = len(matrix), len(matrix[0])
+        raw = b"".join(fp32.float_to_bits(v).to_bytes(4, "little") for row in matrix for v in row)
+        stride = round_up(4 * cols, source_align)
+        dram_source = dram.take(len(raw))
+        case.load(dram_source, raw)
+        spm_source = spm.take(stride * rows, 64)
+        loads.append(dma_body(dram_addr=dram_source, spm_addr=spm_source, row_len=4 * cols, count1=rows,
+                              dram_stride1=4 * cols, spm_stride1=stride))
+        placed[label] = (spm_source, stride)
+
+    a_rows = spm.take(8 * 64, 32)
+    a_cols = spm.take(64 * 32, 32)
+    a_row_scales = scales.take(2 * 32, 32)
+    a_col_scales = scales.take(64, 32)
+    b_cols = spm.take(8 * 64, 32)
+    b_col_scales = scales.take(2 * 32, 32)
+    quants = [
+        {"src_addr": placed["a"][0], "src_stride": placed["a"][1], "m": 8, "n": 64, "fmt": FMT_E4M3,
+         "row_addr": a_rows, "row_stride": 64, "row_scale_addr": a_row_scales, "row_scale_stride": 32,
+         "col_addr": a_cols, "col_stride": 32, "col_scale_addr": a_col_scales, "col_scale_stride": 64,
+         "row_en": 1, "col_en": 1},
+        {"src_addr": placed["b"][0], "src_stride": placed["b"][1], "m": 64, "n": 8, "fmt": FMT_E2M3,
+         "col_addr": b_cols, "col_stride": 64, "col_scale_addr": b_col_scales, "col_scale_stride": 32, "col_en": 1},
+    ]
+    spm_c = spm.take(8 * 32, 32)
+    body = {"fmt_a": FMT_E4M3, "fmt_b": FMT_E2M3, "m": 8, "n": 8, "k": 64,
+            "a_addr": a_rows, "a_stride": 64, "a_scale_addr": a_row_scales, "a_scale_stride": 32,
+            "b_addr": b_cols, "b_stride": 64, "b_scale_addr": b_col_scales, "b_scale_stride": 32,
+            "c_addr": spm_c, "c_stride": 32}
+    stores = []
+    for spm_addr, length, count in ((a_rows, 64, 8), (a_cols, 32, 64), (a_row_scales, 32, 2), (a_col_scales, 64, 1),
+                                    (b_cols, 64, 8), (b_col_scales, 32, 2), (spm_c, 32, 8)):
+        dram_addr = dram.take(length * count)
+        stores.append(dma_body(dram_addr=dram_addr, spm_addr=spm_addr, row_len=length, count1=count,
+                               dram_stride1=length, spm_stride1=length))
+
+    rings = Rings()
+    for load in loads:
+        rings.add(0, desc.OP_LOAD, load, signals=[(0, 1)])
+    rings.add(1, desc.OP_QUANT, quants[0], waits=[(0, 2)], signals=[(1, 1)])
+    rings.add(1, desc.OP_QUANT, quants[1], signals=[(1, 1)])
+    rings.add(1, desc.OP_GEMM, body, waits=[(1, 2)], signals=[(2, 1)])
+    rings.add(2, desc.OP_SYNC, waits=[(2, 1)])
+    for store in stores:
+        rings.add(2, desc.OP_STORE, store)
+    rings.add(2, desc.OP_FENCE, irq=True)
+    rings.start(case, order=[2, 1, 0])
+    case.irq("done")
+    check_out(case, rings, sems=range(3))
+    return case, {}
+
+
+def quant_alignment(rng):
+    """QUANT jobs with a source or an output off its alignment complete INVALID and halt the
+    ring, which resumes each time and finally quantizes from an aligned source."""
+    case = Case("quant_source_align", latency=30)
+    dram, spm, scales = arenas()
+    matrix = [[rng.uniform(-100.0, 100.0) for _ in range(64)] for _ in range(8)]
+    raw = b"".join(fp32.float_to_bits(v).to_bytes(4, "little") for row in matrix for v in row)
+    dram_source = dram.take(len(raw))
+    case.load(dram_source, raw)
+    spm_source = spm.take(len(raw) + 64, 64)
+    spm_rows = spm.take(8 * 64, 32)
+    spm_scales = scales.take(2 * 32, 32)
+    good = {"src_addr": spm_source, "src_stride": 256, "m": 8, "n": 64, "fmt": FMT_E3M2, "row_addr": spm_rows,
+            "row_stride": 64, "row_scale_addr": spm_scales, "row_scale_stride": 32, "row_en": 1}
+    broken = [dict(good, src_addr=spm_source + 32), dict(good, src_stride=288), dict(good, row_stride=48),
+              dict(good, row_scale_addr=spm_scales + 16)]
+
+    rings = Rings()
+    rings.add(0, desc.OP_LOAD, dma_body(dram_addr=dram_source, spm_addr=spm_source, row_len=len(raw)),
+              signals=[(0, 1)])
+    rings.add(1, desc.OP_SYNC, waits=[(0, 1)])
+    for body in broken:
+        rings.add(1, desc.OP_QUANT, body)
+        rings.add(1, desc.OP_FENCE)
+    rings.add(1, desc.OP_QUANT, good, signals=[(1, 1)])
+    rings.add(2, desc.OP_STORE, dma_body(dram_addr=dram.take(512), spm_addr=spm_rows, row_len=512), waits=[(1, 1)])
+    rings.add(2, desc.OP_STORE, dma_body(dram_addr=dram.take(64), spm_addr=spm_scales, row_len=64), irq=True)
+    rings.start(case, order=[2, 1, 0])
+    for count in range(1, len(broken) + 1):
+        case.poll(ring_reg(1, RING_STATUS), 0xFF01, (count << 8) | 1)
+        case.read(ring_reg(1, RING_ERROR))
+        case.read(ring_reg(1, RING_HEAD))
+        case.write(ring_reg(1, RING_CTRL), (count << 8) | 2)
+    case.irq("done")
+    check_out(case, rings, sems=range(2))
+    return case, {}
+
+
+# Case 3: random job graphs
+
+SEM_TOKENS = {(producer, consumer): 4 * producer + consumer for producer in range(4) for consumer in range(4)
+              if producer != consumer}
+SPARE_SEMS = [sem for sem in range(16) if sem not in SEM_TOKENS.values()]
+
+
+class Graph:
+    """Jobs in one program order, spread over the rings, with the fences and semaphores that order
+    every pair of jobs touching the same buffer.
+
+    A cross-ring dependence is a token: a FENCE on the producer ring signals the semaphore of the
+    ring pair, and the consumer (or a SYNC just ahead of it) waits for it. Tokens of one pair are
+    signalled and taken in the order of each ring, so the k-th wait always meets the k-th FENCE,
+    whatever order the engines finish in.
+    """
+
+    def __init__(self, rings):
+        self.rings = rings
+        self.last_fence = [-1] * 4
+        self.covered = {pair: 0 for pair in SEM_TOKENS}
+        self.writer = {}
+        self.readers = {}
+        self.position = {}
+        self.spare = {}
+
+    def _fence(self, ring, signals=()):
+        index = self.rings.add(ring, desc.OP_FENCE, signals=signals)
+        self.last_fence[ring] = index
+        return index
+
+    def add(self, ring, opcode, body=None, reads=(), writes=(), irq=False):
+        """Append one job; returns its (ring, index)."""
+        before = set()
+        for buffer in list(reads) + list(writes):
+            if buffer in self.writer:
+                before.add(self.writer[buffer])
+        for buffer in writes:
+            before.update(self.readers.get(buffer, ()))
+
+        # Same ring: a FENCE since the earlier job is enough
+        waits = []
+        for other_ring, other_index in sorted(before):
+            if other_ring == ring:
+                if self.last_fence[ring] < other_index:
+                    self._fence(ring)
+                continue
+            pair = (other_ring, ring)
+            if other_index < self.covered[pair]:
+                continue
+            fence = self._fence(other_ring, signals=[(SEM_TOKENS[pair], 1)])
+            self.covered[pair] = fence
+            waits.append((SEM_TOKENS[pair], 1))
+
+        # Waits beyond two go on SYNCs just ahead of the job
+        while len(waits) > 2:
+            self.rings.add(ring, desc.OP_SYNC, waits=waits[:2])
+            waits = waits[2:]
+        index = self.rings.add(ring, opcode, body, irq=irq, waits=waits)
+        job = (ring, index)
+        for buffer in reads:
+            self.readers.setdefault(buffer, set()).add(job)
+        for buffer in writes:
+            self.writer[buffer] = job
+            self.readers[buffer] = set()
+        return job
+
+    def spare_pair(self, rng, producer, consumer):
+        """SYNCs that pass a count from one ring to another on a spare semaphore."""
+        key = (producer, consumer)
+        if key not in self.spare:
+            if len(self.spare) == len(SPARE_SEMS):
+                return
+            self.spare[key] = (SPARE_SEMS[len(self.spare)], rng.randrange(1, 4))
+        sem, count = self.spare[key]
+        self.rings.add(producer, desc.OP_SYNC, signals=[(sem, count)])
+        self.rings.add(consumer, desc.OP_SYNC, waits=[(sem, count)])
+
+
+GRAPH_SLOTS = 6
+GRAPH_RESULTS = 4
+GRAPH_INPUTS = 6
+GRAPH_OUTPUTS = 6
+GRAPH_JOBS = 40
+
+
+def graph_random(seed, backpressure, rng):
+    """A random graph of loads, GEMMs, stores, SYNCs and FENCEs over the four rings, under DRAM
+    backpressure. Every buffer shared by two jobs is ordered, so the final image is fixed."""
+    rng = random.Random(rng.randrange(1 << 30) + seed)
+    case = Case(f"graph_random_{seed}", latency=40, backpressure=backpressure)
+    dram = Arena(DATA_AREA, 0x400000)
+    spm = Arena(0, SPM_ELEMENTS["small"])
+    scale_arena = Arena(SPM_SCALES, SPM_SCALES + SPM_SCALE_BYTES["small"])
+
+    # Buffers: operand slots of 8 rows by 64 bytes with two scale words, FP32 results of 8 x 8,
+    # DRAM inputs and DRAM outputs
+    slots = [(spm.take(512, 32), scale_arena.take(64, 32)) for _ in range(GRAPH_SLOTS)]
+    results = [spm.take(256, 32) for _ in range(GRAPH_RESULTS)]
+    inputs = []
+    for _ in range(GRAPH_INPUTS):
+        fmt = rng.choice(FORMATS)
+        rows = [row_bytes(fmt, row) for row in random_rows(rng, fmt, 8, 64)]
+        addr = dram.take(512)
+        case.load(addr, b"".join(row + bytes(64 - len(row)) for row in rows))
+        inputs.append(addr)
+    scale_tables = []
+    for _ in range(GRAPH_INPUTS):
+        addr = dram.take(16)
+        case.load(addr, bytes(rng.randrange(118, 137) for _ in range(16)))
+        scale_tables.append(addr)
+    outputs = []
+    for _ in range(GRAPH_OUTPUTS):
+        addr = dram.take(512)
+        case.load(addr, bytes(rng.getrandbits(8) for _ in range(512)))
+        outputs.append(addr)
+
+    rings = Rings()
+    graph = Graph(rings)
+    ready = set()
+    # Results written only in BF16 hold 16 defined bytes per row
+    full_results = set()
+    for _ in range(GRAPH_JOBS):
+        ring = rng.randrange(4)
+        kind = rng.choices(["load", "scale", "gemm", "store", "sync"], [3, 2, 4, 3, 1])[0]
+        loaded = [s for s in range(GRAPH_SLOTS) if ("elem", s) in ready and ("scale", s) in ready]
+        if kind == "gemm" and len(loaded) < 1:
+            kind = "load"
+        if kind == "store" and not ready:
+            kind = "load"
+
+        if kind == "load":
+            slot = rng.randrange(GRAPH_SLOTS)
+            source = rng.choice([("in", i) for i in range(GRAPH_INPUTS)] + [("out", i) for i in range(GRAPH_OUTPUTS)])
+            addr = inputs[source[1]] if source[0] == "in" else outputs[source[1]]
+            reads = [] if source[0] == "in" else [source]
+            body = dma_body(dram_addr=addr, spm_addr=slots[slot][0], row_len=64, count1=8, dram_stride1=64,
+                            spm_stride1=64)
+            graph.add(ring, desc.OP_LOAD, body, reads=reads, writes=[("elem", slot)])
+            ready.add(("elem", slot))
+        elif kind == "scale":
+            slot = rng.randrange(GRAPH_SLOTS)
+            body = dma_body(dram_addr=rng.choice(scale_tables), spm_addr=slots[slot][1], row_len=2, count1=8,
+                            dram_stride1=2, spm_stride1=32, transpose=1)
+            graph.add(ring, desc.OP_LOAD, body, writes=[("scale", slot)])
+            ready.add(("scale", slot))
+        elif kind == "gemm":
+            a_slot, b_slot = rng.choice(loaded), rng.choice(loaded)
+            target = rng.randrange(GRAPH_RESULTS)
+            fmt_a, fmt_b = rng.choice(FORMATS), rng.choice(FORMATS)
+            body = {"fmt_a": fmt_a, "fmt_b": fmt_b, "m": 8, "n": 8, "k": rng.choice([64, 33, 1, rng.randrange(1, 65)]),
+                    "a_addr": slots[a_slot][0], "a_stride": 64, "a_scale_addr": slots[a_slot][1], "a_scale_stride": 32,
+                    "b_addr": slots[b_slot][0], "b_stride": 64, "b_scale_addr": slots[b_slot][1], "b_scale_stride": 32,
+                    "c_addr": results[target], "c_stride": 32, "out_bf16": rng.randrange(2)}
+            reads = [("elem", a_slot), ("scale", a_slot), ("elem", b_slot), ("scale", b_slot)]
+            biases = [r for r in range(GRAPH_RESULTS) if r != target and r in full_results]
+            if biases and rng.random() < 0.4:
+                bias = rng.choice(biases)
+                body.update(bias_en=1, bias_addr=results[bias])
+                reads.append(("result", bias))
+            graph.add(ring, desc.OP_GEMM, body, reads=reads, writes=[("result", target)])
+            ready.add(("result", target))
+            if not body["out_bf16"]:
+                full_results.add(target)
+        elif kind == "store":
+            source = rng.choice(sorted(ready))
+            target = rng.randrange(GRAPH_OUTPUTS)
+            if source[0] == "result":
+                width = 32 if source[1] in full_results else 16
+                body = dma_body(dram_addr=outputs[target], spm_addr=results[source[1]], row_len=width, count1=8,
+                                dram_stride1=64, spm_stride1=32)
+            elif source[0] == "elem":
+                body = dma_body(dram_addr=outputs[target], spm_addr=slots[source[1]][0], row_len=512)
+            else:
+                body = dma_body(dram_addr=outputs[target] + 448, spm_addr=slots[source[1]][1], row_len=8, count1=2,
+                                dram_stride1=8, spm_stride1=32)
+            graph.add(ring, desc.OP_STORE, body, reads=[source], writes=[("out", target)])
+        else:
+            other = rng.choice([r for r in range(4) if r != ring])
+            graph.spare_pair(rng, ring, other)
+        if rng.random() < 0.1:
+            graph._fence(ring)
+
+    # A last FENCE on every ring raises the done interrupt
+    for ring in rings.used():
+        rings.add(ring, desc.OP_FENCE, irq=True)
+    order = rings.used()
+    rng.shuffle(order)
+    rings.start(case, order=order)
+    check_out(case, rings, sems=range(16))
+    return case, {}
+
+
+# Case 4: faults
+
+FAULT_READ = 0x800000
+FAULT_WRITE = 0x810000
+
+
+def small_gemm(case, rng, dram, spm, scales, fmt_a=FMT_E4M3, fmt_b=FMT_E5M2, shape=(8, 8, 64)):
+    rows, cols, k = shape
+    blocks = round_up(k, 32) // 32
+    job = Gemm(fmt_a, fmt_b, random_rows(rng, fmt_a, rows, k), random_rows(rng, fmt_b, cols, k),
+               random_scales(rng, rows, blocks), random_scales(rng, cols, blocks), k, random_bias(rng, cols))
+    return job.stage(case, dram, spm, scales)
+
+
+def arenas(build="small"):
+    return (Arena(DATA_AREA, 0x400000), Arena(0, SPM_ELEMENTS[build]),
+            Arena(SPM_SCALES, SPM_SCALES + SPM_SCALE_BYTES[build]))
+
+
+def faults_job_errors(rng):
+    """DECERR and then SLVERR on the job data of ring 1, resumed each time, while rings 0 and 2 run
+    a GEMM to the end."""
+    case = Case("faults_1", latency=40, backpressure=20)
+    dram, spm, scales = arenas()
+    case.fault(FAULT_READ, FAULT_READ + 0xFFF, RESP_DECERR, "R")
+    case.fault(FAULT_WRITE, FAULT_WRITE + 0xFFF, RESP_SLVERR, "W")
+    staged = small_gemm(case, rng, dram, spm, scales)
+    source = dram.take(256)
+    case.load(source, bytes(rng.getrandbits(8) for _ in range(256)))
+    case.load(FAULT_READ, bytes(rng.getrandbits(8) for _ in range(256)))
+    good, lost = spm.take(256, 32), spm.take(256, 32)
+    target = dram.take(256)
+
+    rings = Rings()
+    pipeline(rings, [staged], 0, 2, 2)
+    rings.add(1, desc.OP_LOAD, dma_body(dram_addr=source, spm_addr=good, row_len=256))
+    rings.add(1, desc.OP_FENCE)
+    rings.add(1, desc.OP_LOAD, dma_body(dram_addr=FAULT_READ + 0x40, spm_addr=lost, row_len=128, count1=2,
+                                        dram_stride1=0x100, spm_stride1=128))
+    rings.add(1, desc.OP_FENCE)
+    rings.add(1, desc.OP_STORE, dma_body(dram_addr=FAULT_WRITE + 0x20, spm_addr=good, row_len=256))
+    rings.add(1, desc.OP_FENCE)
+    rings.add(1, desc.OP_STORE, dma_body(dram_addr=target, spm_addr=good, row_len=256), irq=True)
+
+    rings.start(case, order=[1, 2, 0])
+    case.irq("error")
+    case.poll(ring_reg(1, RING_STATUS), 0xFF01, 0x0101)
+    case.read(ring_reg(1, RING_ERROR))
+    case.read(ring_reg(1, RING_HEAD))
+    case.write(ring_reg(1, RING_CTRL), 0x0102)
+    case.poll(ring_reg(1, RING_STATUS), 0xFF01, 0x0201)
+    case.read(ring_reg(1, RING_ERROR))
+    case.read(REG_IRQ_STATUS, mask=0xF0)
+    case.write(REG_IRQ_STATUS, 0xF0)
+    case.write(ring_reg(1, RING_CTRL), 0x0202)
+    case.poll(ring_reg(2, CQ_TAIL), 0xFFFF, 2)
+    check_out(case, rings, sems=range(2))
+    return case, staged[3]
+
+
+def faults_stranded(rng):
+    """Ring 0's load fails before signalling the GEMM that ring 1 waits for. The host halts and
+    aborts both rings, resumes them and runs new work on ring 1."""
+    case = Case("faults_2", latency=30)
+    dram, spm, scales = arenas()
+    case.fault(FAULT_READ, FAULT_READ + 0xFFF, RESP_DECERR, "R")
+    loads, body, store, _ = small_gemm(case, rng, dram, spm, scales)
+    extra = dram.take(128)
+    case.load(extra, bytes(rng.getrandbits(8) for _ in range(128)))
+    extra_spm = spm.take(128, 32)
+    extra_back = dram.take(128)
+
+    rings = Rings()
+    for load_body in loads:
+        rings.add(0, desc.OP_LOAD, load_body, signals=[(0, 1)])
+    rings.add(0, desc.OP_LOAD, dma_body(dram_addr=FAULT_READ, spm_addr=body["a_addr"], row_len=64), signals=[(4, 1)])
+    rings.add(0, desc.OP_STORE, store, waits=[(5, 1)])
+    rings.add(1, desc.OP_GEMM, body, waits=[(0, len(loads)), (4, 1)], signals=[(5, 1)])
+    rings.add(1, desc.OP_SYNC, signals=[(6, 1)])
+    rings.add(1, desc.OP_LOAD, dma_body(dram_addr=extra, spm_addr=extra_spm, row_len=128), signals=[(7, 1)])
+    rings.add(1, desc.OP_STORE, dma_body(dram_addr=extra_back, spm_addr=extra_spm, row_len=128), irq=True,
+              waits=[(7, 1)])
+    rings.add(2, desc.OP_SYNC, irq=True)
+    for ring in (0, 1, 2):
+        post(case, rings.base(ring), rings.size_log2(ring), 0, rings.queues[ring])
+
+    case.write(REG_IRQ_ENABLE, 0xFF)
+    for ring in (0, 1, 2):
+        configure_ring(case, ring, rings.base(ring), rings.size_log2(ring), rings.cq_base(ring))
+    case.write(ring_reg(0, RING_TAIL), len(rings.queues[0]))
+    case.write(ring_reg(1, RING_TAIL), 2)
+    case.write(ring_reg(2, RING_TAIL), 1)
+    case.irq("error")
+    case.poll(ring_reg(0, RING_STATUS), 0xFF01, 0x0101)
+    case.read(ring_reg(0, RING_ERROR))
+    case.read(ring_reg(1, RING_STATUS))
+    case.read(ring_reg(1, RING_HEAD))
+    case.poll(sem_reg(0), 0xFF, len(loads))
+    case.read(sem_reg(4))
+    case.poll(ring_reg(2, CQ_TAIL), 0xFFFF, 1)
+    case.read(REG_STATUS, mask=0xFF)
+
+    # Ring 1 never failed, so it is halted by the host before it can be aborted
+    case.write(ring_reg(1, RING_CTRL), 0x4)
+    case.write(ring_reg(1, RING_CTRL), 0x1)
+    case.read(ring_reg(1, RING_STATUS))
+    case.write(ring_reg(1, RING_CTRL), 0x4)
+    case.write(ring_reg(0, RING_CTRL), 0x4)
+    case.poll(ring_reg(1, CQ_TAIL), 0xFFFF, 2)
+    case.poll(ring_reg(0, CQ_TAIL), 0xFFFF, len(rings.queues[0]))
+    case.read(ring_reg(0, RING_STATUS))
+    case.read(ring_reg(1, RING_STATUS))
+    case.read(REG_STATUS)
+    case.write(ring_reg(1, RING_CTRL), 0x0102)
+    case.write(ring_reg(1, RING_CTRL), 0x0002)
+    case.write(ring_reg(0, RING_CTRL), 0x0102)
+    case.write(REG_IRQ_STATUS, 0xFF)
+
+    # New work behind the aborted descriptors
+    case.write(ring_reg(1, RING_TAIL), len(rings.queues[1]))
+    case.irq("done")
+    check_out(case, rings, sems=range(8))
+    return case, {}
+
+
+def faults_two_rings(rng):
+    """Rings 0 and 2 fail together and keep their own error registers. Ring 3's failing job also
+    loses its completion record to a write error, so its error count goes up twice."""
+    case = Case("faults_3", latency=25)
+    dram, spm, _ = arenas()
+    rings = Rings()
+    cq_fault = rings.cq_base(3) + 0x20
+    case.fault(FAULT_READ, FAULT_READ + 0xFFF, RESP_DECERR, "R")
+    case.fault(FAULT_WRITE, FAULT_WRITE + 0xFFF, RESP_SLVERR, "W")
+    case.fault(cq_fault, cq_fault + 0x1F, RESP_SLVERR, "W")
+    source = dram.take(192)
+    case.load(source, bytes(rng.getrandbits(8) for _ in range(192)))
+    good = spm.take(192, 32)
+
+    rings.add(1, desc.OP_LOAD, dma_body(dram_addr=source, spm_addr=good, row_len=192), signals=[(1, 1)])
+    rings.add(0, desc.OP_LOAD, dma_body(dram_addr=FAULT_READ + 0x100, spm_addr=spm.take(64, 32), row_len=64))
+    rings.add(2, desc.OP_STORE, dma_body(dram_addr=FAULT_WRITE + 0x80, spm_addr=good, row_len=192), waits=[(1, 1)])
+    for _ in range(4):
+        rings.add(3, desc.OP_SYNC, signals=[(3, 1)])
+    rings.add(3, desc.OP_LOAD, dma_body(dram_addr=FAULT_READ + 0x200, spm_addr=spm.take(64, 32), row_len=64), irq=True)
+    for ring in range(4):
+        post(case, rings.base(ring), 3, 0, rings.queues[ring])
+
+    case.write(REG_IRQ_ENABLE, 0xFF)
+    for ring in range(4):
+        configure_ring(case, ring, rings.base(ring), 3, rings.cq_base(ring))
+    case.write(ring_reg(1, RING_TAIL), 1)
+    case.poll(ring_reg(1, CQ_TAIL), 0xFFFF, 1)
+    case.write(ring_reg(0, RING_TAIL), 1)
+    case.write(ring_reg(2, RING_TAIL), 1)
+    case.write(ring_reg(3, RING_TAIL), 5)
+    case.irq("error")
+    case.poll(ring_reg(0, RING_STATUS), 0xFF01, 0x0101)
+    case.poll(ring_reg(2, RING_STATUS), 0xFF01, 0x0101)
+    case.poll(ring_reg(3, RING_STATUS), 0xFF01, 0x0201)
+    for ring in (0, 2, 3):
+        case.read(ring_reg(ring, RING_ERROR))
+    case.read(ring_reg(3, CQ_TAIL))
+    case.read(REG_IRQ_STATUS)
+    case.read(REG_STATUS)
+    case.write(REG_IRQ_STATUS, 0xF0)
+
+    # A stale count is refused, the current one accepted
+    case.write(ring_reg(3, RING_CTRL), 0x0102)
+    case.write(ring_reg(3, RING_CTRL), 0x0202)
+    case.write(ring_reg(0, RING_CTRL), 0x0102)
+    case.write(ring_reg(2, RING_CTRL), 0x0102)
+    check_out(case, rings, sems=(1, 3))
+    return case, {}
+
+
+def faults_fetch(rng):
+    """A descriptor whose fetch fails waits behind a descriptor held by its semaphore, fails when
+    it reaches the head, and resume carries on after it. Resumes with stale counts are refused."""
+    del rng
+    case = Case("faults_4", latency=30)
+    rings = Rings()
+    base = rings.base(0)
+    case.fault(base + 0x40, base + 0x7F, RESP_SLVERR, "R")
+    case.fault(FAULT_READ, FAULT_READ + 0xFFF, RESP_DECERR, "R")
+
+    rings.add(0, desc.OP_SYNC, waits=[(7, 1)], signals=[(8, 1)])
+    rings.add(0, desc.OP_SYNC, irq=True, signals=[(9, 1)])
+    rings.add(0, desc.OP_SYNC, signals=[(8, 1)])
+    rings.add(0, desc.OP_LOAD, dma_body(dram_addr=FAULT_READ, spm_addr=0x400, row_len=32))
+    rings.add(0, desc.OP_FENCE, irq=True, signals=[(8, 1)])
+    rings.add(1, desc.OP_SYNC, irq=True, waits=[(8, 1)])
+
+    rings.start(case, order=[1, 0])
+    case.wait(400)
+    case.read(ring_reg(0, RING_HEAD))
+    case.read(ring_reg(0, RING_STATUS))
+    case.read(ring_reg(1, RING_STATUS))
+    case.read(REG_IRQ_STATUS)
+    case.write(sem_reg(7), 1)
+    case.irq("error")
+    case.poll(ring_reg(0, RING_STATUS), 0xFF01, 0x0101)
+    case.read(ring_reg(0, RING_ERROR))
+    case.read(ring_reg(0, RING_HEAD))
+    case.poll(ring_reg(0, CQ_TAIL), 0xFFFF, 2)
+    case.read(sem_reg(9))
+    case.write(ring_reg(0, RING_CTRL), 0x0002)
+    case.write(ring_reg(0, RING_CTRL), 0x0102)
+    case.poll(ring_reg(0, RING_STATUS), 0xFF01, 0x0201)
+    case.read(ring_reg(0, RING_ERROR))
+    case.read(sem_reg(8))
+    case.write(ring_reg(0, RING_CTRL), 0x0102)
+    case.write(ring_reg(0, RING_CTRL), 0x0202)
+    case.poll(ring_reg(0, CQ_TAIL), 0xFFFF, 5)
+    check_out(case, rings, sems=(7, 8, 9))
+    return case, {}
+
+
+def faults_cq_full(rng):
+    """Ring 1's completion queue of four fills up. The ring takes nothing more until the host
+    consumes records, and then only as many as it consumed."""
+    del rng
+    case = Case("faults_5", latency=30)
+    rings = Rings()
+    for index in range(4):
+        rings.add(1, desc.OP_SYNC, irq=index == 3, signals=[(9, 1)])
+    rings.add(0, desc.OP_SYNC, waits=[(9, 8)], irq=True)
+    post(case, rings.base(1), 2, 0, rings.queues[1])
+    post(case, rings.base(0), 1, 0, rings.queues[0])
+
+    case.write(REG_IRQ_ENABLE, 0x0F)
+    configure_ring(case, 0, rings.base(0), 1, rings.cq_base(0))
+    configure_ring(case, 1, rings.base(1), 2, rings.cq_base(1))
+    case.write(ring_reg(0, RING_TAIL), 1)
+    case.write(ring_reg(1, RING_TAIL), 4)
+    case.poll(ring_reg(1, CQ_TAIL), 0xFFFF, 4)
+    case.write(ring_reg(1, RING_TAIL), 9)
+    case.write(ring_reg(1, RING_TAIL), 8)
+    case.wait(400)
+    case.read(ring_reg(1, RING_HEAD))
+    case.read(ring_reg(1, CQ_TAIL))
+    case.read(ring_reg(1, RING_STATUS))
+    case.read(sem_reg(9))
+    case.write(ring_reg(1, CQ_HEAD), 5)
+    case.write(ring_reg(1, CQ_HEAD), 2)
+    case.poll(ring_reg(1, CQ_TAIL), 0xFFFF, 6)
+    case.wait(400)
+    case.read(ring_reg(1, RING_HEAD))
+    case.read(sem_reg(9))
+    case.read(ring_reg(0, CQ_TAIL))
+    case.write(ring_reg(1, CQ_HEAD), 6)
+    case.poll(ring_reg(1, CQ_TAIL), 0xFFFF, 8)
+    case.write(ring_reg(1, CQ_HEAD), 8)
+    case.irq("done")
+    check_out(case, rings, sems=(9,))
+    return case, {}
+
+
+def faults_semaphores(rng):
+    """Semaphores at 0, 1, 254 and 255: host deltas at the limits, a wait for 255, a host delta
+    racing a completion signal, a completion that would overflow, and a semaphore named twice."""
+    del rng
+    case = Case("faults_6", latency=30)
+    rings = Rings()
+    rings.add(0, desc.OP_SYNC, irq=True, waits=[(10, 255)], signals=[(11, 1)])
+    rings.add(1, desc.OP_SYNC, waits=[(12, 1)], signals=[(13, 1)])
+    rings.add(1, desc.OP_SYNC, signals=[(13, 1), (11, 1)])
+    rings.add(1, desc.OP_SYNC, waits=[(14, 1), (14, 2)])
+    rings.add(1, desc.OP_SYNC, irq=True, waits=[(11, 1)], signals=[(14, 255)])
+
+    for ring in (0, 1):
+        post(case, rings.base(ring), 3, 0, rings.queues[ring])
+    case.write(REG_IRQ_ENABLE, 0xFF)
+    for ring in (0, 1):
+        configure_ring(case, ring, rings.base(ring), 3, rings.cq_base(ring))
+    case.write(ring_reg(0, RING_TAIL), 1)
+
+    # Up to 255 and a wait for all of it
+    case.write(sem_reg(10), 0xFE)
+    case.read(sem_reg(10))
+    case.write(sem_reg(10), 2)
+    case.write(sem_reg(10), 1)
+    case.poll(ring_reg(0, CQ_TAIL), 0xFFFF, 1)
+    case.read(sem_reg(10))
+    case.read(sem_reg(11))
+    case.write(sem_reg(10), 0xFFFFFFFF)
+    case.write(sem_reg(11), 0xFFFFFFFF)
+    case.write(sem_reg(11), 0xFFFFFFFF)
+    case.read(sem_reg(11))
+
+    # A host delta in the same window as a completion signal, in either order
+    case.write(sem_reg(13), 254)
+    case.write(ring_reg(1, RING_TAIL), 1)
+    case.write(sem_reg(12), 1)
+    case.write(sem_reg(13), 0xFFFFFFFF)
+    case.poll(ring_reg(1, CQ_TAIL), 0xFFFF, 1)
+    case.read(sem_reg(13))
+    case.write(sem_reg(13), 1)
+
+    # An overflowing signal applies neither of its signals
+    case.write(ring_reg(1, RING_TAIL), 2)
+    case.irq("error")
+    case.poll(ring_reg(1, RING_STATUS), 0xFF01, 0x0101)
+    case.read(ring_reg(1, RING_ERROR))
+    case.read(sem_reg(13))
+    case.read(sem_reg(11))
+    case.write(sem_reg(13), 1)
+    case.write(sem_reg(13), (-255) & 0xFFFFFFFF)
+    case.read(sem_reg(13))
+    case.write(REG_IRQ_STATUS, 0xF0)
+
+    # A semaphore named twice is invalid at the head without waiting
+    case.write(ring_reg(1, RING_TAIL), 4)
+    case.write(ring_reg(1, RING_CTRL), 0x0102)
+    case.poll(ring_reg(1, RING_STATUS), 0xFF01, 0x0201)
+    case.read(ring_reg(1, RING_ERROR))
+    case.read(ring_reg(1, RING_HEAD))
+    case.write(sem_reg(11), 1)
+    case.write(ring_reg(1, RING_CTRL), 0x0202)
+    case.irq("done")
+    case.poll(ring_reg(1, CQ_TAIL), 0xFFFF, 4)
+    case.read(sem_reg(14))
+    case.write(sem_reg(14), 1)
+    case.write(sem_reg(14), (-255) & 0xFFFFFFFF)
+    check_out(case, rings, sems=(10, 11, 12, 13, 14))
+    return case, {}
+
+
+# Case 5: large build
+
+
+def large_gemm(rng):
+    """FP32 and BF16 outputs of N = 12, whose rows end in a partly masked second word, and E2M1
+    dual-mode tiles of 32 x 16 with a distinct scale on every row."""
+    case = Case("large_gemm", build="large", latency=40)
+    dram, spm, scales = arenas("large")
+    staged = []
+    for out_bf16, c_stride in ((False, 64), (False, 48), (True, 32)):
+        job = Gemm(FMT_E4M3, FMT_E5M2, random_rows(rng, FMT_E4M3, 16, 64), random_rows(rng, FMT_E5M2, 12, 64),
+                   random_scales(rng, 16, 2), random_scales(rng, 12, 2), 64, random_bias(rng, 12), out_bf16)
+        staged.append(job.stage(case, dram, spm, scales, c_stride=c_stride))
+    for rows, cols, k in ((32, 16, 96), (40, 20, 45)):
+        blocks = round_up(k, 32) // 32
+        a_scales = [list(column) for column in zip(*[rng.sample(range(90, 170), rows) for _ in range(blocks)])]
+        job = Gemm(FMT_E2M1, FMT_E2M1, random_rows(rng, FMT_E2M1, rows, k), random_rows(rng, FMT_E2M1, cols, k),
+                   a_scales, random_scales(rng, cols, blocks, 110, 150), k, random_bias(rng, cols))
+        staged.append(job.stage(case, dram, spm, scales))
+    checks = {}
+    for item in staged:
+        checks.update(item[3])
+
+    rings = Rings()
+    pipeline(rings, staged, 0, 1, 2)
+    rings.start(case)
+    case.irq("done")
+    check_out(case, rings, sems=range(10))
+    return case, checks
+
+
+def large_dma(rng):
+    """Packed FP6 and FP4 loads whose rows cross 64-byte beats, stored back both plain and packed,
+    and two-word stores at odd DRAM offsets."""
+    case = Case("large_dma", build="large", latency=40, backpressure=15)
+    dram, spm, _ = arenas("large")
+    rings = Rings()
+    stores = []
+
+    # FP6: 100 elements from bit 2, rows 77 bytes apart
+    fp6_len, fp6_rows, fp6_stride = 100, 5, 77
+    fp6_dram = dram.take(fp6_stride * fp6_rows + 64) + 0x3B
+    case.load(fp6_dram, bytes(rng.getrandbits(8) for _ in range(fp6_stride * fp6_rows)))
+    fp6_spm = spm.take(128 * fp6_rows, 32)
+    rings.add(0, desc.OP_LOAD, dma_body(dram_addr=fp6_dram, dram_bit_offset=2, pack=1, spm_addr=fp6_spm,
+                                        row_len=fp6_len, count1=fp6_rows, dram_stride1=fp6_stride, spm_stride1=128))
+    stores.append(dma_body(dram_addr=dram.take(128 * fp6_rows), spm_addr=fp6_spm, row_len=128, count1=fp6_rows,
+                           dram_stride1=128, spm_stride1=128))
+    stores.append(dma_body(dram_addr=dram.take(75 * fp6_rows), spm_addr=fp6_spm, pack=1, row_len=fp6_len,
+                           count1=fp6_rows, dram_stride1=75, spm_stride1=128))
+
+    # FP4: 90 elements from bit 4, in a 2 x 2 arrangement of rows
+    fp4_len = 90
+    fp4_dram = dram.take(0x400) + 0x2F
+    case.load(fp4_dram, bytes(rng.getrandbits(8) for _ in range(0x300)))
+    fp4_spm = spm.take(64 * 4, 32)
+    rings.add(0, desc.OP_LOAD, dma_body(dram_addr=fp4_dram, dram_bit_offset=4, pack=2, spm_addr=fp4_spm,
+                                        row_len=fp4_len, count1=2, count2=2, dram_stride1=0x61, dram_stride2=0x100,
+                                        spm_stride1=64, spm_stride2=128))
+    stores.append(dma_body(dram_addr=dram.take(48 * 4), spm_addr=fp4_spm, row_len=48, count1=4, dram_stride1=48,
+                           spm_stride1=64))
+    stores.append(dma_body(dram_addr=dram.take(46 * 4), spm_addr=fp4_spm, pack=2, row_len=fp4_len, count1=4,
+                           dram_stride1=46, spm_stride1=64))
+
+    # Two-word stores at odd offsets, one of them 4-D
+    plain_dram = dram.take(1024)
+    case.load(plain_dram, bytes(rng.getrandbits(8) for _ in range(1024)))
+    plain_spm = spm.take(1024, 32)
+    rings.add(0, desc.OP_LOAD, dma_body(dram_addr=plain_dram + 3, spm_addr=plain_spm + 5, row_len=1000))
+    region = dram.take(0x1000)
+    case.load(region, bytes(rng.getrandbits(8) for _ in range(0x1000)))
+    stores.append(dma_body(dram_addr=region + 0x1D, spm_addr=plain_spm + 32, row_len=64))
+    stores.append(dma_body(dram_addr=region + 0x13F, spm_addr=plain_spm + 0x47, row_len=61))
+    stores.append(dma_body(dram_addr=region + 0x201, spm_addr=plain_spm + 0x100, row_len=40, count1=3, count2=2,
+                           count3=2, dram_stride1=0x45, dram_stride2=0x101, dram_stride3=0x333, spm_stride1=40,
+                           spm_stride2=0x80, spm_stride3=0x11))
+
+    rings.add(0, desc.OP_FENCE, signals=[(0, 1)])
+    rings.add(1, desc.OP_SYNC, waits=[(0, 1)])
+    for body in stores:
+        rings.add(1, desc.OP_STORE, body)
+    rings.add(1, desc.OP_FENCE, irq=True)
+    rings.start(case)
+    case.irq("done")
+    check_out(case, rings, sems=(0,))
+    return case, {}
+
+
+# Case 6: utilization
+
+PERF_TILE = 128
+
+
+def util_name(size):
+    return "util_mxfp8_512" if tuple(size) == (512, 512, 512) else "util_mxfp8_{}x{}x{}".format(*size)
+
+
+def util_mxfp8(size, rng):
+    """An MXFP8 GEMM fed from DRAM at 80 cycles of latency. Loads, 128 x 128 GEMM tiles and stores
+    overlap: A and B stay resident and two C buffers alternate between the GEMM and the store."""
+    rows, cols, k = size
+    case = Case(util_name(size), build="large", latency=80, timeout=2_000_000)
+    dram, spm, _ = arenas("large")
+    blocks = k // 32
+    a = [random_codes(rng, FMT_E4M3, k) for _ in range(rows)]
+    b = [random_codes(rng, FMT_E4M3, k) for _ in range(cols)]
+    a_scales, b_scales = random_scales(rng, rows, blocks, 122, 132), random_scales(rng, cols, blocks, 122, 132)
+
+    # Operands row-major, scales already K-block-major so that plain loads bring them in
+    dram_a, dram_b = dram.take(rows * k, 4096), dram.take(cols * k, 4096)
+    case.load(dram_a, b"".join(bytes(row) for row in a))
+    case.load(dram_b, b"".join(bytes(row) for row in b))
+    dram_scales = dram.take((rows + cols) * blocks, 4096)
+    case.load(dram_scales, b"".join(bytes(a_scales[m][kb] for m in range(rows)) + bytes(b_scales[n][kb] for n in range(cols))
+                                    for kb in range(blocks)))
+    spm_a, spm_b = spm.take(rows * k, 32), spm.take(cols * k, 32)
+    spm_c = [spm.take(PERF_TILE * PERF_TILE * 4, 32) for _ in range(2)]
+    spm_scales = SPM_SCALES
+    dram_c = dram.take(rows * cols * 4, 4096)
+
+    # S0 to S3 count A chunks, S4 to S7 B chunks, S8 the scales, S9 and S10 a finished C buffer
+    # and S11 and S12 a free one
+    chunks_m, chunks_n = rows // PERF_TILE, cols // PERF_TILE
+    chunk_bytes = PERF_TILE * k
+    rings = Rings()
+    rings.add(0, desc.OP_LOAD, dma_body(dram_addr=dram_scales, spm_addr=spm_scales, row_len=rows + cols,
+                                        count1=blocks, dram_stride1=rows + cols, spm_stride1=rows + cols),
+              signals=[(8, 1)])
+    order = [("a", 0), ("b", 0)] + [("b", j) for j in range(1, chunks_n)] + [("a", i) for i in range(1, chunks_m)]
+    for operand, index in order:
+        if operand == "a":
+            body = dma_body(dram_addr=dram_a + chunk_bytes * index, spm_addr=spm_a + chunk_bytes * index,
+                            row_len=chunk_bytes)
+            rings.add(0, desc.OP_LOAD, body, signals=[(index, chunks_n)])
+        else:
+            body = dma_body(dram_addr=dram_b + chunk_bytes * index, spm_addr=spm_b + chunk_bytes * index,
+                            row_len=chunk_bytes)
+            rings.add(0, desc.OP_LOAD, body, signals=[(4 + index, chunks_m)])
+    rings.add(1, desc.OP_SYNC, waits=[(8, 1)])
+    tile = 0
+    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k) if rows * cols * k <= (1 << 21) else None
+    checks = {}
+    for i in range(chunks_m):
+        for j in range(chunks_n):
+            buffer = tile % 2
+            if tile >= 2:
+                rings.add(1, desc.OP_SYNC, waits=[(11 + buffer, 1)])
+            body = {"fmt_a": FMT_E4M3, "fmt_b": FMT_E4M3, "m": PERF_TILE, "n": PERF_TILE, "k": k,
+                    "a_addr": spm_a + chunk_bytes * i, "a_stride": k,
+                    "a_scale_addr": spm_scales + PERF_TILE * i, "a_scale_stride": rows + cols,
+                    "b_addr": spm_b + chunk_bytes * j, "b_stride": k,
+                    "b_scale_addr": spm_scales + rows + PERF_TILE * j, "b_scale_stride": rows + cols,
+                    "c_addr": spm_c[buffer], "c_stride": PERF_TILE * 4}
+            rings.add(1, desc.OP_GEMM, body, waits=[(i, 1), (4 + j, 1)], signals=[(9 + buffer, 1)])
+            store = dma_body(dram_addr=dram_c + 4 * (i * PERF_TILE * cols + j * PERF_TILE), spm_addr=spm_c[buffer],
+                             row_len=PERF_TILE * 4, count1=PERF_TILE, dram_stride1=4 * cols, spm_stride1=PERF_TILE * 4)
+            rings.add(2, desc.OP_STORE, store, waits=[(9 + buffer, 1)], signals=[(11 + buffer, 1)])
+            tile += 1
+    if expected is not None:
+        checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
+                  for m, row in enumerate(expected) for n, value in enumerate(row)}
+
+    rings.start(case, order=[2, 1])
+    case.write(REG_PERF_CTRL, 1)
+    case.write(ring_reg(0, RING_TAIL), len(rings.queues[0]))
+    case.wait_idle()
+    case.log_reads = (len(case.ops), [REG_PERF_CYCLES_LO, REG_PERF_CYCLES_HI, REG_PERF_BUSY_LO, REG_PERF_BUSY_HI,
+                                      REG_PERF_MACS_LO, REG_PERF_MACS_HI])
+    check_out(case, rings, sems=range(13))
+    return case, checks
 
 
 # Files
@@ -349,29 +1647,99 @@ def write_case(case, outcome, root):
     write_file(os.path.join(folder, "expect.hex"),
                [f"{base:010x} {data:0128x} {mask:016x}" for base, data, mask in hex_lines(outcome.image)])
     write_file(os.path.join(folder, "host.txt"), outcome.host)
-    if any(lost for *_, lost in outcome.records):
-        raise SystemExit(f"{case.name}: records.txt has no form yet for a record lost to a write error")
+
+    # A record lost to a write error has undefined contents, and the bench skips its slot
     write_file(os.path.join(folder, "records.txt"),
-               [f"{ring} {index:x} {status:x} {seq:x}" for ring, index, status, seq, _ in outcome.records])
+               [f"{ring} {index:x} {status:x} {seq:x}" for ring, index, status, seq, lost in outcome.records if not lost])
     write_file(os.path.join(folder, "faults.txt"),
                [f"{lo:010x} {hi:010x} {RESP_NAMES[resp]} {direction}" for lo, hi, resp, direction in case.faults])
+
+
+class GemmMemo:
+    """Replays a GEMM that an earlier schedule already ran on the same scratchpad bytes.
+
+    Every case is played under many event orders, and the Python GEMM dominates the run time. A
+    replay needs the same body and the same value at every byte the model read.
+    """
+
+    def __init__(self, run):
+        self.run = run
+        self.seen = {}
+
+    def __call__(self, spm, body):
+        key = tuple(sorted(body.items()))
+        for reads, writes, status in self.seen.get(key, []):
+            if all(spm.read_byte(addr) == value for addr, value in reads.items()):
+                tainted = spm.is_undefined(reads)
+                for addr, value in writes.items():
+                    spm.write_byte(addr, value)
+                if tainted:
+                    spm.mark_undefined(writes)
+                return status, set(reads), set(writes)
+        status, reads, writes = self.run(spm, body)
+        if not reads & writes:
+            entry = ({addr: spm.read_byte(addr) for addr in reads}, {addr: spm.read_byte(addr) for addr in writes}, status)
+            self.seen.setdefault(key, []).append(entry)
+        return status, reads, writes
+
+
+GRAPH_SEEDS = [(1, 30), (2, 50), (3, 75)]
+
+
+def builders(perf_size):
+    """(case name, builder) in the order the cases are written."""
+    out = [("gemm_mxfp8_basic", gemm_mxfp8), ("ring_sync_fence", sync_fence), ("ring_dma_faults", dma_faults)]
+    out += [(f"gemm_pairs_{FORMAT_NAMES[fmt]}", functools.partial(gemm_pairs, fmt)) for fmt in FORMATS]
+    out.append(("gemm_edges", gemm_edges))
+    out += [("gemm_edges_quant", quant_gemm), ("quant_source_align", quant_alignment)]
+    out += [(f"graph_random_{seed}", functools.partial(graph_random, seed, backpressure))
+            for seed, backpressure in GRAPH_SEEDS]
+    faults = [faults_job_errors, faults_stranded, faults_two_rings, faults_fetch, faults_cq_full, faults_semaphores]
+    out += [(f"faults_{number}", make) for number, make in enumerate(faults, 1)]
+    out += [("large_gemm", large_gemm), ("large_dma", large_dma)]
+    out.append((util_name(perf_size), functools.partial(util_mxfp8, perf_size)))
+    return out
+
+
+PERF_DEFAULT = (256, 256, 512)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", default=CASES_DIR, help="folder that receives one folder per case")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--only", nargs="+", metavar="NAME", help="write only these cases")
+    parser.add_argument("--perf-size", nargs=3, type=int, default=PERF_DEFAULT, metavar=("M", "N", "K"),
+                        help="shape of the utilization GEMM, multiples of 128 (512 512 512 for the full one)")
     args = parser.parse_args()
+    if any(value % PERF_TILE for value in args.perf_size):
+        parser.error("--perf-size takes multiples of 128")
 
-    for make in CASES:
+    engines.run_gemm = GemmMemo(engines.run_gemm)
+    written = set()
+    for name, make in builders(tuple(args.perf_size)):
+        if args.only and name not in args.only:
+            continue
         case, checks = make(random.Random(args.seed))
+        assert case.name == name
         outcome = evaluate(case)
         for addr, value in checks.items():
-            stored = int.from_bytes(bytes(outcome.image[addr + i] for i in range(4)), "little")
+            if isinstance(value, int):
+                value = value.to_bytes(4, "little")
+            stored = bytes(outcome.image[addr + i] for i in range(len(value)))
             if stored != value:
                 raise SystemExit(f"{case.name}: job model and GEMM model disagree at {addr:#x}")
+
+        # Counter reads for the log, placed after the model's checked lines
+        position, registers = getattr(case, "log_reads", (None, ()))
+        for offset, reg in enumerate(registers):
+            outcome.host.insert(position + offset, f"RM {reg:x} 0 0")
         write_case(case, outcome, args.out)
+        written.add(case.name)
         print(f"{case.name}: {len(outcome.host)} host lines, {len(outcome.records)} records")
+    missing = set(args.only or ()) - written
+    if missing:
+        raise SystemExit(f"no such case: {' '.join(sorted(missing))}")
 
 
 if __name__ == "__main__":

@@ -44,7 +44,7 @@ package czn_pkg;
   localparam int unsigned BLOCK_ELEMS = 32;
   localparam int unsigned ELEM_W = 8;
   localparam int unsigned SCALE_W = 8;
-  localparam int unsigned SCALE_NAN = 8'hFF;
+  localparam int unsigned SCALE_NAN = 'hFF;
   localparam int unsigned SCALE_BIAS = 127;
 
   // Scratchpad words and local addresses
@@ -401,9 +401,9 @@ package czn_pkg;
     logic                        last;
     logic [TILE_TAG_W-1:0]       tile;
     logic                        nan;
-    logic                        inf;
-    logic                        inf_neg;
-    logic signed [DPE_SUM_W-1:0] sum;
+    logic                        infinite;
+    logic                        infinite_neg;
+    logic signed [DPE_SUM_W-1:0] total;
     logic signed [DPE_EXP_W-1:0] exp;
   } dpe_result_t;
 

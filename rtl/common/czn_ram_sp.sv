@@ -56,7 +56,6 @@ module czn_ram_sp #(
     localparam int unsigned SELECT_W = (MACROS > 1) ? $clog2(MACROS) : 1;
 
     logic [SELECT_W-1:0] select;
-    logic [SELECT_W-1:0] read_select_q;
     logic [WIDTH-1:0] macro_rdata[MACROS];
 
     if (MACROS > 1) begin : g_select
@@ -65,13 +64,6 @@ module czn_ram_sp #(
       assign select = '0;
     end
 
-    // Only the macro that was read last drives rdata. The others are not
-    // accessed in the meantime, so their outputs hold as well.
-    always_ff @(posedge clk) begin
-      if (enable && !write) begin
-        read_select_q <= select;
-      end
-    end
 
     for (genvar m = 0; m < MACROS; m++) begin : g_bank
       fakeram7_256x256 u_macro (
@@ -84,7 +76,17 @@ module czn_ram_sp #(
       );
     end
 
+    // Only the macro that was read last drives rdata. The others are not
+    // accessed in the meantime, so their outputs hold as well.
     if (MACROS > 1) begin : g_read_select
+      logic [SELECT_W-1:0] read_select_q;
+
+      always_ff @(posedge clk) begin
+        if (enable && !write) begin
+          read_select_q <= select;
+        end
+      end
+
       assign rdata = macro_rdata[read_select_q];
     end else begin : g_read_single
       assign rdata = macro_rdata[0];

@@ -489,9 +489,9 @@ module czn_dpe_engine (
     dpe_acc_result[0].last = tag_s3.last;
     dpe_acc_result[0].tile = tag_s3.tile;
     dpe_acc_result[0].nan = meta_s3.nan;
-    dpe_acc_result[0].inf = meta_s3.infinite;
-    dpe_acc_result[0].inf_neg = meta_s3.inf_neg;
-    dpe_acc_result[0].sum = result_sum;
+    dpe_acc_result[0].infinite = meta_s3.infinite;
+    dpe_acc_result[0].infinite_neg = meta_s3.inf_neg;
+    dpe_acc_result[0].total = result_sum;
     dpe_acc_result[0].exp = meta_s3.exp;
 
     dpe_acc_result[1].valid = dual_valid_s3;
@@ -500,9 +500,9 @@ module czn_dpe_engine (
     dpe_acc_result[1].last = tag_s3.last;
     dpe_acc_result[1].tile = tag_s3.tile;
     dpe_acc_result[1].nan = meta_s3.dual_nan;
-    dpe_acc_result[1].inf = 1'b0;
-    dpe_acc_result[1].inf_neg = 1'b0;
-    dpe_acc_result[1].sum = meta_s3.dual_nan ? '0 : DPE_SUM_W'($signed(dual_sum_s3));
+    dpe_acc_result[1].infinite = 1'b0;
+    dpe_acc_result[1].infinite_neg = 1'b0;
+    dpe_acc_result[1].total = meta_s3.dual_nan ? '0 : DPE_SUM_W'($signed(dual_sum_s3));
     dpe_acc_result[1].exp = meta_s3.dual_exp;
   end
 

@@ -112,18 +112,18 @@ module czn_dpe_engine_chk #(
   for (genvar p = 0; p < 2; p++) begin : g_pipe
     a_flags_exclusive :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dpe_acc_result[p].valid |-> !(dpe_acc_result[p].nan && dpe_acc_result[p].inf)
-            && (!dpe_acc_result[p].inf_neg || dpe_acc_result[p].inf));
+        dpe_acc_result[p].valid |-> !(dpe_acc_result[p].nan && dpe_acc_result[p].infinite)
+            && (!dpe_acc_result[p].infinite_neg || dpe_acc_result[p].infinite));
 
     a_special_sum_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-        dpe_acc_result[p].valid && (dpe_acc_result[p].nan || dpe_acc_result[p].inf)
-        |-> dpe_acc_result[p].sum == '0);
+        dpe_acc_result[p].valid && (dpe_acc_result[p].nan || dpe_acc_result[p].infinite)
+        |-> dpe_acc_result[p].total == '0);
   end
 
   a_dual_finite :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dpe_acc_result[1].valid |-> !dpe_acc_result[1].inf && dpe_acc_result[0].valid);
+      dpe_acc_result[1].valid |-> !dpe_acc_result[1].infinite && dpe_acc_result[0].valid);
 
   // Inactive adder slices stay at zero in the tree and the final adder
   logic [DPE_SUM_W-1:0] tree_inactive;

@@ -1,4 +1,4 @@
-"""GEMM and QUANT jobs on the scratchpad image."""
+"""GEMM, QUANT and VECTOR jobs on the scratchpad image."""
 
 from . import fp32
 from .formats import BLOCK_ELEMS, FMT_E2M1, WIDTH
@@ -97,7 +97,16 @@ def run_gemm(spm, body):
 
 
 def quant_valid(body):
-    return body["fmt"] <= MAX_FMT and body["m"] != 0 and body["n"] != 0
+    if body["fmt"] > MAX_FMT or body["m"] == 0 or body["n"] == 0:
+        return False
+    if body["src_addr"] % 64 or body["src_stride"] % 64:
+        return False
+    for axis in ("row", "col"):
+        if body[f"{axis}_en"]:
+            fields = (f"{axis}_addr", f"{axis}_stride", f"{axis}_scale_addr", f"{axis}_scale_stride")
+            if any(body[name] % 32 for name in fields):
+                return False
+    return True
 
 
 def _write_codes(spm, fmt, base, codes, writes):
@@ -152,3 +161,8 @@ def run_quant(spm, body):
     if tainted:
         spm.mark_undefined(writes)
     return STATUS_OK, reads, writes
+
+
+def run_vector(vpu, spm, body):
+    """Returns (status, scratchpad bytes read, scratchpad bytes written)."""
+    return vpu.job(spm, body)

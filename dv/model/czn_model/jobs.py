@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 from . import desc, dma, engines
 from .dma import TimingDependent
 from .memory import BUILDS, RESP_DECERR, RESP_SLVERR, Dram, Scratchpad
+from .vpu import Vpu
 
 RINGS = 4
 SEMS = 16
@@ -137,6 +138,7 @@ class Model:
         self.build = build
         self.dram = Dram(beat_bytes=geometry["axi_bytes"])
         self.spm = Scratchpad(build)
+        self.vpu = Vpu(build)
         self.sems = [0] * SEMS
         self.rings = [Ring() for _ in range(RINGS)]
         self.queues = {engine: [] for engine in ENGINES}
@@ -271,7 +273,9 @@ class Model:
             return engines.run_gemm(self.spm, job.body)[0]
         if job.opcode == desc.OP_QUANT:
             return engines.run_quant(self.spm, job.body)[0]
-        raise NotImplementedError("the vector unit has no model yet")
+        if job.opcode == desc.OP_VECTOR:
+            return engines.run_vector(self.vpu, self.spm, job.body)[0]
+        raise ValueError(f"opcode {job.opcode} has no engine")
 
     def _finish(self, job):
         """Signals, record write and halt for a completed or failed descriptor."""

@@ -26,7 +26,7 @@ LINE_FORMATS = {
 @pytest.fixture(scope="module")
 def generated(tmp_path_factory):
     out = tmp_path_factory.mktemp("cases")
-    subprocess.run([sys.executable, GENERATOR, "--out", str(out)], check=True, capture_output=True)
+    subprocess.run([sys.executable, GENERATOR, "--out", str(out), "--only", *CASES], check=True, capture_output=True)
     return out
 
 

@@ -1,0 +1,1084 @@
+# Vector unit model against SoftFloat, exact rationals and NumPy float64
+import math
+import os
+import random
+from fractions import Fraction
+
+import ml_dtypes
+import numpy as np
+import pytest
+import softfloatpy as sf
+
+from czn_model import desc, vpu, vpu_asm
+from czn_model.case import Case, evaluate
+from czn_model.jobs import (
+    CQ_BASE_LO, RESP_OKAY, RING_BASE_LO, RING_SIZE, RING_TAIL, STATUS_INVALID, STATUS_OK,
+    STATUS_VPU_FAULT, Model, ring_reg,
+)
+from czn_model.memory import BUILDS, Scratchpad
+
+from reference import fp32_fraction, round_fp32
+
+PROGRAMS = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "vpu_programs")
+
+QNAN = 0x7FC00000
+SNAN = 0x7F800001
+POS_INF = 0x7F800000
+NEG_INF = 0xFF800000
+NEG_ZERO = 0x80000000
+ONE = 0x3F800000
+MAX_FINITE = 0x7F7FFFFF
+U = 2.0 ** -24
+
+CORNERS = [
+    0x00000000, 0x80000000, 0x00000001, 0x80000001, 0x007FFFFF, 0x807FFFFF, 0x00800000, 0x80800000,
+    0x00400000, 0x3F800000, 0xBF800000, 0x3F800001, 0xBF7FFFFF, 0x3FC00000, 0x33800000, 0xB3800000,
+    0x34000000, 0x7F7FFFFF, 0xFF7FFFFF, 0x7F000000, 0x1F800000, 0x5F800000, POS_INF, NEG_INF, QNAN,
+    SNAN, 0xFFC00001,
+]
+
+
+# References
+
+def sf32(bits):
+    return sf.Float32.from_bytes(bits.to_bytes(4, "big"))
+
+
+def sf_bits(value):
+    bits = int.from_bytes(value.to_bytes(), "big")
+    return QNAN if vpu.is_nan(bits) else bits
+
+
+def sf_add(a, b):
+    return sf_bits(sf.f32_add(sf32(a), sf32(b)))
+
+
+def sf_sub(a, b):
+    return sf_bits(sf.f32_sub(sf32(a), sf32(b)))
+
+
+def sf_mul(a, b):
+    return sf_bits(sf.f32_mul(sf32(a), sf32(b)))
+
+
+def sf_fma(a, b, c):
+    return sf_bits(sf.f32_mul_add(sf32(a), sf32(b), sf32(c)))
+
+
+def f32_value(bits):
+    return float(np.array([bits], dtype=np.uint32).view(np.float32)[0])
+
+
+def f32_bits(value):
+    return int(np.array([value], dtype=np.float32).view(np.uint32)[0])
+
+
+def bf16_value(bits):
+    return float(np.array([bits], dtype=np.uint16).view(ml_dtypes.bfloat16)[0])
+
+
+def bf16_fraction(bits):
+    return Fraction(bf16_value(bits))
+
+
+BF16_OVERFLOW_EDGE = Fraction(2) ** 128 - Fraction(2) ** 119
+
+
+def round_bf16(value):
+    """Nearest BF16 bits of an exact rational, ties to even, chosen among the neighbours."""
+    if value == 0:
+        raise ValueError("zero has no sign here")
+    sign = 0x8000 if value < 0 else 0
+    magnitude = abs(value)
+    if magnitude >= BF16_OVERFLOW_EDGE:
+        return sign | 0x7F80
+    guess = np.array([float(magnitude)], dtype=np.float64).astype(ml_dtypes.bfloat16).view(np.uint16)[0]
+    candidates = {int(guess) + d for d in (-1, 0, 1) if 0 <= int(guess) + d < 0x7F80}
+    best = min(candidates, key=lambda c: (abs(bf16_fraction(c) - magnitude), c & 1))
+    return sign | best
+
+
+def ulp_error(result, reference):
+    """Distance of an FP32 result from a float64 reference in FP32 ulps of the reference."""
+    if vpu.unpack(result)[0] == vpu.INF:
+        if abs(reference) >= 2.0 ** 128 and math.copysign(1, reference) == (-1 if result >> 31 else 1):
+            return 0.0
+        value = math.copysign(2.0 ** 128, -1 if result >> 31 else 1)
+    else:
+        value = f32_value(result)
+    magnitude = abs(reference)
+    exponent = -126 if magnitude == 0 else min(max(math.frexp(magnitude)[1] - 1, -126), 127)
+    return abs(value - reference) / 2.0 ** (exponent - 23)
+
+
+# Operand generators
+
+def random_fp32(rng):
+    sign = rng.getrandbits(1) << 31
+    kind = rng.random()
+    if kind < 0.04:
+        return sign | rng.choice([0, POS_INF, QNAN, SNAN, 0x7FFFFFFF])
+    if kind < 0.16:
+        return sign | rng.getrandbits(23)
+    if kind < 0.28:
+        biased = rng.choice([1, 2, 3, 4, 250, 251, 252, 253, 254])
+    elif kind < 0.7:
+        biased = rng.randrange(110, 145)
+    else:
+        biased = rng.randrange(1, 255)
+    fraction = rng.choice([rng.getrandbits(23), rng.getrandbits(23), 0, 0x7FFFFF, 1 << rng.randrange(23)])
+    return sign | (biased << 23) | fraction
+
+
+def near(bits, rng, spread=4):
+    """A value a few ulps from bits, with either sign."""
+    magnitude = (bits & 0x7FFFFFFF) + rng.randrange(-spread, spread + 1)
+    return (rng.getrandbits(1) << 31) | min(max(magnitude, 0), MAX_FINITE)
+
+
+def add_pairs(rng, count):
+    for _ in range(count):
+        a = random_fp32(rng)
+        style = rng.random()
+        if style < 0.3:
+            b = near(a, rng)
+        elif style < 0.5:
+            # Ties and near-ties below the LSB of a
+            shift = rng.randrange(1, 30)
+            biased = ((a >> 23) & 0xFF) - 23 - shift
+            b = (rng.getrandbits(1) << 31) | (max(biased, 0) << 23) | rng.choice([0, 1, 0x400000, rng.getrandbits(23)])
+        else:
+            b = random_fp32(rng)
+        yield a, b
+
+
+def fma_triples(rng, count):
+    for _ in range(count):
+        a, b = random_fp32(rng), random_fp32(rng)
+        style = rng.random()
+        if style < 0.3:
+            c = near(sf_mul(a, b) ^ NEG_ZERO, rng, 2)
+            c = c if not vpu.is_nan(c) else random_fp32(rng)
+        elif style < 0.45:
+            # Products far below the addend, so the sticky bits decide the rounding
+            c = random_fp32(rng)
+            a = (a & 0x807FFFFF) | (rng.randrange(60, 100) << 23)
+            b = (b & 0x807FFFFF) | (rng.randrange(60, 100) << 23)
+        else:
+            c = random_fp32(rng)
+        yield a, b, c
+
+
+# Encoding and assembler
+
+def test_spec_encoding_example():
+    assert vpu_asm.assemble("VFMA v3, v1, v2, v0") == [0x0000000002130023]
+    word = vpu_asm.assemble("VLD.BF16 v5, s2, s3, -32")[0]
+    instr = vpu.decode(word)
+    assert (instr.op, instr.bf16, instr.rd, instr.ra, instr.rb, instr.simm) == (vpu.OP_VLD, True, 5, 2, 3, -32)
+    assert vpu_asm.disassemble(word) == "VLD.BF16 v5, s2, s3, 0xffffffe0"
+
+
+def test_decode_legality():
+    for op in range(256):
+        for bf16 in (False, True):
+            for reserved in (0, 0x7F):
+                instr = vpu.decode(op | (bf16 << 8) | (reserved << 9) | (0xABCD << 16) | (0x12345678 << 32))
+                legal = op in vpu.MNEMONICS and (not bf16 or op in vpu.BF16_FORMS)
+                assert (instr is not None) == legal
+                if legal:
+                    assert (instr.rd, instr.ra, instr.rb, instr.rc, instr.imm) == (0xD, 0xC, 0xB, 0xA, 0x12345678)
+
+
+def test_assembler_rejects_bad_source():
+    for line in ("VADD v1, v2", "VEXP2.BF16 v1, v2", "VADD v1, s2, v3", "LOOP s1, 1024", "FOO v1", "SLI s1, 0x100000000"):
+        with pytest.raises(vpu_asm.AsmError):
+            vpu_asm.assemble(line)
+    assert vpu_asm.assemble("VBCI v1, 1.5") == [vpu.encode(vpu.OP_VBCI, rd=1, imm=0x3FC00000)]
+
+
+@pytest.mark.parametrize("name", ["softmax", "layernorm"])
+def test_program_files_match_their_source(name):
+    with open(os.path.join(PROGRAMS, name + ".s")) as handle:
+        words = vpu_asm.assemble(handle.read())
+    path = os.path.join(PROGRAMS, name + ".hex")
+    with open(path) as handle:
+        assert handle.readline().startswith("// Generated by dv/model/czn_model/vpu_asm.py")
+    assert vpu_asm.read_hex(path) == words
+
+
+# FP32 arithmetic against SoftFloat
+
+def test_fp32_corners_against_softfloat():
+    for a in CORNERS:
+        for b in CORNERS:
+            assert vpu.add(a, b) == sf_add(a, b), (hex(a), hex(b))
+            assert vpu.sub(a, b) == sf_sub(a, b), (hex(a), hex(b))
+            assert vpu.mul(a, b) == sf_mul(a, b), (hex(a), hex(b))
+            for c in CORNERS:
+                assert vpu.fma(a, b, c) == sf_fma(a, b, c), (hex(a), hex(b), hex(c))
+
+
+def test_fp32_directed_rules():
+    # Exact zero sums, ties, overflow and gradual underflow
+    assert vpu.add(ONE, 0xBF800000) == 0
+    assert vpu.add(NEG_ZERO, NEG_ZERO) == NEG_ZERO
+    assert vpu.add(NEG_ZERO, 0) == 0
+    assert vpu.mul(NEG_ZERO, ONE) == NEG_ZERO
+    assert vpu.fma(ONE, NEG_ZERO, NEG_ZERO) == NEG_ZERO
+    assert vpu.fma(ONE, ONE, 0xBF800000) == 0
+    assert vpu.add(ONE, 0x33800000) == ONE
+    assert vpu.add(0x3F800001, 0x33800000) == 0x3F800002
+    assert vpu.add(MAX_FINITE, 0x73000000) == POS_INF
+    assert vpu.add(MAX_FINITE, 0x72FFFFFF) == MAX_FINITE
+    assert vpu.mul(0x00800000, 0x3F000000) == 0x00400000
+    assert vpu.mul(0x00000001, 0x3F000000) == 0
+    assert vpu.mul(0x00000003, 0x3F000000) == 0x00000002
+    assert vpu.fma(POS_INF, 0, QNAN) == QNAN
+    assert vpu.fma(POS_INF, ONE, NEG_INF) == QNAN
+    assert vpu.add(SNAN, ONE) == QNAN and vpu.mul(0xFFC12345, ONE) == QNAN
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_fp32_add_sub_mul_random_against_softfloat(seed):
+    rng = random.Random(seed)
+    for a, b in add_pairs(rng, 12000):
+        assert vpu.add(a, b) == sf_add(a, b), (hex(a), hex(b))
+        assert vpu.sub(a, b) == sf_sub(a, b), (hex(a), hex(b))
+        assert vpu.mul(a, b) == sf_mul(a, b), (hex(a), hex(b))
+
+
+@pytest.mark.parametrize("seed", [4, 5, 6])
+def test_fp32_fma_random_against_softfloat(seed):
+    rng = random.Random(seed)
+    for a, b, c in fma_triples(rng, 15000):
+        assert vpu.fma(a, b, c) == sf_fma(a, b, c), (hex(a), hex(b), hex(c))
+
+
+def test_scaled_fma_rounds_once():
+    # Scaled results round once, in the subnormal range too, so (1 + 2^-24) * 2^-150 rounds up
+    a = 0x3F800001
+    c = 0x33800000
+    exact = (Fraction(f32_value(a)) + Fraction(f32_value(c))) * Fraction(2) ** -140
+    assert vpu.fma(a, ONE, c, scale=-140) == f32_bits(float(exact))
+    assert vpu.fma(ONE, ONE, c, scale=-150) == 1
+    assert vpu.fma(ONE, ONE, 0, scale=-150) == 0
+    assert vpu.fma(ONE, ONE, 0x3F000000, scale=-150) == 1
+    assert vpu.fma(ONE, ONE, ONE, scale=127) == POS_INF
+    assert vpu.fma(ONE, ONE, 0, scale=-149) == 1
+
+
+# BF16 lane operations against a single rounding of the exact result
+
+def random_bf16(rng):
+    return random_fp32(rng) >> 16
+
+
+BF16_EXACT = {
+    "add": lambda x, y: x + y,
+    "sub": lambda x, y: x - y,
+    "mul": lambda x, y: x * y,
+    "fma": lambda x, y, z: x * y + z,
+}
+SOFTFLOAT = {"add": sf_add, "sub": sf_sub, "mul": sf_mul, "fma": sf_fma}
+
+
+def bf16_reference(op, *operands):
+    """Exact result rounded once to BF16. Specials and exact zeros come from SoftFloat on the
+    widened operands, which is exact for them."""
+    kinds = [vpu.unpack(x, vpu.BF16)[0] for x in operands]
+    exact = None
+    if vpu.NAN not in kinds and vpu.INF not in kinds:
+        exact = BF16_EXACT[op](*(bf16_fraction(x) for x in operands))
+    if exact:
+        return round_bf16(exact), True
+    wide = SOFTFLOAT[op](*(x << 16 for x in operands))
+    return (0x7FC0 if wide == QNAN else wide >> 16), False
+
+
+def test_bf16_spec_examples():
+    assert vpu.add(0x3F80, 0x3B80, vpu.BF16) == 0x3F80
+    # 35/32 * 11/8 is the tie 1.5 + 2^-8, and 2^-40 lifts it, which an FP32 rounding would lose
+    assert vpu.fma(0x3F8C, 0x3FB0, 0x2B80, vpu.BF16) == 0x3FC1
+    assert vpu.fma(0x3F8C, 0x3FB0, 0, vpu.BF16) == 0x3FC0
+    assert vpu.add(0x7F7F, 0x7B00, vpu.BF16) == 0x7F80
+    assert vpu.add(0x7F80, 0xFF80, vpu.BF16) == 0x7FC0
+    assert vpu.mul(0x0001, 0x3F00, vpu.BF16) == 0
+    assert vpu.add(0x8000, 0x8000, vpu.BF16) == 0x8000
+
+
+BF16_FUNCTIONS = {"add": vpu.add, "sub": vpu.sub, "mul": vpu.mul, "fma": vpu.fma}
+
+
+@pytest.mark.parametrize("op, seed", [("add", 21), ("sub", 22), ("mul", 23), ("fma", 24)])
+def test_bf16_random_against_exact_rounding(op, seed):
+    rng = random.Random(seed)
+    rounded = 0
+    for _ in range(8000):
+        a, b, c = random_bf16(rng), random_bf16(rng), random_bf16(rng)
+        if op == "fma" and rng.random() < 0.3:
+            product = vpu.fma(a, b, 0x8000, vpu.BF16) ^ 0x8000
+            c = (product + rng.choice([-1, 0, 0, 1])) & 0xFFFF
+        operands = (a, b, c) if op == "fma" else (a, b)
+        expected, exact = bf16_reference(op, *operands)
+        assert BF16_FUNCTIONS[op](*operands, vpu.BF16) == expected, [hex(x) for x in operands]
+        rounded += exact
+    assert rounded > 6000
+
+
+# Min, max, compares, select and conversions
+
+def test_min_max_rules():
+    assert vpu.vmin(0, NEG_ZERO) == NEG_ZERO and vpu.vmin(NEG_ZERO, 0) == NEG_ZERO
+    assert vpu.vmax(0, NEG_ZERO) == 0 and vpu.vmax(NEG_ZERO, 0) == 0
+    assert vpu.vmin(QNAN, ONE) == QNAN and vpu.vmax(ONE, SNAN) == QNAN and vpu.vmax(0xFFC00001, NEG_INF) == QNAN
+    rng = random.Random(7)
+    for _ in range(20000):
+        a, b = random_fp32(rng), random_fp32(rng)
+        if vpu.is_nan(a) or vpu.is_nan(b):
+            assert vpu.vmin(a, b) == QNAN and vpu.vmax(a, b) == QNAN
+            continue
+        x, y = f32_value(a), f32_value(b)
+        if x == y:
+            both = {a, b}
+            assert vpu.vmin(a, b) == min(both, key=lambda v: -(v >> 31))
+            assert vpu.vmax(a, b) == min(both, key=lambda v: v >> 31)
+        else:
+            assert vpu.vmin(a, b) == (a if x < y else b)
+            assert vpu.vmax(a, b) == (a if x > y else b)
+
+
+def test_compares_against_numpy():
+    rng = random.Random(8)
+    pairs = [(a, b) for a in CORNERS for b in CORNERS] + [(random_fp32(rng), random_fp32(rng)) for _ in range(20000)]
+    a = np.array([p[0] for p in pairs], dtype=np.uint32).view(np.float32)
+    b = np.array([p[1] for p in pairs], dtype=np.uint32).view(np.float32)
+    with np.errstate(invalid="ignore"):
+        expected = zip(a < b, a <= b, a == b)
+    for (x, y), (lt, le, eq) in zip(pairs, expected):
+        assert (vpu.less(x, y), vpu.less_equal(x, y), vpu.equal(x, y)) == (lt, le, eq), (hex(x), hex(y))
+
+
+def test_conversions_against_ml_dtypes():
+    rng = random.Random(9)
+    values = CORNERS + [random_fp32(rng) for _ in range(30000)] + [rng.getrandbits(32) for _ in range(10000)]
+    floats = np.array(values, dtype=np.uint32).view(np.float32)
+    with np.errstate(invalid="ignore"):
+        narrow = floats.astype(ml_dtypes.bfloat16).view(np.uint16)
+    for bits, value, expected in zip(values, floats, narrow):
+        assert vpu.to_bf16(bits) == (0x7FC0 if np.isnan(value) else int(expected)), hex(bits)
+
+    halves = np.arange(0x10000, dtype=np.uint32).astype(np.uint16)
+    wide = halves.view(ml_dtypes.bfloat16).astype(np.float32)
+    for bits, value in zip(halves.tolist(), wide):
+        assert vpu.from_bf16(bits) == (QNAN if np.isnan(value) else int(value.view(np.uint32)))
+
+
+# Transcendental functions within 2 ulp of NumPy float64
+
+def sweep(rng, signs=(0, 1), mantissas=48):
+    """Every exponent field with both signs, the end mantissas and random ones."""
+    for sign in signs:
+        for biased in range(256):
+            fractions = [0, 1, 0x7FFFFF, 0x400000] + [rng.getrandbits(23) for _ in range(mantissas)]
+            for fraction in fractions:
+                bits = (sign << 31) | (biased << 23) | fraction
+                if not vpu.is_nan(bits) and bits & 0x7FFFFFFF:
+                    yield bits
+
+
+def check_ulp(function, reference, inputs):
+    worst = 0.0
+    count = 0
+    for bits in inputs:
+        expected = reference(np.float64(f32_value(bits)))
+        error = ulp_error(function(bits), float(expected))
+        assert error <= 2.0, (hex(bits), hex(function(bits)), float(expected), error)
+        worst = max(worst, error)
+        count += 1
+    return worst, count
+
+
+def test_rcp_within_two_ulp():
+    rng = random.Random(10)
+    inputs = list(sweep(rng))
+    inputs += [(127 << 23) | (i << 16) | rng.getrandbits(16) for i in range(128) for _ in range(16)]
+    with np.errstate(over="ignore", divide="ignore"):
+        worst, count = check_ulp(vpu.rcp, lambda x: 1.0 / x, inputs)
+    assert count > 25000
+
+
+def test_rsqrt_within_two_ulp():
+    rng = random.Random(11)
+    inputs = list(sweep(rng, signs=(0,)))
+    inputs += [((127 + d) << 23) | (j << 17) | rng.getrandbits(17) for d in (0, 1) for j in range(64) for _ in range(16)]
+    worst, count = check_ulp(vpu.rsqrt, lambda x: 1.0 / np.sqrt(x), inputs)
+    assert count > 12000
+
+
+def test_exp2_within_two_ulp():
+    rng = random.Random(12)
+    inputs = list(sweep(rng))
+    inputs += [f32_bits(rng.uniform(-151.0, 128.0)) for _ in range(20000)]
+    inputs += [f32_bits(n + d) for n in range(-152, 129) for d in (-0.5, -0.25, 0.0, 0.25, 0.5)]
+    with np.errstate(over="ignore"):
+        worst, count = check_ulp(vpu.exp2, np.exp2, [x for x in inputs if f32_value(x) < 128.0])
+    assert count > 40000
+
+
+# The seed and Newton-step sequences, written again from the text: SoftFloat for the plain
+# steps and an exact rational rounded once for the scaled ones
+
+def scaled_step(a, b, c, scale):
+    exact = (fp32_fraction(a) * fp32_fraction(b) + fp32_fraction(c)) * Fraction(2) ** scale
+    return round_fp32(exact)
+
+
+def reduce_argument(bits):
+    mantissa, exponent = math.frexp(abs(f32_value(bits)))
+    m = Fraction(mantissa) * 2
+    return m, exponent - 1, int((m - 1) * 2 ** 23)
+
+
+def seed_bits(seed):
+    return f32_bits(seed / 512)
+
+
+def reference_rcp(x):
+    m, e, f = reduce_argument(x)
+    a = f32_bits(float(m))
+    y0 = seed_bits((((1 << 18) // (257 + 2 * (f >> 16))) + 1) >> 1)
+    e0 = sf_fma(a ^ NEG_ZERO, y0, ONE)
+    y1 = sf_fma(y0, e0, y0)
+    e1 = sf_fma(a ^ NEG_ZERO, y1, ONE)
+    return scaled_step(y1, e1, y1, -e) | (x & NEG_ZERO)
+
+
+def reference_rsqrt(x):
+    m, e, f = reduce_argument(x)
+    d = e % 2
+    a = f32_bits(float(m * 2 ** d))
+    y0 = seed_bits((math.isqrt((1 << (27 - d)) // (129 + 2 * (f >> 17))) + 1) >> 1)
+    t0 = sf_mul(y0, y0)
+    h0 = scaled_step(a ^ NEG_ZERO, t0, ONE, -1)
+    y1 = sf_fma(y0, h0, y0)
+    t1 = sf_mul(y1, y1)
+    h1 = scaled_step(a ^ NEG_ZERO, t1, ONE, -1)
+    return scaled_step(y1, h1, y1, -(e - d) // 2)
+
+
+def reference_exp2(x):
+    value = f32_value(x)
+    if value < -151:
+        return 0
+    if value >= 128:
+        return POS_INF
+    shifter = 0x4B400000
+    t = sf_add(x, shifter)
+    n = (t & 0x7FFFFF) - (1 << 22)
+    u = sf_sub(t, shifter)
+    g = sf_sub(x, u)
+    p = vpu.EXP2_COEFFS[0]
+    for coeff in vpu.EXP2_COEFFS[1:]:
+        p = sf_fma(p, g, coeff)
+    return scaled_step(p, g, ONE, n)
+
+
+@pytest.mark.parametrize("function, reference, signs, seed", [
+    (vpu.rcp, reference_rcp, (0, 1), 25),
+    (vpu.rsqrt, reference_rsqrt, (0,), 26),
+    (vpu.exp2, reference_exp2, (0, 1), 27),
+])
+def test_transcendental_bits_follow_the_sequence(function, reference, signs, seed):
+    rng = random.Random(seed)
+    inputs = [x for x in sweep(rng, signs, mantissas=12) if not vpu.unpack(x)[0] == vpu.INF]
+    if function is vpu.exp2:
+        inputs += [f32_bits(rng.uniform(-152.0, 129.0)) for _ in range(5000)]
+    for bits in inputs:
+        assert function(bits) == reference(bits), hex(bits)
+
+
+def test_transcendental_special_inputs():
+    # Reciprocal
+    assert vpu.rcp(QNAN) == QNAN and vpu.rcp(SNAN) == QNAN
+    assert vpu.rcp(0) == POS_INF and vpu.rcp(NEG_ZERO) == NEG_INF
+    assert vpu.rcp(POS_INF) == 0 and vpu.rcp(NEG_INF) == NEG_ZERO
+    assert vpu.rcp(0x40400000) == 0x3EAAAAAB and vpu.rcp(0xC0400000) == 0xBEAAAAAB
+    assert vpu.rcp(0x00000001) == POS_INF and vpu.rcp(0x80000001) == NEG_INF
+    assert vpu.rcp(MAX_FINITE) == 0x00200000
+    assert vpu.RCP_SEEDS[64] == 340
+
+    # Reciprocal square root
+    assert vpu.rsqrt(QNAN) == QNAN and vpu.rsqrt(NEG_INF) == QNAN and vpu.rsqrt(0xBF800000) == QNAN
+    assert vpu.rsqrt(0x80000001) == QNAN
+    assert vpu.rsqrt(0) == POS_INF and vpu.rsqrt(NEG_ZERO) == NEG_INF and vpu.rsqrt(POS_INF) == 0
+    assert vpu.rsqrt(0x40800000) == 0x3F000000 and vpu.rsqrt(ONE) == ONE
+
+    # Base-2 exponential
+    assert vpu.exp2(QNAN) == QNAN and vpu.exp2(NEG_INF) == 0 and vpu.exp2(POS_INF) == POS_INF
+    assert vpu.exp2(0) == ONE and vpu.exp2(NEG_ZERO) == ONE and vpu.exp2(0x00000001) == ONE
+    assert vpu.exp2(f32_bits(128.0)) == POS_INF and vpu.exp2(f32_bits(-151.00002)) == 0
+    assert vpu.exp2(f32_bits(-149.0)) == 1 and vpu.exp2(f32_bits(-151.0)) == 0
+    assert vpu.exp2(f32_bits(127.0)) == 0x7F000000 and vpu.exp2(f32_bits(10.0)) == f32_bits(1024.0)
+
+
+# Programs on the scratchpad model
+
+def make_vpu(words, build="small", base=0x30000):
+    spm = Scratchpad(build)
+    unit = vpu.Vpu(build)
+    load_program(unit, spm, words, base)
+    return unit, spm
+
+
+def load_program(unit, spm, words, base=0x30000, pm_addr=0):
+    spm.write(base, vpu_asm.to_bytes(words))
+    body = {"load": 1, "pm_addr": pm_addr, "count": len(words), "ucode_addr": base}
+    assert unit.job(spm, body)[0] == STATUS_OK
+
+
+def run(unit, spm, params=(), start=0):
+    return unit.run(spm, start, list(params) + [0] * (8 - len(params)))[0]
+
+
+def write_lanes(spm, addr, bits):
+    spm.write(addr, b"".join(b.to_bytes(4, "little") for b in bits))
+
+
+def read_lanes(spm, addr, count=32):
+    data = spm.read(addr, 4 * count)
+    return [int.from_bytes(data[4 * i:4 * i + 4], "little") for i in range(count)]
+
+
+def lane_program(mnemonic, arity):
+    loads = "\n".join(f"VLD v{k}, s0, s3, 128" for k in range(arity))
+    operands = ", ".join(f"v{k}" for k in range(arity))
+    return vpu_asm.assemble(f"{loads}\n{mnemonic} v3, {operands}\nVST v3, s1, s3, 0\nEND")
+
+
+@pytest.mark.parametrize("mnemonic, reference", [
+    ("VADD", sf_add), ("VSUB", sf_sub), ("VMUL", sf_mul), ("VFMA", sf_fma),
+])
+def test_fp32_instructions_per_lane(mnemonic, reference):
+    rng = random.Random(13)
+    arity = 3 if mnemonic == "VFMA" else 2
+    unit, spm = make_vpu(lane_program(mnemonic, arity))
+    for _ in range(20):
+        operands = [[random_fp32(rng) for _ in range(32)] for _ in range(arity)]
+        for k, lanes in enumerate(operands):
+            write_lanes(spm, 0x1000 + 128 * k, lanes)
+        assert run(unit, spm, [0x1000, 0x2000, 0, 32]) == STATUS_OK
+        assert read_lanes(spm, 0x2000) == [reference(*lane) for lane in zip(*operands)]
+
+
+def test_bf16_instructions_per_lane():
+    rng = random.Random(14)
+    words = vpu_asm.assemble("""
+        VLD.BF16  v0, s0, s3, 128
+        VLD.BF16  v1, s0, s3, 128
+        VLD.BF16  v2, s0, s3, 0
+        VADD.BF16 v4, v0, v1
+        VSUB.BF16 v5, v0, v1
+        VMUL.BF16 v6, v0, v1
+        VFMA.BF16 v7, v0, v1, v2
+        VST.BF16  v4, s1, s3, 128
+        VST.BF16  v5, s1, s3, 128
+        VST.BF16  v6, s1, s3, 128
+        VST.BF16  v7, s1, s3, 128
+        END
+    """)
+    unit, spm = make_vpu(words)
+    for _ in range(5):
+        a, b, c = ([random_bf16(rng) for _ in range(64)] for _ in range(3))
+        for k, lanes in enumerate((a, b, c)):
+            spm.write(0x1000 + 128 * k, b"".join(x.to_bytes(2, "little") for x in lanes))
+        assert run(unit, spm, [0x1000, 0x2000, 0, 64]) == STATUS_OK
+        for k, op in enumerate(("add", "sub", "mul", "fma")):
+            out = spm.read(0x2000 + 128 * k, 128)
+            operands = zip(a, b, c) if op == "fma" else zip(a, b)
+            assert [int.from_bytes(out[2 * i:2 * i + 2], "little") for i in range(64)] == [
+                bf16_reference(op, *lane)[0] for lane in operands]
+
+
+def test_compare_select_broadcast_convert_program():
+    words = vpu_asm.assemble("""
+        VLD    v0, s0, s3, 128
+        VLD    v1, s0, s3, 0
+        VCMPLT v2, v0, v1
+        VSEL   v3, v0, v1, v2
+        VST    v3, s1, s3, 128
+        VCMPEQ v4, v0, v1
+        VST    v4, s1, s3, 128
+        VCMPLE v4, v0, v1
+        VST    v4, s1, s3, 128
+        VBCS   v5, s4
+        VST    v5, s1, s3, 128
+        VBCI   v6, -2.5
+        VST    v6, s1, s3, 128
+        VCVTBF v7, v0
+        VST    v7, s1, s3, 128
+        VCVTF  v8, v7, 0
+        VST    v8, s1, s3, 128
+        VCVTF  v9, v7, 1
+        VST    v9, s1, s3, 128
+        END
+    """)
+    rng = random.Random(15)
+    unit, spm = make_vpu(words)
+    a = [random_fp32(rng) for _ in range(30)] + [0, NEG_ZERO]
+    b = [random_fp32(rng) for _ in range(30)] + [NEG_ZERO, 0]
+    write_lanes(spm, 0x1000, a)
+    write_lanes(spm, 0x1080, b)
+    assert run(unit, spm, [0x1000, 0x2000, 0, 32, 0xDEADBEEF]) == STATUS_OK
+    lt = [vpu.MASK32 if vpu.less(x, y) else 0 for x, y in zip(a, b)]
+    assert read_lanes(spm, 0x2000) == [x if m else y for x, y, m in zip(a, b, lt)]
+    assert read_lanes(spm, 0x2080)[30:] == [vpu.MASK32, vpu.MASK32]
+    assert read_lanes(spm, 0x2100) == [vpu.MASK32 if vpu.less_equal(x, y) else 0 for x, y in zip(a, b)]
+    assert read_lanes(spm, 0x2180) == [0xDEADBEEF] * 32
+    assert read_lanes(spm, 0x2200) == [0xC0200000] * 32
+    halves = [vpu.to_bf16(x) for x in a]
+    assert read_lanes(spm, 0x2280) == [halves[2 * i] | (halves[2 * i + 1] << 16) for i in range(16)] + [0] * 16
+    assert read_lanes(spm, 0x2300) == [vpu.from_bf16(h) for h in halves]
+    assert read_lanes(spm, 0x2380) == [0] * 32
+
+
+# Reductions
+
+def reference_max(a, b):
+    if vpu.is_nan(a) or vpu.is_nan(b):
+        return QNAN
+    x, y = f32_value(a), f32_value(b)
+    if x == y:
+        return a if not a >> 31 else b
+    return a if x > y else b
+
+
+def tree_reference(lanes, count, combine, identity):
+    x = [v if i < count else identity for i, v in enumerate(lanes)]
+    for width in (16, 8, 4, 2, 1):
+        x = [combine(x[i], x[i + width]) for i in range(width)]
+    return x[0]
+
+
+def test_reductions_tree_order_and_mask():
+    words = vpu_asm.assemble("""
+        VLD   v0, s0, s4, 0
+        VRSUM v1, v0, s3
+        VRMAX v2, v0, s3
+        VST   v1, s1, s4, 0
+        VST   v2, s2, s4, 0
+        END
+    """)
+    unit, spm = make_vpu(words)
+    rng = random.Random(16)
+    cases = [[f32_bits(v) for v in (1e8, 1.0, -1e8, 1.0) * 8]]
+    cases += [[random_fp32(rng) for _ in range(32)] for _ in range(200)]
+    cases += [[f32_bits(rng.uniform(-10, 10)) for _ in range(32)] for _ in range(200)]
+    cases += [[NEG_ZERO] * 32, [0] * 16 + [NEG_ZERO] * 16]
+    for lanes in cases:
+        write_lanes(spm, 0x1000, lanes)
+        for count in (0, 1, 5, 16, 31, 32, 33, 0xFFFFFFFF):
+            assert run(unit, spm, [0x1000, 0x2000, 0x2080, count, 32]) == STATUS_OK
+            total = tree_reference(lanes, count, sf_add, NEG_ZERO)
+            biggest = tree_reference(lanes, count, reference_max, NEG_INF)
+            assert read_lanes(spm, 0x2000) == [total] * 32
+            assert read_lanes(spm, 0x2080) == [biggest] * 32
+
+    # Tree order differs from a running sum here
+    write_lanes(spm, 0x1000, cases[0])
+    run(unit, spm, [0x1000, 0x2000, 0x2080, 32, 32])
+    assert f32_value(read_lanes(spm, 0x2000)[0]) == 16.0
+    assert run(unit, spm, [0x1000, 0x2000, 0x2080, 0, 32]) == STATUS_OK
+    assert read_lanes(spm, 0x2000, 1) == [NEG_ZERO] and read_lanes(spm, 0x2080, 1) == [NEG_INF]
+
+
+def test_reduction_sum_against_float64():
+    # Five rounding levels of relative error u at most, on the sum of magnitudes
+    rng = random.Random(17)
+    lanes_list = [[f32_bits(rng.uniform(-100, 100) * 2.0 ** rng.randrange(-20, 20)) for _ in range(32)] for _ in range(500)]
+    for lanes in lanes_list:
+        values = [f32_value(b) for b in lanes]
+        result = f32_value(vpu.reduce_lanes(lanes, 32, vpu.OP_VRSUM))
+        bound = ((1 + U) ** 5 - 1) * sum(abs(v) for v in values)
+        assert abs(result - math.fsum(values)) <= bound
+
+
+# Loops
+
+def test_scalar_arithmetic():
+    words = vpu_asm.assemble("""
+        SLI   s8, 0xFFFFFFFF
+        SADD  s9, s8, s0
+        SSUB  s10, s1, s0
+        SADDI s11, s0, -5
+        SSHLI s12, s8, 36
+        SSHRI s13, s8, 33
+        SADDI s2, s2, 1
+        END
+    """)
+    unit, spm = make_vpu(words)
+    assert run(unit, spm, [3, 1, 7, 9]) == STATUS_OK
+    assert unit.sregs[8:14] == [0xFFFFFFFF, 2, 0xFFFFFFFE, 0xFFFFFFFE, 0xFFFFFFF0, 0x7FFFFFFF]
+    assert unit.sregs[2] == 8 and unit.sregs[3] == 9 and unit.sregs[14:] == [0, 0]
+
+
+def test_nested_loops_and_zero_counts():
+    source = """
+        SLI   s5, 0
+        LOOP  s0, 4
+        SADDI s6, s6, 100
+        LOOP  s1, 2
+        SADDI s5, s5, 1
+        SADDI s1, s1, 7
+        END
+    """
+    # The inner loop ends with the outer body, so both turn round together, and the inner
+    # count is read at each entry
+    unit, spm = make_vpu(vpu_asm.assemble(source))
+    assert run(unit, spm, [3, 4]) == STATUS_OK
+    assert unit.sregs[5] == 4 + 32 + 256 and unit.sregs[6] == 300 and unit.sregs[1] == 2048
+
+    assert run(unit, spm, [0, 4]) == STATUS_OK
+    assert unit.sregs[5] == 0 and unit.sregs[6] == 0 and unit.sregs[1] == 4
+
+    # A skipped inner body that ends with the outer body still turns the outer loop round
+    assert run(unit, spm, [2, 0]) == STATUS_OK
+    assert unit.sregs[6] == 200 and unit.sregs[5] == 0 and unit.sregs[1] == 0
+
+
+def test_loop_count_read_once_and_inner_end_inside_outer():
+    unit, spm = make_vpu(vpu_asm.assemble("""
+        LOOP  s0, 5
+        LOOP  s1, 2
+        SADDI s5, s5, 1
+        SADDI s0, s0, 1
+        SADDI s6, s6, 1
+        SADDI s1, s1, -1
+        END
+    """))
+    assert run(unit, spm, [2, 3]) == STATUS_OK
+    assert unit.sregs[5] == 3 + 2 and unit.sregs[6] == 2
+
+
+@pytest.mark.parametrize("source, executed", [
+    ("SADDI s5, s5, 1\nLOOP s0, 0\nSADDI s5, s5, 1", 1),
+    ("SADDI s5, s5, 1\nLOOP s0, 3\nLOOP s0, 2\nLOOP s0, 1\nSADDI s5, s5, 1", 1),
+    ("LOOP s0, 3\nSADDI s5, s5, 1\nLOOP s0, 2\nSADDI s5, s5, 1\nSADDI s5, s5, 1", 1),
+    ("SADDI s5, s5, 1\nVEXP2.BF16 v1, v2", 1),
+    ("SADDI s5, s5, 1\n.word", 1),
+])
+def test_illegal_instructions_fault(source, executed):
+    lines = source.splitlines()
+    words = []
+    for line in lines:
+        if line == ".word":
+            words.append(0x0000_0000_0000_0003)
+        elif line.startswith("VEXP2.BF16"):
+            words.append(vpu.encode(vpu.OP_VEXP2, rd=1, ra=2, bf16=True))
+        else:
+            words += vpu_asm.assemble(line)
+    unit, spm = make_vpu(words + vpu_asm.assemble("SADDI s5, s5, 50\nEND"))
+    assert run(unit, spm, [1]) == STATUS_VPU_FAULT
+    assert unit.sregs[5] == executed
+
+
+def test_zero_count_loop_rules_still_apply():
+    # The legality rules hold whatever the count, so a zero-count loop can fault
+    unit, spm = make_vpu(vpu_asm.assemble("LOOP s0, 0\nEND"))
+    assert run(unit, spm, [0]) == STATUS_VPU_FAULT
+
+
+def test_loop_past_end_of_program_memory():
+    unit, spm = make_vpu(vpu_asm.assemble("END"))
+    load_program(unit, spm, vpu_asm.assemble("SADDI s5, s5, 1\nNOP\nNOP\nEND"), base=0x31000, pm_addr=1020)
+    assert run(unit, spm, [1], start=1020) == STATUS_OK and unit.sregs[5] == 1
+
+    # Running off the end, with the loop taken or skipped
+    load_program(unit, spm, vpu_asm.assemble("SADDI s5, s5, 1\nLOOP s0, 2\nSADDI s5, s5, 1\nNOP"), base=0x31000, pm_addr=1020)
+    assert run(unit, spm, [3], start=1020) == STATUS_VPU_FAULT and unit.sregs[5] == 4
+    assert run(unit, spm, [0], start=1020) == STATUS_VPU_FAULT and unit.sregs[5] == 1
+
+    # A body past entry 1,023 is illegal
+    load_program(unit, spm, vpu_asm.assemble("SADDI s5, s5, 1\nLOOP s0, 3\nSADDI s5, s5, 1\nNOP"), base=0x31000, pm_addr=1020)
+    assert run(unit, spm, [3], start=1020) == STATUS_VPU_FAULT and unit.sregs[5] == 1
+
+
+def test_step_limit_is_an_error():
+    unit, spm = make_vpu(vpu_asm.assemble("SLI s1, 0xFFFFFFFF\nLOOP s1, 1\nNOP\nEND"))
+    unit.step_limit = 1000
+    with pytest.raises(vpu.StepLimit):
+        run(unit, spm)
+
+
+def test_unloaded_program_memory_is_undefined():
+    unit = vpu.Vpu("small")
+    with pytest.raises(vpu.UndefinedProgram):
+        run(unit, Scratchpad("small"), start=8)
+
+
+# Memory access
+
+def test_strided_walk_and_tail_mask():
+    words = vpu_asm.assemble("""
+        LOOP    s3, 2
+        VLD     v0, s0, s2, 256
+        VST     v0, s1, s2, -128
+        VLD.BF16 v1, s4, s5, 0
+        VST.BF16 v1, s6, s5, 0
+        END
+    """)
+    unit, spm = make_vpu(words)
+    rng = random.Random(18)
+    source = bytes(rng.getrandbits(8) for _ in range(1024))
+    spm.write(0x1000, source)
+    spm.write(0x2000, b"\xEE" * 4096)
+    assert run(unit, spm, [0x1000, 0x2300, 5, 3, 0x1040, 7, 0x2800]) == STATUS_OK
+    out = spm.read(0x2000, 1024)
+    for row in range(3):
+        dest = 0x300 - 128 * row
+        assert out[dest:dest + 20] == source[256 * row:256 * row + 20]
+        assert out[dest + 20:dest + 128] == b"\xEE" * 108
+    assert unit.sregs[0] == 0x1000 + 768 and unit.sregs[1] == 0x2300 - 384
+    assert unit.vregs[0][5:] == [0] * 27
+    assert spm.read(0x2800, 16) == source[0x40:0x4E] + b"\xEE\xEE"
+    assert unit.vregs[1][:3] == [int.from_bytes(source[0x40 + 4 * i:0x44 + 4 * i], "little") for i in range(3)]
+    assert unit.vregs[1][3] == int.from_bytes(source[0x4C:0x4E], "little") and unit.vregs[1][4:] == [0] * 28
+
+
+def test_store_store_load_order_and_zero_count():
+    words = vpu_asm.assemble("""
+        VBCI v0, 1.0
+        VBCI v1, 2.0
+        VST  v0, s0, s1, 0
+        VST  v1, s0, s2, 0
+        VLD  v0, s0, s1, 0
+        VST  v0, s3, s1, 0
+        END
+    """)
+    unit, spm = make_vpu(words)
+    spm.write(0x2000, b"\x55" * 128)
+    assert run(unit, spm, [0x1000, 32, 0, 0x2000]) == STATUS_OK
+    assert read_lanes(spm, 0x2000) == [ONE] * 32
+    assert run(unit, spm, [0x1000, 32, 3, 0x2000]) == STATUS_OK
+    assert read_lanes(spm, 0x2000) == [0x40000000] * 3 + [ONE] * 29
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+@pytest.mark.parametrize("address, ok", [(0x1010, False), (0x1020, True), ("edge", True), ("edge+32", False), (0xFFFFFFE0, False)])
+def test_address_faults(build, address, ok):
+    size = BUILDS[build]["elem_bytes"]
+    address = {"edge": size - 128, "edge+32": size - 96}.get(address, address)
+    for mnemonic in ("VLD v2, s0, s1, 64", "VST v3, s0, s1, 64"):
+        words = vpu_asm.assemble(f"VBCI v3, 7\nSADDI s5, s5, 1\n{mnemonic}\nSADDI s5, s5, 1\nEND")
+        unit, spm = make_vpu(words, build)
+        unit.vregs[2] = [9] * 32
+        status = run(unit, spm, [address, 0])
+        assert status == (STATUS_OK if ok else STATUS_VPU_FAULT)
+        assert unit.sregs[0] == ((address + 64) & 0xFFFFFFFF if ok else address)
+        assert unit.sregs[5] == (2 if ok else 1)
+        if not ok and mnemonic.startswith("VLD"):
+            assert unit.vregs[2] == [9] * 32
+
+
+def test_vld_address_register_same_number_as_destination():
+    unit, spm = make_vpu(vpu_asm.assemble("VLD v0, s0, s1, 32\nEND"))
+    write_lanes(spm, 0x1000, list(range(32)))
+    assert run(unit, spm, [0x1000, 32]) == STATUS_OK
+    assert unit.vregs[0] == list(range(32)) and unit.sregs[0] == 0x1020
+
+
+def test_address_increment_wraps():
+    unit, spm = make_vpu(vpu_asm.assemble("VLD v0, s0, s1, -64\nVST v0, s2, s1, -0x7FFFFFE0\nEND"))
+    assert run(unit, spm, [0x20, 32, 0x40]) == STATUS_OK
+    assert unit.sregs[0] == 0xFFFFFFE0 and unit.sregs[2] == 0x80000060
+
+
+# Jobs
+
+def vector_body(**fields):
+    body = {"load": 0, "pm_addr": 0, "count": 0, "ucode_addr": 0}
+    body.update(fields)
+    return body
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_program_load_invalid_rules(build):
+    size = BUILDS[build]["elem_bytes"]
+    invalid = [
+        dict(count=0, pm_addr=0, ucode_addr=0),
+        dict(count=4, pm_addr=2, ucode_addr=0),
+        dict(count=5, pm_addr=1020, ucode_addr=0),
+        dict(count=4, pm_addr=0, ucode_addr=16),
+        dict(count=5, pm_addr=0, ucode_addr=size - 32),
+        dict(count=0xFFFF, pm_addr=0, ucode_addr=0),
+    ]
+    valid = [
+        dict(count=4, pm_addr=1020, ucode_addr=0),
+        dict(count=5, pm_addr=0, ucode_addr=size - 64),
+        dict(count=1024, pm_addr=0, ucode_addr=0),
+    ]
+    spm = Scratchpad(build)
+    spm.write(size - 64, bytes(range(64)))
+    for fields in invalid:
+        unit = vpu.Vpu(build)
+        assert unit.job(spm, vector_body(load=1, **fields))[0] == STATUS_INVALID, fields
+        assert unit.program == [None] * 1024
+    for fields in valid:
+        unit = vpu.Vpu(build)
+        assert unit.job(spm, vector_body(load=1, **fields))[0] == STATUS_OK, fields
+
+
+def test_program_load_fills_whole_words():
+    spm = Scratchpad("small")
+    words = list(range(0x100, 0x108))
+    spm.write(0x400, vpu_asm.to_bytes(words))
+    unit = vpu.Vpu("small")
+    assert unit.job(spm, vector_body(load=1, count=5, pm_addr=8, ucode_addr=0x400))[0] == STATUS_OK
+    assert unit.program[8:16] == words and unit.program[16] is None and unit.program[7] is None
+
+
+def make_model(build="small"):
+    model = Model(build)
+    assert model.write(ring_reg(0, RING_BASE_LO), 0x1000) == RESP_OKAY
+    assert model.write(ring_reg(0, RING_SIZE), 3) == RESP_OKAY
+    assert model.write(ring_reg(0, CQ_BASE_LO), 0x8000) == RESP_OKAY
+    return model
+
+
+def post(model, descriptors):
+    for index, data in enumerate(descriptors):
+        model.dram.write(0x1000 + 64 * index, data)
+    assert model.write(ring_reg(0, RING_TAIL), len(descriptors)) == RESP_OKAY
+    model.settle()
+    return [(r.index, r.status) for r in model.records[0]]
+
+
+def vector(load=0, pm_addr=0, count=0, ucode_addr=0, params=()):
+    body = {"load": load, "pm_addr": pm_addr, "count": count, "ucode_addr": ucode_addr}
+    body.update({f"param{i}": p for i, p in enumerate(params)})
+    return desc.encode(desc.OP_VECTOR, body)
+
+
+def test_vector_jobs_through_rings():
+    model = make_model()
+    program = vpu_asm.assemble("""
+        VLD   v0, s0, s2, 0
+        VRSUM v1, v0, s2
+        VST   v1, s1, s2, 0
+        SADD  s9, s8, s7
+        VBCS  v2, s9
+        VST   v2, s3, s2, 0
+        END
+        VST   v2, s3, s2, 1
+    """)
+    model.spm.write(0x4000, vpu_asm.to_bytes(program))
+    write_lanes(model.spm, 0x1000, [f32_bits(float(i)) for i in range(32)])
+    records = post(model, [
+        vector(load=1, pm_addr=64, count=len(program), ucode_addr=0x4000),
+        vector(pm_addr=64, params=[0x1000, 0x2000, 32, 0x3000, 0, 0, 0, 77]),
+        vector(pm_addr=71, params=[0, 0, 32, 0x3010]),
+    ])
+    assert records == [(0, STATUS_OK), (1, STATUS_OK), (2, STATUS_VPU_FAULT)]
+    assert read_lanes(model.spm, 0x2000) == [f32_bits(496.0)] * 32
+    assert read_lanes(model.spm, 0x3000) == [77] * 32
+    assert model.rings[0].halted
+
+
+def test_vector_load_invalid_through_rings():
+    model = make_model()
+    assert post(model, [vector(load=1, pm_addr=0, count=0, ucode_addr=0x4000)]) == [(0, STATUS_INVALID)]
+
+
+# Kernels against float64
+
+def program(name):
+    with open(os.path.join(PROGRAMS, name + ".s")) as handle:
+        return vpu_asm.assemble(handle.read())
+
+
+def test_softmax_program_against_float64():
+    # Per element, the argument of exp2 carries about 2.4u|y| of error and exp2, the tree sum,
+    # the reciprocal and the product add about 12u more, so 2^-17 relative leaves margin for
+    # inputs in [-8, 8] (|y| <= 23.1)
+    bound = 2.0 ** -17
+    rng = random.Random(19)
+    unit, spm = make_vpu(program("softmax"))
+    rows = 64
+    for width in (1, 2, 7, 31, 32):
+        data = [[f32_bits(rng.uniform(-8, 8)) for _ in range(32)] for _ in range(rows)]
+        for row, lanes in enumerate(data):
+            write_lanes(spm, 0x1000 + 128 * row, lanes)
+        spm.write(0x8000, b"\xEE" * 128 * rows)
+        assert run(unit, spm, [0x1000, 0x8000, width, rows]) == STATUS_OK
+        for row, lanes in enumerate(data):
+            x = np.array([f32_value(b) for b in lanes[:width]], dtype=np.float64)
+            expected = np.exp(x - x.max()) / np.exp(x - x.max()).sum()
+            got = np.array([f32_value(b) for b in read_lanes(spm, 0x8000 + 128 * row, width)])
+            assert np.all(np.abs(got - expected) <= bound * expected), (width, row)
+            assert spm.read(0x8000 + 128 * row + 4 * width, 128 - 4 * width) == b"\xEE" * (128 - 4 * width)
+
+
+def test_layernorm_program_against_float64():
+    # Absolute bound of 2^-16 (|gamma| + |beta|) for rows whose deviation is not small against their
+    # mean: the rounding of the mean and of x - mean gives about 8u |x|max / sigma, the variance and
+    # VRSQRT about 6u relative on the normalized value
+    bound = 2.0 ** -16
+    rng = random.Random(20)
+    unit, spm = make_vpu(program("layernorm"))
+    rows = 32
+    epsilon = f32_bits(1e-5)
+    for width in (4, 17, 32):
+        gamma = [f32_bits(rng.uniform(0.5, 2.0)) for _ in range(32)]
+        beta = [f32_bits(rng.uniform(-1, 1)) for _ in range(32)]
+        write_lanes(spm, 0x6000, gamma)
+        write_lanes(spm, 0x6080, beta)
+        data = [[f32_bits(rng.uniform(-4, 4)) for _ in range(32)] for _ in range(rows)]
+        for row, lanes in enumerate(data):
+            write_lanes(spm, 0x1000 + 128 * row, lanes)
+        inverse = f32_bits(1.0 / width)
+        assert run(unit, spm, [0x1000, 0x8000, width, rows, 0x6000, 0x6080, inverse, epsilon]) == STATUS_OK
+        g = np.array([f32_value(b) for b in gamma[:width]])
+        bt = np.array([f32_value(b) for b in beta[:width]])
+        for row, lanes in enumerate(data):
+            x = np.array([f32_value(b) for b in lanes[:width]], dtype=np.float64)
+            norm = (x - x.mean()) / np.sqrt(x.var() + f32_value(epsilon))
+            expected = norm * g + bt
+            got = np.array([f32_value(b) for b in read_lanes(spm, 0x8000 + 128 * row, width)])
+            assert np.all(np.abs(got - expected) <= bound * (np.abs(g) + np.abs(bt))), (width, row)
+
+
+def test_softmax_job_chain_from_dram():
+    rows, width = 4, 20
+    rng = random.Random(21)
+    data = [[f32_bits(rng.uniform(-8, 8)) for _ in range(32)] for _ in range(rows)]
+    words = program("softmax")
+    case = Case("vpu_softmax")
+    case.load(0x20000, vpu_asm.to_bytes(words + [0] * (-len(words) % 4)))
+    case.load(0x21000, b"".join(b.to_bytes(4, "little") for lanes in data for b in lanes))
+
+    # Loads, program load and run, store, ordered by semaphores
+    move = {"count1": 1, "count2": 1, "count3": 1}
+    descriptors = [
+        desc.encode(desc.OP_LOAD, dict(move, dram_addr=0x20000, spm_addr=0x4000, row_len=128), signals=[(0, 1)]),
+        desc.encode(desc.OP_LOAD, dict(move, dram_addr=0x21000, spm_addr=0x1000, row_len=128 * rows), signals=[(1, 1)]),
+        desc.encode(desc.OP_VECTOR, {"load": 1, "pm_addr": 0, "count": len(words), "ucode_addr": 0x4000}, waits=[(0, 1)]),
+        desc.encode(desc.OP_VECTOR, {"load": 0, "param0": 0x1000, "param1": 0x8000, "param2": width, "param3": rows},
+                    waits=[(1, 1)], signals=[(2, 1)]),
+        desc.encode(desc.OP_STORE, dict(move, dram_addr=0x30000, spm_addr=0x8000, row_len=128 * rows), waits=[(2, 1)]),
+    ]
+    for index, data_bytes in enumerate(descriptors):
+        case.load(0x1000 + 64 * index, data_bytes)
+    case.write(ring_reg(0, RING_BASE_LO), 0x1000)
+    case.write(ring_reg(0, RING_SIZE), 3)
+    case.write(ring_reg(0, CQ_BASE_LO), 0x8000)
+    case.write(ring_reg(0, RING_TAIL), len(descriptors))
+    case.wait_idle()
+    outcome = evaluate(case)
+
+    assert [r[2] for r in outcome.records] == [STATUS_OK] * len(descriptors)
+    for row, lanes in enumerate(data):
+        x = np.array([f32_value(b) for b in lanes[:width]])
+        expected = np.exp(x - x.max()) / np.exp(x - x.max()).sum()
+        got = [int.from_bytes(bytes(outcome.image[0x30000 + 128 * row + 4 * i + k] for k in range(4)), "little")
+               for i in range(width)]
+        assert np.all(np.abs(np.array([f32_value(b) for b in got]) - expected) <= 2.0 ** -17 * expected)
