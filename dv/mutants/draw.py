@@ -21,7 +21,7 @@ DECLARATION = re.compile(
     r"begin|end|endcase|endgenerate|generate|default:|case|unique|priority|always_ff|"
     r"always_comb|always_latch|always|initial|`)\b"
 )
-IDENTIFIER = re.compile(r"(?<![\w'$.])([A-Za-z_]\w*)(\s*\[[^\]]*\])*(?![\w(']|\s*\()")
+IDENTIFIER = re.compile(r"(?<![\w'$.])([A-Za-z_]\w*)(?:\s*\[[^\]]*\]|\.\w+)*(?![\w('.]|\s*\()")
 KEYWORDS = {
     "if", "else", "begin", "end", "assign", "posedge", "negedge", "or", "and", "not",
     "case", "inside", "unique", "priority", "for", "return", "signed", "unsigned",
@@ -193,8 +193,10 @@ def bench_for(benches, unit, name):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, required=True, help="lines to draw, split evenly")
-    parser.add_argument("--control", required=True, help="glob of control-logic files")
-    parser.add_argument("--datapath", required=True, help="glob of datapath files")
+    parser.add_argument("--control", required=True, action="append",
+                        help="glob of control-logic files (repeatable)")
+    parser.add_argument("--datapath", required=True, action="append",
+                        help="glob of datapath files (repeatable)")
     parser.add_argument("--seed", help="makes the draw repeatable")
     parser.add_argument("--bench", action="append", default=[],
                         help="unit=bench or file-glob=bench, where the bench is not named "
@@ -214,8 +216,9 @@ def main():
     for name in args.files:
         if name.endswith(("_chk.sv", "_bind.sv")):
             continue
-        kind = ("control" if fnmatch.fnmatch(name, args.control)
-                else "datapath" if fnmatch.fnmatch(name, args.datapath) else None)
+        kind = ("control" if any(fnmatch.fnmatch(name, glob) for glob in args.control)
+                else "datapath" if any(fnmatch.fnmatch(name, glob) for glob in args.datapath)
+                else None)
         if kind is None:
             continue
         for number, text in enumerate(Path(name).read_text().splitlines(), start=1):
