@@ -353,4 +353,4 @@ $(COVERAGE_DIR)/%.result: FORCE
 	@cat $@
 
 # Utilization runs, outside CI
-include dv/perf/perf.mk
+-include dv/perf/perf.mk

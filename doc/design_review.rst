@@ -25,20 +25,24 @@ is not written yet.
      - high
      - One clock domain. ``rst_n`` resets the block and, as AXI requires, its AXI and
        AXI4-Lite peers.
-     - COVERAGE_R1
+     - ``make test-top`` run ``graph_random_1_reset``: reset with a write burst part-sent
+       and reads outstanding, models reset too, then a register read and the case's first
+       job in the first cycle after release. Reset in mid-traffic also in the ``cmd``,
+       ``dma`` and ``spm`` benches.
    * - R2
      - Ring 0's load signals S4 and gets DECERR. Ring 1's GEMM waits on S4 forever, ring 1
        can be neither resumed nor aborted, and every Q-Channel request is denied.
      - high
      - The host can halt any ring before its next dispatch, then abort it.
-     - COVERAGE_R2
+     - ``cmd`` bench ``test_stranded_consumer``, top-level case ``faults_2``.
    * - R3
      - The synchronized Q-Channel request and a doorbell write land in the same cycle. Idle is
        judged from the old tail, the block accepts, and the posted job never runs.
      - high
      - On a request the register port closes to new transfers, part-way transfers finish, and
        idle is judged one cycle later.
-     - COVERAGE_R3
+     - ``pwr`` bench: ``qreq_n`` falling from four cycles before to two after a doorbell
+       write, and between its AW and W. Not yet run at the top level (known issues).
    * - R4
      - The top-priority scratchpad port finds its bank in the second cycle of another port's
        read-modify-write, loses its turn as the pointer rotates, and the pattern repeats. The
@@ -46,72 +50,79 @@ is not written yet.
      - high
      - The top port's banks are reserved, no read-modify-write is granted on the banks of the
        next port in turn, and the pointer moves only on a grant or an idle top port.
-     - COVERAGE_R4
+     - ``spm`` bench directed test with periodic partial writes on one bank pair, ``make
+       formal-spm_arb`` (wait bound of 19 cycles proved by k-induction at both bank counts).
    * - R5
      - S3 = 1 and a descriptor waits on (S3, 1) twice, or a dispatch and a host delta of -1 meet
        on S5 = 1. Each check passes alone and the counter wraps to 255.
      - high
      - A semaphore named twice makes the descriptor invalid. Each semaphore has one combined
        update per cycle, hardware first.
-     - COVERAGE_R5
+     - ``cmd`` bench ``test_sem_edges``, ``test_sem_dispatch_race``,
+       ``test_sem_completion_race`` and ``test_duplicates``, top-level case ``faults_6``.
    * - R6
      - A GEMM with K = 32 on the small build finishes a tile every 4 cycles, but its write-back
        needs 8 grants, and the third tile overwrites the first.
      - high
      - acc returns a credit per free tile buffer, and opf starts a tile only against a credit.
-     - COVERAGE_R6
+     - ``acc`` bench one-block tiles under a slow scratchpad, top-level case ``gemm_edges``
+       (14 back-to-back GEMMs of K = 32 and K = 1 against DMA traffic on the same banks).
    * - R7
      - In the E2M1 dual mode rows 0 and 16 share one A bus with one scale. Row 16 gets row 0's
        scale.
      - high
      - The A bus carries two scales, and the engine reports two results.
-     - COVERAGE_R7
+     - ``dpe`` bench dual mode with distinct scales, top-level cases ``gemm_pairs_e2m1`` and
+       ``gemm_edges``, ``top_large`` case ``large_gemm``.
    * - R8
      - The vector unit stores to 0x4000 and then loads from 0x4000. The store loses its bank to
        DMA traffic, the load is granted first and returns old data.
      - medium
      - The vector unit holds a load while any earlier store awaits a grant.
-     - COVERAGE_R8
+     - ``vpu`` bench: a store then a load of the same words while the write port is held
+       back, and a load then a store.
    * - R9
      - The quantizer writes 64 blocks and up to 64 partial scale words per 32 x 32 tile through
        a one-word port and runs at a quarter of its read rate.
      - medium
      - A wider write port and a K-block-major scale layout, so a tile's scales are whole words.
        C6 later split the port in two.
-     - COVERAGE_R9
+     - ``qnt`` bench throughput cases. BF16 on both axes reaches 0.979 of the read rate
+       (known issues). Not yet measured at the top level.
    * - R10
      - A packed FP4 store whose row starts at bit 4 must write the whole first byte and
        destroys the other nibble.
      - medium
      - Packed stores must start every row on a byte boundary, else the descriptor is invalid.
        Loads accept any offset.
-     - COVERAGE_R10
+     - ``dma`` bench INVALID rules, including a packed FP4 store at nibble 4 checked to make
+       no traffic.
    * - R11
      - Two rings fail close together and the second error code overwrites the first.
      - medium
      - Error registers per ring.
-     - COVERAGE_R11
+     - ``cmd`` bench ``test_two_ring_errors``, top-level case ``faults_3``.
    * - C1
      - A ring of 8 with an 8-record completion queue. The host posts 16 descriptors before it
        reads any record, and records 8 to 15 overwrite records 0 to 7.
      - high
      - The completion queue has a host read count (``CQ_HEAD``). A record slot is reserved
        before a descriptor is taken, and the ring waits while none is free.
-     - COVERAGE_C1
+     - ``cmd`` bench ``test_cq_full``, top-level cases ``faults_5`` and ``ring_sync_fence``.
    * - C2
      - D1 fails and halts the ring. The host decides to resume, but before its write arrives D2
        also fails. The resume releases the ring and a later load reads stale data.
      - high
      - A per-ring error count. A resume carries the count the host has seen and is refused
        with SLVERR if it differs.
-     - COVERAGE_C2
+     - ``cmd`` bench ``test_second_error``, top-level case ``faults_4``.
    * - C3
      - The prefetch of descriptor 6 gets DECERR while descriptor 5 waits on a semaphore. Where
        resume continues, and whether 6 ever completes, was not defined.
      - high
      - The fetch error stays with descriptor 6. It completes with FETCH_DECERR when it reaches
        the head, the ring halts, and resume continues with descriptor 7.
-     - COVERAGE_C3
+     - ``cmd`` bench ``test_fetch_error``, top-level case ``faults_4``.
    * - C4
      - The last descriptor is a SYNC with an interrupt. In the next cycle rings are empty and
        no AXI transaction is outstanding, but the record is still on its way to the DMA. A
@@ -119,7 +130,7 @@ is not written yet.
      - high
      - Idle also requires that no completion is pending, from a job's end or a SYNC's dispatch
        until its record's response, signals and interrupt status are done.
-     - COVERAGE_C4
+     - ``pwr`` bench: a completion pending with everything else quiet is denied.
    * - C5
      - Only one aligned 512 x 512 x 512 GEMM runs on the large build, so two-word write-back
        with a partial mask, FP6 unpacking across 64-byte beats and the 32 x 16 E2M1 tile never
@@ -127,7 +138,8 @@ is not written yet.
      - medium
      - Unit benches of dma, acc and spm run at both builds, and a short top-level set runs on
        the large build.
-     - COVERAGE_C5
+     - ``dma``, ``acc``, ``spm``, ``opf`` and ``qnt`` benches run both builds. ``top_large``
+       cases ``large_gemm`` and ``large_dma``.
    * - C6
      - The quantizer sends a row block and a column block on one two-word write port with one
        address. On the large build with outputs at 0x0000 and 0x1000 both words always fall in
@@ -135,7 +147,8 @@ is not written yet.
      - medium
      - Two one-word quantizer write ports, one for rows and one for columns, each with its own
        address and grant. The arbiter has ten ports.
-     - COVERAGE_C6
+     - ``spm`` bench (ten ports), ``qnt`` bench (two write ports), top-level case
+       ``gemm_edges_quant``.
 
 Budgets rechecked without a fault: MACs per cycle per format, fixed-point widths per format
 pair, macro shapes, outstanding bursts against 80 cycles of latency, scratchpad bandwidth, the
