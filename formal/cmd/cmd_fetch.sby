@@ -1,0 +1,27 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL czn_pkg.sv czn_fifo.sv czn_cmd_pkg.sv czn_cmd_fetch.sv czn_cmd_dispatch.sv czn_cmd_sem.sv czn_cmd_cpl.sv czn_cmd_regs.sv czn_cmd_sem_chk.sv czn_cmd_dispatch_chk.sv czn_cmd_cpl_chk.sv czn_cmd_fetch_chk.sv czn_cmd_regs_chk.sv czn_cmd_bind.sv czn_cmd_fetch_formal.sv --top czn_cmd_fetch_formal
+prep -top czn_cmd_fetch_formal
+
+[files]
+../../rtl/common/czn_pkg.sv
+../../rtl/common/czn_fifo.sv
+../../rtl/cmd/czn_cmd_pkg.sv
+../../rtl/cmd/czn_cmd_fetch.sv
+../../rtl/cmd/czn_cmd_dispatch.sv
+../../rtl/cmd/czn_cmd_sem.sv
+../../rtl/cmd/czn_cmd_cpl.sv
+../../rtl/cmd/czn_cmd_regs.sv
+../../rtl/cmd/czn_cmd_sem_chk.sv
+../../rtl/cmd/czn_cmd_dispatch_chk.sv
+../../rtl/cmd/czn_cmd_cpl_chk.sv
+../../rtl/cmd/czn_cmd_fetch_chk.sv
+../../rtl/cmd/czn_cmd_regs_chk.sv
+../../rtl/cmd/czn_cmd_bind.sv
+czn_cmd_fetch_formal.sv

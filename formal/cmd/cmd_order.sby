@@ -1,0 +1,43 @@
+[tasks]
+sem
+stable
+cover
+
+[options]
+~cover: mode prove
+cover: mode cover
+cover: depth 12
+sem: depth 2
+stable: depth 3
+
+[engines]
+sem: smtbmc yices
+stable: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL czn_pkg.sv czn_fifo.sv czn_cmd_pkg.sv czn_cmd_fetch.sv czn_cmd_dispatch.sv czn_cmd_sem.sv czn_cmd_cpl.sv czn_cmd_regs.sv czn_cmd_sem_chk.sv czn_cmd_dispatch_chk.sv czn_cmd_cpl_chk.sv czn_cmd_fetch_chk.sv czn_cmd_regs_chk.sv czn_cmd_bind.sv czn_cmd_order_formal.sv --top czn_cmd_order_formal
+prep -top czn_cmd_order_formal
+cover: chformal -assert -remove czn_cmd_order_formal/*
+sem: chformal -assert -remove czn_cmd_order_formal/*_stable czn_cmd_order_formal/*_in_order
+sem: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*lemma*
+stable: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*range*
+stable: chformal -assert -remove czn_cmd_order_formal/*waits_met* czn_cmd_order_formal/*formal_one_*
+stable: chformal -assert -remove czn_cmd_order_formal/*halted* czn_cmd_order_formal/*overflow*
+
+[files]
+../../rtl/common/czn_pkg.sv
+../../rtl/common/czn_fifo.sv
+../../rtl/cmd/czn_cmd_pkg.sv
+../../rtl/cmd/czn_cmd_fetch.sv
+../../rtl/cmd/czn_cmd_dispatch.sv
+../../rtl/cmd/czn_cmd_sem.sv
+../../rtl/cmd/czn_cmd_cpl.sv
+../../rtl/cmd/czn_cmd_regs.sv
+../../rtl/cmd/czn_cmd_sem_chk.sv
+../../rtl/cmd/czn_cmd_dispatch_chk.sv
+../../rtl/cmd/czn_cmd_cpl_chk.sv
+../../rtl/cmd/czn_cmd_fetch_chk.sv
+../../rtl/cmd/czn_cmd_regs_chk.sv
+../../rtl/cmd/czn_cmd_bind.sv
+czn_cmd_order_formal.sv
