@@ -233,7 +233,7 @@ synth-%: FORCE
 # synthesis is skipped by marking its netlist and SDC as up to date.
 PNR_UNITS ?= pwr spm cmd qnt dma
 PNR_CONFIG := syn/pnr/config.mk
-PNR_SDC := syn/pnr/layout.sdc
+PNR_SDC ?= syn/pnr/layout.sdc
 PNR_CHECKS := syn/pnr/signoff.tcl
 EQUIV_BUDGET ?= 1800
 
@@ -249,7 +249,7 @@ pnr:
 		$(MAKE) --no-print-directory pnr-$$unit || failed=1; \
 	done; \
 	for unit in $(PNR_UNITS); do \
-		for result in $(BUILD_DIR)/pnr/$$unit/layout.txt $(BUILD_DIR)/pnr/$$unit/eqcheck.txt; do \
+		for result in $(BUILD_DIR)/pnr/$$unit/layout.txt $(BUILD_DIR)/pnr/$$unit/equivalence.txt; do \
 			if [ -f $$result ]; then echo "$$unit: $$(tr '\n' ' ' < $$result)"; \
 			else echo "$$unit: no result $$result"; failed=1; fi; \
 		done; \
@@ -286,16 +286,16 @@ layout-%: $(if $(filter no,$(PNR_RESYNTH)),,synth-%) FORCE
 
 # Equivalence of the routed netlist with the RTL
 eqcheck-%: FORCE
-	@rm -f $(BUILD_DIR)/pnr/$*/eqcheck.txt
-	@test -f $(call pnr_results,$*)/6_final.v || { echo "eqcheck $*: no routed netlist, run make layout-$*"; exit 1; }
-	@echo "eqcheck $*"
-	@$(call EQUIV_RUN,$(call unit_top,$*),$(BUILD_DIR)/pnr/$*/eqcheck,$(BUILD_DIR)/synth/$*/files.f,$(call pnr_results,$*)/6_final.v,$(BUILD_DIR)/synth/$*/stages,$(EQUIV_BUDGET),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
-		> $(BUILD_DIR)/pnr/$*/eqcheck.log 2>&1; \
+	@rm -f $(BUILD_DIR)/pnr/$*/equivalence.txt
+	@test -f $(call pnr_results,$*)/6_final.v || { echo "equivalence $*: no routed netlist, run make layout-$*"; exit 1; }
+	@echo "equivalence $*"
+	@$(call EQUIV_RUN,$(call unit_top,$*),$(BUILD_DIR)/pnr/$*/equivalence,$(BUILD_DIR)/synth/$*/files.f,$(call pnr_results,$*)/6_final.v,$(BUILD_DIR)/synth/$*/stages,$(EQUIV_BUDGET),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		> $(BUILD_DIR)/pnr/$*/equivalence.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (exit $$status)"; fi; \
-	echo "equivalence $$verdict" > $(BUILD_DIR)/pnr/$*/eqcheck.txt; \
-	tail -n 3 $(BUILD_DIR)/pnr/$*/eqcheck.log; \
-	echo "eqcheck $*: $$verdict"; \
+	echo "equivalence $$verdict" > $(BUILD_DIR)/pnr/$*/equivalence.txt; \
+	tail -n 3 $(BUILD_DIR)/pnr/$*/equivalence.log; \
+	echo "equivalence $*: $$verdict"; \
 	[ $$status -eq 0 ]
 
 # Mutants
@@ -353,4 +353,4 @@ $(COVERAGE_DIR)/%.result: FORCE
 	@cat $@
 
 # Utilization runs, outside CI
--include dv/perf/perf.mk
+include dv/perf/perf.mk

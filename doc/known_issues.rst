@@ -20,6 +20,11 @@ Failing tests and missed targets
        of 1 (design-review R9). A BF16 tile is read in 32 cycles but needs 66 one-word writes
        (32 row blocks, 32 column blocks, two scale words) on the two one-word write ports, so
        the steady-state limit is 32/33. FP32 sources and single-axis jobs reach 1.0.
+   * - ``make perf-spm``, GEMM from the scratchpad with the DMA at full rate
+     - The grid is busy 84.93% of the span against the target of 95% while the DMA streams
+       loads and stores at full rate together. Operand row requests lose bank conflicts to the
+       DMA ports too often (see Performance). With loads alone (``make perf-spm-load``) the
+       grid reaches 95.20%. The scratchpad runs were measured at 256 x 256 x 512 only.
 
 Features not yet built
 ----------------------

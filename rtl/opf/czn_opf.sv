@@ -50,7 +50,11 @@ module czn_opf #(
   localparam int unsigned ENTRIES = 2 * GRID;
   localparam int unsigned BIAS_WORDS = ENTRIES * 4 / SPM_WORD_BYTES + 1;
   localparam int unsigned CHUNK_W = $bits(chunk_t);
-  localparam int unsigned CHUNK_DEPTH = 2;
+  localparam int unsigned GROUP_W = $clog2(build_elem_banks(BUILD)) - $clog2(WORDS);
+  // The issue queue holds one chunk more than the fetch queues, so the walker can hand the
+  // fetch stages the chunk after next while the issue stage still holds two.
+  localparam int unsigned FETCH_DEPTH = 2;
+  localparam int unsigned ISSUE_DEPTH = 3;
 
   // Walker
   logic   walk_chunk_valid;
@@ -80,7 +84,7 @@ module czn_opf #(
   logic [2:0]                            chunk_pop_ready;
   logic [2:0][              CHUNK_W-1:0] chunk_pop_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0][$clog2(CHUNK_DEPTH+1)-1:0] chunk_level;
+  logic [2:0][$clog2(ISSUE_DEPTH+1)-1:0] chunk_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign walk_chunk_ready = &chunk_push_ready;
@@ -88,7 +92,7 @@ module czn_opf #(
   for (genvar q = 0; q < 3; q++) begin : g_chunk_queue
     czn_fifo #(
         .WIDTH(CHUNK_W),
-        .DEPTH(CHUNK_DEPTH)
+        .DEPTH(q == 2 ? ISSUE_DEPTH : FETCH_DEPTH)
     ) u_chunk_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -103,26 +107,40 @@ module czn_opf #(
   end
 
   // Fetch stages
-  logic                                                     stage_release;
-  logic      [1:0]                                          a_stage_full;
-  spm_word_t [1:0][     ENTRIES-1:0][CHUNK_BLOCKS-1:0]      a_stage_data;
-  logic      [1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale0;
-  logic      [1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale1;
+  logic                                                             stage_release;
+  logic      [        1:0]                                          a_stage_full;
+  spm_word_t [        1:0][     ENTRIES-1:0][CHUNK_BLOCKS-1:0]      a_stage_data;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale0;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale1;
   // A has no bias row and B no second scale
   /* verilator lint_off UNUSEDSIGNAL */
-  spm_word_t [1:0][  BIAS_WORDS-1:0]                        a_stage_bias;
-  logic      [1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale1;
+  spm_word_t [        1:0][  BIAS_WORDS-1:0]                        a_stage_bias;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [1:0]                                          b_stage_full;
-  spm_word_t [1:0][     ENTRIES-1:0][CHUNK_BLOCKS-1:0]      b_stage_data;
-  logic      [1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale0;
-  spm_word_t [1:0][  BIAS_WORDS-1:0]                        b_stage_bias;
+  logic      [        1:0]                                          b_stage_full;
+  spm_word_t [        1:0][     ENTRIES-1:0][CHUNK_BLOCKS-1:0]      b_stage_data;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale0;
+  spm_word_t [        1:0][  BIAS_WORDS-1:0]                        b_stage_bias;
+
+  // Bank groups of the row requests. B steers clear of the group A shows now, and A of the
+  // group B has been waiting on since the last cycle, which keeps the two free of a loop.
+  logic                                                             a_group_valid;
+  logic      [GROUP_W-1:0]                                          a_group;
+  logic                                                             b_held_valid;
+  logic      [GROUP_W-1:0]                                          b_held_group;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                             a_held_valid;
+  logic      [GROUP_W-1:0]                                          a_held_group;
+  logic                                                             b_group_valid;
+  logic      [GROUP_W-1:0]                                          b_group;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   czn_opf_fetch #(
       .GRID        (GRID),
       .WORDS       (WORDS),
       .CHUNK_BLOCKS(CHUNK_BLOCKS),
-      .SIDE_A      (1'b1)
+      .SIDE_A      (1'b1),
+      .GROUP_W     (GROUP_W)
   ) u_fetch_a (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -135,6 +153,12 @@ module czn_opf #(
       .opf_spm_req_word_en(opf_a_spm_req_word_en),
       .spm_opf_rsp_valid  (spm_opf_a_rsp_valid),
       .spm_opf_rsp_rdata  (spm_opf_a_rsp_rdata),
+      .fetch_group_valid  (a_group_valid),
+      .fetch_group        (a_group),
+      .fetch_held_valid   (a_held_valid),
+      .fetch_held_group   (a_held_group),
+      .other_group_valid  (b_held_valid),
+      .other_group        (b_held_group),
       .stage_release      (stage_release),
       .stage_full         (a_stage_full),
       .stage_data         (a_stage_data),
@@ -147,7 +171,8 @@ module czn_opf #(
       .GRID        (GRID),
       .WORDS       (WORDS),
       .CHUNK_BLOCKS(CHUNK_BLOCKS),
-      .SIDE_A      (1'b0)
+      .SIDE_A      (1'b0),
+      .GROUP_W     (GROUP_W)
   ) u_fetch_b (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -160,6 +185,12 @@ module czn_opf #(
       .opf_spm_req_word_en(opf_b_spm_req_word_en),
       .spm_opf_rsp_valid  (spm_opf_b_rsp_valid),
       .spm_opf_rsp_rdata  (spm_opf_b_rsp_rdata),
+      .fetch_group_valid  (b_group_valid),
+      .fetch_group        (b_group),
+      .fetch_held_valid   (b_held_valid),
+      .fetch_held_group   (b_held_group),
+      .other_group_valid  (a_group_valid),
+      .other_group        (a_group),
       .stage_release      (stage_release),
       .stage_full         (b_stage_full),
       .stage_data         (b_stage_data),

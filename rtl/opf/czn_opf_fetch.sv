@@ -1,13 +1,15 @@
 // Operand fetch for one side of the grid (A rows or B columns). For each chunk command we read
-// the blocks of every valid row, one scratchpad request per aligned group of words, then one
-// scale word per K block, and on B the bias row at the start of a tile. Data lands in one of
-// two staging buffers while the issue stage reads the other. A buffer counts as full once its
-// last response is in, and the issue stage frees it when the chunk has gone to the grid.
+// the blocks of every valid row, one scratchpad request per aligned group of words, and one
+// scale word per K block, and on B the bias row at the start of a tile. Rows are taken from
+// two streams (even and odd rows), and we pick the stream that keeps off the bank group of the
+// other side's request. Data lands in one of two staging buffers while the issue stage reads
+// the other, and a buffer counts as full once its last response is in.
 module czn_opf_fetch #(
     parameter  int unsigned GRID         = 4,
     parameter  int unsigned WORDS        = 4,
     parameter  int unsigned CHUNK_BLOCKS = 4,
     parameter  bit          SIDE_A       = 1'b1,
+    parameter  int unsigned GROUP_W      = 2,
     localparam int unsigned ENTRIES      = 2 * GRID,
     localparam int unsigned BIAS_WORDS   = ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1
 ) (
@@ -25,6 +27,14 @@ module czn_opf_fetch #(
     output logic [WORDS-1:0] opf_spm_req_word_en,
     input logic spm_opf_rsp_valid,
     input czn_pkg::spm_word_t [WORDS-1:0] spm_opf_rsp_rdata,
+    // Bank group of this side's row request, now and as held from the last cycle
+    output logic fetch_group_valid,
+    output logic [GROUP_W-1:0] fetch_group,
+    output logic fetch_held_valid,
+    output logic [GROUP_W-1:0] fetch_held_group,
+    // Bank group the other side is using
+    input logic other_group_valid,
+    input logic [GROUP_W-1:0] other_group,
     input logic stage_release,
     output logic [1:0] stage_full,
     output czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] stage_data,
@@ -72,27 +82,32 @@ module czn_opf_fetch #(
     logic [4:0]         scale_offset;
   } buffer_info_t;
 
-  logic                               started_q;
-  logic                               buffer_q;
-  fetch_phase_e                       phase_q;
-  logic          [         ROW_W-1:0] row_q;
-  logic                               part_q;
-  logic          [       BLOCK_W-1:0] block_q;
-  addr_t                              row_addr_q;
-  addr_t                              scale_addr_q;
-  logic          [               1:0] full_q;
-  logic                               release_buffer_q;
-  buffer_info_t  [               1:0] info_q;
-  request_meta_t [SPM_RD_LATENCY-1:0] meta_q;
+  logic                                    started_q;
+  logic                                    buffer_q;
+  fetch_phase_e                            phase_q;
+  logic          [               1:0][6:0] stream_row_q;
+  addr_t         [               1:0]      stream_addr_q;
+  logic                                    stream_q;
+  logic                                    hold_q;
+  logic          [       GROUP_W-1:0]      group_q;
+  logic                                    group_valid_q;
+  logic                                    part_q;
+  logic          [       BLOCK_W-1:0]      block_q;
+  addr_t                                   scale_addr_q;
+  logic          [               1:0]      full_q;
+  logic          [               1:0]      taken_q;
+  logic                                    release_buffer_q;
+  buffer_info_t  [               1:0]      info_q;
+  request_meta_t [SPM_RD_LATENCY-1:0]      meta_q;
 
   // Chunk facts on this side
-  logic                               half_blocks;
-  logic          [               6:0] rows;
-  addr_t                              first_addr;
-  addr_t                              stride;
-  addr_t                              scale_first_addr;
-  addr_t                              scale_stride;
-  logic                               bias_needed;
+  logic                                    half_blocks;
+  logic          [               6:0]      rows;
+  addr_t                                   first_addr;
+  addr_t                                   stride;
+  addr_t                                   scale_first_addr;
+  addr_t                                   scale_stride;
+  logic                                    bias_needed;
 
   always_comb begin
     if (SIDE_A) begin
@@ -114,23 +129,75 @@ module czn_opf_fetch #(
     end
   end
 
+  // A reads its scales before its rows and B after them. Both sides start a chunk together, and
+  // all K blocks of one side's scales usually sit in one scale bank, so fetching them at the
+  // same time would make one side wait out the other's whole scale phase.
+  localparam fetch_phase_e FIRST_PHASE = SIDE_A ? FETCH_SCALES : FETCH_ROWS;
+
   // The first request of a chunk goes out in the cycle the chunk is taken, so the state
   // registers only take over from the second request on.
-  logic                       first_request;
-  fetch_phase_e               phase;
-  logic         [  ROW_W-1:0] row;
-  logic                       part;
-  logic         [BLOCK_W-1:0] block;
-  addr_t                      row_addr;
-  addr_t                      scale_addr;
+  logic                           first_request;
+  fetch_phase_e                   phase;
+  logic         [      ROW_W-1:0] row;
+  logic                           part;
+  logic         [    BLOCK_W-1:0] block;
+  logic         [SPM_WADDR_W-1:0] row_word;
+  addr_t                          scale_addr;
 
   assign first_request = !started_q;
-  assign phase = first_request ? FETCH_ROWS : phase_q;
-  assign row = first_request ? '0 : row_q;
+  assign phase = first_request ? FIRST_PHASE : phase_q;
   assign part = first_request ? 1'b0 : part_q;
   assign block = first_request ? '0 : block_q;
-  assign row_addr = first_request ? first_addr : row_addr_q;
   assign scale_addr = first_request ? scale_first_addr : scale_addr_q;
+
+  // Row streams
+  // A request that waits for its grant keeps its stream, and so does the second part of a row
+  // that straddles two word groups. Otherwise we alternate, unless the other side sits on the
+  // bank group of the preferred stream and the other stream would miss it.
+  logic  [1:0][        6:0] stream_row;
+  addr_t [1:0]              stream_addr;
+  logic  [1:0]              stream_done;
+  logic  [1:0][GROUP_W-1:0] stream_group;
+  addr_t [1:0]              stream_next;
+  logic                     preferred;
+  logic                     stream;
+  logic                     stream_last;
+
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      stream_row[t]  = first_request ? 7'(t) : stream_row_q[t];
+      stream_addr[t] = stream_addr_q[t];
+      if (first_request) begin
+        stream_addr[t] = (t == 0) ? first_addr : first_addr + stride;
+      end
+      stream_done[t]  = stream_row[t] >= rows;
+      stream_group[t] = stream_addr[t][5+WORD_LOG2+:GROUP_W];
+    end
+
+    // Address two rows on, one adder deep (the first request always takes stream 0)
+    stream_next[0] = (first_request ? first_addr : stream_addr_q[0]) + (stride << 1);
+    stream_next[1] = stream_addr_q[1] + (stride << 1);
+
+    preferred = !stream_q;
+    if (other_group_valid && stream_group[preferred] == other_group
+        && stream_group[!preferred] != other_group) begin
+      preferred = !preferred;
+    end
+
+    if (first_request) begin
+      stream = 1'b0;
+    end else if (hold_q || part_q || stream_done[!stream_q]) begin
+      stream = stream_q;
+    end else if (stream_done[stream_q]) begin
+      stream = !stream_q;
+    end else begin
+      stream = preferred;
+    end
+  end
+
+  assign row = stream_row[stream][ROW_W-1:0];
+  assign row_word = stream_addr[stream][SPM_ADDR_W-1:5];
+  assign stream_last = stream_row[stream] + 7'd2 >= rows && stream_done[!stream];
 
   // Word range of the current request group
   logic [  SPM_WADDR_W-1:0] range_first;
@@ -151,7 +218,7 @@ module czn_opf_fetch #(
       range_first = chunk.bias_addr[SPM_ADDR_W-1:5];
       range_last  = bias_last_word;
     end else begin
-      range_first = row_addr[SPM_ADDR_W-1:5];
+      range_first = row_word;
       range_last  = range_first + SPM_WADDR_W'(row_words) - 1'b1;
     end
     range_split = (range_first >> WORD_LOG2) != (range_last >> WORD_LOG2);
@@ -166,7 +233,7 @@ module czn_opf_fetch #(
   logic          group_done;
   request_meta_t request_meta;
 
-  assign opf_spm_req_valid = started_q || (chunk_valid && !full_q[buffer_q]);
+  assign opf_spm_req_valid = started_q || (chunk_valid && !taken_q[buffer_q]);
   assign request_fire = opf_spm_req_valid && spm_opf_req_ready;
 
   always_comb begin
@@ -198,8 +265,9 @@ module czn_opf_fetch #(
     request_meta.word_en = opf_spm_req_word_en;
 
     unique case (phase)
-      FETCH_ROWS: request_last = 1'b0;
-      FETCH_SCALES: request_last = (block == BLOCK_W'(chunk.blocks - 1'b1)) && !bias_needed;
+      FETCH_ROWS: request_last = SIDE_A && group_done && stream_last;
+      FETCH_SCALES:
+      request_last = !SIDE_A && (block == BLOCK_W'(chunk.blocks - 1'b1)) && !bias_needed;
       default: request_last = group_done;
     endcase
     request_meta.last = request_last;
@@ -207,19 +275,48 @@ module czn_opf_fetch #(
 
   assign chunk_ready = request_fire && request_last;
 
+  // Bank group of the row request, for the other side
+  assign fetch_group_valid = opf_spm_req_valid && phase == FETCH_ROWS;
+  assign fetch_group = opf_spm_req.addr[WORD_LOG2+:GROUP_W];
+
+  // The stream is recorded whenever a request is shown, granted or not, so a waiting request
+  // keeps it and the next one alternates from it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      group_valid_q <= 1'b0;
+      stream_q <= 1'b1;
+    end else begin
+      hold_q <= opf_spm_req_valid && !spm_opf_req_ready;
+      group_valid_q <= fetch_group_valid;
+      if (opf_spm_req_valid) begin
+        stream_q <= (phase == FETCH_ROWS) ? stream : 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (opf_spm_req_valid) begin
+      group_q <= fetch_group;
+    end
+  end
+
+  assign fetch_held_valid = hold_q && group_valid_q;
+  assign fetch_held_group = group_q;
+
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
       buffer_q <= 1'b0;
       phase_q <= FETCH_ROWS;
-      row_q <= '0;
+      stream_row_q <= '0;
       part_q <= 1'b0;
       block_q <= '0;
     end else if (request_fire) begin
       started_q <= !request_last;
       phase_q <= phase;
-      row_q <= row;
+      stream_row_q <= stream_row;
       part_q <= part;
       block_q <= block;
       unique case (phase)
@@ -228,8 +325,8 @@ module czn_opf_fetch #(
             part_q <= 1'b1;
           end else begin
             part_q <= 1'b0;
-            row_q  <= row + 1'b1;
-            if (7'(row) + 7'd1 == rows) begin
+            stream_row_q[stream] <= stream_row[stream] + 7'd2;
+            if (stream_last) begin
               phase_q <= FETCH_SCALES;
             end
           end
@@ -237,7 +334,7 @@ module czn_opf_fetch #(
         FETCH_SCALES: begin
           block_q <= block + 1'b1;
           if (block == BLOCK_W'(chunk.blocks - 1'b1)) begin
-            phase_q <= FETCH_BIAS;
+            phase_q <= SIDE_A ? FETCH_ROWS : FETCH_BIAS;
             part_q  <= 1'b0;
           end
         end
@@ -253,11 +350,11 @@ module czn_opf_fetch #(
 
   always_ff @(posedge clk) begin
     if (request_fire) begin
-      row_addr_q   <= row_addr;
-      scale_addr_q <= scale_addr;
-      if (phase == FETCH_ROWS && group_done) begin
-        row_addr_q <= row_addr + stride;
+      for (int t = 0; t < 2; t++) begin
+        stream_addr_q[t] <= (phase == FETCH_ROWS && group_done && stream == 1'(t)) ? stream_next[t]
+                                                                                  : stream_addr[t];
       end
+      scale_addr_q <= scale_addr;
       if (phase == FETCH_SCALES) begin
         scale_addr_q <= scale_addr + scale_stride;
       end
@@ -385,9 +482,12 @@ module czn_opf_fetch #(
   end
 
   // Buffer state. The issue stage frees buffers in fill order.
+  // A buffer is taken from its last request until its release, so a run of short chunks cannot
+  // start refilling it while its own responses are still on the way.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       full_q <= '0;
+      taken_q <= '0;
       release_buffer_q <= 1'b0;
     end else begin
       for (int b = 0; b < 2; b++) begin
@@ -395,6 +495,11 @@ module czn_opf_fetch #(
           full_q[b] <= 1'b1;
         end else if (stage_release && release_buffer_q == 1'(b)) begin
           full_q[b] <= 1'b0;
+        end
+        if (request_fire && request_last && buffer_q == 1'(b)) begin
+          taken_q[b] <= 1'b1;
+        end else if (stage_release && release_buffer_q == 1'(b)) begin
+          taken_q[b] <= 1'b0;
         end
       end
       if (stage_release) begin

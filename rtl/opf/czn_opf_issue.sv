@@ -1,7 +1,8 @@
 // Grid issue. Once both staging buffers of the head chunk are full it drives, for each K block,
 // the four slots on consecutive cycles (each held four phases in MXINT8 pairs), with rows and
 // columns past M and N forced to zero. A tile's descriptor goes to acc first, and the tile's
-// first block waits for a credit.
+// first block waits for a credit. A chunk never stalls once started, so we hand its buffers
+// back to the fetch stages three cycles before its last issue.
 module czn_opf_issue #(
     parameter int unsigned GRID = 4,
     parameter int unsigned CHUNK_BLOCKS = 4,
@@ -48,6 +49,7 @@ module czn_opf_issue #(
   logic [           1:0] slot_q;
   logic [           1:0] phase_q;
   logic                  pushed_q;
+  logic                  running_q;
   logic [           1:0] credits_q;
   logic [TILE_TAG_W-1:0] tile_tag_q;
 
@@ -61,11 +63,12 @@ module czn_opf_issue #(
   logic                  last_phase;
   logic                  last_slot;
   logic                  last_block;
+  logic                  release_point;
   logic                  tm;
   logic                  tn;
 
   assign int8_pair = chunk.fmt_a == FMT_INT8 || chunk.fmt_b == FMT_INT8;
-  assign head_ready = chunk_valid && a_stage_full[buffer_q] && b_stage_full[buffer_q];
+  assign head_ready = chunk_valid && (running_q || (a_stage_full[buffer_q] && b_stage_full[buffer_q]));
   assign need_tile = chunk.tile_first && !pushed_q;
   assign tile_fire = opf_acc_tile_valid && acc_opf_tile_ready;
   assign tile_first_block = chunk.tile_first && block_q == '0 && slot_q == '0 && phase_q == '0;
@@ -75,7 +78,12 @@ module czn_opf_issue #(
   assign last_slot = slot_q == 2'd3;
   assign last_block = block_q == BLOCK_W'(chunk.blocks - 1'b1);
   assign chunk_ready = issue && last_phase && last_slot && last_block;
-  assign stage_release = chunk_ready;
+
+  // Early release
+  // A fetch request made the cycle after the release writes its buffer at least four cycles
+  // later (the scratchpad read latency), which is after the last read of this chunk.
+  assign release_point = last_block && (int8_pair ? last_slot && phase_q == 2'd0 : slot_q == 2'd0);
+  assign stage_release = issue && release_point;
   assign tm = slot_q[1];
   assign tn = slot_q[0];
 
@@ -111,13 +119,15 @@ module czn_opf_issue #(
       slot_q <= '0;
       phase_q <= '0;
       pushed_q <= 1'b0;
+      running_q <= 1'b0;
       tile_tag_q <= '0;
     end else begin
       if (tile_fire) begin
         pushed_q <= 1'b1;
       end
       if (issue) begin
-        phase_q <= last_phase ? 2'd0 : phase_q + 2'd1;
+        running_q <= !chunk_ready;
+        phase_q   <= last_phase ? 2'd0 : phase_q + 2'd1;
         if (last_phase) begin
           slot_q <= slot_q + 2'd1;
           if (last_slot) begin

@@ -1,0 +1,2 @@
+-f dv/top/tb_large.f
+dv/perf/tb_perf.sv

@@ -1,0 +1,70 @@
+# Utilization runs on the large build, outside CI
+
+PERF_SIZE ?= 256 256 512
+PERF_SEED ?= 1
+PERF_DRAM_TARGET ?= 80
+PERF_SPM_TARGET ?= 95
+PERF_DIR := $(BUILD_DIR)/perf
+
+perf_empty :=
+perf_space := $(perf_empty) $(perf_empty)
+perf_shape := $(subst $(perf_space),x,$(strip $(PERF_SIZE)))
+perf_suffix := $(if $(filter 512x512x512,$(perf_shape)),512,$(perf_shape))
+perf_macs := $(shell echo $$(( $(subst $(perf_space),*,$(strip $(PERF_SIZE))) )))
+
+# A case under dv/tests/cases is used as it is, any other is generated here
+perf_case = $(if $(wildcard dv/tests/cases/$(1)/meta.txt),dv/tests/cases/$(1),$(PERF_DIR)/cases/$(1))
+
+PERF_DRAM_CASE := $(call perf_case,util_mxfp8_$(perf_suffix))
+PERF_SPM_CASE := $(call perf_case,spm_mxfp8_$(perf_suffix))
+PERF_SPM_LOAD_CASE := $(call perf_case,spm_load_mxfp8_$(perf_suffix))
+
+.PHONY: perf perf-dram perf-spm perf-spm-load
+
+perf:
+	@status=0; \
+	for run in perf-dram perf-spm perf-spm-load; do \
+		$(MAKE) --no-print-directory $$run || status=1; \
+	done; \
+	exit $$status
+
+perf-dram: $(PERF_DRAM_CASE)/meta.txt
+	$(call perf_run,dram,$(PERF_DRAM_CASE),$(PERF_DRAM_TARGET))
+
+perf-spm: $(PERF_SPM_CASE)/meta.txt
+	$(call perf_run,spm,$(PERF_SPM_CASE),$(PERF_SPM_TARGET))
+
+perf-spm-load: $(PERF_SPM_LOAD_CASE)/meta.txt
+	$(call perf_run,spm-load,$(PERF_SPM_LOAD_CASE),$(PERF_SPM_TARGET))
+
+$(PERF_DIR)/cases/util_mxfp8_%/meta.txt: dv/model/gen_cases.py
+	@mkdir -p $(PERF_DIR)/cases
+	@echo "perf: generating util_mxfp8_$* from the reference model"
+	$(PYTHON) dv/model/gen_cases.py --out $(PERF_DIR)/cases --only util_mxfp8_$* --perf-size $(PERF_SIZE)
+
+$(PERF_DIR)/cases/spm_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/gen_cases.py
+	@mkdir -p $(PERF_DIR)/cases
+	@echo "perf: generating spm_mxfp8_$* from the reference model"
+	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE)
+
+$(PERF_DIR)/cases/spm_load_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/gen_cases.py
+	@mkdir -p $(PERF_DIR)/cases
+	@echo "perf: generating spm_load_mxfp8_$* from the reference model"
+	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE) --loads-only
+
+# One run: name, case folder, target in percent. It fails on a failed case (the bench's own
+# checks against the model), a missing counter line or a utilization below the target.
+define perf_run
+	@mkdir -p $(PERF_DIR)
+	@echo "perf-$(1): $(2), target $(3)%"
+	@start=$$(date +%s); \
+	$(call SIM_RUN,dv/perf/perf.f,tb_perf,$(PERF_SEED),) +case=$(2) \
+		+perf_target=$(3) +perf_macs=$(perf_macs) > $(PERF_DIR)/$(1).log 2>&1 < /dev/null; \
+	status=$$?; \
+	echo "perf-$(1): simulation took $$(( $$(date +%s) - start )) s, log $(PERF_DIR)/$(1).log"; \
+	grep -E '^(PERF|PASS|FAIL)' $(PERF_DIR)/$(1).log; \
+	if [ $$status -ne 0 ]; then echo "perf-$(1): FAIL (simulator exit $$status)"; exit 1; fi; \
+	grep -Eq '^PASS top_large seed=$(PERF_SEED) checks=[1-9]' $(PERF_DIR)/$(1).log \
+		|| { echo "perf-$(1): FAIL (case did not pass)"; exit 1; }; \
+	grep -q '^PERF PASS' $(PERF_DIR)/$(1).log || { echo "perf-$(1): FAIL"; exit 1; }
+endef
