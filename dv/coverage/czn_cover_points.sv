@@ -1,0 +1,394 @@
+// Cover points of the test plan, bound into the design for coverage builds
+// The monitors import no package, because a bench without the unit's files still compiles
+// them. The bind ports decode the unit's own types in the unit's scope instead. A bind to a
+// module that a bench does not contain is ignored.
+
+module czn_cover_gemm (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        job_fire,
+    input logic [ 2:0] fmt_a,
+    input logic [ 2:0] fmt_b,
+    input logic        out_bf16,
+    input logic        bias_en,
+    input logic [15:0] k
+);
+
+  covergroup gemm_cg;
+    cp_fmt_a: coverpoint fmt_a {
+      bins e4m3 = {0}; bins e5m2 = {1}; bins e2m3 = {2}; bins e3m2 = {3}; bins e2m1 = {4};
+      bins int8 = {5};
+    }
+    cp_fmt_b: coverpoint fmt_b {
+      bins e4m3 = {0}; bins e5m2 = {1}; bins e2m3 = {2}; bins e3m2 = {3}; bins e2m1 = {4};
+      bins int8 = {5};
+    }
+    cp_out: coverpoint out_bf16 {bins fp32 = {0}; bins bf16 = {1};}
+    cp_bias: coverpoint bias_en {bins none = {0}; bins bias = {1};}
+    x_format_pair: cross cp_fmt_a, cp_fmt_b;
+    x_output_bias: cross cp_out, cp_bias;
+  endgroup
+
+  gemm_cg gemm_formats = new;
+
+  always @(posedge clk) begin
+    if (rst_n && job_fire) gemm_formats.sample();
+  end
+
+  // K edges
+  c_gemm_k1 : cover property (@(posedge clk) disable iff (!rst_n) job_fire && k == 16'd1);
+  c_gemm_k32 : cover property (@(posedge clk) disable iff (!rst_n) job_fire && k == 16'd32);
+  c_gemm_k33 : cover property (@(posedge clk) disable iff (!rst_n) job_fire && k == 16'd33);
+
+  // Jobs queued behind a short one, so its tiles run back to back
+  c_gemm_k1_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_fire && k == 16'd1 ##[1:64] job_fire);
+
+endmodule
+
+module czn_cover_dpe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       valid,
+    input logic       dual,
+    input logic [7:0] a_scale0,
+    input logic [7:0] a_scale1,
+    input logic [7:0] b_scale
+);
+
+  logic [8:0] scale_sum;
+
+  assign scale_sum = a_scale0 + b_scale;
+
+  c_dual_distinct_scales :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && dual && a_scale0 != a_scale1);
+
+  // 0xFF is the E8M0 NaN
+  c_nan_scale :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid && (a_scale0 == 8'hFF || b_scale == 8'hFF));
+
+  // Combined scale 2^(a + b - 254) above 2^127 or below the FP32 subnormals
+  c_scale_above_fp32 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid && a_scale0 != 8'hFF && b_scale != 8'hFF && scale_sum > 9'd381);
+  c_scale_below_fp32 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid && a_scale0 != 8'hFF && b_scale != 8'hFF && scale_sum < 9'd105);
+
+endmodule
+
+module czn_cover_sem (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       host_write,
+    input logic       hardware_moves,
+    input logic [7:0] count
+);
+
+  logic same_cycle;
+
+  assign same_cycle = host_write && hardware_moves;
+
+  c_sem_host_delta_at_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) same_cycle && count == 8'd0);
+  c_sem_host_delta_at_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) same_cycle && count == 8'd1);
+  c_sem_host_delta_at_254 :
+  cover property (@(posedge clk) disable iff (!rst_n) same_cycle && count == 8'd254);
+  c_sem_host_delta_at_255 :
+  cover property (@(posedge clk) disable iff (!rst_n) same_cycle && count == 8'd255);
+
+endmodule
+
+module czn_cover_dispatch #(
+    parameter int unsigned RINGS = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [RINGS-1:0] head_valid,
+    input logic [RINGS-1:0] cq_room,
+    input logic [RINGS-1:0] halted,
+    input logic [RINGS-1:0] taken
+);
+
+  logic [RINGS-1:0] full_wait;
+  logic [RINGS-1:0] waited_q;
+
+  assign full_wait = head_valid & ~cq_room & ~halted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else begin
+      waited_q <= (waited_q | full_wait) & ~taken;
+    end
+  end
+
+  // Case C1
+  c_cq_full_wait : cover property (@(posedge clk) disable iff (!rst_n) |full_wait);
+  c_cq_full_release : cover property (@(posedge clk) disable iff (!rst_n) |(waited_q & taken));
+
+endmodule
+
+module czn_cover_cmd (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] error_on_halted,
+    input logic       fetch_error,
+    input logic       fetch_error_behind_wait
+);
+
+  // Case C2
+  c_second_error_before_resume :
+  cover property (@(posedge clk) disable iff (!rst_n) |error_on_halted);
+
+  // Case C3
+  c_fetch_error : cover property (@(posedge clk) disable iff (!rst_n) fetch_error);
+  c_fetch_error_behind_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_error_behind_wait);
+
+endmodule
+
+module czn_cover_cpl #(
+    parameter int unsigned RINGS = 4
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             issue,
+    input logic [      1:0] ring,
+    input logic             slverr,
+    input logic             decerr,
+    input logic             ok
+);
+
+  logic [RINGS-1:0] failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q <= '0;
+    end else if (issue && (slverr || decerr)) begin
+      failed_q[ring] <= 1'b1;
+    end
+  end
+
+  c_job_slverr : cover property (@(posedge clk) disable iff (!rst_n) issue && slverr);
+  c_job_decerr : cover property (@(posedge clk) disable iff (!rst_n) issue && decerr);
+
+  // Reviews R2 and R11
+  c_other_ring_finishes_after_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue && ok && !failed_q[ring] && (failed_q != '0));
+
+endmodule
+
+module czn_cover_axi_reset (
+    input logic clk,
+    input logic rst_n,
+    input logic ar_fire,
+    input logic r_last_fire,
+    input logic w_fire,
+    input logic w_last
+);
+
+  logic [7:0] reads_q;
+  logic       burst_open_q;
+  logic       rst_n_q;
+
+  // The counts are cleared only at the edge after reset is seen, so the cover below still
+  // sees the traffic that the reset cut off.
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (!rst_n) begin
+      reads_q <= '0;
+      burst_open_q <= 1'b0;
+    end else begin
+      reads_q <= reads_q + 8'(ar_fire) - 8'(r_last_fire);
+      if (w_fire) burst_open_q <= !w_last;
+    end
+  end
+
+  // Review R1
+  c_reset_write_open_reads_out :
+  cover property (@(posedge clk) !rst_n && rst_n_q && burst_open_q && reads_q != 8'd0);
+
+endmodule
+
+module czn_cover_store (
+    input logic clk,
+    input logic rst_n,
+    input logic odd_nibble_rejected
+);
+
+  // Review R10
+  c_fp4_store_odd_nibble_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n) odd_nibble_rejected);
+
+endmodule
+
+module czn_cover_pwr (
+    input logic clk,
+    input logic rst_n,
+    input logic request_in_run,
+    input logic register_busy,
+    input logic judge,
+    input logic command_idle,
+    input logic quiet
+);
+
+  // Review R3
+  c_qreq_meets_register_access :
+  cover property (@(posedge clk) disable iff (!rst_n) request_in_run && register_busy);
+
+  // Case C4
+  c_deny_pending_completion :
+  cover property (@(posedge clk) disable iff (!rst_n) judge && !command_idle);
+  c_accept : cover property (@(posedge clk) disable iff (!rst_n) judge && quiet);
+
+endmodule
+
+module czn_cover_spm_arb #(
+    parameter int unsigned PORTS = 10
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             arb_enable,
+    input logic [PORTS-1:0] req_valid,
+    input logic [PORTS-1:0] req_grant,
+    input logic             rmw_held
+);
+
+  localparam int unsigned WAIT_BOUND = 2 * PORTS - 1;
+
+  logic [PORTS-1:0][7:0] wait_q;
+  logic [PORTS-1:0] rmw_seen_q;
+  logic [PORTS-1:0] full_wait;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q[p] <= '0;
+        rmw_seen_q[p] <= 1'b0;
+      end else if (arb_enable && req_valid[p] && !req_grant[p]) begin
+        wait_q[p] <= wait_q[p] + 8'd1;
+        rmw_seen_q[p] <= rmw_seen_q[p] || rmw_held;
+      end else begin
+        wait_q[p] <= '0;
+        rmw_seen_q[p] <= 1'b0;
+      end
+    end
+
+    assign full_wait[p] = req_grant[p] && wait_q[p] == 8'(WAIT_BOUND) && rmw_seen_q[p];
+  end
+
+  // Review R4
+  c_full_wait_behind_rmw : cover property (@(posedge clk) disable iff (!rst_n) |full_wait);
+
+endmodule
+
+// Bindings
+
+// The walker checks a job in the cycle after it takes it, from its registered body
+bind czn_opf_walk czn_cover_gemm u_cover_gemm (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .job_fire(state_q == WALK_CHECK),
+    .fmt_a   (body_q.fmt_a),
+    .fmt_b   (body_q.fmt_b),
+    .out_bf16(body_q.out_bf16),
+    .bias_en (body_q.bias_en),
+    .k       (body_q.k)
+);
+
+bind czn_dpe_engine czn_cover_dpe u_cover_dpe (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .valid   (opf_dpe_ctrl.valid),
+    .dual    (dual_enable),
+    .a_scale0(opf_dpe_a_bus.scale0),
+    .a_scale1(opf_dpe_a_bus.scale1),
+    .b_scale (opf_dpe_b_bus.scale0)
+);
+
+bind czn_cmd_sem czn_cover_sem u_cover_sem (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .host_write    (regs_sem_write_valid),
+    .hardware_moves(hardware[regs_sem_write_index] != $signed(SUM_W'(count_q[regs_sem_write_index]))),
+    .count         (count_q[regs_sem_write_index])
+);
+
+bind czn_cmd_dispatch czn_cover_dispatch #(
+    .RINGS(RINGS)
+) u_cover_dispatch (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .head_valid(fetch_dispatch_valid),
+    .cq_room   (cq_room_q),
+    .halted    (regs_ring_halted),
+    .taken     (taken)
+);
+
+bind czn_cmd czn_cover_cmd u_cover_cmd (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .error_on_halted        (u_regs.error_now & u_regs.halted_q),
+    .fetch_error            (dma_cmd_rd_rsp_valid && dma_cmd_rd_rsp_ready &&
+                             dma_cmd_rd_rsp.resp != czn_pkg::AXI_RESP_OKAY),
+    .fetch_error_behind_wait(dma_cmd_rd_rsp_valid && dma_cmd_rd_rsp_ready &&
+                             dma_cmd_rd_rsp.resp != czn_pkg::AXI_RESP_OKAY &&
+                             fetch_dispatch_valid[dma_cmd_rd_rsp.ring] &&
+                             !regs_ring_halted[dma_cmd_rd_rsp.ring] &&
+                             !dispatch_sem_take[dma_cmd_rd_rsp.ring])
+);
+
+bind czn_cmd_cpl czn_cover_cpl #(
+    .RINGS(RINGS)
+) u_cover_cpl (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .issue (issue_fire),
+    .ring  (issue_q.job.ring),
+    .slverr(issue_status == czn_pkg::STATUS_SLVERR),
+    .decerr(issue_status == czn_pkg::STATUS_DECERR),
+    .ok    (issue_status == czn_pkg::STATUS_OK)
+);
+
+bind czn_dma czn_cover_axi_reset u_cover_axi_reset (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ar_fire    (m_axi_arvalid && m_axi_arready),
+    .r_last_fire(m_axi_rvalid && m_axi_rready && m_axi_rlast),
+    .w_fire     (m_axi_wvalid && m_axi_wready),
+    .w_last     (m_axi_wlast)
+);
+
+bind czn_dma_store czn_cover_store u_cover_store (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .odd_nibble_rejected(dispatch && job_invalid &&
+                         u_decode.body.pack == czn_pkg::PACK_FP4 &&
+                         u_decode.body.dram_bit_offset == 3'd4)
+);
+
+bind czn_pwr czn_cover_pwr u_cover_pwr (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .request_in_run(state_q == czn_pwr_pkg::PWR_RUN && !qreq_n_sync),
+    .register_busy (cmd_pwr_axil_busy),
+    .judge         (judge),
+    .command_idle  (cmd_pwr_idle),
+    .quiet         (quiet)
+);
+
+bind czn_spm_arb czn_cover_spm_arb #(
+    .PORTS(PORTS)
+) u_cover_spm_arb (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .arb_enable(arb_enable),
+    .req_valid (req_valid),
+    .req_grant (req_grant),
+    .rmw_held  (held_q != '0)
+);
