@@ -29,15 +29,29 @@ foreach lib $libs {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 set_design_rules -same_polarity
 
-read_rtl -top $top -ignore_assertions [list_files $file_list]
+read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions [list_files $file_list]
 link_design $top
 read_sdc $sdc_file
 
-synthesize
+# The stages guide the equivalence check and leave the netlist as it is.
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 report_cell_usage
 report_checks -path_count 5
+report_results > $out_dir/results.txt
+
+# Cells and area
+set handle [open $out_dir/results.txt]
+set results [read $handle]
+close $handle
+foreach key {cells registers area} {
+  if {![regexp -line "^$key (\\S+)\$" $results -> figure($key)]} {
+    puts "$top: no $key in the synthesis results"
+    exit 1
+  }
+}
+
 # A design with no timed path would report 1e30, which must not read as met.
 set slack [worst_slack -max]
 if {$slack > 1e29} {
@@ -48,6 +62,9 @@ set verdict [expr {$slack < 0 ? "VIOLATED" : "MET"}]
 set report [open $out_dir/worst_setup_slack.txt w]
 puts $report "$top worst setup slack [format %.1f $slack] ps $verdict"
 close $report
+set summary [open $out_dir/summary.txt w]
+puts $summary "top $top\nslack_ps [format %.1f $slack]\ncells $figure(cells)\nregisters $figure(registers)\narea_um2 $figure(area)\nverdict $verdict"
+close $summary
 puts "$top worst setup slack [format %.1f $slack] ps $verdict"
 if {$slack < 0} {
   exit 1
