@@ -1,4 +1,5 @@
 // Checker bindings of the command unit
+`ifndef SYNTHESIS
 bind czn_cmd_sem czn_cmd_sem_chk u_sem_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -78,3 +79,4 @@ bind czn_cmd_regs czn_cmd_regs_chk u_regs_chk (
     .s_axil_rdata(s_axil_rdata),
     .s_axil_rresp(s_axil_rresp)
 );
+`endif

@@ -1,0 +1,141 @@
+Implementation results
+======================
+
+We implement the block in ASAP7 at one 400 MHz clock (2.5 ns). Synthesis maps
+every unit on its own onto the RVT cells of the slow corner (SS) and the
+fakeram7 SRAM macros, against ``syn/czn_npu.sdc``. Each unit is built with the
+parameters of the small build, which is the default of its top. The tools
+behind each step are listed in ``tools/README.rst``.
+
+Synthesis
+---------
+
+The slack is the synthesis estimate at the slow corner with an ideal clock.
+Cells count every standard cell and macro, and the area includes the macros.
+
+=====  ================  ====================  ==========  =======  =========  ===========
+Unit   Top               Make target           Slack (ps)  Cells    Registers  Area (um2)
+=====  ================  ====================  ==========  =======  =========  ===========
+cmd    ``czn_cmd``       ``make synth-cmd``    59.8        60,876   16,278     9,690.9
+dma    ``czn_dma``       ``make synth-dma``    221.2       99,280   22,681     14,258.8
+spm    ``czn_spm``       ``make synth-spm``    32.3        94,024   18,742     107,782.6
+opf    ``czn_opf``       ``make synth-opf``    109.0       143,336  39,015     21,698.3
+dpe    ``czn_dpe_grid``  ``make synth-dpe``    -205.5      291,445  17,083     35,660.5
+acc    ``czn_acc``       ``make synth-acc``    178.9       200,116  32,299     26,163.1
+qnt    ``czn_qnt``       ``make synth-qnt``    19.7        226,237  60,236     33,407.6
+vpu    ``czn_vpu``       ``make synth-vpu``    -117.5      434,174  74,166     63,367.6
+pwr    ``czn_pwr``       ``make synth-pwr``    1,277.4     113      23         15.7
+=====  ================  ====================  ==========  =======  =========  ===========
+
+Every unit but dpe and vpu meets 400 MHz in synthesis. The dot-product grid
+misses it by 205.5 ps and the vector unit by 117.5 ps, on the paths listed under
+timing cases below. The spm
+area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
+``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
+in the Makefile).
+
+Layout
+------
+
+The small build is far past 40,000 cells as a whole, and so is every unit but
+pwr, so ``make pnr`` lays the block out unit by unit (``PNR_UNITS``). No unit
+is cut down below its small-build size. Each layout runs the stock
+OpenROAD-flow-scripts from ``$FLOW_HOME`` on the synthesized netlist, with one
+config (``syn/pnr/config.mk``) and one SDC (``syn/pnr/layout.sdc``) for all
+units. The flow's own synthesis is skipped.
+
+The layout is timed at two corners:
+
+======  ======================  =======================
+Corner  Cells                   Use
+======  ======================  =======================
+WC      SS, 0.63 V, 100 C       setup and hold
+BC      FF, 0.77 V, 25 C        setup and hold
+======  ======================  =======================
+
+Every port but the clock has a maximum delay of 500 ps and a minimum delay of
+50 ps, on inputs and outputs alike. In ``syn/pnr/layout.sdc`` the ports are
+timed against a virtual clock (``clk_io``) with a source latency of 400 ps. The
+flops beyond a port sit on the same clock tree as the flops inside the unit, so
+without that latency the router pads every input for hold against the whole
+insertion delay of the unit's own tree. Before the clock tree is built, ``clk``
+carries the same 400 ps as an ideal latency, so the port budgets match those of
+synthesis. Note that this latency is the same at both corners, while a real tree
+is faster at BC, so outputs need hold buffers at BC instead.
+
+A unit passes when every signal net with two or more pins has a wire, the
+router's DRC report lists no violation, no setup or hold slack is negative at
+either corner, and the equivalence check proves the routed netlist equal to the
+RTL. ``make layout-<unit>`` runs the layout and these checks and writes
+``build/pnr/<unit>/layout.txt``. ``make eqcheck-<unit>`` proves the routed
+netlist against the RTL, and ``make pnr-<unit>`` does both. ``make pnr`` does
+all units in ``PNR_UNITS``. ``PNR_SDC=syn/czn_npu.sdc`` runs the layout
+against the synthesis constraints instead, where the ports are timed against
+the ideal clock.
+
+Slacks are in picoseconds. Cells count every cell but tap and fill cells, so
+they include the buffers that the router adds for hold.
+
+====  ========================================  ======  ==========  =========  ===  ========  =======  ========  =======  ===========
+Unit  Make target                               Cells   Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence
+====  ========================================  ======  ==========  =========  ===  ========  =======  ========  =======  ===========
+pwr   ``make pnr-pwr``                          233     33.1        0          0    1,013.4   66.8     1,276.4   21.2     proved
+cmd   ``make pnr-cmd``                          89,496  21,462.8    0          0    671.4     72.7     1,167.5   1.6      proved
+pwr   ``make pnr-pwr PNR_SDC=syn/czn_npu.sdc``  143     33.1        0          0    1,271.9   32.0     1,393.2   30.3     proved
+cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095  21,462.8    0          0    687.2     73.1     1,179.0   33.1     proved
+====  ========================================  ======  ==========  =========  ===  ========  =======  ========  =======  ===========
+
+Both units pass with either SDC. With ``syn/pnr/layout.sdc`` cmd needs some
+13,000 more cells, because its outputs are padded for hold at BC, where its
+tree is faster than the fixed 400 ps of ``clk_io``. qnt was laid out with
+``syn/pnr/layout.sdc`` up to detailed routing, which was stopped unfinished.
+After global routing (``make pnr-qnt``, ``5_global_route.rpt``) it had 384.7 ps
+of setup slack and, after hold repair, 25.3 ps of hold slack, both the worst of
+the two corners. Against the synthesis constraints, hold repair after the clock
+tree was at -316 ps over 5,552 endpoints (mostly inputs) when that run was
+stopped.
+
+Timing cases
+------------
+
+A failing path is reported to the unit's designer with its ends, slack and
+logic depth (cells between the ends). The clock is not relaxed for it.
+
+====  ==========================  ================================================  ==========  =====
+Unit  Start point                 End point                                         Slack (ps)  Depth
+====  ==========================  ================================================  ==========  =====
+dpe   ``opf_dpe_ctrl[6]`` (port)  ``g_row[1].g_col[2].u_engine.product_s1[3]``      -205.5      32
+vpu   ``u_issue.instr_q[0]``      ``u_issue.sreg_q[287]``                             -117.5      40
+====  ==========================  ================================================  ==========  =====
+
+The dpe path (``make synth-dpe``) starts after the 500 ps input delay. The
+control port then fans out through a 151-load buffer to all engines before the
+product decode and a row of full adders. Registering ``opf_dpe_ctrl`` in each
+engine, or in each grid row, before it is decoded would take the fan-out off the
+path. An earlier version of ``czn_dpe_engine.sv`` failed by 81.7 ps from
+``ctrl_s2`` to ``sum_s3`` through a ripple chain of 32 full adders, which the
+current carry-select final add no longer shows. The vpu path
+(``make synth-vpu``) stays inside the issue stage, from ``instr_q`` to
+``sreg_q``.
+
+Not run
+-------
+
+These steps of the release check were not run, or did not finish:
+
+* Layout of spm. Both runs were stopped before routing. Against the synthesis
+  constraints, hold repair after the clock tree was still at -394 ps over 3,399
+  endpoints when it was stopped, and with ``syn/pnr/layout.sdc`` the run was
+  stopped in global placement for lack of time. Its macro placement alone took
+  19 minutes on a loaded machine.
+* Detailed routing and the equivalence check of qnt, stopped as described above.
+* Layout of dma, opf, dpe, acc and vpu, for lack of time. dpe and vpu must
+  first meet timing in synthesis.
+* Synthesis of the whole builds (``make synth``), for lack of time. No layout
+  of a whole build was tried, since both are far past 40,000 cells.
+* The top-level test on the synthesized netlist, and its start from unknown
+  values (X) in the simulator with every control output known after reset.
+  Neither has a make target yet.
+* The energy figures of the small build (idle power against busy MXFP8 power,
+  and MXFP4 energy per MAC against MXFP8). They need activity from a simulation
+  of the small build's netlist, which does not exist yet.

@@ -1,0 +1,32 @@
+# Layout settings for one unit or build on ASAP7
+export PLATFORM = asap7
+export DESIGN_NAME ?= $(PNR_TOP)
+export SYNTH_NETLIST_FILES ?= $(PNR_NETLIST)
+export VERILOG_FILES ?= $(PNR_NETLIST)
+export SDC_FILE ?= $(PNR_SDC)
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SRAM macros of the RAM wrapper
+# The fakeram Liberty files are in nanoseconds, so they come after the cells.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+	$(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN ?= 20
+export SETUP_SLACK_MARGIN ?= 0
+
+export NUM_CORES ?= $(shell nproc)
