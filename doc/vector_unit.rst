@@ -512,10 +512,10 @@ instruction.
 
 Vector arithmetic goes through one pipeline of 32 lanes. Each lane is a fused multiply-add of
 nine stages with a selectable rounding precision (24 bits for FP32, 8 for BF16) and an exponent
-offset for the scaled steps. The stages are unpacking, three 24 x 8 partial products beside the
-addend alignment, the product sum, a 103-bit addition in two carry-selected halves, the
-magnitude in two steps, the leading-zero count, normalization and rounding. Add is fma(a, 1.0, b) and multiply is fma(a, b, -0), which give
-the same bits as the separate operations. Min, max, compares, select, broadcasts and BF16 to
+offset for the scaled steps. The stages are unpacking, the partial products reduced to two rows
+beside the addend alignment, the product sum, a 103-bit carry-select addition, the magnitude in
+two steps, the leading-zero count, normalization and rounding. Add is fma(a, 1.0, b) and
+multiply is fma(a, b, -0), which give the same bits as the separate operations. Min, max, compares, select, broadcasts and BF16 to
 FP32 conversion are computed in the first stage and ride along, so every result is written at
 a fixed distance behind its issue and one write port suffices. An instruction that depends on
 a lane result issues eleven cycles after its producer. A BF16 instruction uses the lanes twice,

@@ -40,7 +40,11 @@ def run_row(row, timeout):
     lines = source.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1] != row["old"]:
-        return "not killed (line gone)"
+        # An edit above the line moves it; the row follows its text if that is still unique
+        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if len(matches) != 1:
+            return "not killed (line gone)"
+        number = matches[0]
     lines[number - 1] = row["new"]
     source.write_text("\n".join(lines))
 

@@ -15,7 +15,6 @@ module czn_acc_loop
     output czn_acc_pkg::acc_result_t loop_buffer_result_l4
 );
 
-  localparam int unsigned SHIFT_W = 7;
   localparam int unsigned LZC_W = $clog2(WIN_W + 1);
 
   acc_operand_t operand;
@@ -51,9 +50,10 @@ module czn_acc_loop
   assign acc_sig = {acc_exp_field != 8'd0, acc_value[22:0], {(SIG_W - 24) {1'b0}}};
 
   // Align
-  logic signed  [  EXP_W-1:0] exp_difference;
-  logic signed  [  EXP_W-1:0] exp_reverse;
+  logic         [BOUND_W-1:0] acc_exp_wide;
   logic                       acc_large;
+  logic                       operand_saturated;
+  logic                       acc_saturated;
   logic         [SHIFT_W-1:0] operand_shift;
   logic         [SHIFT_W-1:0] acc_shift;
   logic         [  WIN_W-2:0] operand_shifted;
@@ -67,38 +67,23 @@ module czn_acc_loop
   logic                       valid_l1;
   acc_aligned_t               aligned_l1;
 
-  // Both differences at once, to keep a negation off the shift path
-  /* verilator lint_off PINCONNECTEMPTY */
-  czn_acc_adder #(
-      .WIDTH  (EXP_W),
-      .SEGMENT(5)
-  ) u_exp_difference (
-      .augend   (acc_exp),
-      .addend   (~operand.exp),
-      .carry_in (1'b1),
-      .sum      (exp_difference),
-      .carry_out()
-  );
-
-  czn_acc_adder #(
-      .WIDTH  (EXP_W),
-      .SEGMENT(5)
-  ) u_exp_reverse (
-      .augend   (operand.exp),
-      .addend   (~acc_exp),
-      .carry_in (1'b1),
-      .sum      (exp_reverse),
-      .carry_out()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  // The exponent difference is never formed here. The accumulator's 8-bit
+  // exponent is compared with bounds that the normalize stage prepared from
+  // the block exponent, and each shift takes only the low seven bits of the
+  // difference. Saturation clears the shifted value afterwards, so the compares
+  // stay off the shifter's select.
+  assign acc_exp_wide = BOUND_W'(acc_exp[7:0]);
+  assign acc_large = acc_exp_wide >= operand.align.acc_larger;
+  assign operand_saturated = acc_exp_wide >= operand.align.block_saturated;
+  assign acc_saturated = acc_exp_wide < operand.align.acc_saturated;
 
   // Both operands are shifted, each by its own difference, and the smaller
-  // one is picked last, which keeps the comparison off the shifter's select.
-  assign acc_large = !exp_difference[EXP_W-1];
-  assign operand_shift = (exp_difference[EXP_W-1:SHIFT_W] != '0) ? '1 : exp_difference[SHIFT_W-1:0];
-  assign acc_shift = (exp_reverse[EXP_W-1:SHIFT_W] != '0) ? '1 : exp_reverse[SHIFT_W-1:0];
-  assign operand_shifted = {1'b0, operand.sig, 2'b00} >> operand_shift;
-  assign acc_shifted = {1'b0, acc_sig, 2'b00} >> acc_shift;
+  // one is picked last
+  assign operand_shift = acc_exp[SHIFT_W-1:0] + operand.align.exp_negated;
+  assign acc_shift = operand.exp[SHIFT_W-1:0] - acc_exp[SHIFT_W-1:0];
+  assign operand_shifted = ({1'b0, operand.sig, 2'b00} >> operand_shift)
+      & {(WIN_W - 1) {!operand_saturated}};
+  assign acc_shifted = ({1'b0, acc_sig, 2'b00} >> acc_shift) & {(WIN_W - 1) {!acc_saturated}};
 
   // The sticky bit is set when the lowest one of the smaller operand lands at
   // or below window bit 0. Comparing its position with the shift is quicker
@@ -112,8 +97,8 @@ module czn_acc_loop
 
   assign acc_lowest = (acc_sig == '0) ? '1 : 9'(3 + SIG_W - 24) + 9'(acc_trailing_24);
   assign operand_lowest = 9'(3) + 9'(operand.trailing);
-  assign operand_sticky = operand_lowest <= 9'(operand_shift);
-  assign acc_sticky = acc_lowest <= 9'(acc_shift);
+  assign operand_sticky = operand_lowest <= (operand_saturated ? 9'(WIN_W) : 9'(operand_shift));
+  assign acc_sticky = acc_lowest <= (acc_saturated ? 9'(WIN_W) : 9'(acc_shift));
   assign block_inf = operand.flags.is_inf && !operand.flags.is_nan;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -94,6 +94,28 @@ module czn_acc_norm
   assign zero_n1 = (magnitude_n1.magnitude == '0);
   assign exp_n1 = EXP_W'(magnitude_n1.exp) + EXP_W'(SIG_W - 1 + EXP_BIAS) - EXP_W'(leading_zeros_n1);
 
+  // Alignment terms
+  logic signed      [EXP_W-1:0] block_exp_n1;
+  acc_align_terms_t             align_n1;
+
+  function automatic logic [BOUND_W-1:0] exp_bound(logic signed [EXP_W:0] value);
+    if (value < 0) begin
+      return '0;
+    end else if (value > 256) begin
+      return BOUND_W'(256);
+    end
+    return BOUND_W'(value);
+  endfunction
+
+  assign block_exp_n1 = zero_n1 ? EXP_ZERO_SUM : exp_n1;
+
+  always_comb begin
+    align_n1.acc_larger = exp_bound((EXP_W + 1)'(block_exp_n1));
+    align_n1.block_saturated = exp_bound((EXP_W + 1)'(block_exp_n1) + (EXP_W + 1)'(128));
+    align_n1.acc_saturated = exp_bound((EXP_W + 1)'(block_exp_n1) - (EXP_W + 1)'(127));
+    align_n1.exp_negated = SHIFT_W'(-block_exp_n1);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_n2 <= 1'b0;
@@ -112,7 +134,8 @@ module czn_acc_norm
       end
       operand_n2.flags <= magnitude_n1.flags;
       operand_n2.sign <= magnitude_n1.sign;
-      operand_n2.exp <= zero_n1 ? EXP_ZERO_SUM : exp_n1;
+      operand_n2.exp <= block_exp_n1;
+      operand_n2.align <= align_n1;
       operand_n2.sig <= magnitude_n1.magnitude << leading_zeros_n1;
       operand_n2.trailing <= zero_n1 ? TRAILING_ZERO_SUM : magnitude_n1.trailing + leading_zeros_n1;
     end

@@ -12,6 +12,9 @@ package czn_acc_pkg;
   localparam int unsigned SOURCES = SLOTS + 1;
   localparam int unsigned ROW_W = $clog2(czn_pkg::TILE_ROWS_MAX);
   localparam int unsigned BIT_COUNT_W = $clog2(SIG_W + 1);
+  // Alignment shifts saturate at 127
+  localparam int unsigned SHIFT_W = 7;
+  localparam int unsigned BOUND_W = 9;
   // Trailing-zero count given to a zero sum, past every alignment shift
   localparam logic [BIT_COUNT_W-1:0] TRAILING_ZERO_SUM = '1;
 
@@ -57,12 +60,26 @@ package czn_acc_pkg;
     logic signed [czn_pkg::DPE_EXP_W-1:0] exp;
   } acc_magnitude_t;
 
+  // Alignment terms that depend on the block exponent alone. Each bound is
+  // that exponent plus a constant, clamped to 0..256, so alignment compares
+  // it with the accumulator's 8-bit exponent instead of subtracting.
+  typedef struct packed {
+    // Accumulator is the larger operand at or above this exponent
+    logic [BOUND_W-1:0] acc_larger;
+    // Block shift saturates at or above this exponent
+    logic [BOUND_W-1:0] block_saturated;
+    // Accumulator shift saturates below this exponent
+    logic [BOUND_W-1:0] acc_saturated;
+    logic [SHIFT_W-1:0] exp_negated;
+  } acc_align_terms_t;
+
   // Normalized block sum, exp is the biased weight of sig[SIG_W-1]
   typedef struct packed {
     acc_ctrl_t               ctrl;
     acc_flags_t              flags;
     logic                    sign;
     logic signed [EXP_W-1:0] exp;
+    acc_align_terms_t        align;
     logic [SIG_W-1:0]        sig;
     logic [BIT_COUNT_W-1:0]  trailing;
     logic [SOURCES-1:0]      source;

@@ -406,32 +406,42 @@ module czn_dpe_engine (
     1'b0
   } & carry_keep_s2;
 
-  // A spacer bit between slices passes the carry when the upper slice is active and
-  // absorbs it otherwise, so the whole sum stays one fast adder.
-  localparam int unsigned SPACED_W = DPE_SUM_W + SLICES - 1;
+  // Final add as a carry-select adder of short segments, because synthesis built the plain
+  // sum as one ripple chain. A carry crosses into the next slice only while that slice is
+  // active, so inactive slices stay at zero.
+  localparam int unsigned SEGMENT_W = 8;
+  localparam int unsigned SEGMENTS = (DPE_SUM_W + SEGMENT_W - 1) / SEGMENT_W;
 
-  logic [SPACED_W-1:0] spaced_sum;
-  logic [SPACED_W-1:0] spaced_carry;
-  logic [SPACED_W-1:0] spaced_total;
+  logic [SEGMENTS:0] segment_carry;
 
-  always_comb begin
-    for (int s = 0; s < SLICES; s++) begin
-      for (int b = s * SLICE_W; b < (s + 1) * SLICE_W && b < DPE_SUM_W; b++) begin
-        spaced_sum[b+s]   = final_sum[b];
-        spaced_carry[b+s] = final_carry[b];
-      end
-      if (s > 0) begin
-        spaced_sum[s*SLICE_W+s-1]   = ctrl_s2.slices[s];
-        spaced_carry[s*SLICE_W+s-1] = 1'b0;
-      end
+  assign segment_carry[0] = 1'b0;
+
+  for (genvar s = 0; s < SEGMENTS; s++) begin : g_final
+    localparam int unsigned LOW = s * SEGMENT_W;
+    localparam int unsigned SIZE = (DPE_SUM_W - LOW < SEGMENT_W) ? DPE_SUM_W - LOW : SEGMENT_W;
+
+    logic          carry_in;
+    logic [SIZE:0] sum_without_carry;
+    logic [SIZE:0] sum_with_carry;
+
+    if (LOW % SLICE_W == 0) begin : g_slice_start
+      assign carry_in = segment_carry[s] && ctrl_s2.slices[LOW/SLICE_W];
+    end else begin : g_slice_inner
+      assign carry_in = segment_carry[s];
     end
-    spaced_total = spaced_sum + spaced_carry;
-    for (int s = 0; s < SLICES; s++) begin
-      for (int b = s * SLICE_W; b < (s + 1) * SLICE_W && b < DPE_SUM_W; b++) begin
-        total[b] = spaced_total[b+s];
-      end
-    end
+
+    assign sum_without_carry = {1'b0, final_sum[LOW+:SIZE]} + {1'b0, final_carry[LOW+:SIZE]};
+    assign sum_with_carry = {1'b0, final_sum[LOW+:SIZE]} + {1'b0, final_carry[LOW+:SIZE]}
+        + (SIZE + 1)'(1);
+    assign total[LOW+:SIZE] = carry_in ? sum_with_carry[SIZE-1:0] : sum_without_carry[SIZE-1:0];
+    assign segment_carry[s+1] = carry_in ? sum_with_carry[SIZE] : sum_without_carry[SIZE];
   end
+
+  // The carry out of the top slice is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_top_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_top_carry = segment_carry[SEGMENTS];
 
   // Stage 3 registers
   logic                         valid_s3;

@@ -131,8 +131,9 @@ module czn_vpu_fma
     end
   end
 
-  // Stage 2: partial products and addend alignment
-  logic [2:0][31:0] s2_partial;
+  // Stage 2: partial products in carry-save form and addend alignment
+  logic [47:0] s2_product_sum;
+  logic [47:0] s2_product_carry;
   window_t s2_addend;
   logic s2_subtract;
   logic s2_epsilon;
@@ -146,6 +147,19 @@ module czn_vpu_fma
   window_t aligned_addend;
   logic [SHIFT_W-1:0] addend_right_shift;
   logic [23:0] addend_lost_mask;
+  logic [47:0] product_sum;
+  logic [47:0] product_carry;
+
+  // The product stays in two rows here and the carries resolve in stage 3, because
+  // synthesis gave the partial products of the stage a slow ripple adder.
+  czn_vpu_product_tree #(
+      .WIDTH(24)
+  ) u_product_tree (
+      .multiplicand(s1_a_significand),
+      .multiplier  (s1_b_significand),
+      .sum_row     (product_sum),
+      .carry_row   (product_carry)
+  );
 
   always_comb begin
     addend_right_shift = SHIFT_W'(position_t'(1) - s1_position);
@@ -165,9 +179,8 @@ module czn_vpu_fma
 
   always_ff @(posedge clk) begin
     if (stage_enable[1]) begin
-      for (int unsigned k = 0; k < 3; k++) begin
-        s2_partial[k] <= s1_a_significand * s1_b_significand[8*k+:8];
-      end
+      s2_product_sum <= product_sum;
+      s2_product_carry <= product_carry;
       s2_addend <= s1_subtract ? ~aligned_addend : aligned_addend;
       s2_subtract <= s1_subtract;
       s2_epsilon <= s1_epsilon;
@@ -192,9 +205,20 @@ module czn_vpu_fma
   logic [31:0] s3_special_value;
   logic s3_bf16;
 
+  logic [47:0] product;
+
+  czn_vpu_adder #(
+      .WIDTH  (48),
+      .SEGMENT(8)
+  ) u_product_adder (
+      .augend(s2_product_sum),
+      .addend(s2_product_carry),
+      .sum   (product)
+  );
+
   always_ff @(posedge clk) begin
     if (stage_enable[2]) begin
-      s3_product <= 48'(s2_partial[0]) + (48'(s2_partial[1]) << 8) + (48'(s2_partial[2]) << 16);
+      s3_product <= product;
       s3_addend <= s2_addend;
       s3_subtract <= s2_subtract;
       s3_epsilon <= s2_epsilon;
@@ -207,12 +231,9 @@ module czn_vpu_fma
     end
   end
 
-  // Stage 4: the add, or the two's complement subtract with the addend inverted in stage 2,
-  // in two halves. Its +1 goes into the product window's low bits, which are free, and the
-  // high half is summed for both carries.
-  logic [LOW_W:0] s4_low_sum;
-  logic [HIGH_W:0] s4_high_sum;
-  logic [HIGH_W:0] s4_high_sum_carry;
+  // Stage 4: the add, or the two's complement subtract with the addend inverted in stage 2.
+  // Its +1 goes into the product window's low bits, which are free.
+  logic [WINDOW_W:0] s4_sum;
   logic s4_subtract;
   logic s4_product_sign;
   logic s4_addend_sign;
@@ -222,19 +243,23 @@ module czn_vpu_fma
   logic s4_bf16;
 
   window_t product_window;
-  logic [HIGH_W:0] high_sum;
+  logic [WINDOW_W:0] window_sum;
 
   assign product_window = (window_t'(s3_product) << PRODUCT_OFFSET) |
       window_t'({s3_epsilon & s3_subtract, s3_epsilon ^ s3_subtract});
-  assign high_sum = {1'b0, product_window[WINDOW_W-1:LOW_W]} +
-      {s3_subtract, s3_addend[WINDOW_W-1:LOW_W]};
+
+  czn_vpu_adder #(
+      .WIDTH  (WINDOW_W + 1),
+      .SEGMENT(10)
+  ) u_window_adder (
+      .augend({1'b0, product_window}),
+      .addend({s3_subtract, s3_addend}),
+      .sum   (window_sum)
+  );
 
   always_ff @(posedge clk) begin
     if (stage_enable[3]) begin
-      s4_low_sum <= (LOW_W + 1)'(product_window[LOW_W-1:0]) + (LOW_W + 1)'(s3_addend[LOW_W-1:0]);
-      s4_high_sum <= high_sum;
-      s4_high_sum_carry <= {1'b0, product_window[WINDOW_W-1:LOW_W]} +
-          {s3_subtract, s3_addend[WINDOW_W-1:LOW_W]} + (HIGH_W + 1)'(1);
+      s4_sum <= window_sum;
       s4_subtract <= s3_subtract;
       s4_product_sign <= s3_product_sign;
       s4_addend_sign <= s3_addend_sign;
@@ -245,7 +270,7 @@ module czn_vpu_fma
     end
   end
 
-  // Stage 5: select the high half, then negate a negative result, low half first
+  // Stage 5: negate a negative result, low half first
   logic [LOW_W-1:0] s5_magnitude_low;
   logic s5_low_carry;
   logic [HIGH_W-1:0] s5_high;
@@ -259,8 +284,8 @@ module czn_vpu_fma
   logic [HIGH_W:0] raw_high;
   logic [LOW_W-1:0] raw_low;
 
-  assign raw_high = s4_low_sum[LOW_W] ? s4_high_sum_carry : s4_high_sum;
-  assign raw_low  = s4_low_sum[LOW_W-1:0];
+  assign raw_high = s4_sum[WINDOW_W:LOW_W];
+  assign raw_low  = s4_sum[LOW_W-1:0];
 
   always_ff @(posedge clk) begin
     if (stage_enable[4]) begin

@@ -1,5 +1,7 @@
 rtl/vpu/czn_vpu_pkg.sv
 rtl/vpu/czn_vpu_seed_rom.sv
+rtl/vpu/czn_vpu_adder.sv
+rtl/vpu/czn_vpu_product_tree.sv
 rtl/vpu/czn_vpu_fma.sv
 rtl/vpu/czn_vpu_lane.sv
 rtl/vpu/czn_vpu_prep.sv
