@@ -84,8 +84,9 @@ Cover points
 ------------
 
 Each point must be seen at least once in ``make test``. The table names the run that reaches
-it. Cover points are not yet collected into a coverage database, so today the list is kept by
-reading the tests (see the known-issues list).
+it. ``make coverage`` measures the points through bench-side monitors
+(``dv/coverage/czn_cover_points.sv``, mapped in ``dv/coverage/cover_points``) together with line
+and branch coverage. Its first full run has not completed (see the known-issues list).
 
 .. list-table::
    :header-rows: 1
