@@ -1,7 +1,9 @@
 // Accumulator bench on both builds at once
 module tb_acc;
 
-  localparam int unsigned CYCLE_LIMIT = 400_000;
+  // Passing runs end after 5,100 to 6,000 cycles
+  localparam int unsigned CYCLE_LIMIT = 50_000;
+  localparam int unsigned ERROR_DRAIN = 50;
 
   logic        clk;
   logic        rst_n;
@@ -12,6 +14,7 @@ module tb_acc;
   int unsigned large_checks;
   int unsigned small_errors;
   int unsigned large_errors;
+  int unsigned cycles;
 
   tb_acc_bench #(
       .BUILD(czn_pkg::CZN_BUILD_SMALL)
@@ -52,14 +55,29 @@ module tb_acc;
       $fatal(1, "tb_acc: %0d errors", small_errors + large_errors);
     end
     if (small_checks == 0 || large_checks == 0) $fatal(1, "tb_acc: a build made no checks");
+    $display("tb_acc: both builds finished after %0d cycles", cycles);
     $display("PASS acc seed=%0d checks=%0d", seed, total);
     $finish;
   end
 
   // Watchdog
   initial begin
-    repeat (CYCLE_LIMIT) @(posedge clk);
+    cycles = 0;
+    while (cycles < CYCLE_LIMIT) begin
+      @(posedge clk);
+      cycles++;
+    end
     $fatal(1, "tb_acc: watchdog after %0d cycles", CYCLE_LIMIT);
+  end
+
+  // Stop soon after the first error. A fault that loses a done or a credit
+  // otherwise leaves the bench waiting for the watchdog, which takes far
+  // longer than the run itself.
+  initial begin
+    wait (small_errors + large_errors != 0);
+    repeat (ERROR_DRAIN) @(posedge clk);
+    $fatal(1, "tb_acc: stopped %0d cycles after the first error, %0d errors", ERROR_DRAIN,
+           small_errors + large_errors);
   end
 
 endmodule
