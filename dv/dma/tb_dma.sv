@@ -4,7 +4,9 @@ module tb_dma;
 
   import czn_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  // Passing seeds finish within about 23,000 cycles. We stop a hung run at
+  // 200,000 so that it fails on its own watchdog long before any wall-clock limit.
+  localparam int unsigned WATCHDOG_CYCLES = 200_000;
 
   logic clk;
   int unsigned seed;
@@ -61,6 +63,7 @@ module tb_dma;
         $fatal(1, "tb_dma: watchdog after %0d cycles", WATCHDOG_CYCLES);
       end
     join_any
+    $display("tb_dma: finished after %0d cycles", cycle);
     $display("tb_dma: small build %0d checks, %0d errors", small_checks, small_errors);
     $display("tb_dma: large build %0d checks, %0d errors", large_checks, large_errors);
     if (small_errors != 0 || large_errors != 0) begin

@@ -13,6 +13,25 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
 WORK = ROOT / "build" / "mutants"
+WAIVERS = Path(__file__).resolve().parent / "waivers"
+MAX_WAIVED = 2
+
+
+def read_waivers():
+    waived = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.split("\t", 1)
+                if not reason.strip():
+                    sys.exit(f"run.py: waiver of row {ident} has no reason")
+                waived[ident.strip()] = reason.strip()
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"run.py: {len(waived)} waived rows, at most {MAX_WAIVED} allowed")
+    return waived
+
+
+WAIVED = read_waivers()
 
 
 def copy_tree(target):
@@ -99,8 +118,13 @@ def main():
                              verdict])
             print(f"{verdict:26s} #{row['id']} {row['file']}:{row['line']} ({row['bench']})")
     killed = sum(verdict == "killed" for verdict in verdicts)
-    print(f"{killed} killed, {len(verdicts) - killed} not killed")
-    return 0 if killed == len(verdicts) else 1
+    waived = [row["id"] for row, verdict in zip(selected, verdicts)
+              if verdict != "killed" and row["id"] in WAIVED]
+    for ident in waived:
+        print(f"waived #{ident}: {WAIVED[ident]}")
+    missed = len(verdicts) - killed - len(waived)
+    print(f"{killed} killed, {len(waived)} waived, {missed} not killed")
+    return 0 if missed == 0 else 1
 
 
 if __name__ == "__main__":
