@@ -17,7 +17,7 @@ LINT_UNITS ?= common:czn_fifo common:czn_skid common:czn_ram_sp common:czn_clock
 	common:czn_sync common:czn_reset_sync pwr:czn_pwr spm:czn_spm cmd:czn_cmd qnt:czn_qnt dma:czn_dma dpe:czn_dpe_grid opf:czn_opf vpu:czn_vpu acc:czn_acc
 
 # Units whose rows in dv/mutants/mutants.csv run under "make mutants"
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= cmd dma spm opf dpe acc qnt vpu pwr top
 
 # File lists
 COMMON_LIST := rtl/common/common.f
