@@ -53,7 +53,7 @@ help:
 	@echo "make synth-<unit>      synthesis of one unit, or czn_npu_small / czn_npu_large"
 	@echo "make pnr               layout and equivalence of the units in PNR_UNITS (outside CI)"
 	@echo "make pnr-<unit>        layout, checks and equivalence of one unit"
-	@echo "make eqcheck-<unit>    equivalence of the routed netlist of one unit"
+	@echo "make equiv-<unit>      equivalence of the routed netlist of one unit"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make perf              utilization runs on the large build (outside CI)"
 
@@ -259,7 +259,7 @@ pnr:
 pnr-%: FORCE
 	@status=0; \
 	$(MAKE) --no-print-directory layout-$* || status=1; \
-	$(MAKE) --no-print-directory eqcheck-$* || status=1; \
+	$(MAKE) --no-print-directory equiv-$* || status=1; \
 	exit $$status
 
 # Layout of one unit, then open nets, router DRC and slack at each corner.
@@ -285,7 +285,7 @@ layout-%: $(if $(filter no,$(PNR_RESYNTH)),,synth-%) FORCE
 	@grep -qx 'verdict PASS' $(BUILD_DIR)/pnr/$*/layout.txt
 
 # Equivalence of the routed netlist with the RTL
-eqcheck-%: FORCE
+equiv-%: FORCE
 	@rm -f $(BUILD_DIR)/pnr/$*/equivalence.txt
 	@test -f $(call pnr_results,$*)/6_final.v || { echo "equivalence $*: no routed netlist, run make layout-$*"; exit 1; }
 	@echo "equivalence $*"

@@ -67,7 +67,7 @@ A unit passes when every signal net with two or more pins has a wire, the
 router's DRC report lists no violation, no setup or hold slack is negative at
 either corner, and the equivalence check proves the routed netlist equal to the
 RTL. ``make layout-<unit>`` runs the layout and these checks and writes
-``build/pnr/<unit>/layout.txt``. ``make eqcheck-<unit>`` proves the routed
+``build/pnr/<unit>/layout.txt``. ``make equiv-<unit>`` proves the routed
 netlist against the RTL, and ``make pnr-<unit>`` does both. ``make pnr`` does
 all units in ``PNR_UNITS``. ``PNR_SDC=syn/czn_npu.sdc`` runs the layout
 against the synthesis constraints instead, where the ports are timed against
