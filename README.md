@@ -59,11 +59,11 @@ This is what CI runs (`.ci/run`, which first installs the Python packages into `
 
 | Result | Figure | Make target |
 |---|---|---|
-| Tests: model, 14 unit benches, 22 small-build and 2 large-build top-level cases | all pass except the two known quantizer runs | `make test` |
+| Tests: the model's own tests, 13 benches over their seeds, 22 small-build and 2 large-build top-level cases (70 runs) | 68 pass, the two quantizer seeds are known failures | `make test` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.27% | `make perf-dram PERF_SIZE="512 512 512"` |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 84.93%, missed | `make perf-spm` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
-| Mutants | see [dv/mutants/README.rst](dv/mutants/README.rst) | `make mutants` |
+| Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | see [doc/results.rst](doc/results.rst) | `make synth-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
