@@ -92,7 +92,7 @@ package czn_pkg;
   localparam logic [AXI_ID_W-1:0] AXI_ID_CMD = 4'd1;
 
   typedef enum logic [1:0] {
-    AXI_RESP_OKAY = 2'b00,
+    AXI_RESP_OKAY   = 2'b00,
     AXI_RESP_EXOKAY = 2'b01,
     AXI_RESP_SLVERR = 2'b10,
     AXI_RESP_DECERR = 2'b11
@@ -121,22 +121,22 @@ package czn_pkg;
   typedef logic [JOB_TAG_W-1:0] job_tag_t;
 
   typedef enum logic [2:0] {
-    ENGINE_LOAD = 3'd0,
-    ENGINE_STORE = 3'd1,
-    ENGINE_GEMM = 3'd2,
-    ENGINE_QUANT = 3'd3,
+    ENGINE_LOAD   = 3'd0,
+    ENGINE_STORE  = 3'd1,
+    ENGINE_GEMM   = 3'd2,
+    ENGINE_QUANT  = 3'd3,
     ENGINE_VECTOR = 3'd4
   } engine_e;
 
   // Descriptor opcodes; every other value is invalid
   typedef enum logic [3:0] {
-    OP_LOAD = 4'd1,
-    OP_STORE = 4'd2,
-    OP_GEMM = 4'd3,
-    OP_QUANT = 4'd4,
+    OP_LOAD   = 4'd1,
+    OP_STORE  = 4'd2,
+    OP_GEMM   = 4'd3,
+    OP_QUANT  = 4'd4,
     OP_VECTOR = 4'd5,
-    OP_SYNC = 4'd6,
-    OP_FENCE = 4'd7
+    OP_SYNC   = 4'd6,
+    OP_FENCE  = 4'd7
   } opcode_e;
 
   // Completion status
@@ -167,8 +167,8 @@ package czn_pkg;
   // DMA packing modes
   typedef enum logic [1:0] {
     PACK_NONE = 2'd0,
-    PACK_FP6 = 2'd1,
-    PACK_FP4 = 2'd2
+    PACK_FP6  = 2'd1,
+    PACK_FP4  = 2'd2
   } pack_e;
 
   // Semaphore reference in a descriptor
@@ -401,7 +401,7 @@ package czn_pkg;
     logic                        last;
     logic [TILE_TAG_W-1:0]       tile;
     logic                        nan;
-    logic                        infinite;
+    logic infinite;
     logic                        infinite_neg;
     logic signed [DPE_SUM_W-1:0] total;
     logic signed [DPE_EXP_W-1:0] exp;

@@ -1,16 +1,16 @@
 // Two job-done streams into one, first input first
 module czn_done_merge (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                first_merge_done_valid,
-    output logic                merge_first_done_ready,
-    input  czn_pkg::job_done_t  first_merge_done,
-    input  logic                second_merge_done_valid,
-    output logic                merge_second_done_ready,
-    input  czn_pkg::job_done_t  second_merge_done,
-    output logic                merge_cmd_done_valid,
-    input  logic                cmd_merge_done_ready,
-    output czn_pkg::job_done_t  merge_cmd_done
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               first_merge_done_valid,
+    output logic               merge_first_done_ready,
+    input  czn_pkg::job_done_t first_merge_done,
+    input  logic               second_merge_done_valid,
+    output logic               merge_second_done_ready,
+    input  czn_pkg::job_done_t second_merge_done,
+    output logic               merge_cmd_done_valid,
+    input  logic               cmd_merge_done_ready,
+    output czn_pkg::job_done_t merge_cmd_done
 );
 
   logic               out_valid;

@@ -7,74 +7,74 @@ module czn_npu
 #(
     parameter czn_build_e BUILD = CZN_BUILD_SMALL
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // AXI4-Lite registers
-    input  logic [               AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic [                           2:0] s_axil_awprot,
-    input  logic                                  s_axil_awvalid,
-    output logic                                  s_axil_awready,
-    input  logic [               AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic [             AXIL_DATA_W/8-1:0] s_axil_wstrb,
-    input  logic                                  s_axil_wvalid,
-    output logic                                  s_axil_wready,
-    output logic [                           1:0] s_axil_bresp,
-    output logic                                  s_axil_bvalid,
-    input  logic                                  s_axil_bready,
-    input  logic [               AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  logic [                           2:0] s_axil_arprot,
-    input  logic                                  s_axil_arvalid,
-    output logic                                  s_axil_arready,
-    output logic [               AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [                           1:0] s_axil_rresp,
-    output logic                                  s_axil_rvalid,
-    input  logic                                  s_axil_rready,
+    input  logic [              AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [                          2:0] s_axil_awprot,
+    input  logic                                 s_axil_awvalid,
+    output logic                                 s_axil_awready,
+    input  logic [              AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                                 s_axil_wvalid,
+    output logic                                 s_axil_wready,
+    output logic [                          1:0] s_axil_bresp,
+    output logic                                 s_axil_bvalid,
+    input  logic                                 s_axil_bready,
+    input  logic [              AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [                          2:0] s_axil_arprot,
+    input  logic                                 s_axil_arvalid,
+    output logic                                 s_axil_arready,
+    output logic [              AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [                          1:0] s_axil_rresp,
+    output logic                                 s_axil_rvalid,
+    input  logic                                 s_axil_rready,
     // AXI4 manager
-    output logic [                  AXI_ID_W-1:0] m_axi_awid,
-    output logic [                AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [                 AXI_LEN_W-1:0] m_axi_awlen,
-    output logic [                           2:0] m_axi_awsize,
-    output logic [                           1:0] m_axi_awburst,
-    output logic                                  m_axi_awlock,
-    output logic [                           3:0] m_axi_awcache,
-    output logic [                           2:0] m_axi_awprot,
-    output logic [                           3:0] m_axi_awqos,
-    output logic                                  m_axi_awvalid,
-    input  logic                                  m_axi_awready,
+    output logic [                 AXI_ID_W-1:0] m_axi_awid,
+    output logic [               AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [                AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [                          2:0] m_axi_awsize,
+    output logic [                          1:0] m_axi_awburst,
+    output logic                                 m_axi_awlock,
+    output logic [                          3:0] m_axi_awcache,
+    output logic [                          2:0] m_axi_awprot,
+    output logic [                          3:0] m_axi_awqos,
+    output logic                                 m_axi_awvalid,
+    input  logic                                 m_axi_awready,
     output logic [  build_axi_data_w(BUILD)-1:0] m_axi_wdata,
     output logic [build_axi_data_w(BUILD)/8-1:0] m_axi_wstrb,
-    output logic                                  m_axi_wlast,
-    output logic                                  m_axi_wvalid,
-    input  logic                                  m_axi_wready,
-    input  logic [                  AXI_ID_W-1:0] m_axi_bid,
-    input  logic [                           1:0] m_axi_bresp,
-    input  logic                                  m_axi_bvalid,
-    output logic                                  m_axi_bready,
-    output logic [                  AXI_ID_W-1:0] m_axi_arid,
-    output logic [                AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [                 AXI_LEN_W-1:0] m_axi_arlen,
-    output logic [                           2:0] m_axi_arsize,
-    output logic [                           1:0] m_axi_arburst,
-    output logic                                  m_axi_arlock,
-    output logic [                           3:0] m_axi_arcache,
-    output logic [                           2:0] m_axi_arprot,
-    output logic [                           3:0] m_axi_arqos,
-    output logic                                  m_axi_arvalid,
-    input  logic                                  m_axi_arready,
-    input  logic [                  AXI_ID_W-1:0] m_axi_rid,
+    output logic                                 m_axi_wlast,
+    output logic                                 m_axi_wvalid,
+    input  logic                                 m_axi_wready,
+    input  logic [                 AXI_ID_W-1:0] m_axi_bid,
+    input  logic [                          1:0] m_axi_bresp,
+    input  logic                                 m_axi_bvalid,
+    output logic                                 m_axi_bready,
+    output logic [                 AXI_ID_W-1:0] m_axi_arid,
+    output logic [               AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [                AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [                          2:0] m_axi_arsize,
+    output logic [                          1:0] m_axi_arburst,
+    output logic                                 m_axi_arlock,
+    output logic [                          3:0] m_axi_arcache,
+    output logic [                          2:0] m_axi_arprot,
+    output logic [                          3:0] m_axi_arqos,
+    output logic                                 m_axi_arvalid,
+    input  logic                                 m_axi_arready,
+    input  logic [                 AXI_ID_W-1:0] m_axi_rid,
     input  logic [  build_axi_data_w(BUILD)-1:0] m_axi_rdata,
-    input  logic [                           1:0] m_axi_rresp,
-    input  logic                                  m_axi_rlast,
-    input  logic                                  m_axi_rvalid,
-    output logic                                  m_axi_rready,
+    input  logic [                          1:0] m_axi_rresp,
+    input  logic                                 m_axi_rlast,
+    input  logic                                 m_axi_rvalid,
+    output logic                                 m_axi_rready,
     // Interrupts
-    output logic                                  irq_done,
-    output logic                                  irq_error,
+    output logic                                 irq_done,
+    output logic                                 irq_error,
     // Q-Channel
-    input  logic                                  qreq_n,
-    output logic                                  qaccept_n,
-    output logic                                  qdeny,
-    output logic                                  qactive
+    input  logic                                 qreq_n,
+    output logic                                 qaccept_n,
+    output logic                                 qdeny,
+    output logic                                 qactive
 );
 
   localparam int unsigned GRID = build_grid(BUILD);
@@ -82,171 +82,171 @@ module czn_npu
   localparam int unsigned OPF_WORDS = build_opf_port_words(BUILD);
   localparam int unsigned QNT_WR_WORDS = 1;
 
-  logic                                  rst_n_sync;
+  logic                                            rst_n_sync;
 
   // Gated clocks
-  logic                                  dma_clk;
-  logic                                  spm_clk;
-  logic                                  matrix_clk;
-  logic                                  qnt_clk;
-  logic                                  vpu_clk;
-  logic                                  pwr_dma_clock_enable;
-  logic                                  pwr_spm_clock_enable;
-  logic                                  pwr_matrix_clock_enable;
-  logic                                  pwr_qnt_clock_enable;
-  logic                                  pwr_vpu_clock_enable;
+  logic                                            dma_clk;
+  logic                                            spm_clk;
+  logic                                            matrix_clk;
+  logic                                            qnt_clk;
+  logic                                            vpu_clk;
+  logic                                            pwr_dma_clock_enable;
+  logic                                            pwr_spm_clock_enable;
+  logic                                            pwr_matrix_clock_enable;
+  logic                                            pwr_qnt_clock_enable;
+  logic                                            pwr_vpu_clock_enable;
 
   // Power control
-  logic                                  pwr_cmd_stop;
-  logic                                  pwr_cmd_axil_close;
-  logic                                  cmd_pwr_axil_busy;
-  logic                                  cmd_pwr_idle;
-  logic                                  cmd_pwr_active;
-  logic [                          15:0] pwr_cmd_status;
-  logic                                  s_axil_request;
-  logic                                  cmd_pwr_dma_pending;
-  logic                                  spm_pwr_pending;
-  logic                                  cmd_pwr_matrix_pending;
-  logic                                  cmd_pwr_qnt_pending;
-  logic                                  cmd_pwr_vpu_pending;
+  logic                                            pwr_cmd_stop;
+  logic                                            pwr_cmd_axil_close;
+  logic                                            cmd_pwr_axil_busy;
+  logic                                            cmd_pwr_idle;
+  logic                                            cmd_pwr_active;
+  logic        [              15:0]                pwr_cmd_status;
+  logic                                            s_axil_request;
+  logic                                            cmd_pwr_dma_pending;
+  logic                                            spm_pwr_pending;
+  logic                                            cmd_pwr_matrix_pending;
+  logic                                            cmd_pwr_qnt_pending;
+  logic                                            cmd_pwr_vpu_pending;
 
   // Command port
-  logic                                  cmd_dma_rd_req_valid;
-  logic                                  cmd_dma_rd_req_ready;
-  cmd_rd_req_t                           cmd_dma_rd_req;
-  logic                                  dma_cmd_rd_rsp_valid;
-  logic                                  cmd_dma_rd_rsp_ready;
-  cmd_rd_rsp_t                           dma_cmd_rd_rsp;
-  logic                                  cmd_dma_wr_req_valid;
-  logic                                  cmd_dma_wr_req_ready;
-  cmd_wr_req_t                           cmd_dma_wr_req;
-  logic                                  dma_cmd_wr_rsp_valid;
-  logic                                  cmd_dma_wr_rsp_ready;
-  cmd_wr_rsp_t                           dma_cmd_wr_rsp;
+  logic                                            cmd_dma_rd_req_valid;
+  logic                                            cmd_dma_rd_req_ready;
+  cmd_rd_req_t                                     cmd_dma_rd_req;
+  logic                                            dma_cmd_rd_rsp_valid;
+  logic                                            cmd_dma_rd_rsp_ready;
+  cmd_rd_rsp_t                                     dma_cmd_rd_rsp;
+  logic                                            cmd_dma_wr_req_valid;
+  logic                                            cmd_dma_wr_req_ready;
+  cmd_wr_req_t                                     cmd_dma_wr_req;
+  logic                                            dma_cmd_wr_rsp_valid;
+  logic                                            cmd_dma_wr_rsp_ready;
+  cmd_wr_rsp_t                                     dma_cmd_wr_rsp;
 
   // Jobs and completions
-  logic                                  cmd_load_job_valid;
-  logic                                  load_cmd_job_ready;
-  job_t                                  cmd_load_job;
-  logic                                  cmd_store_job_valid;
-  logic                                  store_cmd_job_ready;
-  job_t                                  cmd_store_job;
-  logic                                  cmd_gemm_job_valid;
-  logic                                  gemm_cmd_job_ready;
-  job_t                                  cmd_gemm_job;
-  logic                                  cmd_quant_job_valid;
-  logic                                  quant_cmd_job_ready;
-  job_t                                  cmd_quant_job;
-  logic                                  cmd_vector_job_valid;
-  logic                                  vector_cmd_job_ready;
-  job_t                                  cmd_vector_job;
-  logic                                  load_cmd_done_valid;
-  logic                                  cmd_load_done_ready;
-  job_done_t                             load_cmd_done;
-  logic                                  store_cmd_done_valid;
-  logic                                  cmd_store_done_ready;
-  job_done_t                             store_cmd_done;
-  logic                                  gemm_cmd_done_valid;
-  logic                                  cmd_gemm_done_ready;
-  job_done_t                             gemm_cmd_done;
-  logic                                  quant_cmd_done_valid;
-  logic                                  cmd_quant_done_ready;
-  job_done_t                             quant_cmd_done;
-  logic                                  vector_cmd_done_valid;
-  logic                                  cmd_vector_done_ready;
-  job_done_t                             vector_cmd_done;
-  logic                                  opf_cmd_done_valid;
-  logic                                  cmd_opf_done_ready;
-  job_done_t                             opf_cmd_done;
-  logic                                  acc_cmd_done_valid;
-  logic                                  cmd_acc_done_ready;
-  job_done_t                             acc_cmd_done;
+  logic                                            cmd_load_job_valid;
+  logic                                            load_cmd_job_ready;
+  job_t                                            cmd_load_job;
+  logic                                            cmd_store_job_valid;
+  logic                                            store_cmd_job_ready;
+  job_t                                            cmd_store_job;
+  logic                                            cmd_gemm_job_valid;
+  logic                                            gemm_cmd_job_ready;
+  job_t                                            cmd_gemm_job;
+  logic                                            cmd_quant_job_valid;
+  logic                                            quant_cmd_job_ready;
+  job_t                                            cmd_quant_job;
+  logic                                            cmd_vector_job_valid;
+  logic                                            vector_cmd_job_ready;
+  job_t                                            cmd_vector_job;
+  logic                                            load_cmd_done_valid;
+  logic                                            cmd_load_done_ready;
+  job_done_t                                       load_cmd_done;
+  logic                                            store_cmd_done_valid;
+  logic                                            cmd_store_done_ready;
+  job_done_t                                       store_cmd_done;
+  logic                                            gemm_cmd_done_valid;
+  logic                                            cmd_gemm_done_ready;
+  job_done_t                                       gemm_cmd_done;
+  logic                                            quant_cmd_done_valid;
+  logic                                            cmd_quant_done_ready;
+  job_done_t                                       quant_cmd_done;
+  logic                                            vector_cmd_done_valid;
+  logic                                            cmd_vector_done_ready;
+  job_done_t                                       vector_cmd_done;
+  logic                                            opf_cmd_done_valid;
+  logic                                            cmd_opf_done_ready;
+  job_done_t                                       opf_cmd_done;
+  logic                                            acc_cmd_done_valid;
+  logic                                            cmd_acc_done_ready;
+  job_done_t                                       acc_cmd_done;
 
   // Activity
-  logic [                           1:0] dma_busy;
-  logic                                  dma_pwr_outstanding;
-  logic                                  spm_busy;
-  logic                                  opf_cmd_busy;
-  logic [                          15:0] opf_cmd_macs;
-  logic                                  dpe_busy;
-  logic                                  acc_busy;
-  logic                                  qnt_busy;
-  logic                                  vpu_busy;
-  logic                                  matrix_busy;
-  logic [                   ENGINES-1:0] engine_cmd_busy;
+  logic        [               1:0]                dma_busy;
+  logic                                            dma_pwr_outstanding;
+  logic                                            spm_busy;
+  logic                                            opf_cmd_busy;
+  logic        [              15:0]                opf_cmd_macs;
+  logic                                            dpe_busy;
+  logic                                            acc_busy;
+  logic                                            qnt_busy;
+  logic                                            vpu_busy;
+  logic                                            matrix_busy;
+  logic        [       ENGINES-1:0]                engine_cmd_busy;
 
   // Scratchpad ports
-  logic                                  dma_wr_spm_req_valid;
-  logic                                  spm_dma_wr_req_ready;
-  spm_cmd_t                              dma_wr_spm_req;
-  logic [                WIDE_WORDS-1:0] dma_wr_spm_req_word_en;
-  spm_word_t [               WIDE_WORDS-1:0] dma_wr_spm_req_wdata;
-  spm_mask_t [               WIDE_WORDS-1:0] dma_wr_spm_req_wmask;
-  logic                                  dma_rd_spm_req_valid;
-  logic                                  spm_dma_rd_req_ready;
-  spm_cmd_t                              dma_rd_spm_req;
-  logic [                WIDE_WORDS-1:0] dma_rd_spm_req_word_en;
-  logic                                  spm_dma_rd_rsp_valid;
-  spm_word_t [               WIDE_WORDS-1:0] spm_dma_rd_rsp_rdata;
-  logic                                  opf_a_spm_req_valid;
-  logic                                  spm_opf_a_req_ready;
-  spm_cmd_t                              opf_a_spm_req;
-  logic [                 OPF_WORDS-1:0] opf_a_spm_req_word_en;
-  logic                                  spm_opf_a_rsp_valid;
-  spm_word_t [                OPF_WORDS-1:0] spm_opf_a_rsp_rdata;
-  logic                                  opf_b_spm_req_valid;
-  logic                                  spm_opf_b_req_ready;
-  spm_cmd_t                              opf_b_spm_req;
-  logic [                 OPF_WORDS-1:0] opf_b_spm_req_word_en;
-  logic                                  spm_opf_b_rsp_valid;
-  spm_word_t [                OPF_WORDS-1:0] spm_opf_b_rsp_rdata;
-  logic                                  acc_wr_spm_req_valid;
-  logic                                  spm_acc_wr_req_ready;
-  spm_cmd_t                              acc_wr_spm_req;
-  logic [                WIDE_WORDS-1:0] acc_wr_spm_req_word_en;
-  spm_word_t [               WIDE_WORDS-1:0] acc_wr_spm_req_wdata;
-  spm_mask_t [               WIDE_WORDS-1:0] acc_wr_spm_req_wmask;
-  logic                                  qnt_rd_spm_req_valid;
-  logic                                  spm_qnt_rd_req_ready;
-  spm_cmd_t                              qnt_rd_spm_req;
-  logic [              QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en;
-  logic                                  spm_qnt_rd_rsp_valid;
-  spm_word_t [             QNT_RD_WORDS-1:0] spm_qnt_rd_rsp_rdata;
-  logic                                  qnt_row_wr_spm_req_valid;
-  logic                                  spm_qnt_row_wr_req_ready;
-  spm_cmd_t                              qnt_row_wr_spm_req;
-  logic [              QNT_WR_WORDS-1:0] qnt_row_wr_spm_req_word_en;
-  spm_word_t [             QNT_WR_WORDS-1:0] qnt_row_wr_spm_req_wdata;
-  spm_mask_t [             QNT_WR_WORDS-1:0] qnt_row_wr_spm_req_wmask;
-  logic                                  qnt_col_wr_spm_req_valid;
-  logic                                  spm_qnt_col_wr_req_ready;
-  spm_cmd_t                              qnt_col_wr_spm_req;
-  logic [              QNT_WR_WORDS-1:0] qnt_col_wr_spm_req_word_en;
-  spm_word_t [             QNT_WR_WORDS-1:0] qnt_col_wr_spm_req_wdata;
-  spm_mask_t [             QNT_WR_WORDS-1:0] qnt_col_wr_spm_req_wmask;
-  logic                                  vpu_rd_spm_req_valid;
-  logic                                  spm_vpu_rd_req_ready;
-  spm_cmd_t                              vpu_rd_spm_req;
-  logic [            VPU_PORT_WORDS-1:0] vpu_rd_spm_req_word_en;
-  logic                                  spm_vpu_rd_rsp_valid;
-  spm_word_t [           VPU_PORT_WORDS-1:0] spm_vpu_rd_rsp_rdata;
-  logic                                  vpu_wr_spm_req_valid;
-  logic                                  spm_vpu_wr_req_ready;
-  spm_cmd_t                              vpu_wr_spm_req;
-  logic [            VPU_PORT_WORDS-1:0] vpu_wr_spm_req_word_en;
-  spm_word_t [           VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wdata;
-  spm_mask_t [           VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wmask;
+  logic                                            dma_wr_spm_req_valid;
+  logic                                            spm_dma_wr_req_ready;
+  spm_cmd_t                                        dma_wr_spm_req;
+  logic        [    WIDE_WORDS-1:0]                dma_wr_spm_req_word_en;
+  spm_word_t   [    WIDE_WORDS-1:0]                dma_wr_spm_req_wdata;
+  spm_mask_t   [    WIDE_WORDS-1:0]                dma_wr_spm_req_wmask;
+  logic                                            dma_rd_spm_req_valid;
+  logic                                            spm_dma_rd_req_ready;
+  spm_cmd_t                                        dma_rd_spm_req;
+  logic        [    WIDE_WORDS-1:0]                dma_rd_spm_req_word_en;
+  logic                                            spm_dma_rd_rsp_valid;
+  spm_word_t   [    WIDE_WORDS-1:0]                spm_dma_rd_rsp_rdata;
+  logic                                            opf_a_spm_req_valid;
+  logic                                            spm_opf_a_req_ready;
+  spm_cmd_t                                        opf_a_spm_req;
+  logic        [     OPF_WORDS-1:0]                opf_a_spm_req_word_en;
+  logic                                            spm_opf_a_rsp_valid;
+  spm_word_t   [     OPF_WORDS-1:0]                spm_opf_a_rsp_rdata;
+  logic                                            opf_b_spm_req_valid;
+  logic                                            spm_opf_b_req_ready;
+  spm_cmd_t                                        opf_b_spm_req;
+  logic        [     OPF_WORDS-1:0]                opf_b_spm_req_word_en;
+  logic                                            spm_opf_b_rsp_valid;
+  spm_word_t   [     OPF_WORDS-1:0]                spm_opf_b_rsp_rdata;
+  logic                                            acc_wr_spm_req_valid;
+  logic                                            spm_acc_wr_req_ready;
+  spm_cmd_t                                        acc_wr_spm_req;
+  logic        [    WIDE_WORDS-1:0]                acc_wr_spm_req_word_en;
+  spm_word_t   [    WIDE_WORDS-1:0]                acc_wr_spm_req_wdata;
+  spm_mask_t   [    WIDE_WORDS-1:0]                acc_wr_spm_req_wmask;
+  logic                                            qnt_rd_spm_req_valid;
+  logic                                            spm_qnt_rd_req_ready;
+  spm_cmd_t                                        qnt_rd_spm_req;
+  logic        [  QNT_RD_WORDS-1:0]                qnt_rd_spm_req_word_en;
+  logic                                            spm_qnt_rd_rsp_valid;
+  spm_word_t   [  QNT_RD_WORDS-1:0]                spm_qnt_rd_rsp_rdata;
+  logic                                            qnt_row_wr_spm_req_valid;
+  logic                                            spm_qnt_row_wr_req_ready;
+  spm_cmd_t                                        qnt_row_wr_spm_req;
+  logic        [  QNT_WR_WORDS-1:0]                qnt_row_wr_spm_req_word_en;
+  spm_word_t   [  QNT_WR_WORDS-1:0]                qnt_row_wr_spm_req_wdata;
+  spm_mask_t   [  QNT_WR_WORDS-1:0]                qnt_row_wr_spm_req_wmask;
+  logic                                            qnt_col_wr_spm_req_valid;
+  logic                                            spm_qnt_col_wr_req_ready;
+  spm_cmd_t                                        qnt_col_wr_spm_req;
+  logic        [  QNT_WR_WORDS-1:0]                qnt_col_wr_spm_req_word_en;
+  spm_word_t   [  QNT_WR_WORDS-1:0]                qnt_col_wr_spm_req_wdata;
+  spm_mask_t   [  QNT_WR_WORDS-1:0]                qnt_col_wr_spm_req_wmask;
+  logic                                            vpu_rd_spm_req_valid;
+  logic                                            spm_vpu_rd_req_ready;
+  spm_cmd_t                                        vpu_rd_spm_req;
+  logic        [VPU_PORT_WORDS-1:0]                vpu_rd_spm_req_word_en;
+  logic                                            spm_vpu_rd_rsp_valid;
+  spm_word_t   [VPU_PORT_WORDS-1:0]                spm_vpu_rd_rsp_rdata;
+  logic                                            vpu_wr_spm_req_valid;
+  logic                                            spm_vpu_wr_req_ready;
+  spm_cmd_t                                        vpu_wr_spm_req;
+  logic        [VPU_PORT_WORDS-1:0]                vpu_wr_spm_req_word_en;
+  spm_word_t   [VPU_PORT_WORDS-1:0]                vpu_wr_spm_req_wdata;
+  spm_mask_t   [VPU_PORT_WORDS-1:0]                vpu_wr_spm_req_wmask;
 
   // Matrix path buses
-  opnd_bus_t [                    GRID-1:0] opf_dpe_a_bus;
-  opnd_bus_t [                    GRID-1:0] opf_dpe_b_bus;
-  grid_ctrl_t                            opf_dpe_ctrl;
-  dpe_result_t [GRID-1:0][GRID-1:0][1:0] dpe_acc_result;
-  logic                                  opf_acc_tile_valid;
-  logic                                  acc_opf_tile_ready;
-  acc_tile_t                             opf_acc_tile;
-  logic [         TILE_COLS_MAX-1:0][31:0] opf_acc_tile_bias;
-  logic                                  acc_opf_credit;
+  opnd_bus_t   [          GRID-1:0]                opf_dpe_a_bus;
+  opnd_bus_t   [          GRID-1:0]                opf_dpe_b_bus;
+  grid_ctrl_t                                      opf_dpe_ctrl;
+  dpe_result_t [          GRID-1:0][GRID-1:0][1:0] dpe_acc_result;
+  logic                                            opf_acc_tile_valid;
+  logic                                            acc_opf_tile_ready;
+  acc_tile_t                                       opf_acc_tile;
+  logic        [ TILE_COLS_MAX-1:0][    31:0]      opf_acc_tile_bias;
+  logic                                            acc_opf_credit;
 
   // Reset
   czn_reset_sync u_reset_sync (
