@@ -271,9 +271,14 @@ Ring r (0 to 3) has its registers at ``0x0100 + 0x40*r``.
 All head, tail and count registers are 16-bit counters that wrap. Descriptor number c of a ring
 is at ``base + 64 * (c mod 2^n)``. The ring holds ``tail - head`` descriptors (modulo 2^16).
 
-* A write of ``RING_TAIL`` is accepted only if ``tail - head`` stays at most 2^n. Otherwise it
-  answers SLVERR and the tail keeps its value. The host must only move the tail forward.
-  Descriptors already prefetched past a tail that was moved back may still run.
+* A write of ``RING_TAIL`` is accepted only if ``tail - head`` stays at most 2^n and the new
+  tail is not behind the ring's fetch count, that is ``(tail - head) >= (fetch - head)``
+  (modulo 2^16), where ``fetch`` is the number of the next descriptor the unit will read. A
+  descriptor whose read has been requested counts as fetched, and the unit requests no read of
+  a ring while a write of its tail is being judged. Otherwise the write answers SLVERR and the
+  tail keeps its value. A tail can therefore move back only over descriptors that have not been
+  read, and no descriptor past an accepted tail ever runs. The fetch count is not a register:
+  it is at most two past the head of the ring and never past the tail.
 * ``RING_BASE_*``, ``RING_SIZE`` and ``CQ_BASE_*`` may be written only while the ring is empty
   (tail equal to head, nothing of the ring dispatched or waiting for its record, and no
   descriptor read of the ring outstanding). Otherwise the write answers SLVERR.

@@ -96,10 +96,6 @@ Weaknesses found by review and analysis
 
    * - Area
      - Weakness
-   * - Ring tail
-     - A tail moved backwards is accepted while ``tail - head`` stays within the ring, and
-       descriptors already prefetched past the new tail may still run. Software must only move
-       the tail forward.
    * - Interleaved read data
      - The DRAM model never interleaves R beats of different IDs, so the DMA's handling of
        interleaved read data is untested.

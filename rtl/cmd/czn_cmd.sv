@@ -108,6 +108,8 @@ module czn_cmd
   logic [RINGS-1:0] fetch_dispatch_valid;
   logic [RINGS-1:0] fetch_ring_caught_up;
   logic [RINGS-1:0] fetch_ring_idle;
+  ring_ptr_t [RINGS-1:0] fetch_ring_count;
+  logic [RINGS-1:0] regs_ring_tail_hold;
   desc_t [RINGS-1:0] fetch_dispatch_desc;
   desc_info_t [RINGS-1:0] fetch_dispatch_info;
   sem_op_t [RINGS-1:0] fetch_ring_wait0;
@@ -270,7 +272,9 @@ module czn_cmd
       .dispatch_ring_head(dispatch_ring_head),
       .cpl_ring_cq_tail(cpl_ring_cq_tail),
       .fetch_ring_idle(fetch_ring_idle),
+      .fetch_ring_count(fetch_ring_count),
       .regs_ring_flush(regs_ring_flush),
+      .regs_ring_tail_hold(regs_ring_tail_hold),
       .dispatch_regs_fail_valid(dispatch_regs_fail_valid),
       .dispatch_regs_fail_ring(dispatch_regs_fail_ring),
       .dispatch_regs_fail_index(dispatch_regs_fail_index),
@@ -306,6 +310,7 @@ module czn_cmd
       .regs_ring_base(regs_ring_base),
       .regs_ring_size(regs_ring_size),
       .regs_ring_tail(regs_ring_tail),
+      .regs_ring_tail_hold(regs_ring_tail_hold),
       .regs_ring_aborting(regs_ring_aborting),
       .dispatch_ring_head(dispatch_ring_head),
       .regs_ring_flush(regs_ring_flush),
@@ -320,6 +325,7 @@ module czn_cmd
       .fetch_dispatch_valid(fetch_dispatch_valid),
       .fetch_ring_caught_up(fetch_ring_caught_up),
       .fetch_ring_idle(fetch_ring_idle),
+      .fetch_ring_count(fetch_ring_count),
       .fetch_dispatch_desc(fetch_dispatch_desc),
       .fetch_dispatch_info(fetch_dispatch_info),
       .fetch_ring_wait0(fetch_ring_wait0),

@@ -14,6 +14,7 @@ module czn_cmd_fetch
     input  logic        [RINGS-1:0][AXI_ADDR_W-1:0] regs_ring_base,
     input  ring_size_t  [RINGS-1:0]                 regs_ring_size,
     input  ring_ptr_t   [RINGS-1:0]                 regs_ring_tail,
+    input  logic        [RINGS-1:0]                 regs_ring_tail_hold,
     input  logic        [RINGS-1:0]                 regs_ring_aborting,
     input  ring_ptr_t   [RINGS-1:0]                 dispatch_ring_head,
     input  logic        [RINGS-1:0]                 regs_ring_flush,
@@ -28,6 +29,7 @@ module czn_cmd_fetch
     output logic        [RINGS-1:0]                 fetch_dispatch_valid,
     output logic        [RINGS-1:0]                 fetch_ring_caught_up,
     output logic        [RINGS-1:0]                 fetch_ring_idle,
+    output ring_ptr_t   [RINGS-1:0]                 fetch_ring_count,
     output desc_t       [RINGS-1:0]                 fetch_dispatch_desc,
     output desc_info_t  [RINGS-1:0]                 fetch_dispatch_info,
     output sem_op_t     [RINGS-1:0]                 fetch_ring_wait0,
@@ -113,13 +115,15 @@ module czn_cmd_fetch
   endfunction
 
   // Ring eligibility
+  // A ring makes no request while a write of its tail is being judged, because the write is
+  // checked against the fetch count and must not race a request that moves it.
   // The counts ahead of the head are kept in flops so that the pick does not wait for a 16-bit
   // subtract from the head. Each ring's next address is formed before the pick for the same
   // reason.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       caught_up[r] = (ahead_q[r] == '0);
-      want[r] = cmd_live && !pwr_cmd_stop && !regs_ring_aborting[r] &&
+      want[r] = cmd_live && !pwr_cmd_stop && !regs_ring_aborting[r] && !regs_ring_tail_hold[r] &&
           (ahead_q[r] < AHEAD_W'(SLOTS)) && (fetch_count_q[r] != regs_ring_tail[r]);
       ring_addr[r] = regs_ring_base[r] +
           AXI_ADDR_W'({fetch_count_q[r] & ring_mask(regs_ring_size[r]), 6'b0});
@@ -162,6 +166,7 @@ module czn_cmd_fetch
     end
   end
 
+  assign fetch_ring_count = fetch_count_q;
   assign cmd_dma_rd_req_valid = request_valid_q;
   assign cmd_dma_rd_req = request_q;
   assign dma_cmd_rd_rsp_ready = cmd_live;

@@ -53,7 +53,9 @@ module czn_cmd_regs
     input  ring_ptr_t  [        RINGS-1:0]                  dispatch_ring_head,
     input  ring_ptr_t  [        RINGS-1:0]                  cpl_ring_cq_tail,
     input  logic       [        RINGS-1:0]                  fetch_ring_idle,
+    input  ring_ptr_t  [        RINGS-1:0]                  fetch_ring_count,
     output logic       [        RINGS-1:0]                  regs_ring_flush,
+    output logic       [        RINGS-1:0]                  regs_ring_tail_hold,
     input  logic                                            dispatch_regs_fail_valid,
     input  ring_idx_t                                       dispatch_regs_fail_ring,
     input  ring_ptr_t                                       dispatch_regs_fail_index,
@@ -265,6 +267,8 @@ module czn_cmd_regs
           (cpl_ring_cq_tail[r] == dispatch_ring_head[r]);
       ring_quiet[r] = ring_empty[r] && fetch_ring_idle[r];
       regs_ring_flush[r] = (write_base_lo || write_base_hi || write_size) && (wring == RING_W'(r));
+      regs_ring_tail_hold[r] = aw_held_q && w_held_q && (wring == RING_W'(r)) &&
+          (aw_addr_q[AXIL_ADDR_W-1:8] == RING_PAGE) && (woffset == RING_TAIL);
     end
   end
 
@@ -329,7 +333,9 @@ module czn_cmd_regs
             write_size = write_ok;
           end
           RING_TAIL: begin
-            write_ok = ({1'b0, new_ptr - dispatch_ring_head[wring]} <= ring_entries(size_q[wring]));
+            write_ok = ({1'b0, new_ptr - dispatch_ring_head[wring]} <= ring_entries(size_q[wring])) &&
+                ((new_ptr - dispatch_ring_head[wring]) >=
+                 (fetch_ring_count[wring] - dispatch_ring_head[wring]));
             write_tail = write_ok;
           end
           RING_CQ_BASE_LO: begin
