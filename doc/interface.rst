@@ -742,6 +742,12 @@ waits, a read-modify-write (a write with a partial byte mask) is not granted on 
 next port in turn is requesting, and the pointer moves on only when the top port is granted or
 has no request. Read data returns exactly four cycles after the grant.
 
+The two quantizer write ports carry one element word and, beside it, an optional whole scale
+word with its own address in the scale store. The arbiter sees the element bank and the scale
+bank as one set, so both words are granted in the same cycle. The quantizer sends each tile's
+scale word beside one of that tile's blocks (the last row block, or the first column block), so
+a tile costs its write port exactly one cycle per block.
+
 A port therefore waits at most 19 cycles (with its request valid and not granted) and is
 granted at the latest in the 20th cycle of its request. The bound is 2 x 10 - 1: a port with a
 request is granted by its second cycle as the top port, because a read-modify-write holds a bank

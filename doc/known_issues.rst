@@ -15,11 +15,6 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``make test-qnt``, BF16 source on both axes
-     - The quantizer runs at 0.979 source word pairs per cycle against the read-limited target
-       of 1 (design-review R9). A BF16 tile is read in 32 cycles but needs 66 one-word writes
-       (32 row blocks, 32 column blocks, two scale words) on the two one-word write ports, so
-       the steady-state limit is 32/33. FP32 sources and single-axis jobs reach 1.0.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
      - 84.93% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
        With loads alone (``make perf-spm-load``) the figure is 95.20%. The DMA ports rank ahead

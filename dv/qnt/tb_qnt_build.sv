@@ -39,12 +39,18 @@ module tb_qnt_build
   logic [0:0] qnt_row_wr_spm_req_word_en;
   spm_word_t [0:0] qnt_row_wr_spm_req_wdata;
   spm_mask_t [0:0] qnt_row_wr_spm_req_wmask;
+  logic qnt_row_wr_spm_req_scale_en;
+  spm_waddr_t qnt_row_wr_spm_req_scale_addr;
+  spm_word_t qnt_row_wr_spm_req_scale_wdata;
   logic qnt_col_wr_spm_req_valid;
   logic spm_qnt_col_wr_req_ready;
   spm_cmd_t qnt_col_wr_spm_req;
   logic [0:0] qnt_col_wr_spm_req_word_en;
   spm_word_t [0:0] qnt_col_wr_spm_req_wdata;
   spm_mask_t [0:0] qnt_col_wr_spm_req_wmask;
+  logic qnt_col_wr_spm_req_scale_en;
+  spm_waddr_t qnt_col_wr_spm_req_scale_addr;
+  spm_word_t qnt_col_wr_spm_req_scale_wdata;
   logic qnt_busy;
 
   czn_qnt #(
@@ -70,12 +76,18 @@ module tb_qnt_build
       .qnt_row_wr_spm_req_word_en(qnt_row_wr_spm_req_word_en),
       .qnt_row_wr_spm_req_wdata  (qnt_row_wr_spm_req_wdata),
       .qnt_row_wr_spm_req_wmask  (qnt_row_wr_spm_req_wmask),
+      .qnt_row_wr_spm_req_scale_en(qnt_row_wr_spm_req_scale_en),
+      .qnt_row_wr_spm_req_scale_addr(qnt_row_wr_spm_req_scale_addr),
+      .qnt_row_wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
       .qnt_col_wr_spm_req_valid  (qnt_col_wr_spm_req_valid),
       .spm_qnt_col_wr_req_ready  (spm_qnt_col_wr_req_ready),
       .qnt_col_wr_spm_req        (qnt_col_wr_spm_req),
       .qnt_col_wr_spm_req_word_en(qnt_col_wr_spm_req_word_en),
       .qnt_col_wr_spm_req_wdata  (qnt_col_wr_spm_req_wdata),
       .qnt_col_wr_spm_req_wmask  (qnt_col_wr_spm_req_wmask),
+      .qnt_col_wr_spm_req_scale_en(qnt_col_wr_spm_req_scale_en),
+      .qnt_col_wr_spm_req_scale_addr(qnt_col_wr_spm_req_scale_addr),
+      .qnt_col_wr_spm_req_scale_wdata(qnt_col_wr_spm_req_scale_wdata),
       .qnt_busy                  (qnt_busy)
   );
 
@@ -182,10 +194,26 @@ module tb_qnt_build
       if (qnt_row_wr_spm_req_valid && spm_qnt_row_wr_req_ready) begin
         apply_write("row", qnt_row_wr_spm_req, qnt_row_wr_spm_req_word_en,
                     qnt_row_wr_spm_req_wdata[0], qnt_row_wr_spm_req_wmask[0]);
+        check((canonical(qnt_row_wr_spm_req.addr) & SCALE_FLAG) == 0,
+              "row port: element word addressed in the scale store");
+        if (qnt_row_wr_spm_req_scale_en) begin
+          check((canonical(qnt_row_wr_spm_req_scale_addr) & SCALE_FLAG) != 0,
+                "row port: scale word addressed in the element store");
+          apply_write("row scale", '{write: 1'b1, addr: qnt_row_wr_spm_req_scale_addr}, 1'b1,
+                      qnt_row_wr_spm_req_scale_wdata, '1);
+        end
       end
       if (qnt_col_wr_spm_req_valid && spm_qnt_col_wr_req_ready) begin
         apply_write("col", qnt_col_wr_spm_req, qnt_col_wr_spm_req_word_en,
                     qnt_col_wr_spm_req_wdata[0], qnt_col_wr_spm_req_wmask[0]);
+        check((canonical(qnt_col_wr_spm_req.addr) & SCALE_FLAG) == 0,
+              "col port: element word addressed in the scale store");
+        if (qnt_col_wr_spm_req_scale_en) begin
+          check((canonical(qnt_col_wr_spm_req_scale_addr) & SCALE_FLAG) != 0,
+                "col port: scale word addressed in the element store");
+          apply_write("col scale", '{write: 1'b1, addr: qnt_col_wr_spm_req_scale_addr}, 1'b1,
+                      qnt_col_wr_spm_req_scale_wdata, '1);
+        end
       end
     end
   end

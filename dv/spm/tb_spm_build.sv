@@ -76,6 +76,9 @@ module tb_spm_build #(
   logic [PORTS-1:0][MAX_WORDS-1:0] word_en;
   spm_word_t [PORTS-1:0][MAX_WORDS-1:0] wdata;
   spm_mask_t [PORTS-1:0][MAX_WORDS-1:0] wmask;
+  logic [PORTS-1:0] scale_en;
+  logic [PORTS-1:0][15:0] scale_addr;
+  spm_word_t [PORTS-1:0] scale_wdata;
   logic [PORTS-1:0] rsp_valid;
   spm_word_t [PORTS-1:0][MAX_WORDS-1:0] rsp_rdata;
   logic busy;
@@ -103,6 +106,7 @@ module tb_spm_build #(
   int unsigned idle_percent[PORTS];
   int unsigned scale_percent;
   int unsigned hot_rows;
+  int unsigned scale_side_writes;
 
   // Device under test
   czn_spm #(
@@ -152,12 +156,18 @@ module tb_spm_build #(
       .qnt_row_wr_spm_req_word_en(word_en[6][0:0]),
       .qnt_row_wr_spm_req_wdata  (wdata[6][0:0]),
       .qnt_row_wr_spm_req_wmask  (wmask[6][0:0]),
+      .qnt_row_wr_spm_req_scale_en(scale_en[6]),
+      .qnt_row_wr_spm_req_scale_addr(spm_waddr_t'(scale_addr[6])),
+      .qnt_row_wr_spm_req_scale_wdata(scale_wdata[6]),
       .qnt_col_wr_spm_req_valid  (valid[7]),
       .spm_qnt_col_wr_req_ready  (ready[7]),
       .qnt_col_wr_spm_req        (req[7]),
       .qnt_col_wr_spm_req_word_en(word_en[7][0:0]),
       .qnt_col_wr_spm_req_wdata  (wdata[7][0:0]),
       .qnt_col_wr_spm_req_wmask  (wmask[7][0:0]),
+      .qnt_col_wr_spm_req_scale_en(scale_en[7]),
+      .qnt_col_wr_spm_req_scale_addr(spm_waddr_t'(scale_addr[7])),
+      .qnt_col_wr_spm_req_scale_wdata(scale_wdata[7]),
       .vpu_rd_spm_req_valid      (valid[8]),
       .spm_vpu_rd_req_ready      (ready[8]),
       .vpu_rd_spm_req            (req[8]),
@@ -242,12 +252,16 @@ module tb_spm_build #(
       end else if (!valid[p] || ready[p]) begin
         logic issue;
         logic [15:0] addr;
+        logic side;
+        logic [15:0] side_addr;
         logic [MAX_WORDS-1:0] en;
         spm_word_t [MAX_WORDS-1:0] data;
         spm_mask_t [MAX_WORDS-1:0] mask;
 
         issue = 1'b0;
         addr = '0;
+        side = 1'b0;
+        side_addr = '0;
         en = '0;
         for (int i = 0; i < MAX_WORDS; i++) begin
           data[i] = draw_word(p);
@@ -284,6 +298,11 @@ module tb_spm_build #(
               if (draw(p, 8) != 0) begin
                 en |= MAX_WORDS'(1) << draw(p, WORDS[p]);
               end
+              // The quantizer write ports may carry a whole scale word beside the element word
+              if ((p == 6 || p == 7) && draw(p, 100) < 3 * scale_percent) begin
+                side = 1'b1;
+                side_addr = draw_scale_addr(p, (phase == PHASE_HOT) ? 8 : SCALE_WORDS);
+              end
             end
           end
 
@@ -318,6 +337,9 @@ module tb_spm_build #(
         word_en[p] <= en;
         wdata[p] <= IS_WRITE[p] ? data : '0;
         wmask[p] <= IS_WRITE[p] ? mask : '0;
+        scale_en[p] <= side;
+        scale_addr[p] <= side_addr;
+        scale_wdata[p] <= draw_word(p);
       end
     end
   end
@@ -445,6 +467,14 @@ module tb_spm_build #(
                 merge_partials++;
               end
             end
+          end
+          if (scale_en[p]) begin
+            int unsigned index;
+            index = scale_index(scale_addr[p]);
+            scale_mem[index] = scale_wdata[p];
+            scale_known[index] = '1;
+            recent.push_back('{cycle, 1'b1, index, '1});
+            scale_side_writes++;
           end
         end
       end
@@ -594,6 +624,11 @@ module tb_spm_build #(
     end
     $display("tb_spm %s: merge test top grants %0d, top max wait %0d, partial writes %0d",
              LARGE ? "large" : "small", merge_top_grants, merge_top_wait_max, merge_partials);
+    $display("tb_spm %s: %0d scale words written beside element words", LARGE ? "large" : "small",
+             scale_side_writes);
+    if (scale_side_writes == 0) begin
+      fail("no scale word was written beside an element word");
+    end
     if (merge_partials == 0) begin
       fail("merge test issued no partial writes");
     end

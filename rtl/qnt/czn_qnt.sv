@@ -36,6 +36,9 @@ module czn_qnt
     output logic      [             0:0] qnt_row_wr_spm_req_word_en,
     output spm_word_t [             0:0] qnt_row_wr_spm_req_wdata,
     output spm_mask_t [             0:0] qnt_row_wr_spm_req_wmask,
+    output logic                         qnt_row_wr_spm_req_scale_en,
+    output spm_waddr_t                   qnt_row_wr_spm_req_scale_addr,
+    output spm_word_t                    qnt_row_wr_spm_req_scale_wdata,
     // Column output
     output logic                         qnt_col_wr_spm_req_valid,
     input  logic                         spm_qnt_col_wr_req_ready,
@@ -43,6 +46,9 @@ module czn_qnt
     output logic      [             0:0] qnt_col_wr_spm_req_word_en,
     output spm_word_t [             0:0] qnt_col_wr_spm_req_wdata,
     output spm_mask_t [             0:0] qnt_col_wr_spm_req_wmask,
+    output logic                         qnt_col_wr_spm_req_scale_en,
+    output spm_waddr_t                   qnt_col_wr_spm_req_scale_addr,
+    output spm_word_t                    qnt_col_wr_spm_req_scale_wdata,
     output logic                         qnt_busy
 );
 
@@ -232,8 +238,6 @@ module czn_qnt
   );
 
   czn_qnt_writer u_writer (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
       .row_valid                 (rows_valid),
       .row_ready                 (rows_ready),
       .row_block                 (rows_block),
@@ -250,12 +254,18 @@ module czn_qnt
       .qnt_row_wr_spm_req_word_en(qnt_row_wr_spm_req_word_en),
       .qnt_row_wr_spm_req_wdata  (qnt_row_wr_spm_req_wdata),
       .qnt_row_wr_spm_req_wmask  (qnt_row_wr_spm_req_wmask),
+      .qnt_row_wr_spm_req_scale_en(qnt_row_wr_spm_req_scale_en),
+      .qnt_row_wr_spm_req_scale_addr(qnt_row_wr_spm_req_scale_addr),
+      .qnt_row_wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
       .qnt_col_wr_spm_req_valid  (qnt_col_wr_spm_req_valid),
       .spm_qnt_col_wr_req_ready  (spm_qnt_col_wr_req_ready),
       .qnt_col_wr_spm_req        (qnt_col_wr_spm_req),
       .qnt_col_wr_spm_req_word_en(qnt_col_wr_spm_req_word_en),
       .qnt_col_wr_spm_req_wdata  (qnt_col_wr_spm_req_wdata),
-      .qnt_col_wr_spm_req_wmask  (qnt_col_wr_spm_req_wmask)
+      .qnt_col_wr_spm_req_wmask  (qnt_col_wr_spm_req_wmask),
+      .qnt_col_wr_spm_req_scale_en(qnt_col_wr_spm_req_scale_en),
+      .qnt_col_wr_spm_req_scale_addr(qnt_col_wr_spm_req_scale_addr),
+      .qnt_col_wr_spm_req_scale_wdata(qnt_col_wr_spm_req_scale_wdata)
   );
 
 endmodule

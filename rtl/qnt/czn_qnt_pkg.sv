@@ -72,15 +72,14 @@ package czn_qnt_pkg;
     spm_waddr_t col_scale_waddr;
   } qnt_tag_t;
 
-  // One element block for a write port. A block with has_scale is followed by
-  // the next scale word of its queue, which goes out on the other port when
-  // the job writes one axis only. job_end marks the last block of a job.
+  // One element block for a write port. A block with has_scale goes out
+  // together with the next scale word of its queue. job_end marks the last
+  // block of a job.
   typedef struct packed {
     spm_waddr_t waddr;
     spm_word_t  data;
     spm_mask_t  mask;
     logic       has_scale;
-    logic       scale_elsewhere;
     logic       job_end;
   } qnt_block_t;
 

@@ -31,7 +31,6 @@ module czn_qnt_rows
     index_t     row;
     logic       tile_end;
     logic       job_end;
-    logic       scale_elsewhere;
     spm_waddr_t block_waddr;
     spm_waddr_t scale_waddr;
   } row_meta_t;
@@ -118,7 +117,6 @@ module czn_qnt_rows
       r1_meta_q.row <= lanes_tag.row;
       r1_meta_q.tile_end <= lanes_tag.tile_end;
       r1_meta_q.job_end <= lanes_tag.job_end;
-      r1_meta_q.scale_elsewhere <= !lanes_tag.mode.col_en;
       r1_meta_q.block_waddr <= lanes_tag.row_place.waddr;
       r1_meta_q.scale_waddr <= lanes_tag.row_scale_waddr;
       if (lanes_tag.mode.src_bf16) begin
@@ -171,7 +169,6 @@ module czn_qnt_rows
     push_block.data = block_data;
     push_block.mask = block_mask;
     push_block.has_scale = block_meta.tile_end;
-    push_block.scale_elsewhere = block_meta.scale_elsewhere;
     push_block.job_end = block_meta.job_end;
     push_scale.waddr = block_meta.scale_waddr;
     push_scale.data = scale_word;

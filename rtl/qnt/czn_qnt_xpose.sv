@@ -31,7 +31,6 @@ module czn_qnt_xpose
   typedef struct packed {
     elem_fmt_e  fmt;
     spm_waddr_t stride_words;
-    logic       scale_elsewhere;
     logic       job_end;
     count_t     rows;
     count_t     cols;
@@ -42,7 +41,6 @@ module czn_qnt_xpose
   typedef struct packed {
     spm_waddr_t block_waddr;
     logic       has_scale;
-    logic       scale_elsewhere;
     logic       job_end;
     spm_waddr_t scale_waddr;
     spm_word_t  scale_data;
@@ -130,7 +128,6 @@ module czn_qnt_xpose
     if (lanes_fire && lanes_tag.tile_end) begin
       info_q[load_sel_q].fmt <= lanes_tag.mode.fmt;
       info_q[load_sel_q].stride_words <= lanes_tag.mode.col_stride_words;
-      info_q[load_sel_q].scale_elsewhere <= !lanes_tag.mode.row_en;
       info_q[load_sel_q].job_end <= lanes_tag.job_end;
       info_q[load_sel_q].rows <= lanes_tag.rows;
       info_q[load_sel_q].cols <= lanes_tag.cols;
@@ -206,7 +203,6 @@ module czn_qnt_xpose
       c0_max_q <= col_max_q[read_sel_q][read_col_q];
       c0_upper_q <= read_info.col_place.upper;
       c0_fmt_q <= read_info.fmt;
-      c0_meta_q.scale_elsewhere <= read_info.scale_elsewhere;
       c0_meta_q.job_end <= read_info.job_end && read_last;
       c0_meta_q.block_waddr <= read_waddr;
       c0_meta_q.has_scale <= (read_col_q == '0);
@@ -239,7 +235,6 @@ module czn_qnt_xpose
     push_block.data = block_data;
     push_block.mask = block_mask;
     push_block.has_scale = block_meta.has_scale;
-    push_block.scale_elsewhere = block_meta.scale_elsewhere;
     push_block.job_end = block_meta.job_end;
     push_scale.waddr = block_meta.scale_waddr;
     push_scale.data = block_meta.scale_data;

@@ -3,6 +3,8 @@
 // request flows through a capture stage, the bank input registers and the RAM,
 // so read data returns exactly SPM_RD_LATENCY cycles after the grant. Partial
 // writes are merged inside the bank, which the arbiter then keeps for a cycle.
+// The quantizer write ports carry a whole scale word beside their element word,
+// and the arbiter sees both as one set of banks.
 module czn_spm #(
     parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
     localparam int unsigned WIDE_WORDS = czn_pkg::build_wide_port_words(BUILD),
@@ -62,6 +64,9 @@ module czn_spm #(
     input logic [QNT_WR_WORDS-1:0] qnt_row_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [QNT_WR_WORDS-1:0] qnt_row_wr_spm_req_wdata,
     input czn_pkg::spm_mask_t [QNT_WR_WORDS-1:0] qnt_row_wr_spm_req_wmask,
+    input logic qnt_row_wr_spm_req_scale_en,
+    input czn_pkg::spm_waddr_t qnt_row_wr_spm_req_scale_addr,
+    input czn_pkg::spm_word_t qnt_row_wr_spm_req_scale_wdata,
     // Quantizer column output
     input logic qnt_col_wr_spm_req_valid,
     output logic spm_qnt_col_wr_req_ready,
@@ -69,6 +74,9 @@ module czn_spm #(
     input logic [QNT_WR_WORDS-1:0] qnt_col_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [QNT_WR_WORDS-1:0] qnt_col_wr_spm_req_wdata,
     input czn_pkg::spm_mask_t [QNT_WR_WORDS-1:0] qnt_col_wr_spm_req_wmask,
+    input logic qnt_col_wr_spm_req_scale_en,
+    input czn_pkg::spm_waddr_t qnt_col_wr_spm_req_scale_addr,
+    input czn_pkg::spm_word_t qnt_col_wr_spm_req_scale_wdata,
     // Vector loads
     input logic vpu_rd_spm_req_valid,
     output logic spm_vpu_rd_req_ready,
@@ -127,6 +135,16 @@ module czn_spm #(
 
   localparam logic [SPM_PORTS-1:0] WRITE_PORTS = write_port_mask();
 
+  function automatic logic [SPM_PORTS-1:0] scale_side_port_mask();
+    logic [SPM_PORTS-1:0] mask;
+    mask = '0;
+    mask[SPM_PORT_QNT_ROW_WR] = 1'b1;
+    mask[SPM_PORT_QNT_COL_WR] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [SPM_PORTS-1:0] SCALE_SIDE_PORTS = scale_side_port_mask();
+
   // Word of a port that a bank serves: word 0 for the scale banks
   function automatic int unsigned bank_word(spm_port_e port, int unsigned bank);
     return (bank < ELEM_BANKS) ? bank % port_words(port) : 0;
@@ -142,6 +160,15 @@ module czn_spm #(
   logic [SPM_PORTS-1:0][BANKS-1:0] port_banks;
   logic [SPM_PORTS-1:0][BANKS-1:0] port_rmw_banks;
   logic [SPM_PORTS-1:0][ROW_W-1:0] port_row;
+  logic [SPM_PORTS-1:0][BANKS-1:0] port_elem_banks;
+  // Only the quantizer write ports have a scale side, so the other entries are constant
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SPM_PORTS-1:0] port_scale_en;
+  spm_cmd_t [SPM_PORTS-1:0] port_scale_req;
+  spm_word_t [SPM_PORTS-1:0] port_scale_wdata;
+  logic [SPM_PORTS-1:0][BANKS-1:0] port_scale_banks;
+  logic [SPM_PORTS-1:0][ROW_W-1:0] port_scale_row;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [BANKS-1:0] arb_held_banks;
 
   logic [SPM_PORTS-1:0] valid_s1;
@@ -150,6 +177,9 @@ module czn_spm #(
   logic [SPM_PORTS-1:0][ROW_W-1:0] row_s1;
   spm_word_t [SPM_PORTS-1:0][MAX_WORDS-1:0] wdata_s1;
   spm_mask_t [SPM_PORTS-1:0][MAX_WORDS-1:0] wmask_s1;
+  logic [SPM_PORTS-1:0][BANKS-1:0] scale_banks_s1;
+  logic [SPM_PORTS-1:0][ROW_W-1:0] scale_row_s1;
+  spm_word_t [SPM_PORTS-1:0] scale_wdata_s1;
 
   logic [BANKS-1:0] bank_busy;
   spm_word_t [BANKS-1:0] bank_rdata_s3;
@@ -224,6 +254,9 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_QNT_ROW_WR] = MAX_WORDS'(qnt_row_wr_spm_req_word_en);
   assign port_wdata[SPM_PORT_QNT_ROW_WR] = PORT_DATA_W'(qnt_row_wr_spm_req_wdata);
   assign port_wmask[SPM_PORT_QNT_ROW_WR] = PORT_MASK_W'(qnt_row_wr_spm_req_wmask);
+  assign port_scale_en[SPM_PORT_QNT_ROW_WR] = qnt_row_wr_spm_req_scale_en;
+  assign port_scale_req[SPM_PORT_QNT_ROW_WR] = '{write: 1'b1, addr: qnt_row_wr_spm_req_scale_addr};
+  assign port_scale_wdata[SPM_PORT_QNT_ROW_WR] = qnt_row_wr_spm_req_scale_wdata;
   assign spm_qnt_row_wr_req_ready = port_grant[SPM_PORT_QNT_ROW_WR];
 
   // Quantizer column output
@@ -232,6 +265,9 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_QNT_COL_WR] = MAX_WORDS'(qnt_col_wr_spm_req_word_en);
   assign port_wdata[SPM_PORT_QNT_COL_WR] = PORT_DATA_W'(qnt_col_wr_spm_req_wdata);
   assign port_wmask[SPM_PORT_QNT_COL_WR] = PORT_MASK_W'(qnt_col_wr_spm_req_wmask);
+  assign port_scale_en[SPM_PORT_QNT_COL_WR] = qnt_col_wr_spm_req_scale_en;
+  assign port_scale_req[SPM_PORT_QNT_COL_WR] = '{write: 1'b1, addr: qnt_col_wr_spm_req_scale_addr};
+  assign port_scale_wdata[SPM_PORT_QNT_COL_WR] = qnt_col_wr_spm_req_scale_wdata;
   assign spm_qnt_col_wr_req_ready = port_grant[SPM_PORT_QNT_COL_WR];
 
   // Vector loads
@@ -273,10 +309,38 @@ module czn_spm #(
         .req          (port_req[p]),
         .req_word_en  (port_word_en[p][WORDS-1:0]),
         .req_wmask    (port_wmask[p][WORDS-1:0]),
-        .req_banks    (port_banks[p]),
+        .req_banks    (port_elem_banks[p]),
         .req_rmw_banks(port_rmw_banks[p]),
         .req_row      (port_row[p])
     );
+
+    // A scale word beside the element word is always whole, so it never needs a merge
+    if (SCALE_SIDE_PORTS[p]) begin : g_scale_side
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [BANKS-1:0] scale_rmw_banks;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      czn_spm_decode #(
+          .BUILD(BUILD),
+          .WORDS(1),
+          .WRITE(1'b1)
+      ) u_scale_decode (
+          .req          (port_scale_req[p]),
+          .req_word_en  (port_scale_en[p]),
+          .req_wmask    ('1),
+          .req_banks    (port_scale_banks[p]),
+          .req_rmw_banks(scale_rmw_banks),
+          .req_row      (port_scale_row[p])
+      );
+    end else begin : g_no_scale_side
+      assign port_scale_en[p] = 1'b0;
+      assign port_scale_req[p] = '0;
+      assign port_scale_wdata[p] = '0;
+      assign port_scale_banks[p] = '0;
+      assign port_scale_row[p] = '0;
+    end
+
+    assign port_banks[p] = port_elem_banks[p] | port_scale_banks[p];
   end
 
   // Arbiter
@@ -324,6 +388,20 @@ module czn_spm #(
       assign wdata_s1[p] = '0;
       assign wmask_s1[p] = '0;
     end
+
+    if (SCALE_SIDE_PORTS[p]) begin : g_scale_side
+      always_ff @(posedge clk) begin
+        if (port_grant[p]) begin
+          scale_banks_s1[p] <= port_scale_banks[p];
+          scale_row_s1[p] <= port_scale_row[p];
+          scale_wdata_s1[p] <= port_scale_wdata[p];
+        end
+      end
+    end else begin : g_no_scale_side
+      assign scale_banks_s1[p] = '0;
+      assign scale_row_s1[p] = '0;
+      assign scale_wdata_s1[p] = '0;
+    end
   end
 
   // Bank crossbar and banks
@@ -350,9 +428,15 @@ module czn_spm #(
           access = 1'b1;
           write |= WRITE_PORTS[p];
           rmw |= rmw_banks_s1[p][b];
-          row |= row_s1[p];
-          wdata |= wdata_s1[p][bank_word(spm_port_e'(p), b)];
-          wmask |= wmask_s1[p][bank_word(spm_port_e'(p), b)];
+          if (scale_banks_s1[p][b]) begin
+            row |= scale_row_s1[p];
+            wdata |= scale_wdata_s1[p];
+            wmask |= '1;
+          end else begin
+            row |= row_s1[p];
+            wdata |= wdata_s1[p][bank_word(spm_port_e'(p), b)];
+            wmask |= wmask_s1[p][bank_word(spm_port_e'(p), b)];
+          end
         end
       end
     end

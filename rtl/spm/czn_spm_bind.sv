@@ -19,6 +19,7 @@ bind czn_spm_arb czn_spm_arb_chk #(
 bind czn_spm czn_spm_chk #(
     .PORTS      (czn_pkg::SPM_PORTS),
     .MAX_WORDS  (MAX_WORDS),
+    .BANKS      (BANKS),
     .WRITE_PORTS(WRITE_PORTS)
 ) u_spm_chk (
     .clk         (clk),
@@ -29,6 +30,11 @@ bind czn_spm czn_spm_chk #(
     .port_word_en(port_word_en),
     .port_wdata  (port_wdata),
     .port_wmask  (port_wmask),
+    .port_scale_en(port_scale_en),
+    .port_scale_req(port_scale_req),
+    .port_scale_wdata(port_scale_wdata),
+    .port_elem_banks(port_elem_banks),
+    .port_scale_banks(port_scale_banks),
     .rsp_valid   (rsp_valid_s4)
 );
 

@@ -2,6 +2,7 @@
 module czn_spm_chk #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
     parameter int unsigned MAX_WORDS = 4,
+    parameter int unsigned BANKS = 20,
     parameter logic [PORTS-1:0] WRITE_PORTS = '0
 ) (
     input logic                                          clk,
@@ -12,6 +13,11 @@ module czn_spm_chk #(
     input logic               [PORTS-1:0][MAX_WORDS-1:0] port_word_en,
     input czn_pkg::spm_word_t [PORTS-1:0][MAX_WORDS-1:0] port_wdata,
     input czn_pkg::spm_mask_t [PORTS-1:0][MAX_WORDS-1:0] port_wmask,
+    input logic               [PORTS-1:0]                port_scale_en,
+    input czn_pkg::spm_cmd_t  [PORTS-1:0]                port_scale_req,
+    input czn_pkg::spm_word_t [PORTS-1:0]                port_scale_wdata,
+    input logic               [PORTS-1:0][    BANKS-1:0] port_elem_banks,
+    input logic               [PORTS-1:0][    BANKS-1:0] port_scale_banks,
     input logic               [PORTS-1:0]                rsp_valid
 );
 
@@ -44,8 +50,22 @@ module czn_spm_chk #(
         port_wdata[p]
     ) && $stable(
         port_wmask[p]
+    ) && $stable(
+        port_scale_en[p]
+    ) && $stable(
+        port_scale_req[p]
+    ) && $stable(
+        port_scale_wdata[p]
     ))
     else $error("czn_spm: port %0d dropped or changed a request before its grant", p);
+
+    // A scale word beside an element word lies in the scale store, on banks of its own
+    a_scale_side :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_valid[p] && port_scale_en[p] |->
+        port_scale_req[p].addr[czn_pkg::SPM_WADDR_W-1] && !port_req[p].addr[czn_pkg::SPM_WADDR_W-1] &&
+        ((port_elem_banks[p] & port_scale_banks[p]) == '0))
+    else $error("czn_spm: port %0d scale word overlaps its element word", p);
 
     a_direction :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -218,12 +218,18 @@ module czn_npu
   logic        [  QNT_WR_WORDS-1:0]                qnt_row_wr_spm_req_word_en;
   spm_word_t   [  QNT_WR_WORDS-1:0]                qnt_row_wr_spm_req_wdata;
   spm_mask_t   [  QNT_WR_WORDS-1:0]                qnt_row_wr_spm_req_wmask;
+  logic                                            qnt_row_wr_spm_req_scale_en;
+  spm_waddr_t                                      qnt_row_wr_spm_req_scale_addr;
+  spm_word_t                                       qnt_row_wr_spm_req_scale_wdata;
   logic                                            qnt_col_wr_spm_req_valid;
   logic                                            spm_qnt_col_wr_req_ready;
   spm_cmd_t                                        qnt_col_wr_spm_req;
   logic        [  QNT_WR_WORDS-1:0]                qnt_col_wr_spm_req_word_en;
   spm_word_t   [  QNT_WR_WORDS-1:0]                qnt_col_wr_spm_req_wdata;
   spm_mask_t   [  QNT_WR_WORDS-1:0]                qnt_col_wr_spm_req_wmask;
+  logic                                            qnt_col_wr_spm_req_scale_en;
+  spm_waddr_t                                      qnt_col_wr_spm_req_scale_addr;
+  spm_word_t                                       qnt_col_wr_spm_req_scale_wdata;
   logic                                            vpu_rd_spm_req_valid;
   logic                                            spm_vpu_rd_req_ready;
   spm_cmd_t                                        vpu_rd_spm_req;
@@ -560,12 +566,18 @@ module czn_npu
       .qnt_row_wr_spm_req_word_en(qnt_row_wr_spm_req_word_en),
       .qnt_row_wr_spm_req_wdata  (qnt_row_wr_spm_req_wdata),
       .qnt_row_wr_spm_req_wmask  (qnt_row_wr_spm_req_wmask),
+      .qnt_row_wr_spm_req_scale_en(qnt_row_wr_spm_req_scale_en),
+      .qnt_row_wr_spm_req_scale_addr(qnt_row_wr_spm_req_scale_addr),
+      .qnt_row_wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
       .qnt_col_wr_spm_req_valid  (qnt_col_wr_spm_req_valid),
       .spm_qnt_col_wr_req_ready  (spm_qnt_col_wr_req_ready),
       .qnt_col_wr_spm_req        (qnt_col_wr_spm_req),
       .qnt_col_wr_spm_req_word_en(qnt_col_wr_spm_req_word_en),
       .qnt_col_wr_spm_req_wdata  (qnt_col_wr_spm_req_wdata),
       .qnt_col_wr_spm_req_wmask  (qnt_col_wr_spm_req_wmask),
+      .qnt_col_wr_spm_req_scale_en(qnt_col_wr_spm_req_scale_en),
+      .qnt_col_wr_spm_req_scale_addr(qnt_col_wr_spm_req_scale_addr),
+      .qnt_col_wr_spm_req_scale_wdata(qnt_col_wr_spm_req_scale_wdata),
       .vpu_rd_spm_req_valid      (vpu_rd_spm_req_valid),
       .spm_vpu_rd_req_ready      (spm_vpu_rd_req_ready),
       .vpu_rd_spm_req            (vpu_rd_spm_req),
@@ -693,12 +705,18 @@ module czn_npu
       .qnt_row_wr_spm_req_word_en(qnt_row_wr_spm_req_word_en),
       .qnt_row_wr_spm_req_wdata  (qnt_row_wr_spm_req_wdata),
       .qnt_row_wr_spm_req_wmask  (qnt_row_wr_spm_req_wmask),
+      .qnt_row_wr_spm_req_scale_en(qnt_row_wr_spm_req_scale_en),
+      .qnt_row_wr_spm_req_scale_addr(qnt_row_wr_spm_req_scale_addr),
+      .qnt_row_wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
       .qnt_col_wr_spm_req_valid  (qnt_col_wr_spm_req_valid),
       .spm_qnt_col_wr_req_ready  (spm_qnt_col_wr_req_ready),
       .qnt_col_wr_spm_req        (qnt_col_wr_spm_req),
       .qnt_col_wr_spm_req_word_en(qnt_col_wr_spm_req_word_en),
       .qnt_col_wr_spm_req_wdata  (qnt_col_wr_spm_req_wdata),
       .qnt_col_wr_spm_req_wmask  (qnt_col_wr_spm_req_wmask),
+      .qnt_col_wr_spm_req_scale_en(qnt_col_wr_spm_req_scale_en),
+      .qnt_col_wr_spm_req_scale_addr(qnt_col_wr_spm_req_scale_addr),
+      .qnt_col_wr_spm_req_scale_wdata(qnt_col_wr_spm_req_scale_wdata),
       .qnt_busy                  (qnt_busy)
   );
 
