@@ -255,7 +255,10 @@ module czn_spm #(
   assign port_wdata[SPM_PORT_QNT_ROW_WR] = PORT_DATA_W'(qnt_row_wr_spm_req_wdata);
   assign port_wmask[SPM_PORT_QNT_ROW_WR] = PORT_MASK_W'(qnt_row_wr_spm_req_wmask);
   assign port_scale_en[SPM_PORT_QNT_ROW_WR] = qnt_row_wr_spm_req_scale_en;
-  assign port_scale_req[SPM_PORT_QNT_ROW_WR] = '{write: 1'b1, addr: qnt_row_wr_spm_req_scale_addr};
+  assign port_scale_req[SPM_PORT_QNT_ROW_WR] = '{
+          write: 1'b1,
+          addr: qnt_row_wr_spm_req_scale_addr
+      };
   assign port_scale_wdata[SPM_PORT_QNT_ROW_WR] = qnt_row_wr_spm_req_scale_wdata;
   assign spm_qnt_row_wr_req_ready = port_grant[SPM_PORT_QNT_ROW_WR];
 
@@ -266,7 +269,10 @@ module czn_spm #(
   assign port_wdata[SPM_PORT_QNT_COL_WR] = PORT_DATA_W'(qnt_col_wr_spm_req_wdata);
   assign port_wmask[SPM_PORT_QNT_COL_WR] = PORT_MASK_W'(qnt_col_wr_spm_req_wmask);
   assign port_scale_en[SPM_PORT_QNT_COL_WR] = qnt_col_wr_spm_req_scale_en;
-  assign port_scale_req[SPM_PORT_QNT_COL_WR] = '{write: 1'b1, addr: qnt_col_wr_spm_req_scale_addr};
+  assign port_scale_req[SPM_PORT_QNT_COL_WR] = '{
+          write: 1'b1,
+          addr: qnt_col_wr_spm_req_scale_addr
+      };
   assign port_scale_wdata[SPM_PORT_QNT_COL_WR] = qnt_col_wr_spm_req_scale_wdata;
   assign spm_qnt_col_wr_req_ready = port_grant[SPM_PORT_QNT_COL_WR];
 
@@ -393,13 +399,13 @@ module czn_spm #(
       always_ff @(posedge clk) begin
         if (port_grant[p]) begin
           scale_banks_s1[p] <= port_scale_banks[p];
-          scale_row_s1[p] <= port_scale_row[p];
+          scale_row_s1[p]   <= port_scale_row[p];
           scale_wdata_s1[p] <= port_scale_wdata[p];
         end
       end
     end else begin : g_no_scale_side
       assign scale_banks_s1[p] = '0;
-      assign scale_row_s1[p] = '0;
+      assign scale_row_s1[p]   = '0;
       assign scale_wdata_s1[p] = '0;
     end
   end

@@ -22,20 +22,20 @@ bind czn_spm czn_spm_chk #(
     .BANKS      (BANKS),
     .WRITE_PORTS(WRITE_PORTS)
 ) u_spm_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .port_valid  (port_valid),
-    .port_grant  (port_grant),
-    .port_req    (port_req),
-    .port_word_en(port_word_en),
-    .port_wdata  (port_wdata),
-    .port_wmask  (port_wmask),
-    .port_scale_en(port_scale_en),
-    .port_scale_req(port_scale_req),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .port_valid      (port_valid),
+    .port_grant      (port_grant),
+    .port_req        (port_req),
+    .port_word_en    (port_word_en),
+    .port_wdata      (port_wdata),
+    .port_wmask      (port_wmask),
+    .port_scale_en   (port_scale_en),
+    .port_scale_req  (port_scale_req),
     .port_scale_wdata(port_scale_wdata),
-    .port_elem_banks(port_elem_banks),
+    .port_elem_banks (port_elem_banks),
     .port_scale_banks(port_scale_banks),
-    .rsp_valid   (rsp_valid_s4)
+    .rsp_valid       (rsp_valid_s4)
 );
 
 bind czn_spm_bank czn_spm_bank_chk u_bank_chk (
