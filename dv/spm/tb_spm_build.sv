@@ -280,16 +280,19 @@ module tb_spm_build #(
               en = 8'hF;
               mask = '1;
             end else if (p == 6 && next_scale < SCALE_WORDS) begin
+              // The quantizer write ports reach the scale store through their scale side only
               issue = 1'b1;
-              addr = 16'h8000 | 16'(next_scale);
-              en = 8'h1;
-              mask = '1;
+              side = 1'b1;
+              side_addr = 16'h8000 | 16'(next_scale);
             end
           end
 
           PHASE_RANDOM, PHASE_HOT: begin
             issue = draw(p, 100) >= idle_percent[p];
-            if (draw(p, 100) < scale_percent) begin
+            if (draw(p, 100) < scale_percent && (p == 6 || p == 7)) begin
+              side = 1'b1;
+              side_addr = draw_scale_addr(p, (phase == PHASE_HOT) ? 8 : SCALE_WORDS);
+            end else if (draw(p, 100) < scale_percent && p != 6 && p != 7) begin
               addr = draw_scale_addr(p, (phase == PHASE_HOT) ? 8 : SCALE_WORDS);
               en   = 8'h1;
             end else begin

@@ -2,7 +2,9 @@
 // request carries one element block, and the block that closes a tile's
 // scale word carries that whole scale word beside it, so a port takes one
 // block per cycle whatever the job writes. A queue head leaves only when its
-// request is granted, so a refused request stays unchanged.
+// request is granted, so a refused request stays unchanged. The scale side
+// is zero without a scale word, because the scale queue head may change
+// under a waiting block.
 module czn_qnt_writer
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -49,8 +51,8 @@ module czn_qnt_writer
   assign qnt_row_wr_spm_req_wdata[0] = row_block.data;
   assign qnt_row_wr_spm_req_wmask[0] = row_block.mask;
   assign qnt_row_wr_spm_req_scale_en = row_block.has_scale;
-  assign qnt_row_wr_spm_req_scale_addr = row_scale.waddr;
-  assign qnt_row_wr_spm_req_scale_wdata = row_scale.data;
+  assign qnt_row_wr_spm_req_scale_addr = row_block.has_scale ? row_scale.waddr : '0;
+  assign qnt_row_wr_spm_req_scale_wdata = row_block.has_scale ? row_scale.data : '0;
 
   // Column port
   assign qnt_col_wr_spm_req_valid = col_valid;
@@ -60,8 +62,8 @@ module czn_qnt_writer
   assign qnt_col_wr_spm_req_wdata[0] = col_block.data;
   assign qnt_col_wr_spm_req_wmask[0] = col_block.mask;
   assign qnt_col_wr_spm_req_scale_en = col_block.has_scale;
-  assign qnt_col_wr_spm_req_scale_addr = col_scale.waddr;
-  assign qnt_col_wr_spm_req_scale_wdata = col_scale.data;
+  assign qnt_col_wr_spm_req_scale_addr = col_block.has_scale ? col_scale.waddr : '0;
+  assign qnt_col_wr_spm_req_scale_wdata = col_block.has_scale ? col_scale.data : '0;
 
   // Pops
   assign row_ready = row_valid && spm_qnt_row_wr_req_ready;

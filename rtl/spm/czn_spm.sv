@@ -3,8 +3,8 @@
 // request flows through a capture stage, the bank input registers and the RAM,
 // so read data returns exactly SPM_RD_LATENCY cycles after the grant. Partial
 // writes are merged inside the bank, which the arbiter then keeps for a cycle.
-// The quantizer write ports carry a whole scale word beside their element word,
-// and the arbiter sees both as one set of banks.
+// The quantizer write ports carry an element word and, beside it, a whole scale
+// word, and the arbiter sees both as one set of banks.
 module czn_spm #(
     parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
     localparam int unsigned WIDE_WORDS = czn_pkg::build_wide_port_words(BUILD),
@@ -308,9 +308,10 @@ module czn_spm #(
     localparam int unsigned WORDS = port_words(spm_port_e'(p));
 
     czn_spm_decode #(
-        .BUILD(BUILD),
-        .WORDS(WORDS),
-        .WRITE(WRITE_PORTS[p])
+        .BUILD    (BUILD),
+        .WORDS    (WORDS),
+        .WRITE    (WRITE_PORTS[p]),
+        .ELEM_ONLY(SCALE_SIDE_PORTS[p])
     ) u_decode (
         .req          (port_req[p]),
         .req_word_en  (port_word_en[p][WORDS-1:0]),
@@ -327,9 +328,10 @@ module czn_spm #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       czn_spm_decode #(
-          .BUILD(BUILD),
-          .WORDS(1),
-          .WRITE(1'b1)
+          .BUILD     (BUILD),
+          .WORDS     (1),
+          .WRITE     (1'b1),
+          .SCALE_ONLY(1'b1)
       ) u_scale_decode (
           .req          (port_scale_req[p]),
           .req_word_en  (port_scale_en[p]),
@@ -374,9 +376,12 @@ module czn_spm #(
     end
   end
 
+  // The capture registers load on the request valid rather than the grant, so the grant
+  // drives only valid_s1 and never the wide data enables. A request is held until its grant,
+  // so the registers hold the granted request in the cycle after the grant.
   for (genvar p = 0; p < SPM_PORTS; p++) begin : g_capture
     always_ff @(posedge clk) begin
-      if (port_grant[p]) begin
+      if (port_valid[p]) begin
         banks_s1[p] <= port_banks[p];
         rmw_banks_s1[p] <= port_rmw_banks[p];
         row_s1[p] <= port_row[p];
@@ -385,7 +390,7 @@ module czn_spm #(
 
     if (WRITE_PORTS[p]) begin : g_write
       always_ff @(posedge clk) begin
-        if (port_grant[p]) begin
+        if (port_valid[p]) begin
           wdata_s1[p] <= port_wdata[p];
           wmask_s1[p] <= port_wmask[p];
         end
@@ -397,7 +402,7 @@ module czn_spm #(
 
     if (SCALE_SIDE_PORTS[p]) begin : g_scale_side
       always_ff @(posedge clk) begin
-        if (port_grant[p]) begin
+        if (port_valid[p]) begin
           scale_banks_s1[p] <= port_scale_banks[p];
           scale_row_s1[p]   <= port_scale_row[p];
           scale_wdata_s1[p] <= port_scale_wdata[p];

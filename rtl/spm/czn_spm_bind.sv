@@ -17,10 +17,11 @@ bind czn_spm_arb czn_spm_arb_chk #(
 );
 
 bind czn_spm czn_spm_chk #(
-    .PORTS      (czn_pkg::SPM_PORTS),
-    .MAX_WORDS  (MAX_WORDS),
-    .BANKS      (BANKS),
-    .WRITE_PORTS(WRITE_PORTS)
+    .PORTS           (czn_pkg::SPM_PORTS),
+    .MAX_WORDS       (MAX_WORDS),
+    .BANKS           (BANKS),
+    .WRITE_PORTS     (WRITE_PORTS),
+    .SCALE_SIDE_PORTS(SCALE_SIDE_PORTS)
 ) u_spm_chk (
     .clk             (clk),
     .rst_n           (rst_n),

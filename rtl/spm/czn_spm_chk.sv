@@ -3,7 +3,8 @@ module czn_spm_chk #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
     parameter int unsigned MAX_WORDS = 4,
     parameter int unsigned BANKS = 20,
-    parameter logic [PORTS-1:0] WRITE_PORTS = '0
+    parameter logic [PORTS-1:0] WRITE_PORTS = '0,
+    parameter logic [PORTS-1:0] SCALE_SIDE_PORTS = '0
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -59,13 +60,14 @@ module czn_spm_chk #(
     ))
     else $error("czn_spm: port %0d dropped or changed a request before its grant", p);
 
-    // A scale word beside an element word lies in the scale store, on banks of its own
+    // A port with a scale side sends element words on its main side only
     a_scale_side :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_valid[p] && port_scale_en[p] |->
-        port_scale_req[p].addr[czn_pkg::SPM_WADDR_W-1] && !port_req[p].addr[czn_pkg::SPM_WADDR_W-1] &&
+        port_valid[p] && SCALE_SIDE_PORTS[p] |->
+        !port_req[p].addr[czn_pkg::SPM_WADDR_W-1] &&
+        (!port_scale_en[p] || port_scale_req[p].addr[czn_pkg::SPM_WADDR_W-1]) &&
         ((port_elem_banks[p] & port_scale_banks[p]) == '0))
-    else $error("czn_spm: port %0d scale word overlaps its element word", p);
+    else $error("czn_spm: port %0d mixes its element and scale sides", p);
 
     a_direction :
     assert property (@(posedge clk) disable iff (!rst_n)

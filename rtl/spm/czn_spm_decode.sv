@@ -3,6 +3,9 @@ module czn_spm_decode #(
     parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
     parameter int unsigned WORDS = 1,
     parameter bit WRITE = 1'b0,
+    // A port that reaches one store only ignores the store flag of its address
+    parameter bit ELEM_ONLY = 1'b0,
+    parameter bit SCALE_ONLY = 1'b0,
     localparam int unsigned ELEM_BANKS = czn_pkg::build_elem_banks(BUILD),
     localparam int unsigned BANKS = ELEM_BANKS + czn_pkg::SCALE_BANKS,
     localparam int unsigned ROW_W = $clog2(czn_pkg::build_elem_bank_words(BUILD))
@@ -34,7 +37,7 @@ module czn_spm_decode #(
   logic [WORDS-1:0] word_access;
   logic [WORDS-1:0] word_rmw;
 
-  assign scale = req.addr[SCALE_FLAG];
+  assign scale = SCALE_ONLY || (!ELEM_ONLY && req.addr[SCALE_FLAG]);
   assign elem_bank = req.addr[ELEM_SEL_W-1:0];
   assign scale_bank = req.addr[SCALE_SEL_W-1:0];
 
