@@ -82,6 +82,11 @@ module czn_tb_axi_dram #(
   } fault_t;
 
   typedef struct {
+    burst_t      burst;
+    int unsigned beat;
+  } read_progress_t;
+
+  typedef struct {
     logic [DATA_W-1:0] data;
     logic [BYTES-1:0]  strb;
     logic              last;
@@ -94,6 +99,7 @@ module czn_tb_axi_dram #(
   int unsigned write_latency = DEFAULT_LATENCY;
   int unsigned backpressure_pct = 0;
   bit reorder = 1'b0;
+  bit interleave = 1'b0;
 
   // Counters, readable by the bench
   int unsigned aw_bursts;
@@ -102,6 +108,7 @@ module czn_tb_axi_dram #(
   int unsigned r_bursts;
   int unsigned error_responses;
   int unsigned reordered_responses;
+  int unsigned interleaved_beats;
   int unsigned dropped_bursts;
   int unsigned peak_reads_outstanding;
   int unsigned peak_writes_outstanding;
@@ -114,10 +121,10 @@ module czn_tb_axi_dram #(
   burst_t b_queue[$];
   burst_t r_queue[$];
   burst_t b_current;
-  burst_t r_current;
   bit b_busy;
-  bit r_busy;
-  int unsigned r_beat;
+  read_progress_t r_active[$];
+  int r_presented = -1;
+  logic [ID_W-1:0] r_last_id;
   longint unsigned cycle;
   logic [63:0] random_state;
 
@@ -161,6 +168,11 @@ module czn_tb_axi_dram #(
     reorder = enable;
   endfunction
 
+  // Read bursts of different IDs may then be in progress together, beats picked at random
+  function automatic void set_interleave(bit enable);
+    interleave = enable;
+  endfunction
+
   function automatic void set_seed(int unsigned seed);
     random_state = (64'(seed) * 64'h9E37_79B9_7F4A_7C15) | 64'h1;
   endfunction
@@ -192,13 +204,14 @@ module czn_tb_axi_dram #(
     r_bursts = 0;
     error_responses = 0;
     reordered_responses = 0;
+    interleaved_beats = 0;
     dropped_bursts = 0;
     peak_reads_outstanding = 0;
     peak_writes_outstanding = 0;
   endfunction
 
   function automatic int unsigned reads_outstanding();
-    return r_queue.size() + r_busy;
+    return r_queue.size() + r_active.size();
   endfunction
 
   function automatic int unsigned writes_outstanding();
@@ -292,10 +305,11 @@ module czn_tb_axi_dram #(
     burst_t burst;
     int count;
     count = for_read ? r_queue.size() : b_queue.size();
+    if (for_read) foreach (r_active[i]) seen[r_active[i].burst.id] = 1'b1;
     if (!reorder) begin
       if (count == 0) return -1;
       burst = for_read ? r_queue[0] : b_queue[0];
-      return (burst.ready_cycle <= cycle) ? 0 : -1;
+      return (burst.ready_cycle <= cycle && !seen[burst.id]) ? 0 : -1;
     end
     for (int i = 0; i < count; i++) begin
       burst = for_read ? r_queue[i] : b_queue[i];
@@ -345,7 +359,8 @@ module czn_tb_axi_dram #(
   endtask
 
   task automatic check_hex(input string file, output int unsigned checks,
-                           output int unsigned mismatches, input bit quiet = 1'b0);
+                           output int unsigned mismatches, input bit quiet = 1'b0,
+                           input string tag = "");
     int fd;
     int line_number;
     string line;
@@ -377,14 +392,16 @@ module czn_tb_axi_dram #(
         if (actual !== data[8*i+:8]) begin
           mismatches++;
           if (mismatches <= 20 && !quiet) begin
-            $error("czn_tb_axi_dram: byte %h is %h, expected %h", addr + addr_t'(i), actual,
-                   data[8*i+:8]);
+            $error("czn_tb_axi_dram: %sbyte %h is %h, expected %h", tag, addr + addr_t'(i),
+                   actual, data[8*i+:8]);
           end
         end
       end
     end
     $fclose(fd);
-    if (mismatches > 20 && !quiet) $error("czn_tb_axi_dram: %0d mismatching bytes in all", mismatches);
+    if (mismatches > 20 && !quiet) begin
+      $error("czn_tb_axi_dram: %s%0d mismatching bytes in all", tag, mismatches);
+    end
   endtask
 
   // Plusargs, overridden by calls from the bench after time 0
@@ -397,6 +414,7 @@ module czn_tb_axi_dram #(
     if ($value$plusargs("dram_wr_latency=%d", value)) write_latency = (value == 0) ? 1 : value;
     if ($value$plusargs("dram_backpressure=%d", value)) set_backpressure(value);
     if ($value$plusargs("dram_reorder=%d", value)) set_reorder(value != 0);
+    if ($value$plusargs("dram_interleave=%d", value)) set_interleave(value != 0);
   end
 
   // Channels
@@ -409,8 +427,8 @@ module czn_tb_axi_dram #(
       r_queue.delete();
       aw_beat = 0;
       b_busy = 1'b0;
-      r_busy = 1'b0;
-      r_beat = 0;
+      r_active.delete();
+      r_presented = -1;
       s_axi_awready <= 1'b0;
       s_axi_wready <= 1'b0;
       s_axi_arready <= 1'b0;
@@ -498,32 +516,44 @@ module czn_tb_axi_dram #(
         end
       end
 
-      // Read data
+      // Read data. Without interleaving one burst is in progress at a time and goes out whole.
       if (s_axi_rvalid && s_axi_rready) begin
-        r_beat++;
-        if (r_beat == r_current.beats) begin
-          r_busy = 1'b0;
+        r_active[r_presented].beat++;
+        if (r_active[r_presented].beat == r_active[r_presented].burst.beats) begin
+          r_active.delete(r_presented);
           r_bursts++;
         end
+        r_presented = -1;
       end
       if (!s_axi_rvalid || s_axi_rready) begin
-        if (!r_busy) begin
+        if (r_active.size() == 0 || interleave) begin
           index = pick_response(1'b1);
           if (index >= 0) begin
+            read_progress_t started;
             if (index != 0) reordered_responses++;
-            r_current = r_queue[index];
+            started.burst = r_queue[index];
+            started.beat = 0;
             r_queue.delete(index);
-            r_busy = 1'b1;
-            r_beat = 0;
-            if (r_current.resp != 2'b00) error_responses++;
+            r_active.push_back(started);
+            if (started.burst.resp != 2'b00) error_responses++;
           end
         end
-        if (r_busy && !chance(backpressure_pct)) begin
+        if (r_active.size() > 0 && !chance(backpressure_pct)) begin
+          read_progress_t current;
+          r_presented = interleave ? int'(next_random() % r_active.size()) : 0;
+          current = r_active[r_presented];
+          foreach (r_active[i]) begin
+            if (r_active[i].burst.id == r_last_id && r_active[i].beat > 0 &&
+                current.burst.id != r_last_id) begin
+              interleaved_beats++;
+            end
+          end
+          r_last_id = current.burst.id;
           s_axi_rvalid <= 1'b1;
-          s_axi_rid <= r_current.id;
-          s_axi_rdata <= read_beat_data(r_current, r_beat);
-          s_axi_rresp <= r_current.resp;
-          s_axi_rlast <= (r_beat == r_current.beats - 1);
+          s_axi_rid <= current.burst.id;
+          s_axi_rdata <= read_beat_data(current.burst, current.beat);
+          s_axi_rresp <= current.burst.resp;
+          s_axi_rlast <= (current.beat == current.burst.beats - 1);
         end else begin
           s_axi_rvalid <= 1'b0;
         end

@@ -806,6 +806,7 @@ module tb_dma_build #(
 
   // Job construction
   int unsigned next_tag;
+  int unsigned interleaved_beats;
   transfer active[$];
 
   function automatic transfer new_transfer(bit is_store);
@@ -1125,6 +1126,7 @@ module tb_dma_build #(
     check_records();
     if (u_dram.reordered_responses == 0) fail("the DRAM model never reordered a response");
     else checks++;
+    interleaved_beats += u_dram.interleaved_beats;
   endtask
 
   task automatic test_packing();
@@ -1209,6 +1211,49 @@ module tb_dma_build #(
       end
       launch(t);
       finish_all(100000);
+    end
+  endtask
+
+  // Transposed FP32 and BF16 tiles of 32 KiB at 80 cycles of latency, timed from the job's
+  // hand-over to its done. The figure is printed for the specification, with no target.
+  task automatic test_transpose_rate();
+    spm_grant_pct  = 100;
+    done_ready_pct = 100;
+    u_dram.set_latency(80, 80);
+    u_dram.set_backpressure(0);
+    u_dram.set_reorder(1'b0);
+    for (int size = 2; size >= 1; size--) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        transfer t;
+        longint unsigned start_cycle;
+        longint unsigned cycles;
+        int unsigned bytes;
+        real rate;
+        t = new_transfer(dir == 1);
+        t.body.transpose = 1'b1;
+        t.body.elem_size_log2 = 2'(size);
+        t.body.count1 = 16'd128;
+        t.body.row_len = 24'((size == 2) ? 64 : 128);
+        t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + 9 * DRAM_SLOT);
+        t.body.spm_addr = 24'(0);
+        if (dir == 0) begin
+          t.body.dram_stride1 = 32'(t.body.row_len << size);
+          t.body.spm_stride1  = 24'(t.body.count1 << size);
+        end else begin
+          t.body.spm_stride1  = 24'(t.body.row_len << size);
+          t.body.dram_stride1 = 32'(t.body.count1 << size);
+        end
+        bytes = int'(t.body.count1) * int'(t.body.row_len) << size;
+        wait_idle();
+        launch(t);
+        start_cycle = cycle_count;
+        finish_all(100000);
+        cycles = cycle_count - start_cycle;
+        rate = real'(bytes) / real'(cycles);
+        $display("tb_dma %s: transposed %s %s, %0d bytes in %0d cycles, %0.2f bytes per cycle, %0.3f of the AXI data rate",
+                 NAME, (size == 2) ? "FP32" : "BF16", dir ? "store" : "load", bytes, cycles, rate,
+                 rate / real'(BYTES));
+      end
     end
   endtask
 
@@ -1456,6 +1501,7 @@ module tb_dma_build #(
     checks = 0;
     errors = 0;
     next_tag = 0;
+    interleaved_beats = 0;
     spm_grant_pct = 100;
     done_ready_pct = 100;
     cmd_traffic_on = 1'b0;
@@ -1474,6 +1520,7 @@ module tb_dma_build #(
     wait (start);
     random_state = (64'(seed) * 64'h9E37_79B9_7F4A_7C15) | 64'h1;
     u_dram.set_seed(seed);
+    u_dram.set_interleave(!$test$plusargs("dram_interleave=0"));
     fill_dram(DRAM_CMD_BASE, 64 * 64);
     apply_reset(4);
     repeat (2) @(posedge clk);
@@ -1487,6 +1534,7 @@ module tb_dma_build #(
     test_packing();
     $display("tb_dma %s: packing done, %0d checks", NAME, checks);
     test_transpose();
+    test_transpose_rate();
     $display("tb_dma %s: transpose done, %0d checks", NAME, checks);
     test_random(6, 3'b001);
     test_random(rounds, 3'b111);
@@ -1497,6 +1545,13 @@ module tb_dma_build #(
     test_reset();
     $display("tb_dma %s: reset done, %0d checks", NAME, checks);
     test_random(2, 3'b111);
+    $display("tb_dma %s: %0d read beats interleaved with a burst of another ID", NAME,
+             interleaved_beats);
+    if (u_dram.interleave && interleaved_beats == 0) begin
+      fail("the DRAM model never interleaved read data");
+    end else begin
+      checks++;
+    end
     $display("tb_dma %s: %0d checks, %0d errors, %0d descriptor reads, %0d records", NAME, checks,
              errors, cmd_fetches, cmd_records);
     finished = 1'b1;
