@@ -88,9 +88,9 @@ module czn_tb_axil_host #(
     repeat (cycles) @(posedge clk);
   endtask
 
-  task automatic send_aw(logic [ADDR_W-1:0] addr, output bit ok);
+  task automatic send_aw(logic [ADDR_W-1:0] addr, int unsigned lead, output bit ok);
     int unsigned waited;
-    idle_cycles(delay());
+    idle_cycles(lead);
     m_axil_awaddr <= addr;
     aw_valid <= 1'b1;
     waited = 0;
@@ -103,9 +103,10 @@ module czn_tb_axil_host #(
     aw_valid <= 1'b0;
   endtask
 
-  task automatic send_w(logic [DATA_W-1:0] data, logic [DATA_W/8-1:0] strb, output bit ok);
+  task automatic send_w(logic [DATA_W-1:0] data, logic [DATA_W/8-1:0] strb, int unsigned lead,
+                        output bit ok);
     int unsigned waited;
-    idle_cycles(delay());
+    idle_cycles(lead);
     m_axil_wdata <= data;
     m_axil_wstrb <= strb;
     w_valid <= 1'b1;
@@ -146,6 +147,13 @@ module czn_tb_axil_host #(
   task automatic write_strobe(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
                               input logic [DATA_W/8-1:0] strb, output logic [1:0] resp,
                               output bit ok);
+    write_lead(addr, data, strb, delay(), delay(), resp, ok);
+  endtask
+
+  // Write whose AW and W are presented aw_lead and w_lead cycles after the first edge
+  task automatic write_lead(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
+                            input logic [DATA_W/8-1:0] strb, input int unsigned aw_lead,
+                            input int unsigned w_lead, output logic [1:0] resp, output bit ok);
     bit aw_ok;
     bit w_ok;
     bit b_ok;
@@ -157,8 +165,8 @@ module czn_tb_axil_host #(
     write_busy = 1'b1;
     start_edge();
     fork
-      send_aw(addr, aw_ok);
-      send_w(data, strb, w_ok);
+      send_aw(addr, aw_lead, aw_ok);
+      send_w(data, strb, w_lead, w_ok);
     join
     b_ok = 1'b0;
     resp = 2'bxx;

@@ -11,7 +11,14 @@ package czn_tb_case_pkg;
     HOST_POLL,
     HOST_WAIT,
     HOST_WAIT_IDLE,
-    HOST_IRQ
+    HOST_IRQ,
+    HOST_WRITE_TIMED,
+    HOST_QSTOP,
+    HOST_QWAIT,
+    HOST_QRUN,
+    HOST_QWAKE,
+    HOST_QCHECK,
+    HOST_RESET
   } host_op_kind_e;
 
   typedef struct {
@@ -23,6 +30,11 @@ package czn_tb_case_pkg;
     int unsigned   cycles;
     string         irq;
     int            line;
+    string         anchor;
+    int            offset;
+    string         answer;
+    logic [2:0]    levels;
+    logic [2:0]    level_mask;
   } host_op_t;
 
   typedef struct {
@@ -212,6 +224,57 @@ package czn_tb_case_pkg;
               fail("host.txt", line_number, line);
             end
           end
+          "WT": begin
+            op.kind = HOST_WRITE_TIMED;
+            fields = $sscanf(line, "%s %h %h %d", word, op.register, op.data, op.offset);
+            if (fields != 4) fail("host.txt", line_number, line);
+          end
+          "QSTOP": begin
+            op.kind = HOST_QSTOP;
+            fields = $sscanf(line, "%s %s %d", word, op.anchor, op.offset);
+            if (fields != 3 || !(op.anchor == "now" || op.anchor == "write" || op.anchor == "fetch") ||
+                (op.anchor != "write" && op.offset < 0)) begin
+              fail("host.txt", line_number, line);
+            end
+          end
+          "QWAIT": begin
+            op.kind = HOST_QWAIT;
+            fields = $sscanf(line, "%s %s %d", word, op.answer, op.cycles);
+            if (fields != 3 || !(op.answer == "accept" || op.answer == "deny" || op.answer == "any")) begin
+              fail("host.txt", line_number, line);
+            end
+          end
+          "QRUN": begin
+            op.kind = HOST_QRUN;
+            fields = $sscanf(line, "%s %d", word, op.cycles);
+            if (fields != 2) fail("host.txt", line_number, line);
+          end
+          "QWAKE": begin
+            op.kind = HOST_QWAKE;
+            fields = $sscanf(line, "%s %d", word, op.cycles);
+            if (fields != 2) fail("host.txt", line_number, line);
+          end
+          "QCHECK": begin
+            string text;
+            op.kind = HOST_QCHECK;
+            fields = $sscanf(line, "%s %s", word, text);
+            if (fields != 2 || text.len() != 3) begin
+              fail("host.txt", line_number, line);
+            end else begin
+              for (int i = 0; i < 3; i++) begin
+                op.level_mask[2-i] = (text[i] != "x");
+                op.levels[2-i] = (text[i] == "1");
+                if (!(text[i] == "0" || text[i] == "1" || text[i] == "x")) begin
+                  fail("host.txt", line_number, line);
+                end
+              end
+            end
+          end
+          "RESET": begin
+            op.kind = HOST_RESET;
+            fields = $sscanf(line, "%s %d", word, op.cycles);
+            if (fields != 2 || op.cycles == 0) fail("host.txt", line_number, line);
+          end
           default: begin
             fail("host.txt", line_number, {"unknown operation: ", line});
             continue;
@@ -220,6 +283,17 @@ package czn_tb_case_pkg;
         ops.push_back(op);
       end
       $fclose(fd);
+
+      // A request timed from a write needs that write next, and a reset needs a write next
+      // so that its first cycle is used
+      foreach (ops[i]) begin
+        if ((ops[i].kind == HOST_QSTOP && ops[i].anchor == "write") || ops[i].kind == HOST_RESET) begin
+          if (i + 1 >= ops.size() || !(ops[i+1].kind inside {HOST_WRITE, HOST_WRITE_RESP,
+                                                             HOST_WRITE_TIMED})) begin
+            fail("host.txt", ops[i].line, "must be followed by a write");
+          end
+        end
+      end
     endfunction
 
     function void read_records();

@@ -82,6 +82,8 @@ module czn_tb_env #(
   import czn_tb_case_pkg::*;
 
   // Register offsets
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [31:0] ID_VALUE = 32'h435A_4E31;
   localparam logic [15:0] REG_STATUS = 16'h0010;
   localparam logic [15:0] REG_RING_BASE = 16'h0100;
   localparam logic [15:0] RING_STRIDE = 16'h0040;
@@ -92,6 +94,13 @@ module czn_tb_env #(
   localparam logic [15:0] RING_CQ_TAIL = 16'h0020;
   localparam logic [31:0] STATUS_IDLE = 32'h0001_0000;
   localparam int RINGS = 4;
+  localparam logic [3:0] COMMAND_ID = 4'd1;
+  localparam int unsigned RESET_SERVICE_CYCLES = 100;
+  // rst_n passes two synchronizer flops, and qreq_n two more and the state flop once the
+  // synchronized reset is released, so qaccept_n is first seen high five edges after the first
+  // edge that sees rst_n high.
+  localparam int unsigned RESET_SYNC_EDGES = 2;
+  localparam int unsigned RELEASE_TO_RUN_EDGES = 3;
 
   int unsigned checks;
   int unsigned failures;
@@ -100,6 +109,10 @@ module czn_tb_env #(
   bit case_running;
   bit case_abort;
   string case_dir;
+
+  // Resets asked for by a case, served by the bench that drives rst_n
+  bit reset_request;
+  int unsigned reset_request_cycles;
 
   czn_tb_axi_dram #(
     .DATA_W(DATA_W),
@@ -243,6 +256,65 @@ module czn_tb_env #(
     end
   end
 
+  // Q-Channel requests of the case, and what the register port did around them
+  bit q_armed_write;
+  int q_armed_offset;
+  bit q_requested;
+  bit q_race_write;
+  bit q_race_done;
+  longint unsigned q_answer_cycle;
+  longint unsigned last_aw_cycle;
+  longint unsigned last_command_aw_cycle;
+  longint unsigned q_request_cycle;
+  longint unsigned q_fetch_cycle;
+  bit q_after_fetch;
+  longint unsigned release_cycle;
+  longint unsigned first_ar_cycle;
+  longint unsigned first_aw_cycle;
+  longint unsigned run_cycle;
+  logic rst_n_seen;
+  logic qaccept_n_seen;
+  bit reset_followup;
+  bit reset_read_done;
+  logic [31:0] reset_read_data;
+  logic [1:0] reset_read_resp;
+
+  // While stopped the block takes no register transfer and starts no DRAM transfer, and a
+  // register request raises qactive in the same cycle.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (rst_n_seen !== 1'b1) begin
+        release_cycle = cycle;
+        first_ar_cycle = 0;
+        first_aw_cycle = 0;
+        run_cycle = 0;
+      end
+      if (m_axil_arvalid && first_ar_cycle == 0) first_ar_cycle = cycle;
+      if (m_axil_awvalid && first_aw_cycle == 0) first_aw_cycle = cycle;
+      if (qaccept_n === 1'b1 && qaccept_n_seen !== 1'b1 && run_cycle == 0) run_cycle = cycle;
+      if (m_axil_awvalid && m_axil_awready) last_aw_cycle = cycle;
+      if (s_axi_awvalid && s_axi_awready && s_axi_awid == COMMAND_ID) last_command_aw_cycle = cycle;
+      if (qaccept_n !== 1'b1 && ((m_axil_awvalid && m_axil_awready) ||
+                                 (m_axil_wvalid && m_axil_wready) ||
+                                 (m_axil_arvalid && m_axil_arready))) begin
+        fail_now("register transfer taken while stopped");
+      end
+      if ((m_axil_awvalid || m_axil_wvalid || m_axil_arvalid) && qactive !== 1'b1) begin
+        fail_now("register request presented without qactive");
+      end
+      if (qaccept_n !== 1'b1 && (s_axi_arvalid || s_axi_awvalid || s_axi_wvalid)) begin
+        fail_now("DRAM transfer started while stopped");
+      end
+    end
+    rst_n_seen <= rst_n;
+    qaccept_n_seen <= qaccept_n;
+  end
+
+  function automatic void fail_now(string what);
+    failures++;
+    $error("czn_tb_env: %s: %s", case_dir, what);
+  endfunction
+
   function automatic void check(bit condition, string what, bit quiet = 1'b0);
     checks++;
     if (!condition) begin
@@ -330,15 +402,57 @@ module czn_tb_env #(
     string where;
     where = $sformatf("%s/host.txt line %0d", case_dir, op.line);
     case (op.kind)
-      HOST_WRITE: begin
-        int unsigned ring;
-        if (is_cq_head(op.register, ring)) capture_records(ring, op.data[15:0]);
-        host.write(op.register, op.data, 2'b00);
+      HOST_WRITE, HOST_WRITE_RESP, HOST_WRITE_TIMED: begin
+        if (q_armed_write) race_write(op, where);
+        else write_op(op, where, 1'b0);
       end
-      HOST_WRITE_RESP: begin
-        int unsigned ring;
-        if (op.resp == 2'b00 && is_cq_head(op.register, ring)) capture_records(ring, op.data[15:0]);
-        host.write(op.register, op.data, op.resp);
+      HOST_QSTOP: begin
+        q_requested = 1'b0;
+        if (op.anchor == "write") begin
+          q_armed_write = 1'b1;
+          q_armed_offset = op.offset;
+        end else if (op.anchor == "now") begin
+          repeat (op.offset) @(posedge clk);
+          @(posedge clk);
+          qch.drop_request(met);
+          judge(met, $sformatf("%s: stop request refused by the controller", where));
+          q_requested = 1'b1;
+        end else begin
+          fork
+            request_after_fetch(op.offset);
+          join_none
+        end
+      end
+      HOST_QWAIT: qwait(op, where);
+      HOST_QRUN: begin
+        qch.request_run(op.cycles, met);
+        judge(met, $sformatf("%s: not running %0d cycles after the request", where, op.cycles));
+      end
+      HOST_QWAKE: qch.wake_after = op.cycles;
+      HOST_QCHECK: begin
+        logic [2:0] levels;
+        @(posedge clk);
+        levels = {qaccept_n, qdeny, qactive};
+        judge((levels & op.level_mask) === (op.levels & op.level_mask),
+              $sformatf("%s: qaccept_n qdeny qactive are %b, expected %b under mask %b", where,
+                        levels, op.levels, op.level_mask));
+      end
+      HOST_RESET: begin
+        int unsigned waited;
+        reset_request_cycles = op.cycles;
+        reset_request = 1'b1;
+        for (waited = 0; waited < RESET_SERVICE_CYCLES && rst_n !== 1'b0; waited++) @(posedge clk);
+        judge(rst_n === 1'b0, $sformatf("%s: the bench did not apply the reset", where));
+        foreach (cq_head_seen[ring]) cq_head_seen[ring] = '0;
+        host.random_delays = 1'b0;
+        reset_followup = 1'b1;
+        reset_read_done = 1'b0;
+        fork
+          begin
+            host.read(REG_ID, reset_read_data, reset_read_resp);
+            reset_read_done = 1'b1;
+          end
+        join_none
       end
       HOST_READ, HOST_READ_MASKED: begin
         host.read(op.register, data, resp);
@@ -364,6 +478,141 @@ module czn_tb_env #(
       end
       default: judge(1'b0, $sformatf("%s: operation not handled", where));
     endcase
+  endtask
+
+  // A write of the case. The response is judged here so that the message names the case line.
+  task automatic write_op(input host_op_t op, input string where, input bit no_delays);
+    logic [1:0] expected;
+    logic [1:0] resp;
+    bit ok;
+    int unsigned ring;
+    int unsigned aw_lead;
+    int unsigned w_lead;
+    expected = (op.kind == HOST_WRITE_RESP) ? op.resp : 2'b00;
+    if (expected == 2'b00 && is_cq_head(op.register, ring)) capture_records(ring, op.data[15:0]);
+    if (op.kind == HOST_WRITE_TIMED) begin
+      aw_lead = (op.offset < 0) ? -op.offset : 0;
+      w_lead = (op.offset > 0) ? op.offset : 0;
+      host.write_lead(op.register, op.data, '1, aw_lead, w_lead, resp, ok);
+    end else if (no_delays) begin
+      host.write_lead(op.register, op.data, '1, 0, 0, resp, ok);
+    end else begin
+      host.write_strobe(op.register, op.data, '1, resp, ok);
+    end
+    if (!ok && (host.hold_off || !rst_n)) return;
+    judge(ok, $sformatf("%s: write %h = %h got no response", where, op.register, op.data));
+    judge(!ok || resp === expected,
+          $sformatf("%s: write %h = %h answered %0d, expected %0d", where, op.register, op.data,
+                    resp, expected));
+  endtask
+
+  // A write raced by a stop request whose qreq_n falls q_armed_offset cycles after the cycle in
+  // which the write is first presented (before it when negative). The write goes on in the
+  // background, because a block that accepts holds it until it runs again.
+  task automatic race_write(input host_op_t op, input string where);
+    int unsigned lead;
+    q_armed_write = 1'b0;
+    q_race_write = 1'b1;
+    q_race_done = 1'b0;
+    lead = (q_armed_offset < 0) ? -q_armed_offset : 0;
+    @(posedge clk);
+    fork
+      begin
+        repeat (lead) @(posedge clk);
+        write_op(op, where, 1'b1);
+        q_race_done = 1'b1;
+      end
+      begin
+        bit ok;
+        repeat (lead + 1 + q_armed_offset) @(posedge clk);
+        qch.drop_request(ok);
+        judge(ok, $sformatf("%s: stop request refused by the controller", where));
+        q_requested = 1'b1;
+      end
+    join_none
+  endtask
+
+  // qreq_n falls offset cycles after the last beat of the next descriptor read
+  task automatic request_after_fetch(input int offset);
+    bit ok;
+    do @(posedge clk);
+    while (!(rst_n && s_axi_rvalid && s_axi_rready && s_axi_rlast && s_axi_rid == COMMAND_ID));
+    q_fetch_cycle = cycle;
+    repeat (offset) @(posedge clk);
+    qch.drop_request(ok);
+    judge(ok, $sformatf("%s: stop request after a fetch refused by the controller", case_dir));
+    q_request_cycle = cycle;
+    q_after_fetch = 1'b1;
+    q_requested = 1'b1;
+  endtask
+
+  // Answer to the pending request. A denial is followed by Q_CONTINUE. After a race, an
+  // acceptance means the write was held off and taken only once the block ran again, and a
+  // denial means its address was taken before the answer.
+  task automatic qwait(input host_op_t op, input string where);
+    bit accepted;
+    bit ok;
+    int unsigned waited;
+    for (waited = 0; waited < op.cycles && !q_requested && !case_abort; waited++) @(posedge clk);
+    judge(q_requested, $sformatf("%s: no stop request was made", where));
+    if (!q_requested) return;
+    q_requested = 1'b0;
+    qch.wait_answer(op.cycles, accepted, ok);
+    q_answer_cycle = cycle;
+    judge(ok, $sformatf("%s: no answer within %0d cycles", where, op.cycles));
+    if (!ok) return;
+    $display("czn_tb_env: %s: request %s at cycle %0d", where, accepted ? "accepted" : "denied",
+             q_answer_cycle);
+    judge(op.answer == "any" || accepted == (op.answer == "accept"),
+          $sformatf("%s: request %s, expected %s", where, accepted ? "accepted" : "denied",
+                    op.answer));
+    if (q_after_fetch) begin
+      q_after_fetch = 1'b0;
+      for (waited = 0; waited < 1000 && last_command_aw_cycle < q_fetch_cycle; waited++) begin
+        @(posedge clk);
+      end
+      $display("czn_tb_env: %s: qreq_n fell in cycle %0d, a record address went out in cycle %0d",
+               where, q_request_cycle, last_command_aw_cycle);
+    end
+    if (!accepted) begin
+      qch.continue_after_deny(op.cycles, ok);
+      judge(ok, $sformatf("%s: Q_CONTINUE not completed", where));
+    end
+    if (q_race_write) begin
+      for (waited = 0; waited < 4 * op.cycles && !q_race_done && !case_abort; waited++) begin
+        @(posedge clk);
+      end
+      judge(q_race_done, $sformatf("%s: the raced write never completed", where));
+      q_race_write = 1'b0;
+      $display("czn_tb_env: %s: raced write's address taken at cycle %0d", where, last_aw_cycle);
+      if (accepted) begin
+        judge(last_aw_cycle > q_answer_cycle,
+              $sformatf("%s: accepted at cycle %0d, but the raced write's address was taken at %0d",
+                        where, q_answer_cycle, last_aw_cycle));
+      end else begin
+        judge(last_aw_cycle <= q_answer_cycle,
+              $sformatf("%s: denied at cycle %0d with the block idle, raced write taken at %0d",
+                        where, q_answer_cycle, last_aw_cycle));
+      end
+    end
+  endtask
+
+  // The register read started with a reset and the first write after it were both presented
+  // in the first cycle after the release, and were held until the block ran
+  task automatic reset_followup_checks(input string where);
+    int unsigned waited;
+    reset_followup = 1'b0;
+    for (waited = 0; waited < 1000 && !reset_read_done; waited++) @(posedge clk);
+    host.random_delays = 1'b1;
+    judge(reset_read_done && reset_read_resp === 2'b00 && reset_read_data === ID_VALUE,
+          $sformatf("%s: ID read after the reset gave %h resp %0d", where, reset_read_data,
+                    reset_read_resp));
+    judge(first_ar_cycle == release_cycle + 1 && first_aw_cycle == release_cycle + 1,
+          $sformatf("%s: first read at cycle %0d, first write at %0d, release edge at %0d", where,
+                    first_ar_cycle, first_aw_cycle, release_cycle));
+    judge(run_cycle == release_cycle + RESET_SYNC_EDGES + RELEASE_TO_RUN_EDGES,
+          $sformatf("%s: qaccept_n rose at cycle %0d, release edge at %0d", where, run_cycle,
+                    release_cycle));
   endtask
 
   // Completion records of every ring against the expected set: those the host consumed while
@@ -403,8 +652,8 @@ module czn_tb_env #(
       checks++;
       if (!match_record(consumed[c].ring, consumed[c].raw, expected, matched)) begin
         problems++;
-        if (!quiet) $error("czn_tb_env: ring %0d consumed record %0d at %h unexpected: %h",
-                           consumed[c].ring, consumed[c].count, consumed[c].slot, consumed[c].raw);
+        if (!quiet) $error("czn_tb_env: %s: ring %0d consumed record %0d at %h unexpected: %h",
+                           case_dir, consumed[c].ring, consumed[c].count, consumed[c].slot, consumed[c].raw);
       end
     end
 
@@ -418,8 +667,8 @@ module czn_tb_env #(
       pending = 32'(16'(tail[15:0] - cq_head_seen[ring]));
       if (pending > size) begin
         problems++;
-        if (!quiet) $error("czn_tb_env: ring %0d holds %0d unread records in a queue of %0d",
-                           ring, pending, size);
+        if (!quiet) $error("czn_tb_env: %s: ring %0d holds %0d unread records in a queue of %0d",
+                           case_dir, ring, pending, size);
         continue;
       end
 
@@ -432,8 +681,8 @@ module czn_tb_env #(
         checks++;
         if (!match_record(ring, raw, expected, matched)) begin
           problems++;
-          if (!quiet) $error("czn_tb_env: ring %0d record %0d at %h unexpected: ring %0d index %h status %h seq %h",
-                             ring, count, slot, raw[25:24], raw[15:0], raw[23:16], raw[63:32]);
+          if (!quiet) $error("czn_tb_env: %s: ring %0d record %0d at %h unexpected: ring %0d index %h status %h seq %h",
+                             case_dir, ring, count, slot, raw[25:24], raw[15:0], raw[23:16], raw[63:32]);
         end
       end
     end
@@ -441,8 +690,8 @@ module czn_tb_env #(
     foreach (expected[i]) begin
       if (!matched[i]) begin
         problems++;
-        if (!quiet) $error("czn_tb_env: record missing: ring %0d index %h status %h seq %h",
-                           expected[i].ring, expected[i].index, expected[i].status, expected[i].seq);
+        if (!quiet) $error("czn_tb_env: %s: record missing: ring %0d index %h status %h seq %h",
+                           case_dir, expected[i].ring, expected[i].index, expected[i].status, expected[i].seq);
       end
     end
   endtask
@@ -451,6 +700,12 @@ module czn_tb_env #(
   // first, so that nothing left by an earlier case can match what this one expects.
   task automatic load_case(input string dir, output czn_tb_case test_case);
     case_dir = dir;
+    q_armed_write = 1'b0;
+    q_requested = 1'b0;
+    q_race_write = 1'b0;
+    q_after_fetch = 1'b0;
+    reset_followup = 1'b0;
+    qch.wake_after = 0;
     consumed.delete();
     foreach (cq_head_seen[ring]) cq_head_seen[ring] = '0;
     test_case = new(dir);
@@ -479,18 +734,23 @@ module czn_tb_env #(
     foreach (test_case.ops[i]) begin
       if (case_abort) break;
       run_host_op(test_case.ops[i]);
+      if (reset_followup && test_case.ops[i].kind != HOST_RESET) begin
+        reset_followup_checks($sformatf("%s/host.txt line %0d", case_dir, test_case.ops[i].line));
+      end
     end
     if (case_abort) begin
       case_running = 1'b0;
       return;
     end
 
-    dram.check_hex({case_dir, "/expect.hex"}, hex_checks, mismatches);
+    dram.check_hex({case_dir, "/expect.hex"}, hex_checks, mismatches, 1'b0, {case_dir, ": "});
     checks += hex_checks;
     check(mismatches == 0,
           $sformatf("%s: %0d of %0d expected bytes differ", case_dir, mismatches, hex_checks));
     check_records(test_case, 1'b0, problems);
     check(problems == 0, $sformatf("%s: %0d record problems", case_dir, problems));
+    $display("czn_tb_env: %s: DRAM model reordered %0d and interleaved %0d read beats so far",
+             case_dir, dram.reordered_responses, dram.interleaved_beats);
     check(hex_checks + test_case.records.size() > 0,
           $sformatf("%s: neither expect.hex nor records.txt holds anything to check", case_dir));
     case_running = 1'b0;

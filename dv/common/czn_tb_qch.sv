@@ -21,7 +21,14 @@ module czn_tb_qch #(
   int unsigned errors;
   int unsigned accepts;
   int unsigned denials;
+  int unsigned wakes;
   longint unsigned active_cycles;
+
+  // Wake on qactive: a stopped device is run again after qactive has been high this many
+  // cycles (0 turns it off)
+  int unsigned wake_after;
+  int unsigned active_while_stopped;
+  bit waking;
 
   initial begin
     int value;
@@ -68,6 +75,68 @@ module czn_tb_qch #(
       waited++;
     end
   endtask
+
+  // Steps of the handshake for a case player that times them itself. drop_request moves
+  // qreq_n inside the current clock cycle, away from both edges.
+  task automatic drop_request(output bit ok);
+    checks++;
+    ok = 1'b0;
+    if (!(qreq_n && qaccept_n === 1'b1 && qdeny === 1'b0)) begin
+      fail($sformatf("stop requested outside Q_RUN (qreq_n %b qaccept_n %b qdeny %b)", qreq_n,
+                     qaccept_n, qdeny));
+      return;
+    end
+    // verilator lint_off ZERODLY
+    #($urandom_range(1000, 100) * 1ps);
+    // verilator lint_on ZERODLY
+    qreq_n = 1'b0;
+    ok = 1'b1;
+  endtask
+
+  task automatic wait_answer(input int unsigned timeout, output bit accepted, output bit ok);
+    accepted = 1'b0;
+    wait_device(timeout, 1'b0, 1'b1, 1'b1, 1'b1, ok);
+    if (!ok) begin
+      fail($sformatf("no accept or deny within %0d cycles", timeout));
+      return;
+    end
+    accepted = (qaccept_n === 1'b0);
+    if (accepted) accepts++;
+    else denials++;
+  endtask
+
+  // Q_DENIED through Q_CONTINUE to Q_RUN
+  task automatic continue_after_deny(input int unsigned timeout, output bit ok);
+    ok = 1'b0;
+    checks++;
+    if (!(!qreq_n && qdeny === 1'b1)) begin
+      fail("continue requested outside Q_DENIED");
+      return;
+    end
+    async_step();
+    qreq_n = 1'b1;
+    wait_device(timeout, 1'b0, 1'b0, 1'b0, 1'b1, ok);
+    if (!ok) fail($sformatf("qdeny still high %0d cycles after Q_CONTINUE", timeout));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && wake_after > 0 && !qreq_n && qaccept_n === 1'b0 && qactive === 1'b1 && !waking) begin
+      active_while_stopped++;
+      if (active_while_stopped >= wake_after) begin
+        waking = 1'b1;
+        fork
+          begin
+            bit ok;
+            wakes++;
+            request_run(1000, ok);
+            waking = 1'b0;
+          end
+        join_none
+      end
+    end else begin
+      active_while_stopped = 0;
+    end
+  end
 
   // Q_RUN to Q_STOPPED, or through Q_DENIED and Q_CONTINUE back to Q_RUN
   task automatic request_stop(input int unsigned timeout, output bit accepted, output bit ok);

@@ -286,6 +286,16 @@ module tb_top;
     rst_n = 1'b1;
   endtask
 
+  // Resets asked for by a case, between clock edges like every other
+  initial begin
+    forever begin
+      wait (env.reset_request);
+      apply_reset(env.reset_request_cycles);
+      release_reset();
+      env.reset_request = 1'b0;
+    end
+  end
+
   // One case from reset to its checks
   task automatic run_plain(string dir);
     czn_tb_case_pkg::czn_tb_case test_case;
@@ -414,6 +424,7 @@ module tb_top;
     rst_n = 1'b1;
     #0.5 rst_n = 1'b0;
     if (!$test$plusargs("dram_reorder=")) env.dram.set_reorder(1'b1);
+    if (!$test$plusargs("dram_interleave=")) env.dram.set_interleave(1'b1);
     if (!$value$plusargs("case_root=%s", case_root)) case_root = "dv/tests/cases";
 
     if ($value$plusargs("case=%s", dir)) begin
@@ -427,10 +438,12 @@ module tb_top;
     repeat (10) @(posedge clk);
     checks += env.total_checks();
     failures += env.total_failures();
+    // Every failure has printed its own error already
+    if (checks == 0) $error("tb_top: no checks ran");
     if (failures == 0 && checks > 0) begin
       $display("PASS %s seed=%0d checks=%0d", BENCH_NAME, seed, checks);
     end else begin
-      $error("FAIL %s seed=%0d checks=%0d failures=%0d", BENCH_NAME, seed, checks, failures);
+      $display("FAIL %s seed=%0d checks=%0d failures=%0d", BENCH_NAME, seed, checks, failures);
     end
     $finish;
   end
