@@ -107,6 +107,9 @@ def play(case, seed=None):
             if not level:
                 raise ValueError(f"irq_{which} would never be raised")
             host.append(f"IRQ {which} {timeout}")
+        elif kind == "call":
+            # An operation written by a case module: it acts on the model and returns host lines
+            host.extend(op[1](model))
         else:
             raise ValueError(kind)
     model.settle()
