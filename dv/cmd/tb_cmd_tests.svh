@@ -988,6 +988,108 @@ task automatic test_random(int unsigned jobs, int unsigned round, bit with_error
   host_gap_max = 2;
 endtask
 
+// A tail write is accepted only if tail - head stays at most 2^n and the new tail is not
+// behind the fetch pointer, which counts every descriptor whose read has been requested.
+task automatic tail_write(int unsigned ring, int unsigned new_tail, string what);
+  logic [31:0] head;
+  int unsigned ahead;
+  int unsigned fetched;
+  logic [1:0] expected;
+  read_reg(reg_ring(ring, R_HEAD), head);
+  ahead = (new_tail - head[15:0]) & 16'hFFFF;
+  fetched = (fetch_requests[ring] - head[15:0]) & 16'hFFFF;
+  expected = (ahead <= (1 << ring_size_log2[ring]) && ahead >= fetched) ? AXI_RESP_OKAY :
+      AXI_RESP_SLVERR;
+  write_expect(reg_ring(ring, R_TAIL), new_tail, expected, $sformatf(
+               "%s (head %0d, %0d fetched, new tail %0d)", what, head[15:0], fetch_requests[ring],
+               new_tail));
+endtask
+
+// Descriptors from seq on are taken off the ring by a tail moved back to seq
+function automatic void withdraw(int unsigned ring, int unsigned seq);
+  for (int unsigned s = seq; s < tail_model[ring]; s++) begin
+    posted.delete(key(ring, s));
+    allowed.delete(key(ring, s));
+    expected_records--;
+  end
+  tail_model[ring] = seq;
+endfunction
+
+task automatic test_tail_back();
+  logic [1:0] resp;
+  int unsigned waited;
+  $display("test_tail_back");
+  reset_all();
+  error_tag = "tail rule: ";
+  ring_setup(0, 3);
+
+  // Held at seq 0 by S3 with both prefetch slots long filled: moves behind seq 1 are refused
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(3, 1))));
+  for (int i = 0; i < 4; i++) void'(post_desc(0, job(OP_LOAD, 5)));
+  doorbell(0);
+  ticks(80);
+  check(fetch_requests[0] == 2, $sformatf("%0d descriptors fetched while the head waits, expected 2",
+                                          fetch_requests[0]));
+  tail_write(0, 1, "tail behind a fetched descriptor");
+  tail_write(0, 0, "tail back to the head");
+  read_expect(reg_ring(0, R_TAIL), 32'd5, "refused tail keeps its value");
+  axil_write(reg_sem(3), 32'd1, resp);
+  wait_records(5);
+  ticks(40);
+  check(seen_records == 5, "the ring ran exactly up to the old tail");
+  for (int i = 0; i < 5; i++) status_expect(0, i, STATUS_OK);
+  read_expect(reg_ring(0, R_HEAD), 32'd5, "RING_HEAD after the refused moves");
+
+  // Held at seq 5: a move to seq 6 is refused, one to seq 7 drops 7 to 9, which never run
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(3, 1))));
+  for (int i = 0; i < 4; i++) void'(post_desc(0, job(OP_STORE, 5)));
+  doorbell(0);
+  ticks(80);
+  tail_write(0, 6, "tail one short of the fetch pointer");
+  tail_write(0, 7, "tail back to the fetch pointer");
+  read_expect(reg_ring(0, R_TAIL), 32'd7, "tail moved back");
+  withdraw(0, 7);
+  axil_write(reg_sem(3), 32'd1, resp);
+  wait_records(7);
+  ticks(100);
+  check(seen_records == 7, "descriptors behind the moved tail ran");
+  for (int i = 7; i < 10; i++) begin
+    check(!start_cycle.exists(key(0, i)), $sformatf("withdrawn seq %0d started", i));
+  end
+  read_expect(reg_ring(0, R_HEAD), 32'd7, "RING_HEAD stops at the moved tail");
+
+  // Forward again over new descriptors in the same slots: the new contents run
+  void'(post_desc(0, job(OP_GEMM, 5)));
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 1)));
+  doorbell(0);
+  wait_records(9);
+  status_expect(0, 7, STATUS_OK);
+  status_expect(0, 8, STATUS_OK);
+
+  // Reads requested and not yet answered count as fetched
+  dram_rd_hold = 1'b1;
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(4, 1))));
+  for (int i = 0; i < 3; i++) void'(post_desc(0, job(OP_LOAD, 5)));
+  doorbell(0);
+  waited = 0;
+  while (fetch_requests[0] < 11 && waited < 200) begin
+    tick();
+    waited++;
+  end
+  ticks(20);
+  check(rd_pending.size() > 0, "descriptor reads still unanswered");
+  tail_write(0, 10, "tail behind a requested read");
+  tail_write(0, 11, "tail at the requested reads");
+  if (fetch_requests[0] == 11) withdraw(0, 11);
+  dram_rd_hold = 1'b0;
+  axil_write(reg_sem(4), 32'd1, resp);
+  wait_records(expected_records);
+  ticks(100);
+  check(seen_records == expected_records, "records after the held reads");
+  all_records_check();
+  error_tag = "";
+endtask
+
 task automatic run_tests();
   test_registers();
   test_basic();
@@ -1005,6 +1107,7 @@ task automatic run_tests();
   test_cq_error();
   test_pwr();
   test_reset_midtraffic();
+  test_tail_back();
   for (int round = 0; round < 4; round++) test_random(250, round, 0);
   for (int round = 0; round < 4; round++) test_random(250, round, 1);
 endtask
