@@ -280,7 +280,10 @@ module czn_tb_env #(
   logic [1:0] reset_read_resp;
 
   // While stopped the block takes no register transfer and starts no DRAM transfer, and a
-  // register request raises qactive in the same cycle.
+  // register request raises qactive in the same cycle. A bench whose Q-Channel is not the
+  // block's leaves power_checks off.
+  bit power_checks;
+
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       if (rst_n_seen !== 1'b1) begin
@@ -294,15 +297,15 @@ module czn_tb_env #(
       if (qaccept_n === 1'b1 && qaccept_n_seen !== 1'b1 && run_cycle == 0) run_cycle = cycle;
       if (m_axil_awvalid && m_axil_awready) last_aw_cycle = cycle;
       if (s_axi_awvalid && s_axi_awready && s_axi_awid == COMMAND_ID) last_command_aw_cycle = cycle;
-      if (qaccept_n !== 1'b1 && ((m_axil_awvalid && m_axil_awready) ||
+      if (power_checks && qaccept_n !== 1'b1 && ((m_axil_awvalid && m_axil_awready) ||
                                  (m_axil_wvalid && m_axil_wready) ||
                                  (m_axil_arvalid && m_axil_arready))) begin
         fail_now("register transfer taken while stopped");
       end
-      if ((m_axil_awvalid || m_axil_wvalid || m_axil_arvalid) && qactive !== 1'b1) begin
+      if (power_checks && (m_axil_awvalid || m_axil_wvalid || m_axil_arvalid) && qactive !== 1'b1) begin
         fail_now("register request presented without qactive");
       end
-      if (qaccept_n !== 1'b1 && (s_axi_arvalid || s_axi_awvalid || s_axi_wvalid)) begin
+      if (power_checks && qaccept_n !== 1'b1 && (s_axi_arvalid || s_axi_awvalid || s_axi_wvalid)) begin
         fail_now("DRAM transfer started while stopped");
       end
     end

@@ -425,6 +425,7 @@ module tb_top;
     #0.5 rst_n = 1'b0;
     if (!$test$plusargs("dram_reorder=")) env.dram.set_reorder(1'b1);
     if (!$test$plusargs("dram_interleave=")) env.dram.set_interleave(1'b1);
+    env.power_checks = 1'b1;
     if (!$value$plusargs("case_root=%s", case_root)) case_root = "dv/tests/cases";
 
     if ($value$plusargs("case=%s", dir)) begin
