@@ -42,7 +42,10 @@ is not written yet.
      - On a request the register port closes to new transfers, part-way transfers finish, and
        idle is judged one cycle later.
      - ``pwr`` bench: ``qreq_n`` falling from four cycles before to two after a doorbell
-       write, and between its AW and W. Not yet run at the top level (known issues).
+       write, and between its AW and W. Top-level case ``qch_doorbell_race``: ``qreq_n``
+       falling from four cycles before to three after a doorbell write and between its AW and
+       a W six cycles later, each answer checked against the cycle the write was taken and
+       the job checked to complete.
    * - R4
      - The top-priority scratchpad port finds its bank in the second cycle of another port's
        read-modify-write, loses its turn as the pointer rotates, and the pattern repeats. The
@@ -130,7 +133,10 @@ is not written yet.
      - high
      - Idle also requires that no completion is pending, from a job's end or a SYNC's dispatch
        until its record's response, signals and interrupt status are done.
-     - ``pwr`` bench: a completion pending with everything else quiet is denied.
+     - ``pwr`` bench: a completion pending with everything else quiet is denied. Top-level
+       case ``qch_completion_pending``: requests 0 to 24 cycles after a SYNC's descriptor
+       arrives, several of them before its record's address goes out, all denied, with every
+       record and interrupt delivered.
    * - C5
      - Only one aligned 512 x 512 x 512 GEMM runs on the large build, so two-word write-back
        with a partial mask, FP6 unpacking across 64-byte beats and the 32 x 16 E2M1 tile never

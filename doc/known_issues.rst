@@ -15,6 +15,13 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
+   * - ``make test-cmd``, ``test_tail_back`` in every seed, and ``make test-top``, case
+       ``ring_tail_back``
+     - These test the rule that a ``RING_TAIL`` write may not move the tail behind the ring's
+       fetch pointer (descriptors whose read has been requested), which the interface adopts
+       and the command unit does not have yet. The unit answers OKAY to such a move, so the
+       ring stops short of the old tail. The errors are tagged (``tail rule:`` in the cmd bench,
+       the case directory at the top) and listed in ``dv/known_failures``.
    * - ``make test-qnt``, BF16 source on both axes
      - The quantizer runs at 0.979 source word pairs per cycle against the read-limited target
        of 1 (design-review R9). A BF16 tile is read in 32 cycles but needs 66 one-word writes
@@ -71,9 +78,6 @@ Features and checks not yet done
        VECTOR job yet, so the training step of use case 2 (a two-layer MLP with Adam) and the
        top-level vector math of use case 4 have not run. Coverage, formal and the full mutant
        set therefore do not yet run in CI.
-   * - Q-Channel at the top level
-     - The doorbell race (review R3) and the pending completion (case C4) are tested in the
-       ``pwr`` bench only. The top-level case format has no Q-Channel operation yet.
    * - Quantizer throughput at the top level
      - Measured only in the ``qnt`` bench with an ideal scratchpad (review R9).
    * - Energy (use case 6)
@@ -96,16 +100,16 @@ Weaknesses found by review and analysis
 
    * - Area
      - Weakness
-   * - Ring tail
-     - A tail moved backwards is accepted while ``tail - head`` stays within the ring, and
-       descriptors already prefetched past the new tail may still run. Software must only move
-       the tail forward.
-   * - Interleaved read data
-     - The DRAM model never interleaves R beats of different IDs, so the DMA's handling of
-       interleaved read data is untested.
    * - DMA transposes
-     - Each row segment of a transposed job goes out as a one- or two-beat burst, and the
-       throughput of transposed jobs has not been measured.
+     - Transposed jobs run far below half of the AXI data rate at 80 cycles of latency: 0.19
+       of it for FP32 loads and stores and BF16 loads, and 0.094 for BF16 stores (3.00 bytes
+       per cycle on the small build), measured by ``make test-dma`` on 32 KiB tiles. A layer
+       that transposes FP32 or BF16 data through the DMA will be bound by it.
+   * - Q-Channel after reset
+     - The interface says that ``qaccept_n`` rises three clock edges after the release. The
+       block is first seen running five edges after the first edge that sees ``rst_n`` high,
+       which is three edges after the release of the synchronized reset. The top-level bench
+       checks five. The interface text should name the synchronized release.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 423,000

@@ -210,3 +210,30 @@ The reference model's own tests compare each GEMM output with the float64 value 
 exact products. With n roundings (one per block, plus the bias), the error of the ordered sum
 stays within the recursive-summation bound gamma_n * sum of |terms|, with gamma_n = n*u / (1 -
 n*u) and u = 2^-24, as long as nothing overflows. ``make model-test`` runs that check.
+
+DMA transfer rates
+------------------
+
+A transposed LOAD or STORE moves far less than the AXI data rate. The table gives the rate of
+a 32 KiB tile of 128 rows (64 FP32 or 128 BF16 elements each) at 80 cycles of DRAM latency
+without backpressure, counted from the hand-over of the job to its completion. ``make
+test-dma`` prints these figures in the log of every seed, and they are the same for all seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transposed job
+     - Small build, bytes per cycle (share of 32)
+     - Large build, bytes per cycle (share of 64)
+   * - FP32 load
+     - 6.03 (0.188)
+     - 11.91 (0.186)
+   * - FP32 store
+     - 5.97 (0.187)
+     - 11.84 (0.185)
+   * - BF16 load
+     - 6.01 (0.188)
+     - 11.84 (0.185)
+   * - BF16 store
+     - 3.00 (0.094)
+     - 5.97 (0.093)

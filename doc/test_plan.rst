@@ -38,13 +38,15 @@ Levels
        or completion, duplicate semaphores, fences, priorities, errors on two rings, stranded
        consumers cleared by halt and abort, stale resume, fetch errors, a full completion
        queue, record-write errors, power handshake, reset in mid-traffic, random job graphs
-       with injected errors.
+       with injected errors, ring tails moved back against the fetch pointer (held reads
+       included).
    * - ``dma``
      - The bench's byte model of LOAD and STORE
      - Full-rate contiguous moves, 4-D strides, unaligned rows, transposes of 1, 2 and 4-byte
        elements, FP6 and FP4 at every offset, every INVALID rule, SLVERR and DECERR in the
        middle of long jobs, 16 bursts in flight at 80 cycles of latency, reset in
-       mid-traffic. Both builds.
+       mid-traffic, read data of two IDs interleaved, the rate of transposed FP32 and BF16
+       jobs. Both builds.
    * - ``spm``
      - The bench's memory model
      - Random traffic on all ten ports with partial writes and scale words, the wait bound,
@@ -74,7 +76,9 @@ Levels
    * - ``top``
      - Whole cases from the model (``dv/top/cases``)
      - GEMMs over every format pair, edge shapes, random job graphs across four rings,
-       injected faults, a reset in mid-traffic, on the small build.
+       injected faults, a reset in mid-traffic, Q-Channel requests during a GEMM, against a
+       doorbell and against a pending completion, register access and reset while stopped,
+       ring tails moved back, all with interleaved read data, on the small build.
    * - ``top_large``
      - Whole cases from the model (``dv/top_large/cases``)
      - Two-word write-back with partial masks, the 32 x 16 E2M1 tile, packed and unaligned
@@ -115,7 +119,14 @@ and branch coverage. Its first full run has not completed (see the known-issues 
    * - Reset with a write burst part-sent and reads outstanding (review R1)
      - ``top`` reset run, ``dma``, ``cmd``, ``spm``
    * - Q-Channel request meeting a doorbell write (review R3), pending completion (case C4)
-     - ``pwr``
+     - ``pwr``, ``top`` cases ``qch_doorbell_race`` and ``qch_completion_pending``
+   * - Q-Channel request during a GEMM, denied, then accepted once drained
+     - ``top`` case ``qch_gemm_deny``
+   * - Register access and doorbell while stopped, reset while stopped with an access in the
+       first cycle after it
+     - ``pwr``, ``top`` cases ``qch_stopped_access`` and ``qch_reset_stopped``
+   * - R beats of two IDs interleaved
+     - ``dma``, every ``top`` case that has descriptor reads during job reads
    * - Scratchpad port waiting its full bound behind read-modify-writes (review R4)
      - ``spm``, ``make formal``
    * - Packed FP4 store at an odd nibble rejected (review R10)

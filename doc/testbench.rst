@@ -40,8 +40,11 @@ handshake to the first R beat that can be taken, and the write latency from the 
 (or the AW, if it comes later) to the B response. Both default to 80 cycles. Responses keep
 their order within one ID. With reordering on, each burst gets a random extra delay of less
 than half the latency plus 8 cycles, and the next response is drawn at random from the oldest
-ready burst of each ID, so a later ID often overtakes an earlier one. A burst is always
-returned whole, so R beats of different IDs are never interleaved.
+ready burst of each ID, so a later ID often overtakes an earlier one. With interleaving on,
+a burst of another ID may start while one is part-sent, and each R beat is drawn at random
+from the bursts in progress, one per ID, so R beats of different IDs are interleaved as AXI4
+allows. Beats of one ID always keep their order. Without it a burst is returned whole. The
+top-level bench and the DMA bench turn interleaving on.
 
 Backpressure is one percentage. Each cycle AWREADY, WREADY and ARREADY are dropped, and the
 next B or R beat is held back, each with that probability and independently. The model takes
@@ -67,13 +70,15 @@ and holds every READY and VALID low. Memory contents, error ranges and settings 
      - Image files in the case format below
    * - ``add_fault(lo, hi, resp, dir)``, ``clear_faults()``
      - Error ranges, with ``resp`` 2 (SLVERR) or 3 (DECERR) and ``dir`` "R", "W" or "RW"
-   * - ``set_latency(read, write)``, ``set_backpressure(pct)``, ``set_reorder(on)``
+   * - ``set_latency(read, write)``, ``set_backpressure(pct)``, ``set_reorder(on)``,
+       ``set_interleave(on)``
      - Settings (backpressure stops at 99 percent)
    * - ``reads_outstanding()``, ``writes_outstanding()``
      - Bursts accepted and not yet answered
 
 The counters ``aw_bursts``, ``ar_bursts``, ``b_responses``, ``r_bursts``, ``error_responses``,
-``reordered_responses``, ``dropped_bursts``, ``peak_reads_outstanding`` and
+``reordered_responses``, ``interleaved_beats`` (beats sent while a burst of another ID was
+part-sent), ``dropped_bursts``, ``peak_reads_outstanding`` and
 ``peak_writes_outstanding`` can be read by the bench. ``protocol_errors`` counts bursts the
 model could not serve (a burst type other than INCR, a size wider than the bus, a strobe outside
 the beat's lanes, a misplaced WLAST, an unreadable image line).
@@ -95,7 +100,9 @@ Host, interrupts and power controller
 ``write(addr, data, expected_resp)`` fails the run if the response differs.
 ``read(addr, data, resp)`` returns both. AW and W start after independent random delays of 0 to
 3 cycles, so they come in either order or together, and BREADY and RREADY are raised after a
-random delay too. ``random_delays = 0`` makes every channel start at once. The host also asserts
+random delay too. ``random_delays = 0`` makes every channel start at once, and
+``write_lead(addr, data, strb, aw_lead, w_lead, resp, ok)`` presents AW and W a given number
+of cycles after the first edge. The host also asserts
 that the block keeps its READY and VALID outputs low in reset and holds B and R stable until
 taken.
 
@@ -103,7 +110,12 @@ The Q-Channel controller moves ``qreq_n`` either on its own clock (7.3 ns, ``+qc
 or after a random delay of up to 6 ns, never on an edge of ``clk``. It checks the device side of
 the handshake: ``qaccept_n`` falls only while requested and not denied, rises only after
 ``qreq_n`` has risen, ``qdeny`` rises only while requested and falls only after ``qreq_n`` has
-risen, the two are never active together, and the device is in Q_RUN during reset.
+risen, the two are never active together, and the device is in Q_STOPPED during reset. The
+controller is reset with the block and then asks for Q_RUN. For the case player it also has the
+single steps ``drop_request`` (``qreq_n`` falls inside the current cycle, 0.1 to 1 ns after the
+edge), ``wait_answer``, ``continue_after_deny`` and ``request_run``. With ``wake_after`` set to N,
+a stopped device whose ``qactive`` has been high for N cycles is run again, which is what a
+power controller does when the host reaches for a stopped block.
 
 Case directories
 ----------------
@@ -154,6 +166,25 @@ decimal.
      - Poll STATUS until bit 16 (idle) is set
    * - ``IRQ done|error TIMEOUT``
      - Wait until the interrupt is high
+   * - ``WT REG DATA GAP``
+     - Write, expecting OKAY, with W presented GAP cycles after AW (before it when negative)
+   * - ``QSTOP now N``
+     - Let ``qreq_n`` fall N cycles from now
+   * - ``QSTOP write N``
+     - Let ``qreq_n`` fall N cycles after the cycle in which the next operation, a write, is
+       presented (before it when N is negative). The write then goes on in the background.
+   * - ``QSTOP fetch N``
+     - Let ``qreq_n`` fall N cycles after the last R beat of the next descriptor read (ID 1)
+   * - ``QWAIT accept|deny|any TIMEOUT``
+     - Wait for the answer to the request and compare it. A denial is followed by Q_CONTINUE.
+   * - ``QRUN TIMEOUT``
+     - Raise ``qreq_n`` on a stopped block and wait until ``qaccept_n`` is high
+   * - ``QWAKE N``
+     - Run a stopped block again once ``qactive`` has been high N cycles (0 turns it off)
+   * - ``QCHECK LEVELS``
+     - Compare ``qaccept_n``, ``qdeny`` and ``qactive`` with three characters 0, 1 or x
+   * - ``RESET N``
+     - Hold ``rst_n`` low N cycles. The next operation must be a write.
 
 For example, ``POLL 0120 0000ffff 00000004 5000`` waits up to 5,000 cycles for ring 0's CQ_TAIL
 to reach 4.
@@ -167,6 +198,38 @@ copied records or in the completion queue of its own ring, and any other record 
 slot whose 8 bytes fall in a write error range is skipped, because the specification leaves a
 record lost to a completion-write error undefined. A case must check at least one byte or one
 record.
+
+Power control and reset in a case
+---------------------------------
+
+The Q-Channel operations let a case stop the block at a chosen moment. Take the doorbell race of
+review R3: ``QSTOP write -2``, then ``W 110 2``, then ``QWAIT any 3000``. The request falls two
+cycles before the doorbell is presented, and the specification leaves the answer to the exact
+cycle, so either is allowed. The player then checks that the answer agrees with the port. An
+acceptance must leave the write held until the block runs again, so its address is taken after
+the answer. A denial of an otherwise idle block must come after the doorbell's address was
+taken. Such a case sets ``QWAKE`` first, because an accepted block holds the write until the
+controller reacts to ``qactive``. Every answer is printed in the log with its cycle.
+
+``QSTOP fetch N`` times a request from the arrival of a descriptor instead. The pending
+completion of review case C4 is reached this way: a SYNC with an interrupt completes at
+dispatch, a few cycles after its descriptor arrives, and for small N the request falls before
+its record's address goes out on the AXI port. The log gives both cycles.
+
+In ``tb_top`` the player also checks, in every cycle of every case, that no register transfer is taken and no DRAM
+transfer is started while ``qaccept_n`` is low, and that ``qactive`` is high in every cycle in
+which the host presents AWVALID, WVALID or ARVALID.
+
+``RESET N`` asks the bench to pull ``rst_n`` low between clock edges, which resets the DRAM
+model, the host, the checker and the Q-Channel controller too. The DRAM memory survives it. The
+player then starts a read of the ID register and the next operation (a write) together, so that
+both are presented in the first cycle after the release, and checks that both were, that the
+ID read answers correctly, and that ``qaccept_n`` is first seen high five edges after the first
+edge that sees ``rst_n`` high. That is the two flops of the reset synchronizer and then the
+three edges that the interface specification counts from the release of the synchronized
+reset. The player forgets the ``CQ_HEAD`` it has seen, because the block's is 0 again. A case
+must consume (``CQ_HEAD``) the records written before a reset, because the ring registers that
+locate them are lost.
 
 Running
 -------
@@ -198,12 +261,14 @@ run.
      - Cycle limit of ``tb_top`` (default 2,000,000)
    * - ``+dram_latency=N``, ``+dram_rd_latency=N``, ``+dram_wr_latency=N``
      - DRAM latency before a case sets its own
-   * - ``+dram_backpressure=PCT``, ``+dram_reorder=0|1``
-     - DRAM settings (``tb_top`` turns reordering on unless told otherwise)
+   * - ``+dram_backpressure=PCT``, ``+dram_reorder=0|1``, ``+dram_interleave=0|1``
+     - DRAM settings (``tb_top`` turns reordering and interleaving on unless told otherwise)
    * - ``+qch_own_clock=1``
      - Q-Channel requests on the controller's own clock
 
-The top bench compiles the small build from ``dv/top/tb.f`` and the large one from
+Every error message of the player names its case directory, and the bench ends with a plain
+``PASS`` or ``FAIL`` line with its check count, so that a case listed in ``dv/known_failures``
+is told apart from the others of the same bench. The top bench compiles the small build from ``dv/top/tb.f`` and the large one from
 ``dv/top/tb_large.f``, which defines ``CZN_LARGE``. ``dv/top_large`` wraps the large one as a bench
 of its own (``tb_top_large``). A case for the other build fails. The
 self-test bench ``tb_tbenv`` runs the models against each other and needs no design.
