@@ -78,6 +78,11 @@ Features and checks not yet done
        VECTOR job yet, so the training step of use case 2 (a two-layer MLP with Adam) and the
        top-level vector math of use case 4 have not run. Coverage, formal and the full mutant
        set therefore do not yet run in CI.
+   * - Monitors for the new cover points
+     - The test plan's points for a Q-Channel request during a GEMM, access and reset while
+       stopped, and interleaved R beats have no monitor in ``dv/coverage`` yet. The runs that
+       reach them print each Q-Channel answer with its cycle, and the number of interleaved
+       beats, in their logs.
    * - Quantizer throughput at the top level
      - Measured only in the ``qnt`` bench with an ideal scratchpad (review R9).
    * - Energy (use case 6)
