@@ -1250,7 +1250,7 @@ module tb_dma_build #(
         finish_all(100000);
         cycles = cycle_count - start_cycle;
         rate = real'(bytes) / real'(cycles);
-        $display("tb_dma %s: transposed %s %s, %0d bytes in %0d cycles, %0.2f bytes per cycle, %0.3f of the AXI data rate",
+        $display("tb_dma %s: transposed %s %s, %0d B in %0d cycles, %0.2f B per cycle, %0.3f of AXI",
                  NAME, (size == 2) ? "FP32" : "BF16", dir ? "store" : "load", bytes, cycles, rate,
                  rate / real'(BYTES));
       end
