@@ -15,8 +15,8 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
-   * - ``make test-cmd``, ``test_tail_back`` in every seed, and ``make test-top``, case
-       ``ring_tail_back``
+   * - ``make test-cmd``, ``test_tail_back`` in every seed and ``test_tail_wrap`` in seed 1,
+       and ``make test-top``, case ``ring_tail_back``
      - These test the rule that a ``RING_TAIL`` write may not move the tail behind the ring's
        fetch pointer (descriptors whose read has been requested), which the interface adopts
        and the command unit does not have yet. The unit answers OKAY to such a move, so the

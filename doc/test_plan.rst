@@ -38,8 +38,8 @@ Levels
        or completion, duplicate semaphores, fences, priorities, errors on two rings, stranded
        consumers cleared by halt and abort, stale resume, fetch errors, a full completion
        queue, record-write errors, power handshake, reset in mid-traffic, random job graphs
-       with injected errors, ring tails moved back against the fetch pointer (held reads
-       included).
+       with injected errors, ring tails moved back against the fetch pointer, with held
+       descriptor reads and across the wrap of the 16-bit counters.
    * - ``dma``
      - The bench's byte model of LOAD and STORE
      - Full-rate contiguous moves, 4-D strides, unaligned rows, transposes of 1, 2 and 4-byte

@@ -1090,6 +1090,47 @@ task automatic test_tail_back();
   error_tag = "";
 endtask
 
+// The same rule where head, fetch pointer and tail straddle the wrap of the 16-bit counters.
+// Ring 1 first takes 65,534 SYNC descriptors in two rounds of its 2^15 slots.
+task automatic test_tail_wrap();
+  localparam int unsigned SLOTS = 1 << 15;
+  logic [1:0] resp;
+  int unsigned taken;
+  $display("test_tail_wrap");
+  reset_all();
+  error_tag = "tail rule: ";
+  ring_setup(1, 15);
+  taken = 0;
+  for (int round = 0; round < 2; round++) begin
+    int unsigned count;
+    count = (round == 0) ? SLOTS : SLOTS - 2;
+    for (int unsigned i = 0; i < count; i++) void'(post_desc(1, job(OP_SYNC, 0)));
+    taken += count;
+    doorbell(1);
+    wait_records(taken, 400000);
+    consume_all(1);
+  end
+  read_expect(reg_ring(1, R_HEAD), 32'hFFFE, "head two short of the wrap");
+
+  // Held at 0xFFFE with 0xFFFE and 0xFFFF fetched, so the fetch pointer has wrapped to 0
+  void'(post_desc(1, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(5, 1))));
+  for (int i = 0; i < 3; i++) void'(post_desc(1, job(OP_SYNC, 0, STATUS_OK, 1)));
+  doorbell(1);
+  ticks(80);
+  tail_write(1, 32'hFFFF, "tail behind a fetched descriptor across the wrap");
+  tail_write(1, 32'h0000, "tail at the wrapped fetch pointer");
+  read_expect(reg_ring(1, R_TAIL), 32'h0000, "tail moved back across the wrap");
+  withdraw(1, 32'h10000);
+  axil_write(reg_sem(5), 32'd1, resp);
+  wait_records(taken + 2);
+  ticks(100);
+  check(seen_records == taken + 2, "descriptors behind the wrapped tail ran");
+  check(!start_cycle.exists(key(1, 32'h10000)) && !record_cycle.exists(key(1, 32'h10000)),
+        "withdrawn descriptor 0x10000 ran");
+  all_records_check();
+  error_tag = "";
+endtask
+
 task automatic run_tests();
   test_registers();
   test_basic();
@@ -1108,6 +1149,7 @@ task automatic run_tests();
   test_pwr();
   test_reset_midtraffic();
   test_tail_back();
+  if (seed == 1) test_tail_wrap();
   for (int round = 0; round < 4; round++) test_random(250, round, 0);
   for (int round = 0; round < 4; round++) test_random(250, round, 1);
 endtask
