@@ -276,8 +276,9 @@ is at ``base + 64 * (c mod 2^n)``. The ring holds ``tail - head`` descriptors (m
   (modulo 2^16), where ``fetch`` is the number of the next descriptor the unit will read. A
   descriptor whose read has been requested counts as fetched, and the unit requests no read of
   a ring while a write of its tail is being judged. Otherwise the write answers SLVERR and the
-  tail keeps its value. A tail can therefore move back only over descriptors that have not been
-  read, and no descriptor past an accepted tail ever runs. The fetch count is not a register:
+  tail keeps its value. A tail write is also refused while the ring is aborting, because the
+  abort runs to the tail it recorded. A tail can therefore move back only over descriptors that
+  have not been read, and no descriptor past an accepted tail ever runs. The fetch count is not a register:
   it is at most two past the head of the ring and never past the tail.
 * ``RING_BASE_*``, ``RING_SIZE`` and ``CQ_BASE_*`` may be written only while the ring is empty
   (tail equal to head, nothing of the ring dispatched or waiting for its record, and no
@@ -525,8 +526,12 @@ rows are padded with zero elements to whole blocks, so the row output writes
 scales of rows past M (or of columns past N for the column output) in the last word are written
 as 0x00. Source and destinations must not overlap. A QUANT is invalid when ``fmt`` is 6 or 7,
 when M or N is zero, when ``src_addr`` or ``src_stride`` is not a multiple of 64 bytes, or when
-an enabled output has an element or scale address or stride that is not a multiple of 32 bytes.
-E2M1 blocks are written as 16-byte halves of a word. With neither ``row_en`` nor ``col_en`` set it completes OK without any
+an enabled output has an element or scale address or stride that is not a multiple of 32 bytes,
+an element address in the scale store (bit 20 set) or a scale address in the element store (bit
+20 clear). Each output stays in the store its start address names, and its addresses alias
+within that store. The row and column outputs, elements and scales, must not overlap each other
+or the source, and the bytes where they do are undefined. E2M1 blocks are written as 16-byte
+halves of a word. With neither ``row_en`` nor ``col_en`` set it completes OK without any
 access.
 
 VECTOR
@@ -746,7 +751,10 @@ The two quantizer write ports carry one element word and, beside it, an optional
 word with its own address in the scale store. The arbiter sees the element bank and the scale
 bank as one set, so both words are granted in the same cycle. The quantizer sends each tile's
 scale word beside one of that tile's blocks (the last row block, or the first column block), so
-a tile costs its write port exactly one cycle per block.
+a tile of whole-word blocks costs its write port one cycle per block when nothing else meets it
+on its banks. E2M1 blocks are half words, so each is a read-modify-write that holds its bank a
+second cycle, and a tile whose blocks share one bank (dense outputs with a power-of-two row
+stride) runs at one block every two cycles.
 
 A port therefore waits at most 19 cycles (with its request valid and not granted) and is
 granted at the latest in the 20th cycle of its request. The bound is 2 x 10 - 1: a port with a

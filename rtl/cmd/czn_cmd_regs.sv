@@ -333,9 +333,11 @@ module czn_cmd_regs
             write_size = write_ok;
           end
           RING_TAIL: begin
-            write_ok = ({1'b0, new_ptr - dispatch_ring_head[wring]} <= ring_entries(size_q[wring]))
-                && ((new_ptr - dispatch_ring_head[wring]) >=
-                    (fetch_ring_count[wring] - dispatch_ring_head[wring]));
+            // A moved tail never cuts the abort, which runs to the tail it recorded
+            write_ok = !aborting_q[wring] &&
+                ({1'b0, new_ptr - dispatch_ring_head[wring]} <= ring_entries(size_q[wring])) &&
+                ((new_ptr - dispatch_ring_head[wring]) >=
+                 (fetch_ring_count[wring] - dispatch_ring_head[wring]));
             write_tail = write_ok;
           end
           RING_CQ_BASE_LO: begin

@@ -111,6 +111,11 @@ module czn_qnt
   qnt_scale_t cols_scale;
 
   // Job checks
+  localparam int unsigned SCALE_FLAG_BIT = $clog2(SPM_SCALE_BASE);
+
+  logic row_stores;
+  logic col_stores;
+
   assign body = quant_body_t'(cmd_quant_job.desc.body);
   assign src_aligned = (body.src_addr[SRC_ALIGN_BITS-1:0] == '0) &&
       (body.src_stride[SRC_ALIGN_BITS-1:0] == '0);
@@ -122,8 +127,13 @@ module czn_qnt
       (body.col_stride[OUT_ALIGN_BITS-1:0] == '0) &&
       (body.col_scale_addr[OUT_ALIGN_BITS-1:0] == '0) &&
       (body.col_scale_stride[OUT_ALIGN_BITS-1:0] == '0));
+  // The write ports keep each output in the store its start address names
+  assign row_stores = !body.row_en || (!body.row_addr[SCALE_FLAG_BIT] &&
+      body.row_scale_addr[SCALE_FLAG_BIT]);
+  assign col_stores = !body.col_en || (!body.col_addr[SCALE_FLAG_BIT] &&
+      body.col_scale_addr[SCALE_FLAG_BIT]);
   assign job_valid = (body.fmt <= FMT_LAST) && (body.m != '0) && (body.n != '0) &&
-      src_aligned && row_aligned && col_aligned;
+      src_aligned && row_aligned && col_aligned && row_stores && col_stores;
   assign job_empty = !body.row_en && !body.col_en;
 
   // Job handshake. The job queue keeps ready low in reset and in the cycle reset is released.

@@ -3,6 +3,7 @@
 from . import fp32
 from .formats import BLOCK_ELEMS, FMT_E2M1, WIDTH
 from .gemm import dot
+from .memory import SPM_SCALE_BASE
 from .quant import quantize
 
 STATUS_OK = 0x00
@@ -106,18 +107,31 @@ def quant_valid(body):
             fields = (f"{axis}_addr", f"{axis}_stride", f"{axis}_scale_addr", f"{axis}_scale_stride")
             if any(body[name] % 32 for name in fields):
                 return False
+            # Each output must start in the store it is written to
+            if body[f"{axis}_addr"] & SPM_SCALE_BASE or not body[f"{axis}_scale_addr"] & SPM_SCALE_BASE:
+                return False
     return True
+
+
+def _element_store(addr):
+    return addr & ~SPM_SCALE_BASE
+
+
+def _scale_store(addr):
+    return addr | SPM_SCALE_BASE
 
 
 def _write_codes(spm, fmt, base, codes, writes):
     if fmt == FMT_E2M1:
         for j in range(0, len(codes), 2):
-            spm.write_byte(base + j // 2, codes[j] | (codes[j + 1] << 4))
-            writes.add(spm.canonical(base + j // 2))
+            addr = _element_store(base + j // 2)
+            spm.write_byte(addr, codes[j] | (codes[j + 1] << 4))
+            writes.add(spm.canonical(addr))
     else:
         for j, code in enumerate(codes):
-            spm.write_byte(base + j, code)
-            writes.add(spm.canonical(base + j))
+            addr = _element_store(base + j)
+            spm.write_byte(addr, code)
+            writes.add(spm.canonical(addr))
 
 
 def run_quant(spm, body):
@@ -144,7 +158,7 @@ def run_quant(spm, body):
         scales, codes = quantize(matrix, fmt, "row", src_bf16=bool(body["src_bf16"]))
         for m in range(padded_rows):
             for block in range(len(scales[m])):
-                addr = body["row_scale_addr"] + block * body["row_scale_stride"] + m
+                addr = _scale_store(body["row_scale_addr"] + block * body["row_scale_stride"] + m)
                 spm.write_byte(addr, scales[m][block])
                 writes.add(spm.canonical(addr))
             if m < rows:
@@ -153,7 +167,7 @@ def run_quant(spm, body):
         scales, codes = quantize(matrix, fmt, "col", src_bf16=bool(body["src_bf16"]))
         for n in range(padded_cols):
             for block in range(len(scales[n])):
-                addr = body["col_scale_addr"] + block * body["col_scale_stride"] + n
+                addr = _scale_store(body["col_scale_addr"] + block * body["col_scale_stride"] + n)
                 spm.write_byte(addr, scales[n][block])
                 writes.add(spm.canonical(addr))
             if n < cols:
