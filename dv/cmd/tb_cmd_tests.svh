@@ -1039,6 +1039,8 @@ task automatic test_tail_back();
   check(seen_records == 5, "the ring ran exactly up to the old tail");
   for (int i = 0; i < 5; i++) status_expect(0, i, STATUS_OK);
   read_expect(reg_ring(0, R_HEAD), 32'd5, "RING_HEAD after the refused moves");
+  // The completion queue holds eight records, so the host frees it as it goes
+  consume_all(0);
 
   // Held at seq 5: a move to seq 6 is refused, one to seq 7 drops 7 to 9, which never run
   void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(3, 1))));
@@ -1057,6 +1059,7 @@ task automatic test_tail_back();
     check(!start_cycle.exists(key(0, i)), $sformatf("withdrawn seq %0d started", i));
   end
   read_expect(reg_ring(0, R_HEAD), 32'd7, "RING_HEAD stops at the moved tail");
+  consume_all(0);
 
   // Forward again over new descriptors in the same slots: the new contents run
   void'(post_desc(0, job(OP_GEMM, 5)));
@@ -1065,6 +1068,7 @@ task automatic test_tail_back();
   wait_records(9);
   status_expect(0, 7, STATUS_OK);
   status_expect(0, 8, STATUS_OK);
+  consume_all(0);
 
   // Reads requested and not yet answered count as fetched
   dram_rd_hold = 1'b1;
@@ -1089,6 +1093,47 @@ task automatic test_tail_back();
   check(seen_records == expected_records, "records after the held reads");
   all_records_check();
   error_tag = "";
+endtask
+
+// A tail write is refused while the ring aborts, even one that would be accepted otherwise.
+// A full completion queue holds the abort part-way, so the ring stays aborting.
+task automatic test_tail_abort();
+  $display("test_tail_abort");
+  reset_all();
+  ring_setup(0, 2);
+  for (int i = 0; i < 2; i++) void'(post_desc(0, job(OP_SYNC, 0)));
+  doorbell(0);
+  wait_records(2);
+
+  // Held at seq 2 by S6, then halted and aborted with room for two records only
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(6, 1))));
+  for (int i = 0; i < 3; i++) void'(post_desc(0, job(OP_LOAD, 5)));
+  doorbell(0);
+  ticks(80);
+  write_ok(reg_ring(0, R_CTRL), 32'h1);
+  for (int i = 2; i < 6; i++) expect_only(0, i, STATUS_ABORTED);
+  write_ok(reg_ring(0, R_CTRL), 32'h4);
+  wait_records(4);
+  ticks(40);
+  ring_status_expect(0, 1, 1, 0, 0);
+  write_expect(reg_ring(0, R_TAIL), 32'd6, AXI_RESP_SLVERR, "tail rewritten while aborting");
+  write_expect(reg_ring(0, R_TAIL), 32'd5, AXI_RESP_SLVERR, "tail moved back while aborting");
+  read_expect(reg_ring(0, R_TAIL), 32'd6, "tail kept while aborting");
+
+  // Freeing the queue lets the abort finish at the tail it recorded
+  consume_all(0);
+  wait_records(6);
+  poll_reg(reg_ring(0, R_STATUS), 32'h7, 32'h5, "ring halted and empty after the abort");
+  read_expect(reg_ring(0, R_HEAD), 32'd6, "head at the recorded tail");
+  for (int i = 2; i < 6; i++) begin
+    check(!start_cycle.exists(key(0, i)), $sformatf("aborted seq %0d started", i));
+  end
+  resume(0, 0, AXI_RESP_OKAY, "resume after the abort");
+  consume_all(0);
+  void'(post_desc(0, job(OP_SYNC, 0)));
+  doorbell(0);
+  wait_records(7);
+  all_records_check();
 endtask
 
 // The same rule where head, fetch pointer and tail straddle the wrap of the 16-bit counters.
@@ -1150,6 +1195,7 @@ task automatic run_tests();
   test_pwr();
   test_reset_midtraffic();
   test_tail_back();
+  test_tail_abort();
   if (seed == 1) test_tail_wrap();
   for (int round = 0; round < 4; round++) test_random(250, round, 0);
   for (int round = 0; round < 4; round++) test_random(250, round, 1);
