@@ -315,6 +315,8 @@ def build_cases(rng, build):
     cases.append(Case(dict(base, col_scale_stride=base["col_scale_stride"] + 16), matrix))
     cases.append(Case(dict(base, col_addr=base["col_addr"] + 4, col_en=0), matrix))
     cases.append(Case(dict(base, row_stride=base["row_stride"] + 4, row_en=0), matrix))
+    cases.append(Case(dict(base, row_addr=base["row_addr"] | 0x100000), matrix))
+    cases.append(Case(dict(base, col_scale_addr=base["col_scale_addr"] & ~0x100000), matrix))
 
     # Throughput at full grant rate, per source type and axis selection
     for bf16 in (False, True):
