@@ -162,3 +162,59 @@ four-cycle accumulate loop and the RTL size. The 80% utilization of a 512 x 512 
 from DRAM holds only when loads, compute and stores overlap (strictly serial jobs reach about
 72%), so the utilization test uses such a job graph. The MXFP4 energy target depends on the
 accumulator's share of busy power, which has to be measured.
+
+Ring tail, quantizer scale side and grid decode stage
+-----------------------------------------------------
+
+Three later changes had the same review: the rule that refuses a ring tail moved behind the
+descriptors already fetched, the scale word that travels beside an element word on the
+quantizer write ports (with the scratchpad capture registers loading on the request valid),
+and the grid's decode and distribution stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Ring 1 is halted with head 13, tail 20 and an abort accepted up to 20. Once the abort
+       has taken 13 to 15, the host writes ``RING_TAIL`` = 16, which passes the fetch-count
+       check. The abort still runs to 20, so the head ends past the tail and the ring seems to
+       hold 65,532 descriptors.
+     - high
+     - A tail write is refused with SLVERR while the ring is aborting.
+     - ``cmd`` bench ``test_tail_abort`` (the abort is held part-way by a full completion
+       queue while the tail is written).
+   * - T2
+     - The prefetch proof assumed a tail that only moves forward, so it said nothing about the
+       new rule or the race between the tail check and a descriptor read.
+     - medium
+     - The proof harness moves the tail as the register rule allows, backwards included.
+     - TAIL_PROOF_PLACEHOLDER
+   * - T3
+     - A QUANT with ``row_scale_addr`` = 0x020000 (element store) would now write its scale
+       words into the scale store at 0x100000, over another matrix's scales, because the
+       scale side always writes the scale store.
+     - medium
+     - A QUANT is invalid when an enabled element output starts in the scale store or a
+       scale output starts in the element store. Each output then stays in its store.
+     - ``qnt`` bench cases with the row elements in the scale store and the column scales in
+       the element store (INVALID, no access).
+   * - T4
+     - E2M1 blocks are half words, so with a power-of-two row stride every block of a tile
+       falls in one bank and each holds it a second cycle for the merge. The port then takes
+       one block every two cycles, not one per cycle.
+     - low
+     - None in the design. The interface specification states the E2M1 rate.
+     - Stated rate only. The ``qnt`` bench measures the rate of whole-word formats.
+   * - T5
+     - The row and column scale outputs of one QUANT name the same word, so which value
+       survives depends on other traffic on that bank.
+     - low
+     - The outputs must not overlap each other or the source, and overlapping bytes are
+       undefined.
+     - Rule in the interface specification. Nothing to test, because the bytes are undefined.
