@@ -10,7 +10,8 @@ module czn_cmd_fetch_formal
     input logic                                    pwr_cmd_stop,
     input logic        [RINGS-1:0][AXI_ADDR_W-1:0] regs_ring_base,
     input ring_size_t  [RINGS-1:0]                 regs_ring_size,
-    input ring_ptr_t   [RINGS-1:0]                 tail_step,
+    input logic        [RINGS-1:0]                 tail_judge,
+    input ring_ptr_t   [RINGS-1:0]                 tail_new,
     input logic        [RINGS-1:0]                 regs_ring_aborting,
     input logic        [RINGS-1:0]                 regs_ring_flush,
     input logic                                    dispatch_fetch_take_valid,
@@ -41,6 +42,8 @@ module czn_cmd_fetch_formal
   logic [RINGS-1:0] fetch_dispatch_valid;
   logic [RINGS-1:0] fetch_ring_caught_up;
   logic [RINGS-1:0] fetch_ring_idle;
+  ring_ptr_t [RINGS-1:0] fetch_ring_count;
+  logic [RINGS-1:0] tail_accept;
   desc_t [RINGS-1:0] fetch_dispatch_desc;
   desc_info_t [RINGS-1:0] fetch_dispatch_info;
   sem_op_t [RINGS-1:0] fetch_ring_wait0;
@@ -64,6 +67,7 @@ module czn_cmd_fetch_formal
       .regs_ring_base(regs_ring_base),
       .regs_ring_size(regs_ring_size),
       .regs_ring_tail(tail_q),
+      .regs_ring_tail_hold(tail_judge),
       .regs_ring_aborting(regs_ring_aborting),
       .dispatch_ring_head(head_q),
       .regs_ring_flush(regs_ring_flush),
@@ -78,6 +82,7 @@ module czn_cmd_fetch_formal
       .fetch_dispatch_valid(fetch_dispatch_valid),
       .fetch_ring_caught_up(fetch_ring_caught_up),
       .fetch_ring_idle(fetch_ring_idle),
+      .fetch_ring_count(fetch_ring_count),
       .fetch_dispatch_desc(fetch_dispatch_desc),
       .fetch_dispatch_info(fetch_dispatch_info),
       .fetch_ring_wait0(fetch_ring_wait0),
@@ -94,12 +99,26 @@ module czn_cmd_fetch_formal
     end
   end
 
-  // Host doorbells only move the tail forward, at most a whole ring ahead of the head
+  // Host tail writes, judged as the register file does: at most a whole ring ahead of the head,
+  // never behind the fetch count, never while the ring aborts. The fetch unit sees the judge
+  // cycle, so a write may move the tail back over descriptors not yet read.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      tail_accept[r] = tail_judge[r] && !regs_ring_aborting[r] &&
+          (ring_ptr_t'(tail_new[r] - head_q[r]) <= ring_ptr_t'(1 << RING_SIZE_LOG2_MAX)) &&
+          (ring_ptr_t'(tail_new[r] - head_q[r]) >= ring_ptr_t'(fetch_ring_count[r] - head_q[r]));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_q <= '0;
     end else begin
-      tail_q <= tail_q + tail_step;
+      for (int r = 0; r < RINGS; r++) begin
+        if (tail_accept[r]) begin
+          tail_q[r] <= tail_new[r];
+        end
+      end
     end
   end
 
@@ -161,10 +180,11 @@ module czn_cmd_fetch_formal
       assume (tail_q[dispatch_fetch_take_ring] != head_q[dispatch_fetch_take_ring]);
     end
     for (int r = 0; r < RINGS; r++) begin
-      assume (ring_ptr_t'(tail_q[r] + tail_step[r] - head_q[r]) >=
-              ring_ptr_t'(tail_q[r] - head_q[r]));
-      assume (ring_ptr_t'(tail_q[r] + tail_step[r] - head_q[r]) <=
-              ring_ptr_t'(1 << RING_SIZE_LOG2_MAX));
+      // A take and an accepted tail write of one ring never meet, because the head only moves
+      // up to the tail and the write is judged against the head of the same cycle
+      if (dispatch_fetch_take_valid && (dispatch_fetch_take_ring == RING_W'(r))) begin
+        assume (!tail_accept[r] || (ring_ptr_t'(tail_new[r] - head_q[r]) != '0));
+      end
       if (regs_ring_flush[r]) begin
         assume (fetch_ring_idle[r] && (tail_q[r] == head_q[r]));
       end
@@ -217,6 +237,13 @@ module czn_cmd_fetch_formal
       assert (reads_out_q <= READS_OUT);
       lemma_ring_order :
       assert (ring_consistent == '1);
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      if (rst_n) begin
+        // No descriptor at or past the tail is ever read
+        fetch_within_tail :
+        assert (ring_ptr_t'(tail_q[r] - head_q[r]) >= ring_ptr_t'(fetch_ring_count[r] - head_q[r]));
+      end
     end
   end
 
