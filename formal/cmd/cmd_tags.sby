@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 1
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 20
 timeout 300
 
 [engines]
@@ -11,6 +17,8 @@ read_slang -DFORMAL --no-synthesis-define czn_pkg.sv czn_fifo.sv czn_cmd_pkg.sv 
 prep -top czn_cmd_tags_formal
 memory_map
 opt -fast
+cover: chformal -assert -remove czn_cmd_tags_formal/*
+prove: chformal -cover -remove czn_cmd_tags_formal/*
 chformal -assert -remove czn_cmd_tags_formal/*_in_order czn_cmd_tags_formal/*_stable czn_cmd_tags_formal/*formal_one_* czn_cmd_tags_formal/*overflow*
 
 [files]

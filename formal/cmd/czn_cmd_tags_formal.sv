@@ -2,7 +2,9 @@
 module czn_cmd_tags_formal
   import czn_pkg::*;
   import czn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned TAG_COUNT = 4
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          dispatch_cpl_alloc_valid,
@@ -19,14 +21,14 @@ module czn_cmd_tags_formal
     input cmd_wr_rsp_t                   dma_cmd_wr_rsp
 );
 
-  localparam int unsigned FREE_PTR_W = $clog2(TAGS);
+  localparam int unsigned FREE_PTR_W = $clog2(TAG_COUNT);
 
   logic cmd_live_q;
   logic started_q;
   logic cpl_dispatch_tag_valid;
   job_tag_t cpl_dispatch_tag;
   logic [ENGINES-1:0] cmd_engine_done_ready;
-  logic [ENGINES-1:0][TAGS-1:0] held_tags_q;
+  logic [ENGINES-1:0][TAG_COUNT-1:0] held_tags_q;
   logic [ENGINES-1:0] done_held_q;
   job_done_t [ENGINES-1:0] done_q;
 
@@ -60,7 +62,9 @@ module czn_cmd_tags_formal
     end
   end
 
-  czn_cmd_cpl u_cpl (
+  czn_cmd_cpl #(
+      .TAG_COUNT(TAG_COUNT)
+  ) u_cpl (
       .clk(clk),
       .rst_n(rst_n),
       .cmd_live(cmd_live_q),
@@ -109,7 +113,7 @@ module czn_cmd_tags_formal
       done_held_q <= '0;
     end else begin
       for (int e = 0; e < ENGINES; e++) begin
-        for (int t = 0; t < TAGS; t++) begin
+        for (int t = 0; t < TAG_COUNT; t++) begin
           if (dispatch_cpl_alloc_valid && alloc_engine[e] && (cpl_dispatch_tag == JOB_TAG_W'(t))) begin
             held_tags_q[e][t] <= 1'b1;
           end else if (engine_cmd_done_valid[e] && cmd_engine_done_ready[e] &&
@@ -144,7 +148,8 @@ module czn_cmd_tags_formal
     end
     for (int e = 0; e < ENGINES; e++) begin
       if (rst_n && engine_cmd_done_valid[e]) begin
-        assume (held_tags_q[e][engine_cmd_done[e].tag]);
+        assume ((engine_cmd_done[e].tag < JOB_TAG_W'(TAG_COUNT)) &&
+                held_tags_q[e][FREE_PTR_W'(engine_cmd_done[e].tag)]);
       end
       if (rst_n && done_held_q[e]) begin
         assume (engine_cmd_done_valid[e] && (engine_cmd_done[e] == done_q[e]));
@@ -156,9 +161,9 @@ module czn_cmd_tags_formal
   // Each free tag remembers where it was written in the free list, so that distinct entries
   // follow from two linear lemmas rather than a pairwise compare.
   logic [TAGS-1:0] in_flight;
-  logic [TAGS-1:0] free_tags_q;
-  logic [FREE_PTR_W-1:0] free_where_q[TAGS];
-  logic [TAGS-1:0] held_any;
+  logic [TAG_COUNT-1:0] free_tags_q;
+  logic [FREE_PTR_W-1:0] free_where_q[TAG_COUNT];
+  logic [TAG_COUNT-1:0] held_any;
   logic free_list_consistent;
   logic tags_partitioned;
   logic held_tags_distinct;
@@ -170,17 +175,17 @@ module czn_cmd_tags_formal
       free_tags_q <= '0;
     end else begin
       if (u_cpl.free_pop_ready && u_cpl.free_pop_valid) begin
-        free_tags_q[u_cpl.free_pop_data] <= 1'b0;
+        free_tags_q[FREE_PTR_W'(u_cpl.free_pop_data)] <= 1'b0;
       end
       if (u_cpl.free_push_valid && u_cpl.u_free_tags.push_ready) begin
-        free_tags_q[u_cpl.free_push_data] <= 1'b1;
+        free_tags_q[FREE_PTR_W'(u_cpl.free_push_data)] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (u_cpl.free_push_valid && u_cpl.u_free_tags.push_ready) begin
-      free_where_q[u_cpl.free_push_data] <= u_cpl.u_free_tags.write_ptr_q;
+      free_where_q[FREE_PTR_W'(u_cpl.free_push_data)] <= u_cpl.u_free_tags.write_ptr_q;
     end
   end
 
@@ -190,11 +195,11 @@ module czn_cmd_tags_formal
     logic [JOB_TAG_W:0] free_count;
     free_read = u_cpl.u_free_tags.read_ptr_q;
     free_level = u_cpl.u_free_tags.level_q;
-    free_list_consistent = (free_level <= TAGS) &&
+    free_list_consistent = (free_level <= TAG_COUNT) &&
         (u_cpl.u_free_tags.write_ptr_q == FREE_PTR_W'(free_read + free_level)) &&
         (u_cpl.u_free_tags.accept_q == cmd_live_q);
     free_count = '0;
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < TAG_COUNT; t++) begin
       free_count = free_count + free_tags_q[t];
       if (free_tags_q[t] && !((u_cpl.u_free_tags.storage_q[free_where_q[t]] == JOB_TAG_W'(t)) &&
                               ((JOB_TAG_W + 1)'(FREE_PTR_W'(free_where_q[t] - free_read)) <
@@ -203,25 +208,29 @@ module czn_cmd_tags_formal
       end
     end
     if (free_count != free_level) free_list_consistent = 1'b0;
-    for (int i = 0; i < TAGS; i++) begin
+    for (int i = 0; i < TAG_COUNT; i++) begin
       job_tag_t entry;
       entry = u_cpl.u_free_tags.storage_q[i];
       if (((JOB_TAG_W + 1)'(FREE_PTR_W'(FREE_PTR_W'(i) - free_read)) < free_level) &&
-          !(free_tags_q[entry] && (free_where_q[entry] == FREE_PTR_W'(i)))) begin
+          !((entry < JOB_TAG_W'(TAG_COUNT)) && free_tags_q[FREE_PTR_W'(entry)] &&
+            (free_where_q[FREE_PTR_W'(entry)] == FREE_PTR_W'(i)))) begin
         free_list_consistent = 1'b0;
       end
     end
   end
 
-  // Every tag is exactly one of fresh, free or in flight
+  // Every tag is exactly one of fresh, free or in flight, and tags past the count stay unused
   always_comb begin
-    tags_partitioned = (u_cpl.fresh_tags_q <= TAGS) && (u_cpl.last_source_q < CPL_SOURCES);
-    for (int t = 0; t < TAGS; t++) begin
+    tags_partitioned = (u_cpl.fresh_tags_q <= TAG_COUNT) && (u_cpl.last_source_q < CPL_SOURCES);
+    for (int t = 0; t < TAG_COUNT; t++) begin
       logic fresh;
       fresh = (JOB_TAG_W + 1)'(t) >= u_cpl.fresh_tags_q;
       if ((int'(fresh) + int'(free_tags_q[t]) + int'(in_flight[t])) != 1) begin
         tags_partitioned = 1'b0;
       end
+    end
+    if ((in_flight >> TAG_COUNT) != '0) begin
+      tags_partitioned = 1'b0;
     end
   end
 
@@ -235,7 +244,25 @@ module czn_cmd_tags_formal
         if ((held_tags_q[e] & held_tags_q[f]) != '0) held_tags_distinct = 1'b0;
       end
     end
-    if (held_any != in_flight) held_tags_distinct = 1'b0;
+    if (TAGS'(held_any) != in_flight) held_tags_distinct = 1'b0;
+  end
+
+  // Reachability of a tag taken from the free list and completed a second time
+  logic [JOB_TAG_W+1:0] completions_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completions_q <= '0;
+    end else if ((engine_cmd_done_valid & cmd_engine_done_ready) != '0) begin
+      completions_q <= completions_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      tag_completed_twice :
+      cover (completions_q > (JOB_TAG_W + 2)'(TAG_COUNT));
+    end
   end
 
   always_comb begin

@@ -7,7 +7,9 @@
 module czn_cmd_cpl
   import czn_pkg::*;
   import czn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned TAG_COUNT = TAGS
+) (
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic                                      cmd_live,
@@ -57,7 +59,7 @@ module czn_cmd_cpl
   logic free_pop_valid;
   logic free_pop_ready;
   job_tag_t free_pop_data;
-  job_entry_t table_q[TAGS];
+  job_entry_t table_q[TAG_COUNT];
 
   // Arbitration
   logic imm_pop_valid;
@@ -93,7 +95,7 @@ module czn_cmd_cpl
   ring_ptr_t [RINGS-1:0] cq_tail_q;
 
   // Tag allocation
-  assign fresh_left = !fresh_tags_q[JOB_TAG_W];
+  assign fresh_left = (fresh_tags_q < (JOB_TAG_W + 1)'(TAG_COUNT));
   assign cpl_dispatch_tag_valid = fresh_left || free_pop_valid;
   assign cpl_dispatch_tag = fresh_left ? fresh_tags_q[JOB_TAG_W-1:0] : free_pop_data;
   assign free_pop_ready = dispatch_cpl_alloc_valid && !fresh_left;
@@ -108,7 +110,7 @@ module czn_cmd_cpl
 
   czn_fifo #(
       .WIDTH(JOB_TAG_W),
-      .DEPTH(TAGS)
+      .DEPTH(TAG_COUNT)
   ) u_free_tags (
       .clk(clk),
       .rst_n(rst_n),
