@@ -34,10 +34,12 @@ module czn_dma_chk
     input logic                         dma_cmd_wr_rsp_valid,
     input logic                         cmd_dma_wr_rsp_ready,
     input cmd_wr_rsp_t                  dma_cmd_wr_rsp,
+    input logic                         cmd_load_job_valid,
     input logic                         load_cmd_job_ready,
     input logic                         load_cmd_done_valid,
     input logic                         cmd_load_done_ready,
     input job_done_t                    load_cmd_done,
+    input logic                         cmd_store_job_valid,
     input logic                         store_cmd_job_ready,
     input logic                         store_cmd_done_valid,
     input logic                         cmd_store_done_ready,
@@ -56,6 +58,10 @@ module czn_dma_chk
   localparam int unsigned BEAT_SHIFT = $clog2(BYTES);
   localparam int unsigned COUNT_W = 6;
   localparam logic [COUNT_W-1:0] LIMIT = COUNT_W'(AXI_MAX_OUTSTANDING);
+  localparam int unsigned TOTAL_W = 16;
+  localparam int unsigned JOBS = 8;
+  localparam int unsigned JOB_PTR_W = $clog2(JOBS);
+  localparam int unsigned LEN_PTR_W = $clog2(AXI_MAX_OUTSTANDING);
 
   logic settled_q;
   logic [COUNT_W-1:0] reads_job_q;
@@ -76,6 +82,38 @@ module czn_dma_chk
   logic ar_in_page;
   logic aw_in_page;
 
+  // Job bursts and the jobs they belong to
+  logic ar_job_fire;
+  logic r_job_last_fire;
+  logic aw_job_fire;
+  logic b_job_fire;
+  logic load_accept;
+  logic store_accept;
+  logic load_done_fire;
+  logic store_done_fire;
+  logic [TOTAL_W-1:0] load_issued_q;
+  logic [TOTAL_W-1:0] load_answered_q;
+  logic [TOTAL_W-1:0] store_issued_q;
+  logic [TOTAL_W-1:0] store_answered_q;
+  logic [TOTAL_W-1:0] load_mark_q[JOBS];
+  logic [TOTAL_W-1:0] store_mark_q[JOBS];
+  logic [JOB_PTR_W:0] load_jobs_q;
+  logic [JOB_PTR_W:0] store_jobs_q;
+  logic [TOTAL_W-1:0] load_bound;
+  logic [TOTAL_W-1:0] store_bound;
+  logic load_jobs_safe;
+  logic store_jobs_safe;
+  logic load_reads_answered;
+  logic store_writes_answered;
+
+  // W beats of each burst
+  logic [AXI_LEN_W-1:0] aw_len_q[AXI_MAX_OUTSTANDING];
+  logic [LEN_PTR_W-1:0] aw_len_write_q;
+  logic [LEN_PTR_W-1:0] aw_len_read_q;
+  logic [AXI_LEN_W-1:0] w_beat_q;
+  logic [AXI_LEN_W-1:0] w_len;
+  logic w_beats_match;
+
   assign ar_fire = m_axi_arvalid && m_axi_arready;
   assign r_last_fire = m_axi_rvalid && m_axi_rready && m_axi_rlast;
   assign aw_fire = m_axi_awvalid && m_axi_awready;
@@ -90,6 +128,102 @@ module czn_dma_chk
   assign b_matched = (m_axi_bid == AXI_ID_JOB) ? (writes_job_q != '0) :
       (m_axi_bid == AXI_ID_CMD) && (writes_cmd_q != '0);
   assign w_matched = (w_bursts_ahead_q != '0) || aw_fire;
+
+  // A job is done only once every job burst issued before the next job arrived is answered.
+  // Bursts issue in job order and each ID answers in order, so a burst count taken when a
+  // job is accepted separates the bursts of earlier jobs from later ones.
+  assign ar_job_fire = ar_fire && (m_axi_arid == AXI_ID_JOB);
+  assign r_job_last_fire = r_last_fire && (m_axi_rid == AXI_ID_JOB);
+  assign aw_job_fire = aw_fire && (m_axi_awid == AXI_ID_JOB);
+  assign b_job_fire = b_fire && (m_axi_bid == AXI_ID_JOB);
+  assign load_accept = cmd_load_job_valid && load_cmd_job_ready;
+  assign store_accept = cmd_store_job_valid && store_cmd_job_ready;
+  assign load_done_fire = load_cmd_done_valid && cmd_load_done_ready;
+  assign store_done_fire = store_cmd_done_valid && cmd_store_done_ready;
+  assign load_bound = (load_jobs_q > 1) ? load_mark_q[1] : load_issued_q;
+  assign store_bound = (store_jobs_q > 1) ? store_mark_q[1] : store_issued_q;
+  assign load_reads_answered = !load_cmd_done_valid ||
+      ((load_issued_q - load_answered_q) <= (load_issued_q - load_bound));
+  assign store_writes_answered = !store_cmd_done_valid ||
+      ((store_issued_q - store_answered_q) <= (store_issued_q - store_bound));
+  assign load_jobs_safe = (load_jobs_q < (JOB_PTR_W + 1)'(JOBS)) &&
+      (!load_cmd_done_valid || (load_jobs_q != '0));
+  assign store_jobs_safe = (store_jobs_q < (JOB_PTR_W + 1)'(JOBS)) &&
+      (!store_cmd_done_valid || (store_jobs_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_issued_q <= '0;
+      load_answered_q <= '0;
+      store_issued_q <= '0;
+      store_answered_q <= '0;
+      load_jobs_q <= '0;
+      store_jobs_q <= '0;
+    end else begin
+      load_issued_q <= load_issued_q + TOTAL_W'(ar_job_fire);
+      load_answered_q <= load_answered_q + TOTAL_W'(r_job_last_fire);
+      store_issued_q <= store_issued_q + TOTAL_W'(aw_job_fire);
+      store_answered_q <= store_answered_q + TOTAL_W'(b_job_fire);
+      load_jobs_q <= load_jobs_q + (JOB_PTR_W + 1)'(load_accept) -
+          (JOB_PTR_W + 1)'(load_done_fire);
+      store_jobs_q <= store_jobs_q + (JOB_PTR_W + 1)'(store_accept) -
+          (JOB_PTR_W + 1)'(store_done_fire);
+    end
+  end
+
+  // Marks of the jobs accepted and not yet done, oldest first. A burst accepted in the cycle
+  // of the job belongs to an earlier job, so it counts before the mark.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < JOBS; i++) begin
+      if (load_done_fire) begin
+        if (load_accept && ((i + 1) == int'(load_jobs_q))) begin
+          load_mark_q[i] <= load_issued_q + TOTAL_W'(ar_job_fire);
+        end else if (i < JOBS - 1) begin
+          load_mark_q[i] <= load_mark_q[i+1];
+        end
+      end else if (load_accept && (i == int'(load_jobs_q))) begin
+        load_mark_q[i] <= load_issued_q + TOTAL_W'(ar_job_fire);
+      end
+      if (store_done_fire) begin
+        if (store_accept && ((i + 1) == int'(store_jobs_q))) begin
+          store_mark_q[i] <= store_issued_q + TOTAL_W'(aw_job_fire);
+        end else if (i < JOBS - 1) begin
+          store_mark_q[i] <= store_mark_q[i+1];
+        end
+      end else if (store_accept && (i == int'(store_jobs_q))) begin
+        store_mark_q[i] <= store_issued_q + TOTAL_W'(aw_job_fire);
+      end
+    end
+  end
+
+  // A W burst ends on beat AWLEN + 1 of the oldest burst still owed data
+  assign w_len = (w_bursts_ahead_q != '0) ? aw_len_q[aw_len_read_q] : m_axi_awlen;
+  assign w_beats_match = !(m_axi_wvalid && m_axi_wready) || (((w_bursts_ahead_q != '0) ||
+      aw_fire) && (m_axi_wlast == (w_beat_q == w_len)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_len_write_q <= '0;
+      aw_len_read_q <= '0;
+      w_beat_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        aw_len_write_q <= aw_len_write_q + 1'b1;
+      end
+      if (w_last_fire) begin
+        aw_len_read_q <= aw_len_read_q + 1'b1;
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      aw_len_q[aw_len_write_q] <= m_axi_awlen;
+    end
+  end
 
   // Burst end within its 4 KiB page
   assign ar_in_page = (13'(m_axi_araddr[11:BEAT_SHIFT]) + 13'(m_axi_arlen) + 13'd1) <=
@@ -135,6 +269,18 @@ module czn_dma_chk
 
   formal_w_after_aw :
   assert property (@(posedge clk) !rst_n || !w_last_fire || w_matched);
+
+  formal_w_beats_match_awlen :
+  assert property (@(posedge clk) !rst_n || w_beats_match);
+
+  formal_load_done_after_reads :
+  assert property (@(posedge clk) !rst_n || load_reads_answered);
+
+  formal_store_done_after_writes :
+  assert property (@(posedge clk) !rst_n || store_writes_answered);
+
+  formal_jobs_tracked :
+  assert property (@(posedge clk) !rst_n || (load_jobs_safe && store_jobs_safe));
 
   formal_ar_in_page :
   assert property (@(posedge clk) !rst_n || !m_axi_arvalid ||
@@ -185,6 +331,25 @@ module czn_dma_chk
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) w_last_fire |-> w_matched)
   else $error("czn_dma: a W burst ended before its AW");
+
+  a_w_beats_match_awlen :
+  assert property (@(posedge clk) disable iff (!rst_n) w_beats_match)
+  else $error("czn_dma: W beat %0d with WLAST %0b against AWLEN %0d", w_beat_q, m_axi_wlast, w_len);
+
+  a_load_done_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) load_reads_answered)
+  else $error("czn_dma: load done with %0d of its read bursts unanswered",
+              load_bound - load_answered_q);
+
+  a_store_done_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) store_writes_answered)
+  else $error("czn_dma: store done with %0d of its write bursts unanswered",
+              store_bound - store_answered_q);
+
+  a_jobs_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) load_jobs_safe && store_jobs_safe)
+  else $error("czn_dma: %0d load and %0d store jobs between accept and done", load_jobs_q,
+              store_jobs_q);
 
   a_load_busy_until_done_taken :
   assert property (@(posedge clk) disable iff (!rst_n) load_cmd_done_valid |-> dma_busy[0])
