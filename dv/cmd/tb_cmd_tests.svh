@@ -254,6 +254,82 @@ task automatic test_sem_completion_race();
   host_gap_max = 2;
 endtask
 
+// Host delta in the cycle of a completion at 0 and of a dispatch at 255. The combined
+// result decides: the delta is taken when old + hardware + delta stays within 0 to 255.
+task automatic test_sem_race_limits();
+  int unsigned accepted[2];
+  int unsigned refused[2];
+  $display("test_sem_race_limits");
+  accepted = '{0, 0};
+  refused  = '{0, 0};
+  for (int offset = 0; offset < 10; offset++) begin
+    logic [ 1:0] resp;
+    logic [31:0] head;
+
+    // Sem 4 at 0, a completion signals 1, the host takes 1
+    reset_all();
+    host_gap_max = 0;
+    ring_setup(0, 3);
+    engine_done_hold[ENGINE_GEMM] = 1;
+    void'(post_desc(0, job(OP_GEMM, 1, STATUS_OK, 1, '0, '0, sem_use(4, 1))));
+    doorbell(0);
+    ticks(40);
+    fork
+      begin
+        ticks(4);
+        engine_done_hold[ENGINE_GEMM] = 0;
+      end
+      begin
+        ticks(offset);
+        axil_write(reg_sem(4), -32'sd1, resp);
+      end
+    join
+    wait_records(1);
+    status_expect(0, 0, STATUS_OK);
+    sem_expect(4, (resp == AXI_RESP_OKAY) ? 0 : 1, $sformatf(
+               "offset %0d: sem 4 after delta resp %0d at 0", offset, resp));
+    if (resp == AXI_RESP_OKAY) accepted[0]++;
+    else refused[0]++;
+
+    // Sem 5 at 255, a dispatch waits 1, the host adds 1
+    reset_all();
+    host_gap_max = 0;
+    engine_ready_pct = 100;
+    ring_setup(0, 3);
+    sem_write(5, 255, AXI_RESP_OKAY, "sem 5 to 255");
+    engine_hold[ENGINE_LOAD] = 1;
+    void'(post_desc(0, job(OP_LOAD, 2)));
+    void'(post_desc(0, job(OP_LOAD, 2)));
+    void'(post_desc(0, job(OP_LOAD, 2, STATUS_OK, 0, sem_use(5, 1))));
+    doorbell(0);
+    ticks(40);
+    fork
+      begin
+        ticks(3);
+        engine_hold[ENGINE_LOAD] = 0;
+      end
+      begin
+        ticks(offset);
+        axil_write(reg_sem(5), 32'd1, resp);
+      end
+    join
+    wait_records(3);
+    read_reg(reg_ring(0, R_HEAD), head);
+    check(head == 3, $sformatf("offset %0d: waiter at 255 not dispatched, head %0d", offset, head));
+    sem_expect(5, (resp == AXI_RESP_OKAY) ? 255 : 254, $sformatf(
+               "offset %0d: sem 5 after delta resp %0d at 255", offset, resp));
+    if (resp == AXI_RESP_OKAY) accepted[1]++;
+    else refused[1]++;
+    all_records_check();
+  end
+  check(accepted[0] > 0 && refused[0] > 0, $sformatf(
+        "sweep at 0 crosses the completion (%0d accepted, %0d refused)", accepted[0], refused[0]));
+  check(accepted[1] > 0 && refused[1] > 0, $sformatf(
+        "sweep at 255 crosses the dispatch (%0d accepted, %0d refused)", accepted[1], refused[1]));
+  host_gap_max = 2;
+  engine_ready_pct = 80;
+endtask
+
 task automatic test_sem_edges();
   $display("test_sem_edges");
   reset_all();
@@ -994,6 +1070,7 @@ task automatic run_tests();
   test_sem_edges();
   test_sem_dispatch_race();
   test_sem_completion_race();
+  test_sem_race_limits();
   test_duplicates();
   test_fence();
   test_priority();
