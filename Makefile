@@ -298,22 +298,41 @@ equiv-%: FORCE
 	echo "equivalence $*: $$verdict"; \
 	[ $$status -eq 0 ]
 
-# Mutants
+# Mutants, MUTANT_JOBS rows side by side (default half the cores)
+MUTANT_JOBS ?=
 mutants:
-	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)"
+	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
-# Formal proofs, one SymbiYosys configuration per folder under formal/
-FORMAL_CONFIGS := $(wildcard formal/*/*.sby)
+# Formal proofs, one SymbiYosys configuration per folder under formal/, and the
+# equivalence proofs of mutants under dv/mutants/proof/. Every task of every configuration must pass. SymbiYosys exits non-zero on a
+# failed, undecided or timed-out task, so any of them fails make formal.
+FORMAL_CONFIGS := $(sort $(wildcard formal/*/*.sby dv/mutants/proof/*.sby))
+FORMAL_NAMES := $(basename $(notdir $(FORMAL_CONFIGS)))
+FORMAL_RESULTS := $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
 
-formal: $(addprefix formal-,$(basename $(notdir $(FORMAL_CONFIGS))))
+formal: $(FORMAL_RESULTS)
+	@passed=0; failed=0; \
+	for result in $^; do \
+		cat $$result; \
+		if grep -q '^PASS' $$result; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	if [ -z "$(strip $^)" ]; then echo "FAIL no proof configuration found"; failed=1; fi; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
-formal-%: FORCE
-	@mkdir -p $(BUILD_DIR)/formal
-	@config=$(firstword $(wildcard formal/*/$*.sby)); \
+$(foreach n,$(FORMAL_NAMES),$(eval formal-$(n): $(BUILD_DIR)/formal/$(n).result ; @cat $$<; grep -q '^PASS' $$<))
+
+$(BUILD_DIR)/formal/%.result: FORCE
+	@mkdir -p $(@D)
+	@config=$(firstword $(filter %/$*.sby,$(FORMAL_CONFIGS))); \
+	start=$$(date +%s); \
 	cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby \
 		> $(abspath $(BUILD_DIR))/formal/$*.log 2>&1; status=$$?; \
-	grep -E "DONE|PASS|FAIL|ERROR|UNKNOWN" $(abspath $(BUILD_DIR))/formal/$*.log | tail -n 5; \
-	exit $$status
+	cd $(CURDIR); \
+	grep -E "summary: (engine|successful|reached|unreached)|DONE" $(BUILD_DIR)/formal/$*.log \
+		> $(BUILD_DIR)/formal/$*.summary; \
+	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (exit $$status)"; fi; \
+	echo "$$verdict formal $* $$(( $$(date +%s) - start )) s  $(BUILD_DIR)/formal/$*.log" > $@
 
 # Line and branch coverage
 # Every bench is built in Verilator with the monitors of dv/coverage and runs its
@@ -322,8 +341,12 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET := 90
 COVERAGE_CXX_JOBS ?= 2
 COVERAGE_MONITORS := $(sort $(wildcard dv/coverage/*.sv))
+# Verilator otherwise concatenates its C++ into one file per compile job, and a
+# bench of 50 to 170 MB of C++ in one or two files did not finish compiling. The
+# C++ is therefore kept in files of about a megabyte, and modules are not
+# inlined, so that a module with many instances is mostly compiled once.
 COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style
+	--output-groups 200 -fno-inline -Wno-fatal -Wno-lint -Wno-style
 coverage_results = $(patsubst $(BUILD_DIR)/test/%,$(COVERAGE_DIR)/%,$(call bench_results,$(1)))
 COVERAGE_RESULTS := $(foreach b,$(BENCHES),$(call coverage_results,$(b)))
 

@@ -101,11 +101,17 @@ and branch coverage. Its first full run has not completed (see the known-issues 
    * - K of 1, 33 and 32 with back-to-back tiles (review R6)
      - ``top`` case ``gemm_edges``, ``acc``
    * - Combined scale beyond FP32 range, NaN scale, NaN elements past K
-     - ``top`` case ``gemm_edges``, ``dpe``, ``acc``
+     - ``top`` case ``gemm_edges``, ``dpe``, ``acc``. The operand fetch monitor counts a
+       code of 0x7F or 0xFF (NaN in both E4M3 and E5M2) masked past K in a last block.
    * - Quantizer block saturating past the largest element, feeding a GEMM
-     - ``top`` case ``gemm_edges_quant``, ``qnt``
+     - ``top`` case ``gemm_edges_quant``, ``qnt``. The quantizer monitor redoes the rounding
+       without the clamp to see a saturation, and the GEMM monitor counts a GEMM job that
+       starts after one in the same run. It does not compare addresses, so "feeding" rests on
+       the case, which orders the GEMM after the quantizer job with a semaphore.
    * - Semaphore at 0, 1, 254 and 255 with same-cycle host delta (review R5)
-     - ``cmd``, ``top`` cases ``faults_*``
+     - ``cmd`` (``test_sem_dispatch_race``, ``test_sem_completion_race`` and
+       ``test_sem_race_limits``, which sweeps a host delta across a completion at 0 and a
+       dispatch at 255), ``top`` cases ``faults_*``
    * - Completion queue full, ring waiting on ``CQ_HEAD`` (case C1)
      - ``cmd``, ``top`` cases ``ring_sync_fence`` and ``faults_5``
    * - Second error before resume (case C2), fetch error behind a waiting descriptor (case C3)

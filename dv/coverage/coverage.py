@@ -181,6 +181,20 @@ def read_plan_points(path, problems):
     return points
 
 
+def read_sources(build):
+    """RTL files that Verilator read for any bench, from its timestamp lists."""
+    files = set()
+    for listing in glob.glob(os.path.join(build, "*", "obj", "*__verFiles.dat")):
+        with open(listing, errors="replace") as source:
+            for line in source:
+                if line.startswith("S "):
+                    name = line.rstrip().rsplit('"', 2)[-2]
+                    name = os.path.relpath(name) if os.path.isabs(name) else os.path.normpath(name)
+                    if name.startswith("rtl/"):
+                        files.add(name)
+    return files
+
+
 def report(args):
     problems = []
     results = []
@@ -254,13 +268,20 @@ def report(args):
                 continue
             lines[(name, number)] = lines.get((name, number), 0) + entry["count"]
 
-    # An RTL file without a single point was never built by a bench, unless an
-    # exclusion says why it holds no logic.
+    # Every RTL file must be read by a bench. One that is read but holds no point
+    # (instances and continuous assignments only) is listed, and one that no bench
+    # reads fails the run unless an exclusion says why.
+    read = read_sources(args.build)
     measured = {name for name, _ in lines} | {key[0] for key in branches}
     measured |= {key[0] for key in points if key[0] in rtl_files}
+    structural = []
     for name in rtl_files:
-        if name not in measured and not excluded(exclusions, name, set()):
-            problems.append("no coverage point in %s (not built by any bench?)" % name)
+        if name in measured or excluded(exclusions, name, set()):
+            continue
+        if name in read:
+            structural.append(name)
+        else:
+            problems.append("no bench reads %s" % name)
 
     for exclusion in exclusions:
         if not exclusion["used"]:
@@ -356,6 +377,10 @@ def report(args):
                 problems.append("%s: %s not reached" % (where, wanted))
         verdict = "reached" if all(not problem.startswith(where) for problem in problems) else "MISSED"
         out.append("  %-8s %s\n           %s" % (verdict, label, " ".join(counts)))
+    out.append("")
+
+    out.append("RTL files read by a bench with no coverage point in them")
+    out.extend("  " + name for name in structural)
     out.append("")
 
     out.append("Exclusions")

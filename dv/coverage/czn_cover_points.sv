@@ -3,6 +3,11 @@
 // them. The bind ports decode the unit's own types in the unit's scope instead. A bind to a
 // module that a bench does not contain is ignored.
 
+// Set by the quantizer monitor once a block saturates, read by the GEMM monitor
+package czn_cover_pkg;
+  bit qnt_saturated = 1'b0;
+endpackage
+
 module czn_cover_gemm (
     input logic        clk,
     input logic        rst_n,
@@ -44,6 +49,96 @@ module czn_cover_gemm (
   c_gemm_k1_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
       job_fire && k == 16'd1 ##[1:64] job_fire);
+
+  // A GEMM job that starts after the quantizer saturated a block in the same run
+  c_gemm_after_qnt_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) job_fire && czn_cover_pkg::qnt_saturated);
+
+endmodule
+
+// Element codes of the last K block that the operand fetch masks. 0x7F and 0xFF are NaN in
+// both E4M3 and E5M2, and the format is not known at this point of the fetch.
+module czn_cover_k_tail #(
+    parameter int unsigned WORDS = 4
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        tail_valid,
+    input logic signed [7:0]           tail_word,
+    input logic        [4:0]           k_tail,
+    input logic        [WORDS-1:0][255:0] rdata
+);
+
+  logic nan_past_k;
+
+  always_comb begin
+    nan_past_k = 1'b0;
+    for (int w = 0; w < WORDS; w++) begin
+      if (tail_valid && (tail_word == 8'(w))) begin
+        for (int e = 0; e < 32; e++) begin
+          if ((e >= int'(k_tail)) && (rdata[w][8*e+:7] == 7'h7F)) begin
+            nan_past_k = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  c_nan_code_past_k : cover property (@(posedge clk) disable iff (!rst_n) nan_past_k);
+
+endmodule
+
+// Rounding of the quantizer's first stage, redone without the clamp to see a saturation.
+// The field layout follows round_in_t of czn_qnt_block.
+module czn_cover_qnt_block #(
+    parameter int unsigned LANES   = 32,
+    parameter int unsigned SIG_W   = 8,
+    parameter int unsigned SHIFT_W = 4,
+    parameter int unsigned BASE_W  = 5,
+    parameter int unsigned MAG_W   = 9
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input logic                                                valid,
+    input logic                                                nan_scale,
+    input logic [                                   MAG_W-1:0] max_code,
+    input logic [                                         2:0] mant_bits,
+    input logic [LANES-1:0][SIG_W+SHIFT_W+BASE_W+2:0]          elems
+);
+
+  localparam int unsigned WIDE_W = 2 * SIG_W + 1;
+
+  logic saturated;
+
+  always_comb begin
+    logic [WIDE_W-1:0] wide;
+    logic [SIG_W-1:0] kept;
+    logic [SIG_W-1:0] sig;
+    logic [SHIFT_W-1:0] shift;
+    logic [BASE_W-1:0] base;
+    logic zero;
+    logic sticky;
+    logic increment;
+    logic [MAG_W+1:0] magnitude;
+    saturated = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      {zero, sig, sticky, shift, base} = elems[lane][SIG_W+SHIFT_W+BASE_W+1:0];
+      wide = {sig, {(SIG_W + 1) {1'b0}}} >> shift;
+      kept = wide[WIDE_W-1-:SIG_W];
+      increment = wide[SIG_W] && ((|wide[SIG_W-1:0]) || sticky || kept[0]);
+      magnitude = ((MAG_W + 2)'(base) << mant_bits) + (MAG_W + 2)'(kept) +
+          (MAG_W + 2)'(increment);
+      if (valid && !zero && !nan_scale && (magnitude > (MAG_W + 2)'(max_code))) begin
+        saturated = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && saturated) czn_cover_pkg::qnt_saturated <= 1'b1;
+  end
+
+  c_qnt_block_saturates : cover property (@(posedge clk) disable iff (!rst_n) saturated);
 
 endmodule
 
@@ -299,6 +394,34 @@ bind czn_opf_walk czn_cover_gemm u_cover_gemm (
     .out_bf16(body_q.out_bf16),
     .bias_en (body_q.bias_en),
     .k       (body_q.k)
+);
+
+bind czn_opf_fetch czn_cover_k_tail #(
+    .WORDS(WORDS)
+) u_cover_k_tail (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .tail_valid(response_valid && (response.kind == KIND_DATA) && response_info.tail_valid &&
+                !response_info.half_blocks && block_hit[response_info.tail_block]),
+    .tail_word (8'(int'(response_info.tail_block) - int'(response.rel))),
+    .k_tail    (response_info.k_tail),
+    .rdata     (spm_opf_rsp_rdata)
+);
+
+bind czn_qnt_block czn_cover_qnt_block #(
+    .LANES  (LANES),
+    .SIG_W  (SIG_W),
+    .SHIFT_W(SHIFT_W),
+    .BASE_W (BASE_W),
+    .MAG_W  (MAG_W)
+) u_cover_qnt_block (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .valid    (a_valid_q),
+    .nan_scale(a_scale_q == scale_t'(SCALE_NAN)),
+    .max_code (fmt_max_code(a_fmt_q)),
+    .mant_bits(fmt_mant_bits(a_fmt_q)),
+    .elems    (a_elem_q)
 );
 
 bind czn_dpe_engine czn_cover_dpe u_cover_dpe (
