@@ -50,20 +50,37 @@ def make(tree, goal, timeout, *variables):
     return result.returncode, result.stdout + result.stderr
 
 
+LINE_GONE = "line gone"
+
+
+def find_line(row):
+    """Line number of the row's original text in the checked-out file, or None."""
+    source = ROOT / row["file"]
+    if not source.is_file():
+        return None
+    lines = source.read_text().split("\n")
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    # An edit above the line moves it; the row follows its text if that is still unique
+    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run_row(row, timeout):
+    try:
+        number = find_line(row)
+    except (OSError, ValueError) as error:
+        return f"{LINE_GONE} ({error})"
+    if number is None:
+        return LINE_GONE
+    if not (ROOT / "dv" / row["bench"] / "tb.f").is_file():
+        return f"not killed (bench {row['bench']} missing)"
+
     tree = WORK / row["id"]
     copy_tree(tree)
     source = tree / row["file"]
-    if not source.exists():
-        return "not killed (line gone)"
     lines = source.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        # An edit above the line moves it; the row follows its text if that is still unique
-        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
-        if len(matches) != 1:
-            return "not killed (line gone)"
-        number = matches[0]
     lines[number - 1] = row["new"]
     source.write_text("\n".join(lines))
 
@@ -91,7 +108,8 @@ def main():
     parser.add_argument("--units", default="", help="space-separated units whose rows run")
     parser.add_argument("--ids", default="", help="comma-separated row ids instead of units")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="rows run side by side, each bench with make -j2")
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -118,13 +136,18 @@ def main():
                              verdict])
             print(f"{verdict:26s} #{row['id']} {row['file']}:{row['line']} ({row['bench']})")
     killed = sum(verdict == "killed" for verdict in verdicts)
+    gone = [row["id"] for row, verdict in zip(selected, verdicts) if verdict.startswith(LINE_GONE)]
     waived = [row["id"] for row, verdict in zip(selected, verdicts)
-              if verdict != "killed" and row["id"] in WAIVED]
+              if verdict != "killed" and row["id"] in WAIVED and row["id"] not in gone]
     for ident in waived:
         print(f"waived #{ident}: {WAIVED[ident]}")
-    missed = len(verdicts) - killed - len(waived)
-    print(f"{killed} killed, {len(waived)} waived, {missed} not killed")
-    return 0 if missed == 0 else 1
+    # A row whose line is gone is not run. It stays a failure until the row is taken out of
+    # the table and a replacement is drawn, as dv/mutants/README.rst describes.
+    for ident in gone:
+        print(f"line gone #{ident}: remove the row and draw a replacement (dv/mutants/README.rst)")
+    missed = len(verdicts) - killed - len(waived) - len(gone)
+    print(f"{killed} killed, {len(waived)} waived, {len(gone)} line gone, {missed} not killed")
+    return 0 if missed == 0 and not gone else 1
 
 
 if __name__ == "__main__":
