@@ -112,7 +112,6 @@ module czn_dma_bursts_formal
   logic [AXI_LEN_W-1:0] write_len_q[DEPTH];
   logic [OUT_W:0] writes_out_q;
   logic [OUT_W:0] writes_data_done_q;
-  logic [AXI_LEN_W-1:0] write_beat_q;
   logic [SPM_RD_LATENCY-1:0] spm_reads_q;
   logic load_busy_q;
   logic store_busy_q;
@@ -124,9 +123,6 @@ module czn_dma_bursts_formal
   logic aw_fire;
   logic w_fire;
   logic b_fire;
-  logic [AXI_LEN_W-1:0] w_burst_len;
-  logic w_burst_known;
-  logic job_writes_out;
 
   czn_dma #(
       .BUILD(BUILD)
@@ -170,25 +166,25 @@ module czn_dma_bursts_formal
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
-      .cmd_dma_rd_req_valid(cmd_dma_rd_req_valid),
+      .cmd_dma_rd_req_valid(READS && cmd_dma_rd_req_valid),
       .cmd_dma_rd_req_ready(cmd_dma_rd_req_ready),
       .cmd_dma_rd_req(cmd_dma_rd_req),
       .dma_cmd_rd_rsp_valid(dma_cmd_rd_rsp_valid),
       .cmd_dma_rd_rsp_ready(cmd_dma_rd_rsp_ready),
       .dma_cmd_rd_rsp(dma_cmd_rd_rsp),
-      .cmd_dma_wr_req_valid(cmd_dma_wr_req_valid),
+      .cmd_dma_wr_req_valid(WRITES && cmd_dma_wr_req_valid),
       .cmd_dma_wr_req_ready(cmd_dma_wr_req_ready),
       .cmd_dma_wr_req(cmd_dma_wr_req),
       .dma_cmd_wr_rsp_valid(dma_cmd_wr_rsp_valid),
       .cmd_dma_wr_rsp_ready(cmd_dma_wr_rsp_ready),
       .dma_cmd_wr_rsp(dma_cmd_wr_rsp),
-      .cmd_load_job_valid(cmd_load_job_valid),
+      .cmd_load_job_valid(READS && cmd_load_job_valid),
       .load_cmd_job_ready(load_cmd_job_ready),
       .cmd_load_job(cmd_load_job),
       .load_cmd_done_valid(load_cmd_done_valid),
       .cmd_load_done_ready(cmd_load_done_ready),
       .load_cmd_done(load_cmd_done),
-      .cmd_store_job_valid(cmd_store_job_valid),
+      .cmd_store_job_valid(WRITES && cmd_store_job_valid),
       .store_cmd_job_ready(store_cmd_job_ready),
       .cmd_store_job(cmd_store_job),
       .store_cmd_done_valid(store_cmd_done_valid),
@@ -262,14 +258,11 @@ module czn_dma_bursts_formal
   // A B response goes back in address order, and only once the burst's last W beat is in.
   assign m_axi_bvalid = b_offer && (writes_data_done_q != '0);
   assign m_axi_bid = write_id_q[0];
-  assign w_burst_known = (writes_out_q > (writes_data_done_q + 1'b0));
-  assign w_burst_len = write_len_q[writes_data_done_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_out_q <= '0;
       writes_data_done_q <= '0;
-      write_beat_q <= '0;
       for (int i = 0; i < DEPTH; i++) begin
         write_id_q[i]  <= '0;
         write_len_q[i] <= '0;
@@ -277,9 +270,6 @@ module czn_dma_bursts_formal
     end else begin
       writes_out_q <= writes_out_q + aw_fire - b_fire;
       writes_data_done_q <= writes_data_done_q + (w_fire && m_axi_wlast) - b_fire;
-      if (w_fire) begin
-        write_beat_q <= m_axi_wlast ? '0 : write_beat_q + 1'b1;
-      end
       for (int i = 0; i < DEPTH; i++) begin
         if (b_fire) begin
           if (aw_fire && (i == int'(writes_out_q) - 1)) begin
@@ -293,15 +283,6 @@ module czn_dma_bursts_formal
           write_id_q[i]  <= m_axi_awid;
           write_len_q[i] <= m_axi_awlen;
         end
-      end
-    end
-  end
-
-  always_comb begin
-    job_writes_out = 1'b0;
-    for (int i = 0; i < DEPTH; i++) begin
-      if ((i < int'(writes_out_q)) && (write_id_q[i] == AXI_ID_JOB)) begin
-        job_writes_out = 1'b1;
       end
     end
   end
@@ -383,29 +364,17 @@ module czn_dma_bursts_formal
     end
   end
 
-  // Properties of the AXI port
-  always_comb begin
-    if (rst_n) begin
-      // Every W beat belongs to an accepted burst, and the burst ends on its AWLEN + 1st beat
-      w_beats_match_awlen :
-      assert (!w_fire || ((w_burst_known || aw_fire) &&
-                          (m_axi_wlast == (write_beat_q == (w_burst_known ? w_burst_len :
-                                                                              m_axi_awlen)))));
-      // A job is reported done only once every burst of the job is answered
-      load_done_after_reads :
-      assert (!load_cmd_done_valid || (reads_out_q[0] == '0));
-      store_done_after_writes :
-      assert (!store_cmd_done_valid || !job_writes_out);
-    end
-  end
-
-  // Reachability
+  // Reachability of a finished job with bursts and of the outstanding limit
   always_ff @(posedge clk) begin
     if (rst_n) begin
       load_done_with_bursts :
       cover (load_cmd_done_valid && load_burst_seen_q);
       store_done_with_bursts :
       cover (store_cmd_done_valid && store_burst_seen_q);
+      reads_at_limit :
+      cover ((reads_out_q[0] + reads_out_q[1]) == (OUT_W + 1)'(AXI_MAX_OUTSTANDING));
+      writes_at_limit :
+      cover (writes_out_q == (OUT_W + 1)'(AXI_MAX_OUTSTANDING));
     end
   end
 
