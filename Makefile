@@ -57,7 +57,7 @@ help:
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make perf              utilization runs on the large build (outside CI)"
 
-OPEN_TOOLS := verilator slang sby
+OPEN_TOOLS := verilator verilator_coverage slang sby yosys yices-smt2 bitwuzla btormc
 
 tool-versions:
 	@$(TOOL_VERSIONS)
