@@ -37,7 +37,23 @@ and a database beside it. The merged results are placed in ``build/coverage``:
 
 ``COVERAGE_CXX_JOBS`` (default 2) sets the compile jobs of each bench. The Verilator options are
 ``--binary --timing --assert --coverage-line --coverage-user --x-initial unique``, and the C++ is
-built with Verilator's default flags (``-Os``, no ``-march``).
+built with Verilator's default flags (``-Os``, no ``-march``). Two more options keep the builds
+of the larger benches within reach:
+
+* ``--output-groups 200``. Verilator otherwise concatenates its C++ files into one file per
+  compile job, so with two jobs the top-level bench became two files of about 80 MB and the
+  accumulator bench, built with one job, a single file of about 45 MB. That file had not
+  finished compiling after 20 minutes on a loaded machine, with the compiler at 2 GB. With
+  the option, each file of about a megabyte is compiled on its own, and the accumulator
+  bench built in about 9 minutes of one loaded core.
+* ``-fno-inline``. Modules are kept apart rather than flattened into the top, which takes the
+  top-level bench from 166 MB to 94 MB of C++. Verilator still copies a module's code for each
+  instance whose port connections it folds in (the leading-zero counters of the accumulator,
+  for example), so the saving is smaller than the instance counts suggest.
+
+Every run of a bench reuses its one build, so the 22 top-level cases cost one build and 22
+short runs. Each run writes its own database, and ``verilator_coverage --write`` merges them
+once at the end.
 
 What is counted
 ---------------
@@ -55,7 +71,9 @@ once. The target is 90% of the lines and 90% of the branches, on the totals over
 
 * a bench does not build, a run fails as it would in ``make test``, or a run leaves no database
 * the merge fails, or a line of the merged database cannot be parsed
-* an RTL file holds no coverage point and no exclusion says why
+* an RTL file is read by no bench and no exclusion says why (a file that a bench reads but that
+  holds no point, such as a module of instances and continuous assignments only, is listed in
+  the report instead, so new modules need no new exclusion)
 * an exclusion has no written reason, or matches nothing
 * the line or branch total is below 90%
 * a cover property is never reached, or a test plan cover point is not measured or not reached
@@ -148,9 +166,15 @@ cover properties of its own, which are reported as well.
    * - Combined scale beyond FP32 range, NaN scale
      - ``c_scale_above_fp32``, ``c_scale_below_fp32`` and ``c_nan_scale`` on the engine inputs
    * - NaN elements past K
-     - Not measured yet
+     - ``c_nan_code_past_k``, bound to ``czn_opf_fetch``: a code of 0x7F or 0xFF (NaN in both
+       E4M3 and E5M2, since the fetch does not know the format) in a byte that the last block
+       of a K chunk masks
    * - Quantizer block saturating past the largest element, feeding a GEMM
-     - Not measured yet
+     - ``c_qnt_block_saturates``, bound to ``czn_qnt_block``, which redoes the rounding of the
+       first stage without the clamp and fires when a lane's magnitude passes the format's
+       largest code, and ``c_gemm_after_qnt_saturation``, a GEMM job that starts after such a
+       block in the same run (through a flag in the monitors' package). The case orders the
+       GEMM after the quantizer with a semaphore; the monitor does not compare addresses.
    * - Semaphore at 0, 1, 254 and 255 with same-cycle host delta (R5)
      - ``c_sem_host_delta_at_0`` to ``c_sem_host_delta_at_255``, a host write accepted or
        refused in a cycle where dispatch or a completion also moves that semaphore
@@ -178,14 +202,11 @@ In the runs measured so far (the benches of the table above), C1, C2, C3, R1, R2
 C4 and R10 were reached, and the semaphore point was reached at counts 1 and 254 only. The
 format, dual-mode, K, scale and scratchpad points wait for the opf, dpe, spm and top benches.
 
-Two points have no monitor yet, so ``make coverage`` fails on them until they do. For NaN
-elements past K, a cover property in a monitor bound to ``czn_opf_fetch`` should fire when the
-last block of a K chunk is masked (``tail_valid``) and a masked byte of the response holds a NaN
-code of the job's format. For the saturating quantizer block, the rounding stage of
-``czn_qnt_block`` should expose the lanes whose magnitude was clamped to the largest code, and a
-cover property should fire on a block with a clamped lane whose output is later read by a GEMM
-(``top`` case ``gemm_edges_quant``). The first needs a per-format NaN table in the monitor, and
-the second a signal the RTL does not have today.
+The semaphore point at counts 0 and 255 needs a host write in the cycle where a completion
+signal lands on an empty semaphore, or a dispatch takes from a full one.
+``test_sem_race_limits`` of the cmd bench sweeps a host delta over ten consecutive cycles
+around each of these events and checks the outcome against the combined-result rule, so one
+of the ten writes meets the event.
 
 Uncovered areas
 ---------------

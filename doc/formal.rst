@@ -53,9 +53,9 @@ because they name internal state of shared FIFOs that the checkers do not see.
      - Register port with every input free.
    * - ``cmd_tags``
      - ``czn_cmd_tags_formal``
-     - Tag allocation and release in the completion unit alone. Dispatch allocates only while
-       a tag is offered and hands the job to one engine, and engines behave as in
-       ``cmd_order``.
+     - Tag allocation and release in the completion unit alone, with four tags. Dispatch
+       allocates only while a tag is offered and hands the job to one engine, and engines
+       behave as in ``cmd_order``.
    * - ``dma_bursts_bmc``
      - ``czn_dma_bursts_formal``
      - Whole DMA, small build. An AXI4 subordinate answers each ID in order with exactly
@@ -63,7 +63,9 @@ because they name internal state of shared FIFOs that the checkers do not see.
        the burst's last W beat is in. Ready signals and response codes are free. The scratchpad
        answers reads four cycles after the grant. Each engine gets one job at a time, with
        counts of at most 2, rows of at most 96 bytes, no transpose and no packing. Data inputs
-       are held at zero, since no burst decision depends on data.
+       are held at zero, since no burst decision depends on data. The read tasks tie off the
+       store and record-write inputs and the write tasks the load and descriptor-fetch
+       inputs, so that synthesis removes the other direction's logic.
    * - ``spm_arb``
      - ``czn_spm_arb_formal``
      - Bank arbiter with free requests that hold until granted.
@@ -71,13 +73,14 @@ because they name internal state of shared FIFOs that the checkers do not see.
 Results
 -------
 
-Every row below is one SymbiYosys task, as run by ``make -k formal`` (the ``dma`` rows by
-``make formal-dma_bursts_bmc``). The time is the wall-clock time that SymbiYosys reports for
+Every row below is one SymbiYosys task, as run by ``make formal`` or by probes of the same
+configuration where the row says so. The ``cmd_order`` tasks were timed one at a time. The time is the wall-clock time that SymbiYosys reports for
 the task, with the CPU time of its processes in parentheses. The tasks of one configuration run
 side by side, and the machine was shared with other jobs, so the wall-clock times are upper
 bounds. A k-induction depth is the number of steps of the induction (``depth`` in the
-configuration), and such a proof is unbounded. ``make formal`` fails as long as ``cmd_tags``
-and the two DMA cover tasks fail.
+configuration), and such a proof is unbounded. ``make formal`` runs every configuration under
+``formal/`` and the mutant proofs under ``dv/mutants/proof``, and fails when any task fails,
+is undecided or times out.
 
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
@@ -100,7 +103,7 @@ lemma that was missing.
      - ``cmd_order`` ``sem``
      - smtbmc yices
      - unbounded (k-induction, 2)
-     - 236 (58)
+     - 40 (33)
      - proved
    * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``, with the
        queue and record lemmas
@@ -108,7 +111,7 @@ lemma that was missing.
      - ``cmd_order`` ``stable``
      - smtbmc yices
      - unbounded (k-induction, 3)
-     - 370 (120)
+     - 79 (71)
      - proved
    * - Reachability of a wait, a signal and an accepted host delta on one semaphore in one
        cycle, and of a record response
@@ -116,7 +119,7 @@ lemma that was missing.
      - ``cmd_order`` ``cover``
      - smtbmc yices
      - cover, 12
-     - 285 (78)
+     - 94 (85)
      - both reached
    * - ``formal_prefetch_within_slots``, ``formal_prefetch_counts_agree``,
        ``formal_response_to_free_slot``, ``formal_request_stable``, with the ring order lemma
@@ -134,45 +137,55 @@ lemma that was missing.
      - 4 (1)
      - proved
    * - ``formal_tag_free_at_alloc``, ``formal_done_tag_in_flight``, with the free list, tag
-       partition and engine tag lemmas
+       partition and engine tag lemmas, four tags
      - cmd
-     - ``cmd_tags``
+     - ``cmd_tags`` ``prove``
      - smtbmc yices
-     - k-induction, 1
-     - 304 (9)
-     - not decided (time-out at 300 s), failure
-   * - ``czn_dma_chk`` (limits, R and B balance, W after AW, AR and AW within 16 beats and one
-       4 KiB page, busy and outstanding flags), ``formal_row_framing``, ``czn_dma_spm_rd_chk``
-       (room for data, expected responses, credit bound), harness ``w_beats_match_awlen`` and
-       ``load_done_after_reads``, reads and descriptor fetches only
+     - unbounded (k-induction, 1)
+     - 4 (3)
+     - proved
+   * - A tag taken from the free list and completed a second time (five completions with four
+       tags)
+     - cmd
+     - ``cmd_tags`` ``cover``
+     - smtbmc yices
+     - cover, 20
+     - 4 (3)
+     - reached in step 8
+   * - ``czn_dma_chk`` (limits, R and B balance, W after AW, W beats per burst, load done
+       after its last R beat, AR and AW within 16 beats and one 4 KiB page, busy and
+       outstanding flags), ``formal_row_framing``, ``czn_dma_spm_rd_chk`` (room for data,
+       expected responses, credit bound), reads and descriptor fetches only
      - dma
-     - ``dma_bursts_bmc`` ``reads_bmc18``
-     - smtbmc bitwuzla
-     - bounded, 18
-     - 169 (162)
-     - no failure within 18 cycles
-   * - The same checker properties, harness ``w_beats_match_awlen`` and
-       ``store_done_after_writes``, stores and record writes only
+     - ``dma_bursts_bmc`` ``reads_bmc``
+     - btor btormc
+     - bounded, 25
+     - not finished
+     - not decided. A run found no failure in steps 0 to 21 within 17 minutes on a loaded
+       machine and was stopped in step 22.
+   * - The same checker properties with store done after its last B response, stores and
+       record writes only
      - dma
-     - ``dma_bursts_bmc`` ``writes_bmc15``
-     - smtbmc bitwuzla
-     - bounded, 15
-     - 184 (231)
-     - no failure within 15 cycles
-   * - A load job that issued a read burst reports done
+     - ``dma_bursts_bmc`` ``writes_bmc``
+     - btor btormc
+     - bounded, 28
+     - not run
+     - not decided
+   * - A load job that issued a read burst reports done, and 16 read bursts outstanding
      - dma
      - ``dma_bursts_bmc`` ``reads_cover``
      - smtbmc bitwuzla
-     - cover, 18
-     - 141 (107)
-     - not reached, failure
-   * - A store job that issued a write burst reports done
+     - cover, 32
+     - 74
+     - the finished load job reached in step 24 (a probe with depth 32, before the write
+       inputs were tied off). The limit cover was added later and has not run.
+   * - A store job that issued a write burst reports done, and 16 write bursts outstanding
      - dma
      - ``dma_bursts_bmc`` ``writes_cover``
-     - smtbmc bitwuzla
-     - cover, 15
-     - 125 (79)
-     - not reached, failure
+     - btor btormc
+     - cover, 28
+     - not finished
+     - not reached up to step 23 (smtbmc, stopped) and up to step 20 (btormc, stopped)
    * - Bank arbiter checks (no overlap, no grant without request or on a held bank, one top
        port, wait bound of 19 cycles), 4 banks
      - spm
@@ -199,16 +212,18 @@ lemma that was missing.
 What is not proved
 ------------------
 
-Job tags are not proved. ``formal_tag_free_at_alloc`` and ``formal_done_tag_in_flight`` say
-that a tag is never handed out while in flight and that an engine can only return a tag that
-is in flight, which together mean that no completion is duplicated. At the block's 64 tags,
-k-induction with the lemmas of ``czn_cmd_tags_formal`` (the free list as a set, every tag
-exactly one of fresh, free or in flight, engines holding exactly the tags in flight) does not
-finish within its five-minute limit, and a PDR run without lemmas did not close either. A
-bounded check is no substitute, because a tag is first reused after 64
-allocations. The tag count comes from ``JOB_TAG_W`` in the shared package, so the harness
-cannot shrink it. Both properties run in every simulation. ``make formal-cmd_tags`` therefore
-fails with a time-out.
+Job tags are proved with four tags, not with the block's 64. ``formal_tag_free_at_alloc``
+and ``formal_done_tag_in_flight`` say that a tag is never handed out while in flight and that
+an engine can only return a tag that is in flight, which together mean that no completion is
+duplicated. The tag count is the parameter ``TAG_COUNT`` of ``czn_cmd_cpl``, which defaults
+to the product's 64 (``JOB_TAG_W`` of the shared package) and is set only by the harness. It
+sets the limit of the fresh-tag counter and the depth of the free list and nothing else, so
+the logic proved is the product's logic with a smaller count. At 64 tags the same induction
+did not finish within five minutes, and a bounded check could not have helped, because a tag
+is first reused after 64 allocations. With four tags the cover task shows a tag coming round
+the free list and completing again in step 8. Both properties run at 64 tags in every
+simulation. Nothing is dispatched before its semaphores: that is
+``formal_dispatch_waits_met`` of ``cmd_order``, proved with the 64 tags of the product.
 
 The command unit is proved in pieces. ``cmd_order`` takes ring heads and register state as free
 inputs, so its results hold for any prefetch and register behaviour. ``cmd_fetch`` and
@@ -217,18 +232,27 @@ together. The engine job queues (``czn_fifo``) are covered only through their po
 and the ``formal_jobs_stable`` property, not as a queue that keeps its tags in order.
 
 The DMA proof is bounded and uses small jobs, one per engine at a time, without transpose or
-packing, with reads and writes in separate runs. The depths (18 cycles for reads, 15 for
-writes) are what finishes in about three minutes. They are too short for a job that has issued
-a burst to finish, which the two ``cover`` tasks show by failing. Within these depths
-``load_done_after_reads`` and ``store_done_after_writes`` therefore only see jobs without
-bursts, and ``w_beats_match_awlen`` only sees the first bursts of a job. The limit of 16
-outstanding bursts per direction needs at least 16 accepted bursts and is not reached either. The DMA's
-checker binds sit behind ```ifndef SYNTHESIS``, so the configuration reads its sources without
-the implicit ``SYNTHESIS`` define.
+packing, with reads and writes in separate runs. A load job that has issued a read burst
+first reports done in step 24, and a store job with a write burst after step 23, because a
+job passes the decoder, the walkers, the burst splitter, the AXI round trip and the data path
+to the scratchpad before its done. The depths are therefore set past those steps (25 for
+reads, 28 for writes), with cover tasks that must reach a finished job with bursts and the
+outstanding limit of 16 bursts (``reads_at_limit``, ``writes_at_limit``, reached through
+descriptor fetches and record writes, which the harness offers freely). None of the four
+tasks has been run to its end at these depths. The checking time grows steeply past step 20:
+on a loaded machine each further step of the read task took several minutes, and smaller jobs
+(one row of at most 64 bytes) did not change that. Until the tasks finish within their
+30-minute limit, ``make formal`` fails on them. The DMA's checker binds sit behind ```ifndef
+SYNTHESIS``, so the configuration reads its sources without the implicit ``SYNTHESIS``
+define.
 
-Three DMA properties are written only in the harness so far: W beats per burst, loads done
-after their reads and stores done after their B responses. Their simulation copies belong in
-``czn_dma_chk``.
+W beats per burst, load done after its last R beat and store done after its last B response
+are properties of ``czn_dma_chk``, both as SVA for the simulator and as one-expression copies
+for the proof. The checker ties bursts to jobs by counting the job bursts issued before each
+job is accepted. Bursts go out in job order and each ID is answered in order, so when a job
+reports done, every burst issued before the next job was accepted must be answered. Planting
+an early done in a copy of the load or store engine trips the simulation copies in the dma
+bench.
 
 Nothing here proves progress. A design that stops issuing bursts or never dispatches passes
 every property above, and deadlock freedom is left to the benches.

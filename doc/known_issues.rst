@@ -35,23 +35,27 @@ Failing tests and missed targets
      - -117.5 ps on the scalar ALU path from ``instr_q`` to ``sreg_q`` in ``czn_vpu_issue``,
        and -8.2 ps on the 50-bit increment in lane stage 6. Two rounds of changes took the
        unit from -251.2 ps to this figure.
-   * - ``make formal-cmd_tags``
-     - The proof that each job tag completes at most once is undecided after 300 s (64 tags
-       from the package, so the harness cannot shrink them). Undecided counts as failed. Both
-       properties run as SVA in every simulation.
    * - ``make formal-dma_bursts_bmc``
-     - A bounded check only (18 cycles for reads, 15 for writes), and its cover tasks show that
-       no job with a burst finishes within those depths, so the done-after-responses
-       properties are checked only on jobs without bursts. Three DMA properties (W beats per
-       burst, load done after its reads, store done after its B responses) exist only in the
-       formal harness, not yet as SVA in the DMA checker.
+     - Not decided, so ``make formal`` fails. Burst balance is checked to 25 steps for reads
+       and 28 for writes, because a load job with a read burst first finishes in step 24 and a
+       store job later than step 23. On a loaded machine the read task passed steps 0 to 21 in
+       17 minutes and was stopped in step 22. The write tasks and the limit covers have not run
+       to the end. The three burst properties (W beats per burst, load done after its last R
+       beat, store done after its last B response) run as SVA in ``czn_dma_chk`` in every
+       simulation, and a planted early done in the load or the store engine trips them.
    * - ``make coverage``
-     - Not completed. The Verilator builds of the larger benches did not finish on the shared
-       machine, and the dpe and large top-level builds failed there. Only the cmd, dma, pwr,
-       qnt and common modules were measured (100% of their lines and branches, runs started
-       by hand). Two cover points of the test plan have no monitor yet (NaN codes past K, a
-       saturating quantizer block feeding a GEMM), and the semaphore host-write race at counts
-       0 and 255 was not reached in the cmd bench.
+     - Not completed on this branch. The builds now finish (the C++ is compiled in files of
+       about a megabyte instead of one file per compile job), but on a loaded machine they
+       still take several minutes of one core per bench, and the run was stopped before the
+       top-level and vector unit benches were built. The figures measured so far are in the
+       coverage document. Until the target runs to its end, it counts as failed.
+   * - ``make mutants``, row 11
+     - Still waived on reasoning, not proved. The mutant feeds the AXI read data instead of
+       zero into synthetic beats, which exist only after a job's read failed and are poisoned,
+       and every poisoned word is dropped before the scratchpad. A proof needs a miter of each
+       data-path stage of the load engine (data may differ only where poison is set), which
+       was not written. No test can kill the row through the scratchpad, because the
+       specification leaves a failed job's destination undefined.
    * - ``make pnr``
      - Only pwr and cmd were laid out (every net routed, no DRC, positive setup and hold at
        both corners, routed netlist proved equal to the RTL). qnt and spm were stopped before
@@ -69,8 +73,7 @@ Features and checks not yet done
    * - Vector unit at the top level
      - The vector unit is in the top and its own bench passes, but no top-level case runs a
        VECTOR job yet, so the training step of use case 2 (a two-layer MLP with Adam) and the
-       top-level vector math of use case 4 have not run. Coverage, formal and the full mutant
-       set therefore do not yet run in CI.
+       top-level vector math of use case 4 have not run.
    * - Q-Channel at the top level
      - The doorbell race (review R3) and the pending completion (case C4) are tested in the
        ``pwr`` bench only. The top-level case format has no Q-Channel operation yet.

@@ -196,6 +196,7 @@ def read_sources(build):
 
 
 def report(args):
+    os.makedirs(args.build, exist_ok=True)
     problems = []
     results = []
     for path in args.results:

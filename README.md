@@ -53,7 +53,7 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-This is what CI runs (`.ci/run`, which first installs the Python packages into `build/venv`), followed by `make mutants`. `make test-<bench>` runs one bench. Other targets run outside CI: `make formal`, `make coverage`, `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
+CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make coverage`, `make formal` and `make mutants`, and ends with these three, whose test summary is its last line. `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -63,7 +63,10 @@ This is what CI runs (`.ci/run`, which first installs the Python packages into `
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.27% | `make perf-dram PERF_SIZE="512 512 512"` |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 84.93%, missed | `make perf-spm` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
-| Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
+| Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived on reasoning, not proved | `make mutants` |
+| Proofs: command unit ordering, job tags (four tags), prefetch, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
+| Proof of DMA burst balance on jobs with bursts, bounded at 25 steps (reads) and 28 (writes) | not decided yet: the read task passed steps 0 to 21 and was stopped ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
+| Line and branch coverage of the RTL (target 90% each) and the test plan's cover points | not completed on a loaded machine; the benches measured so far are listed in [doc/coverage.rst](doc/coverage.rst) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | see [doc/results.rst](doc/results.rst) | `make synth-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
