@@ -89,12 +89,14 @@ told otherwise, so the error limit is raised to let a failing bench reach its ow
 Results
 -------
 
-The figures below come from the Verilator builds of ``make coverage`` for the benches whose
-builds had finished. The whole target has not yet run to its end, because the C++ builds of the
-larger benches took longer than an hour on a shared machine. The rows without figures are
-therefore not measured, not zero, and the target counts as failed until they are.
+The figures below come from ``make coverage`` on this branch with the options above, for the
+benches whose builds had finished when the run was stopped on a loaded machine: acc, cmd,
+dma, fifo, pwr and ram (25 runs, all passing). The dpe and opf builds were part-way, and the
+qnt, skid, spm, tbenv, top, top_large and vpu benches had not been built. The figures are per
+module with all instances merged, and the units without figures are not measured, not zero.
+The target counts as failed until the whole run ends.
 
-.. list-table:: Line and branch coverage, builds of ``make coverage``, benches cmd, dma, fifo, pwr, qnt, ram and skid
+.. list-table:: Line and branch coverage, ``make coverage``, benches acc, cmd, dma, fifo, pwr and ram
    :header-rows: 1
 
    * - Unit
@@ -102,15 +104,20 @@ therefore not measured, not zero, and the target counts as failed until they are
      - Lines
      - Branches hit
      - Branches
-   * - common
-     - 52 of 52
-     - 100%
-     - 38 of 38
-     - 100%
+   * - acc
+     - 250 of 254
+     - 98.4%
+     - 105 of 106
+     - 99.1%
    * - cmd
      - 644 of 644
      - 100%
      - 168 of 168
+     - 100%
+   * - common
+     - 52 of 52
+     - 100%
+     - 38 of 38
      - 100%
    * - dma
      - 729 of 729
@@ -122,21 +129,21 @@ therefore not measured, not zero, and the target counts as failed until they are
      - 100%
      - 18 of 18
      - 100%
-   * - qnt
-     - 427 of 427
-     - 100%
-     - 118 of 118
-     - 100%
-   * - acc, dpe, opf, spm, vpu, top
+   * - dpe, opf, qnt, spm, vpu, top
      - not measured
      -
      - not measured
      -
 
-The qnt runs end as known failures, as in ``make test``, on the BF16 source rate. Every other
-run of these benches passed. Note that 100% here is per module with all instances merged. The
-DMA's decoder, for example, rejects an unknown packing code only in its STORE instance, and the
-merged figure does not show that the LOAD instance never saw one.
+The misses of acc are four lines and one branch of ``czn_acc_norm``. Note that 100% here is
+per module with all instances merged. The DMA's decoder, for example, rejects an unknown
+packing code only in its STORE instance, and the merged figure does not show that the LOAD
+instance never saw one.
+
+The C++ of the benches, as compiled: acc 51 MB, cmd 14 MB, dma 23 MB, dpe 220 MB and opf
+117 MB. The engine and decoder modules of dpe make up most of its size, because Verilator
+copies them per instance. One C++ file of dma took 4.8 s at ``-O0`` and 7.7 s at ``-Os``, but
+a dma run took 20 s at ``-O0`` against 4 s at ``-Os``, so the default ``-Os`` was kept.
 
 Cover points
 ------------
@@ -198,9 +205,10 @@ cover properties of its own, which are reported as well.
    * - Packed FP4 store at an odd nibble rejected (R10)
      - ``c_fp4_store_odd_nibble_rejected``
 
-In the runs measured so far (the benches of the table above), C1, C2, C3, R1, R2 and R11, R3,
-C4 and R10 were reached, and the semaphore point was reached at counts 1 and 254 only. The
-format, dual-mode, K, scale and scratchpad points wait for the opf, dpe, spm and top benches.
+In the runs measured so far, C1, C2, C3, R1, R2, R10 and R11 and the semaphore point at all four
+counts (0, 1, 254 and 255, in every cmd seed) were reached, as were R3 and C4 in the pwr
+bench. The format, dual-mode, K, scale, quantizer and scratchpad points wait for the dpe, opf,
+qnt, spm and top benches.
 
 The semaphore point at counts 0 and 255 needs a host write in the cycle where a completion
 signal lands on an empty semaphore, or a dispatch takes from a full one.
