@@ -66,7 +66,7 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived on reasoning, not proved | `make mutants` |
 | Proofs: command unit ordering, job tags (four tags), prefetch, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
 | Proof of DMA burst balance on jobs with bursts, bounded at 25 steps (reads) and 28 (writes) | not decided yet: the read task passed steps 0 to 21 and was stopped ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
-| Line and branch coverage of the RTL (target 90% each) and the test plan's cover points | not completed on a loaded machine; the benches measured so far are listed in [doc/coverage.rst](doc/coverage.rst) | `make coverage` |
+| Line and branch coverage of the RTL (target 90% each) and the test plan's cover points | not completed: the acc, cmd, dma, fifo, pwr and ram benches give 99.8% of lines and 99.9% of branches of the modules they reach; dpe, opf, qnt, spm, vpu and the top level were not built in time ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | see [doc/results.rst](doc/results.rst) | `make synth-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
