@@ -322,6 +322,22 @@ formal: $(FORMAL_RESULTS)
 
 $(foreach n,$(FORMAL_NAMES),$(eval formal-$(n): $(BUILD_DIR)/formal/$(n).result ; @cat $$<; grep -q '^PASS' $$<))
 
+# Proofs run by CI: every proof except those listed here, each with its reason in
+# doc/known_issues.rst. The DMA burst check needs hours at the depth where burst jobs finish.
+FORMAL_CI_EXCLUDE ?= dma_bursts_bmc
+FORMAL_CI_RESULTS := $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .result,$(filter-out $(FORMAL_CI_EXCLUDE),$(FORMAL_NAMES))))
+
+.PHONY: formal-ci
+formal-ci: $(FORMAL_CI_RESULTS)
+	@passed=0; failed=0; \
+	for result in $^; do \
+		cat $$result; \
+		if grep -q '^PASS' $$result; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	if [ -z "$(strip $^)" ]; then echo "FAIL no proof configuration found"; failed=1; fi; \
+	echo "formal: $$passed passed, $$failed failed, not run here: $(FORMAL_CI_EXCLUDE)"; \
+	[ $$failed -eq 0 ]
+
 $(BUILD_DIR)/formal/%.result: FORCE
 	@mkdir -p $(@D)
 	@config=$(firstword $(filter %/$*.sby,$(FORMAL_CONFIGS))); \

@@ -5,22 +5,22 @@ module czn_cmd_fetch_formal
 #(
     parameter int unsigned READS_OUT = 3
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    pwr_cmd_stop,
-    input logic        [RINGS-1:0][AXI_ADDR_W-1:0] regs_ring_base,
-    input ring_size_t  [RINGS-1:0]                 regs_ring_size,
-    input logic        [RINGS-1:0]                 tail_judge,
-    input ring_ptr_t   [RINGS-1:0]                 tail_new,
-    input logic        [RINGS-1:0]                 regs_ring_aborting,
-    input logic        [RINGS-1:0]                 regs_ring_flush,
-    input logic                                    dispatch_fetch_take_valid,
-    input ring_idx_t                               dispatch_fetch_take_ring,
-    input logic                                    cmd_dma_rd_req_ready,
-    input logic                                    dma_cmd_rd_rsp_valid,
-    input axi_resp_e                               dma_cmd_rd_rsp_resp,
-    input desc_sync_t                              dma_cmd_rd_rsp_sync,
-    input logic        [                      3:0] dma_cmd_rd_rsp_opcode
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   pwr_cmd_stop,
+    input logic       [RINGS-1:0][AXI_ADDR_W-1:0] regs_ring_base,
+    input ring_size_t [RINGS-1:0]                 regs_ring_size,
+    input logic       [RINGS-1:0]                 tail_judge,
+    input ring_ptr_t  [RINGS-1:0]                 tail_new,
+    input logic       [RINGS-1:0]                 regs_ring_aborting,
+    input logic       [RINGS-1:0]                 regs_ring_flush,
+    input logic                                   dispatch_fetch_take_valid,
+    input ring_idx_t                              dispatch_fetch_take_ring,
+    input logic                                   cmd_dma_rd_req_ready,
+    input logic                                   dma_cmd_rd_rsp_valid,
+    input axi_resp_e                              dma_cmd_rd_rsp_resp,
+    input desc_sync_t                             dma_cmd_rd_rsp_sync,
+    input logic       [      3:0]                 dma_cmd_rd_rsp_opcode
 );
 
   localparam int unsigned OUT_W = $clog2(READS_OUT + 1);
@@ -233,10 +233,8 @@ module czn_cmd_fetch_formal
 
   always_comb begin
     if (rst_n) begin
-      lemma_reads_out :
-      assert (reads_out_q <= READS_OUT);
-      lemma_ring_order :
-      assert (ring_consistent == '1);
+      lemma_reads_out : assert (reads_out_q <= READS_OUT);
+      lemma_ring_order : assert (ring_consistent == '1);
     end
     for (int r = 0; r < RINGS; r++) begin
       if (rst_n) begin

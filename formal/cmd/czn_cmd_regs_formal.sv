@@ -24,6 +24,7 @@ module czn_cmd_regs_formal
     input ring_ptr_t [RINGS-1:0] dispatch_ring_head,
     input ring_ptr_t [RINGS-1:0] cpl_ring_cq_tail,
     input logic [RINGS-1:0] fetch_ring_idle,
+    input ring_ptr_t [RINGS-1:0] fetch_ring_count,
     input logic dispatch_regs_fail_valid,
     input ring_idx_t dispatch_regs_fail_ring,
     input ring_ptr_t dispatch_regs_fail_index,
@@ -65,6 +66,7 @@ module czn_cmd_regs_formal
   logic [RINGS-1:0] regs_ring_aborting;
   ring_ptr_t [RINGS-1:0] regs_ring_abort_end;
   logic [RINGS-1:0] regs_ring_flush;
+  logic [RINGS-1:0] regs_ring_tail_hold;
   logic regs_sem_write_valid;
   logic [SEM_IDX_W-1:0] regs_sem_write_index;
   logic [AXIL_DATA_W-1:0] regs_sem_write_delta;
@@ -105,6 +107,7 @@ module czn_cmd_regs_formal
       .dispatch_ring_head(dispatch_ring_head),
       .cpl_ring_cq_tail(cpl_ring_cq_tail),
       .fetch_ring_idle(fetch_ring_idle),
+      .fetch_ring_count(fetch_ring_count),
       .dispatch_regs_fail_valid(dispatch_regs_fail_valid),
       .dispatch_regs_fail_ring(dispatch_regs_fail_ring),
       .dispatch_regs_fail_index(dispatch_regs_fail_index),
@@ -141,6 +144,7 @@ module czn_cmd_regs_formal
       .regs_ring_aborting(regs_ring_aborting),
       .regs_ring_abort_end(regs_ring_abort_end),
       .regs_ring_flush(regs_ring_flush),
+      .regs_ring_tail_hold(regs_ring_tail_hold),
       .regs_sem_write_valid(regs_sem_write_valid),
       .regs_sem_write_index(regs_sem_write_index),
       .regs_sem_write_delta(regs_sem_write_delta),
