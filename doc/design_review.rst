@@ -194,7 +194,8 @@ and the grid's decode and distribution stage.
        new rule or the race between the tail check and a descriptor read.
      - medium
      - The proof harness moves the tail as the register rule allows, backwards included.
-     - TAIL_PROOF_PLACEHOLDER
+     - ``make formal-cmd_fetch`` proves by k-induction that no descriptor at or past the
+       tail is read, with tail writes in either direction judged as the register rule does.
    * - T3
      - A QUANT with ``row_scale_addr`` = 0x020000 (element store) would now write its scale
        words into the scale store at 0x100000, over another matrix's scales, because the
