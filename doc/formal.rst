@@ -45,7 +45,9 @@ because they name internal state of shared FIFOs that the checkers do not see.
    * - ``cmd_fetch``
      - ``czn_cmd_fetch_formal``
      - Descriptor prefetch. Read responses come back in request order, at most three waiting.
-       The tail only moves forward and stays within 2^15 of the head. A head is taken only once
+       The tail changes only through writes judged as the register file judges them (within
+       2^15 of the head, not behind the fetch count, not while aborting), so it may also move
+       back, and the fetch unit sees the judge cycle. A head is taken only once
        it has arrived, or while aborting with nothing fetched ahead. A ring is flushed only
        while it is empty and idle.
    * - ``cmd_regs``
@@ -121,7 +123,8 @@ lemma that was missing.
      - cover, 12
      - 94 (85)
      - both reached
-   * - ``formal_prefetch_within_slots``, ``formal_prefetch_counts_agree``,
+   * - ``formal_prefetch_within_slots``, ``formal_prefetch_within_tail``,
+       ``formal_prefetch_counts_agree``,
        ``formal_response_to_free_slot``, ``formal_request_stable``, with the ring order lemma
      - cmd
      - ``cmd_fetch``

@@ -238,17 +238,4 @@ module czn_cmd_fetch_formal
     end
   end
 
-  // No descriptor at or past the tail is ever read
-  logic [RINGS-1:0] fetch_within_tail;
-
-  always_comb begin
-    for (int r = 0; r < RINGS; r++) begin
-      fetch_within_tail[r] = ring_ptr_t'(tail_q[r] - head_q[r]) >=
-          ring_ptr_t'(fetch_ring_count[r] - head_q[r]);
-    end
-    if (rst_n) begin
-      lemma_fetch_within_tail : assert (fetch_within_tail == '1);
-    end
-  end
-
 endmodule

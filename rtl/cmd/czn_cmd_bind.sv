@@ -54,6 +54,7 @@ bind czn_cmd_fetch czn_cmd_fetch_chk u_fetch_chk (
     .ahead_q(ahead_q),
     .fetch_count_q(fetch_count_q),
     .dispatch_ring_head(dispatch_ring_head),
+    .regs_ring_tail(regs_ring_tail),
     .head_slot_q(head_slot_q),
     .slot_valid_q(slot_valid_q),
     .response_fire(response_fire),

@@ -1,4 +1,5 @@
-// Prefetch checks: at most two ahead, consistent counts, responses into empty slots
+// Prefetch checks: at most two ahead, never past the tail, consistent counts, responses into
+// empty slots
 module czn_cmd_fetch_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -10,6 +11,7 @@ module czn_cmd_fetch_chk
     input logic        [RINGS-1:0][AHEAD_W-1:0] ahead_q,
     input ring_ptr_t   [RINGS-1:0]              fetch_count_q,
     input ring_ptr_t   [RINGS-1:0]              dispatch_ring_head,
+    input ring_ptr_t   [RINGS-1:0]              regs_ring_tail,
     input logic        [RINGS-1:0]              head_slot_q,
     input logic        [RINGS-1:0][  SLOTS-1:0] slot_valid_q,
     input logic                                 response_fire,
@@ -21,6 +23,7 @@ module czn_cmd_fetch_chk
 );
 
   logic within_slots;
+  logic within_tail;
   logic counts_agree;
   logic slot_free;
   logic request_held_q;
@@ -32,9 +35,12 @@ module czn_cmd_fetch_chk
 
   always_comb begin
     within_slots = 1'b1;
+    within_tail  = 1'b1;
     counts_agree = 1'b1;
     for (int r = 0; r < RINGS; r++) begin
       if (ahead_q[r] > AHEAD_W'(SLOTS)) within_slots = 1'b0;
+      if ((regs_ring_tail[r] - dispatch_ring_head[r]) < (fetch_count_q[r] - dispatch_ring_head[r]))
+        within_tail = 1'b0;
       if (fetch_count_q[r] - dispatch_ring_head[r] != RING_PTR_W'(ahead_q[r])) counts_agree = 1'b0;
       if (head_slot_q[r] != dispatch_ring_head[r][0]) counts_agree = 1'b0;
     end
@@ -62,6 +68,10 @@ module czn_cmd_fetch_chk
   assert property (@(posedge clk) disable iff (!rst_n) within_slots)
   else $error("a ring fetched more than two descriptors ahead");
 
+  prefetch_within_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) within_tail)
+  else $error("a ring read a descriptor at or past its tail");
+
   prefetch_counts_agree :
   assert property (@(posedge clk) disable iff (!rst_n) counts_agree)
   else $error("prefetch counts and head disagree");
@@ -79,6 +89,9 @@ module czn_cmd_fetch_chk
 `else
   formal_prefetch_within_slots :
   assert property (@(posedge clk) !rst_n || within_slots);
+
+  formal_prefetch_within_tail :
+  assert property (@(posedge clk) !rst_n || within_tail);
 
   formal_prefetch_counts_agree :
   assert property (@(posedge clk) !rst_n || counts_agree);
