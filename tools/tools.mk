@@ -37,3 +37,14 @@ LAYOUT_RUN = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
 # Equivalence of a netlist with its RTL: top, run folder, file list, netlist,
 # stages folder of its synthesis, time budget in seconds, Liberty files
 EQUIV_RUN = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7)
+
+# Run of a bench with several tops: file list, tops, seed, further options
+SIM_RUN_TOPS = poppy sim -f $(1) $(addprefix --top ,$(2)) --seed $(3) +seed=$(3) --threads $(SIM_THREADS) $(4)
+
+# A netlist with the cell models: specify blocks off, so no timing
+SIM_NETLIST_OPTS = -nospecify
+
+# A macro definition, and the switching activity (SAIF) of one instance from a time in
+# picoseconds to the end of the run
+SIM_DEFINE = -D$(1)
+SIM_ACTIVITY = --activity $(1) --activity-scope $(2) --activity-from $(3)
