@@ -48,3 +48,7 @@ SIM_NETLIST_OPTS = -nospecify
 # picoseconds to the end of the run
 SIM_DEFINE = -D$(1)
 SIM_ACTIVITY = --activity $(1) --activity-scope $(2) --activity-from $(3)
+
+# Power of a netlist with activity, by the router running an OpenROAD script (OpenSTA's
+# own binary ran out of memory on the whole small build)
+POWER_RUN = laypnr -exit $(1)
