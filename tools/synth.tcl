@@ -41,6 +41,41 @@ report_cell_usage
 report_checks -path_count 5
 report_results > $out_dir/results.txt
 
+# Whole builds: worst path inside each unit, worst path between the units that meet at a
+# boundary, and every failing endpoint with its start point
+if {[info exists ::env(SYNTH_PATH_UNITS)]} {
+  set paths $out_dir/paths.txt
+  set handle [open $paths w]
+  close $handle
+  foreach unit $::env(SYNTH_PATH_UNITS) {
+    set group($unit) [get_cells -quiet u_npu.u_${unit}.*]
+  }
+  set pairs {}
+  foreach unit $::env(SYNTH_PATH_UNITS) {
+    lappend pairs [list $unit $unit]
+  }
+  foreach pair $::env(SYNTH_PATH_PAIRS) {
+    lappend pairs [split $pair :]
+  }
+  foreach pair $pairs {
+    lassign $pair from to
+    set handle [open $paths a]
+    puts $handle "pair $from $to"
+    close $handle
+    if {[llength $group($from)] == 0 || [llength $group($to)] == 0} {
+      set handle [open $paths a]
+      puts $handle "no cells"
+      close $handle
+      continue
+    }
+    report_checks -from $group($from) -to $group($to) -path_count 1 -format end >> $paths
+  }
+  set handle [open $paths a]
+  puts $handle "failing"
+  close $handle
+  report_checks -group_path_count 2000 -slack_max 0 -format end >> $paths
+}
+
 # Cells and area
 set handle [open $out_dir/results.txt]
 set results [read $handle]
