@@ -354,3 +354,98 @@ $(COVERAGE_DIR)/%.result: FORCE
 
 # Utilization runs, outside CI
 include dv/perf/perf.mk
+
+# Netlist runs and energy of the small build, before a release (outside CI)
+# The synthesized netlist of make synth-czn_npu_small runs in the simulator with the
+# ASAP7 cell models and the macro models, without timing. netlist-test plays one
+# top-level case, and netlist-reset starts from unknown values. power takes activity
+# from netlist runs over windows that an RTL run of the same case finds, and reports
+# power at the typical corner with OpenROAD's commands.
+NETLIST_TOP := czn_npu_small
+NETLIST ?= $(BUILD_DIR)/synth/$(NETLIST_TOP)/$(NETLIST_TOP).v
+NETLIST_DIR := $(BUILD_DIR)/netlist
+NETLIST_CASE ?= gemm_mxfp8_basic
+NETLIST_SEED ?= 1
+ASAP7_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty.v
+TOP_BENCH_FILES := $(shell sed -e 's://.*::' -e '/^-f/d' -e '/^[[:space:]]*$$/d' dv/top/tb.f)
+NETLIST_TIMEOUT ?= 7200
+
+ASAP7_TYPICAL_LIBS := $(subst _SS_,_TT_,$(ASAP7_SLOW_LIBS))
+POWER_DIR := $(BUILD_DIR)/power
+POWER_CASES := power_mxfp8 power_mxfp4
+
+.PHONY: netlist netlist-test netlist-reset power
+netlist: netlist-test netlist-reset
+
+$(NETLIST_DIR)/netlist.f: FORCE
+	@test -f $(NETLIST) || { echo "netlist: no $(NETLIST), run make synth-$(NETLIST_TOP)"; exit 1; }
+	@mkdir -p $(@D)
+	@printf '%s\n' $(abspath $(NETLIST)) $(ASAP7_CELL_MODELS) $(abspath $(MACRO_MODELS)) > $@
+
+# One run: log, file list, tops, further options, and the line that ends a good run (by default
+# the bench's PASS line with a check count). Any error message fails it.
+PASS_LINE := ^PASS [a-z_]+ seed=[0-9]+ checks=[1-9]
+define netlist_run
+	@timeout $(NETLIST_TIMEOUT) $(call SIM_RUN_TOPS,$(2),$(3),$(NETLIST_SEED),$(4)) > $(1) 2>&1 < /dev/null; \
+	status=$$?; \
+	if [ $$status -eq 124 ]; then verdict="FAIL (time-out after $(NETLIST_TIMEOUT) s)"; \
+	elif [ $$status -ne 0 ]; then verdict="FAIL (exit $$status)"; \
+	elif grep -Eq '^(ERROR|FATAL|%Error|%Fatal)' $(1); then verdict="FAIL (error in log)"; \
+	elif ! grep -Eq '$(or $(5),$(PASS_LINE))' $(1); then verdict="FAIL (no line $(or $(5),$(PASS_LINE)))"; \
+	else verdict=PASS; fi; \
+	echo "$$verdict $(notdir $(basename $(1)))  $(1)"; \
+	[ "$$verdict" = PASS ]
+endef
+
+netlist-test: $(NETLIST_DIR)/netlist.f
+	@echo "netlist $(NETLIST_TOP): case $(NETLIST_CASE)"
+	$(call netlist_run,$(NETLIST_DIR)/test_$(NETLIST_CASE).log,$(NETLIST_DIR)/netlist.f $(TOP_BENCH_FILES),tb_top,$(SIM_NETLIST_OPTS) +case=dv/tests/cases/$(NETLIST_CASE))
+
+netlist-reset: $(NETLIST_DIR)/netlist.f
+	@echo "netlist $(NETLIST_TOP): start from unknown values"
+	$(call netlist_run,$(NETLIST_DIR)/reset.log,$(NETLIST_DIR)/netlist.f dv/netlist/tb_netlist_reset.sv,tb_netlist_reset,$(SIM_NETLIST_OPTS))
+
+# Busy and idle windows of each energy case, from its RTL run
+$(POWER_DIR)/%.window: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	$(call netlist_run,$(POWER_DIR)/$*_rtl.log,dv/top/tb.f dv/netlist/tb_window.sv,tb_top tb_window,$(call SIM_DEFINE,CZN_WINDOW_PROBE) +case=dv/tests/cases/$* +window_file=$@)
+	@cat $@
+
+window_value = $$(awk '$$1 == "$(2)" { print $$2 }' $(1))
+
+# Activity of the netlist over a window. The busy runs end with the window, and the idle run
+# plays its case to the end, so it also checks the netlist's results.
+$(POWER_DIR)/busy_%.saif: $(POWER_DIR)/power_%.window $(NETLIST_DIR)/netlist.f
+	@rm -f $@
+	$(call netlist_run,$(POWER_DIR)/busy_$*.log,$(NETLIST_DIR)/netlist.f $(TOP_BENCH_FILES) dv/netlist/tb_window.sv,tb_top tb_window,$(SIM_NETLIST_OPTS) +case=dv/tests/cases/power_$* +finish_ps=$(call window_value,$<,busy_to_ps) $(call SIM_ACTIVITY,$@,tb_top.dut,$(call window_value,$<,busy_from_ps)),^tb_window: run ended at)
+	@test -s $@ || { echo "busy $*: no activity file"; exit 1; }
+
+$(POWER_DIR)/idle.saif: $(POWER_DIR)/power_mxfp8.window $(NETLIST_DIR)/netlist.f
+	@rm -f $@
+	$(call netlist_run,$(POWER_DIR)/idle.log,$(NETLIST_DIR)/netlist.f $(TOP_BENCH_FILES) dv/netlist/tb_window.sv,tb_top tb_window,$(SIM_NETLIST_OPTS) +case=dv/tests/cases/power_mxfp8 $(call SIM_ACTIVITY,$@,tb_top.dut,$(call window_value,$<,idle_from_ps)))
+	@test -s $@ || { echo "idle: no activity file"; exit 1; }
+
+# The simulator writes net activity, and the power analysis annotates pins, so each window's activity is
+# carried over to the pins of a copy of the netlist with plain instance names first.
+$(POWER_DIR)/%.power: $(POWER_DIR)/%.saif
+	@$(PYTHON) syn/saif_pins.py --netlist $(NETLIST) --saif $< --scope tb_top/dut \
+		--netlist-out $(POWER_DIR)/$*_named.v --saif-out $(POWER_DIR)/$*_pins.saif
+	@POWER_LIBS="$(ASAP7_TYPICAL_LIBS) $(ASAP7_MACRO_LIBS)" POWER_NETLIST=$(POWER_DIR)/$*_named.v \
+		POWER_TOP=$(NETLIST_TOP) POWER_SDC=syn/czn_npu.sdc POWER_ACTIVITY=$(POWER_DIR)/$*_pins.saif \
+		POWER_SCOPE=tb_top/dut POWER_REPORT=$@.tmp \
+		$(call POWER_RUN,syn/power.tcl) > $(POWER_DIR)/$*.power.log 2>&1 \
+		|| { grep -v '^Warning' $(POWER_DIR)/$*.power.log | tail -n 20; echo "power $*: power analysis failed"; exit 1; }
+	@rm -f $(POWER_DIR)/$*_named.v $(POWER_DIR)/$*_pins.saif
+	@grep -Eq '^unannotated +0$$' $(POWER_DIR)/$*.power.log \
+		|| { echo "power $*: pins without activity, see $(POWER_DIR)/$*.power.log"; exit 1; }
+	@mv $@.tmp $@
+
+.SECONDARY: $(addprefix $(POWER_DIR)/,$(addsuffix .window,$(POWER_CASES)) busy_mxfp8.saif busy_mxfp4.saif idle.saif)
+
+power: $(POWER_DIR)/busy_mxfp8.power $(POWER_DIR)/idle.power $(POWER_DIR)/busy_mxfp4.power
+	@$(PYTHON) syn/power_figures.py --mxfp8 $(POWER_DIR)/busy_mxfp8.power \
+		--mxfp8-window $(POWER_DIR)/power_mxfp8.window --idle $(POWER_DIR)/idle.power \
+		--mxfp4 $(POWER_DIR)/busy_mxfp4.power --mxfp4-window $(POWER_DIR)/power_mxfp4.window \
+		--out $(POWER_DIR)/energy.txt
