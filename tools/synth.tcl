@@ -54,7 +54,8 @@ if {[info exists ::env(SYNTH_PATH_UNITS)]} {
   foreach unit $::env(SYNTH_PATH_UNITS) {
     lappend pairs [list $unit $unit]
   }
-  foreach pair $::env(SYNTH_PATH_PAIRS) {
+  set boundaries [expr {[info exists ::env(SYNTH_PATH_PAIRS)] ? $::env(SYNTH_PATH_PAIRS) : ""}]
+  foreach pair $boundaries {
     lappend pairs [split $pair :]
   }
   foreach pair $pairs {
