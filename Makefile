@@ -371,6 +371,12 @@ ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empt
 TOP_BENCH_FILES := $(shell sed -e 's://.*::' -e '/^-f/d' -e '/^[[:space:]]*$$/d' dv/top/tb.f)
 NETLIST_TIMEOUT ?= 7200
 
+# Whole builds also report the worst path inside each unit and across the boundaries where
+# units meet (from:to), and every failing endpoint, in build/synth/<build>/paths.txt.
+synth-czn_npu_%: export SYNTH_PATH_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
+synth-czn_npu_%: export SYNTH_PATH_PAIRS := opf:dpe dpe:acc acc:spm spm:opf spm:acc spm:dma \
+	dma:spm cmd:dma cmd:opf cmd:acc cmd:qnt cmd:vpu dma:cmd opf:cmd acc:cmd
+
 ASAP7_TYPICAL_LIBS := $(subst _SS_,_TT_,$(ASAP7_SLOW_LIBS))
 POWER_DIR := $(BUILD_DIR)/power
 POWER_CASES := power_mxfp8 power_mxfp4
