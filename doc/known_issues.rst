@@ -35,6 +35,26 @@ Failing tests and missed targets
      - -117.5 ps on the scalar ALU path from ``instr_q`` to ``sreg_q`` in ``czn_vpu_issue``,
        and -8.2 ps on the 50-bit increment in lane stage 6. Two rounds of changes took the
        unit from -251.2 ps to this figure.
+   * - Energy (use case 6), ``make power``
+     - Idle power is 7.49% of busy MXFP8 power against a target of at most 5% (10.91 mW
+       against 145.68 mW, synthesized netlist of the small build, typical corner). MXFP4
+       energy per MAC is 57.84% of MXFP8's and meets its target. The idle power is 6.0 mW of
+       clock pins of the about 16,000 flops of the command unit and the power controller,
+       which run on the free-running clock, and 4.8 mW of SRAM macro leakage. One
+       measurement was made. The second attempt, clock gates on the command unit's
+       descriptor slots and queue storage driven by their existing write enables, was not
+       made for lack of time.
+   * - Whole-build synthesis, ``make synth-czn_npu_small``
+     - -161.6 ps worst setup slack and -7,059.9 ps total at 400 MHz. The failing paths lie
+       inside units: qnt -161.6 ps, acc -152.7 ps, vpu -142.8 ps, dpe -140.9 ps and cmd
+       -68.0 ps (semaphore host-delta path, which meets timing in the unit run). No change to
+       the cmd path was tried yet for lack of time. The grid broadcast, dpe to acc and acc to
+       spm boundaries meet timing; the cmd-to-engine and spm-to-client boundaries were not
+       finished timing.
+   * - Whole-build synthesis, ``make synth-czn_npu_large``
+     - Not completed. The run was killed by the kernel when the shared 24 GiB machine ran out
+       of memory, after 35 minutes at 10.9 GB and still in the mapping step. The small build
+       peaked at 9.6 GB, and the large one holds more than twice its cells.
    * - ``make formal-cmd_tags``
      - The proof that each job tag completes at most once is undecided after 300 s (64 tags
        from the package, so the harness cannot shrink them). Undecided counts as failed. Both
@@ -76,12 +96,10 @@ Features and checks not yet done
        ``pwr`` bench only. The top-level case format has no Q-Channel operation yet.
    * - Quantizer throughput at the top level
      - Measured only in the ``qnt`` bench with an ideal scratchpad (review R9).
-   * - Energy (use case 6)
-     - The idle and MXFP4 energy measurements from an Icarus run of the small build's netlist
-       were not made.
    * - Gate-level runs
-     - The synthesized netlist has not run a top-level test, and its start from X has not been
-       checked. ``make synth`` of the whole builds was not run.
+     - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
+       small build, without timing. The routed netlist of a whole build and the large build's
+       netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-dram PERF_SIZE="512 512 512"`` generates the case first, which takes the
        model about 20 minutes, so it runs outside CI. The committed reduced case

@@ -4,8 +4,9 @@ Implementation results
 We implement the block in ASAP7 at one 400 MHz clock (2.5 ns). Synthesis maps
 every unit on its own onto the RVT cells of the slow corner (SS) and the
 fakeram7 SRAM macros, against ``syn/czn_npu.sdc``. Each unit is built with the
-parameters of the small build, which is the default of its top. The tools
-behind each step are listed in ``tools/README.rst``.
+parameters of the small build, which is the default of its top. The two builds
+are also synthesized whole. The tools behind each step are listed in
+``tools/README.rst``.
 
 Synthesis
 ---------
@@ -33,6 +34,66 @@ timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
+
+Whole builds
+~~~~~~~~~~~~
+
+``make synth`` maps each build whole with the same script, libraries and
+constraints. Besides the summary it writes ``build/synth/<build>/paths.txt``
+with the worst path inside each unit, the worst path across each boundary where
+units meet, and every failing endpoint with its start point.
+
+=========  ============================  ==========  =========  =========  ===========
+Build      Make target                   Slack (ps)  Cells      Registers  Area (um2)
+=========  ============================  ==========  =========  =========  ===========
+small      ``make synth-czn_npu_small``  -161.6      1,498,301  273,305    307,303.3
+large      ``make synth-czn_npu_large``  not done    not done   not done   not done
+=========  ============================  ==========  =========  =========  ===========
+
+The small build took 20 minutes on three threads and 9.6 GB at its peak. Its
+total negative slack is -7,059.9 ps. The large build did not fit this machine:
+the run was killed by the kernel when memory ran out, after 35 minutes and at
+10.9 GB, while still in the mapping step and with other jobs sharing the 24 GiB.
+Going by the unit sizes the large build holds more than twice the cells of the
+small one, so it needs a machine with well over 20 GB free.
+
+The worst path inside each unit of the small build, from ``paths.txt``:
+
+====  ==============================================  ==============================================  ==========
+Unit  Start point                                     End point                                       Slack (ps)
+====  ==============================================  ==============================================  ==========
+qnt   ``u_unpack.biased_q[23]``                       ``u_rows.r1_max_q[0]``                          -161.6
+acc   ``u_loop.sum_l2[69]`` (row 0, column 0)          ``u_loop.rounding_l3[0]``                       -152.7
+vpu   ``u_exec.pipe_a_q[991]``                        ``u_fma.s1_special_value[22]`` (lane 30)        -142.8
+dpe   ``g_row[0].g_col[0].u_engine.ctrl_s2[2]``       ``g_row[0].g_col[0].u_engine.sum_s3[69]``       -140.9
+cmd   ``u_regs.aw_addr_q[4]``                         ``u_sem.count_q[8]``                            -68.0
+dma   ``u_load.u_src_walk.base3_q[0]``                ``u_load.u_src_walk.addr_q[39]``                45.9
+opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``    ``u_fetch_b.block_q[1]``                        68.2
+spm   ``active_q``                                    ``u_arb.top_q[9]``                              721.9
+pwr   ``state_q[1]``                                  ``qdeny_q``                                     1,920.4
+====  ==============================================  ==============================================  ==========
+
+The failing paths of the whole build are all inside units. The acc, vpu and
+dpe paths are the ones the unit runs show, and the qnt path appears only in the
+whole build (the unit alone meets 400 MHz by 19.7 ps). The cmd path runs from
+the registered AXI4-Lite write address through the semaphore decode and the
+host-delta range check into a semaphore counter. It meets timing in the unit
+run (59.8 ps) and misses by 68.0 ps in the whole build.
+
+The boundaries timed so far all meet 400 MHz. The scratchpad arbiter to its
+banks lies inside spm, whose worst path has 721.9 ps of slack.
+
+===============================================  =========================================  ==========
+Boundary                                         Worst endpoint                             Slack (ps)
+===============================================  =========================================  ==========
+grid broadcast, opf to dpe                       ``u_dpe...u_engine.product_s1[156]``       140.9
+dpe to acc                                       ``u_acc...u_norm.magnitude_n1[80]``        555.4
+accumulator write-back, acc to spm               ``u_spm.u_arb.top_q[9]``                   339.2
+===============================================  =========================================  ==========
+
+The paths from cmd to the engines, between spm and its clients, and back to
+cmd were still being timed when these results were written, so they are not
+listed.
 
 Layout
 ------
@@ -118,6 +179,82 @@ current carry-select final add no longer shows. The vpu path
 (``make synth-vpu``) stays inside the issue stage, from ``instr_q`` to
 ``sreg_q``.
 
+Netlist runs
+------------
+
+The synthesized netlist of the small build runs in the simulator in place of
+the RTL, with the ASAP7 cell models of the platform, the macro models of
+``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
+every flop and latch unknown.
+
+======================  ===================================================================  ======
+Make target             Run                                                                  Result
+======================  ===================================================================  ======
+``make netlist-test``   top-level bench, case ``gemm_mxfp8_basic`` (1,994 checks)            pass
+``make netlist-reset``  ``dv/netlist/tb_netlist_reset.sv`` from unknown values (210 checks)  pass
+``make power``          top-level bench, case ``power_mxfp8`` to its end (10,372 checks)     pass
+======================  ===================================================================  ======
+
+The reset bench holds the block's inputs quiet, clocks it for three cycles
+with ``rst_n`` high, then asserts reset for eight cycles and releases it. In
+reset, in the cycle of release and for 64 cycles after, every AXI and AXI4-Lite
+VALID and READY output, both interrupts and the three Q-Channel outputs must be
+known, and in reset and at release every VALID, READY and interrupt must be
+low. The same bench without the reset pulse fails on unknown outputs, which
+shows that it can fail.
+
+Energy
+------
+
+Power comes from the synthesized netlist of the small build, because no routed
+netlist of the whole build exists. There is no clock tree and there are no
+wires, so switching power counts pin capacitance alone and the clock is ideal.
+The activity comes from the simulator's run of that same netlist. The power
+analysis reads the typical-corner RVT libraries (TT) with the fakeram7 models
+and runs ``syn/power.tcl`` with OpenROAD's commands.
+
+Two cases were written for these runs by ``dv/netlist/gen_power_cases.py``.
+``power_mxfp8`` is a 16 x 16 x 256 E4M3 GEMM and ``power_mxfp4`` a
+32 x 16 x 256 E2M1 GEMM in the dual mode. Each loads its operands into the
+scratchpad, runs the GEMM, stores C and then waits 400 cycles. An RTL run of
+each case finds its windows (``dv/netlist/tb_window.sv``). The busy window runs
+from the first to the last cycle in which the grid takes a block, so only the
+matrix path and the scratchpad are clocked in it. The idle window starts 16
+cycles after every unit clock gate has closed and runs to the end of the case.
+The netlist runs then record activity over those windows, and every pin of the
+netlist is annotated (``syn/saif_pins.py`` moves the simulator's net activity
+onto the cell pins).
+
+============  ======  ===========  ============  ==========  ===========  ============
+Window        Cycles  Grid issue   MACs          Power (mW)  Leakage      fJ per MAC
+============  ======  ===========  ============  ==========  ===========  ============
+busy MXFP8    128     128          65,536        145.68      4.94         711.3
+busy MXFP4    156     128 (dual)   131,072       138.27      4.94         411.4
+idle          599     0            0             10.91       4.96
+============  ======  ===========  ============  ==========  ===========  ============
+
+=============================================  ===========  ======  =======
+Figure (``make power``)                        Target       Result  Verdict
+=============================================  ===========  ======  =======
+idle power / busy MXFP8 power                  at most 5%   7.49%   missed
+MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  57.84%  met
+=============================================  ===========  ======  =======
+
+These figures come from the steps of ``make power`` run one at a time on a
+shared machine: the RTL and netlist runs through make, then
+``syn/saif_pins.py``, ``syn/power.tcl`` and ``syn/power_figures.py`` by hand
+with the arguments the Makefile gives them. A single ``make power`` from start
+to end was not completed, because its runs were stopped for lack of memory.
+
+In the busy MXFP8 window the flops take 59.4 mW, the SRAM macros 41.3 mW
+(mostly internal power of their reads), other cells 35.2 mW and the clock net
+9.8 mW. The idle power is 6.0 mW of flop clock pins on the free-running clock
+(the command unit and the power controller, about 16,000 flops, whose clock
+never stops) and 4.8 mW of macro leakage, which by itself is 3.3% of the busy
+power. The unit gates take everything else down to leakage. In the dual-mode
+window the grid takes a block in 128 of 156 cycles, so the MXFP4 figure
+includes 28 cycles of stall.
+
 Not run
 -------
 
@@ -131,11 +268,7 @@ These steps of the release check were not run, or did not finish:
 * Detailed routing and the equivalence check of qnt, stopped as described above.
 * Layout of dma, opf, dpe, acc and vpu, for lack of time. dpe and vpu must
   first meet timing in synthesis.
-* Synthesis of the whole builds (``make synth``), for lack of time. No layout
-  of a whole build was tried, since both are far past 40,000 cells.
-* The top-level test on the synthesized netlist, and its start from unknown
-  values (X) in the simulator with every control output known after reset.
-  Neither has a make target yet.
-* The energy figures of the small build (idle power against busy MXFP8 power,
-  and MXFP4 energy per MAC against MXFP8). They need activity from a simulation
-  of the small build's netlist, which does not exist yet.
+* Synthesis of the large build (``make synth-czn_npu_large``), which ran out
+  of memory as described above. No layout of a whole build was tried, since
+  both are far past 40,000 cells.
+* Netlist runs and energy of the large build, and of any routed netlist.

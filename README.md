@@ -53,7 +53,7 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-This is what CI runs (`.ci/run`, which first installs the Python packages into `build/venv`), followed by `make mutants`. `make test-<bench>` runs one bench. Other targets run outside CI: `make formal`, `make coverage`, `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
+This is what CI runs (`.ci/run`, which first installs the Python packages into `build/venv`), followed by `make mutants`. `make test-<bench>` runs one bench. Other targets run outside CI: `make formal`, `make coverage`, `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). Before a release, `make pnr`, `make synth-czn_npu_small`, `make netlist` and `make power` also run. Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -65,6 +65,11 @@ This is what CI runs (`.ci/run`, which first installs the Python packages into `
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | see [doc/results.rst](doc/results.rst) | `make synth-<unit>` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -161.6 ps worst slack, missed; 1,498,301 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole large build | not completed, out of memory on a 24 GiB machine | `make synth-czn_npu_large` |
+| Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist` |
+| Idle power against busy MXFP8 power, small-build netlist (target at most 5%) | 7.49%, missed | `make power` |
+| MXFP4 energy per MAC against MXFP8 (target at most 60%) | 57.84% | `make power` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
