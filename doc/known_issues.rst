@@ -49,8 +49,8 @@ Failing tests and missed targets
        inside units: qnt -161.6 ps, acc -152.7 ps, vpu -142.8 ps, dpe -140.9 ps and cmd
        -68.0 ps (semaphore host-delta path, which meets timing in the unit run). No change to
        the cmd path was tried yet for lack of time. The grid broadcast, dpe to acc and acc to
-       spm boundaries meet timing; the cmd-to-engine and spm-to-client boundaries were not
-       finished timing.
+       spm boundaries meet timing. The cmd-to-engine and spm-to-client boundaries were not
+       timed, because the run was killed when memory ran out.
    * - Whole-build synthesis, ``make synth-czn_npu_large``
      - Not completed. The run was killed by the kernel when the shared 24 GiB machine ran out
        of memory, after 35 minutes at 10.9 GB and still in the mapping step. The small build

@@ -92,8 +92,8 @@ accumulator write-back, acc to spm               ``u_spm.u_arb.top_q[9]``       
 ===============================================  =========================================  ==========
 
 The paths from cmd to the engines, between spm and its clients, and back to
-cmd were still being timed when these results were written, so they are not
-listed.
+cmd were not timed: the run that wrote ``paths.txt`` was killed when the
+machine ran out of memory while it timed spm to opf.
 
 Layout
 ------
