@@ -103,6 +103,18 @@ package czn_vpu_pkg;
     DEST_TEMP1
   } dest_e;
 
+  // Function and reduction unit operations
+  typedef enum logic [1:0] {
+    FUNC_EXP2,
+    FUNC_RCP,
+    FUNC_RSQRT
+  } func_op_e;
+
+  typedef enum logic {
+    REDUCE_SUM,
+    REDUCE_MAX
+  } reduce_op_e;
+
   // Multi-step instructions run by the sequencer
   typedef enum logic [2:0] {
     SEQ_EXP2,
