@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Writes the vector unit bench's cases: programs, scratchpad images, jobs and expected results.
 
-Expected FP32 add, multiply and fused multiply-add results come from softfloatpy, and the
-transcendental functions from an implementation of the algorithms of doc/vector_unit.rst in
-exact arithmetic, each result also checked to lie within 2 ulp of NumPy float64.
+Expected results come from the reference model (dv/model/czn_model). FP32 add, multiply and
+fused multiply-add lanes are also checked against softfloatpy here, and every transcendental
+result against NumPy float64 within 2 ulp.
 """
 
 import argparse
@@ -14,14 +14,14 @@ import struct
 import sys
 
 import numpy as np
+import softfloatpy as sf
 
 HERE = pathlib.Path(__file__).resolve().parent
 REPO = HERE.parents[1]
-sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(REPO / "dv" / "model"))
 
-import asm  # noqa: E402
-import vpu_iss  # noqa: E402
-import vpu_ref as ref  # noqa: E402
+from czn_model import vpu, vpu_asm  # noqa: E402
+from czn_model.memory import Scratchpad  # noqa: E402
 
 PROGRAM_BASE = 0x38000
 DATA_A = 0x10000
@@ -29,6 +29,8 @@ DATA_B = 0x18000
 DATA_C = 0x20000
 DATA_OUT = 0x28000
 MAX_ULP = 2.0
+WORD_BYTES = 32
+WORD_MASK = (1 << 256) - 1
 
 CORNERS = [
     0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001, 0x80000001, 0x007FFFFF,
@@ -46,8 +48,38 @@ def f32_bits(value):
     return struct.unpack(">I", struct.pack(">f", value))[0]
 
 
+def is_zero(bits):
+    return vpu.unpack(bits)[0] == vpu.ZERO
+
+
 def join_lanes(lanes):
-    return vpu_iss.join32(lanes)
+    value = 0
+    for i, lane in enumerate(lanes):
+        value |= (lane & vpu.MASK32) << (32 * i)
+    return value
+
+
+def split_lanes(data):
+    return [int.from_bytes(data[4 * i:4 * i + 4], "little") for i in range(len(data) // 4)]
+
+
+# SoftFloat, the independent reference of the FP32 lane operations
+
+def _sf32(bits):
+    return sf.Float32.from_bytes(bits.to_bytes(4, "big"))
+
+
+def _sf_bits(value):
+    bits = int.from_bytes(value.to_bytes(), "big")
+    return vpu.FP32_QNAN if vpu.is_nan(bits) else bits
+
+
+SOFTFLOAT = {
+    "VADD": lambda a, b: _sf_bits(sf.f32_add(_sf32(a), _sf32(b))),
+    "VSUB": lambda a, b: _sf_bits(sf.f32_sub(_sf32(a), _sf32(b))),
+    "VMUL": lambda a, b: _sf_bits(sf.f32_mul(_sf32(a), _sf32(b))),
+    "VFMA": lambda a, b, c: _sf_bits(sf.f32_mul_add(_sf32(a), _sf32(b), _sf32(c))),
+}
 
 
 class Case:
@@ -57,56 +89,56 @@ class Case:
         self.name = name
         self.read_grant = read_grant
         self.write_grant = write_grant
-        self.unit = vpu_iss.VectorUnit(build)
+        self.unit = vpu.Vpu(build)
+        self.spm = Scratchpad(build)
         self.initial = {}
         self.jobs = []
         self.written = set()
         self.dont_care = set()
-        original_write = self.unit.write_bytes
-
-        def tracked_write(address, data, byte_mask):
-            for w in range(4):
-                if (byte_mask >> (32 * w)) & 0xFFFFFFFF:
-                    self.written.add((address >> 5) + w)
-            original_write(address, data, byte_mask)
-
-        self.unit.write_bytes = tracked_write
 
     def check_fresh(self, waddr, value):
         # the bench writes a case's whole image before its first job
         assert waddr not in self.written, hex(waddr)
         assert self.initial.get(waddr, value) == value, hex(waddr)
 
+    def put_word(self, waddr, value):
+        self.check_fresh(waddr, value)
+        self.initial[waddr] = value
+        self.spm.write(WORD_BYTES * waddr, value.to_bytes(WORD_BYTES, "little"))
+
     def put_vector(self, address, lanes):
         data = join_lanes(lanes)
         for w in range(4):
-            waddr = (address >> 5) + w
-            value = (data >> (256 * w)) & ((1 << 256) - 1)
-            self.check_fresh(waddr, value)
-            self.initial[waddr] = value
-            self.unit.memory[waddr] = value
+            self.put_word((address >> 5) + w, (data >> (256 * w)) & WORD_MASK)
 
     def put_words(self, address, words64):
         for index in range(0, len(words64), 4):
             value = 0
             for i, word in enumerate(words64[index:index + 4]):
                 value |= word << (64 * i)
-            waddr = (address >> 5) + index // 4
-            self.check_fresh(waddr, value)
-            self.initial[waddr] = value
-            self.unit.memory[waddr] = value
+            self.put_word((address >> 5) + index // 4, value)
+
+    def read_lanes(self, address, count=32):
+        return split_lanes(self.spm.read(address, 4 * count))
+
+    def job(self, body):
+        status, _, writes = self.unit.job(self.spm, body)
+        self.written.update(addr // WORD_BYTES for addr in writes)
+        return status
 
     def load_program(self, text, pm_addr=0, ucode_addr=PROGRAM_BASE, count=None):
-        words = asm.assemble(text)
+        words = vpu_asm.assemble(text)
         self.put_words(ucode_addr, words + [0] * (-len(words) % 4))
         count = len(words) if count is None else count
-        status = self.unit.program_load(pm_addr, count, ucode_addr)
+        status = self.job({"load": 1, "pm_addr": pm_addr, "count": count, "ucode_addr": ucode_addr})
         self.jobs.append((1, pm_addr, count, ucode_addr, [0] * 8, status))
         return status
 
     def run(self, pm_addr=0, params=()):
         params = list(params) + [0] * (8 - len(params))
-        status = self.unit.run(pm_addr, params)
+        body = {"load": 0, "pm_addr": pm_addr, "count": 0, "ucode_addr": 0}
+        body.update({f"param{i}": p for i, p in enumerate(params)})
+        status = self.job(body)
         self.jobs.append((0, pm_addr, 0, 0, params, status))
         return status
 
@@ -114,8 +146,12 @@ class Case:
         """A run cut short by a reset; it may leave anything in its scratch region."""
         params = list(params) + [0] * (8 - len(params))
         self.jobs.append(("reset", cycles, pm_addr, params))
+        self.unit.reset()
         for waddr in range(scratch_address >> 5, (scratch_address + scratch_bytes) >> 5):
             self.dont_care.add(waddr)
+
+    def expected_word(self, waddr):
+        return int.from_bytes(self.spm.read(WORD_BYTES * waddr, WORD_BYTES), "little")
 
     def lines(self):
         out = ["C %s %d %d" % (self.name, self.read_grant, self.write_grant)]
@@ -134,7 +170,7 @@ class Case:
         for waddr in sorted(self.dont_care):
             out.append("D %04x" % waddr)
         for waddr in sorted((self.written | set(self.initial)) - self.dont_care):
-            out.append("E %04x %064x" % (waddr, self.unit.memory.get(waddr, 0)))
+            out.append("E %04x %064x" % (waddr, self.expected_word(waddr)))
         out.append("Z")
         return out
 
@@ -152,10 +188,18 @@ def stream_case(name, op, operands, vectors, bf16=False, grants=(70, 70)):
     for v, lanes in enumerate(vectors):
         for k in range(operands):
             case.put_vector([DATA_A, DATA_B, DATA_C][k] + 128 * v, lanes[k])
-    suffix = ".B" if bf16 else ""
+    suffix = ".BF16" if bf16 else ""
     case.load_program(stream_program((op, suffix), operands))
     status = case.run(0, [DATA_A, DATA_B, DATA_C, len(vectors), 64, DATA_OUT])
-    assert status == vpu_iss.STATUS_OK
+    assert status == vpu.STATUS_OK
+
+    # The model's FP32 lanes agree with SoftFloat
+    if not bf16 and op in SOFTFLOAT:
+        for v, lanes in enumerate(vectors):
+            got = case.read_lanes(DATA_OUT + 128 * v)
+            for i, operand_set in enumerate(zip(*lanes)):
+                expected = SOFTFLOAT[op](*operand_set)
+                assert got[i] == expected, (op, [hex(x) for x in operand_set], hex(got[i]), hex(expected))
     return case
 
 
@@ -200,8 +244,8 @@ def fp32_directed(rng):
     for _ in range(32 * 8):
         a = random_fp32(rng)
         b = random_fp32(rng)
-        product = vpu_iss.sf_mul(a, b)
-        if not ref.is_nan(product) and not ref.is_inf(product):
+        product = SOFTFLOAT["VMUL"](a, b)
+        if vpu.unpack(product)[0] not in (vpu.NAN, vpu.INF):
             triples.append((a, b, product ^ 0x80000000))
             triples.append((a, b, product ^ 0x80000000 ^ rng.choice([1, 2, 0x400000])))
     vectors = [tuple(lanes_of([t[k] for t in triples])[v] for k in range(3))
@@ -247,7 +291,7 @@ def simple_ops_case(rng):
     a = [rng.choice(values) for _ in range(32 * 4)]
     b = [rng.choice(values) if rng.random() < 0.7 else a[i] for i in range(32 * 4)]
     for i in range(0, 32 * 4, 7):
-        b[i] = a[i] ^ 0x80000000 if ref.is_zero(a[i]) else b[i]
+        b[i] = a[i] ^ 0x80000000 if is_zero(a[i]) else b[i]
     for v in range(4):
         case.put_vector(DATA_A + 128 * v, a[32 * v:32 * v + 32])
         case.put_vector(DATA_B + 128 * v, b[32 * v:32 * v + 32])
@@ -363,9 +407,9 @@ def transcendental_cases(rng, vectors):
         values = transcendental_inputs(name, rng, 32 * vectors)
         worst = 0.0
         for x in values:
-            result = {"VEXP2": ref.exp2, "VRCP": ref.recip, "VRSQRT": ref.rsqrt}[name](x)
-            if ref.is_nan(x) or (name == "VRSQRT" and x >> 31 and not ref.is_zero(x)):
-                assert result == ref.FP32_QNAN, (name, hex(x), hex(result))
+            result = {"VEXP2": vpu.exp2, "VRCP": vpu.rcp, "VRSQRT": vpu.rsqrt}[name](x)
+            if vpu.is_nan(x) or (name == "VRSQRT" and x >> 31 and not is_zero(x)):
+                assert result == vpu.FP32_QNAN, (name, hex(x), hex(result))
                 continue
             error = ulp_error(result, exact_function(name, x))
             if error > MAX_ULP:
@@ -510,10 +554,10 @@ def unaligned_case(rng):
         SLI s6, 32
         LOOP s3, 8
         VLD v0, s0, s7, 32
-        VLD.B v1, s1, s7, 96
+        VLD.BF16 v1, s1, s7, 96
         VADD v2, v0, v0
         VST v2, s5, s6, 160
-        VST.B v1, s4, s7, 64
+        VST.BF16 v1, s4, s7, 64
         SADDI s7, s7, 7
         NOP
         NOP
@@ -584,11 +628,11 @@ def fault_cases():
         END
     """
     illegal.load_program(program)
-    assert illegal.run(0, [DATA_A, 0, 0, 0, 0, DATA_OUT]) == vpu_iss.STATUS_VPU_FAULT
+    assert illegal.run(0, [DATA_A, 0, 0, 0, 0, DATA_OUT]) == vpu.STATUS_VPU_FAULT
     # the unit keeps working after a fault
     illegal.load_program("SLI s6, 32\nVBCI v2, 0x40490FDB\nVST v2, s5, s6, 0\nEND",
                          pm_addr=16, ucode_addr=PROGRAM_BASE + 0x400)
-    assert illegal.run(16, [0, 0, 0, 0, 0, DATA_OUT + 0x400]) == vpu_iss.STATUS_OK
+    assert illegal.run(16, [0, 0, 0, 0, 0, DATA_OUT + 0x400]) == vpu.STATUS_OK
     cases.append(illegal)
 
     faults = Case("fault_address")
@@ -598,7 +642,7 @@ def fault_cases():
          "VLD v1, s1, s6, 0\nVST v0, s5, s6, 0\nEND"),
         ("misaligned", "SLI s6, 32\nVBCI v0, 1\nVST v0, s5, s6, 0x20\nSADDI s5, s5, 16\n"
          "VST v0, s5, s6, 0\nEND"),
-        ("bf16_min", "VBCI v0, 1\nVMIN.B v1, v0, v0\nEND"),
+        ("bf16_min", "VBCI v0, 1\n.word 0x0000000000010124\nEND"),
         ("loop_depth", "SLI s1, 2\nLOOP s1, 3\nLOOP s1, 2\nLOOP s1, 1\nNOP\nEND"),
         ("loop_past_outer", "SLI s1, 2\nLOOP s1, 2\nNOP\nLOOP s1, 2\nNOP\nNOP\nEND"),
         ("loop_zero_length", "SLI s1, 2\nLOOP s1, 0\nEND"),
@@ -609,11 +653,11 @@ def fault_cases():
         ucode = PROGRAM_BASE + 0x400 * index
         faults.load_program(text, pm_addr=pm, ucode_addr=ucode)
         status = faults.run(pm, [DATA_A, 0, 0, 0, 0, DATA_OUT + 0x200 * index])
-        assert status == vpu_iss.STATUS_VPU_FAULT, label
+        assert status == vpu.STATUS_VPU_FAULT, label
         pm += 16
     # running off the end of the program memory
     faults.load_program("\n".join(["NOP"] * 8), pm_addr=1016, ucode_addr=PROGRAM_BASE + 0x3000)
-    assert faults.run(1016) == vpu_iss.STATUS_VPU_FAULT
+    assert faults.run(1016) == vpu.STATUS_VPU_FAULT
     cases.append(faults)
 
     invalid = Case("program_load_invalid")
@@ -622,12 +666,12 @@ def fault_cases():
                                   (1020, 8, PROGRAM_BASE), (0, 1, PROGRAM_BASE + 16),
                                   (0, 8, 0x3FFF0 - 0x10), (0, 4, 0x100000)):
         status = invalid.load_program(text, pm_addr=pm_addr, ucode_addr=ucode, count=count)
-        assert status == vpu_iss.STATUS_INVALID, (pm_addr, count, ucode)
+        assert status == vpu.STATUS_INVALID, (pm_addr, count, ucode)
     # a partial last word fills the rest of the program memory word from the scratchpad
     invalid.load_program("SLI s6, 32\nVBCI v0, 7\nVST v0, s5, s6, 0\nEND\n"
                          "VBCI v0, 9\nVST v0, s5, s6, 0\nEND", pm_addr=32, count=3,
                          ucode_addr=PROGRAM_BASE + 0x400)
-    assert invalid.run(32, [0, 0, 0, 0, 0, DATA_OUT]) == vpu_iss.STATUS_OK
+    assert invalid.run(32, [0, 0, 0, 0, 0, DATA_OUT]) == vpu.STATUS_OK
     cases.append(invalid)
     return cases
 
@@ -651,7 +695,7 @@ def reset_case(rng):
     for cycles in (3, 40, 150):
         case.run_reset(0, [DATA_A, 0, 0, 64, 0, DATA_C], cycles, DATA_C, 64 * 128)
         case.load_program(busy, ucode_addr=PROGRAM_BASE)
-        assert case.run(0, [DATA_A, 0, 0, 4, 0, DATA_OUT]) == vpu_iss.STATUS_OK
+        assert case.run(0, [DATA_A, 0, 0, 4, 0, DATA_OUT]) == vpu.STATUS_OK
     return case
 
 
@@ -681,14 +725,12 @@ def softmax_case(rng, rows):
     case.load_program(program)
     for run, length in enumerate(lengths):
         status = case.run(0, [DATA_A + 0x1000 * run, DATA_OUT + 0x1000 * run, length, rows])
-        assert status == vpu_iss.STATUS_OK
+        assert status == vpu.STATUS_OK
         # the model's softmax stays close to NumPy's
         for r in range(rows):
             base = 0x1000 * run + 128 * r
-            x = np.array([f32_value(v) for v in vpu_iss.split32(
-                case.unit.read_bytes(DATA_A + base, 128))[:length]], dtype=np.float64)
-            got = np.array([f32_value(v) for v in vpu_iss.split32(
-                case.unit.read_bytes(DATA_OUT + base, 128))[:length]])
+            x = np.array([f32_value(v) for v in case.read_lanes(DATA_A + base)[:length]], dtype=np.float64)
+            got = np.array([f32_value(v) for v in case.read_lanes(DATA_OUT + base)[:length]])
             expect = np.exp(x - x.max()) / np.exp(x - x.max()).sum()
             assert np.max(np.abs(got - expect) / expect) < 1e-5
     return case

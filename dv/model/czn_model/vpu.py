@@ -424,6 +424,11 @@ class Vpu:
         self.sregs = [0] * SREGS
         self.step_limit = step_limit
 
+    def reset(self):
+        """A reset keeps neither the program memory nor the vector registers."""
+        self.program = [None] * PM_DEPTH
+        self.vdefined = [False] * VREGS
+
     # Jobs
 
     def job(self, spm, body):

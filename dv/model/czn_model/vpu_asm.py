@@ -69,6 +69,14 @@ def assemble_line(line):
         return None
     mnemonic, _, rest = code.partition(" ")
     mnemonic = mnemonic.upper()
+    if mnemonic == ".WORD":
+        try:
+            value = int(rest.strip().replace("_", ""), 0)
+        except ValueError:
+            raise AsmError(f"bad word {rest.strip()!r}") from None
+        if not 0 <= value < 1 << 64:
+            raise AsmError(f"word {rest.strip()} does not fit 64 bits")
+        return value
     bf16 = mnemonic.endswith(BF16_SUFFIX)
     if bf16:
         mnemonic = mnemonic[: -len(BF16_SUFFIX)]

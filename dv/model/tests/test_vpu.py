@@ -197,6 +197,24 @@ def test_assembler_rejects_bad_source():
     assert vpu_asm.assemble("VBCI v1, 1.5") == [vpu.encode(vpu.OP_VBCI, rd=1, imm=0x3FC00000)]
 
 
+def test_assembler_raw_words():
+    word = vpu.encode(vpu.OP_VMIN, rd=1, bf16=True) | (0x55 << 9)
+    assert vpu_asm.assemble(f".word 0x{word:x}") == [word]
+    assert vpu_asm.assemble(".word 0x0000_0000_0000_00FF") == [0xFF]
+    for line in (".word", ".word 0x10000000000000000", ".word -1", ".word v1"):
+        with pytest.raises(vpu_asm.AsmError):
+            vpu_asm.assemble(line)
+
+
+def test_reset_clears_program_and_registers():
+    unit, spm = make_vpu(vpu_asm.assemble("VBCI v1, 2.0\nEND"))
+    assert run(unit, spm) == STATUS_OK and unit.vdefined[1]
+    unit.reset()
+    assert not any(unit.vdefined)
+    with pytest.raises(vpu.UndefinedProgram):
+        run(unit, spm)
+
+
 @pytest.mark.parametrize("name", ["softmax", "layernorm"])
 def test_program_files_match_their_source(name):
     with open(os.path.join(PROGRAMS, name + ".s")) as handle:
