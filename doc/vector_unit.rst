@@ -175,40 +175,42 @@ instruction does not use are ignored.
      - va * vb + vc with one rounding.
    * - 0x24
      - ``VMIN vd, va, vb``
-     - 
+     - yes
      - Lane minimum.
    * - 0x25
      - ``VMAX vd, va, vb``
-     - 
+     - yes
      - Lane maximum.
    * - 0x26
      - ``VCMPLT vd, va, vb``
-     - 
-     - 0xFFFFFFFF where va < vb, else 0.
+     - yes
+     - All ones in a lane where va < vb, else 0.
    * - 0x27
      - ``VCMPLE vd, va, vb``
-     - 
-     - 0xFFFFFFFF where va <= vb, else 0.
+     - yes
+     - All ones in a lane where va <= vb, else 0.
    * - 0x28
      - ``VCMPEQ vd, va, vb``
-     - 
-     - 0xFFFFFFFF where va = vb, else 0.
+     - yes
+     - All ones in a lane where va = vb, else 0.
    * - 0x29
      - ``VSEL vd, va, vb, vc``
-     - 
-     - Bitwise (vc AND va) OR (NOT vc AND vb).
+     - yes
+     - Bitwise (vc AND va) OR (NOT vc AND vb). The ``b`` bit changes nothing.
    * - 0x2A
      - ``VBCS vd, sa``
-     - 
-     - Every FP32 lane = s[ra].
+     - yes
+     - Every FP32 lane = s[ra]. In BF16, every BF16 lane = bits [15:0] of s[ra].
    * - 0x2B
      - ``VBCI vd, imm``
-     - 
-     - Every FP32 lane = imm.
+     - yes
+     - Every FP32 lane = imm. In BF16, every BF16 lane = bits [15:0] of imm.
    * - 0x30
-     - ``VCVTBF vd, va``
-     - 
-     - BF16 lane i (i < 32) = FP32 lane i of va rounded to BF16. Bits [1023:512] are zero.
+     - ``VCVTBF vd, va, vb``
+     - yes
+     - With ``b`` = 0, BF16 lane i (i < 32) = FP32 lane i of va rounded to BF16, and bits
+       [1023:512] are zero. With ``b`` = 1, BF16 lane i = FP32 lane i of va and BF16 lane
+       32 + i = FP32 lane i of vb, both rounded.
    * - 0x31
      - ``VCVTF vd, va, imm``
      - 
@@ -235,9 +237,11 @@ instruction does not use are ignored.
      - Maximum of the lanes of va below s[rb], in every lane of vd.
 
 Unless ``b`` is set, vector instructions work on 32 FP32 lanes. With ``b`` set, ``VADD``,
-``VSUB``, ``VMUL`` and ``VFMA`` work on 64 BF16 lanes, and the lane count of ``VLD`` and
-``VST`` is in 16-bit lanes. A scalar register may be read and written by one instruction (for
-example ``SADDI s2, s2, -32``).
+``VSUB``, ``VMUL``, ``VFMA``, ``VMIN``, ``VMAX``, the compares and the broadcasts work on 64
+BF16 lanes, and the lane count of ``VLD`` and ``VST`` is in 16-bit lanes. ``VCVTBF`` reads vb
+only when ``b`` is set. ``VCVTF`` always writes 32 FP32 lanes, and the transcendental functions
+and the reductions have no BF16 form. A scalar register may be read and written by one
+instruction (for example ``SADDI s2, s2, -32``).
 
 Example. ``VFMA v3, v1, v2, v0`` is op 0x23, rd 3, ra 1, rb 2, rc 0, so the instruction is
 ``0x0000_0000_0213_0023``.
@@ -299,11 +303,16 @@ FP32 first would give the tie itself and then 0x3FC0, so the single rounding mat
 
 ``VMIN`` and ``VMAX`` return 0x7FC00000 if either operand is NaN. Otherwise they order -0
 below +0, so ``VMIN(+0, -0)`` is -0 and ``VMAX(+0, -0)`` is +0. The compares are the quiet IEEE
-compares: any NaN operand gives false, and -0 equals +0. ``VSEL`` and the broadcasts move bits
-unchanged.
+compares: any NaN operand gives false, and -0 equals +0. True is 0xFFFFFFFF. ``VSEL`` and the
+broadcasts move bits unchanged. The BF16 forms follow the same rules on each BF16 lane, with
+0x7FC0 as the NaN result and 0xFFFF as true.
 
 ``VCVTBF`` rounds to nearest even as in the BF16 form above, and NaN gives 0x7FC0. ``VCVTF`` is
 exact except that a NaN gives 0x7FC00000.
+
+Example. ``VCMPLT.b`` of the BF16 lanes 0xBF80 (-1.0) and 0x8000 (-0) gives 0xFFFF, and of
+0x8000 and 0x0000 gives 0x0000, because -0 equals +0 in a compare. ``VMIN.b`` of the same pair
+of zeros gives 0x8000.
 
 Reductions
 ----------
@@ -453,7 +462,8 @@ Faults
 
 A fault ends the job with VPU_FAULT. The faulting instruction has no effect (no register write,
 no access, no address increment), no later instruction is issued, and every earlier instruction
-completes. A fault is raised by:
+completes and writes its result, functions and reductions still in flight included. A fault
+is raised by:
 
 * an illegal instruction: an opcode not in the table, ``b`` set on an instruction without a
   BF16 form, or a ``LOOP`` that breaks the loop rules,
@@ -507,38 +517,88 @@ Microarchitecture
 The front end reads the program memory, one 256-bit word of four instructions in a 256 x 256
 macro, one cycle ahead of issue. It keeps the loop registers (start, end and remaining count
 for each of the two levels) beside the program counter, so a loop's back edge costs no cycle.
-Scalar instructions and ``LOOP`` complete at issue, so a scalar result is ready for the next
-instruction.
+``LOOP`` completes at issue.
 
-Vector arithmetic goes through one pipeline of 32 lanes. Each lane is a fused multiply-add of
-nine stages with a selectable rounding precision (24 bits for FP32, 8 for BF16) and an exponent
-offset for the scaled steps. The stages are unpacking, the partial products reduced to two rows
-beside the addend alignment, the product sum, a 103-bit carry-select addition, the magnitude in
-two steps, the leading-zero count, normalization and rounding. Add is fma(a, 1.0, b) and
-multiply is fma(a, b, -0), which give the same bits as the separate operations. Min, max, compares, select, broadcasts and BF16 to
-FP32 conversion are computed in the first stage and ride along, so every result is written at
-a fixed distance behind its issue and one write port suffices. An instruction that depends on
-a lane result issues eleven cycles after its producer. A BF16 instruction uses the lanes twice,
-for lanes 0 to 31 and then 32 to 63.
+Scalar results are computed in a scalar stage one cycle behind issue, which writes the scalar
+register. This covers the scalar instructions and the address increment of ``VLD`` and
+``VST``. An instruction that reads a scalar register written by the instruction just before it
+waits one cycle, so ``VLD v0, s0, s2, 128`` followed by ``VLD v1, s0, s2, 128`` issues in
+three cycles rather than two. We chose the wait over a bypass because the bypass would put the
+scalar adder back in front of the address check.
 
-Transcendental functions and reductions hold issue while a sequencer prepares each lane (a
-cycle to normalize the input, a cycle for the seed lookup and special cases) and then sends
-their steps through the lanes one after the other, with the intermediate values in lane-local
-temporaries. A step takes eleven cycles, so ``VEXP2`` (nine steps) holds issue for 102 cycles,
-``VRSQRT`` and the reductions (six) for 69 and ``VRCP`` (four) for 47.
+Issue hands every vector instruction to one of four units, each of which writes the register
+file through a port of its own.
 
-The window of the multiply-add holds the whole exact sum only when a positively scaled step has
-a normal addend. The steps above scale positively only with the addend 1.0 or y1, and the
-checker asserts this.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Unit
+     - Instructions
+     - Write
+   * - Lanes
+     - Arithmetic, min, max, compares, select, broadcasts, conversions
+     - 10 cycles after issue, every cycle
+   * - Load queue
+     - ``VLD``
+     - Four cycles after the last grant of the load
+   * - Function unit
+     - ``VEXP2``, ``VRCP``, ``VRSQRT``
+     - All 32 results in one write, a fixed latency after issue
+   * - Reduction unit
+     - ``VRSUM``, ``VRMAX``
+     - The broadcast result in one write, a fixed latency after issue
+
+Every unit reads its source registers at issue (a store too) and keeps what it needs, so a
+later instruction may overwrite a source at once. A pending bit per vector register is set at
+issue for the destination and cleared when the write lands. An instruction issues only when
+none of the registers it reads or writes has a pending write and its unit can take it. At most
+one write per register is therefore in flight, and two ports never write one register in the
+same cycle. The lanes take an instruction every cycle, the function unit every fourth cycle and
+the reduction unit every eighth. A load waits while a store awaits its grant or the load queue
+is full, and a store likewise.
+
+Example. ``VEXP2 v3, v2`` followed by ``VADD v4, v0, v1`` issues in consecutive cycles,
+because the add touches none of v2 and v3. A following ``VST v3, s1, s2, 128`` waits for the
+write of v3, and a ``VEXP2 v5, v4`` waits both for v4 and for the function unit, which is still
+taking the lanes of the first ``VEXP2``.
+
+The lanes are 32 fused multiply-adds of nine stages: unpacking, the partial products reduced to
+two rows beside the addend alignment, the product sum, a 103-bit carry-select addition, the
+magnitude in two steps, the leading-zero count, normalization and rounding. Add is
+fma(a, 1.0, b) and multiply is fma(a, b, -0), which give the same bits as the separate
+operations. Min, max, compares, select, broadcasts and both conversions are computed in the
+first stage and ride along, so every lane result is written ten cycles after its issue, and a
+dependent instruction issues eleven cycles after its producer.
+
+In BF16 each lane computes two independent operations, one for BF16 lane 2i (bits
+[32i+15:32i]) and one for lane 2i+1 (bits [32i+31:32i+16]). The multiplier array takes the two
+8-bit significands of each operand in its lowest and highest byte and drops the partial
+products that would cross between them, so it forms both products, apart, in one pass. The
+upper product goes through the FP32 window and is rounded at eight bits. The lower one has a
+window of 38 bits, a leading-zero count, a normalization and a rounding of its own. Each half
+rounds its exact result once, so a BF16 instruction issues in one cycle and writes 64 results.
+
+The function unit runs ``VEXP2``, ``VRCP`` and ``VRSQRT`` in eight pipes, eight lanes per cycle
+over four cycles, and gathers the 32 results for one write (see Transcendental functions). The
+reduction unit replaces the lanes at or past the count by the identity and runs the five-level
+tree on dedicated FP32 adders and maximum units, folded so that a new reduction can start every
+eight cycles. Both units take the source and, for a reduction, the count at issue.
 
 The memory side has a load queue and a store queue of two entries each. A load becomes one
 scratchpad request when its address is a multiple of 128, and two (with word enables) when it
 is not, because a vector request must be aligned to its four words. Read data returns four
 cycles after each grant, and a delay line of tags beside it says where it goes. The data is
 written straight into the register file through its own write port, so nothing is ever
-refused. A store reads its register at issue and waits in the store queue for its grants, and
-a request whose byte mask is empty is not sent. A program load reads one scratchpad word per
-request and writes it into the program memory when it returns.
+refused. A store waits in the store queue for its grants, and a request whose byte mask is
+empty is not sent. A program load reads one scratchpad word per request and writes it into the
+program memory when it returns.
+
+``END`` or a fault stops issue. The job completes once the lanes, the function unit, the
+reduction unit and the load and store queues are empty, so every instruction issued before
+it, a function or reduction still in flight included, has written its result. A reset clears
+the pending bits and every valid bit of the lanes and of both units, so a job offered in the
+first cycle after a reset runs as it would after a long idle time.
 
 Verification
 ------------
