@@ -62,7 +62,10 @@ MNEMONICS = {
     OP_VSEL: "VSEL", OP_VBCS: "VBCS", OP_VBCI: "VBCI", OP_VCVTBF: "VCVTBF", OP_VCVTF: "VCVTF",
     OP_VEXP2: "VEXP2", OP_VRCP: "VRCP", OP_VRSQRT: "VRSQRT", OP_VRSUM: "VRSUM", OP_VRMAX: "VRMAX",
 }
-BF16_FORMS = {OP_VLD, OP_VST, OP_VADD, OP_VSUB, OP_VMUL, OP_VFMA}
+BF16_FORMS = {
+    OP_VLD, OP_VST, OP_VADD, OP_VSUB, OP_VMUL, OP_VFMA, OP_VMIN, OP_VMAX, OP_VCMPLT, OP_VCMPLE,
+    OP_VCMPEQ, OP_VSEL, OP_VBCS, OP_VBCI, OP_VCVTBF,
+}
 
 # FP32 constants
 FP32_ONE = 0x3F800000
@@ -212,8 +215,8 @@ def mul(a, b, fmt=FP32):
     return fma(a, b, FP32_NEG_ZERO if fmt is FP32 else BF16_NEG_ZERO, fmt)
 
 
-def is_nan(bits):
-    return unpack(bits)[0] == NAN
+def is_nan(bits, fmt=FP32):
+    return unpack(bits, fmt)[0] == NAN
 
 
 def _order_key(bits):
@@ -221,16 +224,18 @@ def _order_key(bits):
     return -(bits & 0x7FFFFFFF) - 1 if bits >> 31 else bits
 
 
-def vmin(a, b):
-    if is_nan(a) or is_nan(b):
-        return FP32_QNAN
-    return a if _order_key(a) <= _order_key(b) else b
+def vmin(a, b, fmt=FP32):
+    if is_nan(a, fmt) or is_nan(b, fmt):
+        return fmt.qnan
+    shift = 32 - fmt.width
+    return a if _order_key(a << shift) <= _order_key(b << shift) else b
 
 
-def vmax(a, b):
-    if is_nan(a) or is_nan(b):
-        return FP32_QNAN
-    return a if _order_key(a) >= _order_key(b) else b
+def vmax(a, b, fmt=FP32):
+    if is_nan(a, fmt) or is_nan(b, fmt):
+        return fmt.qnan
+    shift = 32 - fmt.width
+    return a if _order_key(a << shift) >= _order_key(b << shift) else b
 
 
 def _compare_key(bits):
@@ -239,16 +244,19 @@ def _compare_key(bits):
     return -magnitude if bits >> 31 else magnitude
 
 
-def less(a, b):
-    return not (is_nan(a) or is_nan(b)) and _compare_key(a) < _compare_key(b)
+def less(a, b, fmt=FP32):
+    shift = 32 - fmt.width
+    return not (is_nan(a, fmt) or is_nan(b, fmt)) and _compare_key(a << shift) < _compare_key(b << shift)
 
 
-def less_equal(a, b):
-    return not (is_nan(a) or is_nan(b)) and _compare_key(a) <= _compare_key(b)
+def less_equal(a, b, fmt=FP32):
+    shift = 32 - fmt.width
+    return not (is_nan(a, fmt) or is_nan(b, fmt)) and _compare_key(a << shift) <= _compare_key(b << shift)
 
 
-def equal(a, b):
-    return not (is_nan(a) or is_nan(b)) and _compare_key(a) == _compare_key(b)
+def equal(a, b, fmt=FP32):
+    shift = 32 - fmt.width
+    return not (is_nan(a, fmt) or is_nan(b, fmt)) and _compare_key(a << shift) == _compare_key(b << shift)
 
 
 def to_bf16(bits):
@@ -574,25 +582,38 @@ class Vpu:
         va, vb, vc = v[instr.ra], v[instr.rb], v[instr.rc]
         sources = {
             OP_VBCS: (), OP_VBCI: (),
-            OP_VCVTBF: (instr.ra,), OP_VCVTF: (instr.ra,), OP_VEXP2: (instr.ra,), OP_VRCP: (instr.ra,),
+            OP_VCVTBF: (instr.ra, instr.rb) if instr.bf16 else (instr.ra,),
+            OP_VCVTF: (instr.ra,), OP_VEXP2: (instr.ra,), OP_VRCP: (instr.ra,),
             OP_VRSQRT: (instr.ra,), OP_VRSUM: (instr.ra,), OP_VRMAX: (instr.ra,),
             OP_VFMA: (instr.ra, instr.rb, instr.rc), OP_VSEL: (instr.ra, instr.rb, instr.rc),
         }.get(op, (instr.ra, instr.rb))
         defined = all(self.vdefined[r] for r in sources)
 
-        if instr.bf16:
+        if op == OP_VSEL:
+            result = [(c & a) | (~c & b & MASK32) for a, b, c in zip(va, vb, vc)]
+        elif op == OP_VCVTBF:
+            upper = [to_bf16(lane) for lane in vb] if instr.bf16 else [0] * LANES
+            result = join_bf16([to_bf16(lane) for lane in va] + upper)
+        elif instr.bf16 and op in (OP_VBCS, OP_VBCI):
+            half = (self.sregs[instr.ra] if op == OP_VBCS else instr.imm) & 0xFFFF
+            result = [half | (half << 16)] * LANES
+        elif instr.bf16:
             a, b, c = split_bf16(va), split_bf16(vb), split_bf16(vc)
+            true = 0xFFFF
             lanes = {
                 OP_VADD: lambda i: add(a[i], b[i], BF16),
                 OP_VSUB: lambda i: sub(a[i], b[i], BF16),
                 OP_VMUL: lambda i: mul(a[i], b[i], BF16),
                 OP_VFMA: lambda i: fma(a[i], b[i], c[i], BF16),
+                OP_VMIN: lambda i: vmin(a[i], b[i], BF16),
+                OP_VMAX: lambda i: vmax(a[i], b[i], BF16),
+                OP_VCMPLT: lambda i: true if less(a[i], b[i], BF16) else 0,
+                OP_VCMPLE: lambda i: true if less_equal(a[i], b[i], BF16) else 0,
+                OP_VCMPEQ: lambda i: true if equal(a[i], b[i], BF16) else 0,
             }[op]
             result = join_bf16([lanes(i) for i in range(BF16_LANES)])
         elif op in (OP_VRSUM, OP_VRMAX):
             result = [reduce_lanes(va, self.sregs[instr.rb], op)] * LANES
-        elif op == OP_VCVTBF:
-            result = join_bf16([to_bf16(lane) for lane in va] + [0] * LANES)
         elif op == OP_VCVTF:
             halves = split_bf16(va)
             base = LANES * (instr.imm & 1)
@@ -601,8 +622,6 @@ class Vpu:
             result = [self.sregs[instr.ra]] * LANES
         elif op == OP_VBCI:
             result = [instr.imm] * LANES
-        elif op == OP_VSEL:
-            result = [(c & a) | (~c & b & MASK32) for a, b, c in zip(va, vb, vc)]
         else:
             function = {
                 OP_VADD: add, OP_VSUB: sub, OP_VMUL: mul,

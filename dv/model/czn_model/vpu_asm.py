@@ -23,7 +23,7 @@ SYNTAX = {
     "VSEL": (("rd", "v"), ("ra", "v"), ("rb", "v"), ("rc", "v")),
     "VBCS": (("rd", "v"), ("ra", "s")),
     "VBCI": (("rd", "v"), ("imm", "i")),
-    "VCVTBF": (("rd", "v"), ("ra", "v")),
+    "VCVTBF": (("rd", "v"), ("ra", "v"), ("rb", "v")),
     "VCVTF": (("rd", "v"), ("ra", "v"), ("imm", "i")),
     "VEXP2": (("rd", "v"), ("ra", "v")),
     "VRCP": (("rd", "v"), ("ra", "v")),
@@ -33,6 +33,9 @@ SYNTAX = {
 }
 for _name in ("VADD", "VSUB", "VMUL", "VMIN", "VMAX", "VCMPLT", "VCMPLE", "VCMPEQ"):
     SYNTAX[_name] = (("rd", "v"), ("ra", "v"), ("rb", "v"))
+
+# The second source of VCVTBF is read only in the BF16 form
+OPTIONAL_LAST = {"VCVTBF"}
 
 OPCODES = {name: op for op, name in vpu.MNEMONICS.items()}
 BF16_SUFFIX = ".BF16"
@@ -86,6 +89,8 @@ def assemble_line(line):
         raise AsmError(f"{mnemonic} has no BF16 form")
     operands = [o.strip() for o in rest.split(",")] if rest.strip() else []
     syntax = SYNTAX[mnemonic]
+    if mnemonic in OPTIONAL_LAST and len(operands) == len(syntax) - 1:
+        syntax = syntax[:-1]
     if len(operands) != len(syntax):
         raise AsmError(f"{mnemonic} takes {len(syntax)} operands, got {len(operands)}")
 

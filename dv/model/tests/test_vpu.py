@@ -660,6 +660,114 @@ def test_compare_select_broadcast_convert_program():
     assert read_lanes(spm, 0x2380) == [0] * 32
 
 
+# BF16 forms of min, max, compares, select, broadcasts and conversion
+
+def test_bf16_compare_min_spec_example():
+    assert vpu.less(0xBF80, 0x8000, vpu.BF16) and not vpu.less(0x8000, 0x0000, vpu.BF16)
+    assert vpu.vmin(0x8000, 0x0000, vpu.BF16) == 0x8000 and vpu.vmin(0x0000, 0x8000, vpu.BF16) == 0x8000
+    assert vpu.vmax(0x8000, 0x0000, vpu.BF16) == 0x0000
+    assert vpu.vmin(0x7F81, 0x3F80, vpu.BF16) == 0x7FC0 and vpu.vmax(0xFF80, 0xFFC1, vpu.BF16) == 0x7FC0
+
+
+def bf16_pairs(rng, count):
+    corners = [0x0000, 0x8000, 0x0001, 0x8001, 0x007F, 0x0080, 0x3F80, 0xBF80, 0x7F7F, 0xFF7F, 0x7F80,
+               0xFF80, 0x7FC0, 0x7F81, 0xFFC1]
+    pairs = [(a, b) for a in corners for b in corners]
+    for _ in range(count):
+        a = random_bf16(rng)
+        b = a if rng.random() < 0.1 else (a ^ 0x8000 if rng.random() < 0.1 else random_bf16(rng))
+        pairs.append((a, b))
+    return pairs
+
+
+def test_bf16_min_max_compares_against_ml_dtypes():
+    pairs = bf16_pairs(random.Random(31), 30000)
+    with np.errstate(invalid="ignore"):
+        a = np.array([p[0] for p in pairs], dtype=np.uint16).view(ml_dtypes.bfloat16).astype(np.float64)
+        b = np.array([p[1] for p in pairs], dtype=np.uint16).view(ml_dtypes.bfloat16).astype(np.float64)
+        expected = list(zip(a < b, a <= b, a == b))
+    for (x, y), (lt, le, eq), fx, fy in zip(pairs, expected, a, b):
+        assert (vpu.less(x, y, vpu.BF16), vpu.less_equal(x, y, vpu.BF16), vpu.equal(x, y, vpu.BF16)) == (lt, le, eq)
+        low, high = vpu.vmin(x, y, vpu.BF16), vpu.vmax(x, y, vpu.BF16)
+        if np.isnan(fx) or np.isnan(fy):
+            assert low == high == 0x7FC0
+        elif fx == fy:
+            assert {low, high} <= {x, y}
+            assert low == (x if x >> 15 else y) and high == (y if x >> 15 else x)
+        else:
+            assert low == (x if fx < fy else y) and high == (x if fx > fy else y)
+
+
+def test_bf16_forms_program():
+    words = vpu_asm.assemble("""
+        VLD.BF16    v0, s0, s3, 128
+        VLD.BF16    v1, s0, s3, 128
+        VLD         v2, s0, s3, 0
+        VMIN.BF16   v4, v0, v1
+        VMAX.BF16   v5, v0, v1
+        VCMPLT.BF16 v6, v0, v1
+        VCMPLE.BF16 v7, v0, v1
+        VCMPEQ.BF16 v8, v0, v1
+        VSEL.BF16   v9, v0, v1, v6
+        VBCS.BF16   v10, s4
+        VBCI.BF16   v11, 0x1234C0A0
+        VCVTBF.BF16 v12, v1, v2
+        VCVTBF      v13, v1, v2
+        VST.BF16    v4, s1, s3, 128
+        VST.BF16    v5, s1, s3, 128
+        VST.BF16    v6, s1, s3, 128
+        VST.BF16    v7, s1, s3, 128
+        VST.BF16    v8, s1, s3, 128
+        VST.BF16    v9, s1, s3, 128
+        VST.BF16    v10, s1, s3, 128
+        VST.BF16    v11, s1, s3, 128
+        VST.BF16    v12, s1, s3, 128
+        VST.BF16    v13, s1, s3, 128
+        END
+    """)
+    assert vpu.decode(words[12]).rb == 2 and not vpu.decode(words[12]).bf16
+    rng = random.Random(32)
+    pairs = bf16_pairs(rng, 64)[-64:]
+    a = [p[0] for p in pairs]
+    b = [p[1] for p in pairs]
+    wide = [random_fp32(rng) for _ in range(32)]
+    unit, spm = make_vpu(words)
+    spm.write(0x1000, b"".join(x.to_bytes(2, "little") for x in a + b))
+    write_lanes(spm, 0x1100, wide)
+    assert run(unit, spm, [0x1000, 0x2000, 0, 64, 0xABCD8765]) == STATUS_OK
+
+    def halves(index):
+        data = spm.read(0x2000 + 128 * index, 128)
+        return [int.from_bytes(data[2 * i:2 * i + 2], "little") for i in range(64)]
+
+    lt = [0xFFFF if vpu.less(x, y, vpu.BF16) else 0 for x, y in zip(a, b)]
+    assert halves(0) == [vpu.vmin(x, y, vpu.BF16) for x, y in zip(a, b)]
+    assert halves(1) == [vpu.vmax(x, y, vpu.BF16) for x, y in zip(a, b)]
+    assert halves(2) == lt
+    assert halves(3) == [0xFFFF if vpu.less_equal(x, y, vpu.BF16) else 0 for x, y in zip(a, b)]
+    assert halves(4) == [0xFFFF if vpu.equal(x, y, vpu.BF16) else 0 for x, y in zip(a, b)]
+    assert halves(5) == [x if m else y for x, y, m in zip(a, b, lt)]
+    assert halves(6) == [0x8765] * 64
+    assert halves(7) == [0xC0A0] * 64
+    b_wide = [b[2 * i] | (b[2 * i + 1] << 16) for i in range(32)]
+    assert halves(8) == [vpu.to_bf16(x) for x in b_wide] + [vpu.to_bf16(x) for x in wide]
+    assert halves(9) == [vpu.to_bf16(x) for x in b_wide] + [0] * 32
+
+
+def test_two_source_conversion_rounds_each_lane_once():
+    # 1 + 2^-8 + 2^-30 lies just above a BF16 tie, 1 + 2^-8 on it, 1 + 3 * 2^-8 on the other tie
+    words = vpu_asm.assemble("VLD v0, s0, s3, 128\nVLD v1, s0, s3, 0\nVCVTBF.BF16 v2, v0, v1\nVST v2, s1, s3, 0\nEND")
+    unit, spm = make_vpu(words)
+    low = [0x3F808001, 0x3F808000, 0x3F818000, QNAN, SNAN, 0x7F7FFFFF, 0x00008000, 0x80018000] * 4
+    high = [POS_INF, NEG_ZERO, 0x7F7F8000, 0x7F7F7FFF, 0x00000001, 0x807F8000, 0xFFC00001, 0x3F800000] * 4
+    write_lanes(spm, 0x1000, low + high)
+    assert run(unit, spm, [0x1000, 0x2000, 0, 32]) == STATUS_OK
+    out = read_lanes(spm, 0x2000)
+    got = [h for word in out for h in (word & 0xFFFF, word >> 16)]
+    assert got[:8] == [0x3F81, 0x3F80, 0x3F82, 0x7FC0, 0x7FC0, 0x7F80, 0x0000, 0x8002]
+    assert got[32:40] == [0x7F80, 0x8000, 0x7F80, 0x7F7F, 0x0000, 0x8080, 0x7FC0, 0x3F80]
+
+
 # Reductions
 
 def reference_max(a, b):
