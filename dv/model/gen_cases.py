@@ -10,7 +10,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from czn_model import desc, engines, fp32, gemm  # noqa: E402
+from czn_model import cases_vector, desc, engines, fp32, gemm  # noqa: E402
 from czn_model.case import Case, evaluate  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
@@ -1696,6 +1696,7 @@ def builders(perf_size):
             for seed, backpressure in GRAPH_SEEDS]
     faults = [faults_job_errors, faults_stranded, faults_two_rings, faults_fetch, faults_cq_full, faults_semaphores]
     out += [(f"faults_{number}", make) for number, make in enumerate(faults, 1)]
+    out += cases_vector.builders()
     out += [("large_gemm", large_gemm), ("large_dma", large_dma)]
     out.append((util_name(perf_size), functools.partial(util_mxfp8, perf_size)))
     return out
