@@ -156,3 +156,94 @@ four-cycle accumulate loop and the RTL size. The 80% utilization of a 512 x 512 
 from DRAM holds only when loads, compute and stores overlap (strictly serial jobs reach about
 72%), so the utilization test uses such a job graph. The MXFP4 energy target depends on the
 accumulator's share of busy power, which has to be measured.
+
+Vector unit redesign
+--------------------
+
+The change of the vector unit to BF16 at full rate, a function unit and a reduction unit of
+their own, four register-file write ports and a separate scalar stage had the same review.
+Findings 3, 6, 7 and 8 of that review concern the function and reduction units and are listed
+with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - ``VLD v1`` is granted, the unit is reset before the data returns, and a job taken in the
+       first cycle after the reset loads v1 again. The old response lands in v1 with no pending
+       bit to guard it.
+     - high
+     - The unit has no reset of its own. ``rst_n`` also resets the scratchpad and the command
+       unit, so no response is owed after it, and the unit's tag line is reset, so a response
+       without a tag is never written. The checker asserts that every response matches a tag.
+     - ``vpu`` bench cases ``reset_mid_run`` (resets 3, 40 and 150 cycles into a loop of
+       ``VLD``, ``VEXP2``, ``VRCP`` and ``VST``) and ``reset_in_flight`` (resets with
+       functions and reductions in flight), each followed by a program load in the first cycle
+       the unit is ready.
+   * - V2
+     - 64 independent ``VEXP2`` measured from the first issue to the last write take
+       256 + latency cycles, so 8 results per cycle can never be reached.
+     - medium
+     - The rate is taken between the first and the last write of the stream, and the latency
+       is stated on its own (vector unit specification, Rate).
+     - Not written yet: the unit bench does not measure the rate.
+   * - V3
+     - ``VLD v1, s3, ...`` with an address outside the element store, then ``VEXP2 v2, v4``. With
+       the address check in the scalar stage, the ``VEXP2`` issues before the fault is known.
+     - medium
+     - The address is read and checked at issue. Only the increment moves to the scalar stage,
+       and the drain before completion waits for that stage too.
+     - ``vpu`` bench cases ``fault_address`` and ``fault_in_flight`` (a bad ``VLD`` behind a
+       ``VEXP2`` and a ``VRSUM`` in flight, with a ``VST`` after it). The assertion
+       ``a_nothing_after_fault`` of ``czn_vpu_chk`` runs in every case.
+   * - V4
+     - In BF16 a lane computes 0x7F00 x 0x3F00 + 0 in one half and 0x0080 x 0x3F00 + 0x8000 in
+       the other. A split significand path alone cannot give both results, because each half
+       needs its own exponent, alignment, normalization and special cases.
+     - medium
+     - Only the multiplier array is shared. The upper half uses the FP32 datapath rounded at
+       eight bits, and the lower half has its own exponent, special-case, alignment, adder,
+       normalization and rounding logic (``czn_vpu_fma_low``).
+     - ``vpu`` bench cases ``bf16_vadd``, ``bf16_vsub``, ``bf16_vmul``, ``bf16_vfma`` and
+       ``bf16_forms``.
+   * - V5
+     - ``VEXP2 v2, v1`` writes v2 in cycle W. If the pending bit clears in W, ``VADD v3, v2, v2``
+       issues in W and reads the old v2.
+     - low
+     - The bit clears on the clock edge that writes the register, so the reader issues in
+       W + 1. A set and a clear of one register never meet, because the destination of an
+       issuing instruction must have no pending write.
+     - Assertions ``a_write_pending``, ``a_set_apart_from_clear`` and ``a_set_only_when_clear``
+       of ``czn_vpu_chk`` in every ``vpu`` bench case. The ``softmax`` case reads every
+       function and reduction result right after it is written.
+   * - V6
+     - ``SLI s5, 0`` then ``LOOP s5`` around ``VEXP2``. If the zero test moves with the scalar
+       adder to the next stage, the body's first instruction issues before the skip is known.
+     - medium
+     - The loop registers, the zero test and the back edge stay in the issue stage. ``LOOP``
+       reads its count at issue and waits a cycle when the instruction before it writes that
+       scalar register.
+     - ``vpu`` bench case ``loops`` (zero-trip loops and nested loops with a shared end).
+   * - V7
+     - ``VCVTF`` with ``b`` set could be read as illegal, ignored, or a widening of BF16 lanes
+       32 to 63. ``VMAX.b`` of 0x7FC0 and 0x3F80 could return either operand.
+     - low
+     - ``b`` set is illegal on every instruction without a BF16 form, ``VCVTF`` included.
+       Min and max of a NaN give 0x7FC0 in BF16 as they give 0x7FC00000 in FP32.
+     - ``vpu`` bench cases ``fault_address`` (``VEXP2`` and ``VRSUM`` with ``b`` set),
+       ``fault_in_flight`` (``VRSQRT`` with ``b`` set) and ``bf16_forms``. ``VCVTF`` with ``b``
+       set is not yet in a case.
+   * - V8
+     - The scoreboard invariant (one write per register in flight, no write without a pending
+       bit, no two ports on one register) has no check.
+     - low
+     - Concurrent assertions in ``czn_vpu_chk`` for each of these, for the function and
+       reduction unit handshakes and for a job that completes with work in flight. A formal
+       proof of the scoreboard was not made (known issues).
+     - Every ``vpu`` bench case and every top-level case that runs a VECTOR job.

@@ -39,6 +39,11 @@ write a register before it reads it, because nothing defines them at the first j
 keeps neither the vector registers nor the program memory, so after a reset the program must
 be loaded again.
 
+The unit has no reset of its own. ``rst_n`` resets the whole subsystem, the command unit and
+the scratchpad included, so a job cut off by a reset is never reported and no scratchpad
+response is owed to the unit afterwards. The job port is not ready during the reset and in
+the cycle it is released.
+
 A job completes only after every instruction before its ``END`` (or before the faulting
 instruction) has finished, its results are written, and every store has been granted by the
 scratchpad.
@@ -239,8 +244,8 @@ instruction does not use are ignored.
 Unless ``b`` is set, vector instructions work on 32 FP32 lanes. With ``b`` set, ``VADD``,
 ``VSUB``, ``VMUL``, ``VFMA``, ``VMIN``, ``VMAX``, the compares and the broadcasts work on 64
 BF16 lanes, and the lane count of ``VLD`` and ``VST`` is in 16-bit lanes. ``VCVTBF`` reads vb
-only when ``b`` is set. ``VCVTF`` always writes 32 FP32 lanes, and the transcendental functions
-and the reductions have no BF16 form. A scalar register may be read and written by one
+only when ``b`` is set. ``VCVTF``, the transcendental functions and the reductions have no BF16
+form, so ``b`` set on them is illegal, as on every instruction without "yes" in the table. A scalar register may be read and written by one
 instruction (for example ``SADDI s2, s2, -32``).
 
 Example. ``VFMA v3, v1, v2, v0`` is op 0x23, rd 3, ra 1, rb 2, rc 0, so the instruction is
@@ -552,9 +557,10 @@ file through a port of its own.
 Every unit reads its source registers at issue (a store too) and keeps what it needs, so a
 later instruction may overwrite a source at once. A pending bit per vector register is set at
 issue for the destination and cleared when the write lands. An instruction issues only when
-none of the registers it reads or writes has a pending write and its unit can take it. At most
-one write per register is therefore in flight, and two ports never write one register in the
-same cycle. The lanes take an instruction every cycle, the function unit every fourth cycle and
+none of the registers it reads or writes has a pending write and its unit can take it. The
+bit clears on the clock edge that writes the register, so a reader issues in the next cycle.
+At most one write per register is therefore in flight, and two ports never write one register
+in the same cycle. The lanes take an instruction every cycle, the function unit every fourth cycle and
 the reduction unit every eighth. A load waits while a store awaits its grant or the load queue
 is full, and a store likewise.
 
@@ -594,9 +600,21 @@ refused. A store waits in the store queue for its grants, and a request whose by
 empty is not sent. A program load reads one scratchpad word per request and writes it into the
 program memory when it returns.
 
-``END`` or a fault stops issue. The job completes once the lanes, the function unit, the
-reduction unit and the load and store queues are empty, so every instruction issued before
-it, a function or reduction still in flight included, has written its result. A reset clears
+``END`` or a fault stops issue. The job completes once the scalar stage, the lanes, the
+function unit, the reduction unit and the load and store queues are empty, so every
+instruction issued before it, a function or reduction still in flight included, has written
+its result. The address of ``VLD`` and ``VST`` is checked at issue, so a faulting access never
+lets a later instruction issue.
+
+Rate
+----
+
+A stream of independent ``VEXP2``, ``VRCP`` or ``VRSQRT`` on FP32 vectors must sustain at
+least 8 results per cycle, and a stream of independent reductions at least one reduction every
+8 cycles. The rate is taken between the first and the last write of a stream of 64
+instructions, 32 x 63 results (or 63 reductions) over the cycles between the two writes, so
+that the latency of one instruction is not counted against it. The latency, from issue to the
+cycle of the write, is stated on its own. A reset clears
 the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.
 
