@@ -95,6 +95,7 @@ class Case:
         self.jobs = []
         self.written = set()
         self.dont_care = set()
+        self.rates = {}
 
     def check_fresh(self, waddr, value):
         # the bench writes a case's whole image before its first job
@@ -134,6 +135,10 @@ class Case:
         self.jobs.append((1, pm_addr, count, ucode_addr, [0] * 8, status))
         return status
 
+    def measure(self, label, results, target):
+        """The bench times the next job from the cycle it is taken to its first write request."""
+        self.rates[len(self.jobs)] = (label, results, target)
+
     def run(self, pm_addr=0, params=()):
         params = list(params) + [0] * (8 - len(params))
         body = {"load": 0, "pm_addr": pm_addr, "count": 0, "ucode_addr": 0}
@@ -157,7 +162,9 @@ class Case:
         out = ["C %s %d %d" % (self.name, self.read_grant, self.write_grant)]
         for waddr in sorted(self.initial):
             out.append("M %04x %064x" % (waddr, self.initial[waddr]))
-        for job in self.jobs:
+        for index, job in enumerate(self.jobs):
+            if index in self.rates:
+                out.append("T %s %d %.3f" % self.rates[index])
             if job[0] == "reset":
                 _, cycles, pm_addr, params = job
                 out.append("R %d" % cycles)
@@ -788,6 +795,154 @@ def softmax_case(rng, rows):
     return case
 
 
+# Overlapped functions and reductions
+
+FUNCTION_RATE = 8.0
+REDUCTION_RATE = 1.0 / 8
+
+
+def rate_case(op, count_lengths=(64, 128)):
+    """Independent instructions of one kind, each job timed by the bench against the rate target.
+    The stores start with the register of the last instruction, so the first write request
+    follows the last result."""
+    reduction = op in ("VRSUM", "VRMAX")
+    name = "reductions" if reduction else op.lower()[1:]
+    case = Case("rate_" + name, 100, 100)
+    inputs = [f32_bits(v) for v in np.linspace(-3.0, 3.0, 32)] if op != "VRSQRT" else \
+        [f32_bits(v) for v in np.linspace(0.25, 40.0, 32)]
+    case.put_vector(DATA_A, inputs)
+    case.load_program("SLI s6, 32\nVLD v0, s0, s6, 0\nEND")
+    assert case.run(0, [DATA_A]) == vpu.STATUS_OK
+    for index, count in enumerate(count_lengths):
+        if reduction:
+            stream = ["%s v%d, v0, s6" % (("VRSUM", "VRMAX")[i % 2], 1 + i % 15) for i in range(count)]
+        else:
+            stream = ["%s v%d, v0" % (op, 1 + i % 15) for i in range(count)]
+        last = 1 + (count - 1) % 15
+        order = [last] + [r for r in range(1, 16) if r != last]
+        stores = ["VST v%d, s5, s6, 128" % r for r in order]
+        pm_addr = 64 + 256 * index
+        case.load_program("\n".join(stream + stores + ["END"]), pm_addr=pm_addr,
+                          ucode_addr=PROGRAM_BASE + 0x1000 * (index + 1))
+        if reduction:
+            case.measure("reductions_%d" % count, count, REDUCTION_RATE)
+        else:
+            case.measure("%s_%d" % (name, count), 32 * count, FUNCTION_RATE)
+        out = DATA_OUT + 0x1000 * index
+        assert case.run(pm_addr, [0, 0, 0, 0, 0, out, 32]) == vpu.STATUS_OK
+    return case
+
+
+def overlap_case(rng):
+    """Instructions that meet a function or reduction still in flight: an independent add beside
+    it, a dependent one right behind it, a store of the register it is writing, and a write of
+    its source register in the next cycle."""
+    case = Case("overlap_hazards", 80, 80)
+    for v in range(3):
+        case.put_vector(DATA_A + 128 * v, [f32_bits(rng.uniform(-4.0, 4.0)) for _ in range(32)])
+    program = """
+        SLI s6, 32
+        VLD v0, s0, s6, 128
+        VLD v1, s0, s6, 128
+        VLD v2, s0, s6, 128
+        VEXP2 v3, v2
+        VADD v4, v0, v1
+        VMUL v5, v3, v4
+        VEXP2 v6, v4
+        VST v3, s5, s6, 128
+        VRSUM v7, v5, s6
+        VBCI v5, 2.0
+        VRCP v8, v7
+        VST v7, s5, s6, 128
+        VRSQRT v9, v2
+        VMAX v2, v0, v1
+        VST v8, s5, s6, 128
+        VST v9, s5, s6, 128
+        VST v2, s5, s6, 128
+        VRMAX v10, v6, s6
+        VSUB v11, v10, v6
+        VEXP2 v12, v11
+        VST v12, s5, s6, 128
+        VST v5, s5, s6, 128
+        VST v6, s5, s6, 128
+        VST v4, s5, s6, 128
+        VEXP2 v13, v0
+        VST v13, s5, s6, 128
+        END
+    """
+    case.load_program(program)
+    assert case.run(0, [DATA_A, 0, 0, 0, 0, DATA_OUT]) == vpu.STATUS_OK
+    return case
+
+
+def fault_in_flight_case(rng):
+    """Faults behind functions and reductions in flight. Every instruction before the fault
+    writes its result, which a second job stores from the registers the first one left."""
+    case = Case("fault_in_flight", 70, 70)
+    for v in range(2):
+        case.put_vector(DATA_A + 128 * v, [f32_bits(rng.uniform(0.5, 8.0)) for _ in range(32)])
+    case.put_vector(DATA_OUT, [0x5A5A5A5A] * 32)
+    case.put_vector(DATA_OUT + 0x200, [0x5A5A5A5A] * 32)
+    illegal = """
+        SLI s6, 32
+        VLD v0, s0, s6, 128
+        VLD v1, s0, s6, 128
+        VEXP2 v3, v0
+        VRSUM v4, v1, s6
+        VRCP v5, v1
+        VRSQRT v6, v0
+        VRMAX v7, v0, s6
+        .word 0x%016x
+        VST v3, s5, s6, 128
+        END
+    """ % vpu.encode(vpu.OP_VRSQRT, rd=1, ra=0, bf16=True)
+    address = """
+        SLI s6, 32
+        VLD v0, s0, s6, 0
+        VEXP2 v8, v0
+        VRSUM v9, v0, s6
+        SLI s7, 0x3FFE0
+        VLD v10, s7, s6, 0
+        VST v8, s5, s6, 128
+        END
+    """
+    dump = "\n".join(["SLI s6, 32"] + ["VST v%d, s5, s6, 128" % r for r in (3, 4, 5, 6, 7, 8, 9)] + ["END"])
+    case.load_program(illegal)
+    case.load_program(address, pm_addr=32, ucode_addr=PROGRAM_BASE + 0x400)
+    case.load_program(dump, pm_addr=64, ucode_addr=PROGRAM_BASE + 0x800)
+    assert case.run(0, [DATA_A, 0, 0, 0, 0, DATA_OUT]) == vpu.STATUS_VPU_FAULT
+    assert case.run(32, [DATA_A, 0, 0, 0, 0, DATA_OUT + 0x200]) == vpu.STATUS_VPU_FAULT
+    assert case.run(64, [0, 0, 0, 0, 0, DATA_OUT + 0x400]) == vpu.STATUS_OK
+    return case
+
+
+def reset_in_flight_case(rng):
+    """Resets while functions and reductions are in flight, each followed by a program load in
+    the first cycle after it and a full run."""
+    case = Case("reset_in_flight", 90, 90)
+    for v in range(4):
+        case.put_vector(DATA_A + 128 * v, [f32_bits(rng.uniform(-6.0, 6.0)) for _ in range(32)])
+    busy = """
+        SLI s6, 32
+        LOOP s3, 8
+        VLD v0, s0, s6, 0
+        VEXP2 v1, v0
+        VRSUM v2, v0, s6
+        VRCP v3, v0
+        VRMAX v4, v0, s6
+        VRSQRT v5, v1
+        VST v1, s5, s6, 128
+        VST v2, s5, s6, 128
+        END
+    """
+    case.load_program(busy)
+    for cycles in (4, 8, 12, 17, 25, 60):
+        case.run_reset(0, [DATA_A, 0, 0, 64, 0, DATA_C], cycles, DATA_C, 128 * 128)
+        case.load_program(busy)
+        assert case.run(0, [DATA_A, 0, 0, 4, 0, DATA_OUT]) == vpu.STATUS_OK
+    return case
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=2026)
@@ -812,6 +967,10 @@ def main():
     cases.append(reset_case(rng))
     cases.append(softmax_case(rng, 6))
     cases.append(bf16_forms_case(rng))
+    cases += [rate_case(op) for op in ("VEXP2", "VRCP", "VRSQRT", "VRSUM")]
+    cases.append(overlap_case(rng))
+    cases.append(fault_in_flight_case(rng))
+    cases.append(reset_in_flight_case(rng))
 
     lines = ["# generated by dv/vpu/gen_vectors.py",
              "# build small, seed %d, %d cases" % (args.seed, len(cases)),

@@ -95,6 +95,49 @@ module tb_vpu;
   // Set after a reset, so that the next job is presented in the first cycle after it
   bit job_at_once;
 
+  // Rate measurement of one job, from the cycle it is taken to its first write request
+  longint unsigned cycle;
+  bit measure_armed;
+  bit measure_running;
+  bit measure_done;
+  longint unsigned measure_start;
+  longint unsigned measure_end;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!measure_armed) begin
+      measure_running <= 1'b0;
+      measure_done <= 1'b0;
+    end else if (!measure_running && !measure_done && cmd_vector_job_valid && vector_cmd_job_ready)
+    begin
+      measure_start   <= cycle;
+      measure_running <= 1'b1;
+    end else if (measure_running && vpu_wr_spm_req_valid) begin
+      measure_end <= cycle;
+      measure_running <= 1'b0;
+      measure_done <= 1'b1;
+    end
+  end
+
+  // Results per cycle of the measured job against its target
+  task automatic check_rate(string label, int unsigned results, real target);
+    real rate;
+    checks++;
+    measure_armed = 1'b0;
+    if (!measure_done) begin
+      errors++;
+      $error("tb_vpu: rate %s has no write request to end the measurement", label);
+      return;
+    end
+    rate = real'(results) / real'(measure_end - measure_start);
+    $display("tb_vpu: rate %s: %0d results in %0d cycles, %.3f per cycle (target %.3f)", label,
+             results, measure_end - measure_start, rate, target);
+    if (rate < target) begin
+      errors++;
+      $error("tb_vpu: rate %s of %.3f per cycle is below the target of %.3f", label, rate, target);
+    end
+  endtask
+
   // Reset of the unit and the scratchpad model, released at a falling edge
   task automatic pulse_reset();
     rst_n = 1'b0;
@@ -179,6 +222,9 @@ module tb_vpu;
     bit ignored[int unsigned];
     int unsigned reset_cycles;
     string line;
+    string rate_label;
+    int unsigned rate_results;
+    real rate_target;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/vpu/vpu_small.hex";
@@ -194,6 +240,8 @@ module tb_vpu;
     cmd_vector_job = '0;
     job_at_once = 1'b0;
     reset_cycles = 0;
+    measure_armed = 1'b0;
+    rate_label = "";
 
     // Falling edge at 1 ns, so that a random start state is cleared at once
     rst_n = 1'b1;
@@ -258,6 +306,15 @@ module tb_vpu;
           end else begin
             run_job(job, status, case_name);
           end
+          if (rate_label != "") begin
+            check_rate(rate_label, rate_results, rate_target);
+            rate_label = "";
+          end
+        end
+        "T": begin
+          code = $sscanf(line, "T %s %d %f", rate_label, rate_results, rate_target);
+          if (code != 3) $fatal(1, "tb_vpu: bad rate line: %s", line);
+          measure_armed = 1'b1;
         end
         "R": begin
           code = $sscanf(line, "R %d", reset_cycles);
@@ -296,11 +353,14 @@ module tb_vpu;
 
     if (cases == 0) $fatal(1, "tb_vpu: no case in %s", path);
     if (u_spm.protocol_errors != 0) errors += u_spm.protocol_errors;
-    if (errors != 0) $fatal(1, "tb_vpu: %0d errors", errors);
     if (checks == 0) $fatal(1, "tb_vpu: no checks");
     $display("tb_vpu: %0d cases, %0d read grants, %0d write grants, %0d cycles", cases,
              u_spm.read_grants, u_spm.write_grants, $time / 10);
-    $display("PASS vpu seed=%0d checks=%0d", seed, checks);
+    if (errors != 0) begin
+      $display("FAIL vpu seed=%0d checks=%0d errors=%0d", seed, checks, errors);
+    end else begin
+      $display("PASS vpu seed=%0d checks=%0d", seed, checks);
+    end
     $finish;
   end
 
