@@ -95,7 +95,8 @@ class Case:
         self.jobs = []
         self.written = set()
         self.dont_care = set()
-        self.rates = {}
+        self.before = {}
+        self.after = {}
 
     def check_fresh(self, waddr, value):
         # the bench writes a case's whole image before its first job
@@ -135,9 +136,18 @@ class Case:
         self.jobs.append((1, pm_addr, count, ucode_addr, [0] * 8, status))
         return status
 
-    def measure(self, label, results, target):
-        """The bench times the next job from the cycle it is taken to its first write request."""
-        self.rates[len(self.jobs)] = (label, results, target)
+    def measure(self, label, results=None, target=None):
+        """The bench times the next job from the cycle it is taken to its first write request,
+        and checks results per cycle against the target when one is given."""
+        if target is None:
+            self.before[len(self.jobs)] = "P %s" % label
+        else:
+            self.before[len(self.jobs)] = "T %s %d %.3f" % (label, results, target)
+
+    def steady_rate(self, label, results, target, first, second):
+        """Results per cycle of the difference between two measured jobs, after the last job."""
+        self.after.setdefault(len(self.jobs) - 1, []).append(
+            "S %s %d %.3f %s %s" % (label, results, target, first, second))
 
     def run(self, pm_addr=0, params=()):
         params = list(params) + [0] * (8 - len(params))
@@ -163,8 +173,9 @@ class Case:
         for waddr in sorted(self.initial):
             out.append("M %04x %064x" % (waddr, self.initial[waddr]))
         for index, job in enumerate(self.jobs):
-            if index in self.rates:
-                out.append("T %s %d %.3f" % self.rates[index])
+            out += self.after.get(index - 1, [])
+            if index in self.before:
+                out.append(self.before[index])
             if job[0] == "reset":
                 _, cycles, pm_addr, params = job
                 out.append("R %d" % cycles)
@@ -174,6 +185,7 @@ class Case:
             load, pm_addr, count, ucode_addr, params, status = job
             out.append("J %d %03x %04x %06x %s %02x" % (
                 load, pm_addr, count, ucode_addr, " ".join("%08x" % p for p in params), status))
+        out += self.after.get(len(self.jobs) - 1, [])
         for waddr in sorted(self.dont_care):
             out.append("D %04x" % waddr)
         for waddr in sorted((self.written | set(self.initial)) - self.dont_care):
@@ -802,9 +814,10 @@ REDUCTION_RATE = 1.0 / 8
 
 
 def rate_case(op, count_lengths=(64, 128)):
-    """Independent instructions of one kind, each job timed by the bench against the rate target.
-    The stores start with the register of the last instruction, so the first write request
-    follows the last result."""
+    """Streams of 64 and 128 independent instructions of one kind, timed by the bench. The stores
+    start with the register of the last instruction, so the first write request follows the last
+    result. The 64-instruction job is held to the rate from the cycle it is taken, latency
+    included, and the difference of the two jobs to the sustained rate."""
     reduction = op in ("VRSUM", "VRMAX")
     name = "reductions" if reduction else op.lower()[1:]
     case = Case("rate_" + name, 100, 100)
@@ -824,12 +837,15 @@ def rate_case(op, count_lengths=(64, 128)):
         pm_addr = 64 + 256 * index
         case.load_program("\n".join(stream + stores + ["END"]), pm_addr=pm_addr,
                           ucode_addr=PROGRAM_BASE + 0x1000 * (index + 1))
-        if reduction:
-            case.measure("reductions_%d" % count, count, REDUCTION_RATE)
-        else:
-            case.measure("%s_%d" % (name, count), 32 * count, FUNCTION_RATE)
+        results = count if reduction else 32 * count
+        target = REDUCTION_RATE if reduction else FUNCTION_RATE
+        label = "%s_%d" % (name, count)
+        case.measure(label, results, target if index == 0 else None)
         out = DATA_OUT + 0x1000 * index
         assert case.run(pm_addr, [0, 0, 0, 0, 0, out, 32]) == vpu.STATUS_OK
+    first, second = ("%s_%d" % (name, count) for count in count_lengths)
+    extra = count_lengths[1] - count_lengths[0]
+    case.steady_rate("%s_sustained" % name, extra if reduction else 32 * extra, target, first, second)
     return case
 
 
@@ -976,7 +992,9 @@ def main():
              "# build small, seed %d, %d cases" % (args.seed, len(cases)),
              "# C name read_grant_percent write_grant_percent / M word data / "
              "J load pm_addr count ucode_addr param0..7 status / R cycles (reset the next job "
-             "after that many cycles) / D word (not compared) / E word data / Z"]
+             "after that many cycles) / D word (not compared) / E word data / Z",
+             "# T label results per_cycle (time the next job and check its rate) / P label (time "
+             "the next job) / S label results per_cycle first second (rate over the difference)"]
     for case in cases:
         lines += case.lines()
     out = pathlib.Path(args.out)

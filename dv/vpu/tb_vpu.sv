@@ -119,23 +119,40 @@ module tb_vpu;
     end
   end
 
-  // Results per cycle of the measured job against its target
-  task automatic check_rate(string label, int unsigned results, real target);
+  // Cycles of each measured job by label
+  longint unsigned measured_cycles[string];
+
+  // Results per cycle against a target
+  task automatic check_rate(string label, int unsigned results, longint unsigned cycles,
+                            real target);
     real rate;
     checks++;
-    measure_armed = 1'b0;
-    if (!measure_done) begin
+    if (cycles == 0) begin
       errors++;
-      $error("tb_vpu: rate %s has no write request to end the measurement", label);
+      $error("tb_vpu: rate %s has no cycles to measure", label);
       return;
     end
-    rate = real'(results) / real'(measure_end - measure_start);
+    rate = real'(results) / real'(cycles);
     $display("tb_vpu: rate %s: %0d results in %0d cycles, %.3f per cycle (target %.3f)", label,
-             results, measure_end - measure_start, rate, target);
+             results, cycles, rate, target);
     if (rate < target) begin
       errors++;
       $error("tb_vpu: rate %s of %.3f per cycle is below the target of %.3f", label, rate, target);
     end
+  endtask
+
+  // Ends the measurement of a job and keeps its cycle count
+  task automatic take_measurement(string label);
+    measure_armed = 1'b0;
+    if (!measure_done) begin
+      errors++;
+      $error("tb_vpu: rate %s has no write request to end the measurement", label);
+      measured_cycles[label] = 0;
+      return;
+    end
+    measured_cycles[label] = measure_end - measure_start;
+    $display("tb_vpu: job %s took %0d cycles to its first write request", label,
+             measure_end - measure_start);
   endtask
 
   // Reset of the unit and the scratchpad model, released at a falling edge
@@ -225,6 +242,9 @@ module tb_vpu;
     string rate_label;
     int unsigned rate_results;
     real rate_target;
+    bit rate_checked;
+    string first_label;
+    string second_label;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/vpu/vpu_small.hex";
@@ -307,14 +327,45 @@ module tb_vpu;
             run_job(job, status, case_name);
           end
           if (rate_label != "") begin
-            check_rate(rate_label, rate_results, rate_target);
+            take_measurement(rate_label);
+            if (rate_checked) begin
+              check_rate(rate_label, rate_results, measured_cycles[rate_label], rate_target);
+            end
             rate_label = "";
           end
         end
         "T": begin
           code = $sscanf(line, "T %s %d %f", rate_label, rate_results, rate_target);
           if (code != 3) $fatal(1, "tb_vpu: bad rate line: %s", line);
+          rate_checked  = 1'b1;
           measure_armed = 1'b1;
+        end
+        "P": begin
+          code = $sscanf(line, "P %s", rate_label);
+          if (code != 1) $fatal(1, "tb_vpu: bad measure line: %s", line);
+          rate_checked  = 1'b0;
+          measure_armed = 1'b1;
+        end
+        "S": begin
+          code = $sscanf(
+              line,
+              "S %s %d %f %s %s",
+              rate_label,
+              rate_results,
+              rate_target,
+              first_label,
+              second_label
+          );
+          if (code != 5 || !measured_cycles.exists(
+                  first_label
+              ) || !measured_cycles.exists(
+                  second_label
+              )) begin
+            $fatal(1, "tb_vpu: bad steady rate line: %s", line);
+          end
+          check_rate(rate_label, rate_results,
+                     measured_cycles[second_label] - measured_cycles[first_label], rate_target);
+          rate_label = "";
         end
         "R": begin
           code = $sscanf(line, "R %d", reset_cycles);
