@@ -1,20 +1,50 @@
-; LayerNorm over rows of N <= 32 FP32 values
-; s0 source, s1 destination, s2 N, s3 rows, rows 128 bytes apart
-; s4 gamma, s5 beta, s6 1/N and s7 epsilon as FP32 bits
+; LayerNorm over rows of N FP32 values, each row in ceil(N / 32) consecutive vectors
+; s0 source, s1 destination, s2 N, s3 rows, s4 gamma, s5 beta, s6 1/N and s7 epsilon as FP32 bits
+        SADDI   s8, s2, 31
+        SSHRI   s8, s8, 5               ; vectors a row
+        SSHLI   s9, s8, 7               ; row stride in bytes
         VBCS    v14, s6
         VBCS    v13, s7
-        VLD     v11, s4, s2, 0
-        VLD     v12, s5, s2, 0
-        LOOP    s3, 11
-        VLD     v0, s0, s2, 128
-        VRSUM   v1, v0, s2
-        VMUL    v1, v1, v14             ; mean
+        LOOP    s3, 35
+
+        ; mean
+        SADDI   s10, s0, 0
+        SADDI   s11, s2, 0
+        VBCI    v1, 0x80000000
+        LOOP    s8, 4
+        VLD     v0, s10, s11, 128       ; lanes from the count upward read as zero
+        VRSUM   v2, v0, s11
+        VADD    v1, v1, v2
+        SADDI   s11, s11, -32
+        VMUL    v1, v1, v14
+
+        ; variance plus epsilon
+        SADDI   s10, s0, 0
+        SADDI   s11, s2, 0
+        VBCI    v3, 0x80000000
+        LOOP    s8, 6
+        VLD     v0, s10, s11, 128
         VSUB    v2, v0, v1
-        VMUL    v3, v2, v2
-        VRSUM   v4, v3, s2              ; lanes from N upward are masked here
-        VFMA    v4, v4, v14, v13        ; variance plus epsilon
-        VRSQRT  v5, v4
-        VMUL    v6, v2, v5
-        VFMA    v7, v6, v11, v12
-        VST     v7, s1, s2, 128
+        VMUL    v2, v2, v2
+        VRSUM   v2, v2, s11             ; lanes from the count upward are masked here
+        VADD    v3, v3, v2
+        SADDI   s11, s11, -32
+        VFMA    v3, v3, v14, v13
+        VRSQRT  v4, v3
+
+        ; normalize, scale and shift
+        SADDI   s10, s0, 0
+        SADDI   s11, s2, 0
+        SADDI   s12, s4, 0
+        SADDI   s13, s5, 0
+        LOOP    s8, 8
+        VLD     v0, s10, s11, 128
+        VLD     v5, s12, s11, 128
+        VLD     v6, s13, s11, 128
+        VSUB    v2, v0, v1
+        VMUL    v2, v2, v4
+        VFMA    v2, v2, v5, v6
+        VST     v2, s1, s11, 128        ; only the first N lanes are written
+        SADDI   s11, s11, -32
+        SADD    s0, s0, s9
         END
