@@ -120,3 +120,44 @@ and branch coverage. Its first full run has not completed (see the known-issues 
      - ``spm``, ``make formal``
    * - Packed FP4 store at an odd nibble rejected (review R10)
      - ``dma``
+
+Training step
+-------------
+
+Use case 2 runs as one job graph: a training step of a two-layer MLP with a batch of 32, 64
+inputs, 64 hidden units and 32 outputs, in the cases ``mlp_step`` (``top``, small build) and
+``mlp_step_large`` (``top_large``). The generator is ``dv/model/czn_model/mlp.py``, and the vector
+programs are in ``dv/tests/cases/vpu_programs``.
+
+The step normalizes the input rows with LayerNorm (a fixed gain and shift, which are not
+trained), runs layer 1 with bias in MXFP8 (E4M3), GELU in its sigmoid form, layer 2 with bias,
+and softmax with the cross-entropy gradient (p - y) / 32. The data gradient of the hidden layer
+goes through W2 transposed, which the quantizer's column output of the FP32 master copy provides,
+because quantizing along the other axis is not the transpose of the row output. The weight
+gradients take the activations and the output gradients quantized along the batch axis, again
+from the column output. The vector unit also sums the bias gradients, and Adam updates W1, b1,
+W2 and b2 in FP32 with m and v from DRAM, the bias-corrected step size and epsilon coming as job
+parameters. The input LayerNorm needs no backward pass, because no gradient of the input is
+taken.
+
+Ring 0 loads, ring 1 holds the quantizer and GEMM jobs, ring 2 the vector jobs and ring 3 the
+stores. Tokens on three semaphores pass each result from ring to ring, and a FENCE ahead of each
+GEMM waits for the quantizer jobs before it. Every intermediate FP32 result, every quantized
+operand with its scales, the gradients and the updated weights, m and v are stored to DRAM and
+compared, together with the completion records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Expected values
+   * - ``mlp_step``, ``mlp_step_large``
+     - Whole DRAM image and records from the model, the same under 25 event orders.
+   * - ``model-test``, ``test_mlp.py``
+     - The model's step against NumPy float64 without quantization: every activation, gradient,
+       and update step (new minus old weight) of each parameter group within 2^-2 of the
+       reference in relative norm (twice the 2^-3 that one product of two E4M3 elements can
+       carry), the updated weights within 2^-9, LayerNorm within 2^-16, and the loss of the
+       batch lower after the step than before. Also GELU against float64 over a wide range and
+       Adam where v is zero.

@@ -10,7 +10,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from czn_model import cases_vector, desc, engines, fp32, gemm  # noqa: E402
+from czn_model import cases_vector, desc, engines, fp32, gemm, mlp  # noqa: E402
 from czn_model.case import Case, evaluate  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
@@ -1698,6 +1698,7 @@ def builders(perf_size):
     out += [(f"faults_{number}", make) for number, make in enumerate(faults, 1)]
     out += cases_vector.builders()
     out += [("large_gemm", large_gemm), ("large_dma", large_dma)]
+    out += [(name, functools.partial(mlp.training_case, name, build)) for name, build in mlp.CASES]
     out.append((util_name(perf_size), functools.partial(util_mxfp8, perf_size)))
     return out
 
@@ -1717,6 +1718,7 @@ def main():
         parser.error("--perf-size takes multiples of 128")
 
     engines.run_gemm = GemmMemo(engines.run_gemm)
+    engines.run_vector = mlp.VectorMemo(engines.run_vector)
     written = set()
     for name, make in builders(tuple(args.perf_size)):
         if args.only and name not in args.only:
