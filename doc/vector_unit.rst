@@ -385,7 +385,8 @@ without a second rounding. Every result is within 2 ulp of the exact function.
 
 For a finite non-zero x, m and E are defined by ``|x| = m * 2^E`` with m in [1, 2), and f is
 the 23-bit fraction of m. A subnormal x is normalized first: with lz leading zeros in its
-23-bit fraction field, f is the field shifted left by lz + 1 (low bits zero) and E = -126 - lz.
+23-bit fraction field, f is the field shifted left by lz + 1 (low bits zero) and E = -127 - lz.
+For example, 0x00400000 (2^-127) has lz = 0, f = 0 and E = -127.
 
 Evaluation
 ~~~~~~~~~~
