@@ -7,7 +7,6 @@ package czn_vpu_func_pkg;
   localparam int unsigned FUNC_GROUPS = czn_vpu_pkg::LANES / FUNC_PIPES;
   localparam int unsigned FUNC_STAGES = 9;
   localparam int unsigned TABLE_ADDR_W = 9;
-  localparam int unsigned COEFF_FRAC = 30;
   localparam int unsigned C0_W = 31;
   localparam int unsigned C1_W = 25;
   localparam int unsigned C2_W = 17;
