@@ -1,0 +1,84 @@
+// Assertions for czn_vpu_reduce: handshake, the slot schedule and the write port
+module czn_vpu_reduce_chk
+  import czn_vpu_pkg::*;
+  import czn_vpu_func_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           issue_reduce_valid,
+    input logic           reduce_issue_ready,
+    input reg_idx_t       issue_reduce_rd,
+    input logic           reduce_write_valid,
+    input reg_idx_t       reduce_write_rd,
+    input logic           reduce_busy,
+    // Internal state
+    input logic     [7:0] level1_slots,
+    input logic     [7:0] level2_slots,
+    input logic           level4_valid,
+    input logic           level5_valid,
+    input logic           last_unit_out_valid,
+    input logic           last_unit_result_last
+);
+
+  localparam int unsigned LATENCY = REDUCE_WRITE_SLOT + 1;
+
+  logic issue_accept;
+  logic [LATENCY-1:0] accept_history_q;
+  reg_idx_t [LATENCY-1:0] rd_history_q;
+
+  assign issue_accept = issue_reduce_valid && reduce_issue_ready;
+
+  // Taken instructions of the last LATENCY cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_history_q <= '0;
+    end else begin
+      accept_history_q <= {accept_history_q[LATENCY-2:0], issue_accept};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_history_q <= {rd_history_q[LATENCY-2:0], issue_reduce_rd};
+  end
+
+  // Handshake
+  valid_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_reduce_valid |-> reduce_issue_ready);
+
+  control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {reduce_issue_ready, reduce_write_valid, reduce_busy}
+  ));
+
+  ready_after_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_accept |=> !reduce_issue_ready [* (REDUCE_INTERVAL - 1)] ##1 reduce_issue_ready);
+
+  // One reduction at a time in the slots of each level, so no unit gets two ops in a cycle
+  one_reduction_per_level1 :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(level1_slots));
+
+  one_reduction_per_level2 :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(level2_slots));
+
+  shared_unit_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) !(level4_valid && level5_valid));
+
+  // The last unit's result in a write cycle is a level 5 result
+  write_from_level5 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reduce_write_valid |-> last_unit_out_valid && last_unit_result_last);
+
+  // Every reduction writes once, a fixed time later, to its own register
+  write_follows_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_accept |-> ##LATENCY reduce_write_valid);
+
+  write_has_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reduce_write_valid |-> accept_history_q[LATENCY-1]);
+
+  write_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reduce_write_valid |-> reduce_write_rd == rd_history_q[LATENCY-1]);
+
+endmodule
