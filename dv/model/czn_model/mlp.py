@@ -276,7 +276,7 @@ class Rings:
 
 
 def build(name, build_name, seed, latency=20, backpressure=0):
-    """(case, DRAM addresses of the stored results, inputs) of one training step."""
+    """(case, DRAM addresses of the stored results, inputs, scratchpad addresses) of one training step."""
     case = Case(name, build=build_name, latency=latency, backpressure=backpressure, timeout=1_500_000)
     inputs = make_inputs(seed)
     words, starts = program_image()
@@ -414,7 +414,7 @@ def build(name, build_name, seed, latency=20, backpressure=0):
     case.read(REG_IRQ_STATUS)
     case.write(REG_IRQ_STATUS, 0xFF)
     case.read(REG_IRQ_STATUS)
-    return case, results, inputs
+    return case, results, inputs, place
 
 
 CASES = (("mlp_step", "small"), ("mlp_step_large", "large"))
@@ -423,7 +423,7 @@ CASE_SETTINGS = {"small": {"latency": 20, "backpressure": 10}, "large": {"latenc
 
 def training_case(name, build_name, rng):
     """Builder for the case generator."""
-    case, _, _ = build(name, build_name, rng.getrandbits(32), **CASE_SETTINGS[build_name])
+    case, _, _, _ = build(name, build_name, rng.getrandbits(32), **CASE_SETTINGS[build_name])
     return case, {}
 
 

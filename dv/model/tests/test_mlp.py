@@ -20,8 +20,9 @@ TOLERANCE = 2.0 ** -2
 
 @pytest.fixture(scope="module")
 def step():
-    case, results, inputs = mlp.build("mlp_step", "small", SEED)
+    case, results, inputs, place = mlp.build("mlp_step", "small", SEED)
     outcome = play(case, None)
+    results["place"] = place
     return outcome, mlp.results_of(outcome.image, results), results, inputs, mlp.reference_step(inputs)
 
 
@@ -95,7 +96,7 @@ def test_transposed_weights_come_from_the_quantizer(step):
     # The column output of W2 is quantized along the output axis, so it is not the transpose of
     # the row output: quantizing and transposing do not commute
     outcome, _, results, inputs, _ = step
-    place = mlp.plan_scratchpad(8 * len(mlp.program_image()[0]))
+    place = results["place"]
     bits = inputs["w2"].view(np.uint32).tolist()
     _, row_codes = quant.quantize(bits, FMT_E4M3, "row")
     col_scales, col_codes = quant.quantize(bits, FMT_E4M3, "col")
