@@ -153,7 +153,9 @@ compared, together with the completion records.
    * - Check
      - Expected values
    * - ``mlp_step``, ``mlp_step_large``
-     - Whole DRAM image and records from the model, the same under 25 event orders.
+     - Whole DRAM image and records from the model, the same under 25 event orders. The small
+       build also runs the case with a reset in mid-traffic first, after which the programs
+       are loaded again.
    * - ``model-test``, ``test_mlp.py``
      - The model's step against NumPy float64 without quantization: every activation, gradient,
        and update step (new minus old weight) of each parameter group within 2^-2 of the
