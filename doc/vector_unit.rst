@@ -558,6 +558,10 @@ signs where the sign matters), the worst errors are:
    * - Reciprocal square root
      - every fraction at E = 0, 1, -126, -125, 127 and every subnormal input
      - 0.62 ulp
+   * - exp2
+     - every input in [-151, 128) with \|x\| of 2^-25 or more, and every positive input from
+       2^-40 up
+     - 0.54 ulp
 
 These figures were measured with a NumPy model of the steps above while the definition was
 drawn up. That model is not part of the repository, so no make target repeats them.
