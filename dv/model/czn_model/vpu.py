@@ -1,8 +1,10 @@
 """Instruction-level model of the vector unit."""
 
 from dataclasses import dataclass
-from math import isqrt
 
+import numpy as np
+
+from . import vpu_func
 from .memory import BUILDS
 
 STATUS_OK = 0x00
@@ -77,10 +79,6 @@ BF16_QNAN = 0x7FC0
 BF16_ONE = 0x3F80
 BF16_NEG_ZERO = 0x8000
 
-EXP2_SHIFTER = 0x4B400000
-EXP2_COEFFS = (0x3920FDDE, 0x3AAF9F2A, 0x3C1D96A6, 0x3D635774, 0x3E75FDEE, 0x3F317218)
-EXP2_LOW = -151
-EXP2_HIGH = 128
 
 
 @dataclass(frozen=True)
@@ -274,90 +272,21 @@ def from_bf16(bits):
     return (bits & 0xFFFF) << 16
 
 
-# Transcendental functions
-
-def _normalize(bits):
-    """(E, f) with |x| = (1 + f * 2^-23) * 2^E for a finite non-zero FP32 value."""
-    _, _, magnitude, exponent = unpack(bits)
-    length = magnitude.bit_length()
-    return exponent + length - 1, (magnitude << (24 - length)) & 0x7FFFFF
-
-
-def _seed_bits(seed):
-    return (126 << 23) | ((seed & 0xFF) << 15)
-
-
-RCP_SEEDS = tuple(((1 << 18) // (257 + 2 * i) + 1) >> 1 for i in range(128))
-RSQRT_SEEDS = tuple(
-    (isqrt((1 << (27 - d)) // (129 + 2 * j)) + 1) >> 1 for d in (0, 1) for j in range(64)
-)
-
+# Transcendental functions, evaluated on arrays by the function unit's model
 
 def rcp(x):
-    kind, sign, _, _ = unpack(x)
-    sign_bits = x & FP32_NEG_ZERO
-    if kind == NAN:
-        return FP32_QNAN
-    if kind == ZERO:
-        return sign_bits | FP32_POS_INF
-    if kind == INF:
-        return sign_bits
-
-    exponent, fraction = _normalize(x)
-    a = (127 << 23) | fraction
-    minus_a = negate(a)
-    y0 = _seed_bits(RCP_SEEDS[fraction >> 16])
-    e0 = fma(minus_a, y0, FP32_ONE)
-    y1 = fma(y0, e0, y0)
-    e1 = fma(minus_a, y1, FP32_ONE)
-    return sign_bits | fma(y1, e1, y1, scale=-exponent)
+    return int(vpu_func.rcp_array(np.array([x]))[0])
 
 
 def rsqrt(x):
-    kind, sign, _, _ = unpack(x)
-    if kind == NAN or (sign and kind != ZERO):
-        return FP32_QNAN
-    if kind == ZERO:
-        return (x & FP32_NEG_ZERO) | FP32_POS_INF
-    if kind == INF:
-        return 0
-
-    exponent, fraction = _normalize(x)
-    odd = exponent % 2
-    a = ((127 + odd) << 23) | fraction
-    minus_a = negate(a)
-    y0 = _seed_bits(RSQRT_SEEDS[64 * odd + (fraction >> 17)])
-    t0 = fma(y0, y0, FP32_NEG_ZERO)
-    h0 = fma(minus_a, t0, FP32_ONE, scale=-1)
-    y1 = fma(y0, h0, y0)
-    t1 = fma(y1, y1, FP32_NEG_ZERO)
-    h1 = fma(minus_a, t1, FP32_ONE, scale=-1)
-    return fma(y1, h1, y1, scale=-(exponent - odd) // 2)
+    return int(vpu_func.rsqrt_array(np.array([x]))[0])
 
 
 def exp2(x):
-    kind, sign, magnitude, exponent = unpack(x)
-    if kind == NAN:
-        return FP32_QNAN
-    if kind == INF:
-        return 0 if sign else FP32_POS_INF
+    return int(vpu_func.exp2_array(np.array([x]))[0])
 
-    # Range limits
-    if kind == FINITE:
-        scaled = magnitude << max(exponent, 0)
-        if sign and scaled > -EXP2_LOW << max(-exponent, 0):
-            return 0
-        if not sign and scaled >= EXP2_HIGH << max(-exponent, 0):
-            return FP32_POS_INF
 
-    t = fma(x, FP32_ONE, EXP2_SHIFTER)
-    n = (t & 0x7FFFFF) - (1 << 22)
-    u = fma(t, FP32_ONE, negate(EXP2_SHIFTER))
-    g = fma(negate(u), FP32_ONE, x)
-    p = EXP2_COEFFS[0]
-    for coeff in EXP2_COEFFS[1:]:
-        p = fma(p, g, coeff)
-    return fma(p, g, FP32_ONE, scale=n)
+FUNCTION_ARRAYS = {OP_VEXP2: vpu_func.exp2_array, OP_VRCP: vpu_func.rcp_array, OP_VRSQRT: vpu_func.rsqrt_array}
 
 
 # Reductions
@@ -614,6 +543,8 @@ class Vpu:
             result = join_bf16([lanes(i) for i in range(BF16_LANES)])
         elif op in (OP_VRSUM, OP_VRMAX):
             result = [reduce_lanes(va, self.sregs[instr.rb], op)] * LANES
+        elif op in FUNCTION_ARRAYS:
+            result = [int(x) for x in FUNCTION_ARRAYS[op](np.array(va, dtype=np.uint32))]
         elif op == OP_VCVTF:
             halves = split_bf16(va)
             base = LANES * (instr.imm & 1)
@@ -629,7 +560,6 @@ class Vpu:
                 OP_VCMPLT: lambda a, b: MASK32 if less(a, b) else 0,
                 OP_VCMPLE: lambda a, b: MASK32 if less_equal(a, b) else 0,
                 OP_VCMPEQ: lambda a, b: MASK32 if equal(a, b) else 0,
-                OP_VEXP2: exp2, OP_VRCP: rcp, OP_VRSQRT: rsqrt,
             }[op]
             arity = len(sources)
             result = [function(*operands[:arity]) for operands in zip(va, vb, vc)]

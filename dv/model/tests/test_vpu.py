@@ -9,7 +9,7 @@ import numpy as np
 import pytest
 import softfloatpy as sf
 
-from czn_model import desc, vpu, vpu_asm
+from czn_model import desc, vpu, vpu_asm, vpu_func
 from czn_model.case import Case, evaluate
 from czn_model.jobs import (
     CQ_BASE_LO, RESP_OKAY, RING_BASE_LO, RING_SIZE, RING_TAIL, STATUS_INVALID, STATUS_OK,
@@ -392,152 +392,207 @@ def test_conversions_against_ml_dtypes():
         assert vpu.from_bf16(bits) == (QNAN if np.isnan(value) else int(value.view(np.uint32)))
 
 
-# Transcendental functions within 2 ulp of NumPy float64
+# Transcendental functions: the definition's examples, the bits of the definition written again
+# from the text, and the error against NumPy float64
 
-def sweep(rng, signs=(0, 1), mantissas=48):
-    """Every exponent field with both signs, the end mantissas and random ones."""
-    for sign in signs:
-        for biased in range(256):
-            fractions = [0, 1, 0x7FFFFF, 0x400000] + [rng.getrandbits(23) for _ in range(mantissas)]
-            for fraction in fractions:
-                bits = (sign << 31) | (biased << 23) | fraction
-                if not vpu.is_nan(bits) and bits & 0x7FFFFFFF:
-                    yield bits
-
-
-def check_ulp(function, reference, inputs):
-    worst = 0.0
-    count = 0
-    for bits in inputs:
-        expected = reference(np.float64(f32_value(bits)))
-        error = ulp_error(function(bits), float(expected))
-        assert error <= 2.0, (hex(bits), hex(function(bits)), float(expected), error)
-        worst = max(worst, error)
-        count += 1
-    return worst, count
+def test_function_table_spec_rows():
+    assert vpu_func.TABLE[64].tolist() == [715827880, -3728214, 19267]
+    assert vpu_func.TABLE[76].tolist() == [673720358, -3302507, 16071]
+    assert vpu_func.TABLE[288][0] == 679093955
+    assert vpu_func.TABLE[473].tolist() == [1738640489, 9415082, 25562]
+    assert vpu_func.TABLE.shape == (512, 3)
+    assert all(0 < c0 < 2 ** 31 for c0 in vpu_func.TABLE[:, 0])
+    assert all(-2 ** 24 <= c1 < 2 ** 24 for c1 in vpu_func.TABLE[:, 1])
+    assert all(-2 ** 16 <= c2 < 2 ** 16 for c2 in vpu_func.TABLE[:, 2])
 
 
-def test_rcp_within_two_ulp():
-    rng = random.Random(10)
-    inputs = list(sweep(rng))
-    inputs += [(127 << 23) | (i << 16) | rng.getrandbits(16) for i in range(128) for _ in range(16)]
-    with np.errstate(over="ignore", divide="ignore"):
-        worst, count = check_ulp(vpu.rcp, lambda x: 1.0 / x, inputs)
-    assert count > 25000
-
-
-def test_rsqrt_within_two_ulp():
-    rng = random.Random(11)
-    inputs = list(sweep(rng, signs=(0,)))
-    inputs += [((127 + d) << 23) | (j << 17) | rng.getrandbits(17) for d in (0, 1) for j in range(64) for _ in range(16)]
-    worst, count = check_ulp(vpu.rsqrt, lambda x: 1.0 / np.sqrt(x), inputs)
-    assert count > 12000
-
-
-def test_exp2_within_two_ulp():
-    rng = random.Random(12)
-    inputs = list(sweep(rng))
-    inputs += [f32_bits(rng.uniform(-151.0, 128.0)) for _ in range(20000)]
-    inputs += [f32_bits(n + d) for n in range(-152, 129) for d in (-0.5, -0.25, 0.0, 0.25, 0.5)]
-    with np.errstate(over="ignore"):
-        worst, count = check_ulp(vpu.exp2, np.exp2, [x for x in inputs if f32_value(x) < 128.0])
-    assert count > 40000
-
-
-# The seed and Newton-step sequences, written again from the text: SoftFloat for the plain
-# steps and an exact rational rounded once for the scaled ones
-
-def scaled_step(a, b, c, scale):
-    exact = (fp32_fraction(a) * fp32_fraction(b) + fp32_fraction(c)) * Fraction(2) ** scale
-    return round_fp32(exact)
+def reference_quadratic(address, t, k):
+    """The integer steps and the single rounding, in Python integers and exact rationals."""
+    c0, c1, c2 = (int(c) for c in vpu_func.TABLE[address])
+    p1 = (c1 * t) >> 24
+    s = t >> 8
+    q = (s * s) >> 16
+    p2 = (c2 * q) >> 16
+    y = c0 + p1 + p2
+    assert 2 ** 28 < y < 2 ** 32
+    return round_fp32(Fraction(y) * Fraction(2) ** (k - 30)), (p1, s, q, p2, y)
 
 
 def reduce_argument(bits):
+    """E and the 23-bit fraction f of |x| = (1 + f * 2^-23) * 2^E, by frexp rather than by bits."""
     mantissa, exponent = math.frexp(abs(f32_value(bits)))
-    m = Fraction(mantissa) * 2
-    return m, exponent - 1, int((m - 1) * 2 ** 23)
+    return exponent - 1, int((Fraction(mantissa) * 2 - 1) * 2 ** 23)
 
 
-def seed_bits(seed):
-    return f32_bits(seed / 512)
+def reference_rcp(bits):
+    e, f = reduce_argument(bits)
+    result, steps = reference_quadratic(f >> 16, (f & 0xFFFF) << 8, -e)
+    return result | (bits & NEG_ZERO), steps
 
 
-def reference_rcp(x):
-    m, e, f = reduce_argument(x)
-    a = f32_bits(float(m))
-    y0 = seed_bits((((1 << 18) // (257 + 2 * (f >> 16))) + 1) >> 1)
-    e0 = sf_fma(a ^ NEG_ZERO, y0, ONE)
-    y1 = sf_fma(y0, e0, y0)
-    e1 = sf_fma(a ^ NEG_ZERO, y1, ONE)
-    return scaled_step(y1, e1, y1, -e) | (x & NEG_ZERO)
-
-
-def reference_rsqrt(x):
-    m, e, f = reduce_argument(x)
+def reference_rsqrt(bits):
+    e, f = reduce_argument(bits)
     d = e % 2
-    a = f32_bits(float(m * 2 ** d))
-    y0 = seed_bits((math.isqrt((1 << (27 - d)) // (129 + 2 * (f >> 17))) + 1) >> 1)
-    t0 = sf_mul(y0, y0)
-    h0 = scaled_step(a ^ NEG_ZERO, t0, ONE, -1)
-    y1 = sf_fma(y0, h0, y0)
-    t1 = sf_mul(y1, y1)
-    h1 = scaled_step(a ^ NEG_ZERO, t1, ONE, -1)
-    return scaled_step(y1, h1, y1, -(e - d) // 2)
+    return reference_quadratic(128 + 128 * d + (f >> 16), (f & 0xFFFF) << 8, -(e - d) // 2)
 
 
-def reference_exp2(x):
-    value = f32_value(x)
-    if value < -151:
-        return 0
-    if value >= 128:
-        return POS_INF
-    shifter = 0x4B400000
-    t = sf_add(x, shifter)
-    n = (t & 0x7FFFFF) - (1 << 22)
-    u = sf_sub(t, shifter)
-    g = sf_sub(x, u)
-    p = vpu.EXP2_COEFFS[0]
-    for coeff in vpu.EXP2_COEFFS[1:]:
-        p = sf_fma(p, g, coeff)
-    return scaled_step(p, g, ONE, n)
+def reference_exp2(bits):
+    x = Fraction(f32_value(bits))
+    n = math.floor(x)
+    g = math.floor((x - n) * 2 ** 31)
+    return reference_quadratic(384 + (g >> 24), g & 0xFFFFFF, n)
 
 
-@pytest.mark.parametrize("function, reference, signs, seed", [
-    (vpu.rcp, reference_rcp, (0, 1), 25),
-    (vpu.rsqrt, reference_rsqrt, (0,), 26),
-    (vpu.exp2, reference_exp2, (0, 1), 27),
-])
-def test_transcendental_bits_follow_the_sequence(function, reference, signs, seed):
-    rng = random.Random(seed)
-    inputs = [x for x in sweep(rng, signs, mantissas=12) if not vpu.unpack(x)[0] == vpu.INF]
-    if function is vpu.exp2:
-        inputs += [f32_bits(rng.uniform(-152.0, 129.0)) for _ in range(5000)]
-    for bits in inputs:
-        assert function(bits) == reference(bits), hex(bits)
+def test_function_spec_examples():
+    # 1 / 0.1, 1 / sqrt(10) and 2^-1.3 with their intermediate values
+    assert reference_rcp(0x3DCCCCCD) == (0x41200000, (-2642016, 52429, 41943, 10285, 671088627))
+    assert vpu.rcp(0x3DCCCCCD) == 0x41200000
+    assert reference_rsqrt(0x41200000)[0] == 0x3EA1E89B and vpu.rsqrt(0x41200000) == 0x3EA1E89B
+    assert reference_rsqrt(0x41200000)[1][4] == 679093955
+    result, (p1, _, q, p2, y) = reference_exp2(0xBFA66666)
+    assert (result, p1, q, p2, y) == (0x3ECFEFC6, 5649106, 23593, 9202, 1744298797)
+    assert vpu.exp2(0xBFA66666) == 0x3ECFEFC6
 
 
-def test_transcendental_special_inputs():
+def function_sample(rng, count):
+    values = list(CORNERS)
+    for _ in range(count):
+        kind = rng.random()
+        if kind < 0.2:
+            values.append(rng.getrandbits(1) << 31 | rng.getrandbits(23))
+        elif kind < 0.5:
+            values.append(rng.getrandbits(32))
+        else:
+            values.append(f32_bits(rng.uniform(-160.0, 140.0)))
+    return [v for v in values if not vpu.is_nan(v)]
+
+
+@pytest.mark.parametrize("name, seed", [("rcp", 41), ("rsqrt", 42), ("exp2", 43)])
+def test_function_bits_follow_the_definition(name, seed):
+    inputs = function_sample(random.Random(seed), 6000)
+    model = {"rcp": vpu_func.rcp_array, "rsqrt": vpu_func.rsqrt_array, "exp2": vpu_func.exp2_array}[name]
+    results = model(np.array(inputs, dtype=np.uint32)).tolist()
+    checked = 0
+    for bits, result in zip(inputs, results):
+        kind, sign = vpu.unpack(bits)[:2]
+        if name == "rcp" and kind == vpu.FINITE:
+            expected = reference_rcp(bits)[0]
+        elif name == "rsqrt" and kind == vpu.FINITE and not sign:
+            expected = reference_rsqrt(bits)[0]
+        elif name == "exp2" and kind == vpu.FINITE and -151 <= f32_value(bits) < 128 and abs(f32_value(bits)) >= 2.0 ** -25:
+            expected = reference_exp2(bits)[0]
+        else:
+            continue
+        assert result == expected, (name, hex(bits), hex(result), hex(expected))
+        checked += 1
+    assert checked > 2500
+
+
+def test_function_special_inputs():
     # Reciprocal
-    assert vpu.rcp(QNAN) == QNAN and vpu.rcp(SNAN) == QNAN
+    assert vpu.rcp(QNAN) == QNAN and vpu.rcp(SNAN) == QNAN and vpu.rcp(0xFFC00001) == QNAN
     assert vpu.rcp(0) == POS_INF and vpu.rcp(NEG_ZERO) == NEG_INF
     assert vpu.rcp(POS_INF) == 0 and vpu.rcp(NEG_INF) == NEG_ZERO
-    assert vpu.rcp(0x40400000) == 0x3EAAAAAB and vpu.rcp(0xC0400000) == 0xBEAAAAAB
     assert vpu.rcp(0x00000001) == POS_INF and vpu.rcp(0x80000001) == NEG_INF
-    assert vpu.rcp(MAX_FINITE) == 0x00200000
-    assert vpu.RCP_SEEDS[64] == 340
 
     # Reciprocal square root
     assert vpu.rsqrt(QNAN) == QNAN and vpu.rsqrt(NEG_INF) == QNAN and vpu.rsqrt(0xBF800000) == QNAN
-    assert vpu.rsqrt(0x80000001) == QNAN
+    assert vpu.rsqrt(0x80000001) == QNAN and vpu.rsqrt(0xFF7FFFFF) == QNAN
     assert vpu.rsqrt(0) == POS_INF and vpu.rsqrt(NEG_ZERO) == NEG_INF and vpu.rsqrt(POS_INF) == 0
-    assert vpu.rsqrt(0x40800000) == 0x3F000000 and vpu.rsqrt(ONE) == ONE
 
-    # Base-2 exponential
+    # Base-2 exponential, with the edges of each row of its table
     assert vpu.exp2(QNAN) == QNAN and vpu.exp2(NEG_INF) == 0 and vpu.exp2(POS_INF) == POS_INF
-    assert vpu.exp2(0) == ONE and vpu.exp2(NEG_ZERO) == ONE and vpu.exp2(0x00000001) == ONE
-    assert vpu.exp2(f32_bits(128.0)) == POS_INF and vpu.exp2(f32_bits(-151.00002)) == 0
-    assert vpu.exp2(f32_bits(-149.0)) == 1 and vpu.exp2(f32_bits(-151.0)) == 0
-    assert vpu.exp2(f32_bits(127.0)) == 0x7F000000 and vpu.exp2(f32_bits(10.0)) == f32_bits(1024.0)
+    assert vpu.exp2(f32_bits(128.0)) == POS_INF and vpu.exp2(MAX_FINITE) == POS_INF
+    assert vpu.exp2(f32_bits(-151.00002)) == 0 and vpu.exp2(0xFF7FFFFF) == 0
+    for bits in (0, NEG_ZERO, 0x00000001, 0x80000001, 0x007FFFFF, 0x32FFFFFF, 0xB2FFFFFF):
+        assert vpu.exp2(bits) == ONE, hex(bits)
+    assert vpu.exp2(0x33000000) == reference_exp2(0x33000000)[0]
+    assert vpu.exp2(0xB3000000) == reference_exp2(0xB3000000)[0]
+
+
+# Error against NumPy float64, vectorized over whole binades
+
+WORST_ULP = {}
+
+
+def ulp_errors(results, reference):
+    """FP32 results (uint32) against float64 references, in FP32 ulps at the reference."""
+    value = results.astype(np.uint32).view(np.float32).astype(np.float64)
+    magnitude = np.abs(reference)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        exponent = np.clip(np.floor(np.log2(np.where(magnitude > 0, magnitude, 1.0))), -126, 127)
+        # An infinite result is right where the reference rounds past the largest value
+        rounds_to_inf = magnitude >= 2.0 ** 128 * (1 - 2.0 ** -25)
+        value = np.where(np.isinf(value) & ~rounds_to_inf, np.copysign(2.0 ** 128, value), value)
+        error = np.abs(value - reference) / np.exp2(exponent - 23)
+        error = np.where(np.isinf(value) & rounds_to_inf & (np.sign(value) == np.sign(reference)), 0.0, error)
+    return error
+
+
+def sweep_ulp(name, model, reference, inputs):
+    inputs = np.asarray(inputs, dtype=np.uint32)
+    with np.errstate(all="ignore"):
+        expected = reference(inputs.view(np.float32).astype(np.float64))
+    errors = ulp_errors(model(inputs), expected)
+    worst = int(np.argmax(errors))
+    WORST_ULP[name] = max(WORST_ULP.get(name, 0.0), float(errors[worst]))
+    assert errors[worst] <= 2.0, (name, hex(int(inputs[worst])), hex(int(model(inputs[worst:worst + 1])[0])), errors[worst])
+    return float(errors[worst])
+
+
+def binade(biased, sign=0):
+    return (sign << 31) | (biased << 23) | np.arange(1 << 23, dtype=np.uint32)
+
+
+SUBNORMALS = np.arange(1, 1 << 23, dtype=np.uint32)
+
+
+def test_rcp_within_two_ulp():
+    reciprocal = lambda x: 1.0 / x  # noqa: E731
+    sweep_ulp("rcp binade E=0", vpu_func.rcp_array, reciprocal, binade(127))
+    # The normal boundary, the largest binade (subnormal results), every subnormal input
+    sweep_ulp("rcp binade E=-126, negative", vpu_func.rcp_array, reciprocal, binade(1, 1))
+    sweep_ulp("rcp binade E=127", vpu_func.rcp_array, reciprocal, binade(254))
+    sweep_ulp("rcp subnormal inputs", vpu_func.rcp_array, reciprocal, SUBNORMALS[::7])
+
+
+def test_rsqrt_within_two_ulp():
+    inverse_root = lambda x: 1.0 / np.sqrt(x)  # noqa: E731
+    sweep_ulp("rsqrt binade E=0", vpu_func.rsqrt_array, inverse_root, binade(127))
+    sweep_ulp("rsqrt binade E=1", vpu_func.rsqrt_array, inverse_root, binade(128))
+    sweep_ulp("rsqrt binade E=-126", vpu_func.rsqrt_array, inverse_root, binade(1)[::5])
+    sweep_ulp("rsqrt binade E=127", vpu_func.rsqrt_array, inverse_root, binade(254)[::5])
+    sweep_ulp("rsqrt subnormal inputs", vpu_func.rsqrt_array, inverse_root, SUBNORMALS[::7])
+
+
+def test_exp2_within_two_ulp():
+    sweep_ulp("exp2 binade [1, 2)", vpu_func.exp2_array, np.exp2, binade(127))
+    sweep_ulp("exp2 binade [-1, -0.5)", vpu_func.exp2_array, np.exp2, binade(126, 1)[::3])
+    # A dense sweep of the whole domain, the underflow end and the edge of the 1.0 rule
+    domain = np.linspace(-151.0, 128.0, 1 << 21, endpoint=False).astype(np.float32).view(np.uint32)
+    sweep_ulp("exp2 domain", vpu_func.exp2_array, np.exp2, domain)
+    low = np.linspace(-151.0, -125.0, 1 << 20).astype(np.float32).view(np.uint32)
+    sweep_ulp("exp2 subnormal results", vpu_func.exp2_array, np.exp2, low)
+    edge = np.concatenate([binade(biased, sign)[::64] for biased in range(96, 106) for sign in (0, 1)])
+    sweep_ulp("exp2 near zero", vpu_func.exp2_array, np.exp2, edge)
+    top = np.linspace(120.0, 128.0, 1 << 18, endpoint=False).astype(np.float32).view(np.uint32)
+    sweep_ulp("exp2 near overflow", vpu_func.exp2_array, np.exp2, top)
+
+
+def test_every_input_class_within_two_ulp():
+    # Every exponent field with both signs, the end fractions and random ones
+    rng = random.Random(44)
+    inputs = []
+    for sign in (0, 1):
+        for biased in range(255):
+            for fraction in [0, 1, 0x7FFFFF, 0x400000] + [rng.getrandbits(23) for _ in range(60)]:
+                if biased or fraction:
+                    inputs.append((sign << 31) | (biased << 23) | fraction)
+    inputs = np.array(inputs, dtype=np.uint32)
+    positive = inputs[inputs >> 31 == 0]
+    sweep_ulp("rcp classes", vpu_func.rcp_array, lambda x: 1.0 / x, inputs)
+    sweep_ulp("rsqrt classes", vpu_func.rsqrt_array, lambda x: 1.0 / np.sqrt(x), positive)
+    sweep_ulp("exp2 classes", vpu_func.exp2_array, np.exp2, inputs)
 
 
 # Programs on the scratchpad model
