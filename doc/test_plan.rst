@@ -28,7 +28,9 @@ Levels
      - Every element code against ml-dtypes, block products of all 36 format pairs, FP32
        accumulation against exact rounding, the recursive-summation bound of GEMM outputs,
        quantization rules, DMA moves, job semantics under 25 event orders, the vector unit's
-       instruction set.
+       instruction set, FP32 lane operations against softfloatpy, BF16 operations against
+       exact rationals, exp2, reciprocal and reciprocal square root within 2 ulp of NumPy
+       float64 over whole binades.
    * - ``fifo``, ``skid``, ``ram``
      - Queue and memory models in the bench
      - Shared FIFO, register slice and RAM wrapper shapes, with backpressure and reset.
@@ -65,6 +67,12 @@ Levels
      - Quantized blocks from the model
      - Every format, FP32 and BF16, rows, columns and both, edge tiles, specials, throughput.
        Both builds.
+   * - ``vpu``
+     - Programs and results from the model
+     - Every instruction on corner and random operands, BF16 forms, functions over every
+       input class, reductions, loops, tail masks, load and store order under rare grants,
+       faults and resets with functions and reductions in flight, and the function and
+       reduction rates.
    * - ``pwr``
      - The bench's cycle model of the Q-Channel rules
      - Accept, deny, the doorbell race, a pending completion, reset while stopped.
@@ -74,7 +82,8 @@ Levels
    * - ``top``
      - Whole cases from the model (``dv/top/cases``)
      - GEMMs over every format pair, edge shapes, random job graphs across four rings,
-       injected faults, a reset in mid-traffic, on the small build.
+       injected faults, a reset in mid-traffic, VECTOR jobs (FP32 and BF16 arithmetic,
+       functions, reductions, faults, a reset in mid-program), on the small build.
    * - ``top_large``
      - Whole cases from the model (``dv/top_large/cases``)
      - Two-word write-back with partial masks, the 32 x 16 E2M1 tile, packed and unaligned
@@ -120,6 +129,30 @@ and branch coverage. Its first full run has not completed (see the known-issues 
      - ``spm``, ``make formal``
    * - Packed FP4 store at an odd nibble rejected (review R10)
      - ``dma``
+   * - FP32 add, multiply and fused multiply-add on subnormals, signed zeros, infinities, NaN,
+       overflow and underflow, bit-exact
+     - ``vpu`` cases ``fp32_*``, ``top`` case ``vector_fp32``
+   * - exp2, reciprocal and reciprocal square root on zeros, subnormals, the normal boundary,
+       the largest value, infinities, NaNs, underflowing and overflowing results
+     - ``vpu`` cases ``transcendental_*``, ``top`` case ``vector_functions``, ``model-test``
+   * - Every BF16 form, including min, max, compares, select, broadcasts and the two-source
+       conversion
+     - ``vpu`` cases ``bf16_*``, ``top`` case ``vector_bf16``
+   * - Reduction lane counts of 0, 1, 32 and above 32, with NaN and infinity lanes
+     - ``vpu`` case ``reductions``, ``top`` case ``vector_reductions``
+   * - An independent instruction issued beside a function in flight, a dependent one right
+       behind it, a store of the register it is still writing
+     - ``vpu`` case ``overlap_hazards``
+   * - A fault with functions and reductions in flight, and its ring halted while another
+       ring runs
+     - ``vpu`` case ``fault_in_flight``, ``top`` case ``vector_faults``
+   * - A reset with functions and reductions in flight, then a job in the first cycle after it
+     - ``vpu`` cases ``reset_in_flight`` and ``reset_mid_run``
+   * - A reset during a VECTOR job with DMA traffic, the case replayed from the first cycle
+       after it
+     - ``top`` case ``vector_reset`` (run with ``reset_test``)
+   * - Function and reduction streams at the target rate
+     - ``vpu`` cases ``rate_*``
 
 Training step
 -------------
