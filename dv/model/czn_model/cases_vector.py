@@ -622,7 +622,7 @@ def vector_reset(rng):
     """A long program of functions and reductions on ring 0 while ring 1 loads and stores at full
     rate, so that a reset in mid-traffic lands in the middle of the program."""
     case = Case("vector_reset", latency=20)
-    vectors = 24
+    vectors = 48
     size = VECTOR_BYTES * vectors
     case.load(DRAM_IN, lane_bytes([f32_bits(rng.uniform(-10, 10)) for _ in range(32 * vectors)]))
     case.load(DRAM_IN + 0x20000, bytes(rng.getrandbits(8) for _ in range(0x4000)))
