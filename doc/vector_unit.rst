@@ -354,26 +354,27 @@ issue (slot 0):
      - i = 2s and 2s + 1
    * - 2
      - one
-     - 9 to 16
-     - i = s - 9
+     - 10 to 17
+     - i = s - 10
    * - 3
      - one
-     - 18 to 21
-     - i = s - 18
+     - 20 to 23
+     - i = s - 20
    * - 4
      - one, shared with level 5
-     - 25, 26
-     - i = s - 25
+     - 28, 29
+     - i = s - 28
    * - 5
      - the same
-     - 31
+     - 35
      - i = 0
 
 Each op reads operands that reached the level's buffer at least one cycle earlier. The write
-of vd comes in slot 35, straight from the output register of the last unit. A new reduction is
-accepted every eighth cycle. The slots of the shared unit (25, 26 and 31) fall on different
-cycles modulo 8, so two reductions never meet in one unit, and the level 1 results are double
-buffered because level 2 of one reduction still reads them when the next one writes.
+of vd comes in slot 40, straight from the output register of the last unit, so it lands 41
+cycles after the cycle that takes the instruction. A new reduction is accepted every eighth
+cycle. The slots of the shared unit (28, 29 and 35) fall on different cycles modulo 8, so two
+reductions never meet in one unit, and the level 1 results are double buffered because level 2
+of one reduction still reads them when the next one writes.
 
 Transcendental functions
 ------------------------
