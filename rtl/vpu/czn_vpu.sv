@@ -1,8 +1,8 @@
 // Vector unit: a small in-order processor with 32 FP32 lanes for softmax, normalization,
 // activations and optimizer updates. A job either copies a program from the scratchpad into
 // the program memory or runs one from a start address with eight parameters in s0 to s7. The
-// job completes once END or a fault has stopped issue, the lanes have drained and every store
-// has been granted.
+// job completes once END or a fault has stopped issue and the lanes, the function unit, the
+// reduction unit and the memory side have drained.
 module czn_vpu
   import czn_vpu_pkg::*;
 #(
@@ -87,6 +87,9 @@ module czn_vpu
   logic program_done;
   logic pipe_empty;
   logic lsu_idle;
+  logic scalar_busy;
+  logic func_busy;
+  logic reduce_busy;
 
   assign run_start = (state_q == JOB_DECODE) && !body_q.load;
   assign program_start = (state_q == JOB_DECODE) && body_q.load && !program_invalid;
@@ -124,7 +127,7 @@ module czn_vpu
           end
         end
         JOB_DRAIN: begin
-          if (pipe_empty && lsu_idle) begin
+          if (pipe_empty && lsu_idle && !scalar_busy && !func_busy && !reduce_busy) begin
             state_q  <= JOB_DONE;
             status_q <= run_fault ? czn_pkg::STATUS_VPU_FAULT : czn_pkg::STATUS_OK;
           end
@@ -151,15 +154,28 @@ module czn_vpu
   assign vpu_busy = state_q != JOB_IDLE;
 
   // Issue, lanes and memory side
+  logic exec_present;
   logic exec_valid;
   instr_t exec_instr;
-  logic exec_beat;
   logic [31:0] exec_scalar;
-  logic [31:0] exec_count;
-  logic exec_seq_busy;
   vreg_t exec_read_a_data;
-  logic exec_release_valid;
-  reg_idx_t exec_release_rd;
+  logic lane_write_valid;
+  reg_idx_t lane_write_rd;
+  logic issue_func_valid;
+  logic func_issue_ready;
+  func_op_e issue_func_op;
+  reg_idx_t issue_func_rd;
+  logic func_write_valid;
+  reg_idx_t func_write_rd;
+  lanes_t func_write_data;
+  logic issue_reduce_valid;
+  logic reduce_issue_ready;
+  reduce_op_e issue_reduce_op;
+  reg_idx_t issue_reduce_rd;
+  logic [31:0] issue_reduce_count;
+  logic reduce_write_valid;
+  reg_idx_t reduce_write_rd;
+  lanes_t reduce_write_data;
   logic load_push_valid;
   logic load_push_ready;
   load_cmd_t load_push;
@@ -188,15 +204,27 @@ module czn_vpu
       .pm_write_valid    (pm_write_valid),
       .pm_write_addr     (pm_write_addr),
       .pm_write_data     (pm_write_data),
+      .scalar_busy       (scalar_busy),
+      .exec_present      (exec_present),
       .exec_valid        (exec_valid),
       .exec_instr        (exec_instr),
-      .exec_beat         (exec_beat),
       .exec_scalar       (exec_scalar),
-      .exec_count        (exec_count),
-      .exec_seq_busy     (exec_seq_busy),
       .exec_read_a_data  (exec_read_a_data),
-      .exec_release_valid(exec_release_valid),
-      .exec_release_rd   (exec_release_rd),
+      .lane_write_valid  (lane_write_valid),
+      .lane_write_rd     (lane_write_rd),
+      .issue_func_valid  (issue_func_valid),
+      .func_issue_ready  (func_issue_ready),
+      .issue_func_op     (issue_func_op),
+      .issue_func_rd     (issue_func_rd),
+      .func_write_valid  (func_write_valid),
+      .func_write_rd     (func_write_rd),
+      .issue_reduce_valid(issue_reduce_valid),
+      .reduce_issue_ready(reduce_issue_ready),
+      .issue_reduce_op   (issue_reduce_op),
+      .issue_reduce_rd   (issue_reduce_rd),
+      .issue_reduce_count(issue_reduce_count),
+      .reduce_write_valid(reduce_write_valid),
+      .reduce_write_rd   (reduce_write_rd),
       .load_push_valid   (load_push_valid),
       .load_push_ready   (load_push_ready),
       .load_push         (load_push),
@@ -205,26 +233,59 @@ module czn_vpu
       .store_push        (store_push),
       .loads_waiting     (loads_waiting),
       .stores_waiting    (stores_waiting),
-      .load_release_valid(load_write_valid),
-      .load_release_rd   (load_write_rd)
+      .load_write_valid  (load_write_valid),
+      .load_write_rd     (load_write_rd)
   );
 
   czn_vpu_exec u_exec (
       .clk               (clk),
       .rst_n             (rst_n),
+      .issue_present     (exec_present),
       .issue_valid       (exec_valid),
       .issue_instr       (exec_instr),
-      .issue_beat        (exec_beat),
       .issue_scalar      (exec_scalar),
-      .issue_count       (exec_count),
-      .seq_busy          (exec_seq_busy),
       .read_a_data       (exec_read_a_data),
-      .vreg_release_valid(exec_release_valid),
-      .vreg_release_rd   (exec_release_rd),
+      .lane_write_valid  (lane_write_valid),
+      .lane_write_rd     (lane_write_rd),
       .pipe_empty        (pipe_empty),
       .load_write_valid  (load_write_valid),
       .load_write_rd     (load_write_rd),
-      .load_write_data   (load_write_data)
+      .load_write_data   (load_write_data),
+      .func_write_valid  (func_write_valid),
+      .func_write_rd     (func_write_rd),
+      .func_write_data   (func_write_data),
+      .reduce_write_valid(reduce_write_valid),
+      .reduce_write_rd   (reduce_write_rd),
+      .reduce_write_data (reduce_write_data)
+  );
+
+  czn_vpu_func u_func (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .issue_func_valid(issue_func_valid),
+      .func_issue_ready(func_issue_ready),
+      .issue_func_op   (issue_func_op),
+      .issue_func_rd   (issue_func_rd),
+      .issue_func_data (lanes_t'(exec_read_a_data)),
+      .func_write_valid(func_write_valid),
+      .func_write_rd   (func_write_rd),
+      .func_write_data (func_write_data),
+      .func_busy       (func_busy)
+  );
+
+  czn_vpu_reduce u_reduce (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .issue_reduce_valid(issue_reduce_valid),
+      .reduce_issue_ready(reduce_issue_ready),
+      .issue_reduce_op   (issue_reduce_op),
+      .issue_reduce_rd   (issue_reduce_rd),
+      .issue_reduce_count(issue_reduce_count),
+      .issue_reduce_data (lanes_t'(exec_read_a_data)),
+      .reduce_write_valid(reduce_write_valid),
+      .reduce_write_rd   (reduce_write_rd),
+      .reduce_write_data (reduce_write_data),
+      .reduce_busy       (reduce_busy)
   );
 
   czn_vpu_lsu u_lsu (

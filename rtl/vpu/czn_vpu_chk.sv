@@ -1,4 +1,5 @@
-// Assertions for czn_vpu: handshakes, scratchpad requests, ordering and the scoreboard
+// Assertions for czn_vpu: handshakes, scratchpad requests, ordering, the scoreboard and the
+// function and reduction units
 module czn_vpu_chk
   import czn_vpu_pkg::*;
 (
@@ -26,19 +27,32 @@ module czn_vpu_chk
     input logic response_expected,
     input logic loads_waiting,
     input logic stores_waiting,
-    input logic [VREGS-1:0] busy_q,
-    input logic exec_release_valid,
-    input reg_idx_t exec_release_rd,
+    input logic [VREGS-1:0] pending_q,
+    input logic [VREGS-1:0] pending_set,
+    input logic [VREGS-1:0] pending_clear,
+    input logic lane_write_valid,
+    input reg_idx_t lane_write_rd,
     input logic load_write_valid,
     input reg_idx_t load_write_rd,
+    input logic func_write_valid,
+    input reg_idx_t func_write_rd,
+    input logic reduce_write_valid,
+    input reg_idx_t reduce_write_rd,
     input logic issue_fire,
+    input logic issue_register_hazard,
+    input logic issue_scalar_hazard,
     input logic issue_fault_q,
-    input logic seq_busy,
+    input logic issue_func_valid,
+    input logic func_issue_ready,
+    input logic func_busy,
+    input logic issue_reduce_valid,
+    input logic reduce_issue_ready,
+    input logic reduce_busy,
+    input logic pipe_empty,
+    input logic lsu_idle,
+    input logic scalar_busy,
     input logic pm_write_valid,
-    input logic program_active,
-    input logic lane_input_valid,
-    input lanes_t lane_c,
-    input scale_t [LANES-1:0] lane_scale
+    input logic program_active
 );
 
   localparam int unsigned WORDS = czn_pkg::VPU_PORT_WORDS;
@@ -146,25 +160,64 @@ module czn_vpu_chk
   else $error("czn_vpu: a load and a store wait for grants at the same time");
 
   // Scoreboard
-  a_pipe_write_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      exec_release_valid |-> busy_q[exec_release_rd])
-  else $error("czn_vpu: lane result for v%0d, which has no pending write", exec_release_rd);
+  logic [3:0] write_valid;
+  reg_idx_t [3:0] write_rd;
 
-  a_load_write_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) load_write_valid |-> busy_q[load_write_rd])
-  else $error("czn_vpu: load data for v%0d, which has no pending write", load_write_rd);
+  assign write_valid = {reduce_write_valid, func_write_valid, load_write_valid, lane_write_valid};
+  assign write_rd = {reduce_write_rd, func_write_rd, load_write_rd, lane_write_rd};
 
-  a_one_writer :
+  for (genvar p = 0; p < 4; p++) begin : g_port
+    a_write_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) write_valid[p] |-> pending_q[write_rd[p]])
+    else $error("czn_vpu: write port %0d writes v%0d, which has no pending write", p, write_rd[p]);
+
+    for (genvar q = p + 1; q < 4; q++) begin : g_other
+      a_one_writer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write_valid[p] && write_valid[q] |-> write_rd[p] != write_rd[q])
+      else $error("czn_vpu: write ports %0d and %0d both write v%0d", p, q, write_rd[p]);
+    end
+  end
+
+  a_no_pending_reader :
   assert property (@(posedge clk) disable iff (!rst_n)
-      exec_release_valid && load_write_valid |-> exec_release_rd != load_write_rd)
-  else $error("czn_vpu: lanes and load write v%0d in one cycle", load_write_rd);
+      issue_fire |-> !issue_register_hazard && !issue_scalar_hazard)
+  else $error("czn_vpu: issue of an instruction that touches a register with a pending write");
+
+  a_set_apart_from_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_set & pending_clear) == '0)
+  else $error("czn_vpu: pending bit set and cleared for one register in the same cycle");
+
+  a_set_only_when_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_set & pending_q) == '0)
+  else $error("czn_vpu: a second write issued to a register with a pending write");
+
+  // Function and reduction units
+  a_func_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_func_valid |-> func_issue_ready)
+  else $error("czn_vpu: function instruction issued while the function unit was not ready");
+
+  a_reduce_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_reduce_valid |-> reduce_issue_ready)
+  else $error("czn_vpu: reduction issued while the reduction unit was not ready");
+
+  a_func_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue_func_valid && issue_reduce_valid))
+  else $error("czn_vpu: function and reduction instructions issued in one cycle");
+
+  a_quiet_units_in_reset :
+  assert property (@(posedge clk) !settled_q |-> !func_write_valid && !reduce_write_valid &&
+      !func_busy && !reduce_busy)
+  else $error("czn_vpu: function or reduction unit active in reset or in its release cycle");
+
+  // A job ends only when every unit has drained
+  a_done_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_cmd_done_valid |-> pipe_empty && lsu_idle && !scalar_busy && !func_busy &&
+      !reduce_busy && (pending_q == '0))
+  else $error("czn_vpu: job completed with work in flight");
 
   // Issue
-  a_sequencer_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_busy |-> !issue_fire)
-  else $error("czn_vpu: instruction issued while the sequencer runs");
-
   a_nothing_after_fault :
   assert property (@(posedge clk) disable iff (!rst_n) issue_fault_q |-> !issue_fire)
   else $error("czn_vpu: instruction issued after a fault");
@@ -172,14 +225,5 @@ module czn_vpu_chk
   a_program_writes :
   assert property (@(posedge clk) disable iff (!rst_n) pm_write_valid |-> program_active)
   else $error("czn_vpu: program memory written outside a program load");
-
-  // A positive step scale needs a normal addend, which the sequencer's steps guarantee
-  for (genvar i = 0; i < LANES; i++) begin : g_lane
-    a_scaled_addend :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        lane_input_valid && (lane_scale[i] > 0) |->
-        (lane_c[i][30:23] != '0) || (lane_c[i][30:0] == '0))
-    else $error("czn_vpu: lane %0d scaled by a positive step with a subnormal addend", i);
-  end
 
 endmodule

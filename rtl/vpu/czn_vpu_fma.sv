@@ -1,21 +1,21 @@
-// One lane of the fused multiply-add, round((a * b + c) * 2^scale) to FP32 or BF16.
+// One lane of the fused multiply-add, round(a * b + c) to FP32, or two of them to BF16.
 // We place the product and the addend in one 102-bit window, add them exactly (addend bits
 // below the window fold into a sticky bit), and normalize and round once, over nine stages.
-// Add and multiply come in as a * 1 + b and a * b + (-0), which give the bits of the separate
-// operations, and the lane's simple operations ride through the stages as a bypass value.
+// In BF16 the multiplier array is split, the upper half runs through this window rounded at
+// eight bits and the lower half through czn_vpu_fma_low. The lane's simple operations ride
+// through the stages as a bypass value.
 module czn_vpu_fma
   import czn_vpu_pkg::*;
 (
-    input  logic                    clk,
-    input  logic   [FMA_STAGES-1:0] stage_enable,
-    input  logic                    bf16,
-    input  logic   [          31:0] a,
-    input  logic   [          31:0] b,
-    input  logic   [          31:0] c,
-    input  scale_t                  scale,
-    input  logic                    bypass,
-    input  logic   [          31:0] bypass_value,
-    output logic   [          31:0] result
+    input  logic                  clk,
+    input  logic [FMA_STAGES-1:0] stage_enable,
+    input  logic                  bf16,
+    input  logic [          31:0] a,
+    input  logic [          31:0] b,
+    input  logic [          31:0] c,
+    input  logic                  bypass,
+    input  logic [          31:0] bypass_value,
+    output logic [          31:0] result
 );
 
   localparam int unsigned WINDOW_W = 102;
@@ -48,6 +48,35 @@ module czn_vpu_fma
     return count;
   endfunction
 
+  // Operands of the FP32 window, the upper BF16 half alone in split mode
+  logic split;
+  logic [31:0] a_upper;
+  logic [31:0] b_upper;
+  logic [31:0] c_upper;
+
+  assign split   = bf16 && !bypass;
+  assign a_upper = {a[31:16], a[15:0] & {16{!bf16}}};
+  assign b_upper = {b[31:16], b[15:0] & {16{!bf16}}};
+  assign c_upper = {c[31:16], c[15:0] & {16{!bf16}}};
+
+  // Lower BF16 half
+  logic [ 7:0] low_multiplicand;
+  logic [ 7:0] low_multiplier;
+  logic [15:0] low_result;
+  logic [47:0] product;
+
+  czn_vpu_fma_low u_low (
+      .clk         (clk),
+      .stage_enable(stage_enable),
+      .a           (a[15:0]),
+      .b           (b[15:0]),
+      .c           (c[15:0]),
+      .multiplicand(low_multiplicand),
+      .multiplier  (low_multiplier),
+      .product     (product[15:0]),
+      .result      (low_result)
+  );
+
   // Stage 1: unpack and special cases
   logic s1_product_sign;
   logic s1_addend_sign;
@@ -72,10 +101,10 @@ module czn_vpu_fma
   position_t in_position;
   logic in_anchor_addend;
 
-  assign in_any_nan = fp32_is_nan(a) || fp32_is_nan(b) || fp32_is_nan(c);
-  assign in_product_inf = fp32_is_inf(a) || fp32_is_inf(b);
-  assign in_product_zero = fp32_is_zero(a) || fp32_is_zero(b);
-  assign in_addend_zero = fp32_is_zero(c);
+  assign in_any_nan = fp32_is_nan(a_upper) || fp32_is_nan(b_upper) || fp32_is_nan(c_upper);
+  assign in_product_inf = fp32_is_inf(a_upper) || fp32_is_inf(b_upper);
+  assign in_product_zero = fp32_is_zero(a_upper) || fp32_is_zero(b_upper);
+  assign in_addend_zero = fp32_is_zero(c_upper);
   assign in_product_sign = a[31] ^ b[31];
   assign in_exponent_sum = 9'(exponent(a[30:23])) + 9'(exponent(b[30:23]));
   assign in_position = position_t'(exponent(
@@ -90,24 +119,26 @@ module czn_vpu_fma
       s1_subtract <= in_product_sign != c[31];
       // A zero or negligible product is made zero at the multiplier inputs, which keeps the
       // product window free of muxes in the add stage.
-      s1_a_significand <= (in_product_zero || in_anchor_addend) ? '0 : significand(a[30:0]);
-      s1_b_significand <= significand(b[30:0]);
-      s1_c_significand <= significand(c[30:0]);
+      s1_a_significand <= ((in_product_zero || in_anchor_addend) ? '0 : significand(
+          a_upper[30:0]
+      )) | {16'b0, split ? low_multiplicand : 8'b0};
+      s1_b_significand <= significand(b_upper[30:0]) | {16'b0, split ? low_multiplier : 8'b0};
+      s1_c_significand <= significand(c_upper[30:0]);
       s1_addend_zero <= in_addend_zero;
       s1_epsilon <= in_anchor_addend;
-      s1_bf16 <= bf16;
+      s1_bf16 <= split;
 
       // The window anchors on the product, or on the addend when the product is zero or
       // lies wholly below a quarter of the addend's last place.
       if (in_product_zero) begin
         s1_position <= position_t'(PRODUCT_OFFSET);
-        s1_top_exponent <= scale_t'(exponent(c[30:23])) + scale_t'(51) + scale;
+        s1_top_exponent <= scale_t'(exponent(c[30:23])) + scale_t'(51);
       end else if (in_anchor_addend) begin
         s1_position <= position_t'(ADDEND_TOP_POS);
-        s1_top_exponent <= scale_t'(exponent(c[30:23])) + scale_t'(1) + scale;
+        s1_top_exponent <= scale_t'(exponent(c[30:23])) + scale_t'(1);
       end else begin
         s1_position <= in_position;
-        s1_top_exponent <= scale_t'(in_exponent_sum) - scale_t'(99) + scale;
+        s1_top_exponent <= scale_t'(in_exponent_sum) - scale_t'(99);
       end
 
       s1_special <= 1'b1;
@@ -115,13 +146,13 @@ module czn_vpu_fma
         s1_special_value <= bypass_value;
       end else if (in_any_nan || (in_product_inf && in_product_zero) ||
           (in_product_inf && fp32_is_inf(
-              c
+              c_upper
           ) && (in_product_sign != c[31]))) begin
         s1_special_value <= czn_pkg::FP32_QNAN;
       end else if (in_product_inf) begin
         s1_special_value <= {in_product_sign, FP32_POS_INF[30:0]};
-      end else if (fp32_is_inf(c)) begin
-        s1_special_value <= c;
+      end else if (fp32_is_inf(c_upper)) begin
+        s1_special_value <= c_upper;
       end else if (in_product_zero && in_addend_zero) begin
         s1_special_value <= {in_product_sign & c[31], 31'b0};
       end else begin
@@ -153,8 +184,10 @@ module czn_vpu_fma
   // The product stays in two rows here and the carries resolve in stage 3, because
   // synthesis gave the partial products of the stage a slow ripple adder.
   czn_vpu_product_tree #(
-      .WIDTH(24)
+      .WIDTH(24),
+      .PART (8)
   ) u_product_tree (
+      .split       (s1_bf16),
       .multiplicand(s1_a_significand),
       .multiplier  (s1_b_significand),
       .sum_row     (product_sum),
@@ -205,8 +238,6 @@ module czn_vpu_fma
   logic [31:0] s3_special_value;
   logic s3_bf16;
 
-  logic [47:0] product;
-
   czn_vpu_adder #(
       .WIDTH  (48),
       .SEGMENT(8)
@@ -218,7 +249,7 @@ module czn_vpu_fma
 
   always_ff @(posedge clk) begin
     if (stage_enable[2]) begin
-      s3_product <= product;
+      s3_product <= {product[47:32], product[31:0] & {32{!s2_bf16}}};
       s3_addend <= s2_addend;
       s3_subtract <= s2_subtract;
       s3_epsilon <= s2_epsilon;
@@ -307,7 +338,8 @@ module czn_vpu_fma
     end
   end
 
-  // Stage 6: high half of the magnitude
+  // Stage 6: high half of the magnitude. The increment is a carry-select adder, because
+  // synthesis made the plain increment a ripple chain that missed the clock.
   window_t s6_magnitude;
   logic s6_sign;
   logic s6_exact_zero;
@@ -316,9 +348,20 @@ module czn_vpu_fma
   logic [31:0] s6_special_value;
   logic s6_bf16;
 
+  logic [HIGH_W-1:0] magnitude_high;
+
+  czn_vpu_adder #(
+      .WIDTH  (HIGH_W),
+      .SEGMENT(10)
+  ) u_high_increment (
+      .augend(s5_high),
+      .addend(HIGH_W'(s5_low_carry)),
+      .sum   (magnitude_high)
+  );
+
   always_ff @(posedge clk) begin
     if (stage_enable[5]) begin
-      s6_magnitude <= {s5_high + HIGH_W'(s5_low_carry), s5_magnitude_low};
+      s6_magnitude <= {magnitude_high, s5_magnitude_low};
       s6_sign <= s5_sign;
       s6_exact_zero <= s5_exact_zero;
       s6_top_exponent <= s5_top_exponent;
@@ -439,12 +482,15 @@ module czn_vpu_fma
     end
   end
 
+  logic s9_bf16;
+
   always_ff @(posedge clk) begin
     if (stage_enable[8]) begin
       s9_result <= rounded;
+      s9_bf16   <= s8_bf16;
     end
   end
 
-  assign result = s9_result;
+  assign result = {s9_result[31:16], s9_bf16 ? low_result : s9_result[15:0]};
 
 endmodule

@@ -1,8 +1,9 @@
 // Program memory, loop control, scalar registers and in-order issue of the vector unit.
 // Fetch reads the program memory a cycle ahead of the issue register and takes a loop's back
 // edge when it fetches the loop's last instruction, so loops cost no cycle. Fetch waits
-// behind a LOOP until it issues, because the loop registers change then. A scoreboard of
-// pending vector register writes holds an instruction, and faults stop issue.
+// behind a LOOP until it issues, because the loop registers change then. A pending bit per
+// vector register holds an instruction that touches a register still to be written, scalar
+// results are written a cycle after issue, and faults stop issue.
 module czn_vpu_issue
   import czn_vpu_pkg::*;
 #(
@@ -20,16 +21,30 @@ module czn_vpu_issue
     input  logic                                                  pm_write_valid,
     input  logic               [        PM_WORD_ADDR_W-1:0]       pm_write_addr,
     input  czn_pkg::spm_word_t                                    pm_write_data,
-    // Vector execution
+    output logic                                                  scalar_busy,
+    // Lanes
+    output logic                                                  exec_present,
     output logic                                                  exec_valid,
     output instr_t                                                exec_instr,
-    output logic                                                  exec_beat,
     output logic               [                      31:0]       exec_scalar,
-    output logic               [                      31:0]       exec_count,
-    input  logic                                                  exec_seq_busy,
     input  vreg_t                                                 exec_read_a_data,
-    input  logic                                                  exec_release_valid,
-    input  reg_idx_t                                              exec_release_rd,
+    input  logic                                                  lane_write_valid,
+    input  reg_idx_t                                              lane_write_rd,
+    // Function unit
+    output logic                                                  issue_func_valid,
+    input  logic                                                  func_issue_ready,
+    output func_op_e                                              issue_func_op,
+    output reg_idx_t                                              issue_func_rd,
+    input  logic                                                  func_write_valid,
+    input  reg_idx_t                                              func_write_rd,
+    // Reduction unit
+    output logic                                                  issue_reduce_valid,
+    input  logic                                                  reduce_issue_ready,
+    output reduce_op_e                                            issue_reduce_op,
+    output reg_idx_t                                              issue_reduce_rd,
+    output logic               [                      31:0]       issue_reduce_count,
+    input  logic                                                  reduce_write_valid,
+    input  reg_idx_t                                              reduce_write_rd,
     // Memory side
     output logic                                                  load_push_valid,
     input  logic                                                  load_push_ready,
@@ -39,8 +54,8 @@ module czn_vpu_issue
     output store_cmd_t                                            store_push,
     input  logic                                                  loads_waiting,
     input  logic                                                  stores_waiting,
-    input  logic                                                  load_release_valid,
-    input  reg_idx_t                                              load_release_rd
+    input  logic                                                  load_write_valid,
+    input  reg_idx_t                                              load_write_rd
 );
 
   localparam logic [31:0] LAST_VECTOR_ADDR = elem_store_bytes(BUILD) - 32'(VREG_BYTES);
@@ -72,7 +87,8 @@ module czn_vpu_issue
   logic issue_valid_q;
   instr_t instr_q;
   logic [PC_W-1:0] pc_q;
-  logic beat_q;
+  logic at_instruction;
+  logic fault;
   logic fire;
   logic hold;
 
@@ -114,12 +130,16 @@ module czn_vpu_issue
   logic legal_op;
   logic bf16_allowed;
   logic is_scalar_op;
-  logic is_pipe_op;
+  logic is_lane_op;
+  logic is_func;
+  logic is_reduce;
   logic is_load;
   logic is_store;
   logic uses_va;
   logic uses_vb;
   logic uses_vc;
+  logic uses_sa;
+  logic uses_sb;
 
   assign instr = instr_q;
   assign op = opcode_e'(instr.op);
@@ -128,78 +148,137 @@ module czn_vpu_issue
     legal_op = 1'b1;
     bf16_allowed = 1'b0;
     is_scalar_op = 1'b0;
-    is_pipe_op = 1'b0;
+    is_lane_op = 1'b0;
+    is_func = 1'b0;
+    is_reduce = 1'b0;
     is_load = 1'b0;
     is_store = 1'b0;
     uses_va = 1'b0;
     uses_vb = 1'b0;
     uses_vc = 1'b0;
+    uses_sa = 1'b0;
+    uses_sb = 1'b0;
     case (op)
-      OP_NOP, OP_END, OP_LOOP: begin
+      OP_NOP, OP_END: begin
       end
-      OP_SLI, OP_SADD, OP_SSUB, OP_SADDI, OP_SSHLI, OP_SSHRI: is_scalar_op = 1'b1;
+      OP_LOOP: uses_sa = 1'b1;
+      OP_SLI:  is_scalar_op = 1'b1;
+      OP_SADD, OP_SSUB: begin
+        is_scalar_op = 1'b1;
+        uses_sa = 1'b1;
+        uses_sb = 1'b1;
+      end
+      OP_SADDI, OP_SSHLI, OP_SSHRI: begin
+        is_scalar_op = 1'b1;
+        uses_sa = 1'b1;
+      end
       OP_VLD: begin
         is_load = 1'b1;
         bf16_allowed = 1'b1;
+        uses_sa = 1'b1;
+        uses_sb = 1'b1;
       end
       OP_VST: begin
         is_store = 1'b1;
         bf16_allowed = 1'b1;
+        uses_sa = 1'b1;
+        uses_sb = 1'b1;
       end
-      OP_VADD, OP_VSUB, OP_VMUL: begin
-        is_pipe_op = 1'b1;
+      OP_VADD, OP_VSUB, OP_VMUL, OP_VMIN, OP_VMAX, OP_VCMPLT, OP_VCMPLE, OP_VCMPEQ: begin
+        is_lane_op = 1'b1;
         bf16_allowed = 1'b1;
         uses_va = 1'b1;
         uses_vb = 1'b1;
       end
-      OP_VFMA: begin
-        is_pipe_op = 1'b1;
+      OP_VFMA, OP_VSEL: begin
+        is_lane_op = 1'b1;
         bf16_allowed = 1'b1;
         uses_va = 1'b1;
         uses_vb = 1'b1;
         uses_vc = 1'b1;
       end
-      OP_VMIN, OP_VMAX, OP_VCMPLT, OP_VCMPLE, OP_VCMPEQ: begin
-        is_pipe_op = 1'b1;
-        uses_va = 1'b1;
-        uses_vb = 1'b1;
+      OP_VBCS: begin
+        is_lane_op = 1'b1;
+        bf16_allowed = 1'b1;
+        uses_sa = 1'b1;
       end
-      OP_VSEL: begin
-        is_pipe_op = 1'b1;
-        uses_va = 1'b1;
-        uses_vb = 1'b1;
-        uses_vc = 1'b1;
+      OP_VBCI: begin
+        is_lane_op   = 1'b1;
+        bf16_allowed = 1'b1;
       end
-      OP_VBCS, OP_VBCI: is_pipe_op = 1'b1;
-      OP_VCVTBF, OP_VCVTF, OP_VEXP2, OP_VRCP, OP_VRSQRT, OP_VRSUM, OP_VRMAX: begin
-        is_pipe_op = 1'b1;
+      OP_VCVTBF: begin
+        is_lane_op = 1'b1;
+        bf16_allowed = 1'b1;
         uses_va = 1'b1;
+        uses_vb = instr.bf16;
+      end
+      OP_VCVTF: begin
+        is_lane_op = 1'b1;
+        uses_va = 1'b1;
+      end
+      OP_VEXP2, OP_VRCP, OP_VRSQRT: begin
+        is_func = 1'b1;
+        uses_va = 1'b1;
+      end
+      OP_VRSUM, OP_VRMAX: begin
+        is_reduce = 1'b1;
+        uses_va   = 1'b1;
+        uses_sb   = 1'b1;
       end
       default: legal_op = 1'b0;
     endcase
   end
 
-  // Scalar registers
+  // Scalar registers. Results are computed and written in the scalar stage, a cycle after
+  // issue, so that the adder is not behind the issue decision. An instruction that reads the
+  // register the stage is about to write waits a cycle.
+  typedef struct packed {
+    opcode_e     op;
+    reg_idx_t    index;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] imm;
+  } scalar_stage_t;
+
   logic [SREGS-1:0][31:0] sreg_q;
   logic [31:0] scalar_a;
   logic [31:0] scalar_b;
+  logic scalar_valid_q;
+  scalar_stage_t scalar_q;
   logic [31:0] scalar_result;
-  logic scalar_write;
-  reg_idx_t scalar_write_index;
+  logic scalar_hazard;
 
   assign scalar_a = sreg_q[instr.ra];
   assign scalar_b = sreg_q[instr.rb];
+  assign scalar_hazard = scalar_valid_q && ((uses_sa && (instr.ra == scalar_q.index)) ||
+      (uses_sb && (instr.rb == scalar_q.index)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scalar_valid_q <= 1'b0;
+    end else begin
+      scalar_valid_q <= !run_start && fire && (is_scalar_op || is_load || is_store);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (at_instruction) begin
+      scalar_q.op <= op;
+      scalar_q.index <= (is_load || is_store) ? instr.ra : instr.rd;
+      scalar_q.a <= scalar_a;
+      scalar_q.b <= scalar_b;
+      scalar_q.imm <= instr.imm;
+    end
+  end
 
   always_comb begin
-    scalar_write = fire && (is_scalar_op || is_load || is_store);
-    scalar_write_index = (is_load || is_store) ? instr.ra : instr.rd;
-    case (op)
-      OP_SLI:   scalar_result = instr.imm;
-      OP_SADD:  scalar_result = scalar_a + scalar_b;
-      OP_SSUB:  scalar_result = scalar_a - scalar_b;
-      OP_SSHLI: scalar_result = scalar_a << instr.imm[4:0];
-      OP_SSHRI: scalar_result = scalar_a >> instr.imm[4:0];
-      default:  scalar_result = scalar_a + instr.imm;
+    case (scalar_q.op)
+      OP_SLI:   scalar_result = scalar_q.imm;
+      OP_SADD:  scalar_result = scalar_q.a + scalar_q.b;
+      OP_SSUB:  scalar_result = scalar_q.a - scalar_q.b;
+      OP_SSHLI: scalar_result = scalar_q.a << scalar_q.imm[4:0];
+      OP_SSHRI: scalar_result = scalar_q.a >> scalar_q.imm[4:0];
+      default:  scalar_result = scalar_q.a + scalar_q.imm;
     endcase
   end
 
@@ -210,22 +289,27 @@ module czn_vpu_issue
       for (int unsigned r = 0; r < SREGS; r++) begin
         sreg_q[r] <= (r < czn_pkg::VPU_PARAMS) ? run_param[r] : '0;
       end
-    end else if (scalar_write) begin
-      sreg_q[scalar_write_index] <= scalar_result;
+    end else if (scalar_valid_q) begin
+      sreg_q[scalar_q.index] <= scalar_result;
     end
   end
+
+  assign scalar_busy = scalar_valid_q;
 
   // Loops
   loop_t [LOOP_LEVELS-1:0] loop_q;
   logic [1:0] depth_q;
   loop_t [LOOP_LEVELS-1:0] loop_next;
   logic [1:0] depth_next;
+  logic [PC_W-1:0] loop_finish_q;
   logic [PC_W-1:0] loop_finish;
   logic loop_illegal;
   logic loop_skip;
   logic [PC_W-1:0] advance_from;
 
-  assign loop_finish = pc_q + PC_W'(instr.imm[LOOP_LEN_W-1:0]);
+  // The end of a LOOP body is added up as the LOOP enters the issue register, which keeps the
+  // adder off the path through the loop checks to the loop registers
+  assign loop_finish = loop_finish_q;
   assign loop_skip   = scalar_a == '0;
 
   always_comb begin
@@ -289,41 +373,53 @@ module czn_vpu_issue
     end
   end
 
-  // Scoreboard
-  logic [VREGS-1:0] busy_q;
-  logic [VREGS-1:0] busy_set;
-  logic [VREGS-1:0] busy_clear;
+  // Pending writes. A bit clears on the clock edge that writes the register, so a reader
+  // issues in the cycle after the write.
+  logic [VREGS-1:0] pending_q;
+  logic [VREGS-1:0] pending_set;
+  logic [VREGS-1:0] pending_clear;
   logic register_hazard;
+  logic touches_pending;
+  logic writes_vreg;
+
+  assign writes_vreg = is_lane_op || is_load || is_func || is_reduce;
 
   always_comb begin
-    busy_set   = '0;
-    busy_clear = '0;
-    if (exec_valid || (fire && is_load)) begin
-      busy_set[instr.rd] = 1'b1;
+    pending_set   = '0;
+    pending_clear = '0;
+    if (fire && writes_vreg) begin
+      pending_set[instr.rd] = 1'b1;
     end
-    if (exec_release_valid) begin
-      busy_clear[exec_release_rd] = 1'b1;
+    if (lane_write_valid) begin
+      pending_clear[lane_write_rd] = 1'b1;
     end
-    if (load_release_valid) begin
-      busy_clear[load_release_rd] = 1'b1;
+    if (load_write_valid) begin
+      pending_clear[load_write_rd] = 1'b1;
+    end
+    if (func_write_valid) begin
+      pending_clear[func_write_rd] = 1'b1;
+    end
+    if (reduce_write_valid) begin
+      pending_clear[reduce_write_rd] = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= '0;
+      pending_q <= '0;
     end else begin
-      busy_q <= (busy_q & ~busy_clear) | busy_set;
+      pending_q <= (pending_q & ~pending_clear) | pending_set;
     end
   end
 
-  assign register_hazard = busy_q[instr.rd] || (uses_va && busy_q[instr.ra]) ||
-      (uses_vb && busy_q[instr.rb]) || (uses_vc && busy_q[instr.rc]);
+  // The destination counts too (a store's rd is its source), so at most one write per
+  // register is in flight
+  assign register_hazard = pending_q[instr.rd] || (uses_va && pending_q[instr.ra]) ||
+      (uses_vb && pending_q[instr.rb]) || (uses_vc && pending_q[instr.rc]);
+  assign touches_pending = (writes_vreg || is_store) && register_hazard;
 
   // Faults
   logic address_fault;
-  logic fault;
-  logic at_instruction;
 
   assign at_instruction = running_q && issue_valid_q && !fault_q;
   assign address_fault = (is_load || is_store) &&
@@ -333,39 +429,52 @@ module czn_vpu_issue
 
   // Issue
   always_comb begin
-    hold = exec_seq_busy;
-    if (!beat_q) begin
-      if ((is_pipe_op || is_store || is_load) && register_hazard) begin
-        hold = 1'b1;
-      end
-      if (is_load && (stores_waiting || !load_push_ready)) begin
-        hold = 1'b1;
-      end
-      if (is_store && (loads_waiting || !store_push_ready)) begin
-        hold = 1'b1;
-      end
+    hold = scalar_hazard || touches_pending;
+    if (is_load && (stores_waiting || !load_push_ready)) begin
+      hold = 1'b1;
     end
-    fire = at_instruction && !fault && !hold && !(is_pipe_op && instr.bf16 && !beat_q);
+    if (is_store && (loads_waiting || !store_push_ready)) begin
+      hold = 1'b1;
+    end
+    if (is_func && !func_issue_ready) begin
+      hold = 1'b1;
+    end
+    if (is_reduce && !reduce_issue_ready) begin
+      hold = 1'b1;
+    end
+    fire = at_instruction && !fault && !hold;
   end
 
-  assign exec_valid  = at_instruction && !fault && !hold && is_pipe_op;
-  assign exec_instr  = instr;
-  assign exec_beat   = beat_q;
+  assign exec_present = at_instruction && is_lane_op;
+  assign exec_valid = fire && is_lane_op;
+  assign exec_instr = instr;
   assign exec_scalar = scalar_a;
-  assign exec_count  = scalar_b;
+
+  assign issue_func_valid = fire && is_func;
+  assign issue_func_rd = instr.rd;
+  always_comb begin
+    case (op)
+      OP_VRCP:   issue_func_op = FUNC_RCP;
+      OP_VRSQRT: issue_func_op = FUNC_RSQRT;
+      default:   issue_func_op = FUNC_EXP2;
+    endcase
+  end
+
+  assign issue_reduce_valid = fire && is_reduce;
+  assign issue_reduce_op = (op == OP_VRMAX) ? REDUCE_MAX : REDUCE_SUM;
+  assign issue_reduce_rd = instr.rd;
+  assign issue_reduce_count = scalar_b;
 
   // Run state and the issue register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
       fault_q <= 1'b0;
-      beat_q <= 1'b0;
       issue_valid_q <= 1'b0;
     end else begin
       if (run_start) begin
         running_q <= 1'b1;
         fault_q <= 1'b0;
-        beat_q <= 1'b0;
         issue_valid_q <= 1'b0;
       end else begin
         if (fault) begin
@@ -373,11 +482,6 @@ module czn_vpu_issue
           fault_q   <= 1'b1;
         end else if (fire && (op == OP_END)) begin
           running_q <= 1'b0;
-        end
-        if (fire) begin
-          beat_q <= 1'b0;
-        end else if (exec_valid) begin
-          beat_q <= 1'b1;
         end
         if (fetch_move) begin
           issue_valid_q <= 1'b1;
@@ -391,6 +495,7 @@ module czn_vpu_issue
   always_ff @(posedge clk) begin
     if (fetch_move) begin
       instr_q <= fetched_instr;
+      loop_finish_q <= fetch_pc_q + PC_W'(fetched_instr.imm[LOOP_LEN_W-1:0]);
       pc_q <= fetch_pc_q;
     end
   end

@@ -24,12 +24,6 @@ package czn_vpu_pkg;
   localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
   localparam logic [31:0] FP32_POS_INF = 32'h7F80_0000;
   localparam logic [31:0] FP32_NEG_INF = 32'hFF80_0000;
-  localparam logic [31:0] EXP2_SHIFTER = 32'h4B40_0000;
-  localparam logic [31:0] EXP2_MAX = 32'h4300_0000;
-  localparam logic [31:0] EXP2_MIN_MAGNITUDE = 32'h4317_0000;
-  localparam logic [5:0][31:0] EXP2_COEFF = {
-    32'h3F31_7218, 32'h3E75_FDEE, 32'h3D63_5774, 32'h3C1D_96A6, 32'h3AAF_9F2A, 32'h3920_FDDE
-  };
 
   typedef enum logic [7:0] {
     OP_NOP = 8'h00,
@@ -85,23 +79,9 @@ package czn_vpu_pkg;
     KIND_CMPEQ,
     KIND_SEL,
     KIND_MOVE,
-    KIND_CANON
+    KIND_CANON,
+    KIND_CVTBF
   } kind_e;
-
-  // Register file write layouts
-  typedef enum logic [1:0] {
-    WRITE_FULL,
-    WRITE_HALF_LOW,
-    WRITE_HALF_HIGH,
-    WRITE_PACK_LOW
-  } write_mode_e;
-
-  // Where a pipeline result goes
-  typedef enum logic [1:0] {
-    DEST_VREG,
-    DEST_TEMP0,
-    DEST_TEMP1
-  } dest_e;
 
   // Function and reduction unit operations
   typedef enum logic [1:0] {
@@ -115,75 +95,13 @@ package czn_vpu_pkg;
     REDUCE_MAX
   } reduce_op_e;
 
-  // Multi-step instructions run by the sequencer
-  typedef enum logic [2:0] {
-    SEQ_EXP2,
-    SEQ_RCP,
-    SEQ_RSQRT,
-    SEQ_RSUM,
-    SEQ_RMAX
-  } seq_op_e;
-
-  // Lane operand sources of a sequencer step
-  typedef enum logic [3:0] {
-    SRC_ARGUMENT,
-    SRC_TEMP0,
-    SRC_TEMP1,
-    SRC_TEMP0_SHIFTED,
-    SRC_TEMP0_FIRST,
-    SRC_ONE,
-    SRC_NEG_ZERO,
-    SRC_SHIFTER,
-    SRC_NEG_SHIFTER,
-    SRC_COEFF_FIRST,
-    SRC_COEFF
-  } source_e;
-
-  typedef enum logic [1:0] {
-    STEP_SCALE_NONE,
-    STEP_SCALE_HALF,
-    STEP_SCALE_LANE
-  } step_scale_e;
-
-  typedef struct packed {
-    kind_e       kind;
-    source_e     a;
-    logic        a_negate;
-    source_e     b;
-    source_e     c;
-    step_scale_e scale;
-    dest_e       dest;
-    logic        capture_scale;
-    logic [2:0]  coeff;
-    logic [2:0]  shift_log;
-  } seq_step_t;
-
   // Control that travels down the lane pipeline beside the operands
   typedef struct packed {
-    logic        valid;
-    kind_e       kind;
-    logic        bf16;
-    dest_e       dest;
-    write_mode_e mode;
-    reg_idx_t    rd;
-    logic        last;
-    logic        seq;
-    logic        special;
-    logic        capture_scale;
+    logic     valid;
+    kind_e    kind;
+    logic     bf16;
+    reg_idx_t rd;
   } uop_t;
-
-  // Vector instruction handed from issue to the execution side
-  typedef struct packed {
-    logic        valid;
-    opcode_e     op;
-    logic        bf16;
-    logic        beat;
-    logic        last;
-    reg_idx_t    rd;
-    logic [31:0] imm;
-    logic [31:0] scalar;
-    logic [31:0] count;
-  } vec_issue_t;
 
   // Load queued for the read port
   typedef struct packed {
@@ -222,32 +140,6 @@ package czn_vpu_pkg;
   function automatic logic [31:0] elem_store_bytes(czn_pkg::czn_build_e build);
     return 32'(czn_pkg::build_elem_banks(build)) * 32'(czn_pkg::build_elem_bank_words(build)) *
         32'(czn_pkg::SPM_WORD_BYTES);
-  endfunction
-
-  // Fraction and exponent of a finite non-zero value with the leading one made explicit, so a
-  // subnormal input is treated like any other
-  typedef struct packed {
-    logic [22:0] fraction;
-    scale_t      exponent;
-  } normal_t;
-
-  function automatic normal_t normalize(logic [31:0] value);
-    normal_t result;
-    logic [4:0] zeros;
-    zeros = 5'd22;
-    for (int i = 0; i < 23; i++) begin
-      if (value[i]) begin
-        zeros = 5'(22 - i);
-      end
-    end
-    if (value[30:23] == '0) begin
-      result.fraction = value[22:0] << (zeros + 5'd1);
-      result.exponent = -scale_t'(127) - scale_t'(zeros);
-    end else begin
-      result.fraction = value[22:0];
-      result.exponent = scale_t'(value[30:23]) - scale_t'(127);
-    end
-    return result;
   endfunction
 
   // Classes of an FP32 value, whatever its sign

@@ -1,7 +1,11 @@
-// Partial products of two unsigned significands, reduced to a sum row and a carry row
+// Partial products of two unsigned significands, reduced to a sum row and a carry row.
+// In split mode the rows of the low multiplier byte see only the low multiplicand byte and
+// the rows of the high byte only the high one, so two byte products come out side by side.
 module czn_vpu_product_tree #(
-    parameter int unsigned WIDTH = 24
+    parameter int unsigned WIDTH = 24,
+    parameter int unsigned PART  = 8
 ) (
+    input  logic               split,
     input  logic [  WIDTH-1:0] multiplicand,
     input  logic [  WIDTH-1:0] multiplier,
     output logic [2*WIDTH-1:0] sum_row,
@@ -33,8 +37,21 @@ module czn_vpu_product_tree #(
   // One row per multiplier bit
   logic [WIDTH-1:0][ROW_W-1:0] rows;
 
+  localparam logic [WIDTH-1:0] LOW_PART = WIDTH'({PART{1'b1}});
+  localparam logic [WIDTH-1:0] HIGH_PART = LOW_PART << (WIDTH - PART);
+
   for (genvar r = 0; r < WIDTH; r++) begin : g_row
-    assign rows[r] = ROW_W'(multiplicand & {WIDTH{multiplier[r]}}) << r;
+    logic [WIDTH-1:0] row_multiplicand;
+
+    if (r < PART) begin : g_low
+      assign row_multiplicand = split ? (multiplicand & LOW_PART) : multiplicand;
+    end else if (r >= WIDTH - PART) begin : g_high
+      assign row_multiplicand = split ? (multiplicand & HIGH_PART) : multiplicand;
+    end else begin : g_middle
+      assign row_multiplicand = multiplicand;
+    end
+
+    assign rows[r] = ROW_W'(row_multiplicand & {WIDTH{multiplier[r]}}) << r;
   end
 
   // 3:2 compressor levels. Carries out of the top bit are dropped, because the
