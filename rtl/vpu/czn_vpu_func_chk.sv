@@ -13,7 +13,7 @@ module czn_vpu_func_chk
 );
 
   // Cycles from the cycle that takes an instruction to the cycle of its write
-  localparam int unsigned LATENCY = 13;
+  localparam int unsigned LATENCY = 14;
   localparam int unsigned INTERVAL = 4;
 
   logic issue_accept;

@@ -1,4 +1,4 @@
-// One pipe of the function unit: VEXP2, VRCP or VRSQRT of one FP32 value in nine stages.
+// One pipe of the function unit: VEXP2, VRCP or VRSQRT of one FP32 value in ten stages.
 // The input is reduced to a table row, a 24-bit step and a power of two, the quadratic is
 // summed in fixed point, and the sum is rounded once to FP32 at its final position, subnormal
 // or overflowing results included. Stage n registers its result when stage_enable[n-1] is set.
@@ -12,6 +12,9 @@ module czn_vpu_func_lane
     input  logic     [           31:0] lane_operand,
     output logic     [           31:0] lane_result
 );
+
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned TOTAL_W = C0_W + 2 * BYTE_W + 2;
 
   // Stage 1: classes, special results, subnormal leading zeros
   typedef struct packed {
@@ -57,18 +60,31 @@ module czn_vpu_func_lane
     logic [31:0]         special_value;
   } lookup_t;
 
-  // Stage 5: products
+  // Stage 5: products, split into bytes of the step and of the square
   typedef struct packed {
-    logic [C0_W-1:0]        c0;
-    logic signed [C1_W-1:0] linear;
-    logic signed [C2_W-1:0] quadratic;
-    func_exp_t              scale;
-    logic                   sign;
-    logic                   special;
-    logic [31:0]            special_value;
+    logic [C0_W-1:0]             c0;
+    logic signed [C1_W+BYTE_W:0] linear_high;
+    logic signed [C1_W+BYTE_W:0] linear_middle;
+    logic signed [C1_W:0]        linear_low;
+    logic signed [C2_W+BYTE_W:0] quadratic_high;
+    logic signed [C2_W:0]        quadratic_low;
+    func_exp_t                   scale;
+    logic                        sign;
+    logic                        special;
+    logic [31:0]                 special_value;
   } product_t;
 
-  // Stage 6: fixed-point result
+  // Stage 6: the fixed-point result as two rows
+  typedef struct packed {
+    logic [TOTAL_W-1:0] sum_row;
+    logic [TOTAL_W-1:0] carry_row;
+    func_exp_t          scale;
+    logic               sign;
+    logic               special;
+    logic [31:0]        special_value;
+  } rows_t;
+
+  // Stage 7: fixed-point result
   typedef struct packed {
     logic [POLY_W-1:0] poly;
     func_exp_t         scale;
@@ -77,7 +93,7 @@ module czn_vpu_func_lane
     logic [31:0]       special_value;
   } sum_t;
 
-  // Stage 7: leading one at bit 31, result exponent, subnormal shift
+  // Stage 8: leading one at bit 31, result exponent, subnormal shift
   typedef struct packed {
     logic [POLY_W-1:0] poly;
     func_exp_t         exponent;
@@ -88,7 +104,7 @@ module czn_vpu_func_lane
     logic [31:0]       special_value;
   } align_t;
 
-  // Stage 8: significand at its final position with round and sticky bits
+  // Stage 9: significand at its final position with round and sticky bits
   typedef struct packed {
     logic [23:0] significand;
     logic        round_bit;
@@ -105,10 +121,11 @@ module czn_vpu_func_lane
   index_t index_d, index_q3;
   lookup_t lookup_d, lookup_q4;
   product_t product_d, product_q5;
-  sum_t sum_d, sum_q6;
-  align_t align_d, align_q7;
-  shift_t shift_d, shift_q8;
-  logic [31:0] result_d, result_q9;
+  rows_t rows_d, rows_q6;
+  sum_t sum_d, sum_q7;
+  align_t align_d, align_q8;
+  shift_t shift_d, shift_q9;
+  logic [31:0] result_d, result_q10;
 
   // Stage 1
   logic operand_nan;
@@ -298,17 +315,23 @@ module czn_vpu_func_lane
     end
   end
 
-  // Stage 5
-  logic signed [  C1_W+STEP_W:0] linear_full;
-  logic signed [C2_W+SQUARE_W:0] quadratic_full;
+  // Stage 5. A byte product that only feeds bits below the final 2^-30 is floored to its
+  // upper part at once, which gives the same sum as flooring the whole product later.
+  logic signed [C1_W+BYTE_W:0] linear_low_full;
+  logic signed [C2_W+BYTE_W:0] quadratic_low_full;
 
-  assign linear_full = lookup_q4.coeff.c1 * signed'({1'b0, lookup_q4.step});
-  assign quadratic_full = lookup_q4.coeff.c2 * signed'({1'b0, lookup_q4.square});
+  assign linear_low_full = lookup_q4.coeff.c1 * signed'({1'b0, lookup_q4.step[BYTE_W-1:0]});
+  assign quadratic_low_full = lookup_q4.coeff.c2 * signed'({1'b0, lookup_q4.square[BYTE_W-1:0]});
 
   always_comb begin
     product_d.c0 = lookup_q4.coeff.c0;
-    product_d.linear = C1_W'(linear_full >>> STEP_W);
-    product_d.quadratic = C2_W'(quadratic_full >>> SQUARE_W);
+    product_d.linear_high = lookup_q4.coeff.c1 * signed'({1'b0, lookup_q4.step[3*BYTE_W-1-:BYTE_W]});
+    product_d.linear_middle = lookup_q4.coeff.c1 *
+        signed'({1'b0, lookup_q4.step[2*BYTE_W-1-:BYTE_W]});
+    product_d.linear_low = (C1_W + 1)'(linear_low_full >>> BYTE_W);
+    product_d.quadratic_high = lookup_q4.coeff.c2 *
+        signed'({1'b0, lookup_q4.square[2*BYTE_W-1-:BYTE_W]});
+    product_d.quadratic_low = (C2_W + 1)'(quadratic_low_full >>> BYTE_W);
     product_d.scale = lookup_q4.scale;
     product_d.sign = lookup_q4.sign;
     product_d.special = lookup_q4.special;
@@ -321,45 +344,94 @@ module czn_vpu_func_lane
     end
   end
 
-  // Stage 6
+  // Stage 6: P2, then (C0 + P2) * 2^16 + floor(C1 * T / 2^8) in carry-save form. Its upper
+  // bits from 2^16 on are C0 + P2 + P1.
+  logic signed [C2_W+BYTE_W:0] quadratic_sum;
+  logic signed [C2_W-1:0] quadratic;
+  logic [4:0][TOTAL_W-1:0] addend;
+  logic [TOTAL_W-1:0] first_sum;
+  logic [TOTAL_W-1:0] first_carry;
+  logic [TOTAL_W-1:0] second_sum;
+  logic [TOTAL_W-1:0] second_carry;
+
+  assign quadratic_sum = product_q5.quadratic_high + (C2_W + BYTE_W + 1)'(product_q5.quadratic_low);
+  assign quadratic = C2_W'(quadratic_sum >>> BYTE_W);
+
+  assign addend[0] = TOTAL_W'(product_q5.c0) << (2 * BYTE_W);
+  assign addend[1] = TOTAL_W'(quadratic) << (2 * BYTE_W);
+  assign addend[2] = TOTAL_W'(product_q5.linear_high) << BYTE_W;
+  assign addend[3] = TOTAL_W'(product_q5.linear_middle);
+  assign addend[4] = TOTAL_W'(product_q5.linear_low);
+
+  // Two levels of 3:2 compression
+  assign first_sum = addend[0] ^ addend[1] ^ addend[2];
+  assign first_carry = ((addend[0] & addend[1]) | (addend[0] & addend[2]) |
+      (addend[1] & addend[2])) << 1;
+  assign second_sum = first_sum ^ first_carry ^ addend[3];
+  assign second_carry = ((first_sum & first_carry) | (first_sum & addend[3]) |
+      (first_carry & addend[3])) << 1;
+
   always_comb begin
-    sum_d.poly = POLY_W'(product_q5.c0) + POLY_W'(signed'(product_q5.linear)) +
-        POLY_W'(signed'(product_q5.quadratic));
-    sum_d.scale = product_q5.scale;
-    sum_d.sign = product_q5.sign;
-    sum_d.special = product_q5.special;
-    sum_d.special_value = product_q5.special_value;
+    rows_d.sum_row = second_sum ^ second_carry ^ addend[4];
+    rows_d.carry_row = ((second_sum & second_carry) | (second_sum & addend[4]) |
+        (second_carry & addend[4])) << 1;
+    rows_d.scale = product_q5.scale;
+    rows_d.sign = product_q5.sign;
+    rows_d.special = product_q5.special;
+    rows_d.special_value = product_q5.special_value;
   end
 
   always_ff @(posedge clk) begin
     if (stage_enable[5]) begin
-      sum_q6 <= sum_d;
+      rows_q6 <= rows_d;
     end
   end
 
-  // Stage 7
+  // Stage 7: the carry-propagate add. The bits below 2^-30 and the sign bit, which is known
+  // to be clear, are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TOTAL_W-1:0] total;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign total = rows_q6.sum_row + rows_q6.carry_row;
+
+  always_comb begin
+    sum_d.poly = total[2*BYTE_W+:POLY_W];
+    sum_d.scale = rows_q6.scale;
+    sum_d.sign = rows_q6.sign;
+    sum_d.special = rows_q6.special;
+    sum_d.special_value = rows_q6.special_value;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_enable[6]) begin
+      sum_q7 <= sum_d;
+    end
+  end
+
+  // Stage 8
   logic [1:0] lead_shift;
   func_exp_t result_exponent;
   func_exp_t denormal_amount;
 
   // The sum always lies in [2^28, 2^32)
   always_comb begin
-    if (sum_q6.poly[31]) begin
+    if (sum_q7.poly[31]) begin
       lead_shift = 2'd0;
-    end else if (sum_q6.poly[30]) begin
+    end else if (sum_q7.poly[30]) begin
       lead_shift = 2'd1;
-    end else if (sum_q6.poly[29]) begin
+    end else if (sum_q7.poly[29]) begin
       lead_shift = 2'd2;
     end else begin
       lead_shift = 2'd3;
     end
   end
 
-  assign result_exponent = sum_q6.scale + func_exp_t'(1) - func_exp_t'(lead_shift);
+  assign result_exponent = sum_q7.scale + func_exp_t'(1) - func_exp_t'(lead_shift);
   assign denormal_amount = -func_exp_t'(126) - result_exponent;
 
   always_comb begin
-    align_d.poly = sum_q6.poly << lead_shift;
+    align_d.poly = sum_q7.poly << lead_shift;
     align_d.exponent = result_exponent;
     align_d.normal = result_exponent >= -func_exp_t'(126);
     if (align_d.normal) begin
@@ -369,70 +441,70 @@ module czn_vpu_func_lane
     end else begin
       align_d.denormal_shift = denormal_amount[4:0];
     end
-    align_d.sign = sum_q6.sign;
-    align_d.special = sum_q6.special;
-    align_d.special_value = sum_q6.special_value;
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_enable[6]) begin
-      align_q7 <= align_d;
-    end
-  end
-
-  // Stage 8
-  logic [POLY_W-1:0] denormal_poly;
-  logic [POLY_W-1:0] denormal_lost_mask;
-
-  assign denormal_poly = align_q7.poly >> align_q7.denormal_shift;
-  assign denormal_lost_mask = ~({POLY_W{1'b1}} << align_q7.denormal_shift);
-
-  always_comb begin
-    shift_d.significand = denormal_poly[31:8];
-    shift_d.round_bit = denormal_poly[7];
-    shift_d.sticky = (|denormal_poly[6:0]) || (|(align_q7.poly & denormal_lost_mask));
-    shift_d.exponent = align_q7.exponent;
-    shift_d.normal = align_q7.normal;
-    shift_d.sign = align_q7.sign;
-    shift_d.special = align_q7.special;
-    shift_d.special_value = align_q7.special_value;
+    align_d.sign = sum_q7.sign;
+    align_d.special = sum_q7.special;
+    align_d.special_value = sum_q7.special_value;
   end
 
   always_ff @(posedge clk) begin
     if (stage_enable[7]) begin
-      shift_q8 <= shift_d;
+      align_q8 <= align_d;
     end
   end
 
-  // Stage 9: round to nearest even and pack. The rounding carry runs from the significand
+  // Stage 9
+  logic [POLY_W-1:0] denormal_poly;
+  logic [POLY_W-1:0] denormal_lost_mask;
+
+  assign denormal_poly = align_q8.poly >> align_q8.denormal_shift;
+  assign denormal_lost_mask = ~({POLY_W{1'b1}} << align_q8.denormal_shift);
+
+  always_comb begin
+    shift_d.significand = denormal_poly[31:8];
+    shift_d.round_bit = denormal_poly[7];
+    shift_d.sticky = (|denormal_poly[6:0]) || (|(align_q8.poly & denormal_lost_mask));
+    shift_d.exponent = align_q8.exponent;
+    shift_d.normal = align_q8.normal;
+    shift_d.sign = align_q8.sign;
+    shift_d.special = align_q8.special;
+    shift_d.special_value = align_q8.special_value;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_enable[8]) begin
+      shift_q9 <= shift_d;
+    end
+  end
+
+  // Stage 10: round to nearest even and pack. The rounding carry runs from the significand
   // into the exponent field, which also turns the largest subnormal into the smallest normal.
   logic round_up;
   logic [7:0] biased_exponent;
   logic [30:0] packed_magnitude;
   logic overflow;
 
-  assign round_up = shift_q8.round_bit && (shift_q8.sticky || shift_q8.significand[0]);
-  assign biased_exponent = shift_q8.normal ? 8'(shift_q8.exponent + func_exp_t'(126)) : 8'd0;
-  assign packed_magnitude = {biased_exponent, 23'h0} + 31'(shift_q8.significand) + 31'(round_up);
-  assign overflow = shift_q8.normal &&
-      ((shift_q8.exponent > func_exp_t'(127)) || (packed_magnitude >= FP32_POS_INF[30:0]));
+  assign round_up = shift_q9.round_bit && (shift_q9.sticky || shift_q9.significand[0]);
+  assign biased_exponent = shift_q9.normal ? 8'(shift_q9.exponent + func_exp_t'(126)) : 8'd0;
+  assign packed_magnitude = {biased_exponent, 23'h0} + 31'(shift_q9.significand) + 31'(round_up);
+  assign overflow = shift_q9.normal &&
+      ((shift_q9.exponent > func_exp_t'(127)) || (packed_magnitude >= FP32_POS_INF[30:0]));
 
   always_comb begin
-    if (shift_q8.special) begin
-      result_d = shift_q8.special_value;
+    if (shift_q9.special) begin
+      result_d = shift_q9.special_value;
     end else if (overflow) begin
-      result_d = {shift_q8.sign, FP32_POS_INF[30:0]};
+      result_d = {shift_q9.sign, FP32_POS_INF[30:0]};
     end else begin
-      result_d = {shift_q8.sign, packed_magnitude};
+      result_d = {shift_q9.sign, packed_magnitude};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_enable[8]) begin
-      result_q9 <= result_d;
+    if (stage_enable[9]) begin
+      result_q10 <= result_d;
     end
   end
 
-  assign lane_result = result_q9;
+  assign lane_result = result_q10;
 
 endmodule

@@ -5,7 +5,7 @@ package czn_vpu_func_pkg;
 
   localparam int unsigned FUNC_PIPES = 8;
   localparam int unsigned FUNC_GROUPS = czn_vpu_pkg::LANES / FUNC_PIPES;
-  localparam int unsigned FUNC_STAGES = 9;
+  localparam int unsigned FUNC_STAGES = 10;
   localparam int unsigned TABLE_ADDR_W = 9;
   localparam int unsigned C0_W = 31;
   localparam int unsigned C1_W = 25;
@@ -30,13 +30,15 @@ package czn_vpu_func_pkg;
     logic signed [C2_W-1:0] c2;
   } func_coeff_t;
 
-  // Reduction schedule, in cycles after the one that takes the instruction
+  // Reduction schedule, in cycles after the one that takes the instruction. An op is selected
+  // in its slot and enters its unit from an operand register in the next cycle.
   localparam int unsigned REDUCE_INTERVAL = 8;
   localparam int unsigned REDUCE_ALU_STAGES = 4;
-  localparam int unsigned REDUCE_LEVEL2_SLOT = 9;
-  localparam int unsigned REDUCE_LEVEL3_SLOT = 18;
-  localparam int unsigned REDUCE_LEVEL4_SLOT = 25;
-  localparam int unsigned REDUCE_LEVEL5_SLOT = 31;
-  localparam int unsigned REDUCE_WRITE_SLOT = REDUCE_LEVEL5_SLOT + REDUCE_ALU_STAGES;
+  localparam int unsigned REDUCE_UNIT_LATENCY = REDUCE_ALU_STAGES + 1;
+  localparam int unsigned REDUCE_LEVEL2_SLOT = 10;
+  localparam int unsigned REDUCE_LEVEL3_SLOT = 20;
+  localparam int unsigned REDUCE_LEVEL4_SLOT = 28;
+  localparam int unsigned REDUCE_LEVEL5_SLOT = 35;
+  localparam int unsigned REDUCE_WRITE_SLOT = REDUCE_LEVEL5_SLOT + REDUCE_UNIT_LATENCY;
 
 endpackage

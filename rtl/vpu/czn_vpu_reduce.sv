@@ -171,6 +171,11 @@ module czn_vpu_reduce
   logic [UNITS-1:0][31:0] unit_b;
   unit_tag_t [UNITS-1:0] unit_tag;
   logic [UNITS-1:0][31:0] unit_result;
+  logic [UNITS-1:0] unit_valid_q;
+  reduce_op_e [UNITS-1:0] unit_op_q;
+  logic [UNITS-1:0][31:0] unit_a_q;
+  logic [UNITS-1:0][31:0] unit_b_q;
+  unit_tag_t [UNITS-1:0] unit_tag_q;
   logic [UNITS-1:0][REDUCE_ALU_STAGES-1:0] unit_stage_valid_q;
   unit_tag_t [UNITS-1:0][REDUCE_ALU_STAGES-1:0] unit_stage_tag_q;
   logic [UNITS-1:0] unit_out_valid;
@@ -224,12 +229,31 @@ module czn_vpu_reduce
   end
 
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    // Operand register, so that the slot decode and the operand multiplexers have a cycle
+    // of their own
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        unit_valid_q[unit] <= 1'b0;
+      end else begin
+        unit_valid_q[unit] <= unit_valid[unit];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (unit_valid[unit]) begin
+        unit_op_q[unit]  <= unit_op[unit];
+        unit_a_q[unit]   <= unit_a[unit];
+        unit_b_q[unit]   <= unit_b[unit];
+        unit_tag_q[unit] <= unit_tag[unit];
+      end
+    end
+
     czn_vpu_reduce_alu u_alu (
         .clk         (clk),
-        .stage_enable({unit_stage_valid_q[unit][REDUCE_ALU_STAGES-2:0], unit_valid[unit]}),
-        .alu_op      (unit_op[unit]),
-        .alu_a       (unit_a[unit]),
-        .alu_b       (unit_b[unit]),
+        .stage_enable({unit_stage_valid_q[unit][REDUCE_ALU_STAGES-2:0], unit_valid_q[unit]}),
+        .alu_op      (unit_op_q[unit]),
+        .alu_a       (unit_a_q[unit]),
+        .alu_b       (unit_b_q[unit]),
         .alu_result  (unit_result[unit])
     );
 
@@ -238,14 +262,14 @@ module czn_vpu_reduce
         unit_stage_valid_q[unit] <= '0;
       end else begin
         unit_stage_valid_q[unit] <= {
-          unit_stage_valid_q[unit][REDUCE_ALU_STAGES-2:0], unit_valid[unit]
+          unit_stage_valid_q[unit][REDUCE_ALU_STAGES-2:0], unit_valid_q[unit]
         };
       end
     end
 
     always_ff @(posedge clk) begin
-      if (unit_valid[unit]) begin
-        unit_stage_tag_q[unit][0] <= unit_tag[unit];
+      if (unit_valid_q[unit]) begin
+        unit_stage_tag_q[unit][0] <= unit_tag_q[unit];
       end
       for (int stage = 1; stage < REDUCE_ALU_STAGES; stage++) begin
         if (unit_stage_valid_q[unit][stage-1]) begin

@@ -22,8 +22,6 @@ module czn_vpu_reduce_alu
     logic [7:0]       exponent;
     logic [SIG_W-1:0] larger;
     logic [SIG_W-1:0] smaller;
-    logic [4:0]       distance;
-    logic             beyond;
     logic             subtract;
     logic             zero_sign;
     logic             bypass;
@@ -54,7 +52,7 @@ module czn_vpu_reduce_alu
   norm_t norm_d, norm_q3;
   logic [31:0] result_d, result_q4;
 
-  // Stage 1: classes, maximum, operand order by magnitude
+  // Stage 1: classes, maximum, operand order by magnitude, alignment
   logic a_nan;
   logic b_nan;
   logic a_inf;
@@ -65,9 +63,13 @@ module czn_vpu_reduce_alu
   logic b_larger;
   logic [31:0] larger_value;
   logic [30:0] smaller_value;
-  logic [7:0] larger_exponent;
-  logic [7:0] smaller_exponent;
-  logic [7:0] exponent_gap;
+  logic [7:0] a_exponent;
+  logic [7:0] b_exponent;
+  logic [7:0] a_over_b;
+  logic [7:0] b_over_a;
+  logic [4:0] exponent_gap;
+  logic a_beyond_b;
+  logic b_beyond_a;
 
   assign a_nan = fp32_is_nan(alu_a);
   assign b_nan = fp32_is_nan(alu_b);
@@ -82,17 +84,38 @@ module czn_vpu_reduce_alu
   assign b_larger = alu_b[30:0] > alu_a[30:0];
   assign larger_value = b_larger ? alu_b : alu_a;
   assign smaller_value = b_larger ? alu_a[30:0] : alu_b[30:0];
-  assign larger_exponent = (larger_value[30:23] == '0) ? 8'd1 : larger_value[30:23];
-  assign smaller_exponent = (smaller_value[30:23] == '0) ? 8'd1 : smaller_value[30:23];
-  assign exponent_gap = larger_exponent - smaller_exponent;
+
+  // Both exponent differences are formed beside the magnitude compare, which then only picks
+  // one, to keep the compare off the subtractor's path
+  assign a_exponent = (alu_a[30:23] == '0) ? 8'd1 : alu_a[30:23];
+  assign b_exponent = (alu_b[30:23] == '0) ? 8'd1 : alu_b[30:23];
+  assign a_over_b = a_exponent - b_exponent;
+  assign b_over_a = b_exponent - a_exponent;
+  assign exponent_gap = b_larger ? b_over_a[4:0] : a_over_b[4:0];
+  assign a_beyond_b = (a_exponent >= b_exponent) && (a_over_b > 8'd26);
+  assign b_beyond_a = (b_exponent >= a_exponent) && (b_over_a > 8'd26);
+
+  // Alignment of the smaller operand, with the bits shifted out kept as a sticky bit
+  logic [SIG_W-1:0] smaller_significand;
+  logic [SIG_W-1:0] aligned;
+  logic [SIG_W-1:0] lost_mask;
+  logic lost;
+  logic beyond;
+  logic [SIG_W-1:0] smaller_aligned;
+
+  assign smaller_significand = {smaller_value[30:23] != '0, smaller_value[22:0], 3'b000};
+  assign beyond = b_larger ? b_beyond_a : a_beyond_b;
+  assign aligned = smaller_significand >> exponent_gap;
+  assign lost_mask = ~({SIG_W{1'b1}} << exponent_gap);
+  assign lost = |(smaller_significand & lost_mask);
+  assign smaller_aligned = beyond ? SIG_W'(smaller_significand != '0) :
+      {aligned[SIG_W-1:1], aligned[0] | lost};
 
   always_comb begin
     swap_d.sign = larger_value[31];
-    swap_d.exponent = larger_exponent;
+    swap_d.exponent = b_larger ? b_exponent : a_exponent;
     swap_d.larger = {larger_value[30:23] != '0, larger_value[22:0], 3'b000};
-    swap_d.smaller = {smaller_value[30:23] != '0, smaller_value[22:0], 3'b000};
-    swap_d.beyond = exponent_gap > 8'd26;
-    swap_d.distance = exponent_gap[4:0];
+    swap_d.smaller = smaller_aligned;
     swap_d.subtract = alu_a[31] ^ alu_b[31];
     swap_d.zero_sign = alu_a[31] && alu_b[31];
 
@@ -117,28 +140,14 @@ module czn_vpu_reduce_alu
     end
   end
 
-  // Stage 2: alignment with sticky, then the add or subtract
-  logic [SIG_W-1:0] aligned;
-  logic [SIG_W-1:0] lost_mask;
-  logic lost;
-  logic [SIG_W-1:0] smaller_aligned;
-
-  assign aligned = swap_q1.smaller >> swap_q1.distance;
-  assign lost_mask = ~({SIG_W{1'b1}} << swap_q1.distance);
-  assign lost = |(swap_q1.smaller & lost_mask);
-
+  // Stage 2: add or subtract
   always_comb begin
-    if (swap_q1.beyond) begin
-      smaller_aligned = SIG_W'(swap_q1.smaller != '0);
-    end else begin
-      smaller_aligned = {aligned[SIG_W-1:1], aligned[0] | lost};
-    end
     add_d.sign = swap_q1.sign;
     add_d.exponent = swap_q1.exponent;
     if (swap_q1.subtract) begin
-      add_d.total = {1'b0, swap_q1.larger} - {1'b0, smaller_aligned};
+      add_d.total = {1'b0, swap_q1.larger} - {1'b0, swap_q1.smaller};
     end else begin
-      add_d.total = {1'b0, swap_q1.larger} + {1'b0, smaller_aligned};
+      add_d.total = {1'b0, swap_q1.larger} + {1'b0, swap_q1.smaller};
     end
     add_d.zero_sign = swap_q1.zero_sign;
     add_d.bypass = swap_q1.bypass;
