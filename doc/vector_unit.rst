@@ -335,10 +335,11 @@ Each op is an FP32 ``VADD`` or ``VMAX`` with the rules above, rounded at every s
 x[0] is written to all 32 lanes of vd, which is what softmax and LayerNorm need next.
 
 The reduction unit (``czn_vpu_reduce``) folds the tree onto five FP32 add and max units of its
-own, each fully pipelined with four stages, so an op entered in cycle c has its result in the
-unit's output register in cycle c + 4. The unit captures the source register with the identity
-already filled in at issue, and every op then runs in a fixed slot counted from the cycle after
-issue (slot 0):
+own, each fully pipelined. An op is selected in its slot, waits one cycle in the unit's operand
+register and then takes four stages, so its result is in the unit's output register five
+cycles after its slot. The unit captures the source register with the identity already filled
+in at issue, and every op then runs in a fixed slot counted from the cycle after issue
+(slot 0):
 
 .. list-table::
    :header-rows: 1
@@ -847,3 +848,46 @@ element store for the range check.
      - out
      - 1
      - High from the accepted job until its completion has been taken.
+
+Inside the unit, issue reaches the function unit (``czn_vpu_func``) and the reduction unit
+(``czn_vpu_reduce``) through the signals below, named here for the function unit. The
+reduction unit has the same set with ``reduce`` in place of ``func``, and one more input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 20 42
+
+   * - Signal
+     - Dir
+     - Type
+     - Description
+   * - ``issue_func_valid``, ``func_issue_ready``
+     - in, out
+     - 1 each
+     - Issue handshake. Ready is high when the unit can take an instruction in this cycle,
+       and issue raises valid only then.
+   * - ``issue_func_op``
+     - in
+     - ``func_op_e``
+     - ``FUNC_EXP2``, ``FUNC_RCP`` or ``FUNC_RSQRT`` (``reduce_op_e``: ``REDUCE_SUM``,
+       ``REDUCE_MAX``).
+   * - ``issue_func_rd``
+     - in
+     - ``reg_idx_t``
+     - Destination register.
+   * - ``issue_func_data``
+     - in
+     - ``lanes_t``
+     - The source register, read at issue and captured at the handshake.
+   * - ``issue_reduce_count``
+     - in
+     - 32
+     - Reduction unit only: the lane count n, read at issue.
+   * - ``func_write_valid``, ``func_write_rd``, ``func_write_data``
+     - out
+     - 1, ``reg_idx_t``, ``lanes_t``
+     - One register-file write of the whole result, never refused.
+   * - ``func_busy``
+     - out
+     - 1
+     - An instruction is in flight.
