@@ -336,8 +336,8 @@ x[0] is written to all 32 lanes of vd, which is what softmax and LayerNorm need 
 
 The reduction unit (``czn_vpu_reduce``) folds the tree onto five FP32 add and max units of its
 own, each fully pipelined. An op is selected in its slot, waits one cycle in the unit's operand
-register and then takes four stages, so its result is in the unit's output register five
-cycles after its slot. The unit captures the source register with the identity already filled
+register and then takes five stages (order by magnitude, alignment, addition, normalization,
+rounding), so its result is in the unit's output register six cycles after its slot. The unit captures the source register with the identity already filled
 in at issue, and every op then runs in a fixed slot counted from the cycle after issue
 (slot 0):
 
@@ -355,26 +355,27 @@ in at issue, and every op then runs in a fixed slot counted from the cycle after
      - i = 2s and 2s + 1
    * - 2
      - one
-     - 10 to 17
-     - i = s - 10
+     - 11 to 18
+     - i = s - 11
    * - 3
      - one
-     - 20 to 23
-     - i = s - 20
+     - 22 to 25
+     - i = s - 22
    * - 4
      - one, shared with level 5
-     - 28, 29
-     - i = s - 28
+     - 31, 32
+     - i = s - 31
    * - 5
      - the same
-     - 35
+     - 41
      - i = 0
 
 Each op reads operands that reached the level's buffer at least one cycle earlier. The write
-of vd comes in slot 40, straight from the output register of the last unit, so it lands 41
+of vd comes in slot 47, straight from the output register of the last unit, so it lands 48
 cycles after the cycle that takes the instruction. A new reduction is accepted every eighth
-cycle. The slots of the shared unit (28, 29 and 35) fall on different cycles modulo 8, so two
-reductions never meet in one unit, and the level 1 results are double buffered because level 2
+cycle. The slots of the shared unit (31, 32 and 41) fall on different cycles modulo 8, so two
+reductions never meet in one unit (level 5 waits two cycles longer than its operands need for
+this reason), and the level 1 results are double buffered because level 2
 of one reduction still reads them when the next one writes.
 
 Transcendental functions

@@ -21,7 +21,7 @@ bind czn_vpu_reduce czn_vpu_reduce_chk u_reduce_chk (
     .reduce_write_rd      (reduce_write_rd),
     .reduce_busy          (reduce_busy),
     .level1_slots         (slot_valid_q[7:0]),
-    .level2_slots         (slot_valid_q[17:10]),
+    .level2_slots         (slot_valid_q[18:11]),
     .level4_valid         (level4_valid),
     .level5_valid         (level5_valid),
     .last_unit_out_valid  (unit_out_valid[4]),

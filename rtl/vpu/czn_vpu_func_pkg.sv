@@ -33,12 +33,12 @@ package czn_vpu_func_pkg;
   // Reduction schedule, in cycles after the one that takes the instruction. An op is selected
   // in its slot and enters its unit from an operand register in the next cycle.
   localparam int unsigned REDUCE_INTERVAL = 8;
-  localparam int unsigned REDUCE_ALU_STAGES = 4;
+  localparam int unsigned REDUCE_ALU_STAGES = 5;
   localparam int unsigned REDUCE_UNIT_LATENCY = REDUCE_ALU_STAGES + 1;
-  localparam int unsigned REDUCE_LEVEL2_SLOT = 10;
-  localparam int unsigned REDUCE_LEVEL3_SLOT = 20;
-  localparam int unsigned REDUCE_LEVEL4_SLOT = 28;
-  localparam int unsigned REDUCE_LEVEL5_SLOT = 35;
+  localparam int unsigned REDUCE_LEVEL2_SLOT = 11;
+  localparam int unsigned REDUCE_LEVEL3_SLOT = 22;
+  localparam int unsigned REDUCE_LEVEL4_SLOT = 31;
+  localparam int unsigned REDUCE_LEVEL5_SLOT = 41;
   localparam int unsigned REDUCE_WRITE_SLOT = REDUCE_LEVEL5_SLOT + REDUCE_UNIT_LATENCY;
 
 endpackage
