@@ -2,7 +2,9 @@
 -f rtl/common/common_sim.f
 rtl/vpu/czn_vpu_pkg.sv
 rtl/vpu/czn_vpu_func_pkg.sv
+rtl/vpu/czn_vpu_adder.sv
 rtl/vpu/czn_vpu_func_table.sv
+rtl/vpu/czn_vpu_func_product.sv
 rtl/vpu/czn_vpu_func_lane.sv
 rtl/vpu/czn_vpu_func.sv
 rtl/vpu/czn_vpu_reduce_alu.sv

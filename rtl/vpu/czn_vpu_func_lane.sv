@@ -13,8 +13,10 @@ module czn_vpu_func_lane
     output logic     [           31:0] lane_result
 );
 
-  localparam int unsigned BYTE_W = 8;
-  localparam int unsigned TOTAL_W = C0_W + 2 * BYTE_W + 2;
+  localparam int unsigned LINEAR_W = (C1_W - 1) + STEP_W;
+  localparam int unsigned QUADRATIC_W = (C2_W - 1) + SQUARE_W;
+  localparam int unsigned P2_W = QUADRATIC_W + 2;
+  localparam int unsigned TOTAL_W = C0_W + STEP_W + 2;
 
   // Stage 1: classes, special results, subnormal leading zeros
   typedef struct packed {
@@ -60,18 +62,21 @@ module czn_vpu_func_lane
     logic [31:0]         special_value;
   } lookup_t;
 
-  // Stage 5: products, split into bytes of the step and of the square
+  // Stage 5: products as sum and carry rows of their unsigned parts
   typedef struct packed {
-    logic [C0_W-1:0]             c0;
-    logic signed [C1_W+BYTE_W:0] linear_high;
-    logic signed [C1_W+BYTE_W:0] linear_middle;
-    logic signed [C1_W:0]        linear_low;
-    logic signed [C2_W+BYTE_W:0] quadratic_high;
-    logic signed [C2_W:0]        quadratic_low;
-    func_exp_t                   scale;
-    logic                        sign;
-    logic                        special;
-    logic [31:0]                 special_value;
+    logic [C0_W-1:0]        c0;
+    logic [LINEAR_W-1:0]    linear_sum;
+    logic [LINEAR_W-1:0]    linear_carry;
+    logic                   linear_negative;
+    logic [STEP_W-1:0]      step;
+    logic [QUADRATIC_W-1:0] quadratic_sum;
+    logic [QUADRATIC_W-1:0] quadratic_carry;
+    logic                   quadratic_negative;
+    logic [SQUARE_W-1:0]    square;
+    func_exp_t              scale;
+    logic                   sign;
+    logic                   special;
+    logic [31:0]            special_value;
   } product_t;
 
   // Stage 6: the fixed-point result as two rows
@@ -315,23 +320,34 @@ module czn_vpu_func_lane
     end
   end
 
-  // Stage 5. A byte product that only feeds bits below the final 2^-30 is floored to its
-  // upper part at once, which gives the same sum as flooring the whole product later.
-  logic signed [C1_W+BYTE_W:0] linear_low_full;
-  logic signed [C2_W+BYTE_W:0] quadratic_low_full;
+  // Stage 5. A signed coefficient is its low bits, taken as unsigned, less its sign bit times
+  // the top power of two, so the sign comes back as a correction in stage 6.
+  czn_vpu_func_product #(
+      .MULTIPLICAND_W(C1_W - 1),
+      .MULTIPLIER_W  (STEP_W)
+  ) u_linear (
+      .multiplicand(lookup_q4.coeff.c1[C1_W-2:0]),
+      .multiplier  (lookup_q4.step),
+      .sum_row     (product_d.linear_sum),
+      .carry_row   (product_d.linear_carry)
+  );
 
-  assign linear_low_full = lookup_q4.coeff.c1 * signed'({1'b0, lookup_q4.step[BYTE_W-1:0]});
-  assign quadratic_low_full = lookup_q4.coeff.c2 * signed'({1'b0, lookup_q4.square[BYTE_W-1:0]});
+  czn_vpu_func_product #(
+      .MULTIPLICAND_W(C2_W - 1),
+      .MULTIPLIER_W  (SQUARE_W)
+  ) u_quadratic (
+      .multiplicand(lookup_q4.coeff.c2[C2_W-2:0]),
+      .multiplier  (lookup_q4.square),
+      .sum_row     (product_d.quadratic_sum),
+      .carry_row   (product_d.quadratic_carry)
+  );
 
   always_comb begin
     product_d.c0 = lookup_q4.coeff.c0;
-    product_d.linear_high = lookup_q4.coeff.c1 * signed'({1'b0, lookup_q4.step[3*BYTE_W-1-:BYTE_W]});
-    product_d.linear_middle = lookup_q4.coeff.c1 *
-        signed'({1'b0, lookup_q4.step[2*BYTE_W-1-:BYTE_W]});
-    product_d.linear_low = (C1_W + 1)'(linear_low_full >>> BYTE_W);
-    product_d.quadratic_high = lookup_q4.coeff.c2 *
-        signed'({1'b0, lookup_q4.square[2*BYTE_W-1-:BYTE_W]});
-    product_d.quadratic_low = (C2_W + 1)'(quadratic_low_full >>> BYTE_W);
+    product_d.linear_negative = lookup_q4.coeff.c1[C1_W-1];
+    product_d.step = lookup_q4.step;
+    product_d.quadratic_negative = lookup_q4.coeff.c2[C2_W-1];
+    product_d.square = lookup_q4.square;
     product_d.scale = lookup_q4.scale;
     product_d.sign = lookup_q4.sign;
     product_d.special = lookup_q4.special;
@@ -344,37 +360,78 @@ module czn_vpu_func_lane
     end
   end
 
-  // Stage 6: P2, then (C0 + P2) * 2^16 + floor(C1 * T / 2^8) in carry-save form. Its upper
-  // bits from 2^16 on are C0 + P2 + P1.
-  logic signed [C2_W+BYTE_W:0] quadratic_sum;
+  // Stage 6: P2 = floor(C2 * Q / 2^16) is added out, then (C0 + P2) * 2^24 + C1 * T is
+  // brought to two rows. Its bits from 2^24 up are C0 + P1 + P2. A correction row is the
+  // complement of the value, and the 1 that completes its negation goes in at bit 0 of a
+  // carry row, which is always free.
+  logic [P2_W-1:0] quadratic_correction;
+  logic [P2_W-1:0] quadratic_first_sum;
+  logic [P2_W-1:0] quadratic_first_carry;
+  logic [P2_W-1:0] quadratic_total;
   logic signed [C2_W-1:0] quadratic;
-  logic [4:0][TOTAL_W-1:0] addend;
+  logic [TOTAL_W-1:0] c0_row;
+  logic [TOTAL_W-1:0] linear_sum_row;
+  logic [TOTAL_W-1:0] linear_carry_row;
+  logic [TOTAL_W-1:0] linear_correction;
+  logic [TOTAL_W-1:0] quadratic_row;
   logic [TOTAL_W-1:0] first_sum;
   logic [TOTAL_W-1:0] first_carry;
   logic [TOTAL_W-1:0] second_sum;
   logic [TOTAL_W-1:0] second_carry;
 
-  assign quadratic_sum = product_q5.quadratic_high + (C2_W + BYTE_W + 1)'(product_q5.quadratic_low);
-  assign quadratic = C2_W'(quadratic_sum >>> BYTE_W);
+  assign quadratic_correction = product_q5.quadratic_negative ?
+      ~(P2_W'(product_q5.square) << (C2_W - 1)) : '0;
+  assign quadratic_first_sum = P2_W'(product_q5.quadratic_sum) ^
+      P2_W'(product_q5.quadratic_carry) ^ quadratic_correction;
+  assign quadratic_first_carry = {
+    ((P2_W - 1)'(product_q5.quadratic_sum) & (P2_W - 1)'(product_q5.quadratic_carry)) |
+        ((P2_W - 1)'(product_q5.quadratic_sum) & quadratic_correction[P2_W-2:0]) |
+        ((P2_W - 1)'(product_q5.quadratic_carry) & quadratic_correction[P2_W-2:0]),
+    product_q5.quadratic_negative
+  };
 
-  assign addend[0] = TOTAL_W'(product_q5.c0) << (2 * BYTE_W);
-  assign addend[1] = TOTAL_W'(quadratic) << (2 * BYTE_W);
-  assign addend[2] = TOTAL_W'(product_q5.linear_high) << BYTE_W;
-  assign addend[3] = TOTAL_W'(product_q5.linear_middle);
-  assign addend[4] = TOTAL_W'(product_q5.linear_low);
+  czn_vpu_adder #(
+      .WIDTH  (P2_W),
+      .SEGMENT(8)
+  ) u_quadratic_adder (
+      .augend(quadratic_first_sum),
+      .addend(quadratic_first_carry),
+      .sum   (quadratic_total)
+  );
 
-  // Two levels of 3:2 compression
-  assign first_sum = addend[0] ^ addend[1] ^ addend[2];
-  assign first_carry = ((addend[0] & addend[1]) | (addend[0] & addend[2]) |
-      (addend[1] & addend[2])) << 1;
-  assign second_sum = first_sum ^ first_carry ^ addend[3];
-  assign second_carry = ((first_sum & first_carry) | (first_sum & addend[3]) |
-      (first_carry & addend[3])) << 1;
+  assign quadratic = C2_W'(signed'(quadratic_total) >>> SQUARE_W);
+
+  assign c0_row = TOTAL_W'(product_q5.c0) << STEP_W;
+  assign linear_sum_row = TOTAL_W'(product_q5.linear_sum);
+  assign linear_carry_row = TOTAL_W'(product_q5.linear_carry);
+  assign linear_correction = product_q5.linear_negative ?
+      ~(TOTAL_W'(product_q5.step) << (C1_W - 1)) : '0;
+  assign quadratic_row = TOTAL_W'(quadratic) << STEP_W;
+
+  // Three levels of 3:2 compression, the first two beside the P2 adder
+  assign first_sum = c0_row ^ linear_sum_row ^ linear_carry_row;
+  assign first_carry = {
+    ((c0_row[TOTAL_W-2:0] & linear_sum_row[TOTAL_W-2:0]) |
+        (c0_row[TOTAL_W-2:0] & linear_carry_row[TOTAL_W-2:0]) |
+        (linear_sum_row[TOTAL_W-2:0] & linear_carry_row[TOTAL_W-2:0])),
+    product_q5.linear_negative
+  };
+  assign second_sum = first_sum ^ first_carry ^ linear_correction;
+  assign second_carry = {
+    ((first_sum[TOTAL_W-2:0] & first_carry[TOTAL_W-2:0]) |
+        (first_sum[TOTAL_W-2:0] & linear_correction[TOTAL_W-2:0]) |
+        (first_carry[TOTAL_W-2:0] & linear_correction[TOTAL_W-2:0])),
+    1'b0
+  };
 
   always_comb begin
-    rows_d.sum_row = second_sum ^ second_carry ^ addend[4];
-    rows_d.carry_row = ((second_sum & second_carry) | (second_sum & addend[4]) |
-        (second_carry & addend[4])) << 1;
+    rows_d.sum_row = second_sum ^ second_carry ^ quadratic_row;
+    rows_d.carry_row = {
+      ((second_sum[TOTAL_W-2:0] & second_carry[TOTAL_W-2:0]) |
+          (second_sum[TOTAL_W-2:0] & quadratic_row[TOTAL_W-2:0]) |
+          (second_carry[TOTAL_W-2:0] & quadratic_row[TOTAL_W-2:0])),
+      1'b0
+    };
     rows_d.scale = product_q5.scale;
     rows_d.sign = product_q5.sign;
     rows_d.special = product_q5.special;
@@ -393,10 +450,17 @@ module czn_vpu_func_lane
   logic [TOTAL_W-1:0] total;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign total = rows_q6.sum_row + rows_q6.carry_row;
+  czn_vpu_adder #(
+      .WIDTH  (TOTAL_W),
+      .SEGMENT(8)
+  ) u_total_adder (
+      .augend(rows_q6.sum_row),
+      .addend(rows_q6.carry_row),
+      .sum   (total)
+  );
 
   always_comb begin
-    sum_d.poly = total[2*BYTE_W+:POLY_W];
+    sum_d.poly = total[STEP_W+:POLY_W];
     sum_d.scale = rows_q6.scale;
     sum_d.sign = rows_q6.sign;
     sum_d.special = rows_q6.special;
