@@ -569,6 +569,77 @@ signs where the sign matters), the worst errors are:
 These figures were measured with a NumPy model of the steps above while the definition was
 drawn up. That model is not part of the repository, so no make target repeats them.
 
+Pipeline
+~~~~~~~~
+
+The function unit (``czn_vpu_func``) has eight pipes of ten stages. It captures the source
+register whole when it takes an instruction and feeds lanes 8k to 8k + 7 to the pipes in the
+k-th cycle after that, so it can take the next instruction four cycles later. The results of
+the first three groups wait in a gather register and are written with the fourth, 14 cycles
+after the instruction was taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - Classes and special results, leading zeros of a subnormal fraction
+   * - 2
+     - Normalization of a subnormal input, exp2 input shifted to units of 2^-31
+   * - 3
+     - Negation of a negative exp2 input, table address, T and k
+   * - 4
+     - Table lookup and S * S
+   * - 5
+     - C1 * T and C2 * Q, each left as a sum row and a carry row
+   * - 6
+     - P2 added out, then the whole sum reduced to two rows by 3:2 compressors
+   * - 7
+     - Carry-select addition, which gives Y
+   * - 8
+     - Leading one of Y, result exponent, subnormal shift amount
+   * - 9
+     - Shift to the final position, round and sticky bits
+   * - 10
+     - Rounding, packing, overflow and special values
+
+We keep the products in carry-save form and add them once with carry-select adders because
+synthesis built plain multiply and add operators of this width as ripple chains, which missed
+400 MHz. A signed coefficient is handled as its unsigned low bits less its sign bit times the
+top power of two, and that correction joins the rows.
+
+Unit bench
+~~~~~~~~~~
+
+The bench ``tb_vpu_func`` (``dv/vpu_func``) drives both units directly with the records of
+``dv/vpu_func/vectors.hex``, which ``dv/vpu_func/gen_vectors.py`` writes with expected results
+from the reference model. It plays special values, random inputs of every class with random
+gaps, reductions over counts from 0 to above 32 with NaN, infinite and cancelling lanes, four
+streams of 64 independent instructions taken as fast as the units allow, and a reset while both
+units are busy followed by one instruction each in the first cycle after it. The operand inputs
+carry random values whenever no instruction is offered. The checkers ``czn_vpu_func_chk`` and
+``czn_vpu_reduce_chk`` assert the handshake, the interval between instructions, the fixed
+latency and destination of every write, and that no reduction unit gets two ops in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - Result
+   * - ``make test-vpu_func`` (seeds 1, 2, 3)
+     - Passes, 13,931 to 13,997 checks per seed
+   * - Rate of 64 ``VEXP2``, ``VRCP`` or ``VRSQRT`` (printed by ``make test-vpu_func``)
+     - 8.000 results per cycle between the first and the last write (2,016 results over 252
+       cycles), each function
+   * - Rate of 64 reductions (printed by ``make test-vpu_func``)
+     - One every 8.0 cycles between the first and the last write (63 over 504 cycles)
+   * - Latency (printed by ``make test-vpu_func``)
+     - 14 cycles for a function, 48 for a reduction, from the cycle that takes the instruction
+       to the cycle of its write
+
 Faults
 ------
 
