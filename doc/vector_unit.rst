@@ -799,18 +799,70 @@ first cycle after a reset runs as it would after a long idle time.
 Verification
 ------------
 
-The unit bench ``tb_vpu`` (``dv/vpu``) connects the unit to a behavioural scratchpad that grants
-each port at random, at a rate set per case, and returns read data four cycles after each
-grant. It plays the cases in ``dv/tests/cases/vpu/vpu_small.hex``, which
-``dv/vpu/gen_vectors.py`` writes from an instruction-level model of this document
-(``dv/vpu/vpu_iss.py``). Programs are assembled by ``dv/vpu/asm.py``. Expected FP32 add, multiply
-and fused multiply-add results come from softfloatpy, and BF16 results and the transcendental
-steps from exact rational arithmetic (``dv/vpu/vpu_ref.py``). The generator also checks every
-transcendental result against NumPy float64 and stops if one is more than 2 ulp away. The bench
-compares every word that a case initializes or the model writes, reports any other word the
-unit writes, and checks each job's tag and status. The checker ``czn_vpu_chk`` asserts the
-handshakes, the shape and stability of scratchpad requests, the read response timing, the
-ordering of loads and stores, and the scoreboard.
+The vector unit has one reference model, ``dv/model/czn_model/vpu.py``, written from this
+document. It runs whole jobs on the scratchpad model of the top-level cases and also writes the
+expected results of the unit bench. The function unit's definition is modelled on NumPy arrays
+(``vpu_func.py``), so whole binades can be checked in seconds, and programs are assembled by
+``vpu_asm.py``. The model's own tests (``dv/model/tests/test_vpu.py``, run by ``make
+model-test``) hold it to independent references:
+
+* FP32 add, subtract, multiply and fused multiply-add bit for bit against softfloatpy, on
+  every pair and triple of 27 corner values, 36,000 random and near-tie pairs for each of add,
+  subtract and multiply, and 45,000 random and near-cancelling triples for the fused
+  multiply-add,
+* BF16 add, subtract, multiply and fused multiply-add (8,000 random sets each) against the
+  exact rational result rounded once, and min, max and the compares of both widths against
+  ml-dtypes and NumPy,
+* the examples of this document (encoding, BF16 rounding, BF16 compares, the table rows and the
+  three function examples with their intermediate values),
+* the function unit's bits against a second implementation of the integer steps in Python
+  integers and exact rationals, on about 6,000 inputs per function,
+* every function within 2 ulp of NumPy float64 over whole binades and every input class, as
+  listed below. The worst errors are printed at the end of ``make model-test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Function
+     - Inputs checked against NumPy float64
+     - Worst error
+   * - Reciprocal
+     - every fraction at E = 0 and at E = -126 (negative), every fraction at E = 127
+       (subnormal results), every seventh subnormal input, every exponent field of both signs
+     - 0.788 ulp
+   * - Reciprocal square root
+     - every fraction at E = 0 and E = 1, every fifth fraction at E = -126 and E = 127, every
+       seventh subnormal input, every exponent field
+     - 0.619 ulp
+   * - exp2
+     - every fraction in [1, 2), every third in [-1, -0.5), 2^21 points spread over [-151, 128),
+       2^20 over [-151, -125] (subnormal results), 2^18 over [120, 128), the neighbourhood of
+       the 1.0 rule at 2^-25, every exponent field of both signs
+     - 0.534 ulp
+
+The unit bench ``tb_vpu`` (``dv/vpu``) connects the unit to a behavioural scratchpad that
+grants each port at random, at a rate set per case, and returns read data four cycles after
+each grant. It plays ``dv/tests/cases/vpu/vpu_small.hex``, which ``dv/vpu/gen_vectors.py``
+writes from the model. The generator also compares every FP32 add, subtract, multiply and
+fused multiply-add lane of its cases with softfloatpy, and every function result with NumPy
+float64, and stops on a difference. The bench compares every word that a case initializes or
+the model writes, reports any other word the unit writes, and checks each job's tag and status.
+The checker ``czn_vpu_chk`` asserts the handshakes, the shape and stability of scratchpad
+requests, the read response timing, the ordering of loads and stores, and the scoreboard.
+
+The bench measures the rates of section Rate at the ports, because the register-file writes are
+not visible there. Each rate case runs a stream of 64 and then of 128 independent instructions
+(``VEXP2 v1, v0`` to ``VEXP2 v15, v0`` and round again, or alternating ``VRSUM`` and ``VRMAX``),
+each followed by stores that begin with the last destination, so that the first write request
+of the job follows the last result. Two figures are checked against the target:
+
+* ``<function>_64``: 32 x 64 results (or 64 reductions) over the cycles from the cycle the job
+  is taken to its first write request. This counts the latency of one instruction, the program
+  fetch and the store issue, so it is lower than the rate of section Rate,
+* ``<function>_sustained``: 32 x 64 results (or 64 reductions) over the difference in those
+  cycles between the 128-instruction and the 64-instruction job. The latency and the fixed
+  costs cancel, which gives the rate between first and last write that section Rate defines.
 
 .. list-table::
    :header-rows: 1
@@ -826,12 +878,21 @@ ordering of loads and stores, and the scoreboard.
      - 5,120 random operand sets per operation.
    * - ``bf16_*``
      - BF16 add, subtract, multiply and fused multiply-add on 64 lanes.
+   * - ``bf16_forms``
+     - The BF16 forms of min, max, the compares, select and both broadcasts on corner and
+       random pairs (equal values, opposite signs, NaNs), and the two-source ``VCVTBF``.
    * - ``minmax_compare_select``, ``convert``
      - Min, max, compares with NaN and signed zeros, select, broadcasts, both conversions.
    * - ``transcendental_*``
      - 1,280 inputs per function, special values and subnormal results included.
    * - ``reductions``
      - Sums and maxima with lane counts of 0, 1, 4, 5, 17, 32 and above, and a NaN lane.
+   * - ``rate_exp2``, ``rate_rcp``, ``rate_rsqrt``, ``rate_reductions``
+     - The rate measurements above, with the stored results checked too.
+   * - ``overlap_hazards``
+     - An add issued beside a ``VEXP2``, a dependent multiply and a dependent ``VEXP2`` right
+       behind it, a store of the register a ``VEXP2`` is still writing, a write of a function's
+       source in the next cycle, and reductions feeding functions.
    * - ``loops``
      - Nested loops with a shared end, zero-trip loops and scalar arithmetic.
    * - ``unaligned_tails``
@@ -839,12 +900,52 @@ ordering of loads and stores, and the scoreboard.
    * - ``store_then_load``, ``load_then_store``
      - Accesses to the same words while the port of the earlier access is granted rarely.
    * - ``fault_*``, ``program_load_invalid``
-     - Illegal instructions, loop rule violations, bad addresses, running off the program
-       memory, and every INVALID rule of a program load.
-   * - ``reset_mid_run``
-     - A reset 3, 40 and 150 cycles into a run, then a program load in the first cycle after it.
+     - Illegal instructions (``b`` set on ``VEXP2`` and ``VRSUM`` among them), loop rule
+       violations, bad addresses, running off the program memory, and every INVALID rule of a
+       program load.
+   * - ``fault_in_flight``
+     - An illegal instruction and an out-of-range load behind three functions and two
+       reductions in flight. A later job stores the registers they wrote.
+   * - ``reset_mid_run``, ``reset_in_flight``
+     - Resets 3 to 150 cycles into a run, with functions and reductions in flight, each
+       followed by a program load in the first cycle after the reset and a full run.
    * - ``softmax``
      - The softmax program above on rows of 32 and 20 values, also checked against NumPy.
+
+At the top level (``make test-top``) the cases ``vector_*`` of ``dv/tests/cases``, written by
+``dv/model/czn_model/cases_vector.py`` through ``dv/model/gen_cases.py``, move programs and data
+in with DMA LOAD descriptors, run VECTOR jobs ordered by semaphores and store the results with
+DMA STORE descriptors. The bench checks the DRAM image, the completion records and the
+registers the host reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Content
+   * - ``vector_fp32``
+     - A program load, then two runs with their own parameters, of add, subtract, multiply and
+       fused multiply-add on 1,280 operand sets: every pair of 28 corner values, cancelled
+       products and random values. Every lane is also checked against softfloatpy.
+   * - ``vector_functions``
+     - ``VEXP2``, ``VRCP`` and ``VRSQRT`` on 768 inputs each: zeros, subnormals, the normal
+       boundary, the largest value, infinities, NaNs, results that underflow and overflow, and
+       values across each domain.
+   * - ``vector_bf16``
+     - BF16 arithmetic and every new BF16 form on 768 lane pairs, the ties of the single
+       rounding, and the two-source ``VCVTBF``.
+   * - ``vector_reductions``
+     - ``VRSUM`` and ``VRMAX`` with counts of 0, 1, 5, 16 to 41 and wrapped counts, over NaN,
+       infinities, the largest value and signed zeros.
+   * - ``vector_faults``
+     - An illegal instruction and an out-of-range load each end their job with VPU_FAULT and
+       halt ring 0, while ring 1 finishes its DMA jobs. The host reads the error registers and
+       resumes, and the stores before each fault are checked.
+   * - ``vector_reset``
+     - A long program of functions and reductions on ring 0 while ring 1 loads and stores. The
+       run with ``reset_test`` resets the block in mid-traffic and replays the whole case from
+       the first cycle after the release.
 
 .. list-table:: Results
    :header-rows: 1
@@ -852,11 +953,19 @@ ordering of loads and stores, and the scoreboard.
    * - Target
      - Result
    * - ``make test-vpu`` (seeds 1, 2, 3)
-     - 27 cases, 18,191 checks per seed, all passing
-   * - ``make synth-vpu SYNTH_TOP=czn_vpu`` (400 MHz, slow corner)
-     - 423,373 cells, 76,054 flops, worst setup slack -251 ps, not met (see the known-issues list)
-   * - Worst transcendental error against NumPy float64 (printed by ``dv/vpu/gen_vectors.py``)
-     - exp2 0.86 ulp, reciprocal 0.50 ulp, reciprocal square root 0.77 ulp
+     - 35 cases, 20,194 checks per seed. Every case passes except the four rate checks that
+       count the latency, listed in the known-issues list.
+   * - Sustained rate of ``VEXP2``, ``VRCP`` and ``VRSQRT`` (``make test-vpu``)
+     - 8.000 results per cycle (2,048 results over 256 cycles) each, target met
+   * - Sustained rate of reductions (``make test-vpu``)
+     - 0.125 per cycle (64 over 512 cycles), target met
+   * - Rate from the job taken to its first write request, 64 instructions (``make test-vpu``)
+     - 7.585 results per cycle (270 cycles) for each function and 0.117 reductions per cycle
+       (545 cycles), below the target
+   * - ``make test-top``, cases ``vector_*``
+     - All six runs pass
+   * - Worst error against NumPy float64 (printed by ``make model-test``)
+     - exp2 0.534 ulp, reciprocal 0.788 ulp, reciprocal square root 0.619 ulp
 
 Ports
 -----
