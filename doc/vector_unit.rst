@@ -567,7 +567,9 @@ signs where the sign matters), the worst errors are:
      - 0.54 ulp
 
 These figures were measured with a NumPy model of the steps above while the definition was
-drawn up. That model is not part of the repository, so no make target repeats them.
+drawn up. That model is not part of the repository, so no make target repeats them. The
+reference model's tests (``make model-test``) sweep whole binades and a dense grid of the exp2
+domain with the reference model and fail on any result more than 2 ulp away.
 
 Pipeline
 ~~~~~~~~
