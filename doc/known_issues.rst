@@ -35,6 +35,16 @@ Failing tests and missed targets
      - -117.5 ps on the scalar ALU path from ``instr_q`` to ``sreg_q`` in ``czn_vpu_issue``,
        and -8.2 ps on the 50-bit increment in lane stage 6. Two rounds of changes took the
        unit from -251.2 ps to this figure.
+   * - ``make test-vpu``, rate checks ``exp2_64``, ``rcp_64``, ``rsqrt_64`` and
+       ``reductions_64``
+     - A stream of 64 independent functions reaches 7.557 results per cycle, and of 64
+       reductions 0.115 per cycle, against 8 and 0.125, when the rate is taken from the cycle
+       the job is taken to its first write request, so that the latency of one instruction
+       counts against it. The unit accepts a function every four cycles and a reduction every
+       eight, so no window that includes the latency can reach the target. The sustained rates
+       of the same streams (the difference of a 128- and a 64-instruction job) are 8.000 and
+       0.125 and meet the target, as the rate between first and last write of the vector unit
+       specification (section Rate) does. Which window the target applies to is to be settled.
    * - ``make formal-cmd_tags``
      - The proof that each job tag completes at most once is undecided after 300 s (64 tags
        from the package, so the harness cannot shrink them). Undecided counts as failed. Both
@@ -67,10 +77,14 @@ Features and checks not yet done
    * - Item
      - State
    * - Vector unit at the top level
-     - The vector unit is in the top and its own bench passes, but no top-level case runs a
-       VECTOR job yet, so the training step of use case 2 (a two-layer MLP with Adam) and the
-       top-level vector math of use case 4 have not run. Coverage, formal and the full mutant
-       set therefore do not yet run in CI.
+     - Six VECTOR cases (``vector_*``) run on the small build: FP32 and BF16 arithmetic, the
+       three functions over every input class, reductions, a fault on one ring while another
+       runs, and a reset during a VECTOR program. The training step of use case 2 runs as
+       ``mlp_step`` and ``mlp_step_large``. Not done: none of the six ``vector_*`` cases runs
+       on the large build, and the reset case does not check that the vector unit is busy
+       when the reset comes. Its program (a loop of 48 iterations, each a chain of dependent
+       functions and reductions) starts as the DMA traffic that triggers the reset begins, so
+       the reset lands in it by timing alone. Coverage, formal and the full mutant set still do not run in CI.
    * - Q-Channel at the top level
      - The doorbell race (review R3) and the pending completion (case C4) are tested in the
        ``pwr`` bench only. The top-level case format has no Q-Channel operation yet.
@@ -113,6 +127,10 @@ Weaknesses found by review and analysis
    * - Vector unit rate
      - BF16 instructions use the 32 lanes in two beats, so 64 BF16 lanes run at half rate, and
        exp2, reciprocal, reciprocal square root and reductions hold issue while they run.
+   * - Vector unit rate at the ports
+     - The unit bench times a job from the cycle it is taken to its first write request,
+       because the register-file writes are not visible at the unit's ports. The rate between
+       the first and the last write of a stream is measured only in the ``vpu_func`` bench.
    * - Top-level bench start state
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low

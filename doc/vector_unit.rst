@@ -962,8 +962,8 @@ registers the host reads.
    * - Sustained rate of reductions (``make test-vpu``)
      - 0.125 per cycle (64 over 512 cycles), target met
    * - Rate from the job taken to its first write request, 64 instructions (``make test-vpu``)
-     - 7.585 results per cycle (270 cycles) for each function and 0.117 reductions per cycle
-       (545 cycles), below the target
+     - 7.557 results per cycle (271 cycles) for each function and 0.115 reductions per cycle
+       (557 cycles), below the target
    * - ``make test-top``, cases ``vector_*``
      - All six runs pass
    * - Worst error against NumPy float64 (printed by ``make model-test``)
