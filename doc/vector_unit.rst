@@ -641,6 +641,10 @@ latency and destination of every write, and that no reduction unit gets two ops 
    * - Latency (printed by ``make test-vpu_func``)
      - 14 cycles for a function, 48 for a reduction, from the cycle that takes the instruction
        to the cycle of its write
+   * - ``make synth-vpu SYNTH_TOP=czn_vpu_func`` (400 MHz, slow corner, before layout)
+     - 88,211 cells, 8,307 flops, worst setup slack +210 ps, met
+   * - ``make synth-vpu SYNTH_TOP=czn_vpu_reduce`` (400 MHz, slow corner, before layout)
+     - 21,243 cells, 5,079 flops, worst setup slack +409 ps, met
 
 Faults
 ------
