@@ -337,9 +337,9 @@ x[0] is written to all 32 lanes of vd, which is what softmax and LayerNorm need 
 The reduction unit (``czn_vpu_reduce``) folds the tree onto five FP32 add and max units of its
 own, each fully pipelined. An op is selected in its slot, waits one cycle in the unit's operand
 register and then takes five stages (order by magnitude, alignment, addition, normalization,
-rounding), so its result is in the unit's output register six cycles after its slot. The unit captures the source register with the identity already filled
-in at issue, and every op then runs in a fixed slot counted from the cycle after issue
-(slot 0):
+rounding), so its result is in the unit's output register six cycles after its slot. The unit
+captures the source register with the identity already filled in at issue, and every op then
+runs in a fixed slot counted from the cycle after issue (slot 0):
 
 .. list-table::
    :header-rows: 1
@@ -375,8 +375,8 @@ of vd comes in slot 47, straight from the output register of the last unit, so i
 cycles after the cycle that takes the instruction. A new reduction is accepted every eighth
 cycle. The slots of the shared unit (31, 32 and 41) fall on different cycles modulo 8, so two
 reductions never meet in one unit (level 5 waits two cycles longer than its operands need for
-this reason), and the level 1 results are double buffered because level 2
-of one reduction still reads them when the next one writes.
+this reason). The level 1 results are double buffered because level 2 of one reduction still
+reads them when the next one writes.
 
 Transcendental functions
 ------------------------
@@ -451,7 +451,8 @@ minimax one.
      - reciprocal, interval i = A
      - 1 / (1 + (i + u) / 128)
    * - 128 to 383
-     - reciprocal square root, d = (A - 128) / 128, interval i = (A - 128) mod 128
+     - reciprocal square root, d = 0 in rows 128 to 255 and 1 in rows 256 to 383, interval
+       i = (A - 128) mod 128
      - 1 / sqrt(2^d * (1 + (i + u) / 128))
    * - 384 to 511
      - exp2, interval i = A - 384
