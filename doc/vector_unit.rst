@@ -825,7 +825,7 @@ model-test``) hold it to independent references:
 * the function unit's bits against a second implementation of the integer steps in Python
   integers and exact rationals, on about 6,000 inputs per function,
 * every function within 2 ulp of NumPy float64 over whole binades and every input class, as
-  listed below. The worst errors are printed at the end of ``make model-test``.
+  listed below. The worst errors are printed at the end of the log of ``make model-test``.
 
 .. list-table::
    :header-rows: 1
@@ -971,7 +971,7 @@ registers the host reads.
        (557 cycles), below the target
    * - ``make test-top``, cases ``vector_*``
      - All six runs pass
-   * - Worst error against NumPy float64 (printed by ``make model-test``)
+   * - Worst error against NumPy float64 (log of ``make model-test``)
      - exp2 0.534 ulp, reciprocal 0.788 ulp, reciprocal square root 0.619 ulp
 
 Ports

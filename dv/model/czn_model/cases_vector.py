@@ -86,12 +86,6 @@ def lane_bytes(lanes, width=4):
     return b"".join(lane.to_bytes(width, "little") for lane in lanes)
 
 
-def pad_lanes(lanes, per_vector=32, fill=0):
-    lanes = list(lanes)
-    lanes += [fill] * (-len(lanes) % per_vector)
-    return lanes
-
-
 def ulp_error(result, exact):
     """Distance of an FP32 result from a float64 value, in FP32 ulps at that value."""
     limit = 2.0 ** 128

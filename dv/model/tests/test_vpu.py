@@ -17,7 +17,7 @@ from czn_model.jobs import (
 )
 from czn_model.memory import BUILDS, Scratchpad
 
-from reference import fp32_fraction, round_fp32
+from reference import round_fp32
 
 PROGRAMS = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases", "vpu_programs")
 
@@ -96,19 +96,6 @@ def round_bf16(value):
     candidates = {int(guess) + d for d in (-1, 0, 1) if 0 <= int(guess) + d < 0x7F80}
     best = min(candidates, key=lambda c: (abs(bf16_fraction(c) - magnitude), c & 1))
     return sign | best
-
-
-def ulp_error(result, reference):
-    """Distance of an FP32 result from a float64 reference in FP32 ulps of the reference."""
-    if vpu.unpack(result)[0] == vpu.INF:
-        if abs(reference) >= 2.0 ** 128 and math.copysign(1, reference) == (-1 if result >> 31 else 1):
-            return 0.0
-        value = math.copysign(2.0 ** 128, -1 if result >> 31 else 1)
-    else:
-        value = f32_value(result)
-    magnitude = abs(reference)
-    exponent = -126 if magnitude == 0 else min(max(math.frexp(magnitude)[1] - 1, -126), 127)
-    return abs(value - reference) / 2.0 ** (exponent - 23)
 
 
 # Operand generators
