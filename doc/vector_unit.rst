@@ -824,6 +824,8 @@ model-test``) hold it to independent references:
   three function examples with their intermediate values),
 * the function unit's bits against a second implementation of the integer steps in Python
   integers and exact rationals, on about 6,000 inputs per function,
+* the committed bench cases against a fresh run of their generator, so that they follow the
+  model,
 * every function within 2 ulp of NumPy float64 over whole binades and every input class, as
   listed below. The worst errors are printed at the end of the log of ``make model-test``.
 
