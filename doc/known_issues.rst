@@ -80,14 +80,15 @@ Features and checks not yet done
      - Six VECTOR cases (``vector_*``) run on the small build: FP32 and BF16 arithmetic, the
        three functions over every input class, reductions, a fault on one ring while another
        runs, and a reset during a VECTOR program. The training step of use case 2 runs as
-       ``mlp_step`` and ``mlp_step_large``. Not done: none of the six ``vector_*`` cases runs on
-       the large build, and the reset case does not check that the vector unit is busy when the
-       reset comes. This follows from the timing instead. The program starts when the short run
-       before it completes, which also releases the DMA traffic that triggers the reset. It
-       issues in order, and each of its 48 iterations waits at least 73 cycles for a reduction,
-       a reciprocal and a multiply (48, 14 and 11 cycles of latency), so it runs for at least
-       3,500 cycles. The reset came 785 cycles after the start of the case. Coverage, formal and
-       the full mutant set still do not run in CI.
+       ``mlp_step`` and ``mlp_step_large``. On the large build, ``vector_large`` runs the
+       functions above the small build's element store and a fault at the end of the large one.
+       Not done: the other cases run on the small build only, and the reset case does not check
+       that the vector unit is busy when the reset comes. This follows from the timing instead.
+       The program starts when the short run before it completes, which also releases the DMA
+       traffic that triggers the reset. It issues in order, and each of its 48 iterations waits
+       at least 73 cycles for a reduction, a reciprocal and a multiply (48, 14 and 11 cycles of
+       latency), so it runs for at least 3,500 cycles. The reset came 785 cycles after the start
+       of the case. Coverage, formal and the full mutant set still do not run in CI.
    * - Q-Channel at the top level
      - The doorbell race (review R3) and the pending completion (case C4) are tested in the
        ``pwr`` bench only. The top-level case format has no Q-Channel operation yet.

@@ -87,7 +87,7 @@ Levels
    * - ``top_large``
      - Whole cases from the model (``dv/top_large/cases``)
      - Two-word write-back with partial masks, the 32 x 16 E2M1 tile, packed and unaligned
-       DMA on 512-bit beats.
+       DMA on 512-bit beats, VECTOR jobs above the small build's element store.
 
 Cover points
 ------------

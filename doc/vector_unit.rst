@@ -921,7 +921,7 @@ of the job follows the last result. Two figures are checked against the target:
    * - ``softmax``
      - The softmax program above on rows of 32 and 20 values, also checked against NumPy.
 
-At the top level (``make test-top``) the cases ``vector_*`` of ``dv/tests/cases``, written by
+At the top level the cases ``vector_*`` of ``dv/tests/cases``, written by
 ``dv/model/czn_model/cases_vector.py`` through ``dv/model/gen_cases.py``, move programs and data
 in with DMA LOAD descriptors, run VECTOR jobs ordered by semaphores and store the results with
 DMA STORE descriptors. The bench checks the DRAM image, the completion records and the
@@ -955,6 +955,10 @@ registers the host reads.
      - A long program of functions and reductions on ring 0 while ring 1 loads and stores. The
        run with ``reset_test`` resets the block in mid-traffic and replays the whole case from
        the first cycle after the release.
+   * - ``vector_large``
+     - On the large build (``make test-top_large``): the three functions on data above the
+       small build's element store, and a load whose 128 bytes leave the large element store,
+       which ends its job with VPU_FAULT.
 
 .. list-table:: Results
    :header-rows: 1
@@ -973,6 +977,8 @@ registers the host reads.
        (557 cycles), below the target
    * - ``make test-top``, cases ``vector_*``
      - All six runs pass
+   * - ``make test-top_large``, case ``vector_large``
+     - Passes
    * - Worst error against NumPy float64 (log of ``make model-test``)
      - exp2 0.534 ulp, reciprocal 0.788 ulp, reciprocal square root 0.619 ulp
 

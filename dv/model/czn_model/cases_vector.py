@@ -642,6 +642,53 @@ def vector_reset(rng):
     return case, {}
 
 
+LARGE_FAULT = """
+    SLI s8, 32
+    VLD v0, s0, s8, 0
+    VEXP2 v1, v0
+    VST v1, s5, s8, 0
+    SLI s9, 0xFFFA0
+    VLD v2, s9, s8, 0
+    END
+"""
+
+
+def vector_large(rng):
+    """The function stream on the large build, with its data above the small build's element
+    store, and a load whose 128 bytes leave the large element store."""
+    case = Case("vector_large", build="large", latency=30)
+    vectors = 8
+    size = VECTOR_BYTES * vectors
+    spm_in, spm_out = 0x80000, 0xC0000
+    inputs = {name: function_inputs(name, rng, vectors) for name in FUNCTIONS}
+    for k, name in enumerate(FUNCTIONS):
+        case.load(DRAM_IN + k * size, lane_bytes(inputs[name]))
+
+    rings = Rings()
+    load_program(case, rings, 0, STREAM_FUNCTIONS, signal=0)
+    load_program(case, rings, 0, LARGE_FAULT, signal=0, dram_addr=DRAM_PROGRAM + 0x1000,
+                 spm_addr=SPM_PROGRAM + 0x400, pm_addr=64)
+    rings.add(0, desc.OP_LOAD, move(DRAM_IN, spm_in, 3 * size), signals=[(1, 2)])
+    params = [spm_in, spm_in + size, spm_in + 2 * size, vectors, 32, spm_out, spm_out + size, spm_out + 2 * size]
+    run(rings, 0, params, waits=[(1, 1)], signals=[(2, 1)])
+    run(rings, 0, [spm_in, 0, 0, 0, 0, spm_out + 3 * size], pm_addr=64, waits=[(1, 1)])
+    rings.add(0, desc.OP_FENCE)
+    rings.add(0, desc.OP_STORE, move(DRAM_OUT, spm_out, 3 * size + VECTOR_BYTES), irq=True, waits=[(2, 1)])
+    rings.start(case)
+    case.irq("error")
+    case.poll(ring_reg(0, RING_STATUS), 0xFF01, 0x0101)
+    case.read(ring_reg(0, RING_ERROR))
+    case.write(REG_IRQ_STATUS, 0xF0)
+    case.write(ring_reg(0, RING_CTRL), 0x0102)
+    case.irq("done")
+    check_out(case, rings, sems=range(3))
+
+    checks = {}
+    for k, name in enumerate(FUNCTIONS):
+        checks.update(words_at(DRAM_OUT + k * size, [FUNCTIONS[name][0](x) for x in inputs[name]]))
+    return case, checks
+
+
 def builders():
     """(case name, builder) of the VECTOR cases."""
     return [
@@ -651,4 +698,5 @@ def builders():
         ("vector_reductions", vector_reductions),
         ("vector_faults", vector_faults),
         ("vector_reset", vector_reset),
+        ("vector_large", vector_large),
     ]
