@@ -128,9 +128,10 @@ Weaknesses found by review and analysis
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 423,000
        cells. None of these was optimized for area.
-   * - Vector unit rate
-     - BF16 instructions use the 32 lanes in two beats, so 64 BF16 lanes run at half rate, and
-       exp2, reciprocal, reciprocal square root and reductions hold issue while they run.
+   * - Vector unit scoreboard proof
+     - The pending-bit invariants of the vector unit (one write per register in flight, no
+       write without a pending bit, no two ports on one register) are concurrent assertions in
+       ``czn_vpu_chk`` and run in every simulation, but they have no formal proof yet.
    * - Vector unit rate at the ports
      - The unit bench times a job from the cycle it is taken to its first write request,
        because the register-file writes are not visible at the unit's ports. The rate between
