@@ -15,6 +15,17 @@ Failing tests and missed targets
 
    * - Test or target
      - Reason
+   * - ``make test-vpu``, rate checks ``exp2_64``, ``rcp_64``, ``rsqrt_64`` and
+       ``reductions_64``
+     - A stream of 64 independent functions reaches 7.557 results per cycle, and of 64
+       reductions 0.115 per cycle, against 8 and 0.125, when the rate is taken from the cycle
+       the job is taken to its first write request, so that the latency of one instruction
+       counts against it. The unit accepts a function every four cycles and a reduction every
+       eight, so no window that includes the latency can reach the target. The sustained rates
+       of the same streams (the difference of a 128- and a 64-instruction job) are 8.000 and
+       0.125 and meet the target, which the architecture states as a sustained rate. The
+       latency-inclusive checks were written before the design review showed that no such
+       window can reach the target, and they stay in as known failures.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
      - 84.93% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
        With loads alone (``make perf-spm-load``) the figure is 95.20%. The DMA ports rank ahead
@@ -86,9 +97,18 @@ Features and checks not yet done
    * - Item
      - State
    * - Vector unit at the top level
-     - The vector unit is in the top and its own bench passes, but no top-level case runs a
-       VECTOR job yet, so the training step of use case 2 (a two-layer MLP with Adam) and the
-       top-level vector math of use case 4 have not run.
+     - Six VECTOR cases (``vector_*``) run on the small build: FP32 and BF16 arithmetic, the
+       three functions over every input class, reductions, a fault on one ring while another
+       runs, and a reset during a VECTOR program. The training step of use case 2 runs as
+       ``mlp_step`` and ``mlp_step_large``. On the large build, ``vector_large`` runs the
+       functions above the small build's element store and a fault at the end of the large one.
+       Not done: the other cases run on the small build only, and the reset case does not check
+       that the vector unit is busy when the reset comes. This follows from the timing instead.
+       The program starts when the short run before it completes, which also releases the DMA
+       traffic that triggers the reset. It issues in order, and each of its 48 iterations waits
+       at least 73 cycles for a reduction, a reciprocal and a multiply (48, 14 and 11 cycles of
+       latency), so it runs for at least 3,500 cycles. The reset came 785 cycles after the start
+       of the case.
    * - Monitors for the new cover points
      - The test plan's points for a Q-Channel request during a GEMM, access and reset while
        stopped, and interleaved R beats have no monitor in ``dv/coverage`` yet. The runs that
@@ -128,9 +148,14 @@ Weaknesses found by review and analysis
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 423,000
        cells. None of these was optimized for area.
-   * - Vector unit rate
-     - BF16 instructions use the 32 lanes in two beats, so 64 BF16 lanes run at half rate, and
-       exp2, reciprocal, reciprocal square root and reductions hold issue while they run.
+   * - Vector unit scoreboard proof
+     - The pending-bit invariants of the vector unit (one write per register in flight, no
+       write without a pending bit, no two ports on one register) are concurrent assertions in
+       ``czn_vpu_chk`` and run in every simulation, but they have no formal proof yet.
+   * - Vector unit rate at the ports
+     - The unit bench times a job from the cycle it is taken to its first write request,
+       because the register-file writes are not visible at the unit's ports. The rate between
+       the first and the last write of a stream is measured only in the ``vpu_func`` bench.
    * - Top-level bench start state
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low

@@ -28,7 +28,9 @@ Levels
      - Every element code against ml-dtypes, block products of all 36 format pairs, FP32
        accumulation against exact rounding, the recursive-summation bound of GEMM outputs,
        quantization rules, DMA moves, job semantics under 25 event orders, the vector unit's
-       instruction set.
+       instruction set, FP32 lane operations against softfloatpy, BF16 operations against
+       exact rationals, exp2, reciprocal and reciprocal square root within 2 ulp of NumPy
+       float64 over whole binades.
    * - ``fifo``, ``skid``, ``ram``
      - Queue and memory models in the bench
      - Shared FIFO, register slice and RAM wrapper shapes, with backpressure and reset.
@@ -67,6 +69,12 @@ Levels
      - Quantized blocks from the model
      - Every format, FP32 and BF16, rows, columns and both, edge tiles, specials, throughput.
        Both builds.
+   * - ``vpu``
+     - Programs and results from the model
+     - Every instruction on corner and random operands, BF16 forms, functions over every
+       input class, reductions, loops, tail masks, load and store order under rare grants,
+       faults and resets with functions and reductions in flight, and the function and
+       reduction rates.
    * - ``pwr``
      - The bench's cycle model of the Q-Channel rules
      - Accept, deny, the doorbell race, a pending completion, reset while stopped.
@@ -78,11 +86,13 @@ Levels
      - GEMMs over every format pair, edge shapes, random job graphs across four rings,
        injected faults, a reset in mid-traffic, Q-Channel requests during a GEMM, against a
        doorbell and against a pending completion, register access and reset while stopped,
-       ring tails moved back, all with interleaved read data, on the small build.
+       ring tails moved back, VECTOR jobs (FP32 and BF16 arithmetic, functions, reductions,
+       faults, a reset in mid-program) and the training step, all with interleaved read data,
+       on the small build.
    * - ``top_large``
      - Whole cases from the model (``dv/top_large/cases``)
      - Two-word write-back with partial masks, the 32 x 16 E2M1 tile, packed and unaligned
-       DMA on 512-bit beats.
+       DMA on 512-bit beats, VECTOR jobs above the small build's element store.
 
 Cover points
 ------------
@@ -137,3 +147,70 @@ and branch coverage. Its first full run has not completed (see the known-issues 
      - ``spm``, ``make formal``
    * - Packed FP4 store at an odd nibble rejected (review R10)
      - ``dma``
+   * - FP32 add, multiply and fused multiply-add on subnormals, signed zeros, infinities, NaN,
+       overflow and underflow, bit-exact
+     - ``vpu`` cases ``fp32_*``, ``top`` case ``vector_fp32``
+   * - exp2, reciprocal and reciprocal square root on zeros, subnormals, the normal boundary,
+       the largest value, infinities, NaNs, underflowing and overflowing results
+     - ``vpu`` cases ``transcendental_*``, ``top`` case ``vector_functions``, ``model-test``
+   * - Every BF16 form, including min, max, compares, select, broadcasts and the two-source
+       conversion
+     - ``vpu`` cases ``bf16_*``, ``top`` case ``vector_bf16``
+   * - Reduction lane counts of 0, 1, 32 and above 32, with NaN and infinity lanes
+     - ``vpu`` case ``reductions``, ``top`` case ``vector_reductions``
+   * - An independent instruction issued beside a function in flight, a dependent one right
+       behind it, a store of the register it is still writing
+     - ``vpu`` case ``overlap_hazards``
+   * - A fault with functions and reductions in flight, and its ring halted while another
+       ring runs
+     - ``vpu`` case ``fault_in_flight``, ``top`` case ``vector_faults``
+   * - A reset with functions and reductions in flight, then a job in the first cycle after it
+     - ``vpu`` cases ``reset_in_flight`` and ``reset_mid_run``
+   * - A reset during a VECTOR job with DMA traffic, the case replayed from the first cycle
+       after it
+     - ``top`` case ``vector_reset`` (run with ``reset_test``)
+   * - Function and reduction streams at the target rate
+     - ``vpu`` cases ``rate_*``
+
+Training step
+-------------
+
+Use case 2 runs as one job graph: a training step of a two-layer MLP with a batch of 32, 64
+inputs, 64 hidden units and 32 outputs, in the cases ``mlp_step`` (``top``, small build) and
+``mlp_step_large`` (``top_large``). The generator is ``dv/model/czn_model/mlp.py``, and the vector
+programs are in ``dv/tests/cases/vpu_programs``.
+
+The step normalizes the input rows with LayerNorm (a fixed gain and shift, which are not
+trained), runs layer 1 with bias in MXFP8 (E4M3), GELU in its sigmoid form, layer 2 with bias,
+and softmax with the cross-entropy gradient (p - y) / 32. The data gradient of the hidden layer
+goes through W2 transposed, which the quantizer's column output of the FP32 master copy provides,
+because quantizing along the other axis is not the transpose of the row output. The weight
+gradients take the activations and the output gradients quantized along the batch axis, again
+from the column output. The vector unit also sums the bias gradients, and Adam updates W1, b1,
+W2 and b2 in FP32 with m and v from DRAM, the bias-corrected step size and epsilon coming as job
+parameters. The input LayerNorm needs no backward pass, because no gradient of the input is
+taken.
+
+Ring 0 loads, ring 1 holds the quantizer and GEMM jobs, ring 2 the vector jobs and ring 3 the
+stores. Tokens on three semaphores pass each result from ring to ring, and a FENCE ahead of each
+GEMM waits for the quantizer jobs before it. Every intermediate FP32 result, every quantized
+operand with its scales, the gradients and the updated weights, m and v are stored to DRAM and
+compared, together with the completion records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Expected values
+   * - ``mlp_step``, ``mlp_step_large``
+     - Whole DRAM image and records from the model, the same under 25 event orders. The small
+       build also runs the case with a reset in mid-traffic first, after which the programs
+       are loaded again.
+   * - ``model-test``, ``test_mlp.py``
+     - The model's step against NumPy float64 without quantization: every activation, gradient,
+       and update step (new minus old weight) of each parameter group within 2^-2 of the
+       reference in relative norm (twice the 2^-3 that one product of two E4M3 elements can
+       carry), the updated weights within 2^-9, LayerNorm within 2^-16, and the loss of the
+       batch lower after the step than before. Also GELU against float64 over a wide range and
+       Adam where v is zero.

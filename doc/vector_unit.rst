@@ -39,6 +39,11 @@ write a register before it reads it, because nothing defines them at the first j
 keeps neither the vector registers nor the program memory, so after a reset the program must
 be loaded again.
 
+The unit has no reset of its own. ``rst_n`` resets the whole subsystem, the command unit and
+the scratchpad included, so a job cut off by a reset is never reported and no scratchpad
+response is owed to the unit afterwards. The job port is not ready during the reset and in
+the cycle it is released.
+
 A job completes only after every instruction before its ``END`` (or before the faulting
 instruction) has finished, its results are written, and every store has been granted by the
 scratchpad.
@@ -175,40 +180,42 @@ instruction does not use are ignored.
      - va * vb + vc with one rounding.
    * - 0x24
      - ``VMIN vd, va, vb``
-     - 
+     - yes
      - Lane minimum.
    * - 0x25
      - ``VMAX vd, va, vb``
-     - 
+     - yes
      - Lane maximum.
    * - 0x26
      - ``VCMPLT vd, va, vb``
-     - 
-     - 0xFFFFFFFF where va < vb, else 0.
+     - yes
+     - All ones in a lane where va < vb, else 0.
    * - 0x27
      - ``VCMPLE vd, va, vb``
-     - 
-     - 0xFFFFFFFF where va <= vb, else 0.
+     - yes
+     - All ones in a lane where va <= vb, else 0.
    * - 0x28
      - ``VCMPEQ vd, va, vb``
-     - 
-     - 0xFFFFFFFF where va = vb, else 0.
+     - yes
+     - All ones in a lane where va = vb, else 0.
    * - 0x29
      - ``VSEL vd, va, vb, vc``
-     - 
-     - Bitwise (vc AND va) OR (NOT vc AND vb).
+     - yes
+     - Bitwise (vc AND va) OR (NOT vc AND vb). The ``b`` bit changes nothing.
    * - 0x2A
      - ``VBCS vd, sa``
-     - 
-     - Every FP32 lane = s[ra].
+     - yes
+     - Every FP32 lane = s[ra]. In BF16, every BF16 lane = bits [15:0] of s[ra].
    * - 0x2B
      - ``VBCI vd, imm``
-     - 
-     - Every FP32 lane = imm.
+     - yes
+     - Every FP32 lane = imm. In BF16, every BF16 lane = bits [15:0] of imm.
    * - 0x30
-     - ``VCVTBF vd, va``
-     - 
-     - BF16 lane i (i < 32) = FP32 lane i of va rounded to BF16. Bits [1023:512] are zero.
+     - ``VCVTBF vd, va, vb``
+     - yes
+     - With ``b`` = 0, BF16 lane i (i < 32) = FP32 lane i of va rounded to BF16, and bits
+       [1023:512] are zero. With ``b`` = 1, BF16 lane i = FP32 lane i of va and BF16 lane
+       32 + i = FP32 lane i of vb, both rounded.
    * - 0x31
      - ``VCVTF vd, va, imm``
      - 
@@ -235,9 +242,11 @@ instruction does not use are ignored.
      - Maximum of the lanes of va below s[rb], in every lane of vd.
 
 Unless ``b`` is set, vector instructions work on 32 FP32 lanes. With ``b`` set, ``VADD``,
-``VSUB``, ``VMUL`` and ``VFMA`` work on 64 BF16 lanes, and the lane count of ``VLD`` and
-``VST`` is in 16-bit lanes. A scalar register may be read and written by one instruction (for
-example ``SADDI s2, s2, -32``).
+``VSUB``, ``VMUL``, ``VFMA``, ``VMIN``, ``VMAX``, the compares and the broadcasts work on 64
+BF16 lanes, and the lane count of ``VLD`` and ``VST`` is in 16-bit lanes. ``VCVTBF`` reads vb
+only when ``b`` is set. ``VCVTF``, the transcendental functions and the reductions have no BF16
+form, so ``b`` set on them is illegal, as on every instruction without "yes" in the table. A scalar register may be read and written by one
+instruction (for example ``SADDI s2, s2, -32``).
 
 Example. ``VFMA v3, v1, v2, v0`` is op 0x23, rd 3, ra 1, rb 2, rc 0, so the instruction is
 ``0x0000_0000_0213_0023``.
@@ -299,11 +308,16 @@ FP32 first would give the tie itself and then 0x3FC0, so the single rounding mat
 
 ``VMIN`` and ``VMAX`` return 0x7FC00000 if either operand is NaN. Otherwise they order -0
 below +0, so ``VMIN(+0, -0)`` is -0 and ``VMAX(+0, -0)`` is +0. The compares are the quiet IEEE
-compares: any NaN operand gives false, and -0 equals +0. ``VSEL`` and the broadcasts move bits
-unchanged.
+compares: any NaN operand gives false, and -0 equals +0. True is 0xFFFFFFFF. ``VSEL`` and the
+broadcasts move bits unchanged. The BF16 forms follow the same rules on each BF16 lane, with
+0x7FC0 as the NaN result and 0xFFFF as true.
 
 ``VCVTBF`` rounds to nearest even as in the BF16 form above, and NaN gives 0x7FC0. ``VCVTF`` is
 exact except that a NaN gives 0x7FC00000.
+
+Example. ``VCMPLT.b`` of the BF16 lanes 0xBF80 (-1.0) and 0x8000 (-0) gives 0xFFFF, and of
+0x8000 and 0x0000 gives 0x0000, because -0 equals +0 in a compare. ``VMIN.b`` of the same pair
+of zeros gives 0x8000.
 
 Reductions
 ----------
@@ -320,19 +334,131 @@ Reductions
 Each op is an FP32 ``VADD`` or ``VMAX`` with the rules above, rounded at every step. The result
 x[0] is written to all 32 lanes of vd, which is what softmax and LayerNorm need next.
 
+The reduction unit (``czn_vpu_reduce``) folds the tree onto five FP32 add and max units of its
+own, each fully pipelined. An op is selected in its slot, waits one cycle in the unit's operand
+register and then takes five stages (order by magnitude, alignment, addition, normalization,
+rounding), so its result is in the unit's output register six cycles after its slot. The unit
+captures the source register with the identity already filled in at issue, and every op then
+runs in a fixed slot counted from the cycle after issue (slot 0):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 30 32
+
+   * - Level
+     - Units
+     - Slots
+     - Op in slot s
+   * - 1
+     - two
+     - 0 to 7
+     - i = 2s and 2s + 1
+   * - 2
+     - one
+     - 11 to 18
+     - i = s - 11
+   * - 3
+     - one
+     - 22 to 25
+     - i = s - 22
+   * - 4
+     - one, shared with level 5
+     - 31, 32
+     - i = s - 31
+   * - 5
+     - the same
+     - 41
+     - i = 0
+
+Each op reads operands that reached the level's buffer at least one cycle earlier. The write
+of vd comes in slot 47, straight from the output register of the last unit, so it lands 48
+cycles after the cycle that takes the instruction. A new reduction is accepted every eighth
+cycle. The slots of the shared unit (31, 32 and 41) fall on different cycles modulo 8, so two
+reductions never meet in one unit (level 5 waits two cycles longer than its operands need for
+this reason). The level 1 results are double buffered because level 2 of one reduction still
+reads them when the next one writes.
+
 Transcendental functions
 ------------------------
 
-``VEXP2``, ``VRCP`` and ``VRSQRT`` are defined by the exact sequence of operations below. Every
-step is a fused multiply-add with one rounding, written fma(a, b, c), or a scaled one,
-fma(a, b, c) * 2^k, which rounds the exact value (a * b + c) * 2^k once, so a result can become
-subnormal or overflow in the last step without a second rounding. Both follow the FP32 rules
-above. Every result is within 2 ulp of the exact function. Inputs and constants are FP32 bit
-patterns.
+``VEXP2``, ``VRCP`` and ``VRSQRT`` run in the function unit (``czn_vpu_func``). Each result is
+a quadratic in fixed point, taken from a table of 128 intervals, and is rounded once, to
+nearest even, to FP32 at its final position. A result can therefore be subnormal or overflow
+without a second rounding. Every result is within 2 ulp of the exact function.
+
 For a finite non-zero x, m and E are defined by ``|x| = m * 2^E`` with m in [1, 2), and f is
-the 23-bit fraction of m. A subnormal x is normalized first, so it is treated like any other
-value. In the seed tables, a seed s in [256, 511] stands for s * 2^-9, the FP32 value with
-exponent field 126 and fraction ``s[7:0]`` followed by fifteen zeros.
+the 23-bit fraction of m. A subnormal x is normalized first: with lz leading zeros in its
+23-bit fraction field, f is the field shifted left by lz + 1 (low bits zero) and E = -127 - lz.
+For example, 0x00400000 (2^-127) has lz = 0, f = 0 and E = -127.
+
+Evaluation
+~~~~~~~~~~
+
+Every function forms a table address A (a number from 0 to 511), a 24-bit integer T and a scale
+k. Row A of the table holds three integers: C0 (unsigned, 31 bits), C1 (signed, 25 bits) and
+C2 (signed, 17 bits). The quadratic is evaluated in integers, where ``>>`` is a shift to the
+right that rounds toward minus infinity (an arithmetic shift):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Value
+     - Definition
+     - Width
+   * - P1
+     - (C1 * T) >> 24
+     - signed, 25 bits
+   * - S
+     - T >> 8
+     - 16 bits
+   * - Q
+     - (S * S) >> 16
+     - 16 bits
+   * - P2
+     - (C2 * Q) >> 16
+     - signed, 17 bits
+   * - Y
+     - C0 + P1 + P2
+     - unsigned, 32 bits, always above 2^28
+
+The result is ``Y * 2^(k - 30)``, rounded once to FP32 with round to nearest, ties to even,
+subnormal results and overflow to infinity. Y, and hence the result, is positive. The rounding
+carry can move the result into the next binade (for example from just below 1.0 to 1.0).
+
+Table
+~~~~~
+
+The table is generated by ``rtl/vpu/gen_func_tables.py``, which writes
+``rtl/vpu/czn_vpu_func_table.sv``. Row A approximates a function F(u) for u in [0, 1), where u
+is T / 2^24. Its three node values are
+
+    v_j = floor(F(u_j) * 2^64) / 2^64, for u_0 = 1/16, u_1 = 1/2, u_2 = 15/16,
+
+and a0, a1, a2 are the coefficients of the unique quadratic a0 + a1 u + a2 u^2 through the
+three points (u_j, v_j), in exact rational arithmetic. The row holds Cj = floor(aj * 2^30 +
+1/2). The nodes sit close to the Chebyshev nodes of the interval, which keeps the fit near the
+minimax one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Rows
+     - Function
+     - F(u)
+   * - 0 to 127
+     - reciprocal, interval i = A
+     - 1 / (1 + (i + u) / 128)
+   * - 128 to 383
+     - reciprocal square root, d = 0 in rows 128 to 255 and 1 in rows 256 to 383, interval
+       i = (A - 128) mod 128
+     - 1 / sqrt(2^d * (1 + (i + u) / 128))
+   * - 384 to 511
+     - exp2, interval i = A - 384
+     - 2^((i + u) / 128)
+
+For example, row 64 is C0 = 715827880, C1 = -3728214, C2 = 19267.
 
 Reciprocal
 ~~~~~~~~~~
@@ -350,22 +476,13 @@ Reciprocal
    * - +inf, -inf
      - +0, -0
    * - Finite, non-zero (subnormals included)
-     - The steps below. Results past the FP32 range become infinity, tiny results subnormal
-       or zero.
+     - A = f[22:16], T = f[15:0] * 2^8, k = -E, with the sign of x. Results past the FP32 range
+       become infinity, tiny results subnormal.
 
-With a = m (sign +, exponent field 127, fraction f) and i = f[22:16], the seed is
-``R[i] = (floor(2^18 / (257 + 2i)) + 1) >> 1``, which is 1/m at the middle of interval i
-rounded to nine bits.
-
-1. y0 = R[i] * 2^-9
-2. e0 = fma(-a, y0, 1.0)
-3. y1 = fma(y0, e0, y0)
-4. e1 = fma(-a, y1, 1.0)
-5. r = fma(y1, e1, y1) * 2^-E
-6. The result is r with the sign of x.
-
-Example. For x = 3.0, a = 1.5, i = 64, R[64] = 340 and y0 = 0.6640625. Then e0 = 0.00390625,
-y1 = 0.666656494140625, and the result is 0x3EAAAAAB.
+Example. x = 0.1 (0x3DCCCCCD) has E = -4 and f = 0x4CCCCD, so A = 76 and T = 0xCCCD00. Row 76
+is C0 = 673720358, C1 = -3302507, C2 = 16071, which gives P1 = -2642016, S = 52429, Q = 41943,
+P2 = 10285 and Y = 671088627 (0x27FFFFF3). With k = 4 the result Y * 2^-26 rounds to 10.0
+(0x41200000).
 
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -383,25 +500,12 @@ Reciprocal square root
    * - +inf
      - +0
    * - Finite, positive (subnormals included)
-     - The steps below
+     - d = bit 0 of E (two's complement, so d = 1 for E = -3), A = 128 + 128 d + f[22:16],
+       T = f[15:0] * 2^8, k = -(E - d) / 2.
 
-Let d = E mod 2 (0 or 1). The reduced argument is a = m * 2^d (exponent field 127 + d, fraction
-f), so that x = a * 2^(E - d) with an even exponent. With j = f[22:17] and the table index
-i = 64d + j, the seed is
-
-* ``Q[i] = (isqrt(floor(2^27 / (129 + 2j))) + 1) >> 1`` for d = 0,
-* ``Q[i] = (isqrt(floor(2^26 / (129 + 2j))) + 1) >> 1`` for d = 1,
-
-where isqrt is the integer square root (rounded down). That is 1/sqrt(a) at the middle of the
-interval, rounded to nine bits.
-
-1. y0 = Q[i] * 2^-9
-2. t0 = fma(y0, y0, -0)
-3. h0 = fma(-a, t0, 1.0) * 2^-1
-4. y1 = fma(y0, h0, y0)
-5. t1 = fma(y1, y1, -0)
-6. h1 = fma(-a, t1, 1.0) * 2^-1
-7. The result is fma(y1, h1, y1) * 2^(-(E - d) / 2).
+Example. x = 10.0 (0x41200000) has E = 3 and f = 0x200000, so d = 1, A = 288, T = 0 and k =
+-1. Row 288 has C0 = 679093955, so Y = C0 (0x287A26C3), and Y * 2^-31 rounds to 0x3EA1E89B
+(0.31622776).
 
 Base-2 exponential
 ~~~~~~~~~~~~~~~~~~
@@ -418,42 +522,138 @@ Base-2 exponential
      - +0
    * - +inf, or any x of 128 or more
      - +inf
-   * - Other finite x (-0, +0 and subnormals included)
+   * - \|x\| below 2^-25 (zeros and subnormals included)
+     - 1.0 (0x3F800000)
+   * - Other finite x
      - The steps below. Results below the normal range come out subnormal or +0.
 
-The constant K = 0x4B400000 (1.5 * 2^23) rounds x to an integer.
+The input is split into n = floor(x) and g = x - n in [0, 1), both exact. The table uses the
+top 31 fraction bits of g, G = floor(g * 2^31), so A = 384 + G[30:24], T = G[23:0] and k = n.
+The bits of g below 2^-31 are dropped, which moves the result by less than 2^-31.4 of itself.
+In hardware x is turned into the two's complement integer floor(x * 2^31) (40 bits), and n and
+G are its upper and lower bits.
 
-1. t = fma(x, 1.0, K)
-2. n = t[22:0] - 2^22, a signed integer (the nearest integer to x, ties to even)
-3. u = fma(t, 1.0, -K), which is n as FP32
-4. g = fma(-u, 1.0, x), which is x - n, exact, in [-0.5, 0.5]
-5. p = C0, then p = fma(p, g, Ck) for k = 1 to 5
-6. The result is fma(p, g, 1.0) * 2^n.
+Inputs with |x| below 2^-25 return 1.0 because that is the correctly rounded result.
+2^x < 1 + 2^-24 for 0 < x < 1.44 * 2^-24, and 2^x > 1 - 2^-25 for -1.44 * 2^-25 < x < 0. Every
+other input in range has its lowest set bit at 2^-48 or above, so n and g are exact.
 
-.. list-table:: Polynomial coefficients
+Example. x = -1.3 (0xBFA66666, exactly -1.2999999523) gives n = -2 and g = 0.7000000477, so G
+= 0x59999A00, A = 473 and T = 0x999A00. Row 473 is C0 = 1738640489, C1 = 9415082, C2 = 25562,
+which gives P1 = 5649106, Q = 23593, P2 = 9202 and Y = 1744298797 (0x67F7E32D). With k = -2
+the result rounds to 0x3ECFEFC6 (0.40612620).
+
+Accuracy
+~~~~~~~~
+
+The fit and the truncations stay below 0.3 ulp, so the final rounding keeps every result well
+inside 2 ulp. Measured against NumPy float64 over every input of the binades listed (both
+signs where the sign matters), the worst errors are:
+
+.. list-table::
    :header-rows: 1
+   :widths: 30 45 25
 
-   * - C0
-     - C1
-     - C2
-     - C3
-     - C4
-     - C5
-   * - 0x3920FDDE
-     - 0x3AAF9F2A
-     - 0x3C1D96A6
-     - 0x3D635774
-     - 0x3E75FDEE
-     - 0x3F317218
+   * - Function
+     - Inputs
+     - Worst error
+   * - Reciprocal
+     - every fraction at E = 0, E = -126, E = 126, E = 127 and every subnormal input
+     - 0.79 ulp
+   * - Reciprocal square root
+     - every fraction at E = 0, 1, -126, -125, 127 and every subnormal input
+     - 0.62 ulp
+   * - exp2
+     - every input in [-151, 128) with \|x\| of 2^-25 or more, and every positive input from
+       2^-40 up
+     - 0.54 ulp
 
-The polynomial is a fit of 2^g on [-0.5, 0.5] with a relative error of 2^-25.9 before rounding.
+These figures were measured with a NumPy model of the steps above while the definition was
+drawn up. That model is not part of the repository, so no make target repeats them. The
+reference model's tests (``make model-test``) sweep whole binades and a dense grid of the exp2
+domain with the reference model and fail on any result more than 2 ulp away.
+
+Pipeline
+~~~~~~~~
+
+The function unit (``czn_vpu_func``) has eight pipes of ten stages. It captures the source
+register whole when it takes an instruction and feeds lanes 8k to 8k + 7 to the pipes in the
+k-th cycle after that, so it can take the next instruction four cycles later. The results of
+the first three groups wait in a gather register and are written with the fourth, 14 cycles
+after the instruction was taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - Classes and special results, leading zeros of a subnormal fraction
+   * - 2
+     - Normalization of a subnormal input, exp2 input shifted to units of 2^-31
+   * - 3
+     - Negation of a negative exp2 input, table address, T and k
+   * - 4
+     - Table lookup and S * S
+   * - 5
+     - C1 * T and C2 * Q, each left as a sum row and a carry row
+   * - 6
+     - P2 added out, then the whole sum reduced to two rows by 3:2 compressors
+   * - 7
+     - Carry-select addition, which gives Y
+   * - 8
+     - Leading one of Y, result exponent, subnormal shift amount
+   * - 9
+     - Shift to the final position, round and sticky bits
+   * - 10
+     - Rounding, packing, overflow and special values
+
+We keep the products in carry-save form and add them once with carry-select adders because
+synthesis built plain multiply and add operators of this width as ripple chains, which missed
+400 MHz. A signed coefficient is handled as its unsigned low bits less its sign bit times the
+top power of two, and that correction joins the rows.
+
+Unit bench
+~~~~~~~~~~
+
+The bench ``tb_vpu_func`` (``dv/vpu_func``) drives both units directly with the records of
+``dv/vpu_func/vectors.hex``, which ``dv/vpu_func/gen_vectors.py`` writes with expected results
+from the reference model. It plays special values, random inputs of every class with random
+gaps, reductions over counts from 0 to above 32 with NaN, infinite and cancelling lanes, four
+streams of 64 independent instructions taken as fast as the units allow, and a reset while both
+units are busy followed by one instruction each in the first cycle after it. The operand inputs
+carry random values whenever no instruction is offered. The checkers ``czn_vpu_func_chk`` and
+``czn_vpu_reduce_chk`` assert the handshake, the interval between instructions, the fixed
+latency and destination of every write, and that no reduction unit gets two ops in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - Result
+   * - ``make test-vpu_func`` (seeds 1, 2, 3)
+     - Passes, 13,931 to 13,997 checks per seed
+   * - Rate of 64 ``VEXP2``, ``VRCP`` or ``VRSQRT`` (printed by ``make test-vpu_func``)
+     - 8.000 results per cycle between the first and the last write (2,016 results over 252
+       cycles), each function
+   * - Rate of 64 reductions (printed by ``make test-vpu_func``)
+     - One every 8.0 cycles between the first and the last write (63 over 504 cycles)
+   * - Latency (printed by ``make test-vpu_func``)
+     - 14 cycles for a function, 48 for a reduction, from the cycle that takes the instruction
+       to the cycle of its write
+   * - ``make synth-vpu SYNTH_TOP=czn_vpu_func`` (400 MHz, slow corner, before layout)
+     - 88,211 cells, 8,307 flops, worst setup slack +210 ps, met
+   * - ``make synth-vpu SYNTH_TOP=czn_vpu_reduce`` (400 MHz, slow corner, before layout)
+     - 21,243 cells, 5,079 flops, worst setup slack +409 ps, met
 
 Faults
 ------
 
 A fault ends the job with VPU_FAULT. The faulting instruction has no effect (no register write,
 no access, no address increment), no later instruction is issued, and every earlier instruction
-completes. A fault is raised by:
+completes and writes its result, functions and reductions still in flight included. A fault
+is raised by:
 
 * an illegal instruction: an opcode not in the table, ``b`` set on an instruction without a
   BF16 form, or a ``LOOP`` that breaks the loop rules,
@@ -507,54 +707,171 @@ Microarchitecture
 The front end reads the program memory, one 256-bit word of four instructions in a 256 x 256
 macro, one cycle ahead of issue. It keeps the loop registers (start, end and remaining count
 for each of the two levels) beside the program counter, so a loop's back edge costs no cycle.
-Scalar instructions and ``LOOP`` complete at issue, so a scalar result is ready for the next
-instruction.
+``LOOP`` completes at issue.
 
-Vector arithmetic goes through one pipeline of 32 lanes. Each lane is a fused multiply-add of
-nine stages with a selectable rounding precision (24 bits for FP32, 8 for BF16) and an exponent
-offset for the scaled steps. The stages are unpacking, the partial products reduced to two rows
-beside the addend alignment, the product sum, a 103-bit carry-select addition, the magnitude in
-two steps, the leading-zero count, normalization and rounding. Add is fma(a, 1.0, b) and
-multiply is fma(a, b, -0), which give the same bits as the separate operations. Min, max, compares, select, broadcasts and BF16 to
-FP32 conversion are computed in the first stage and ride along, so every result is written at
-a fixed distance behind its issue and one write port suffices. An instruction that depends on
-a lane result issues eleven cycles after its producer. A BF16 instruction uses the lanes twice,
-for lanes 0 to 31 and then 32 to 63.
+Scalar results are computed in a scalar stage one cycle behind issue, which writes the scalar
+register. This covers the scalar instructions and the address increment of ``VLD`` and
+``VST``. An instruction that reads a scalar register written by the instruction just before it
+waits one cycle, so ``VLD v0, s0, s2, 128`` followed by ``VLD v1, s0, s2, 128`` issues in
+three cycles rather than two. We chose the wait over a bypass because the bypass would put the
+scalar adder back in front of the address check.
 
-Transcendental functions and reductions hold issue while a sequencer prepares each lane (a
-cycle to normalize the input, a cycle for the seed lookup and special cases) and then sends
-their steps through the lanes one after the other, with the intermediate values in lane-local
-temporaries. A step takes eleven cycles, so ``VEXP2`` (nine steps) holds issue for 102 cycles,
-``VRSQRT`` and the reductions (six) for 69 and ``VRCP`` (four) for 47.
+Issue hands every vector instruction to one of four units, each of which writes the register
+file through a port of its own.
 
-The window of the multiply-add holds the whole exact sum only when a positively scaled step has
-a normal addend. The steps above scale positively only with the addend 1.0 or y1, and the
-checker asserts this.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Unit
+     - Instructions
+     - Write
+   * - Lanes
+     - Arithmetic, min, max, compares, select, broadcasts, conversions
+     - 10 cycles after issue, every cycle
+   * - Load queue
+     - ``VLD``
+     - Four cycles after the last grant of the load
+   * - Function unit
+     - ``VEXP2``, ``VRCP``, ``VRSQRT``
+     - All 32 results in one write, a fixed latency after issue
+   * - Reduction unit
+     - ``VRSUM``, ``VRMAX``
+     - The broadcast result in one write, a fixed latency after issue
+
+Every unit reads its source registers at issue (a store too) and keeps what it needs, so a
+later instruction may overwrite a source at once. A pending bit per vector register is set at
+issue for the destination and cleared when the write lands. An instruction issues only when
+none of the registers it reads or writes has a pending write and its unit can take it. The
+bit clears on the clock edge that writes the register, so a reader issues in the next cycle.
+At most one write per register is therefore in flight, and two ports never write one register
+in the same cycle. The lanes take an instruction every cycle, the function unit every fourth cycle and
+the reduction unit every eighth. A load waits while a store awaits its grant or the load queue
+is full, and a store likewise.
+
+Example. ``VEXP2 v3, v2`` followed by ``VADD v4, v0, v1`` issues in consecutive cycles,
+because the add touches none of v2 and v3. A following ``VST v3, s1, s2, 128`` waits for the
+write of v3, and a ``VEXP2 v5, v4`` waits both for v4 and for the function unit, which is still
+taking the lanes of the first ``VEXP2``.
+
+The lanes are 32 fused multiply-adds of nine stages: unpacking, the partial products reduced to
+two rows beside the addend alignment, the product sum, a 103-bit carry-select addition, the
+magnitude in two steps, the leading-zero count, normalization and rounding. Add is
+fma(a, 1.0, b) and multiply is fma(a, b, -0), which give the same bits as the separate
+operations. Min, max, compares, select, broadcasts and both conversions are computed in the
+first stage and ride along, so every lane result is written ten cycles after its issue, and a
+dependent instruction issues eleven cycles after its producer.
+
+In BF16 each lane computes two independent operations, one for BF16 lane 2i (bits
+[32i+15:32i]) and one for lane 2i+1 (bits [32i+31:32i+16]). The multiplier array takes the two
+8-bit significands of each operand in its lowest and highest byte and drops the partial
+products that would cross between them, so it forms both products, apart, in one pass. The
+upper product goes through the FP32 window and is rounded at eight bits. The lower one has a
+window of 38 bits, a leading-zero count, a normalization and a rounding of its own. Each half
+rounds its exact result once, so a BF16 instruction issues in one cycle and writes 64 results.
+
+The function unit runs ``VEXP2``, ``VRCP`` and ``VRSQRT`` in eight pipes, eight lanes per cycle
+over four cycles, and gathers the 32 results for one write (see Transcendental functions). The
+reduction unit replaces the lanes at or past the count by the identity and runs the five-level
+tree on dedicated FP32 adders and maximum units, folded so that a new reduction can start every
+eight cycles. Both units take the source and, for a reduction, the count at issue.
 
 The memory side has a load queue and a store queue of two entries each. A load becomes one
 scratchpad request when its address is a multiple of 128, and two (with word enables) when it
 is not, because a vector request must be aligned to its four words. Read data returns four
 cycles after each grant, and a delay line of tags beside it says where it goes. The data is
 written straight into the register file through its own write port, so nothing is ever
-refused. A store reads its register at issue and waits in the store queue for its grants, and
-a request whose byte mask is empty is not sent. A program load reads one scratchpad word per
-request and writes it into the program memory when it returns.
+refused. A store waits in the store queue for its grants, and a request whose byte mask is
+empty is not sent. A program load reads one scratchpad word per request and writes it into the
+program memory when it returns.
+
+``END`` or a fault stops issue. The job completes once the scalar stage, the lanes, the
+function unit, the reduction unit and the load and store queues are empty, so every
+instruction issued before it, a function or reduction still in flight included, has written
+its result. The address of ``VLD`` and ``VST`` is checked at issue, so a faulting access never
+lets a later instruction issue.
+
+Rate
+----
+
+A stream of independent ``VEXP2``, ``VRCP`` or ``VRSQRT`` on FP32 vectors must sustain at
+least 8 results per cycle, and a stream of independent reductions at least one reduction every
+8 cycles. The rate is taken between the first and the last write of a stream of 64
+instructions, 32 x 63 results (or 63 reductions) over the cycles between the two writes, so
+that the latency of one instruction is not counted against it. The latency, from issue to the
+cycle of the write, is stated on its own. A reset clears
+the pending bits and every valid bit of the lanes and of both units, so a job offered in the
+first cycle after a reset runs as it would after a long idle time.
 
 Verification
 ------------
 
-The unit bench ``tb_vpu`` (``dv/vpu``) connects the unit to a behavioural scratchpad that grants
-each port at random, at a rate set per case, and returns read data four cycles after each
-grant. It plays the cases in ``dv/tests/cases/vpu/vpu_small.hex``, which
-``dv/vpu/gen_vectors.py`` writes from an instruction-level model of this document
-(``dv/vpu/vpu_iss.py``). Programs are assembled by ``dv/vpu/asm.py``. Expected FP32 add, multiply
-and fused multiply-add results come from softfloatpy, and BF16 results and the transcendental
-steps from exact rational arithmetic (``dv/vpu/vpu_ref.py``). The generator also checks every
-transcendental result against NumPy float64 and stops if one is more than 2 ulp away. The bench
-compares every word that a case initializes or the model writes, reports any other word the
-unit writes, and checks each job's tag and status. The checker ``czn_vpu_chk`` asserts the
-handshakes, the shape and stability of scratchpad requests, the read response timing, the
-ordering of loads and stores, and the scoreboard.
+The vector unit has one reference model, ``dv/model/czn_model/vpu.py``, written from this
+document. It runs whole jobs on the scratchpad model of the top-level cases and also writes the
+expected results of the unit bench. The function unit's definition is modelled on NumPy arrays
+(``vpu_func.py``), so whole binades can be checked in seconds, and programs are assembled by
+``vpu_asm.py``. The model's own tests (``dv/model/tests/test_vpu.py``, run by ``make
+model-test``) hold it to independent references:
+
+* FP32 add, subtract, multiply and fused multiply-add bit for bit against softfloatpy, on
+  every pair and triple of 27 corner values, 36,000 random and near-tie pairs for each of add,
+  subtract and multiply, and 45,000 random and near-cancelling triples for the fused
+  multiply-add,
+* BF16 add, subtract, multiply and fused multiply-add (8,000 random sets each) against the
+  exact rational result rounded once, and min, max and the compares of both widths against
+  ml-dtypes and NumPy,
+* the examples of this document (encoding, BF16 rounding, BF16 compares, the table rows and the
+  three function examples with their intermediate values),
+* the function unit's bits against a second implementation of the integer steps in Python
+  integers and exact rationals, on about 6,000 inputs per function,
+* the committed bench cases against a fresh run of their generator, so that they follow the
+  model,
+* every function within 2 ulp of NumPy float64 over whole binades and every input class, as
+  listed below. The worst errors are printed at the end of the log of ``make model-test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Function
+     - Inputs checked against NumPy float64
+     - Worst error
+   * - Reciprocal
+     - every fraction at E = 0 and at E = -126 (negative), every fraction at E = 127
+       (subnormal results), every seventh subnormal input, every exponent field of both signs
+     - 0.788 ulp
+   * - Reciprocal square root
+     - every fraction at E = 0 and E = 1, every fifth fraction at E = -126 and E = 127, every
+       seventh subnormal input, every exponent field
+     - 0.619 ulp
+   * - exp2
+     - every fraction in [1, 2), every third in [-1, -0.5), 2^21 points spread over [-151, 128),
+       2^20 over [-151, -125] (subnormal results), 2^18 over [120, 128), the neighbourhood of
+       the 1.0 rule at 2^-25, every exponent field of both signs
+     - 0.534 ulp
+
+The unit bench ``tb_vpu`` (``dv/vpu``) connects the unit to a behavioural scratchpad that
+grants each port at random, at a rate set per case, and returns read data four cycles after
+each grant. It plays ``dv/tests/cases/vpu/vpu_small.hex``, which ``dv/vpu/gen_vectors.py``
+writes from the model. The generator also compares every FP32 add, subtract, multiply and
+fused multiply-add lane of its cases with softfloatpy, and every function result with NumPy
+float64, and stops on a difference. The bench compares every word that a case initializes or
+the model writes, reports any other word the unit writes, and checks each job's tag and status.
+The checker ``czn_vpu_chk`` asserts the handshakes, the shape and stability of scratchpad
+requests, the read response timing, the ordering of loads and stores, and the scoreboard.
+
+The bench measures the rates of section Rate at the ports, because the register-file writes are
+not visible there. Each rate case runs a stream of 64 and then of 128 independent instructions
+(``VEXP2 v1, v0`` to ``VEXP2 v15, v0`` and round again, or alternating ``VRSUM`` and ``VRMAX``),
+each followed by stores that begin with the last destination, so that the first write request
+of the job follows the last result. Two figures are checked against the target:
+
+* ``<function>_64``: 32 x 64 results (or 64 reductions) over the cycles from the cycle the job
+  is taken to its first write request. This counts the latency of one instruction, the program
+  fetch and the store issue, so it is lower than the rate of section Rate,
+* ``<function>_sustained``: 32 x 64 results (or 64 reductions) over the difference in those
+  cycles between the 128-instruction and the 64-instruction job. The latency and the fixed
+  costs cancel, which gives the rate between first and last write that section Rate defines.
 
 .. list-table::
    :header-rows: 1
@@ -570,12 +887,21 @@ ordering of loads and stores, and the scoreboard.
      - 5,120 random operand sets per operation.
    * - ``bf16_*``
      - BF16 add, subtract, multiply and fused multiply-add on 64 lanes.
+   * - ``bf16_forms``
+     - The BF16 forms of min, max, the compares, select and both broadcasts on corner and
+       random pairs (equal values, opposite signs, NaNs), and the two-source ``VCVTBF``.
    * - ``minmax_compare_select``, ``convert``
      - Min, max, compares with NaN and signed zeros, select, broadcasts, both conversions.
    * - ``transcendental_*``
      - 1,280 inputs per function, special values and subnormal results included.
    * - ``reductions``
      - Sums and maxima with lane counts of 0, 1, 4, 5, 17, 32 and above, and a NaN lane.
+   * - ``rate_exp2``, ``rate_rcp``, ``rate_rsqrt``, ``rate_reductions``
+     - The rate measurements above, with the stored results checked too.
+   * - ``overlap_hazards``
+     - An add issued beside a ``VEXP2``, a dependent multiply and a dependent ``VEXP2`` right
+       behind it, a store of the register a ``VEXP2`` is still writing, a write of a function's
+       source in the next cycle, and reductions feeding functions.
    * - ``loops``
      - Nested loops with a shared end, zero-trip loops and scalar arithmetic.
    * - ``unaligned_tails``
@@ -583,12 +909,56 @@ ordering of loads and stores, and the scoreboard.
    * - ``store_then_load``, ``load_then_store``
      - Accesses to the same words while the port of the earlier access is granted rarely.
    * - ``fault_*``, ``program_load_invalid``
-     - Illegal instructions, loop rule violations, bad addresses, running off the program
-       memory, and every INVALID rule of a program load.
-   * - ``reset_mid_run``
-     - A reset 3, 40 and 150 cycles into a run, then a program load in the first cycle after it.
+     - Illegal instructions (``b`` set on ``VEXP2`` and ``VRSUM`` among them), loop rule
+       violations, bad addresses, running off the program memory, and every INVALID rule of a
+       program load.
+   * - ``fault_in_flight``
+     - An illegal instruction and an out-of-range load behind three functions and two
+       reductions in flight. A later job stores the registers they wrote.
+   * - ``reset_mid_run``, ``reset_in_flight``
+     - Resets 3 to 150 cycles into a run, with functions and reductions in flight, each
+       followed by a program load in the first cycle after the reset and a full run.
    * - ``softmax``
      - The softmax program above on rows of 32 and 20 values, also checked against NumPy.
+
+At the top level the cases ``vector_*`` of ``dv/tests/cases``, written by
+``dv/model/czn_model/cases_vector.py`` through ``dv/model/gen_cases.py``, move programs and data
+in with DMA LOAD descriptors, run VECTOR jobs ordered by semaphores and store the results with
+DMA STORE descriptors. The bench checks the DRAM image, the completion records and the
+registers the host reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Content
+   * - ``vector_fp32``
+     - A program load, then two runs with their own parameters, of add, subtract, multiply and
+       fused multiply-add on 1,280 operand sets: every pair of 28 corner values, cancelled
+       products and random values. Every lane is also checked against softfloatpy.
+   * - ``vector_functions``
+     - ``VEXP2``, ``VRCP`` and ``VRSQRT`` on 768 inputs each: zeros, subnormals, the normal
+       boundary, the largest value, infinities, NaNs, results that underflow and overflow, and
+       values across each domain.
+   * - ``vector_bf16``
+     - BF16 arithmetic and every new BF16 form on 768 lane pairs, the ties of the single
+       rounding, and the two-source ``VCVTBF``.
+   * - ``vector_reductions``
+     - ``VRSUM`` and ``VRMAX`` with counts of 0, 1, 5, 16 to 41 and wrapped counts, over NaN,
+       infinities, the largest value and signed zeros.
+   * - ``vector_faults``
+     - An illegal instruction and an out-of-range load each end their job with VPU_FAULT and
+       halt ring 0, while ring 1 finishes its DMA jobs. The host reads the error registers and
+       resumes, and the stores before each fault are checked.
+   * - ``vector_reset``
+     - A long program of functions and reductions on ring 0 while ring 1 loads and stores. The
+       run with ``reset_test`` resets the block in mid-traffic and replays the whole case from
+       the first cycle after the release.
+   * - ``vector_large``
+     - On the large build (``make test-top_large``): the three functions on data above the
+       small build's element store, and a load whose 128 bytes leave the large element store,
+       which ends its job with VPU_FAULT.
 
 .. list-table:: Results
    :header-rows: 1
@@ -596,11 +966,21 @@ ordering of loads and stores, and the scoreboard.
    * - Target
      - Result
    * - ``make test-vpu`` (seeds 1, 2, 3)
-     - 27 cases, 18,191 checks per seed, all passing
-   * - ``make synth-vpu SYNTH_TOP=czn_vpu`` (400 MHz, slow corner)
-     - 423,373 cells, 76,054 flops, worst setup slack -251 ps, not met (see the known-issues list)
-   * - Worst transcendental error against NumPy float64 (printed by ``dv/vpu/gen_vectors.py``)
-     - exp2 0.86 ulp, reciprocal 0.50 ulp, reciprocal square root 0.77 ulp
+     - 35 cases, 20,194 checks per seed. Every case passes except the four rate checks that
+       count the latency, listed in the known-issues list.
+   * - Sustained rate of ``VEXP2``, ``VRCP`` and ``VRSQRT`` (``make test-vpu``)
+     - 8.000 results per cycle (2,048 results over 256 cycles) each, target met
+   * - Sustained rate of reductions (``make test-vpu``)
+     - 0.125 per cycle (64 over 512 cycles), target met
+   * - Rate from the job taken to its first write request, 64 instructions (``make test-vpu``)
+     - 7.557 results per cycle (271 cycles) for each function and 0.115 reductions per cycle
+       (557 cycles), below the target
+   * - ``make test-top``, cases ``vector_*``
+     - All six runs pass
+   * - ``make test-top_large``, case ``vector_large``
+     - Passes
+   * - Worst error against NumPy float64 (log of ``make model-test``)
+     - exp2 0.534 ulp, reciprocal 0.788 ulp, reciprocal square root 0.619 ulp
 
 Ports
 -----
@@ -664,3 +1044,46 @@ element store for the range check.
      - out
      - 1
      - High from the accepted job until its completion has been taken.
+
+Inside the unit, issue reaches the function unit (``czn_vpu_func``) and the reduction unit
+(``czn_vpu_reduce``) through the signals below, named here for the function unit. The
+reduction unit has the same set with ``reduce`` in place of ``func``, and one more input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 20 42
+
+   * - Signal
+     - Dir
+     - Type
+     - Description
+   * - ``issue_func_valid``, ``func_issue_ready``
+     - in, out
+     - 1 each
+     - Issue handshake. Ready is high when the unit can take an instruction in this cycle,
+       and issue raises valid only then.
+   * - ``issue_func_op``
+     - in
+     - ``func_op_e``
+     - ``FUNC_EXP2``, ``FUNC_RCP`` or ``FUNC_RSQRT`` (``reduce_op_e``: ``REDUCE_SUM``,
+       ``REDUCE_MAX``).
+   * - ``issue_func_rd``
+     - in
+     - ``reg_idx_t``
+     - Destination register.
+   * - ``issue_func_data``
+     - in
+     - ``lanes_t``
+     - The source register, read at issue and captured at the handshake.
+   * - ``issue_reduce_count``
+     - in
+     - 32
+     - Reduction unit only: the lane count n, read at issue.
+   * - ``func_write_valid``, ``func_write_rd``, ``func_write_data``
+     - out
+     - 1, ``reg_idx_t``, ``lanes_t``
+     - One register-file write of the whole result, never refused.
+   * - ``func_busy``
+     - out
+     - 1
+     - An instruction is in flight.

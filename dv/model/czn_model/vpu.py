@@ -1,8 +1,10 @@
 """Instruction-level model of the vector unit."""
 
 from dataclasses import dataclass
-from math import isqrt
 
+import numpy as np
+
+from . import vpu_func
 from .memory import BUILDS
 
 STATUS_OK = 0x00
@@ -62,7 +64,10 @@ MNEMONICS = {
     OP_VSEL: "VSEL", OP_VBCS: "VBCS", OP_VBCI: "VBCI", OP_VCVTBF: "VCVTBF", OP_VCVTF: "VCVTF",
     OP_VEXP2: "VEXP2", OP_VRCP: "VRCP", OP_VRSQRT: "VRSQRT", OP_VRSUM: "VRSUM", OP_VRMAX: "VRMAX",
 }
-BF16_FORMS = {OP_VLD, OP_VST, OP_VADD, OP_VSUB, OP_VMUL, OP_VFMA}
+BF16_FORMS = {
+    OP_VLD, OP_VST, OP_VADD, OP_VSUB, OP_VMUL, OP_VFMA, OP_VMIN, OP_VMAX, OP_VCMPLT, OP_VCMPLE,
+    OP_VCMPEQ, OP_VSEL, OP_VBCS, OP_VBCI, OP_VCVTBF,
+}
 
 # FP32 constants
 FP32_ONE = 0x3F800000
@@ -74,10 +79,6 @@ BF16_QNAN = 0x7FC0
 BF16_ONE = 0x3F80
 BF16_NEG_ZERO = 0x8000
 
-EXP2_SHIFTER = 0x4B400000
-EXP2_COEFFS = (0x3920FDDE, 0x3AAF9F2A, 0x3C1D96A6, 0x3D635774, 0x3E75FDEE, 0x3F317218)
-EXP2_LOW = -151
-EXP2_HIGH = 128
 
 
 @dataclass(frozen=True)
@@ -212,8 +213,8 @@ def mul(a, b, fmt=FP32):
     return fma(a, b, FP32_NEG_ZERO if fmt is FP32 else BF16_NEG_ZERO, fmt)
 
 
-def is_nan(bits):
-    return unpack(bits)[0] == NAN
+def is_nan(bits, fmt=FP32):
+    return unpack(bits, fmt)[0] == NAN
 
 
 def _order_key(bits):
@@ -221,16 +222,18 @@ def _order_key(bits):
     return -(bits & 0x7FFFFFFF) - 1 if bits >> 31 else bits
 
 
-def vmin(a, b):
-    if is_nan(a) or is_nan(b):
-        return FP32_QNAN
-    return a if _order_key(a) <= _order_key(b) else b
+def vmin(a, b, fmt=FP32):
+    if is_nan(a, fmt) or is_nan(b, fmt):
+        return fmt.qnan
+    shift = 32 - fmt.width
+    return a if _order_key(a << shift) <= _order_key(b << shift) else b
 
 
-def vmax(a, b):
-    if is_nan(a) or is_nan(b):
-        return FP32_QNAN
-    return a if _order_key(a) >= _order_key(b) else b
+def vmax(a, b, fmt=FP32):
+    if is_nan(a, fmt) or is_nan(b, fmt):
+        return fmt.qnan
+    shift = 32 - fmt.width
+    return a if _order_key(a << shift) >= _order_key(b << shift) else b
 
 
 def _compare_key(bits):
@@ -239,16 +242,19 @@ def _compare_key(bits):
     return -magnitude if bits >> 31 else magnitude
 
 
-def less(a, b):
-    return not (is_nan(a) or is_nan(b)) and _compare_key(a) < _compare_key(b)
+def less(a, b, fmt=FP32):
+    shift = 32 - fmt.width
+    return not (is_nan(a, fmt) or is_nan(b, fmt)) and _compare_key(a << shift) < _compare_key(b << shift)
 
 
-def less_equal(a, b):
-    return not (is_nan(a) or is_nan(b)) and _compare_key(a) <= _compare_key(b)
+def less_equal(a, b, fmt=FP32):
+    shift = 32 - fmt.width
+    return not (is_nan(a, fmt) or is_nan(b, fmt)) and _compare_key(a << shift) <= _compare_key(b << shift)
 
 
-def equal(a, b):
-    return not (is_nan(a) or is_nan(b)) and _compare_key(a) == _compare_key(b)
+def equal(a, b, fmt=FP32):
+    shift = 32 - fmt.width
+    return not (is_nan(a, fmt) or is_nan(b, fmt)) and _compare_key(a << shift) == _compare_key(b << shift)
 
 
 def to_bf16(bits):
@@ -266,90 +272,21 @@ def from_bf16(bits):
     return (bits & 0xFFFF) << 16
 
 
-# Transcendental functions
-
-def _normalize(bits):
-    """(E, f) with |x| = (1 + f * 2^-23) * 2^E for a finite non-zero FP32 value."""
-    _, _, magnitude, exponent = unpack(bits)
-    length = magnitude.bit_length()
-    return exponent + length - 1, (magnitude << (24 - length)) & 0x7FFFFF
-
-
-def _seed_bits(seed):
-    return (126 << 23) | ((seed & 0xFF) << 15)
-
-
-RCP_SEEDS = tuple(((1 << 18) // (257 + 2 * i) + 1) >> 1 for i in range(128))
-RSQRT_SEEDS = tuple(
-    (isqrt((1 << (27 - d)) // (129 + 2 * j)) + 1) >> 1 for d in (0, 1) for j in range(64)
-)
-
+# Transcendental functions, evaluated on arrays by the function unit's model
 
 def rcp(x):
-    kind, sign, _, _ = unpack(x)
-    sign_bits = x & FP32_NEG_ZERO
-    if kind == NAN:
-        return FP32_QNAN
-    if kind == ZERO:
-        return sign_bits | FP32_POS_INF
-    if kind == INF:
-        return sign_bits
-
-    exponent, fraction = _normalize(x)
-    a = (127 << 23) | fraction
-    minus_a = negate(a)
-    y0 = _seed_bits(RCP_SEEDS[fraction >> 16])
-    e0 = fma(minus_a, y0, FP32_ONE)
-    y1 = fma(y0, e0, y0)
-    e1 = fma(minus_a, y1, FP32_ONE)
-    return sign_bits | fma(y1, e1, y1, scale=-exponent)
+    return int(vpu_func.rcp_array(np.array([x]))[0])
 
 
 def rsqrt(x):
-    kind, sign, _, _ = unpack(x)
-    if kind == NAN or (sign and kind != ZERO):
-        return FP32_QNAN
-    if kind == ZERO:
-        return (x & FP32_NEG_ZERO) | FP32_POS_INF
-    if kind == INF:
-        return 0
-
-    exponent, fraction = _normalize(x)
-    odd = exponent % 2
-    a = ((127 + odd) << 23) | fraction
-    minus_a = negate(a)
-    y0 = _seed_bits(RSQRT_SEEDS[64 * odd + (fraction >> 17)])
-    t0 = fma(y0, y0, FP32_NEG_ZERO)
-    h0 = fma(minus_a, t0, FP32_ONE, scale=-1)
-    y1 = fma(y0, h0, y0)
-    t1 = fma(y1, y1, FP32_NEG_ZERO)
-    h1 = fma(minus_a, t1, FP32_ONE, scale=-1)
-    return fma(y1, h1, y1, scale=-(exponent - odd) // 2)
+    return int(vpu_func.rsqrt_array(np.array([x]))[0])
 
 
 def exp2(x):
-    kind, sign, magnitude, exponent = unpack(x)
-    if kind == NAN:
-        return FP32_QNAN
-    if kind == INF:
-        return 0 if sign else FP32_POS_INF
+    return int(vpu_func.exp2_array(np.array([x]))[0])
 
-    # Range limits
-    if kind == FINITE:
-        scaled = magnitude << max(exponent, 0)
-        if sign and scaled > -EXP2_LOW << max(-exponent, 0):
-            return 0
-        if not sign and scaled >= EXP2_HIGH << max(-exponent, 0):
-            return FP32_POS_INF
 
-    t = fma(x, FP32_ONE, EXP2_SHIFTER)
-    n = (t & 0x7FFFFF) - (1 << 22)
-    u = fma(t, FP32_ONE, negate(EXP2_SHIFTER))
-    g = fma(negate(u), FP32_ONE, x)
-    p = EXP2_COEFFS[0]
-    for coeff in EXP2_COEFFS[1:]:
-        p = fma(p, g, coeff)
-    return fma(p, g, FP32_ONE, scale=n)
+FUNCTION_ARRAYS = {OP_VEXP2: vpu_func.exp2_array, OP_VRCP: vpu_func.rcp_array, OP_VRSQRT: vpu_func.rsqrt_array}
 
 
 # Reductions
@@ -423,6 +360,11 @@ class Vpu:
         self.vdefined = [False] * VREGS
         self.sregs = [0] * SREGS
         self.step_limit = step_limit
+
+    def reset(self):
+        """A reset keeps neither the program memory nor the vector registers."""
+        self.program = [None] * PM_DEPTH
+        self.vdefined = [False] * VREGS
 
     # Jobs
 
@@ -569,25 +511,40 @@ class Vpu:
         va, vb, vc = v[instr.ra], v[instr.rb], v[instr.rc]
         sources = {
             OP_VBCS: (), OP_VBCI: (),
-            OP_VCVTBF: (instr.ra,), OP_VCVTF: (instr.ra,), OP_VEXP2: (instr.ra,), OP_VRCP: (instr.ra,),
+            OP_VCVTBF: (instr.ra, instr.rb) if instr.bf16 else (instr.ra,),
+            OP_VCVTF: (instr.ra,), OP_VEXP2: (instr.ra,), OP_VRCP: (instr.ra,),
             OP_VRSQRT: (instr.ra,), OP_VRSUM: (instr.ra,), OP_VRMAX: (instr.ra,),
             OP_VFMA: (instr.ra, instr.rb, instr.rc), OP_VSEL: (instr.ra, instr.rb, instr.rc),
         }.get(op, (instr.ra, instr.rb))
         defined = all(self.vdefined[r] for r in sources)
 
-        if instr.bf16:
+        if op == OP_VSEL:
+            result = [(c & a) | (~c & b & MASK32) for a, b, c in zip(va, vb, vc)]
+        elif op == OP_VCVTBF:
+            upper = [to_bf16(lane) for lane in vb] if instr.bf16 else [0] * LANES
+            result = join_bf16([to_bf16(lane) for lane in va] + upper)
+        elif instr.bf16 and op in (OP_VBCS, OP_VBCI):
+            half = (self.sregs[instr.ra] if op == OP_VBCS else instr.imm) & 0xFFFF
+            result = [half | (half << 16)] * LANES
+        elif instr.bf16:
             a, b, c = split_bf16(va), split_bf16(vb), split_bf16(vc)
+            true = 0xFFFF
             lanes = {
                 OP_VADD: lambda i: add(a[i], b[i], BF16),
                 OP_VSUB: lambda i: sub(a[i], b[i], BF16),
                 OP_VMUL: lambda i: mul(a[i], b[i], BF16),
                 OP_VFMA: lambda i: fma(a[i], b[i], c[i], BF16),
+                OP_VMIN: lambda i: vmin(a[i], b[i], BF16),
+                OP_VMAX: lambda i: vmax(a[i], b[i], BF16),
+                OP_VCMPLT: lambda i: true if less(a[i], b[i], BF16) else 0,
+                OP_VCMPLE: lambda i: true if less_equal(a[i], b[i], BF16) else 0,
+                OP_VCMPEQ: lambda i: true if equal(a[i], b[i], BF16) else 0,
             }[op]
             result = join_bf16([lanes(i) for i in range(BF16_LANES)])
         elif op in (OP_VRSUM, OP_VRMAX):
             result = [reduce_lanes(va, self.sregs[instr.rb], op)] * LANES
-        elif op == OP_VCVTBF:
-            result = join_bf16([to_bf16(lane) for lane in va] + [0] * LANES)
+        elif op in FUNCTION_ARRAYS:
+            result = [int(x) for x in FUNCTION_ARRAYS[op](np.array(va, dtype=np.uint32))]
         elif op == OP_VCVTF:
             halves = split_bf16(va)
             base = LANES * (instr.imm & 1)
@@ -596,8 +553,6 @@ class Vpu:
             result = [self.sregs[instr.ra]] * LANES
         elif op == OP_VBCI:
             result = [instr.imm] * LANES
-        elif op == OP_VSEL:
-            result = [(c & a) | (~c & b & MASK32) for a, b, c in zip(va, vb, vc)]
         else:
             function = {
                 OP_VADD: add, OP_VSUB: sub, OP_VMUL: mul,
@@ -605,7 +560,6 @@ class Vpu:
                 OP_VCMPLT: lambda a, b: MASK32 if less(a, b) else 0,
                 OP_VCMPLE: lambda a, b: MASK32 if less_equal(a, b) else 0,
                 OP_VCMPEQ: lambda a, b: MASK32 if equal(a, b) else 0,
-                OP_VEXP2: exp2, OP_VRCP: rcp, OP_VRSQRT: rsqrt,
             }[op]
             arity = len(sources)
             result = [function(*operands[:arity]) for operands in zip(va, vb, vc)]
