@@ -32,9 +32,13 @@ Failing tests and missed targets
        control per grid row would remove it but changes the grid latency. One engine alone
        (``make synth-dpe SYNTH_TOP=czn_dpe_engine``) misses by 10.8 ps on the same input.
    * - Synthesis at 400 MHz, ``make synth-vpu``
-     - -117.5 ps on the scalar ALU path from ``instr_q`` to ``sreg_q`` in ``czn_vpu_issue``,
-       and -8.2 ps on the 50-bit increment in lane stage 6. Two rounds of changes took the
-       unit from -251.2 ps to this figure.
+     - -60.6 ps on the path from the ``ra`` field of the issue register through the scalar
+       register read and the zero test of a ``LOOP`` count to the loop registers of
+       ``czn_vpu_issue``. The five worst endpoints are all loop registers, and the total
+       negative slack is -386 ps. The scalar adder is out of issue and the stage-6 increment
+       is a carry-select adder now. Of two runs of the redesigned unit, the first stopped at -242.0 ps in an
+       earlier version of the function unit, and the second gave this figure. Reading the
+       count a cycle ahead of issue would remove the path but needs its own hazard check.
    * - ``make test-vpu``, rate checks ``exp2_64``, ``rcp_64``, ``rsqrt_64`` and
        ``reductions_64``
      - A stream of 64 independent functions reaches 7.557 results per cycle, and of 64
@@ -126,8 +130,8 @@ Weaknesses found by review and analysis
        throughput of transposed jobs has not been measured.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
-       staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 423,000
-       cells. None of these was optimized for area.
+       staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 597,000
+       cells (``make synth-vpu``). None of these was optimized for area.
    * - Vector unit scoreboard proof
      - The pending-bit invariants of the vector unit (one write per register in flight, no
        write without a pending bit, no two ports on one register) are concurrent assertions in

@@ -799,7 +799,16 @@ least 8 results per cycle, and a stream of independent reductions at least one r
 8 cycles. The rate is taken between the first and the last write of a stream of 64
 instructions, 32 x 63 results (or 63 reductions) over the cycles between the two writes, so
 that the latency of one instruction is not counted against it. The latency, from issue to the
-cycle of the write, is stated on its own. A reset clears
+cycle of the write, is stated on its own.
+
+.. list-table:: Synthesis
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
+     - 596,920 cells, 96,025 flops, worst setup slack -60.6 ps on the loop registers in issue,
+       not met (see the known-issues list) A reset clears
 the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.
 
