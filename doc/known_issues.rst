@@ -38,29 +38,27 @@ Failing tests and missed targets
        control per grid row would remove it but changes the grid latency. One engine alone
        (``make synth-dpe SYNTH_TOP=czn_dpe_engine``) misses by 10.8 ps on the same input.
    * - Synthesis at 400 MHz, ``make synth-vpu``
-     - -117.5 ps on the scalar ALU path from ``instr_q`` to ``sreg_q`` in ``czn_vpu_issue``,
-       and -8.2 ps on the 50-bit increment in lane stage 6. Two rounds of changes took the
-       unit from -251.2 ps to this figure.
-   * - Energy (use case 6), ``make power``
-     - Idle power is 7.49% of busy MXFP8 power against a target of at most 5% (10.91 mW
-       against 145.68 mW, synthesized netlist of the small build, typical corner). MXFP4
-       energy per MAC is 57.84% of MXFP8's and meets its target. The idle power is 6.0 mW of
-       clock pins of the about 16,000 flops of the command unit and the power controller,
-       which run on the free-running clock, and 4.8 mW of SRAM macro leakage. One
-       measurement was made. The second attempt, clock gates on the command unit's
-       descriptor slots and queue storage driven by their existing write enables, was not
-       made for lack of time.
-   * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -161.6 ps worst setup slack and -7,059.9 ps total at 400 MHz. The failing paths lie
-       inside units: qnt -161.6 ps, acc -152.7 ps, vpu -142.8 ps, dpe -140.9 ps and cmd
-       -68.0 ps (semaphore host-delta path, which meets timing in the unit run). No change to
-       the cmd path was tried yet for lack of time. The grid broadcast, dpe to acc and acc to
-       spm boundaries meet timing. The cmd-to-engine and spm-to-client boundaries were not
-       timed, because the run was killed when memory ran out.
-   * - Whole-build synthesis, ``make synth-czn_npu_large``
-     - Not completed. The run was killed by the kernel when the shared 24 GiB machine ran out
-       of memory, after 35 minutes at 10.9 GB and still in the mapping step. The small build
-       peaked at 9.6 GB, and the large one holds more than twice its cells.
+     - -60.6 ps on the path from the ``ra`` field of the issue register through the scalar
+       register read and the zero test of a ``LOOP`` count to the loop registers of
+       ``czn_vpu_issue``. The five worst endpoints are all loop registers, and the total
+       negative slack is -386 ps. The scalar adder is out of issue and the stage-6 increment
+       is a carry-select adder now. Of two runs of the redesigned unit, the first stopped at -242.0 ps in an
+       earlier version of the function unit, and the second gave this figure. Reading the
+       count a cycle ahead of issue would remove the path but needs its own hazard check.
+   * - ``make test-vpu``, rate checks ``exp2_64``, ``rcp_64``, ``rsqrt_64`` and
+       ``reductions_64``
+     - A stream of 64 independent functions reaches 7.557 results per cycle, and of 64
+       reductions 0.115 per cycle, against 8 and 0.125, when the rate is taken from the cycle
+       the job is taken to its first write request, so that the latency of one instruction
+       counts against it. The unit accepts a function every four cycles and a reduction every
+       eight, so no window that includes the latency can reach the target. The sustained rates
+       of the same streams (the difference of a 128- and a 64-instruction job) are 8.000 and
+       0.125 and meet the target, as the rate between first and last write of the vector unit
+       specification (section Rate) does. Which window the target applies to is to be settled.
+   * - ``make formal-cmd_tags``
+     - The proof that each job tag completes at most once is undecided after 300 s (64 tags
+       from the package, so the harness cannot shrink them). Undecided counts as failed. Both
+       properties run as SVA in every simulation.
    * - ``make formal-dma_bursts_bmc``
      - Not decided, so ``make formal`` fails. Burst balance is checked to 25 steps for reads
        and 28 for writes, because a load job with a read burst first finishes in step 24 and a
@@ -146,8 +144,8 @@ Weaknesses found by review and analysis
        checks five. The interface text should name the synchronized release.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
-       staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 423,000
-       cells. None of these was optimized for area.
+       staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 597,000
+       cells (``make synth-vpu``). None of these was optimized for area.
    * - Vector unit scoreboard proof
      - The pending-bit invariants of the vector unit (one write per register in flight, no
        write without a pending bit, no two ports on one register) are concurrent assertions in
