@@ -2,7 +2,7 @@
 module tb_dpe;
   import czn_pkg::*;
 
-  localparam int unsigned LATENCY = 3;
+  localparam int unsigned LATENCY = 4;
   localparam int unsigned VECTOR_GRID = 4;
   localparam int unsigned SMALL_GRID = build_grid(CZN_BUILD_SMALL);
   localparam int unsigned LARGE_GRID = build_grid(CZN_BUILD_LARGE);

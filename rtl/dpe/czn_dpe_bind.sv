@@ -1,20 +1,34 @@
-// Checker binds for the dot-product engines
+// Checker binds for the dot-product grid and its engines
 `ifndef SYNTHESIS
 bind czn_dpe_engine czn_dpe_engine_chk #(
-    .LATENCY(DPE_LATENCY),
-    .SLICE_W(SLICE_W)
+    .LATENCY(czn_dpe_pkg::ENGINE_LATENCY),
+    .SLICE_W(czn_dpe_pkg::SLICE_W)
 ) u_engine_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .opf_dpe_ctrl  (opf_dpe_ctrl),
-    .dpe_acc_result(dpe_acc_result),
-    .dpe_busy      (dpe_busy),
-    .tree_valid    (valid_s1),
-    .tree_slices   (ctrl_s1.slices),
-    .tree_sum      (tree_sum),
-    .tree_carry    (tree_carry),
-    .final_valid   (valid_s2),
-    .final_slices  (ctrl_s2.slices),
-    .final_total   (total)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .row_engine_ctrl_d(row_engine_ctrl_d),
+    .dpe_acc_result   (dpe_acc_result),
+    .dpe_busy         (dpe_busy),
+    .tree_valid       (valid_s1),
+    .tree_slices      (ctrl_s1.slices),
+    .tree_sum         (tree_sum),
+    .tree_carry       (tree_carry),
+    .final_valid      (valid_s2),
+    .final_slices     (ctrl_s2.slices),
+    .final_total      (total)
+);
+
+bind czn_dpe_grid czn_dpe_grid_chk #(
+    .GRID(GRID)
+) u_grid_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .opf_dpe_ctrl     (opf_dpe_ctrl),
+    .row_engine_ctrl_d(row_engine_ctrl_d),
+    .row_engine_a_d   (row_engine_a_d),
+    .col_engine_b_d   (col_engine_b_d),
+    .engine_ctrl_d    (engine_ctrl_d),
+    .engine_a_d       (engine_a_d),
+    .engine_b_d       (engine_b_d)
 );
 `endif

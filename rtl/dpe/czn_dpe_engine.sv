@@ -1,32 +1,27 @@
-// One dot-product engine. Each cycle it takes an A block and a B block, multiplies the 32
-// element pairs exactly, shifts every product to its fixed-point place relative to the
-// least significant bit of the format pair and sums them in a carry-save tree. In the E2M1
-// dual mode a second pipe sums the upper A block, and in MXINT8 pairs the block is split
-// over four phases that we accumulate before emitting the sum.
-module czn_dpe_engine (
+// One dot-product engine. Each cycle it takes the decoded lanes of an A block and a B block
+// from its row and column registers, multiplies the 32 lane pairs exactly, shifts every
+// product to its fixed-point place relative to the least significant bit of the format pair
+// and sums them in a carry-save tree. In the E2M1 dual mode a second pipe sums the upper A
+// block, and in MXINT8 pairs the block is split over four phases that we accumulate before
+// emitting the sum.
+module czn_dpe_engine
+  import czn_dpe_pkg::*;
+(
     input  logic                       clk,
     input  logic                       rst_n,
-    input  czn_pkg::opnd_bus_t         opf_dpe_a_bus,
-    input  czn_pkg::opnd_bus_t         opf_dpe_b_bus,
-    input  czn_pkg::grid_ctrl_t        opf_dpe_ctrl,
+    input  dist_ctrl_t                 row_engine_ctrl_d,
+    input  row_opnd_t                  row_engine_a_d,
+    input  side_opnd_t                 col_engine_b_d,
     output czn_pkg::dpe_result_t [1:0] dpe_acc_result,
     output logic                       dpe_busy
 );
   import czn_pkg::*;
 
-  localparam int unsigned DPE_LATENCY = 3;
-  localparam int unsigned LANES = BLOCK_ELEMS;
   localparam int unsigned PROD_W = 9;
-  localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned SLICE_W = 24;
-  localparam int unsigned SLICES = 3;
   localparam int unsigned DUAL_PROD_W = 5;
-  localparam int unsigned DUAL_SHIFT_W = 3;
+  localparam int unsigned DUAL_LANE_SHIFT_W = 3;
   localparam int unsigned DUAL_SUM_W = 16;
   localparam int unsigned PHASES = 4;
-  localparam int unsigned SUM_GUARD_W = 6;
-
-  typedef logic [SLICES-1:0] slice_mask_t;
 
   typedef struct packed {
     logic [1:0]            slot;
@@ -53,219 +48,111 @@ module czn_dpe_engine (
     logic signed [DPE_EXP_W-1:0] dual_exp;
   } stage_meta_t;
 
-  // Format constants
-  function automatic int lsb_exponent(elem_fmt_e fmt);
-    unique case (fmt)
-      FMT_E4M3: return -9;
-      FMT_E5M2: return -16;
-      FMT_E2M3: return -3;
-      FMT_E3M2: return -4;
-      FMT_E2M1: return -1;
-      FMT_INT8: return -6;
-      default:  return 0;
-    endcase
-  endfunction
+  // Stage 1: multiply, flags and exponent
 
-  // Significand bits plus the largest shift
-  function automatic int unsigned magnitude_bits(elem_fmt_e fmt);
-    unique case (fmt)
-      FMT_E4M3: return 4 + 14;
-      FMT_E5M2: return 3 + 29;
-      FMT_E2M3: return 4 + 2;
-      FMT_E3M2: return 3 + 6;
-      FMT_E2M1: return 2 + 2;
-      FMT_INT8: return 8;
-      default:  return 0;
-    endcase
-  endfunction
+  logic stage1_enable;
+  logic dual_enable;
 
-  // Adder slices a format pair needs: significand and shift bits of both operands plus
-  // five bits of growth over 32 products and a sign bit.
-  function automatic slice_mask_t pair_slices(elem_fmt_e fmt_a, elem_fmt_e fmt_b);
-    int unsigned width;
-    width = magnitude_bits(fmt_a) + magnitude_bits(fmt_b) + SUM_GUARD_W;
-    if (width <= SLICE_W) begin
-      return 3'b001;
-    end else if (width <= 2 * SLICE_W) begin
-      return 3'b011;
-    end
-    return 3'b111;
-  endfunction
+  assign stage1_enable = row_engine_ctrl_d.valid;
+  assign dual_enable   = row_engine_ctrl_d.valid && row_engine_ctrl_d.dual;
 
-  // Stage 1: decode, multiply, flags and exponent
-
-  logic [LANES-1:0][7:0] a_code;
-  logic [LANES-1:0][3:0] a_dual_code;
-  logic [LANES-1:0][7:0] b_code;
-
-  logic [LANES-1:0]      a_sign;
-  logic [LANES-1:0][7:0] a_magnitude;
-  logic [LANES-1:0][4:0] a_shift;
-  logic [LANES-1:0]      a_zero;
-  logic [LANES-1:0]      a_nan;
-  logic [LANES-1:0]      a_inf;
-  logic [LANES-1:0]      a_dual_sign;
-  logic [LANES-1:0][1:0] a_dual_magnitude;
-  logic [LANES-1:0][1:0] a_dual_shift;
-  logic [LANES-1:0]      b_sign;
-  logic [LANES-1:0][7:0] b_magnitude;
-  logic [LANES-1:0][4:0] b_shift;
-  logic [LANES-1:0]      b_zero;
-  logic [LANES-1:0]      b_nan;
-  logic [LANES-1:0]      b_inf;
-
-  logic                  dual_mode;
-  logic                  int8_mode;
-  logic                  stage1_enable;
-  logic                  dual_enable;
-
-  assign dual_mode = opf_dpe_ctrl.dual && opf_dpe_ctrl.fmt_a == FMT_E2M1
-      && opf_dpe_ctrl.fmt_b == FMT_E2M1;
-  assign int8_mode = opf_dpe_ctrl.fmt_a == FMT_INT8 || opf_dpe_ctrl.fmt_b == FMT_INT8;
-  assign stage1_enable = opf_dpe_ctrl.valid;
-  assign dual_enable = opf_dpe_ctrl.valid && dual_mode;
-
-  // Element codes. The upper A block is held at zero outside dual mode so it does not toggle.
-  for (genvar i = 0; i < LANES; i++) begin : g_code
-    assign a_code[i] = (opf_dpe_ctrl.fmt_a == FMT_E2M1) ? {4'h0, opf_dpe_a_bus.data[4*i+:4]}
-                                                         : opf_dpe_a_bus.data[8*i+:8];
-    assign b_code[i] = (opf_dpe_ctrl.fmt_b == FMT_E2M1) ? {4'h0, opf_dpe_b_bus.data[4*i+:4]}
-                                                         : opf_dpe_b_bus.data[8*i+:8];
-    assign a_dual_code[i] = dual_mode ? opf_dpe_a_bus.data[SPM_WORD_W/2+4*i+:4] : 4'h0;
-
-    czn_dpe_decode u_decode_a (
-        .fmt      (opf_dpe_ctrl.fmt_a),
-        .code     (a_code[i]),
-        .sign     (a_sign[i]),
-        .magnitude(a_magnitude[i]),
-        .shift    (a_shift[i]),
-        .zero     (a_zero[i]),
-        .nan      (a_nan[i]),
-        .infinite (a_inf[i])
-    );
-
-    // E2M1 has neither NaN nor infinity
-    assign a_dual_sign[i] = a_dual_code[i][3];
-    assign a_dual_magnitude[i] = {a_dual_code[i][2:1] != 2'b00, a_dual_code[i][0]};
-    assign a_dual_shift[i] = (a_dual_code[i][2:1] != 2'b00) ? a_dual_code[i][2:1] - 2'd1 : 2'd0;
-
-    czn_dpe_decode u_decode_b (
-        .fmt      (opf_dpe_ctrl.fmt_b),
-        .code     (b_code[i]),
-        .sign     (b_sign[i]),
-        .magnitude(b_magnitude[i]),
-        .shift    (b_shift[i]),
-        .zero     (b_zero[i]),
-        .nan      (b_nan[i]),
-        .infinite (b_inf[i])
-    );
-  end
-
-  // Lane operands. In MXINT8 pairs four lanes form one 8x8 multiplier: lane 4p+q takes
-  // nibble q[1] of A and nibble q[0] of B of element 8*phase+p.
-  logic [LANES-1:0][      PROD_W-1:0] lane_product;
-  logic [LANES-1:0][     SHIFT_W-1:0] lane_shift;
-  logic [LANES-1:0][ DUAL_PROD_W-1:0] lane_dual_product;
-  logic [LANES-1:0][DUAL_SHIFT_W-1:0] lane_dual_shift;
+  // The high shift bits hold stale values outside wide pairs, where every lane with a
+  // nonzero product has a shift below eight.
+  logic [LANES-1:0][          SHIFT_W-1:0] lane_shift;
+  logic [LANES-1:0][           PROD_W-1:0] lane_product;
+  logic [LANES-1:0][      DUAL_PROD_W-1:0] lane_dual_product;
+  logic [LANES-1:0][DUAL_LANE_SHIFT_W-1:0] lane_dual_shift;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    localparam int unsigned PAIR = l / 4;
-    localparam int unsigned HIGH_A = (l % 4) / 2;
-    localparam int unsigned HIGH_B = l % 2;
+    lane_opnd_t               a_lane;
+    lane_opnd_t               b_lane;
+    logic       [SHIFT_W-1:0] a_shift;
+    logic       [SHIFT_W-1:0] b_shift;
 
-    logic [4:0] element;
-    logic [3:0] a_nibble;
-    logic [3:0] b_nibble;
-    logic       negative;
-
-    assign element = {opf_dpe_ctrl.phase, 3'(PAIR)};
-
-    always_comb begin
-      if (int8_mode) begin
-        a_nibble = a_magnitude[element][4*HIGH_A+:4];
-        b_nibble = b_magnitude[element][4*HIGH_B+:4];
-        negative = a_sign[element] ^ b_sign[element];
-        lane_shift[l] = SHIFT_W'(a_shift[element]) + SHIFT_W'(b_shift[element])
-            + SHIFT_W'(4 * (HIGH_A + HIGH_B));
-      end else if (dual_mode) begin
-        a_nibble = {a_dual_magnitude[l], a_magnitude[l][1:0]};
-        b_nibble = {2'b00, b_magnitude[l][1:0]};
-        negative = a_sign[l] ^ b_sign[l];
-        lane_shift[l] = SHIFT_W'(a_shift[l]) + SHIFT_W'(b_shift[l]);
-      end else begin
-        a_nibble = a_magnitude[l][3:0];
-        b_nibble = b_magnitude[l][3:0];
-        negative = a_sign[l] ^ b_sign[l];
-        lane_shift[l] = SHIFT_W'(a_shift[l]) + SHIFT_W'(b_shift[l]);
-      end
-    end
-
-    assign lane_dual_shift[l] = DUAL_SHIFT_W'(a_dual_shift[l]) + DUAL_SHIFT_W'(b_shift[l]);
+    assign a_lane = row_engine_a_d.main.lane[l];
+    assign b_lane = col_engine_b_d.lane[l];
+    assign a_shift = {
+      row_engine_a_d.main.shift_high[l] & {SHIFT_HIGH_W{row_engine_ctrl_d.slices[1]}}, a_lane.shift
+    };
+    assign b_shift = {
+      col_engine_b_d.shift_high[l] & {SHIFT_HIGH_W{row_engine_ctrl_d.slices[1]}}, b_lane.shift
+    };
+    assign lane_shift[l] = a_shift + b_shift;
+    assign lane_dual_shift[l] = DUAL_LANE_SHIFT_W'(row_engine_a_d.dual[l].shift)
+        + DUAL_LANE_SHIFT_W'(b_lane.shift);
 
     czn_dpe_lane #(
         .PROD_W     (PROD_W),
         .DUAL_PROD_W(DUAL_PROD_W)
     ) u_lane (
-        .a_nibble     (a_nibble),
-        .b_nibble     (b_nibble),
-        .negative     (negative),
-        .dual         (dual_mode),
-        .dual_negative(a_dual_sign[l] ^ b_sign[l]),
+        .a_nibble     (a_lane.nibble),
+        .b_nibble     (b_lane.nibble),
+        .negative     (a_lane.sign ^ b_lane.sign),
+        .dual         (row_engine_ctrl_d.dual),
+        .dual_negative(row_engine_a_d.dual[l].sign ^ b_lane.sign),
         .product      (lane_product[l]),
         .dual_product (lane_dual_product[l])
     );
   end
 
-  // Special values over the whole block
+  // Special values over the whole block. The element flags are held outside pairs with an
+  // E5M2 operand, so their infinities are masked there.
+  logic        [LANES-1:0] a_infinite;
+  logic        [LANES-1:0] b_infinite;
   logic        [LANES-1:0] pair_nan;
   logic        [LANES-1:0] pair_inf_pos;
   logic        [LANES-1:0] pair_inf_neg;
-  logic                    scale_nan;
   logic                    any_inf_pos;
   logic                    any_inf_neg;
   stage_meta_t             meta;
   stage_ctrl_t             ctrl;
 
   for (genvar i = 0; i < LANES; i++) begin : g_special
-    assign pair_nan[i] = a_nan[i] || b_nan[i] || (a_inf[i] && b_zero[i]) || (b_inf[i] && a_zero[i]);
-    assign pair_inf_pos[i] = (a_inf[i] || b_inf[i]) && !(a_sign[i] ^ b_sign[i]);
-    assign pair_inf_neg[i] = (a_inf[i] || b_inf[i]) && (a_sign[i] ^ b_sign[i]);
+    elem_special_t a_special;
+    elem_special_t b_special;
+    logic          negative;
+
+    assign a_special = row_engine_a_d.main.special[i];
+    assign b_special = col_engine_b_d.special[i];
+    assign a_infinite[i] = a_special.infinite && row_engine_ctrl_d.infinite;
+    assign b_infinite[i] = b_special.infinite && row_engine_ctrl_d.infinite;
+    assign negative = a_special.sign ^ b_special.sign;
+    assign pair_nan[i] = (a_infinite[i] && b_special.zero) || (b_infinite[i] && a_special.zero);
+    assign pair_inf_pos[i] = (a_infinite[i] || b_infinite[i]) && !negative;
+    assign pair_inf_neg[i] = (a_infinite[i] || b_infinite[i]) && negative;
   end
 
-  assign scale_nan = (opf_dpe_a_bus.scale0 == 8'(SCALE_NAN)) || (opf_dpe_b_bus.scale0 == 8'(SCALE_NAN));
   assign any_inf_pos = |pair_inf_pos;
   assign any_inf_neg = |pair_inf_neg;
 
   always_comb begin
-    meta.nan = (|pair_nan) || (any_inf_pos && any_inf_neg) || scale_nan;
+    meta.nan = (|pair_nan) || (any_inf_pos && any_inf_neg) || row_engine_a_d.main.nan
+        || col_engine_b_d.nan || row_engine_a_d.main.scale_nan || col_engine_b_d.scale_nan;
     meta.infinite = !meta.nan && (any_inf_pos || any_inf_neg);
     meta.inf_neg = !meta.nan && any_inf_neg;
-    meta.dual_nan = (opf_dpe_a_bus.scale1 == 8'(SCALE_NAN))
-        || (opf_dpe_b_bus.scale0 == 8'(SCALE_NAN));
-    meta.exp = DPE_EXP_W'(lsb_exponent(opf_dpe_ctrl.fmt_a) + lsb_exponent(opf_dpe_ctrl.fmt_b) +
-                          int'(opf_dpe_a_bus.scale0) + int'(opf_dpe_b_bus.scale0) - 2 * SCALE_BIAS);
-    meta.dual_exp = DPE_EXP_W'(2 * lsb_exponent(FMT_E2M1) + int'(opf_dpe_a_bus.scale1) +
-                               int'(opf_dpe_b_bus.scale0) - 2 * SCALE_BIAS);
+    meta.dual_nan = row_engine_a_d.dual_scale_nan || col_engine_b_d.scale_nan;
+    meta.exp = row_engine_a_d.main.exp + col_engine_b_d.exp;
+    meta.dual_exp = row_engine_a_d.dual_exp + col_engine_b_d.exp;
 
-    ctrl.tag.slot = opf_dpe_ctrl.slot;
-    ctrl.tag.first = opf_dpe_ctrl.first;
-    ctrl.tag.last = opf_dpe_ctrl.last;
-    ctrl.tag.tile = opf_dpe_ctrl.tile;
-    ctrl.phase = opf_dpe_ctrl.phase;
-    ctrl.dual = dual_mode;
-    ctrl.int8 = int8_mode;
-    ctrl.accumulate = int8_mode && opf_dpe_ctrl.phase != 2'd0;
-    ctrl.slices = pair_slices(opf_dpe_ctrl.fmt_a, opf_dpe_ctrl.fmt_b);
+    ctrl.tag.slot = row_engine_ctrl_d.slot;
+    ctrl.tag.first = row_engine_ctrl_d.first;
+    ctrl.tag.last = row_engine_ctrl_d.last;
+    ctrl.tag.tile = row_engine_ctrl_d.tile;
+    ctrl.phase = row_engine_ctrl_d.phase;
+    ctrl.dual = row_engine_ctrl_d.dual;
+    ctrl.int8 = row_engine_ctrl_d.int8;
+    ctrl.accumulate = row_engine_ctrl_d.accumulate;
+    ctrl.slices = row_engine_ctrl_d.slices;
   end
 
   // Stage 1 registers
-  logic                                      valid_s1;
-  stage_ctrl_t                               ctrl_s1;
-  stage_meta_t                               meta_s1;
-  logic        [LANES-1:0][      PROD_W-1:0] product_s1;
-  logic        [LANES-1:0][     SHIFT_W-1:0] shift_s1;
-  logic        [LANES-1:0][ DUAL_PROD_W-1:0] dual_product_s1;
-  logic        [LANES-1:0][DUAL_SHIFT_W-1:0] dual_shift_s1;
+  logic                                           valid_s1;
+  stage_ctrl_t                                    ctrl_s1;
+  stage_meta_t                                    meta_s1;
+  logic        [LANES-1:0][           PROD_W-1:0] product_s1;
+  logic        [LANES-1:0][          SHIFT_W-1:0] shift_s1;
+  logic        [LANES-1:0][      DUAL_PROD_W-1:0] dual_product_s1;
+  logic        [LANES-1:0][DUAL_LANE_SHIFT_W-1:0] dual_shift_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,12 +403,6 @@ module czn_dpe_engine (
     dpe_acc_result[1].exp = meta_s3.dual_exp;
   end
 
-  // The B bus carries one scale
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SCALE_W-1:0] unused_b_scale1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_b_scale1 = opf_dpe_b_bus.scale1;
-
-  assign dpe_busy = opf_dpe_ctrl.valid || valid_s1 || valid_s2 || valid_s3;
+  assign dpe_busy = row_engine_ctrl_d.valid || valid_s1 || valid_s2 || valid_s3;
 
 endmodule

@@ -3,18 +3,20 @@ module czn_dpe_engine_chk #(
     parameter int unsigned LATENCY = 3,
     parameter int unsigned SLICE_W = 24
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input czn_pkg::grid_ctrl_t                           opf_dpe_ctrl,
-    input czn_pkg::dpe_result_t [                   1:0] dpe_acc_result,
-    input logic                                          dpe_busy,
-    input logic                                          tree_valid,
-    input logic                 [                   2:0] tree_slices,
-    input logic                 [czn_pkg::DPE_SUM_W-1:0] tree_sum,
-    input logic                 [czn_pkg::DPE_SUM_W-1:0] tree_carry,
-    input logic                                          final_valid,
-    input logic                 [                   2:0] final_slices,
-    input logic                 [czn_pkg::DPE_SUM_W-1:0] final_total
+    input logic                                             clk,
+    input logic                                             rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input czn_dpe_pkg::dist_ctrl_t                          row_engine_ctrl_d,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input czn_pkg::dpe_result_t    [                   1:0] dpe_acc_result,
+    input logic                                             dpe_busy,
+    input logic                                             tree_valid,
+    input logic                    [                   2:0] tree_slices,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] tree_sum,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] tree_carry,
+    input logic                                             final_valid,
+    input logic                    [                   2:0] final_slices,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] final_total
 );
   import czn_pkg::*;
 
@@ -27,7 +29,6 @@ module czn_dpe_engine_chk #(
     logic [TILE_TAG_W-1:0] tile;
   } issue_t;
 
-  logic int8_pair;
   issue_t issue;
   issue_t issue_q[LATENCY];
   logic previous_valid_q;
@@ -35,16 +36,14 @@ module czn_dpe_engine_chk #(
   logic [1:0] previous_phase_q;
   logic [1:0] previous_slot_q;
 
-  assign int8_pair = opf_dpe_ctrl.fmt_a == FMT_INT8 || opf_dpe_ctrl.fmt_b == FMT_INT8;
-
   // A block is issued with its last phase
   always_comb begin
-    issue.valid = opf_dpe_ctrl.valid && (!int8_pair || opf_dpe_ctrl.phase == 2'd3);
-    issue.dual  = opf_dpe_ctrl.valid && opf_dpe_ctrl.dual;
-    issue.slot  = opf_dpe_ctrl.slot;
-    issue.first = opf_dpe_ctrl.first;
-    issue.last  = opf_dpe_ctrl.last;
-    issue.tile  = opf_dpe_ctrl.tile;
+    issue.valid = row_engine_ctrl_d.valid && (!row_engine_ctrl_d.int8 || row_engine_ctrl_d.phase == 2'd3);
+    issue.dual = row_engine_ctrl_d.valid && row_engine_ctrl_d.dual;
+    issue.slot = row_engine_ctrl_d.slot;
+    issue.first = row_engine_ctrl_d.first;
+    issue.last = row_engine_ctrl_d.last;
+    issue.tile = row_engine_ctrl_d.tile;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,33 +60,37 @@ module czn_dpe_engine_chk #(
       for (int s = 1; s < LATENCY; s++) begin
         issue_q[s] <= issue_q[s-1];
       end
-      if (opf_dpe_ctrl.valid) begin
+      if (row_engine_ctrl_d.valid) begin
         previous_valid_q <= 1'b1;
-        previous_int8_q  <= int8_pair;
-        previous_phase_q <= opf_dpe_ctrl.phase;
-        previous_slot_q  <= opf_dpe_ctrl.slot;
+        previous_int8_q  <= row_engine_ctrl_d.int8;
+        previous_phase_q <= row_engine_ctrl_d.phase;
+        previous_slot_q  <= row_engine_ctrl_d.slot;
       end
     end
   end
 
   // Control input
   a_known_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(opf_dpe_ctrl.valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(row_engine_ctrl_d.valid));
 
-  a_dual_formats :
+  a_dual_not_int8 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      opf_dpe_ctrl.valid && opf_dpe_ctrl.dual
-      |-> opf_dpe_ctrl.fmt_a == FMT_E2M1 && opf_dpe_ctrl.fmt_b == FMT_E2M1);
+      row_engine_ctrl_d.valid && row_engine_ctrl_d.dual |-> !row_engine_ctrl_d.int8);
+
+  a_accumulate_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_engine_ctrl_d.valid
+      |-> row_engine_ctrl_d.accumulate == (row_engine_ctrl_d.int8 && row_engine_ctrl_d.phase != 2'd0));
 
   a_int8_phase_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      opf_dpe_ctrl.valid && int8_pair && opf_dpe_ctrl.phase != 2'd0
-      |-> previous_valid_q && previous_int8_q && previous_slot_q == opf_dpe_ctrl.slot
-          && previous_phase_q == opf_dpe_ctrl.phase - 2'd1);
+      row_engine_ctrl_d.valid && row_engine_ctrl_d.int8 && row_engine_ctrl_d.phase != 2'd0
+      |-> previous_valid_q && previous_int8_q && previous_slot_q == row_engine_ctrl_d.slot
+          && previous_phase_q == row_engine_ctrl_d.phase - 2'd1);
 
   a_int8_block_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      opf_dpe_ctrl.valid && int8_pair && opf_dpe_ctrl.phase == 2'd0 && previous_valid_q
+      row_engine_ctrl_d.valid && row_engine_ctrl_d.int8 && row_engine_ctrl_d.phase == 2'd0 && previous_valid_q
       && previous_int8_q |-> previous_phase_q == 2'd3);
 
   // Fixed latency with the tag of the issuing block
@@ -146,6 +149,6 @@ module czn_dpe_engine_chk #(
 
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (opf_dpe_ctrl.valid || dpe_acc_result[0].valid) |-> dpe_busy);
+      (row_engine_ctrl_d.valid || dpe_acc_result[0].valid) |-> dpe_busy);
 
 endmodule
