@@ -29,7 +29,17 @@ foreach lib $libs {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 set_design_rules -same_polarity
 
-read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions [list_files $file_list]
+# Top-level parameter overrides, name=value words in SYNTH_PARAMS
+set overrides {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  set overrides $::env(SYNTH_PARAMS)
+}
+set parameters {}
+foreach parameter $overrides {
+  lappend parameters -parameter $parameter
+}
+
+read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions {*}$parameters [list_files $file_list]
 link_design $top
 read_sdc $sdc_file
 
@@ -63,7 +73,7 @@ set report [open $out_dir/worst_setup_slack.txt w]
 puts $report "$top worst setup slack [format %.1f $slack] ps $verdict"
 close $report
 set summary [open $out_dir/summary.txt w]
-puts $summary "top $top\nslack_ps [format %.1f $slack]\ncells $figure(cells)\nregisters $figure(registers)\narea_um2 $figure(area)\nverdict $verdict"
+puts $summary "top $top\nparameters $overrides\nslack_ps [format %.1f $slack]\ncells $figure(cells)\nregisters $figure(registers)\narea_um2 $figure(area)\nverdict $verdict"
 close $summary
 puts "$top worst setup slack [format %.1f $slack] ps $verdict"
 if {$slack < 0} {

@@ -21,8 +21,9 @@ ELAB_RUN = gatesyn lint --top $(2) --rules chip --no-latches --blackbox czn_cloc
 	$(addprefix -f ,$(1))
 
 # Synthesis of one top: top, output folder, constraints, file list, Liberty files
-# (macro libraries last, because the first file sets the time unit)
-SYNTH_RUN = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) $(5)
+# (macro libraries last, because the first file sets the time unit). SYNTH_PARAMS holds
+# name=value overrides of the top's parameters.
+SYNTH_RUN = SYNTH_PARAMS='$(SYNTH_PARAMS)' gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) $(5)
 
 # One line per tool with the version it reports
 TOOL_VERSIONS = gatesyn --version | head -n 1; laypnr -version | head -n 1; \
