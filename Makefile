@@ -51,6 +51,7 @@ help:
 	@echo "make test-<bench>      one bench, every seed"
 	@echo "make synth             synthesis of both builds, whole"
 	@echo "make synth-<unit>      synthesis of one unit, or czn_npu_small / czn_npu_large"
+	@echo "                       (SYNTH_BUILD=large: the unit with the large build's parameters)"
 	@echo "make pnr               layout and equivalence of the units in PNR_UNITS (outside CI)"
 	@echo "make pnr-<unit>        layout, checks and equivalence of one unit"
 	@echo "make equiv-<unit>      equivalence of the routed netlist of one unit"
@@ -221,11 +222,18 @@ synth-czn_npu_%: FORCE
 SYNTH_UNIT_TOPS ?= dpe:czn_dpe_grid
 unit_top = $(or $(SYNTH_TOP),$(call first_top,$(1)),$(word 2,$(subst :, ,$(filter $(1):%,$(SYNTH_UNIT_TOPS)))),czn_$(1))
 
+# SYNTH_BUILD=large builds a unit with the parameters of the large build, into
+# $(BUILD_DIR)/synth/<unit>_large. SYNTH_PARAMS holds name=value overrides of the
+# top's parameters.
+SYNTH_BUILD ?= small
+SYNTH_PARAMS ?= $(if $(filter large,$(SYNTH_BUILD)),BUILD=czn_pkg::CZN_BUILD_LARGE)
+synth_dir = $(BUILD_DIR)/synth/$(1)$(if $(filter large,$(SYNTH_BUILD)),_large)
+
 synth-%: FORCE
-	@mkdir -p $(BUILD_DIR)/synth/$*
-	@printf -- '-f %s\n' $(call unit_lists,$*) > $(BUILD_DIR)/synth/$*/files.f
-	$(call SYNTH_RUN,$(call unit_top,$*),$(BUILD_DIR)/synth/$*,$(call synth_sdc,$*),$(BUILD_DIR)/synth/$*/files.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
-		2>&1 | tee $(BUILD_DIR)/synth/$*/synth.log; exit $${PIPESTATUS[0]}
+	@mkdir -p $(call synth_dir,$*)
+	@printf -- '-f %s\n' $(call unit_lists,$*) > $(call synth_dir,$*)/files.f
+	$(call SYNTH_RUN,$(call unit_top,$*),$(call synth_dir,$*),$(call synth_sdc,$*),$(call synth_dir,$*)/files.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		2>&1 | tee $(call synth_dir,$*)/synth.log; exit $${PIPESTATUS[0]}
 
 # Layout, outside CI
 # Each unit is placed and routed on its own from its synthesized netlist, with
