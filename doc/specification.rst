@@ -160,6 +160,82 @@ block results per cycle, for two output rows with their own A scales and the sam
 either operand is MXINT8, four lanes form one 8 x 8 multiplier and an engine finishes one block
 every four cycles. Neither mode changes the numerics above.
 
+Dot-product grid
+----------------
+
+The matrix path computes the block values above in a grid of G x G dot-product engines (G = 4
+on the small build and 8 on the large one). Engine (i, j) owns four interleaved output slots.
+Slot t = 2 * tm + tn is output row 2i + tm and column 2j + tn of the tile, and in the E2M1 dual
+mode the second half of every lane computes row 2i + tm + 2G with the same B block. The operand
+fetch unit drives, from its own registers, one A bus per grid row, one B bus per grid column
+and one control word (slot, MXINT8 phase, first and last K block, format pair, tile tag).
+
+We decode every element once, on the edge of the grid. A row decoder turns its row's A block
+into sign, magnitude, shift and the special flags of each element, maps the elements onto the
+32 multiplier lanes and registers the lane operands. A column decoder does the same for its
+column's B block. In MXINT8 pairs lane 4p + q takes nibble q[1] of A element 8 * phase + p and
+nibble q[0] of the B element, and in the dual mode the upper half of each A lane nibble holds
+the element of the second A block. The format pair is decoded once, and its control is
+registered once per grid row. Each of these registers feeds only the engines of one row or one
+column, so no signal reaches the whole grid in one cycle, and every engine sees the same slot
+in the same cycle.
+
+A block goes through the grid in four cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 1
+     - Row and column decoders
+     - Element decode, lane mapping, exponent of the smallest step with the scale applied,
+       NaN flags of the scales and elements
+   * - 2
+     - Engine stage 1
+     - 32 lane products of 4 x 4 bits (64 in the dual mode), lane shifts, special values of
+       the block, exponent E
+   * - 3
+     - Engine stage 2
+     - Products placed at their shifts and summed in a carry-save tree
+   * - 4
+     - Engine stage 3
+     - Final add, and the sum of the four phases in MXINT8 pairs
+
+The result of a block leaves for the accumulator exactly four cycles after its control word
+(after its phase 3 control word in MXINT8 pairs). The grid never stalls, so the operand fetch
+simply stops driving a valid control word when operands are late or no tile buffer is free.
+
+The sum is built in three adder slices of 24 bits. A format pair uses the low slice if its
+significand and shift bits of both operands, plus six, fit 24 bits, two slices if they fit 48,
+and all three otherwise. For example, E2M3 by E2M3 (6 + 6 + 6 = 18 bits) uses one slice, E4M3
+by E4M3 (18 + 18 + 6 = 42) two and E5M2 by E5M2 three. The bits and registers of unused
+slices are held at zero.
+
+The decoder registers are split into groups with their own flop enables, so that a group the
+format pair does not need keeps its last value instead of toggling:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Group
+     - Loaded
+   * - Lane nibble, sign and low three shift bits, block NaN, scale NaN, exponent
+     - with every control word
+   * - High three bits of each lane shift
+     - when the pair uses two or three slices
+   * - Upper E2M1 element of each A lane (sign and shift), second A scale
+     - in the dual mode
+   * - Sign, infinity and zero flag of each element
+     - when either operand is E5M2, the only format with infinities
+
+In a one-slice pair every lane with a nonzero product has a shift below eight, so the engines
+use the high shift bits only in wider pairs, and the held element flags only when the pair has
+an E5M2 operand.
+
 Quantization
 ------------
 
