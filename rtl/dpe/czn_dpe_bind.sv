@@ -14,6 +14,8 @@ bind czn_dpe_engine czn_dpe_engine_chk #(
     .tree_sum         (tree_sum),
     .tree_carry       (tree_carry),
     .final_valid      (valid_s2),
+    .held_sum         (sum_s2),
+    .held_carry       (carry_s2),
     .final_slices     (ctrl_s2.slices),
     .final_total      (total)
 );

@@ -225,8 +225,11 @@ module czn_dpe_engine
       .carry_row (dual_tree_carry)
   );
 
-  // Stage 2 registers
+  // Stage 2 registers. The slices of a block that leaves them unused are cleared once and then
+  // held, so the final add reads them without a mask. The live flags mark slices that may
+  // still hold a sum, and reset marks them all.
   logic                         valid_s2;
+  slice_mask_t                  live_s2;
   stage_ctrl_t                  ctrl_s2;
   stage_meta_t                  meta_s2;
   logic        [ DPE_SUM_W-1:0] sum_s2;
@@ -237,8 +240,12 @@ module czn_dpe_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
+      live_s2  <= '1;
     end else begin
       valid_s2 <= valid_s1;
+      if (valid_s1) begin
+        live_s2 <= ctrl_s1.slices;
+      end
     end
   end
 
@@ -248,7 +255,7 @@ module czn_dpe_engine
       meta_s2 <= meta_s1;
     end
     for (int b = 0; b < DPE_SUM_W; b++) begin
-      if (valid_s1 && slice_bits_s1[b]) begin
+      if (valid_s1 && (slice_bits_s1[b] || live_s2[b/SLICE_W])) begin
         sum_s2[b]   <= tree_sum[b];
         carry_s2[b] <= tree_carry[b];
       end
@@ -277,14 +284,14 @@ module czn_dpe_engine
     end
   end
 
-  // Inactive slices are masked here as well. Their registers hold whatever they last took,
-  // and without the mask that stale value would reach the adder.
+  // Inactive slices of the stage 2 and 3 registers hold zero, so only the carries into them
+  // need a mask.
   logic [DPE_SUM_W-1:0] active_sum;
   logic [DPE_SUM_W-1:0] active_carry;
 
-  assign active_sum = sum_s2 & slice_bits_s2;
-  assign active_carry = carry_s2 & slice_bits_s2;
-  assign addend = ctrl_s2.accumulate ? (sum_s3 & slice_bits_s2) : '0;
+  assign active_sum = sum_s2;
+  assign active_carry = carry_s2;
+  assign addend = ctrl_s2.accumulate ? sum_s3 : '0;
   assign final_sum = active_sum ^ active_carry ^ addend;
   assign final_carry = {
     ((active_sum[DPE_SUM_W-2:0] & active_carry[DPE_SUM_W-2:0])
@@ -333,6 +340,7 @@ module czn_dpe_engine
   // Stage 3 registers
   logic                         valid_s3;
   logic                         dual_valid_s3;
+  slice_mask_t                  live_s3;
   result_tag_t                  tag_s3;
   slice_mask_t                  slices_s3;
   stage_meta_t                  meta_s3;
@@ -342,7 +350,11 @@ module czn_dpe_engine
     if (!rst_n) begin
       valid_s3 <= 1'b0;
       dual_valid_s3 <= 1'b0;
+      live_s3 <= '1;
     end else begin
+      if (valid_s2) begin
+        live_s3 <= ctrl_s2.slices;
+      end
       valid_s3 <= valid_s2 && (!ctrl_s2.int8 || ctrl_s2.phase == 2'(PHASES - 1));
       dual_valid_s3 <= valid_s2 && ctrl_s2.dual;
     end
@@ -355,7 +367,7 @@ module czn_dpe_engine
       meta_s3 <= meta_s2;
     end
     for (int b = 0; b < DPE_SUM_W; b++) begin
-      if (valid_s2 && slice_bits_s2[b]) begin
+      if (valid_s2 && (slice_bits_s2[b] || live_s3[b/SLICE_W])) begin
         sum_s3[b] <= total[b];
       end
     end

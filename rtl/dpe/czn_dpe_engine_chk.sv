@@ -15,6 +15,8 @@ module czn_dpe_engine_chk #(
     input logic                    [czn_pkg::DPE_SUM_W-1:0] tree_sum,
     input logic                    [czn_pkg::DPE_SUM_W-1:0] tree_carry,
     input logic                                             final_valid,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] held_sum,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] held_carry,
     input logic                    [                   2:0] final_slices,
     input logic                    [czn_pkg::DPE_SUM_W-1:0] final_total
 );
@@ -142,6 +144,10 @@ module czn_dpe_engine_chk #(
   a_tree_slices_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       tree_valid |-> ((tree_sum | tree_carry) & tree_inactive) == '0);
+
+  a_held_slices_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_valid |-> ((held_sum | held_carry) & final_inactive) == '0);
 
   a_final_slices_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
