@@ -2,8 +2,8 @@
 // from its row and column registers, multiplies the 32 lane pairs exactly, shifts every
 // product to its fixed-point place relative to the least significant bit of the format pair
 // and sums them in a carry-save tree. In the E2M1 dual mode a second pipe sums the upper A
-// block, and in MXINT8 pairs the block is split over four phases that we accumulate before
-// emitting the sum.
+// block, and in MXINT8 pairs the block is split over four phases whose partial sums we keep
+// in carry-save form until the final add of the last one.
 module czn_dpe_engine
   import czn_dpe_pkg::*;
 (
@@ -175,11 +175,17 @@ module czn_dpe_engine
     end
   end
 
-  // Stage 2: place products and compress
+  // Stage 2: place products and compress. The partial sums of the MXINT8 phases stay in
+  // carry-save form in the stage 2 registers and join the tree of the next phase as two
+  // more rows, so the final add has only two operands.
 
+  localparam int unsigned TREE_ROWS = LANES + 2;
+
+  logic [ DPE_SUM_W-1:0]                 sum_s2;
+  logic [ DPE_SUM_W-1:0]                 carry_s2;
   logic [ DPE_SUM_W-1:0]                 slice_bits_s1;
   logic [ DPE_SUM_W-1:0]                 carry_keep_s1;
-  logic [     LANES-1:0][ DPE_SUM_W-1:0] placed;
+  logic [ TREE_ROWS-1:0][ DPE_SUM_W-1:0] placed;
   logic [     LANES-1:0][DUAL_SUM_W-1:0] dual_placed;
   logic [ DPE_SUM_W-1:0]                 tree_sum;
   logic [ DPE_SUM_W-1:0]                 tree_carry;
@@ -205,8 +211,11 @@ module czn_dpe_engine
     assign dual_placed[l] = dual_extended <<< dual_shift_s1[l];
   end
 
+  assign placed[LANES]   = ctrl_s1.accumulate ? sum_s2 : '0;
+  assign placed[LANES+1] = ctrl_s1.accumulate ? carry_s2 : '0;
+
   czn_dpe_tree #(
-      .ROWS (LANES),
+      .ROWS (TREE_ROWS),
       .WIDTH(DPE_SUM_W)
   ) u_tree (
       .rows      (placed),
@@ -230,10 +239,11 @@ module czn_dpe_engine
   // still hold a sum, and reset marks them all.
   logic                         valid_s2;
   slice_mask_t                  live_s2;
+  // The accumulate flag is only read in stage 2
+  /* verilator lint_off UNUSEDSIGNAL */
   stage_ctrl_t                  ctrl_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   stage_meta_t                  meta_s2;
-  logic        [ DPE_SUM_W-1:0] sum_s2;
-  logic        [ DPE_SUM_W-1:0] carry_s2;
   logic        [DUAL_SUM_W-1:0] dual_sum_s2;
   logic        [DUAL_SUM_W-1:0] dual_carry_s2;
 
@@ -266,39 +276,27 @@ module czn_dpe_engine
     end
   end
 
-  // Stage 3: final add and the MXINT8 phase accumulation
+  // Stage 3: final add, for blocks that end with a result
 
-
-  logic [DPE_SUM_W-1:0] carry_keep_s2;
   logic [DPE_SUM_W-1:0] slice_bits_s2;
-  logic [DPE_SUM_W-1:0] addend;
   logic [DPE_SUM_W-1:0] final_sum;
   logic [DPE_SUM_W-1:0] final_carry;
   logic [DPE_SUM_W-1:0] total;
   logic [DPE_SUM_W-1:0] sum_s3;
+  logic                 result_s2;
 
   always_comb begin
     for (int b = 0; b < DPE_SUM_W; b++) begin
       slice_bits_s2[b] = ctrl_s2.slices[b/SLICE_W];
-      carry_keep_s2[b] = (b % SLICE_W != 0) || ctrl_s2.slices[b/SLICE_W];
     end
   end
 
-  // Inactive slices of the stage 2 and 3 registers hold zero, so only the carries into them
-  // need a mask.
-  logic [DPE_SUM_W-1:0] active_sum;
-  logic [DPE_SUM_W-1:0] active_carry;
+  assign result_s2   = valid_s2 && (!ctrl_s2.int8 || ctrl_s2.phase == 2'(PHASES - 1));
 
-  assign active_sum = sum_s2;
-  assign active_carry = carry_s2;
-  assign addend = ctrl_s2.accumulate ? sum_s3 : '0;
-  assign final_sum = active_sum ^ active_carry ^ addend;
-  assign final_carry = {
-    ((active_sum[DPE_SUM_W-2:0] & active_carry[DPE_SUM_W-2:0])
-        | (active_sum[DPE_SUM_W-2:0] & addend[DPE_SUM_W-2:0])
-        | (active_carry[DPE_SUM_W-2:0] & addend[DPE_SUM_W-2:0])),
-    1'b0
-  } & carry_keep_s2;
+  // Inactive slices of the stage 2 registers hold zero and the tree drops the carries into
+  // them, so the adder reads the registers as they are.
+  assign final_sum   = sum_s2;
+  assign final_carry = carry_s2;
 
   // Final add as a carry-select adder of short segments, because synthesis built the plain
   // sum as one ripple chain. A carry crosses into the next slice only while that slice is
@@ -352,22 +350,22 @@ module czn_dpe_engine
       dual_valid_s3 <= 1'b0;
       live_s3 <= '1;
     end else begin
-      if (valid_s2) begin
+      if (result_s2) begin
         live_s3 <= ctrl_s2.slices;
       end
-      valid_s3 <= valid_s2 && (!ctrl_s2.int8 || ctrl_s2.phase == 2'(PHASES - 1));
+      valid_s3 <= result_s2;
       dual_valid_s3 <= valid_s2 && ctrl_s2.dual;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
+    if (result_s2) begin
       tag_s3 <= ctrl_s2.tag;
       slices_s3 <= ctrl_s2.slices;
       meta_s3 <= meta_s2;
     end
     for (int b = 0; b < DPE_SUM_W; b++) begin
-      if (valid_s2 && (slice_bits_s2[b] || live_s3[b/SLICE_W])) begin
+      if (result_s2 && (slice_bits_s2[b] || live_s3[b/SLICE_W])) begin
         sum_s3[b] <= total[b];
       end
     end
