@@ -199,10 +199,11 @@ A block goes through the grid in four cycles:
        the block, exponent E
    * - 3
      - Engine stage 2
-     - Products placed at their shifts and summed in a carry-save tree
+     - Products placed at their shifts and summed in a carry-save tree, with the carry-save
+       sum of the earlier phases of an MXINT8 block as two more rows
    * - 4
      - Engine stage 3
-     - Final add, and the sum of the four phases in MXINT8 pairs
+     - Final add of the two carry-save rows, for blocks that end with a result
 
 The result of a block leaves for the accumulator exactly four cycles after its control word
 (after its phase 3 control word in MXINT8 pairs). The grid never stalls, so the operand fetch
@@ -211,8 +212,9 @@ simply stops driving a valid control word when operands are late or no tile buff
 The sum is built in three adder slices of 24 bits. A format pair uses the low slice if its
 significand and shift bits of both operands, plus six, fit 24 bits, two slices if they fit 48,
 and all three otherwise. For example, E2M3 by E2M3 (6 + 6 + 6 = 18 bits) uses one slice, E4M3
-by E4M3 (18 + 18 + 6 = 42) two and E5M2 by E5M2 three. The bits and registers of unused
-slices are held at zero.
+by E4M3 (18 + 18 + 6 = 42) two and E5M2 by E5M2 three. An unused slice takes no products and
+no carries. Its sum registers are cleared once, when a block first leaves the slice unused,
+and then hold zero with their flop enables off.
 
 The decoder registers are split into groups with their own flop enables, so that a group the
 format pair does not need keeps its last value instead of toggling:
