@@ -26,11 +26,6 @@ Failing tests and missed targets
        of the operand ports in most pointer positions of the scratchpad arbiter, so A and B
        lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The 512-cube
        run of this measurement was not made because generating it takes the model too long.
-   * - Synthesis at 400 MHz, ``make synth-dpe``
-     - -205.5 ps on the grid, from the shared control input ``opf_dpe_ctrl`` that fans out to
-       every engine (151 loads in one buffer tree) to the stage-1 products. Registering the
-       control per grid row would remove it but changes the grid latency. One engine alone
-       (``make synth-dpe SYNTH_TOP=czn_dpe_engine``) misses by 10.8 ps on the same input.
    * - Synthesis at 400 MHz, ``make synth-vpu``
      - -117.5 ps on the scalar ALU path from ``instr_q`` to ``sreg_q`` in ``czn_vpu_issue``,
        and -8.2 ps on the 50-bit increment in lane stage 6. Two rounds of changes took the

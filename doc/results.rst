@@ -10,26 +10,29 @@ behind each step are listed in ``tools/README.rst``.
 Synthesis
 ---------
 
-The slack is the synthesis estimate at the slow corner with an ideal clock.
+The second dpe row is the 8x8 grid of the large build, synthesized with
+``SYNTH_BUILD=large``, which sets the top's ``BUILD`` parameter. The slack is
+the synthesis estimate at the slow corner with an ideal clock.
 Cells count every standard cell and macro, and the area includes the macros.
 
-=====  ================  ====================  ==========  =======  =========  ===========
-Unit   Top               Make target           Slack (ps)  Cells    Registers  Area (um2)
-=====  ================  ====================  ==========  =======  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``    59.8        60,876   16,278     9,690.9
-dma    ``czn_dma``       ``make synth-dma``    221.2       99,280   22,681     14,258.8
-spm    ``czn_spm``       ``make synth-spm``    32.3        94,024   18,742     107,782.6
-opf    ``czn_opf``       ``make synth-opf``    109.0       143,336  39,015     21,698.3
-dpe    ``czn_dpe_grid``  ``make synth-dpe``    -205.5      291,445  17,083     35,660.5
-acc    ``czn_acc``       ``make synth-acc``    178.9       200,116  32,299     26,163.1
-qnt    ``czn_qnt``       ``make synth-qnt``    19.7        226,237  60,236     33,407.6
-vpu    ``czn_vpu``       ``make synth-vpu``    -117.5      434,174  74,166     63,367.6
-pwr    ``czn_pwr``       ``make synth-pwr``    1,277.4     113      23         15.7
-=====  ================  ====================  ==========  =======  =========  ===========
+=====  ================  ========================================  ==========  =========  =========  ===========
+Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
+=====  ================  ========================================  ==========  =========  =========  ===========
+cmd    ``czn_cmd``       ``make synth-cmd``                        59.8        60,876     16,278     9,690.9
+dma    ``czn_dma``       ``make synth-dma``                        221.2       99,280     22,681     14,258.8
+spm    ``czn_spm``       ``make synth-spm``                        32.3        94,024     18,742     107,782.6
+opf    ``czn_opf``       ``make synth-opf``                        109.0       143,336    39,015     21,698.3
+dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
+dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
+acc    ``czn_acc``       ``make synth-acc``                        178.9       200,116    32,299     26,163.1
+qnt    ``czn_qnt``       ``make synth-qnt``                        19.7        226,237    60,236     33,407.6
+vpu    ``czn_vpu``       ``make synth-vpu``                        -117.5      434,174    74,166     63,367.6
+pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
+=====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit but dpe and vpu meets 400 MHz in synthesis. The dot-product grid
-misses it by 205.5 ps and the vector unit by 117.5 ps, on the paths listed under
-timing cases below. The spm
+Every unit but vpu meets 400 MHz in synthesis, and so does the dot-product
+grid of the large build. The vector unit misses it by 117.5 ps, on the path
+listed under timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
@@ -104,17 +107,16 @@ logic depth (cells between the ends). The clock is not relaxed for it.
 ====  ==========================  ================================================  ==========  =====
 Unit  Start point                 End point                                         Slack (ps)  Depth
 ====  ==========================  ================================================  ==========  =====
-dpe   ``opf_dpe_ctrl[6]`` (port)  ``g_row[1].g_col[2].u_engine.product_s1[3]``      -205.5      32
 vpu   ``u_issue.instr_q[0]``      ``u_issue.sreg_q[287]``                             -117.5      40
 ====  ==========================  ================================================  ==========  =====
 
-The dpe path (``make synth-dpe``) starts after the 500 ps input delay. The
-control port then fans out through a 151-load buffer to all engines before the
-product decode and a row of full adders. Registering ``opf_dpe_ctrl`` in each
-engine, or in each grid row, before it is decoded would take the fan-out off the
-path. An earlier version of ``czn_dpe_engine.sv`` failed by 81.7 ps from
-``ctrl_s2`` to ``sum_s3`` through a ripple chain of 32 full adders, which the
-current carry-select final add no longer shows. The vpu path
+The dpe grid no longer has a failing path. Its operands are decoded once per
+grid row and column and registered with the control per row, so the control
+port no longer fans out to every engine in the cycle of the products. Its worst
+path is the final add inside an engine (``sum_s2`` to ``sum_s3``), with 321.1 ps
+of slack on the small build and 272.4 ps on the large one.
+
+The vpu path
 (``make synth-vpu``) stays inside the issue stage, from ``instr_q`` to
 ``sreg_q``.
 
