@@ -234,9 +234,13 @@ format pair does not need keeps its last value instead of toggling:
    * - Sign, infinity and zero flag of each element
      - when either operand is E5M2, the only format with infinities
 
-In a one-slice pair every lane with a nonzero product has a shift below eight, so the engines
+In a one-slice pair the shift of every element is below eight on either side, so the engines
 use the high shift bits only in wider pairs, and the held element flags only when the pair has
-an E5M2 operand.
+an E5M2 operand. The product's shift is the sum of the two sides' shifts and may reach 12 (E3M2
+by E3M2), which still fits the low slice. The block sum is sign-extended from the top of the
+highest slice the pair uses. In an MXINT8 pair the special values of all four phases are merged
+into the block result: a NaN, an infinity times zero or opposite infinities in any phase make
+it NaN, and the merge starts afresh with each block's phase 0.
 
 Quantization
 ------------

@@ -301,6 +301,42 @@ def special_beats(w, fa, fb):
             w.beat(fa, fb, other_side, inf_side)
 
 
+def int8_special_beats(w, fa, fb):
+    """MXINT8 against a format with special values, with the specials far apart in the block,
+    so that they fall into different MXINT8 phases whichever elements a phase takes."""
+    rng = w.rng
+    other, int8_on_a = (fb, True) if fa == FMT_INT8 else (fa, False)
+    nan = codes_of_kind(other, "nan")
+    infs = codes_of_kind(other, "inf")
+    pos = [c for c in infs if not element(other, c).negative]
+    neg = [c for c in infs if element(other, c).negative]
+
+    def finite(fmt):
+        return rng.choice([c for c in codes_of_kind(fmt, "finite") if element(fmt, c).steps != 0])
+
+    special_blocks = []
+    int8_blocks = []
+    for index in range(GRID):
+        codes = [finite(other) for _ in range(BLOCK)]
+        ints = [finite(FMT_INT8) for _ in range(BLOCK)]
+        if index == 0 and pos and neg:
+            codes[0], codes[16], codes[31] = pos[0], neg[0], pos[0]
+        elif index == 1 and pos:
+            codes[0] = pos[0]
+            ints[0] = 0
+        elif index == 2 and nan:
+            codes[0] = nan[0]
+        elif index == 3 and neg:
+            codes[24] = neg[0]
+            codes[7] = neg[0]
+        special_blocks.append(Block(other, codes, random_scale(rng)))
+        int8_blocks.append(Block(FMT_INT8, ints, random_scale(rng)))
+    if int8_on_a:
+        w.beat(fa, fb, int8_blocks, special_blocks)
+    else:
+        w.beat(fa, fb, special_blocks, int8_blocks)
+
+
 def dual_beats(w):
     """E2M1 by E2M1 in the dual mode, with a distinct scale on every row."""
     rng = w.rng
@@ -343,6 +379,8 @@ def main():
             directed_pair(w, fa, fb)
             if fa in (FMT_E4M3, FMT_E5M2) or fb in (FMT_E4M3, FMT_E5M2):
                 random_pair(w, fa, fb, 1, special_rate=0.02)
+                if FMT_INT8 in (fa, fb):
+                    int8_special_beats(w, fa, fb)
     dual_beats(w)
 
     if len(w.pairs) != len(FORMATS) ** 2:
