@@ -424,14 +424,14 @@ bind czn_qnt_block czn_cover_qnt_block #(
     .elems    (a_elem_q)
 );
 
-bind czn_dpe_engine czn_cover_dpe u_cover_dpe (
+bind czn_dpe_grid czn_cover_dpe u_cover_dpe (
     .clk     (clk),
     .rst_n   (rst_n),
     .valid   (opf_dpe_ctrl.valid),
-    .dual    (dual_enable),
-    .a_scale0(opf_dpe_a_bus.scale0),
-    .a_scale1(opf_dpe_a_bus.scale1),
-    .b_scale (opf_dpe_b_bus.scale0)
+    .dual    (grid_decode_ctrl.dual),
+    .a_scale0(opf_dpe_a_bus[0].scale0),
+    .a_scale1(opf_dpe_a_bus[0].scale1),
+    .b_scale (opf_dpe_b_bus[0].scale0)
 );
 
 bind czn_cmd_sem czn_cover_sem u_cover_sem (
