@@ -18,6 +18,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
