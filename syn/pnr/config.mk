@@ -27,7 +27,9 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN ?= 20
+# Hold is repaired to 60 ps before detailed routing, because the routed qnt
+# outputs lost some 50 ps of hold at BC against the global route estimate.
+export HOLD_SLACK_MARGIN ?= 60
 export SETUP_SLACK_MARGIN ?= 0
 
 export NUM_CORES ?= $(shell nproc)
