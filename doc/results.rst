@@ -76,29 +76,40 @@ the ideal clock.
 Slacks are in picoseconds. Cells count every cell but tap and fill cells, so
 they include the buffers that the router adds for hold.
 
-====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========
-Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence
-====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========
-pwr   ``make pnr-pwr``                          233      33.1        0          0    1,013.4   66.8     1,276.4   21.2     proved
-cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6      proved
-dma   ``make pnr-dma``                          116,366  31,601.5    0          0    622.6     67.1     1,215.6   0.8      proved
-pwr   ``make pnr-pwr PNR_SDC=syn/czn_npu.sdc``  143      33.1        0          0    1,271.9   32.0     1,393.2   30.3     proved
-cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1     proved
-====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========
+====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
+Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
+====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
+pwr   ``make pnr-pwr``                          233      33.1        0          0    1,013.4   66.8     1,276.4   21.2       proved
+cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
+dma   ``make pnr-dma``                          116,366  31,601.5    0          0    622.6     67.1     1,215.6   0.8        proved
+qnt   ``make pnr-qnt``                          250,148  73,836.1    0          0    404.2     65.2     1,321.1   **-29.2**  proved
+pwr   ``make pnr-pwr PNR_SDC=syn/czn_npu.sdc``  143      33.1        0          0    1,271.9   32.0     1,393.2   30.3       proved
+cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
+====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
-Both pwr and cmd pass with either SDC. With ``syn/pnr/layout.sdc`` cmd needs some
-13,000 more cells, because its outputs are padded for hold at BC, where its
-tree is faster than the fixed 400 ps of ``clk_io``. dma shows the same effect.
+The pwr and cmd rows were measured before the latest change to their RTL (the
+command unit's ring tail rule), with a hold margin of 20 ps. Both units passed
+with either SDC. With ``syn/pnr/layout.sdc`` cmd needed some 13,000 more cells, because its outputs are padded for hold at BC, where its
+tree is faster than the fixed 400 ps of ``clk_io``. dma shows the same effect
+(run with a hold margin of 20 ps).
 Its tree reaches the flops in 385 to 406 ps at WC, and after the tree 1,252
 endpoints, nearly all outputs at BC, missed hold by up to 81.6 ps. The router
 added 9,635 hold buffers for them, most of the 17,000 cells between synthesis
-and the routed netlist. qnt was laid out with
-``syn/pnr/layout.sdc`` up to detailed routing, which was stopped unfinished.
-After global routing (``make pnr-qnt``, ``5_global_route.rpt``) it had 384.7 ps
-of setup slack and, after hold repair, 25.3 ps of hold slack, both the worst of
-the two corners. Against the synthesis constraints, hold repair after the clock
-tree was at -316 ps over 5,552 endpoints (mostly inputs) when that run was
-stopped.
+and the routed netlist.
+
+qnt routes clean and its routed netlist is proved equal to the RTL, but it
+misses hold at BC by 29.2 ps on the column write data outputs
+(``qnt_col_wr_spm_req_wdata``). The tree reaches those registers in 212 ps at
+BC, while ``clk_io`` captures at 400 ps less the 50 ps minimum output delay.
+Hold repair had left every end at least 20 ps clear on the global route
+estimate, and the detailed routes of these output nets took about 50 ps more
+off than estimated. That run used a hold margin of 20 ps. The config now
+repairs hold to 60 ps before detailed routing (``HOLD_SLACK_MARGIN``), and qnt
+has not been laid out again with it. Against the synthesis constraints, an
+earlier qnt run was at -316 ps of hold over 5,552 endpoints (mostly inputs)
+after the clock tree when it was stopped. The inputs were timed against an
+ideal clock edge while the registers behind them sat about 400 ps down the
+tree, which is why the layout SDC adds the source latency on ``clk_io``.
 
 Timing cases
 ------------
@@ -133,7 +144,6 @@ These steps of the release check were not run, or did not finish:
   endpoints when it was stopped, and with ``syn/pnr/layout.sdc`` the run was
   stopped in global placement for lack of time. Its macro placement alone took
   19 minutes on a loaded machine.
-* Detailed routing and the equivalence check of qnt, stopped as described above.
 * Layout of opf, dpe, acc and vpu. Their RTL is being changed, so they were
   left until it settles. dpe and vpu must also first meet timing in synthesis.
 * Synthesis of the whole builds (``make synth``), for lack of time. No layout
