@@ -48,9 +48,13 @@ Failing tests and missed targets
        saturating quantizer block feeding a GEMM), and the semaphore host-write race at counts
        0 and 255 was not reached in the cmd bench.
    * - ``make pnr``
-     - Only pwr and cmd were laid out (every net routed, no DRC, positive setup and hold at
-       both corners, routed netlist proved equal to the RTL). qnt and spm were stopped before
-       the end of routing, and dma, opf, dpe, acc and vpu were not run.
+     - dma passes (``make pnr-dma``). qnt routes clean and is proved equal to its RTL but
+       misses hold at BC by 29.2 ps on its column write data outputs, whose detailed routes
+       lost some 50 ps of hold against the global route estimate. The hold margin of the
+       config was raised from 20 to 60 ps for this, and qnt has not been laid out again with
+       it. cmd and pwr passed before the latest change to their RTL and were not laid out
+       again. opf, dpe, acc and vpu were not run, because their RTL is being changed.
+       spm: see ``doc/results.rst``.
 
 Features and checks not yet done
 --------------------------------
