@@ -54,7 +54,9 @@ Failing tests and missed targets
        config was raised from 20 to 60 ps for this, and qnt has not been laid out again with
        it. cmd and pwr passed before the latest change to their RTL and were not laid out
        again. opf, dpe, acc and vpu were not run, because their RTL is being changed.
-       spm: see ``doc/results.rst``.
+       spm misses setup by 421.3 ps after global placement, on a path from the input
+       ``acc_wr_spm_req_wmask`` through the bank arbiter to the output
+       ``spm_qnt_rd_req_ready`` with no register between. The run was stopped before routing.
 
 Features and checks not yet done
 --------------------------------

@@ -111,18 +111,48 @@ after the clock tree when it was stopped. The inputs were timed against an
 ideal clock edge while the registers behind them sat about 400 ps down the
 tree, which is why the layout SDC adds the source latency on ``clk_io``.
 
+The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
+automatic macro placer, which had taken 19 minutes on the 36 macros. The script
+stacks the macros in columns, tallest first and banks in name order, and sets
+the columns in back-to-back pairs, the left one as is and the right one
+mirrored. Every fakeram pin sits on the macro's left edge, so each pin then
+faces a channel of cells rather than another macro. Placing the macros takes 4
+seconds. At 45% core utilization the spm core is 493 um wide and holds 7
+columns with channels of 49.7 um. Global placement then took 9.5 minutes.
+
+spm misses setup after global placement, by 421.3 ps at WC. The worst path runs
+from the input ``acc_wr_spm_req_wmask[18]`` through the bank arbiter to the
+output ``spm_qnt_rd_req_ready``, with no register between. Each ready output is
+a grant of the arbiter, which is worked out in the same cycle from the requests
+of all ten ports, so the path carries both port budgets (1,000 ps of the
+2,500 ps period) and crosses the core, whose macros spread the ports' logic
+over 490 um. The arbiter's own registers (``u_arb.top_q``) miss by 160.1 ps
+from the same input. Synthesis, with no wires, met this path with 82.4 ps to
+spare. The port budgets are left as they are, because a ready that depends on
+other ports' requests within one cycle will meet the same wires in the top
+level. The path is listed under timing cases below.
+
+Earlier spm and qnt runs against the synthesis constraints failed hold after
+the clock tree at thousands of endpoints, mostly inputs (spm -394 ps over
+3,399 endpoints). There the inputs are timed from the ideal clock edge with a
+50 ps minimum delay, while the registers that take them are some 400 ps down
+the unit's own tree. The layout SDC times the ports against ``clk_io``, which
+stands for the tree of the neighbouring unit, and in the spm run above no hold
+repair was reached yet.
+
 Timing cases
 ------------
 
 A failing path is reported to the unit's designer with its ends, slack and
 logic depth (cells between the ends). The clock is not relaxed for it.
 
-====  ==========================  ================================================  ==========  =====
-Unit  Start point                 End point                                         Slack (ps)  Depth
-====  ==========================  ================================================  ==========  =====
-dpe   ``opf_dpe_ctrl[6]`` (port)  ``g_row[1].g_col[2].u_engine.product_s1[3]``      -205.5      32
-vpu   ``u_issue.instr_q[0]``      ``u_issue.sreg_q[287]``                             -117.5      40
-====  ==========================  ================================================  ==========  =====
+====  ===================================  ============================================  ==========  =====
+Unit  Start point                          End point                                     Slack (ps)  Depth
+====  ===================================  ============================================  ==========  =====
+dpe   ``opf_dpe_ctrl[6]`` (port)           ``g_row[1].g_col[2].u_engine.product_s1[3]``  -205.5      32
+vpu   ``u_issue.instr_q[0]``               ``u_issue.sreg_q[287]``                       -117.5      40
+spm   ``acc_wr_spm_req_wmask[18]`` (port)  ``spm_qnt_rd_req_ready`` (port)               -421.3      38
+====  ===================================  ============================================  ==========  =====
 
 The dpe path (``make synth-dpe``) starts after the 500 ps input delay. The
 control port then fans out through a 151-load buffer to all engines before the
@@ -134,16 +164,18 @@ current carry-select final add no longer shows. The vpu path
 (``make synth-vpu``) stays inside the issue stage, from ``instr_q`` to
 ``sreg_q``.
 
+The spm path was timed after global placement (``make pnr-spm``) and its depth
+counts the buffers that placement added on the long wires. Registering the
+requests before the arbiter, or taking the ready from registered state, would
+take the path between two ports out.
+
 Not run
 -------
 
 These steps of the release check were not run, or did not finish:
 
-* Layout of spm. Both runs were stopped before routing. Against the synthesis
-  constraints, hold repair after the clock tree was still at -394 ps over 3,399
-  endpoints when it was stopped, and with ``syn/pnr/layout.sdc`` the run was
-  stopped in global placement for lack of time. Its macro placement alone took
-  19 minutes on a loaded machine.
+* Routing of spm. Its last run was stopped after global placement, for lack of
+  time, and missed setup there as described above.
 * Layout of opf, dpe, acc and vpu. Their RTL is being changed, so they were
   left until it settles. dpe and vpu must also first meet timing in synthesis.
 * Synthesis of the whole builds (``make synth``), for lack of time. No layout
