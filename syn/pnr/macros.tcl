@@ -26,6 +26,11 @@ if {[llength $macros] > 0} {
   set row_height [[[lindex [$block getRows] 0] getSite] getHeight]
   set site_width [[[lindex [$block getRows] 0] getSite] getWidth]
 
+  # The macro pins are on M4, whose tracks lie 48 nm apart from the die origin,
+  # and rows are 270 nm high. A macro off that grid has no access point on its
+  # pins, so each one goes on the common 2.16 um grid of both.
+  set grid_y [expr {round(2.16 * $dbu)}]
+
   # Stacks, tallest macros first and banks in name order
   set columns {}
   set column {}
@@ -38,7 +43,7 @@ if {[llength $macros] > 0} {
   foreach entry $entries {
     set inst [lindex $entry 2]
     set height [[$inst getMaster] getHeight]
-    set needed [expr {$column_height == 0 ? $height : $column_height + $gap_y + $row_height + $height}]
+    set needed [expr {$column_height == 0 ? $height : $column_height + $gap_y + $grid_y + $height}]
     if {$needed > $core_height && [llength $column] > 0} {
       lappend columns $column
       set column {}
@@ -81,7 +86,7 @@ if {[llength $macros] > 0} {
     }
     set stack [expr {$stack - $gap_y}]
     set y [expr {$core_ly + ($core_height - $stack) / 2}]
-    set y [expr {$core_ly + (($y - $core_ly) / $row_height) * $row_height}]
+    set y [expr {($y / $grid_y) * $grid_y}]
     set x_snapped [expr {$core_lx + (($x - $core_lx) / $site_width) * $site_width}]
     set orient [expr {$index % 2 == 0 ? "R0" : "MY"}]
     foreach inst $column {
@@ -90,7 +95,7 @@ if {[llength $macros] > 0} {
         -orientation $orient -exact
       $inst setPlacementStatus FIRM
       set y [expr {$y + [[$inst getMaster] getHeight] + $gap_y}]
-      set y [expr {$core_ly + (($y - $core_ly + $row_height - 1) / $row_height) * $row_height}]
+      set y [expr {(($y + $grid_y - 1) / $grid_y) * $grid_y}]
     }
     if {$index % 2 == 0} {
       set x [expr {$x + $width + $gap_x}]
