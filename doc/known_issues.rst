@@ -52,11 +52,12 @@ Failing tests and missed targets
        misses hold at BC by 29.2 ps on its column write data outputs, whose detailed routes
        lost some 50 ps of hold against the global route estimate. The hold margin of the
        config was raised from 20 to 60 ps for this, and qnt has not been laid out again with
-       it. cmd and pwr passed before the latest change to their RTL and were not laid out
-       again. opf, dpe, acc and vpu were not run, because their RTL is being changed.
-       spm misses setup by 421.3 ps after global placement, on a path from the input
-       ``acc_wr_spm_req_wmask`` through the bank arbiter to the output
-       ``spm_qnt_rd_req_ready`` with no register between. The run was stopped before routing.
+       it. pwr, laid out again on its current RTL with that margin, misses hold at BC by
+       67.7 ps on its clock enable outputs, which got no hold buffer (cause not found). spm
+       stopped at global routing because its macros were off the M4 track grid and 17,776
+       macro pins had no access point. The macro script was fixed, but spm was not run again.
+       cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
+       vpu were not run, because their RTL is being changed.
 
 Features and checks not yet done
 --------------------------------

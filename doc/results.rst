@@ -79,23 +79,29 @@ they include the buffers that the router adds for hold.
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
-pwr   ``make pnr-pwr``                          233      33.1        0          0    1,013.4   66.8     1,276.4   21.2       proved
-cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 dma   ``make pnr-dma``                          116,366  31,601.5    0          0    622.6     67.1     1,215.6   0.8        proved
 qnt   ``make pnr-qnt``                          250,148  73,836.1    0          0    404.2     65.2     1,321.1   **-29.2**  proved
-pwr   ``make pnr-pwr PNR_SDC=syn/czn_npu.sdc``  143      33.1        0          0    1,271.9   32.0     1,393.2   30.3       proved
+pwr   ``make pnr-pwr``                          281      33.1        0          0    1,051.6   67.9     1,291.8   **-67.7**  proved
+cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
-The pwr and cmd rows were measured before the latest change to their RTL (the
-command unit's ring tail rule), with a hold margin of 20 ps. Both units passed
-with either SDC. With ``syn/pnr/layout.sdc`` cmd needed some 13,000 more cells, because its outputs are padded for hold at BC, where its
-tree is faster than the fixed 400 ps of ``clk_io``. dma shows the same effect
-(run with a hold margin of 20 ps).
-Its tree reaches the flops in 385 to 406 ps at WC, and after the tree 1,252
-endpoints, nearly all outputs at BC, missed hold by up to 81.6 ps. The router
-added 9,635 hold buffers for them, most of the 17,000 cells between synthesis
-and the routed netlist.
+The cmd rows were measured before the latest change to its RTL (the ring tail
+rule), with a hold margin of 20 ps, and cmd passed with either SDC then. With
+``syn/pnr/layout.sdc`` cmd needed some 13,000 more cells, because its outputs
+are padded for hold at BC, where its tree is faster than the fixed 400 ps of
+``clk_io``. dma, also run with a 20 ps margin, shows the same effect. Its tree
+reaches the flops in 385 to 406 ps at WC, and after the tree 1,252 endpoints,
+nearly all outputs at BC, missed hold by up to 81.6 ps. The router added 9,635
+hold buffers for them, most of the 17,000 cells between synthesis and the
+routed netlist.
+
+pwr was laid out again on its current RTL with the 60 ps hold margin, and now
+misses hold at BC by 67.7 ps on its clock enable outputs
+(``pwr_dma_clock_enable``). Its tree, a chain of 16 small buffers, reaches the
+registers in 191 ps at BC, and the failing paths carry no hold buffer. With a
+20 ps margin, before the RTL change, it passed with 21.2 ps. Why hold repair
+left these outputs was not found in the time available.
 
 qnt routes clean and its routed netlist is proved equal to the RTL, but it
 misses hold at BC by 29.2 ps on the column write data outputs
@@ -120,25 +126,28 @@ faces a channel of cells rather than another macro. Placing the macros takes 4
 seconds. At 45% core utilization the spm core is 493 um wide and holds 7
 columns with channels of 49.7 um. Global placement then took 9.5 minutes.
 
-spm misses setup after global placement, by 421.3 ps at WC. The worst path runs
-from the input ``acc_wr_spm_req_wmask[18]`` through the bank arbiter to the
-output ``spm_qnt_rd_req_ready``, with no register between. Each ready output is
-a grant of the arbiter, which is worked out in the same cycle from the requests
-of all ten ports, so the path carries both port budgets (1,000 ps of the
-2,500 ps period) and crosses the core, whose macros spread the ports' logic
-over 490 um. The arbiter's own registers (``u_arb.top_q``) miss by 160.1 ps
-from the same input. Synthesis, with no wires, met this path with 82.4 ps to
-spare. The port budgets are left as they are, because a ready that depends on
-other ports' requests within one cycle will meet the same wires in the top
-level. The path is listed under timing cases below.
+After global placement spm was 421.3 ps short of setup at WC, on a path from
+the input ``acc_wr_spm_req_wmask[18]`` through the bank arbiter to the output
+``spm_qnt_rd_req_ready`` with no register between. Each ready output is a grant
+that the arbiter works out in the same cycle from the requests of all ten
+ports, so the path carries both port budgets (1,000 ps of the 2,500 ps period)
+and crosses a core whose macros spread the logic over 490 um. Timing repair
+closed it, and after the clock tree the estimate was 194.5 ps of setup slack.
+Hold repair then took 19,720 ends to the 60 ps margin (the worst was -33.3 ps)
+with 27,271 buffers. Global routing stopped at once, because 17,776 macro pins
+had no access point. The macros had been put on the 270 nm row grid, which is
+off the 48 nm grid of the M4 tracks that the pins lie on. ``syn/pnr/macros.tcl``
+now puts them on the 2.16 um grid common to both, which a floorplan run
+confirmed, but spm has not been laid out again since.
 
 Earlier spm and qnt runs against the synthesis constraints failed hold after
 the clock tree at thousands of endpoints, mostly inputs (spm -394 ps over
 3,399 endpoints). There the inputs are timed from the ideal clock edge with a
 50 ps minimum delay, while the registers that take them are some 400 ps down
 the unit's own tree. The layout SDC times the ports against ``clk_io``, which
-stands for the tree of the neighbouring unit, and in the spm run above no hold
-repair was reached yet.
+stands for the tree of the neighbouring unit. With it, the worst spm hold end
+after the clock tree was at -33.3 ps before repair, against -394 ps with the
+synthesis constraints.
 
 Timing cases
 ------------
@@ -146,13 +155,12 @@ Timing cases
 A failing path is reported to the unit's designer with its ends, slack and
 logic depth (cells between the ends). The clock is not relaxed for it.
 
-====  ===================================  ============================================  ==========  =====
-Unit  Start point                          End point                                     Slack (ps)  Depth
-====  ===================================  ============================================  ==========  =====
-dpe   ``opf_dpe_ctrl[6]`` (port)           ``g_row[1].g_col[2].u_engine.product_s1[3]``  -205.5      32
-vpu   ``u_issue.instr_q[0]``               ``u_issue.sreg_q[287]``                       -117.5      40
-spm   ``acc_wr_spm_req_wmask[18]`` (port)  ``spm_qnt_rd_req_ready`` (port)               -421.3      38
-====  ===================================  ============================================  ==========  =====
+====  ==========================  ============================================  ==========  =====
+Unit  Start point                 End point                                     Slack (ps)  Depth
+====  ==========================  ============================================  ==========  =====
+dpe   ``opf_dpe_ctrl[6]`` (port)  ``g_row[1].g_col[2].u_engine.product_s1[3]``  -205.5      32
+vpu   ``u_issue.instr_q[0]``      ``u_issue.sreg_q[287]``                       -117.5      40
+====  ==========================  ============================================  ==========  =====
 
 The dpe path (``make synth-dpe``) starts after the 500 ps input delay. The
 control port then fans out through a 151-load buffer to all engines before the
@@ -164,18 +172,13 @@ current carry-select final add no longer shows. The vpu path
 (``make synth-vpu``) stays inside the issue stage, from ``instr_q`` to
 ``sreg_q``.
 
-The spm path was timed after global placement (``make pnr-spm``) and its depth
-counts the buffers that placement added on the long wires. Registering the
-requests before the arbiter, or taking the ready from registered state, would
-take the path between two ports out.
-
 Not run
 -------
 
 These steps of the release check were not run, or did not finish:
 
-* Routing of spm. Its last run was stopped after global placement, for lack of
-  time, and missed setup there as described above.
+* Routing of spm, which stopped on macro pin access as described above.
+* Layout of cmd on its current RTL.
 * Layout of opf, dpe, acc and vpu. Their RTL is being changed, so they were
   left until it settles. dpe and vpu must also first meet timing in synthesis.
 * Synthesis of the whole builds (``make synth``), for lack of time. No layout
