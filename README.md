@@ -65,6 +65,7 @@ This is what CI runs (`.ci/run`, which first installs the Python packages into `
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | see [doc/results.rst](doc/results.rst) | `make synth-<unit>` |
+| Layout of dma at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | 116,366 cells, worst hold 0.8 ps at BC | `make pnr-dma` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
