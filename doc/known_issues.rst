@@ -76,9 +76,16 @@ Failing tests and missed targets
        was not written. No test can kill the row through the scratchpad, because the
        specification leaves a failed job's destination undefined.
    * - ``make pnr``
-     - Only pwr and cmd were laid out (every net routed, no DRC, positive setup and hold at
-       both corners, routed netlist proved equal to the RTL). qnt and spm were stopped before
-       the end of routing, and dma, opf, dpe, acc and vpu were not run.
+     - dma passes (``make pnr-dma``). qnt routes clean and is proved equal to its RTL but
+       misses hold at BC by 29.2 ps on its column write data outputs, whose detailed routes
+       lost some 50 ps of hold against the global route estimate. The hold margin of the
+       config was raised from 20 to 60 ps for this, and qnt has not been laid out again with
+       it. pwr, laid out again on its current RTL with that margin, misses hold at BC by
+       67.7 ps on its clock enable outputs, which got no hold buffer (cause not found). spm
+       stopped at global routing because its macros were off the M4 track grid and 17,776
+       macro pins had no access point. The macro script was fixed, but spm was not run again.
+       cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
+       vpu were not run, because their RTL is being changed.
 
 Features and checks not yet done
 --------------------------------

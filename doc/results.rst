@@ -140,24 +140,78 @@ the ideal clock.
 Slacks are in picoseconds. Cells count every cell but tap and fill cells, so
 they include the buffers that the router adds for hold.
 
-====  ========================================  ======  ==========  =========  ===  ========  =======  ========  =======  ===========
-Unit  Make target                               Cells   Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence
-====  ========================================  ======  ==========  =========  ===  ========  =======  ========  =======  ===========
-pwr   ``make pnr-pwr``                          233     33.1        0          0    1,013.4   66.8     1,276.4   21.2     proved
-cmd   ``make pnr-cmd``                          89,496  21,462.8    0          0    671.4     72.7     1,167.5   1.6      proved
-pwr   ``make pnr-pwr PNR_SDC=syn/czn_npu.sdc``  143     33.1        0          0    1,271.9   32.0     1,393.2   30.3     proved
-cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095  21,462.8    0          0    687.2     73.1     1,179.0   33.1     proved
-====  ========================================  ======  ==========  =========  ===  ========  =======  ========  =======  ===========
+====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
+Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
+====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
+dma   ``make pnr-dma``                          116,366  31,601.5    0          0    622.6     67.1     1,215.6   0.8        proved
+qnt   ``make pnr-qnt``                          250,148  73,836.1    0          0    404.2     65.2     1,321.1   **-29.2**  proved
+pwr   ``make pnr-pwr``                          281      33.1        0          0    1,051.6   67.9     1,291.8   **-67.7**  proved
+cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
+cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
+====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
-Both units pass with either SDC. With ``syn/pnr/layout.sdc`` cmd needs some
-13,000 more cells, because its outputs are padded for hold at BC, where its
-tree is faster than the fixed 400 ps of ``clk_io``. qnt was laid out with
-``syn/pnr/layout.sdc`` up to detailed routing, which was stopped unfinished.
-After global routing (``make pnr-qnt``, ``5_global_route.rpt``) it had 384.7 ps
-of setup slack and, after hold repair, 25.3 ps of hold slack, both the worst of
-the two corners. Against the synthesis constraints, hold repair after the clock
-tree was at -316 ps over 5,552 endpoints (mostly inputs) when that run was
-stopped.
+The cmd rows were measured before the latest change to its RTL (the ring tail
+rule), with a hold margin of 20 ps, and cmd passed with either SDC then. With
+``syn/pnr/layout.sdc`` cmd needed some 13,000 more cells, because its outputs
+are padded for hold at BC, where its tree is faster than the fixed 400 ps of
+``clk_io``. dma, also run with a 20 ps margin, shows the same effect. Its tree
+reaches the flops in 385 to 406 ps at WC, and after the tree 1,252 endpoints,
+nearly all outputs at BC, missed hold by up to 81.6 ps. The router added 9,635
+hold buffers for them, most of the 17,000 cells between synthesis and the
+routed netlist.
+
+pwr was laid out again on its current RTL with the 60 ps hold margin, and now
+misses hold at BC by 67.7 ps on its clock enable outputs
+(``pwr_dma_clock_enable``). Its tree, a chain of 16 small buffers, reaches the
+registers in 191 ps at BC, and the failing paths carry no hold buffer. With a
+20 ps margin, before the RTL change, it passed with 21.2 ps. Why hold repair
+left these outputs was not found in the time available.
+
+qnt routes clean and its routed netlist is proved equal to the RTL, but it
+misses hold at BC by 29.2 ps on the column write data outputs
+(``qnt_col_wr_spm_req_wdata``). The tree reaches those registers in 212 ps at
+BC, while ``clk_io`` captures at 400 ps less the 50 ps minimum output delay.
+Hold repair had left every end at least 20 ps clear on the global route
+estimate, and the detailed routes of these output nets took about 50 ps more
+off than estimated. That run used a hold margin of 20 ps. The config now
+repairs hold to 60 ps before detailed routing (``HOLD_SLACK_MARGIN``), and qnt
+has not been laid out again with it. Against the synthesis constraints, an
+earlier qnt run was at -316 ps of hold over 5,552 endpoints (mostly inputs)
+after the clock tree when it was stopped. The inputs were timed against an
+ideal clock edge while the registers behind them sat about 400 ps down the
+tree, which is why the layout SDC adds the source latency on ``clk_io``.
+
+The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
+automatic macro placer, which had taken 19 minutes on the 36 macros. The script
+stacks the macros in columns, tallest first and banks in name order, and sets
+the columns in back-to-back pairs, the left one as is and the right one
+mirrored. Every fakeram pin sits on the macro's left edge, so each pin then
+faces a channel of cells rather than another macro. Placing the macros takes 4
+seconds. At 45% core utilization the spm core is 493 um wide and holds 7
+columns with channels of 49.7 um. Global placement then took 9.5 minutes.
+
+After global placement spm was 421.3 ps short of setup at WC, on a path from
+the input ``acc_wr_spm_req_wmask[18]`` through the bank arbiter to the output
+``spm_qnt_rd_req_ready`` with no register between. Each ready output is a grant
+that the arbiter works out in the same cycle from the requests of all ten
+ports, so the path carries both port budgets (1,000 ps of the 2,500 ps period)
+and crosses a core whose macros spread the logic over 490 um. Timing repair
+closed it, and after the clock tree the estimate was 194.5 ps of setup slack.
+Hold repair then took 19,720 ends to the 60 ps margin (the worst was -33.3 ps)
+with 27,271 buffers. Global routing stopped at once, because 17,776 macro pins
+had no access point. The macros had been put on the 270 nm row grid, which is
+off the 48 nm grid of the M4 tracks that the pins lie on. ``syn/pnr/macros.tcl``
+now puts them on the 2.16 um grid common to both, which a floorplan run
+confirmed, but spm has not been laid out again since.
+
+Earlier spm and qnt runs against the synthesis constraints failed hold after
+the clock tree at thousands of endpoints, mostly inputs (spm -394 ps over
+3,399 endpoints). There the inputs are timed from the ideal clock edge with a
+50 ps minimum delay, while the registers that take them are some 400 ps down
+the unit's own tree. The layout SDC times the ports against ``clk_io``, which
+stands for the tree of the neighbouring unit. With it, the worst spm hold end
+after the clock tree was at -33.3 ps before repair, against -394 ps with the
+synthesis constraints.
 
 Timing cases
 ------------
@@ -168,7 +222,7 @@ logic depth (cells between the ends). The clock is not relaxed for it.
 ====  ==========================  ================================================  ==========  =====
 Unit  Start point                 End point                                         Slack (ps)  Depth
 ====  ==========================  ================================================  ==========  =====
-vpu   ``u_issue.instr_q[0]``      ``u_issue.sreg_q[287]``                             -117.5      40
+vpu   ``u_issue.instr_q``         loop registers of ``u_issue``                     -60.6       n/a
 ====  ==========================  ================================================  ==========  =====
 
 The dpe grid no longer has a failing path. Its operands are decoded once per
@@ -262,14 +316,11 @@ Not run
 
 These steps of the release check were not run, or did not finish:
 
-* Layout of spm. Both runs were stopped before routing. Against the synthesis
-  constraints, hold repair after the clock tree was still at -394 ps over 3,399
-  endpoints when it was stopped, and with ``syn/pnr/layout.sdc`` the run was
-  stopped in global placement for lack of time. Its macro placement alone took
-  19 minutes on a loaded machine.
-* Detailed routing and the equivalence check of qnt, stopped as described above.
-* Layout of dma, opf, dpe, acc and vpu, for lack of time. dpe and vpu must
-  first meet timing in synthesis.
+* Routing of spm, which stopped on macro pin access as described above. The
+  fix of the macro grid was checked only in a floorplan.
+* Layout of cmd on its current RTL, and of qnt and pwr with the raised hold
+  margin.
+* Layout of opf, dpe, acc and vpu, for lack of time.
 * Synthesis of the large build (``make synth-czn_npu_large``), which ran out
   of memory as described above. No layout of a whole build was tried, since
   both are far past 40,000 cells.

@@ -73,6 +73,7 @@ This is what CI runs (`.ci/run`, which first installs the Python packages into `
 | Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist` |
 | Idle power against busy MXFP8 power, small-build netlist (target at most 5%) | 7.49%, missed | `make power` |
 | MXFP4 energy per MAC against MXFP8 (target at most 60%) | 57.84% | `make power` |
+| Layout of dma at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | 116,366 cells, worst hold 0.8 ps at BC | `make pnr-dma` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
