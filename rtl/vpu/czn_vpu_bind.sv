@@ -49,6 +49,8 @@ bind czn_vpu czn_vpu_chk u_vpu_chk (
     .lsu_idle              (lsu_idle),
     .scalar_busy           (scalar_busy),
     .pm_write_valid        (pm_write_valid),
-    .program_active        (u_lsu.program_active_q)
+    .program_active        (u_lsu.program_active_q),
+    .sreg_q                (u_issue.sreg_q),
+    .sreg_zero_q           (u_issue.sreg_zero_q)
 );
 `endif

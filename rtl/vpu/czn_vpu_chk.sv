@@ -52,7 +52,9 @@ module czn_vpu_chk
     input logic lsu_idle,
     input logic scalar_busy,
     input logic pm_write_valid,
-    input logic program_active
+    input logic program_active,
+    input logic [czn_vpu_pkg::SREGS-1:0][31:0] sreg_q,
+    input logic [czn_vpu_pkg::SREGS-1:0] sreg_zero_q
 );
 
   localparam int unsigned WORDS = czn_pkg::VPU_PORT_WORDS;
@@ -221,6 +223,19 @@ module czn_vpu_chk
   a_nothing_after_fault :
   assert property (@(posedge clk) disable iff (!rst_n) issue_fault_q |-> !issue_fire)
   else $error("czn_vpu: instruction issued after a fault");
+
+  // Scalar zero flags
+  logic [czn_vpu_pkg::SREGS-1:0] sreg_zero;
+
+  always_comb begin
+    for (int r = 0; r < czn_vpu_pkg::SREGS; r++) begin
+      sreg_zero[r] = (sreg_q[r] == '0);
+    end
+  end
+
+  a_scalar_zero_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) sreg_zero_q == sreg_zero)
+  else $error("czn_vpu: scalar zero flag disagrees with its register");
 
   a_program_writes :
   assert property (@(posedge clk) disable iff (!rst_n) pm_write_valid |-> program_active)

@@ -241,6 +241,7 @@ module czn_vpu_issue
   } scalar_stage_t;
 
   logic [SREGS-1:0][31:0] sreg_q;
+  logic [SREGS-1:0] sreg_zero_q;
   logic [31:0] scalar_a;
   logic [31:0] scalar_b;
   logic scalar_valid_q;
@@ -282,15 +283,20 @@ module czn_vpu_issue
     endcase
   end
 
+  // A zero flag per scalar register is written with the register, so that a LOOP tests its
+  // count with a one-bit read instead of a 32-bit compare behind the register read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sreg_q <= '0;
+      sreg_zero_q <= '1;
     end else if (run_start) begin
       for (int unsigned r = 0; r < SREGS; r++) begin
         sreg_q[r] <= (r < czn_pkg::VPU_PARAMS) ? run_param[r] : '0;
+        sreg_zero_q[r] <= (r < czn_pkg::VPU_PARAMS) ? (run_param[r] == '0) : 1'b1;
       end
     end else if (scalar_valid_q) begin
       sreg_q[scalar_q.index] <= scalar_result;
+      sreg_zero_q[scalar_q.index] <= (scalar_result == '0);
     end
   end
 
@@ -310,7 +316,7 @@ module czn_vpu_issue
   // The end of a LOOP body is added up as the LOOP enters the issue register, which keeps the
   // adder off the path through the loop checks to the loop registers
   assign loop_finish = loop_finish_q;
-  assign loop_skip   = scalar_a == '0;
+  assign loop_skip   = sreg_zero_q[instr.ra];
 
   always_comb begin
     loop_illegal = (instr.imm[LOOP_LEN_W-1:0] == '0) || (loop_finish >= PM_END) ||
