@@ -217,6 +217,43 @@ module tb_vpu;
   endtask
 
   // Case player
+  // Coefficient table of the function unit against the reference model's table
+  localparam int unsigned TABLE_ROWS = 1 << czn_vpu_func_pkg::TABLE_ADDR_W;
+
+  logic [95:0] model_table[TABLE_ROWS];
+  czn_vpu_func_pkg::func_table_addr_t table_addr;
+  czn_vpu_func_pkg::func_coeff_t table_coeff;
+
+  czn_vpu_func_table u_table (
+      .table_addr (table_addr),
+      .table_coeff(table_coeff)
+  );
+
+  task automatic check_table();
+    $readmemh("dv/vpu_func/table.hex", model_table);
+    for (int unsigned row = 0; row < TABLE_ROWS; row++) begin
+      table_addr = czn_vpu_func_pkg::func_table_addr_t'(row);
+      #1;
+      checks++;
+      if ($isunknown(
+              model_table[row]
+          ) || (table_coeff.c0 != $bits(
+              table_coeff.c0
+          )'(model_table[row][95:64])) || (table_coeff.c1 != $bits(
+              table_coeff.c1
+          )'(model_table[row][63:32])) || (table_coeff.c2 != $bits(
+              table_coeff.c2
+          )'(model_table[row][31:0]))) begin
+        errors++;
+        $error("tb_vpu: table row %0d is %h, the model's is %h", row, table_coeff,
+               model_table[row]);
+      end
+    end
+  endtask
+
+  // The table is combinational, so its check runs beside the cases without taking their time
+  initial check_table();
+
   initial begin
     string path;
     string case_name;

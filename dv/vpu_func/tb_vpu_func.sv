@@ -276,6 +276,39 @@ module tb_vpu_func;
     $display("LATENCY %s: %0d cycles from issue to write", name, func_latency);
   endtask
 
+  // Coefficient table against the reference model's table
+  localparam int unsigned TABLE_ROWS = 1 << czn_vpu_func_pkg::TABLE_ADDR_W;
+
+  logic [95:0] model_table[TABLE_ROWS];
+  czn_vpu_func_pkg::func_table_addr_t table_addr;
+  czn_vpu_func_pkg::func_coeff_t table_coeff;
+
+  czn_vpu_func_table u_table (
+      .table_addr (table_addr),
+      .table_coeff(table_coeff)
+  );
+
+  task automatic check_table();
+    $readmemh("dv/vpu_func/table.hex", model_table);
+    for (int unsigned row = 0; row < TABLE_ROWS; row++) begin
+      table_addr = czn_vpu_func_pkg::func_table_addr_t'(row);
+      #1;
+      checks++;
+      if ($isunknown(
+              model_table[row]
+          ) || (table_coeff.c0 != $bits(
+              table_coeff.c0
+          )'(model_table[row][95:64])) || (table_coeff.c1 != $bits(
+              table_coeff.c1
+          )'(model_table[row][63:32])) || (table_coeff.c2 != $bits(
+              table_coeff.c2
+          )'(model_table[row][31:0]))) begin
+        errors++;
+        $display("ERROR table row %0d: %h, model %h", row, table_coeff, model_table[row]);
+      end
+    end
+  endtask
+
   initial begin
     string path;
     int unsigned total;
@@ -304,6 +337,8 @@ module tb_vpu_func;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
+
+    check_table();
 
     // Special values, then random instructions with gaps, both units at once
     play_func(phase_first[PHASE_SPECIAL], phase_count[PHASE_SPECIAL], 2);
