@@ -825,9 +825,10 @@ first sampled low.
 
 The block follows the reset rule of the AMBA Low Power Interface Specification and leaves reset
 stopped: ``qaccept_n`` and ``qdeny`` are low while ``rst_n`` is low. If ``qreq_n`` is high at
-the release, ``qaccept_n`` rises three clock edges later (two synchronizer flops and the state
-flop) and the block runs. A register access presented in the first cycle after reset is
-therefore held for up to three cycles and then served. If ``qreq_n`` is low at the release, the
+the release, ``qaccept_n`` rises three clock edges after the release of the synchronized
+reset (two synchronizer flops and the state flop), which is five edges after the first edge
+that sees ``rst_n`` high, and the block runs. A register access presented in the first cycle
+after reset is therefore held for up to five cycles and then served. If ``qreq_n`` is low at the release, the
 block stays stopped until it rises.
 
 The power unit gates the clock of the DMA, the scratchpad, the matrix path (opf, dpe and acc)

@@ -33,41 +33,46 @@ Failing tests and missed targets
        lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The 512-cube
        run of this measurement was not made because generating it takes the model too long.
    * - Synthesis at 400 MHz, ``make synth-vpu``
-     - -60.6 ps on the path from the ``ra`` field of the issue register through the scalar
-       register read and the zero test of a ``LOOP`` count to the loop registers of
-       ``czn_vpu_issue``. The five worst endpoints are all loop registers, and the total
-       negative slack is -386 ps. The scalar adder is out of issue and the stage-6 increment
-       is a carry-select adder now. Of two runs of the redesigned unit, the first stopped at -242.0 ps in an
-       earlier version of the function unit, and the second gave this figure. Reading the
-       count a cycle ahead of issue would remove the path but needs its own hazard check.
-   * - ``make test-vpu``, rate checks ``exp2_64``, ``rcp_64``, ``rsqrt_64`` and
-       ``reductions_64``
-     - A stream of 64 independent functions reaches 7.557 results per cycle, and of 64
-       reductions 0.115 per cycle, against 8 and 0.125, when the rate is taken from the cycle
-       the job is taken to its first write request, so that the latency of one instruction
-       counts against it. The unit accepts a function every four cycles and a reduction every
-       eight, so no window that includes the latency can reach the target. The sustained rates
-       of the same streams (the difference of a 128- and a 64-instruction job) are 8.000 and
-       0.125 and meet the target, as the rate between first and last write of the vector unit
-       specification (section Rate) does. Which window the target applies to is to be settled.
-   * - ``make formal-cmd_tags``
-     - The proof that each job tag completes at most once is undecided after 300 s (64 tags
-       from the package, so the harness cannot shrink them). Undecided counts as failed. Both
-       properties run as SVA in every simulation.
+     - VPU_SYNTH_TEXT
+   * - Whole-build synthesis, ``make synth-czn_npu_small``
+     - -161.6 ps worst setup slack and -7,059.9 ps total at 400 MHz, measured on the RTL
+       before the grid and vector unit changes of the same landing. The failing paths lay
+       inside units: qnt -161.6 ps (the unit alone meets by 38.2 ps), acc -152.7 ps, vpu
+       -142.8 ps, dpe -140.9 ps and cmd -68.0 ps (semaphore host-delta path, which meets in
+       the unit run). The grid broadcast, dpe to acc and acc to spm boundaries met. The
+       cmd-to-engine and spm-to-client boundaries were not timed, because the path report run
+       was killed when memory ran out. No fix of these paths was tried, and the whole build
+       was not synthesized again on the current RTL.
+   * - Whole-build synthesis, ``make synth-czn_npu_large``
+     - Not completed. The run was killed by the kernel when the shared 24 GiB machine ran out
+       of memory, after 35 minutes at 10.9 GB and still in the mapping step. The small build
+       peaked at 9.6 GB, and the large one holds more than twice its cells.
+   * - Energy (use case 6), ``make power``
+     - Idle power is 7.49% of busy MXFP8 power against a target of at most 5% (10.91 mW
+       against 145.68 mW, synthesized netlist of the small build before the grid and vector
+       unit changes, typical corner). MXFP4 energy per MAC is 57.84% of MXFP8's and meets its
+       target. The idle power is 6.0 mW of clock pins of the about 16,000 flops of the command
+       unit and the power controller on the free-running clock, and 4.8 mW of SRAM macro
+       leakage. One measurement was made. The second attempt, clock gates on the command
+       unit's descriptor slots and queue storage driven by their write enables, was not made.
    * - ``make formal-dma_bursts_bmc``
-     - Not decided, so ``make formal`` fails. Burst balance is checked to 25 steps for reads
-       and 28 for writes, because a load job with a read burst first finishes in step 24 and a
-       store job later than step 23. On a loaded machine the read task passed steps 0 to 21 in
-       17 minutes and was stopped in step 22. The write tasks and the limit covers have not run
-       to the end. The three burst properties (W beats per burst, load done after its last R
-       beat, store done after its last B response) run as SVA in ``czn_dma_chk`` in every
-       simulation, and a planted early done in the load or the store engine trips them.
+     - Not decided, so ``make formal`` fails, and CI runs every other proof
+       (``make formal-ci``). Burst balance is checked to 25 steps for reads and 28 for writes,
+       because a load job with a read burst first finishes in step 24 and a store job later
+       than step 23. On a loaded machine the read task passed steps 0 to 21 in 17 minutes and
+       was stopped in step 22. The write tasks and the limit covers have not run to the end.
+       The three burst properties (W beats per burst, load done after its last R beat, store
+       done after its last B response) run as SVA in ``czn_dma_chk`` in every simulation, and
+       a planted early done in the load or the store engine trips them.
    * - ``make coverage``
-     - Not completed on this branch. The builds now finish (the C++ is compiled in files of
-       about a megabyte instead of one file per compile job), but on a loaded machine they
-       still take several minutes of one core per bench, and the run was stopped before the
-       top-level and vector unit benches were built. The figures measured so far are in the
-       coverage document. Until the target runs to its end, it counts as failed.
+     - Not completed, and not run in CI. The builds finish (the C++ is compiled in files of
+       about a megabyte instead of one file per compile job), but Verilator copies the engine
+       code per instance, so the dpe and opf benches give 220 MB and 117 MB of C++. Their
+       builds had not finished after 45 minutes on a loaded machine, and the whole target is
+       estimated at about 120 CPU minutes, past CI's budget. The acc, cmd, dma, fifo, pwr and
+       ram benches give 99.8% of lines and 99.9% of branches of the modules they reach. The
+       grid, operand fetch, quantizer, scratchpad, vector unit and top-level runs were not
+       measured.
    * - ``make mutants``, row 11
      - Still waived on reasoning, not proved. The mutant feeds the AXI read data instead of
        zero into synthetic beats, which exist only after a job's read failed and are poisoned,
@@ -85,7 +90,7 @@ Failing tests and missed targets
        stopped at global routing because its macros were off the M4 track grid and 17,776
        macro pins had no access point. The macro script was fixed, but spm was not run again.
        cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
-       vpu were not run, because their RTL is being changed.
+       vpu were not run.
 
 Features and checks not yet done
 --------------------------------
@@ -96,7 +101,7 @@ Features and checks not yet done
 
    * - Item
      - State
-   * - Vector unit at the top level
+   * - Vector unit cases at the top level
      - Six VECTOR cases (``vector_*``) run on the small build: FP32 and BF16 arithmetic, the
        three functions over every input class, reductions, a fault on one ring while another
        runs, and a reset during a VECTOR program. The training step of use case 2 runs as
@@ -117,13 +122,17 @@ Features and checks not yet done
    * - Quantizer throughput at the top level
      - Measured only in the ``qnt`` bench with an ideal scratchpad (review R9).
    * - Gate-level runs
-     - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
-       small build, without timing. The routed netlist of a whole build and the large build's
-       netlist have not run, since neither exists.
+     - ``make netlist-test`` and ``make netlist-reset`` passed on the synthesized netlist of
+       the small build, without timing, before the grid and vector unit changes of the same
+       landing, and were not run again. The routed netlist of a whole build and the large
+       build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-dram PERF_SIZE="512 512 512"`` generates the case first, which takes the
        model about 20 minutes, so it runs outside CI. The committed reduced case
-       (``make perf-dram``) reaches 80.18%, and its job graph limits it to about 81%.
+       (``make perf-dram``) reaches 80.30%, and its job graph limits it to about 81%.
+   * - Review of the vector programs
+     - LayerNorm in the training step normalizes with a fixed gain and shift, so it has no
+       backward pass, and no BF16 form of the step was written.
 
 Weaknesses found by review and analysis
 ---------------------------------------
@@ -139,11 +148,6 @@ Weaknesses found by review and analysis
        of it for FP32 loads and stores and BF16 loads, and 0.094 for BF16 stores (3.00 bytes
        per cycle on the small build), measured by ``make test-dma`` on 32 KiB tiles. A layer
        that transposes FP32 or BF16 data through the DMA will be bound by it.
-   * - Q-Channel after reset
-     - The interface says that ``qaccept_n`` rises three clock edges after the release. The
-       block is first seen running five edges after the first edge that sees ``rst_n`` high,
-       which is three edges after the release of the synchronized reset. The top-level bench
-       checks five. The interface text should name the synchronized release.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 597,000
@@ -166,3 +170,17 @@ Weaknesses found by review and analysis
    * - Model skip
      - The model test that regenerates the utilization case is skipped unless
        ``CZN_PERF_CASES=1`` is set, because it takes several minutes.
+   * - Scratchpad ready path
+     - Each ``*_req_ready`` output is worked out in the same cycle from all ten ports'
+       requests, write masks included, so a combinational path runs from port to port through
+       the arbiter and carries both port budgets. Synthesis meets it by 82.4 ps and layout
+       repair closed it, but at the top level it meets long wires.
+   * - Layout clock latency at BC
+     - The layout SDC gives ``clk_io`` a fixed 400 ps at both corners, while the real tree at
+       BC is 190 to 260 ps, so most cells added to dma, cmd and qnt are hold buffers on
+       outputs at BC.
+   * - Grid energy
+     - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
+       against 291,445, more registers), and its effect on toggling was not measured.
+   * - ``VCVTF`` with ``b`` set
+     - Not in any bench case.

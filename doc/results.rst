@@ -19,14 +19,14 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        59.8        60,876     16,278     9,690.9
+cmd    ``czn_cmd``       ``make synth-cmd``                        40.9        60,880     16,278     9,706.2
 dma    ``czn_dma``       ``make synth-dma``                        221.2       99,280     22,681     14,258.8
-spm    ``czn_spm``       ``make synth-spm``                        32.3        94,024     18,742     107,782.6
-opf    ``czn_opf``       ``make synth-opf``                        109.0       143,336    39,015     21,698.3
+spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
+opf    ``czn_opf``       ``make synth-opf``                        257.5       142,316    39,015     21,735.6
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc``                        178.9       200,116    32,299     26,163.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        19.7        226,237    60,236     33,407.6
+qnt    ``czn_qnt``       ``make synth-qnt``                        38.2        225,289    60,204     33,277.2
 vpu    ``czn_vpu``       ``make synth-vpu``                        -117.5      434,174    74,166     63,367.6
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========

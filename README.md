@@ -37,13 +37,14 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 
 | Feature | State |
 |---|---|
-| Four prioritized descriptor rings, 16 semaphores, fences, completion queues with a host read index, halt, resume with error count, abort, interrupts, AXI4-Lite registers (cmd) | working at unit and top level |
-| AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, per-job SLVERR and DECERR handling (dma) | working at unit and top level |
+| Four prioritized descriptor rings, 16 semaphores, fences, completion queues with a host read index, halt, resume with error count, abort, a ring tail that may move back only over descriptors not yet fetched, interrupts, AXI4-Lite registers (cmd) | working at unit and top level |
+| AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs run at under a fifth of the AXI rate |
 | Scratchpad of 32 or 16 banks with a ten-port arbiter and a proved wait bound of 19 cycles (spm) | working at unit and top level |
-| MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
-| Quantizer to MX along rows, columns or both in one pass (qnt) | working at unit and top level |
-| Vector unit: 32 FP32 or 64 BF16 lanes, microprogram memory, exp2, reciprocal, reciprocal square root, reductions (vpu) | working in its unit bench; not yet run in a top-level case |
-| Clock gates per unit and the Q-Channel handshake (pwr) | working at unit level and in the top; no top-level Q-Channel test yet |
+| MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
+| Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level |
+| Vector unit: 32 FP32 or 64 BF16 lanes at one instruction per cycle, pipelined exp2, reciprocal and reciprocal square root at 8 results per cycle, reductions at one per 8 cycles, microprogram memory (vpu) | working at unit and top level; misses 400 MHz in synthesis |
+| Training step of a two-layer MLP (forward, data and weight gradients through the quantizer's other axis, Adam in FP32) as one job graph | bit-exact against the model on both builds |
+| Clock gates per unit and the Q-Channel handshake (pwr) | working at unit and top level; idle power misses its target |
 
 The numerics follow the Microscaling (MX) block of *Microscaling Data Formats for Deep Learning* (Rouhani et al., 2023), with the element encodings of ml-dtypes. Every number and rule is in `doc/`: the ports, registers and descriptors in [doc/interface.rst](doc/interface.rst), the numerics in [doc/specification.rst](doc/specification.rst), the vector unit in [doc/vector_unit.rst](doc/vector_unit.rst).
 
@@ -53,25 +54,27 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-This is what CI runs (`.ci/run`, which first installs the Python packages into `build/venv`), followed by `make mutants`. `make test-<bench>` runs one bench. Other targets run outside CI: `make formal`, `make coverage`, `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). Before a release, `make pnr`, `make synth-czn_npu_small`, `make netlist` and `make power` also run. Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
+CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs every proof but the DMA burst check (`make formal-ci`) and all mutants (`make mutants`), and ends with these three, whose test summary is its last line. `make test-<bench>` runs one bench. Other targets run outside CI: `make formal`, `make coverage`, `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). Before a release, `make pnr`, `make synth-czn_npu_small`, `make netlist` and `make power` also run. Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 | Result | Figure | Make target |
 |---|---|---|
-| Tests: the model's own tests, 13 benches over their seeds, 22 small-build and 2 large-build top-level cases (70 runs) | 68 pass, the two quantizer seeds are known failures | `make test` |
-| GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.27% | `make perf-dram PERF_SIZE="512 512 512"` |
+| Tests: the model's own tests, 15 benches over their seeds, TEST_CASES_SMALL small-build and 4 large-build top-level cases (TEST_RUNS runs) | TEST_FIGURE | `make test` |
+| GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.22%, measured before the last two grid changes, which keep its cycle timing | `make perf-dram PERF_SIZE="512 512 512"` |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 84.93%, missed | `make perf-spm` |
+| Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
+| Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
-| Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived on reasoning, not proved | `make mutants` |
-| Proofs: command unit ordering, job tags (four tags), prefetch, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
-| Proof of DMA burst balance on jobs with bursts, bounded at 25 steps (reads) and 28 (writes) | not decided yet: the read task passed steps 0 to 21 and was stopped ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
-| Line and branch coverage of the RTL (target 90% each) and the test plan's cover points | not completed: the acc, cmd, dma, fifo, pwr and ram benches give 99.8% of lines and 99.9% of branches of the modules they reach; dpe, opf, qnt, spm, vpu and the top level were not built in time ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
-| Synthesis at 400 MHz, ASAP7 slow corner, per unit | see [doc/results.rst](doc/results.rst) | `make synth-<unit>` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -161.6 ps worst slack, missed; 1,498,301 cells | `make synth-czn_npu_small` |
+| Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal-ci` |
+| Proof of DMA burst balance on jobs with bursts, bounded at 25 steps (reads) and 28 (writes) | not decided: the read task passed steps 0 to 21 and was stopped ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
+| Mutants, 30 one-line faults across the units | MUTANT_FIGURE ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived on reasoning, not proved | `make mutants` |
+| Line and branch coverage of the RTL (target 90% each) and the test plan's cover points | not completed: the acc, cmd, dma, fifo, pwr and ram benches give 99.8% of lines and 99.9% of branches of the modules they reach; the others were not measured ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
+| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (VPU_SLACK ps); the large build's grid meets by 272.4 ps ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner, before the grid and vector unit changes | -161.6 ps worst slack, missed; 1,498,301 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build | not completed, out of memory on a 24 GiB machine | `make synth-czn_npu_large` |
-| Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist` |
-| Idle power against busy MXFP8 power, small-build netlist (target at most 5%) | 7.49%, missed | `make power` |
+| Synthesized small-build netlist before the grid and vector unit changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist` |
+| Idle power against busy MXFP8 power, small-build netlist before the grid and vector unit changes (target at most 5%) | 7.49%, missed | `make power` |
 | MXFP4 energy per MAC against MXFP8 (target at most 60%) | 57.84% | `make power` |
 | Layout of dma at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | 116,366 cells, worst hold 0.8 ps at BC | `make pnr-dma` |
 
