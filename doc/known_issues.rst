@@ -33,7 +33,14 @@ Failing tests and missed targets
        lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The 512-cube
        run of this measurement was not made because generating it takes the model too long.
    * - Synthesis at 400 MHz, ``make synth-vpu``
-     - VPU_SYNTH_TEXT
+     - -47.5 ps on one endpoint inside the function unit (``u_func.g_lane[1].u_lane``, from
+       ``reduce_q2`` to ``index_q3[43]``), with every other endpoint met (the next is at
+       +8.4 ps). The function unit alone meets by 210 ps, so the miss comes from how the whole
+       unit is mapped. Earlier runs of the redesigned unit stopped at -242.0 ps (an earlier
+       function unit), -60.6 ps (the LOOP count's zero test behind the scalar register read,
+       now a zero flag kept with each register), -108.5 ps and -69.3 ps (the scalar adder
+       mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
+       and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
      - -161.6 ps worst setup slack and -7,059.9 ps total at 400 MHz, measured on the RTL
        before the grid and vector unit changes of the same landing. The failing paths lay

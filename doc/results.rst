@@ -27,12 +27,12 @@ dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       2
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc``                        178.9       200,116    32,299     26,163.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        38.2        225,289    60,204     33,277.2
-vpu    ``czn_vpu``       ``make synth-vpu``                        -117.5      434,174    74,166     63,367.6
+vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
 Every unit but vpu meets 400 MHz in synthesis, and so does the dot-product
-grid of the large build. The vector unit misses it by 117.5 ps, on the path
+grid of the large build. The vector unit misses it by 47.5 ps, on the path
 listed under timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
@@ -216,14 +216,14 @@ synthesis constraints.
 Timing cases
 ------------
 
-A failing path is reported to the unit's designer with its ends, slack and
-logic depth (cells between the ends). The clock is not relaxed for it.
+A failing path is reported to the unit's designer with its ends and slack.
+The clock is not relaxed for it.
 
-====  ==========================  ================================================  ==========  =====
-Unit  Start point                 End point                                         Slack (ps)  Depth
-====  ==========================  ================================================  ==========  =====
-vpu   ``u_issue.instr_q``         loop registers of ``u_issue``                     -60.6       n/a
-====  ==========================  ================================================  ==========  =====
+====  ======================================  ====================================  ==========
+Unit  Start point                             End point                             Slack (ps)
+====  ======================================  ====================================  ==========
+vpu   ``u_func.g_lane[1].u_lane.reduce_q2``   ``u_func.g_lane[1].u_lane.index_q3``  -47.5
+====  ======================================  ====================================  ==========
 
 The dpe grid no longer has a failing path. Its operands are decoded once per
 grid row and column and registered with the control per row, so the control
@@ -231,9 +231,10 @@ port no longer fans out to every engine in the cycle of the products. Its worst
 path is the final add inside an engine (``sum_s2`` to ``sum_s3``), with 321.1 ps
 of slack on the small build and 272.4 ps on the large one.
 
-The vpu path
-(``make synth-vpu``) stays inside the issue stage, from ``instr_q`` to
-``sreg_q``.
+The vpu path (``make synth-vpu``) is one endpoint of a function unit lane,
+with every other endpoint met. The function unit alone meets by 210 ps, so it
+comes from how the whole unit is mapped. The earlier misses of the redesigned
+unit, on the LOOP count test and the scalar adder, are gone.
 
 Netlist runs
 ------------

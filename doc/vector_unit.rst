@@ -714,7 +714,9 @@ register. This covers the scalar instructions and the address increment of ``VLD
 ``VST``. An instruction that reads a scalar register written by the instruction just before it
 waits one cycle, so ``VLD v0, s0, s2, 128`` followed by ``VLD v1, s0, s2, 128`` issues in
 three cycles rather than two. We chose the wait over a bypass because the bypass would put the
-scalar adder back in front of the address check.
+scalar adder back in front of the address check. The stage also writes a zero flag beside each
+scalar register, found from the operands without waiting for the carries, so that a ``LOOP``
+tests its count with a one-bit read.
 
 Issue hands every vector instruction to one of four units, each of which writes the register
 file through a port of its own.
@@ -807,9 +809,10 @@ cycle of the write, is stated on its own.
    * - Target
      - Result
    * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
-     - 596,920 cells, 96,025 flops, worst setup slack -60.6 ps on the loop registers in issue,
-       not met (see the known-issues list) A reset clears
-the pending bits and every valid bit of the lanes and of both units, so a job offered in the
+     - 596,276 cells, 96,105 flops, worst setup slack -47.5 ps on one endpoint of a function
+       unit lane, not met (see the known-issues list)
+
+A reset clears the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.
 
 Verification

@@ -238,6 +238,8 @@ module czn_vpu_issue
     logic [31:0] a;
     logic [31:0] b;
     logic [31:0] imm;
+    logic [31:0] augend;
+    logic [31:0] addend;
   } scalar_stage_t;
 
   logic [SREGS-1:0][31:0] sreg_q;
@@ -247,6 +249,10 @@ module czn_vpu_issue
   logic scalar_valid_q;
   scalar_stage_t scalar_q;
   logic [31:0] scalar_result;
+  logic scalar_zero;
+  logic [31:0] scalar_augend;
+  logic [31:0] scalar_addend;
+  logic [31:0] scalar_sum;
   logic scalar_hazard;
 
   assign scalar_a = sreg_q[instr.ra];
@@ -269,17 +275,51 @@ module czn_vpu_issue
       scalar_q.a <= scalar_a;
       scalar_q.b <= scalar_b;
       scalar_q.imm <= instr.imm;
+      scalar_q.augend <= (op == OP_SSUB) ? ~scalar_a : scalar_a;
+      scalar_q.addend <= (op inside {OP_SADD, OP_SSUB}) ? scalar_b : instr.imm;
     end
   end
+
+  // One carry-select adder for every scalar sum, because synthesis builds a plain 32-bit add
+  // as a ripple chain. A difference a - b is taken as ~(~a + b), with its operands chosen at
+  // issue so that no opcode decode sits in front of the adder.
+  assign scalar_augend = scalar_q.augend;
+  assign scalar_addend = scalar_q.addend;
+
+  czn_vpu_adder #(
+      .WIDTH  (32),
+      .SEGMENT(8)
+  ) u_scalar_adder (
+      .augend(scalar_augend),
+      .addend(scalar_addend),
+      .sum   (scalar_sum)
+  );
 
   always_comb begin
     case (scalar_q.op)
       OP_SLI:   scalar_result = scalar_q.imm;
-      OP_SADD:  scalar_result = scalar_q.a + scalar_q.b;
-      OP_SSUB:  scalar_result = scalar_q.a - scalar_q.b;
+      OP_SADD:  scalar_result = scalar_sum;
+      OP_SSUB:  scalar_result = ~scalar_sum;
       OP_SSHLI: scalar_result = scalar_q.a << scalar_q.imm[4:0];
       OP_SSHRI: scalar_result = scalar_q.a >> scalar_q.imm[4:0];
-      default:  scalar_result = scalar_q.a + scalar_q.imm;
+      default:  scalar_result = scalar_sum;
+    endcase
+  end
+
+  // Zero test of the scalar result without waiting for its carries. A sum a + b is zero
+  // exactly when a ^ b equals (a | b) shifted up by one, which is the carry every bit needs.
+  function automatic logic sum_is_zero(logic [31:0] a, logic [31:0] b);
+    return (a ^ b) == {a[30:0] | b[30:0], 1'b0};
+  endfunction
+
+  always_comb begin
+    case (scalar_q.op)
+      OP_SLI:   scalar_zero = (scalar_q.imm == '0);
+      OP_SADD:  scalar_zero = sum_is_zero(scalar_q.a, scalar_q.b);
+      OP_SSUB:  scalar_zero = (scalar_q.a == scalar_q.b);
+      OP_SSHLI: scalar_zero = ((scalar_q.a & (32'hFFFF_FFFF >> scalar_q.imm[4:0])) == '0);
+      OP_SSHRI: scalar_zero = ((scalar_q.a & (32'hFFFF_FFFF << scalar_q.imm[4:0])) == '0);
+      default:  scalar_zero = sum_is_zero(scalar_q.a, scalar_q.imm);
     endcase
   end
 
@@ -296,7 +336,7 @@ module czn_vpu_issue
       end
     end else if (scalar_valid_q) begin
       sreg_q[scalar_q.index] <= scalar_result;
-      sreg_zero_q[scalar_q.index] <= (scalar_result == '0);
+      sreg_zero_q[scalar_q.index] <= scalar_zero;
     end
   end
 

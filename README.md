@@ -60,7 +60,7 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs e
 
 | Result | Figure | Make target |
 |---|---|---|
-| Tests: the model's own tests, 15 benches over their seeds, TEST_CASES_SMALL small-build and 4 large-build top-level cases (TEST_RUNS runs) | TEST_FIGURE | `make test` |
+| Tests: the model's own tests, 14 unit benches over their seeds, 36 small-build and 4 large-build top-level cases (89 runs) | 86 pass; the three vector unit seeds are known failures of the latency-inclusive rate checks ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.22%, measured before the last two grid changes, which keep its cycle timing | `make perf-dram PERF_SIZE="512 512 512"` |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 84.93%, missed | `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
@@ -68,9 +68,9 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs e
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal-ci` |
 | Proof of DMA burst balance on jobs with bursts, bounded at 25 steps (reads) and 28 (writes) | not decided: the read task passed steps 0 to 21 and was stopped ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
-| Mutants, 30 one-line faults across the units | MUTANT_FIGURE ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived on reasoning, not proved | `make mutants` |
+| Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived on reasoning, not proved | `make mutants` |
 | Line and branch coverage of the RTL (target 90% each) and the test plan's cover points | not completed: the acc, cmd, dma, fifo, pwr and ram benches give 99.8% of lines and 99.9% of branches of the modules they reach; the others were not measured ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
-| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (VPU_SLACK ps); the large build's grid meets by 272.4 ps ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
+| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (-47.5 ps on one endpoint); the large build's grid meets by 272.4 ps ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner, before the grid and vector unit changes | -161.6 ps worst slack, missed; 1,498,301 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build | not completed, out of memory on a 24 GiB machine | `make synth-czn_npu_large` |
 | Synthesized small-build netlist before the grid and vector unit changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist` |
