@@ -148,6 +148,7 @@ qnt   ``make pnr-qnt``                          250,148  73,836.1    0          
 pwr   ``make pnr-pwr``                          281      33.1        0          0    1,051.6   67.9     1,291.8   **-67.7**  proved
 cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
+dpe   ``make pnr-dpe``                          350,864  81,339.6    0          0    629.2     102.5    1,167.3   5.3        proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
 The cmd rows were measured before the latest change to its RTL (the ring tail
@@ -180,6 +181,24 @@ earlier qnt run was at -316 ps of hold over 5,552 endpoints (mostly inputs)
 after the clock tree when it was stopped. The inputs were timed against an
 ideal clock edge while the registers behind them sat about 400 ps down the
 tree, which is why the layout SDC adds the source latency on ``clk_io``.
+
+dpe passes with the shared config and no setting of its own. The whole
+``make pnr-dpe`` took 32 minutes on three cores with up to 7.1 GB in one
+process: synthesis 2.5 minutes, the layout flow 21 minutes, the checks 1.5 and
+equivalence 6.5. Within the flow, global placement took 2.7 minutes, the clock
+tree step 3.7, global routing 3.2, detailed routing 4.8 and the final reports
+with the GDS merge 3.8, and the flow peaked at 4.6 GB in detailed routing.
+
+The routed dpe holds some 61,000 cells more than its netlist, and most of them
+are hold buffers. The tree reaches the flops in 350 to 387 ps at WC and in about
+216 ps at BC, so the outputs are padded for hold at BC against the fixed 400 ps
+of ``clk_io``. After the clock tree 14,616 ends were short of the 60 ps hold
+margin (the worst at -58.4 ps on ``dpe_acc_result[2409]``), and repair added
+25,131 buffers, then 588 more after global routing. The worst hold end at BC is
+``dpe_acc_result[1524]`` with 5.3 ps, launched by
+``g_row[2].g_col[0].u_engine.meta_s3[20]`` through one NOR gate and the output
+buffer. The worst setup path at WC is the final add inside an engine
+(``sum_s2`` to ``sum_s3``), with 629.2 ps.
 
 The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
 automatic macro placer, which had taken 19 minutes on the 36 macros. The script
@@ -321,7 +340,7 @@ These steps of the release check were not run, or did not finish:
   fix of the macro grid was checked only in a floorplan.
 * Layout of cmd on its current RTL, and of qnt and pwr with the raised hold
   margin.
-* Layout of opf, dpe, acc and vpu, for lack of time.
+* Layout of opf, acc and vpu, for lack of time.
 * Synthesis of the large build (``make synth-czn_npu_large``), which ran out
   of memory as described above. No layout of a whole build was tried, since
   both are far past 40,000 cells.
