@@ -184,7 +184,7 @@ tree, which is why the layout SDC adds the source latency on ``clk_io``.
 
 dpe passes with the shared config and no setting of its own. The whole
 ``make pnr-dpe`` took 32 minutes on three cores with up to 7.1 GB in one
-process: synthesis 2.5 minutes, the layout flow 21 minutes, the checks 1.5 and
+process: synthesis 2.5 minutes, the layout flow 21 minutes, the checks 2 and
 equivalence 6.5. Within the flow, global placement took 2.7 minutes, the clock
 tree step 3.7, global routing 3.2, detailed routing 4.8 and the final reports
 with the GDS merge 3.8, and the flow peaked at 4.6 GB in detailed routing.
@@ -199,6 +199,11 @@ margin (the worst at -58.4 ps on ``dpe_acc_result[2409]``), and repair added
 ``g_row[2].g_col[0].u_engine.meta_s3[20]`` through one NOR gate and the output
 buffer. The worst setup path at WC is the final add inside an engine
 (``sum_s2`` to ``sum_s3``), with 629.2 ps.
+
+vpu has not been laid out. It holds about twice the cells of dpe (596,276
+against 289,613), so scaled from the dpe stages ``make pnr-vpu`` should take
+some 75 minutes on three cores and about 10 GB. That run could not be started
+early enough to end in the time available.
 
 The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
 automatic macro placer, which had taken 19 minutes on the 36 macros. The script
