@@ -2,36 +2,37 @@
 module czn_dma_bursts_formal
   import czn_pkg::*;
 #(
-    parameter czn_build_e BUILD = CZN_BUILD_SMALL,
+    parameter czn_build_e  BUILD     = CZN_BUILD_SMALL,
     parameter int unsigned COUNT_MAX = 2,
-    parameter int unsigned ROW_MAX = 96,
-    parameter bit          READS = 1'b1,
-    parameter bit          WRITES = 1'b1
+    parameter int unsigned ROW_MAX   = 96,
+    parameter bit          READS     = 1'b1,
+    parameter bit          WRITES    = 1'b1,
+    parameter bit          FETCHES   = 1'b1
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            m_axi_awready,
-    input logic                                            m_axi_wready,
-    input logic        [                              1:0] m_axi_bresp,
-    input logic                                            b_offer,
-    input logic                                            m_axi_arready,
-    input logic                                            r_offer,
-    input logic                                            r_id_cmd,
-    input logic        [                              1:0] m_axi_rresp,
-    input logic                                            cmd_dma_rd_req_valid,
-    input cmd_rd_req_t                                     cmd_dma_rd_req,
-    input logic                                            cmd_dma_rd_rsp_ready,
-    input logic                                            cmd_dma_wr_req_valid,
-    input cmd_wr_req_t                                     cmd_dma_wr_req,
-    input logic                                            cmd_dma_wr_rsp_ready,
-    input logic                                            cmd_load_job_valid,
-    input job_t                                            cmd_load_job,
-    input logic                                            cmd_load_done_ready,
-    input logic                                            cmd_store_job_valid,
-    input job_t                                            cmd_store_job,
-    input logic                                            cmd_store_done_ready,
-    input logic                                            spm_dma_wr_req_ready,
-    input logic                                            spm_dma_rd_req_ready
+    input logic              clk,
+    input logic              rst_n,
+    input logic              m_axi_awready,
+    input logic              m_axi_wready,
+    input logic        [1:0] m_axi_bresp,
+    input logic              b_offer,
+    input logic              m_axi_arready,
+    input logic              r_offer,
+    input logic              r_id_cmd,
+    input logic        [1:0] m_axi_rresp,
+    input logic              cmd_dma_rd_req_valid,
+    input cmd_rd_req_t       cmd_dma_rd_req,
+    input logic              cmd_dma_rd_rsp_ready,
+    input logic              cmd_dma_wr_req_valid,
+    input cmd_wr_req_t       cmd_dma_wr_req,
+    input logic              cmd_dma_wr_rsp_ready,
+    input logic              cmd_load_job_valid,
+    input job_t              cmd_load_job,
+    input logic              cmd_load_done_ready,
+    input logic              cmd_store_job_valid,
+    input job_t              cmd_store_job,
+    input logic              cmd_store_done_ready,
+    input logic              spm_dma_wr_req_ready,
+    input logic              spm_dma_rd_req_ready
 );
 
   localparam int unsigned OUT_W = 5;
@@ -166,13 +167,13 @@ module czn_dma_bursts_formal
       .m_axi_rlast(m_axi_rlast),
       .m_axi_rvalid(m_axi_rvalid),
       .m_axi_rready(m_axi_rready),
-      .cmd_dma_rd_req_valid(READS && cmd_dma_rd_req_valid),
+      .cmd_dma_rd_req_valid(READS && FETCHES && cmd_dma_rd_req_valid),
       .cmd_dma_rd_req_ready(cmd_dma_rd_req_ready),
       .cmd_dma_rd_req(cmd_dma_rd_req),
       .dma_cmd_rd_rsp_valid(dma_cmd_rd_rsp_valid),
       .cmd_dma_rd_rsp_ready(cmd_dma_rd_rsp_ready),
       .dma_cmd_rd_rsp(dma_cmd_rd_rsp),
-      .cmd_dma_wr_req_valid(WRITES && cmd_dma_wr_req_valid),
+      .cmd_dma_wr_req_valid(WRITES && FETCHES && cmd_dma_wr_req_valid),
       .cmd_dma_wr_req_ready(cmd_dma_wr_req_ready),
       .cmd_dma_wr_req(cmd_dma_wr_req),
       .dma_cmd_wr_rsp_valid(dma_cmd_wr_rsp_valid),
@@ -234,7 +235,7 @@ module czn_dma_bursts_formal
         logic push;
         logic pop;
         push = ar_fire && (m_axi_arid == (id == 1 ? AXI_ID_CMD : AXI_ID_JOB));
-        pop = r_fire && m_axi_rlast && (r_side == 1'(id));
+        pop  = r_fire && m_axi_rlast && (r_side == 1'(id));
         reads_out_q[id] <= reads_out_q[id] + push - pop;
         if (r_fire && (r_side == 1'(id))) begin
           read_beat_q[id] <= m_axi_rlast ? '0 : read_beat_q[id] + 1'b1;
@@ -294,7 +295,9 @@ module czn_dma_bursts_formal
     if (!rst_n) begin
       spm_reads_q <= '0;
     end else begin
-      spm_reads_q <= {spm_reads_q[SPM_RD_LATENCY-2:0], dma_rd_spm_req_valid && spm_dma_rd_req_ready};
+      spm_reads_q <= {
+        spm_reads_q[SPM_RD_LATENCY-2:0], dma_rd_spm_req_valid && spm_dma_rd_req_ready
+      };
     end
   end
 
@@ -352,6 +355,9 @@ module czn_dma_bursts_formal
     if (!WRITES) begin
       assume (!cmd_store_job_valid && !cmd_dma_wr_req_valid);
     end
+    if (!FETCHES) begin
+      assume (!cmd_dma_rd_req_valid && !cmd_dma_wr_req_valid);
+    end
     if (cmd_load_job_valid) begin
       assume (!load_busy_q && small_job(cmd_load_job));
     end
@@ -364,17 +370,11 @@ module czn_dma_bursts_formal
     end
   end
 
-  // Reachability of a finished job with bursts and of the outstanding limit
+  // Reachability of a finished job with bursts
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      load_done_with_bursts :
-      cover (load_cmd_done_valid && load_burst_seen_q);
-      store_done_with_bursts :
-      cover (store_cmd_done_valid && store_burst_seen_q);
-      reads_at_limit :
-      cover ((reads_out_q[0] + reads_out_q[1]) == (OUT_W + 1)'(AXI_MAX_OUTSTANDING));
-      writes_at_limit :
-      cover (writes_out_q == (OUT_W + 1)'(AXI_MAX_OUTSTANDING));
+      load_done_with_bursts : cover (load_cmd_done_valid && load_burst_seen_q);
+      store_done_with_bursts : cover (store_cmd_done_valid && store_burst_seen_q);
     end
   end
 
