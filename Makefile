@@ -312,11 +312,14 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # Formal proofs, one SymbiYosys configuration per folder under formal/, and the
-# equivalence proofs of mutants under dv/mutants/proof/. Every task of every configuration must pass. SymbiYosys exits non-zero on a
-# failed, undecided or timed-out task, so any of them fails make formal.
+# equivalence proofs of mutants under dv/mutants/proof/. Every task of every
+# configuration must pass. SymbiYosys exits non-zero on a failed, undecided or
+# timed-out task, so any of them fails make formal. SBY_JOBS caps the tasks that one
+# configuration runs side by side (default: SymbiYosys decides).
 FORMAL_CONFIGS := $(sort $(wildcard formal/*/*.sby dv/mutants/proof/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_CONFIGS)))
 FORMAL_RESULTS := $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
+SBY_JOBS ?=
 
 formal: $(FORMAL_RESULTS)
 	@passed=0; failed=0; \
@@ -330,27 +333,11 @@ formal: $(FORMAL_RESULTS)
 
 $(foreach n,$(FORMAL_NAMES),$(eval formal-$(n): $(BUILD_DIR)/formal/$(n).result ; @cat $$<; grep -q '^PASS' $$<))
 
-# Proofs run by CI: every proof except those listed here, each with its reason in
-# doc/known_issues.rst. The DMA burst check needs hours at the depth where burst jobs finish.
-FORMAL_CI_EXCLUDE ?= dma_bursts_bmc
-FORMAL_CI_RESULTS := $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .result,$(filter-out $(FORMAL_CI_EXCLUDE),$(FORMAL_NAMES))))
-
-.PHONY: formal-ci
-formal-ci: $(FORMAL_CI_RESULTS)
-	@passed=0; failed=0; \
-	for result in $^; do \
-		cat $$result; \
-		if grep -q '^PASS' $$result; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	done; \
-	if [ -z "$(strip $^)" ]; then echo "FAIL no proof configuration found"; failed=1; fi; \
-	echo "formal: $$passed passed, $$failed failed, not run here: $(FORMAL_CI_EXCLUDE)"; \
-	[ $$failed -eq 0 ]
-
 $(BUILD_DIR)/formal/%.result: FORCE
 	@mkdir -p $(@D)
 	@config=$(firstword $(filter %/$*.sby,$(FORMAL_CONFIGS))); \
 	start=$$(date +%s); \
-	cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby \
+	cd $$(dirname $$config) && sby -f $(if $(SBY_JOBS),-j $(SBY_JOBS)) --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby \
 		> $(abspath $(BUILD_DIR))/formal/$*.log 2>&1; status=$$?; \
 	cd $(CURDIR); \
 	grep -E "summary: (engine|successful|reached|unreached)|DONE" $(BUILD_DIR)/formal/$*.log \
