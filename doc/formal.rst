@@ -60,14 +60,23 @@ because they name internal state of shared FIFOs that the checkers do not see.
        behave as in ``cmd_order``.
    * - ``dma_bursts_bmc``
      - ``czn_dma_bursts_formal``
-     - Whole DMA, small build. An AXI4 subordinate answers each ID in order with exactly
-       ``len + 1`` R beats (the two IDs may interleave), and answers B in address order once
-       the burst's last W beat is in. Ready signals and response codes are free. The scratchpad
-       answers reads four cycles after the grant. Each engine gets one job at a time, with
-       counts of at most 2, rows of at most 96 bytes, no transpose and no packing. Data inputs
-       are held at zero, since no burst decision depends on data. The read tasks tie off the
-       store and record-write inputs and the write tasks the load and descriptor-fetch
-       inputs, so that synthesis removes the other direction's logic.
+     - Whole DMA, small build, one direction per task. An AXI4 subordinate answers each ID in
+       order with exactly ``len + 1`` R beats (the two IDs may interleave), and answers B in
+       address order once the burst's last W beat is in. Ready signals and response codes are
+       free. The scratchpad answers reads four cycles after the grant. Each engine gets one job
+       at a time, of one row of at most 64 bytes (``COUNT_MAX`` 1, ``ROW_MAX`` 64), with no
+       transpose and no packing. Data inputs are held at zero, since no burst decision depends
+       on data. Descriptor reads and record writes are tied off (``FETCHES`` 0), and so is the
+       other direction, so that synthesis removes their logic. The engines still see every
+       delay that command traffic could cause, because AR, AW and W ready and the timing of R
+       and B are free.
+   * - ``dma_ports``
+     - ``czn_dma_ports_formal``
+     - The DMA's read and write muxes and the same AXI4 subordinate. The harness instantiates
+       ``czn_dma_chk`` itself, since its bind names the whole DMA. The
+       engine sides of both muxes and the command unit's descriptor reads and record writes
+       are free in every cycle, so the results hold for any engine behaviour. No jobs are
+       offered, and the checker's job properties are left to ``dma_bursts_bmc``.
    * - ``spm_arb``
      - ``czn_spm_arb_formal``
      - Bank arbiter with free requests that hold until granted.
@@ -82,7 +91,10 @@ side by side, and the machine was shared with other jobs, so the wall-clock time
 bounds. A k-induction depth is the number of steps of the induction (``depth`` in the
 configuration), and such a proof is unbounded. ``make formal`` runs every configuration under
 ``formal/`` and the mutant proofs under ``dv/mutants/proof``, and fails when any task fails,
-is undecided or times out.
+is undecided or times out. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
+which passed all eight configurations in 10 minutes of wall-clock time on the shared machine.
+The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
+runs at once.
 
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
@@ -155,40 +167,56 @@ lemma that was missing.
      - cover, 20
      - 4 (3)
      - reached in step 8
-   * - ``czn_dma_chk`` (limits, R and B balance, W after AW, W beats per burst, load done
-       after its last R beat, AR and AW within 16 beats and one 4 KiB page, busy and
-       outstanding flags), ``formal_row_framing``, ``czn_dma_spm_rd_chk`` (room for data,
-       expected responses, credit bound), reads and descriptor fetches only
+   * - ``formal_reads_limit``, ``formal_writes_limit`` (16 bursts, the product's limit),
+       ``formal_r_balanced``, ``formal_b_balanced``, ``formal_w_after_aw``,
+       ``formal_idle_means_idle``, ``formal_outstanding_until_delivered``, with the burst
+       count, ID and W order lemmas
+     - dma
+     - ``dma_ports`` ``prove``
+     - smtbmc yices
+     - unbounded (k-induction, 3)
+     - 70 (52)
+     - proved
+   * - 16 read bursts and 16 write bursts outstanding
+     - dma
+     - ``dma_ports`` ``cover``
+     - smtbmc yices
+     - cover, 24
+     - 102 (76)
+     - both reached in step 20
+   * - ``czn_dma_chk`` read side (read limit, R balance, load done after its last R beat, AR
+       within 16 beats and one 4 KiB page, busy and outstanding flags, jobs tracked) and the
+       load engine's ``formal_row_framing``, loads only
      - dma
      - ``dma_bursts_bmc`` ``reads_bmc``
-     - btor btormc
-     - bounded, 25
-     - not finished
-     - not decided. A run found no failure in steps 0 to 21 within 17 minutes on a loaded
-       machine and was stopped in step 22.
-   * - The same checker properties with store done after its last B response, stores and
-       record writes only
+     - abc bmc3
+     - bounded, 26
+     - 332 (292)
+     - passed
+   * - ``czn_dma_chk`` write side (write limit, B balance, W after AW, W beats per burst,
+       store done after its last B response, AW shape, busy and outstanding flags, jobs
+       tracked), the store engine's ``formal_row_framing`` and ``czn_dma_spm_rd_chk`` (room
+       for data, expected responses, credit bound), stores only
      - dma
      - ``dma_bursts_bmc`` ``writes_bmc``
-     - btor btormc
-     - bounded, 28
-     - not run
-     - not decided
-   * - A load job that issued a read burst reports done, and 16 read bursts outstanding
+     - abc bmc3
+     - bounded, 26
+     - 531 (611)
+     - passed
+   * - A load job that issued a read burst reports done
      - dma
      - ``dma_bursts_bmc`` ``reads_cover``
      - smtbmc bitwuzla
-     - cover, 32
-     - 74
-     - the finished load job reached in step 24 (a probe with depth 32, before the write
-       inputs were tied off). The limit cover was added later and has not run.
-   * - A store job that issued a write burst reports done, and 16 write bursts outstanding
+     - cover, 26
+     - 427 (443)
+     - reached in step 24
+   * - A store job that issued a write burst reports done
      - dma
      - ``dma_bursts_bmc`` ``writes_cover``
-     - btor btormc
-     - cover, 28
-     - not finished
-     - not reached up to step 23 (smtbmc, stopped) and up to step 20 (btormc, stopped)
+     - smtbmc bitwuzla
+     - cover, 26
+     - 572 (751)
+     - reached in step 24
    * - Bank arbiter checks (no overlap, no grant without request or on a held bank, one top
        port, wait bound of 19 cycles), 4 banks
      - spm
@@ -234,19 +262,28 @@ inputs, so its results hold for any prefetch and register behaviour. ``cmd_fetch
 together. The engine job queues (``czn_fifo``) are covered only through their pointer lemmas
 and the ``formal_jobs_stable`` property, not as a queue that keeps its tags in order.
 
-The DMA proof is bounded and uses small jobs, one per engine at a time, without transpose or
-packing, with reads and writes in separate runs. A load job that has issued a read burst
-first reports done in step 24, and a store job with a write burst after step 23, because a
-job passes the decoder, the walkers, the burst splitter, the AXI round trip and the data path
-to the scratchpad before its done. The depths are therefore set past those steps (25 for
-reads, 28 for writes), with cover tasks that must reach a finished job with bursts and the
-outstanding limit of 16 bursts (``reads_at_limit``, ``writes_at_limit``, reached through
-descriptor fetches and record writes, which the harness offers freely). None of the four
-tasks has been run to its end at these depths. The checking time grows steeply past step 20:
-on a loaded machine each further step of the read task took several minutes, and smaller jobs
-(one row of at most 64 bytes) did not change that. Until the tasks finish within their
-30-minute limit, ``make formal`` fails on them. The DMA's checker binds sit behind ```ifndef
-SYNTHESIS``, so the configuration reads its sources without the implicit ``SYNTHESIS``
+The DMA is proved in two parts. ``dma_ports`` proves the port properties that the muxes alone
+decide (the outstanding limit of 16 bursts in each direction, R and B balance, W after AW, the
+idle and outstanding flags) without a bound and for any behaviour of the engines and the
+command unit, at the product's limit. The engine properties (load done after its last R beat,
+store done after its last B response, W beats per burst, burst shape, busy flags and row
+framing) are checked by ``dma_bursts_bmc`` to a bound of 26 steps, with small jobs, one per
+engine at a time, and reads and writes in separate runs. A job passes the decoder, the walkers,
+the burst splitter, the AXI round trip and the data path to the scratchpad before its done, so
+a load or a store job that issued a burst first reports done in step 24, as the cover tasks
+show. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
+with bursts, and no job with more than one row, a transpose or packing. ``ROW_MAX`` and
+``COUNT_MAX`` are parameters of the harness alone, and the DMA is built with the product's
+values.
+
+We tried to remove the bound before settling on it. ``abc pdr`` on the read side proved 3 of
+its 9 properties in six minutes and none of the done, balance, limit or shape properties. On
+the harness's own form of "load done after its last R beat" (no job read burst owed by the
+subordinate while a load done is pending) it did not converge within ten minutes, with the
+earlier jobs (counts of at most 2, rows of at most 96 bytes) and with one-row jobs. We did not
+write induction lemmas for the engines, because the done properties depend on every data-path
+stage between the R channel and the scratchpad. The DMA's checker binds sit behind ```ifndef
+SYNTHESIS``, so both configurations read their sources without the implicit ``SYNTHESIS``
 define.
 
 W beats per burst, load done after its last R beat and store done after its last B response

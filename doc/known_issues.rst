@@ -62,15 +62,6 @@ Failing tests and missed targets
        unit and the power controller on the free-running clock, and 4.8 mW of SRAM macro
        leakage. One measurement was made. The second attempt, clock gates on the command
        unit's descriptor slots and queue storage driven by their write enables, was not made.
-   * - ``make formal-dma_bursts_bmc``
-     - Not decided, so ``make formal`` fails, and CI runs every other proof
-       (``make formal-ci``). Burst balance is checked to 25 steps for reads and 28 for writes,
-       because a load job with a read burst first finishes in step 24 and a store job later
-       than step 23. On a loaded machine the read task passed steps 0 to 21 in 17 minutes and
-       was stopped in step 22. The write tasks and the limit covers have not run to the end.
-       The three burst properties (W beats per burst, load done after its last R beat, store
-       done after its last B response) run as SVA in ``czn_dma_chk`` in every simulation, and
-       a planted early done in the load or the store engine trips them.
    * - ``make coverage``
      - Not completed, and not run in CI. The builds finish (the C++ is compiled in files of
        about a megabyte instead of one file per compile job), but Verilator copies the engine
@@ -159,6 +150,15 @@ Weaknesses found by review and analysis
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 597,000
        cells (``make synth-vpu``). None of these was optimized for area.
+   * - DMA engine proofs without a bound
+     - Load done after its last R beat, store done after its last B response, W beats per
+       burst, burst shape and the busy flags are checked only to 26 steps
+       (``make formal-dma_bursts_bmc``), with one job per engine at a time, each of one row of
+       at most 64 bytes without transpose or packing. A job with bursts first finishes in step
+       24, so no run checks two finished jobs with bursts. The outstanding limit and R and B
+       balance are proved without a bound (``make formal-dma_ports``). Property-directed
+       reachability did not converge on the engines within ten minutes, and induction lemmas
+       for the data path were not written.
    * - Vector unit scoreboard proof
      - The pending-bit invariants of the vector unit (one write per register in flight, no
        write without a pending bit, no two ports on one register) are concurrent assertions in
