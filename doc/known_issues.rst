@@ -74,10 +74,15 @@ Failing tests and missed targets
    * - ``make mutants``, row 11
      - Still waived on reasoning, not proved. The mutant feeds the AXI read data instead of
        zero into synthetic beats, which exist only after a job's read failed and are poisoned,
-       and every poisoned word is dropped before the scratchpad. A proof needs a miter of each
-       data-path stage of the load engine (data may differ only where poison is set), which
-       was not written. No test can kill the row through the scratchpad, because the
-       specification leaves a failed job's destination undefined.
+       and every poisoned word is dropped before the scratchpad. No test can kill the row
+       through the scratchpad, because the specification leaves a failed job's destination
+       undefined. A miter of the five data-path stages with free inputs is not enough for a
+       proof: on the last chunk of a packed row the unpacker reads buffer bytes past those
+       that arrived, left over from the row before, and only the decoder makes sure that
+       those bytes lie past the row's last element and are cleared. The leftover bytes of a
+       poisoned row differ between the original and the mutant, so the miter must include
+       the load engine's control from the decoder on. A first run of such a stage miter with
+       free inputs was stopped without a result, and it is not in the repository.
    * - ``make pnr``
      - dma passes (``make pnr-dma``). qnt routes clean and is proved equal to its RTL but
        misses hold at BC by 29.2 ps on its column write data outputs, whose detailed routes
