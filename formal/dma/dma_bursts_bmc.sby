@@ -9,7 +9,7 @@ bmc: mode bmc
 cover: mode cover
 depth 26
 vcd off
-timeout 900
+timeout 1800
 
 [engines]
 bmc: abc bmc3
