@@ -274,7 +274,10 @@ a load or a store job that issued a burst first reports done in step 24, as the 
 show. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
 with bursts, and no job with more than one row, a transpose or packing. ``ROW_MAX`` and
 ``COUNT_MAX`` are parameters of the harness alone, and the DMA is built with the product's
-values.
+values. The bound is not vacuous. In a copy of the RTL whose load engine reports done without
+waiting for the scratchpad, ``reads_bmc`` fails ``formal_load_done_after_reads`` in step 14,
+and in one whose store engine does not wait for its outstanding write responses, ``writes_bmc``
+fails ``formal_store_done_after_writes`` in step 21.
 
 We tried to remove the bound before settling on it. ``abc pdr`` on the read side proved 3 of
 its 9 properties in six minutes and none of the done, balance, limit or shape properties. On
