@@ -25,6 +25,10 @@ ELAB_RUN = gatesyn lint --top $(2) --rules chip --no-latches --blackbox czn_cloc
 # name=value overrides of the top's parameters.
 SYNTH_RUN = SYNTH_PARAMS='$(SYNTH_PARAMS)' gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) $(5)
 
+# Timing of a build linked from netlists: top, output folder, constraints, top netlist, file
+# naming the unit netlists, Liberty files
+SYNTH_LINK_RUN = gatesyn tools/synth_link.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) $(6)
+
 # One line per tool with the version it reports
 TOOL_VERSIONS = gatesyn --version | head -n 1; laypnr -version | head -n 1; \
 	poppy --version | head -n 1; eqcheck --version | head -n 1
