@@ -229,6 +229,9 @@ SYNTH_BUILD ?= small
 SYNTH_PARAMS ?= $(if $(filter large,$(SYNTH_BUILD)),BUILD=czn_pkg::CZN_BUILD_LARGE)
 synth_dir = $(BUILD_DIR)/synth/$(1)$(if $(filter large,$(SYNTH_BUILD)),_large)
 
+# pwr has no BUILD parameter, since it is the same in both builds.
+synth-pwr: SYNTH_PARAMS :=
+
 synth-%: FORCE
 	@mkdir -p $(call synth_dir,$*)
 	@printf -- '-f %s\n' $(call unit_lists,$*) > $(call synth_dir,$*)/files.f
@@ -423,6 +426,34 @@ NETLIST_TIMEOUT ?= 7200
 synth-czn_npu_%: export SYNTH_PATH_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
 synth-czn_npu_%: export SYNTH_PATH_PAIRS := opf:dpe dpe:acc acc:spm spm:opf spm:acc spm:dma \
 	dma:spm cmd:dma cmd:opf cmd:acc cmd:qnt cmd:vpu dma:cmd opf:cmd acc:cmd
+
+# The large build linked from its units, for machines on which the flat run does not fit.
+# Each unit is synthesized on its own with the large build's parameters, the top-level logic
+# with the units as black boxes, and the netlists are linked and timed whole, boundaries
+# included. No logic is optimized across a unit boundary. A unit that misses the clock still
+# gives its netlist, and the miss shows in the linked slack. LINK_RESYNTH=no links the unit
+# netlists of the last runs.
+LINK_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
+LINK_RESYNTH ?= yes
+LINK_DIR := $(BUILD_DIR)/synth/czn_npu_large_linked
+link_netlist = $(BUILD_DIR)/synth/$(1)_large/$(call unit_top,$(1)).v
+
+.PHONY: synth-czn_npu_large_linked
+synth-czn_npu_large_linked: FORCE
+	@mkdir -p $(LINK_DIR)/top
+	@if [ "$(LINK_RESYNTH)" != no ]; then for unit in $(LINK_UNITS); do \
+		rm -f $(BUILD_DIR)/synth/$${unit}_large/summary.txt; \
+		$(MAKE) --no-print-directory synth-$$unit SYNTH_BUILD=large \
+			|| test -f $(BUILD_DIR)/synth/$${unit}_large/summary.txt || exit 1; \
+	done; fi
+	@for netlist in $(foreach unit,$(LINK_UNITS),$(call link_netlist,$(unit))); do test -f $$netlist \
+		|| { echo "synth-czn_npu_large_linked: no $$netlist"; exit 1; }; done
+	@printf '%s\n' $(foreach unit,$(LINK_UNITS),$(call link_netlist,$(unit))) > $(LINK_DIR)/units.txt
+	SYNTH_BLACKBOXES="$(foreach unit,$(LINK_UNITS),$(call unit_top,$(unit)))" SYNTH_PATH_UNITS= \
+		$(call SYNTH_RUN,czn_npu_large,$(LINK_DIR)/top,syn/czn_npu.sdc,rtl/czn_npu_large.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		2>&1 | tee $(LINK_DIR)/top/synth.log; exit $${PIPESTATUS[0]}
+	$(call SYNTH_LINK_RUN,czn_npu_large,$(LINK_DIR),syn/czn_npu.sdc,$(LINK_DIR)/top/czn_npu_large.v,$(LINK_DIR)/units.txt,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		2>&1 | tee $(LINK_DIR)/link.log; exit $${PIPESTATUS[0]}
 
 ASAP7_TYPICAL_LIBS := $(subst _SS_,_TT_,$(ASAP7_SLOW_LIBS))
 POWER_DIR := $(BUILD_DIR)/power
