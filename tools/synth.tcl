@@ -53,8 +53,13 @@ read_rtl -top $top -define SYNTHESIS=1 -ignore_assertions {*}$parameters {*}$box
 link_design $top
 read_sdc $sdc_file
 
-# The stages guide the equivalence check and leave the netlist as it is.
-synthesize -stages $out_dir/stages
+# The stages guide the equivalence check and leave the netlist as it is. Whole builds are not
+# checked for equivalence, and SYNTH_STAGES=no leaves the stages out there to save memory.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) eq "no"} {
+  synthesize
+} else {
+  synthesize -stages $out_dir/stages
+}
 write_netlist $out_dir/$top.v
 
 synth_report $top $out_dir $overrides
