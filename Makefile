@@ -422,7 +422,9 @@ TOP_BENCH_FILES := $(shell sed -e 's://.*::' -e '/^-f/d' -e '/^[[:space:]]*$$/d'
 NETLIST_TIMEOUT ?= 7200
 
 # Whole builds also report the worst path inside each unit and across the boundaries where
-# units meet (from:to), and every failing endpoint, in build/synth/<build>/paths.txt.
+# units meet (from:to), and every failing endpoint, in build/synth/<build>/paths.txt. They
+# write no inner stages, since only units are checked for equivalence.
+synth-czn_npu_%: export SYNTH_STAGES := no
 synth-czn_npu_%: export SYNTH_PATH_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
 synth-czn_npu_%: export SYNTH_PATH_PAIRS := opf:dpe dpe:acc acc:spm spm:opf spm:acc spm:dma \
 	dma:spm cmd:dma cmd:opf cmd:acc cmd:qnt cmd:vpu dma:cmd opf:cmd acc:cmd
@@ -443,7 +445,7 @@ synth-czn_npu_large_linked: FORCE
 	@mkdir -p $(LINK_DIR)/top
 	@if [ "$(LINK_RESYNTH)" != no ]; then for unit in $(LINK_UNITS); do \
 		rm -f $(BUILD_DIR)/synth/$${unit}_large/summary.txt; \
-		$(MAKE) --no-print-directory synth-$$unit SYNTH_BUILD=large \
+		SYNTH_PATH_UNITS= SYNTH_STAGES= $(MAKE) --no-print-directory synth-$$unit SYNTH_BUILD=large \
 			|| test -f $(BUILD_DIR)/synth/$${unit}_large/summary.txt || exit 1; \
 	done; fi
 	@for netlist in $(foreach unit,$(LINK_UNITS),$(call link_netlist,$(unit))); do test -f $$netlist \
