@@ -26,6 +26,7 @@ module czn_qnt_rows
 );
 
   localparam int unsigned LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned HALF_LEVELS = $clog2(HALF_LANES);
 
   typedef struct packed {
     index_t     row;
@@ -72,24 +73,25 @@ module czn_qnt_rows
   logic hold_low;
   logic emit;
   biased_t half_max;
+  biased_t upper_max;
   biased_t all_max;
 
   // Largest exponents of the arriving lanes
-  always_comb begin
-    half_max = '0;
-    all_max  = '0;
-    for (int lane = 0; lane < HALF_LANES; lane++) begin
-      if (lanes_biased[lane] > half_max) begin
-        half_max = lanes_biased[lane];
+  // A tree of pairs rather than a running maximum, which would chain one compare per lane.
+  function automatic biased_t max_of_half(biased_t [HALF_LANES-1:0] values);
+    biased_t [HALF_LANES-1:0] tree;
+    tree = values;
+    for (int step = 1; step <= HALF_LEVELS; step++) begin
+      for (int lane = 0; lane < (HALF_LANES >> step); lane++) begin
+        tree[lane] = (tree[2*lane+1] > tree[2*lane]) ? tree[2*lane+1] : tree[2*lane];
       end
     end
-    all_max = half_max;
-    for (int lane = HALF_LANES; lane < LANES; lane++) begin
-      if (lanes_biased[lane] > all_max) begin
-        all_max = lanes_biased[lane];
-      end
-    end
-  end
+    return tree[0];
+  endfunction
+
+  assign half_max = max_of_half(lanes_biased[HALF_LANES-1:0]);
+  assign upper_max = max_of_half(lanes_biased[LANES-1:HALF_LANES]);
+  assign all_max = (upper_max > half_max) ? upper_max : half_max;
 
   // Row assembly
   assign hold_low = lanes_fire && !lanes_tag.mode.src_bf16 && !lanes_tag.half;
