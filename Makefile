@@ -433,21 +433,21 @@ synth-czn_npu_%: export SYNTH_PATH_PAIRS := opf:dpe dpe:acc acc:spm spm:opf spm:
 # Each unit is synthesized on its own with the large build's parameters, the top-level logic
 # with the units as black boxes, and the netlists are linked and timed whole, boundaries
 # included. No logic is optimized across a unit boundary. A unit that misses the clock still
-# gives its netlist, and the miss shows in the linked slack. LINK_RESYNTH=no links the unit
-# netlists of the last runs.
+# gives its netlist, and the miss shows in the linked slack. LINK_SYNTH_UNITS names the units
+# synthesized again first (all by default, none to link the netlists of the last runs).
 LINK_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
-LINK_RESYNTH ?= yes
+LINK_SYNTH_UNITS ?= $(LINK_UNITS)
 LINK_DIR := $(BUILD_DIR)/synth/czn_npu_large_linked
 link_netlist = $(BUILD_DIR)/synth/$(1)_large/$(call unit_top,$(1)).v
 
 .PHONY: synth-czn_npu_large_linked
 synth-czn_npu_large_linked: FORCE
 	@mkdir -p $(LINK_DIR)/top
-	@if [ "$(LINK_RESYNTH)" != no ]; then for unit in $(LINK_UNITS); do \
+	@for unit in $(LINK_SYNTH_UNITS); do \
 		rm -f $(BUILD_DIR)/synth/$${unit}_large/summary.txt; \
 		SYNTH_PATH_UNITS= SYNTH_STAGES= $(MAKE) --no-print-directory synth-$$unit SYNTH_BUILD=large \
 			|| test -f $(BUILD_DIR)/synth/$${unit}_large/summary.txt || exit 1; \
-	done; fi
+	done
 	@for netlist in $(foreach unit,$(LINK_UNITS),$(call link_netlist,$(unit))); do test -f $$netlist \
 		|| { echo "synth-czn_npu_large_linked: no $$netlist"; exit 1; }; done
 	@printf '%s\n' $(foreach unit,$(LINK_UNITS),$(call link_netlist,$(unit))) > $(LINK_DIR)/units.txt
