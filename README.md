@@ -54,7 +54,13 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs every proof but the DMA burst check (`make formal-ci`) and all mutants (`make mutants`), and ends with these three, whose test summary is its last line. `make test-<bench>` runs one bench. Other targets run outside CI: `make formal`, `make coverage`, `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). Before a release, `make pnr`, `make synth-czn_npu_small`, `make netlist` and `make power` also run. Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
+CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs every proof but the DMA burst check (`make formal-ci`) and all mutants (`make mutants`), and ends with these three, whose test summary is its last line. `make test-<bench>` runs one bench. Other targets run outside CI: `make formal`, `make coverage`, `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
+
+- `make pnr`, the layout of each unit with its checks and equivalence proof
+- `make synth-czn_npu_small`, synthesis of the whole small build at 400 MHz, with its path report
+- `make netlist` and `make power` on that netlist
+
+Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
