@@ -135,6 +135,7 @@ module czn_cmd_regs
   // AXI4-Lite channel state
   logic aw_held_q;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
+  logic [RINGS-1:0] aw_tail_ring_q;
   logic w_held_q;
   logic [AXIL_DATA_W-1:0] w_data_q;
   logic [AXIL_DATA_W/8-1:0] w_strb_q;
@@ -241,9 +242,14 @@ module czn_cmd_regs
     end
   end
 
+  // The tail decode is taken with the address, because the fetch arbitration waits on it.
   always_ff @(posedge clk) begin
     if (aw_fire) begin
       aw_addr_q <= s_axil_awaddr;
+      for (int r = 0; r < RINGS; r++) begin
+        aw_tail_ring_q[r] <= (s_axil_awaddr[AXIL_ADDR_W-1:8] == RING_PAGE) &&
+            (s_axil_awaddr[7:6] == RING_W'(r)) && (s_axil_awaddr[5:0] == RING_TAIL);
+      end
     end
     if (w_fire) begin
       w_data_q <= s_axil_wdata;
@@ -267,8 +273,7 @@ module czn_cmd_regs
           (cpl_ring_cq_tail[r] == dispatch_ring_head[r]);
       ring_quiet[r] = ring_empty[r] && fetch_ring_idle[r];
       regs_ring_flush[r] = (write_base_lo || write_base_hi || write_size) && (wring == RING_W'(r));
-      regs_ring_tail_hold[r] = aw_held_q && w_held_q && (wring == RING_W'(r)) &&
-          (aw_addr_q[AXIL_ADDR_W-1:8] == RING_PAGE) && (woffset == RING_TAIL);
+      regs_ring_tail_hold[r] = aw_held_q && w_held_q && aw_tail_ring_q[r];
     end
   end
 
