@@ -42,18 +42,21 @@ Failing tests and missed targets
        mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
        and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -161.6 ps worst setup slack and -7,059.9 ps total at 400 MHz, measured on the RTL
-       before the grid and vector unit changes of the same landing. The failing paths lay
-       inside units: qnt -161.6 ps (the unit alone meets by 38.2 ps), acc -152.7 ps, vpu
-       -142.8 ps, dpe -140.9 ps and cmd -68.0 ps (semaphore host-delta path, which meets in
-       the unit run). The grid broadcast, dpe to acc and acc to spm boundaries met. The
-       cmd-to-engine and spm-to-client boundaries were not timed, because the path report run
-       was killed when memory ran out. No fix of these paths was tried, and the whole build
-       was not synthesized again on the current RTL.
-   * - Whole-build synthesis, ``make synth-czn_npu_large``
-     - Not completed. The run was killed by the kernel when the shared 24 GiB machine ran out
-       of memory, after 35 minutes at 10.9 GB and still in the mapping step. The small build
-       peaked at 9.6 GB, and the large one holds more than twice its cells.
+     - -358.2 ps worst setup slack and -345,283.8 ps total at 400 MHz, with at least 2,000
+       failing endpoints. Most start at the operand fetch's chunk FIFO read pointer and run
+       through the scratchpad arbiter's same-cycle ready into the dma load engine (-358.2 ps),
+       opf's own fetch addresses (-273.7 ps), the acc write-back (-170.1 ps) and the qnt reader
+       (-80.2 ps). The fix lies in opf and the scratchpad clients, whose files were not part of
+       this work. Inside units, the cmd semaphore update from the write address misses by
+       237.1 ps with no change tried, vpu by 182.7 ps on the path listed above, and acc by
+       123.3 ps. The acc path and a cmd fetch path (-166.2 ps) were changed after the run and
+       have not been synthesized again. Synthesis's own layout estimate met the clock by 13 ps
+       in this run, so it did not speed up the paths that the timer reports failing.
+   * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
+     - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine
+       ran out of memory. The linked build was written for it and tried on a small case only,
+       and its unit runs of 4 to 9 GB each found no room in the machine's shared memory budget
+       in the time available.
    * - Energy (use case 6), ``make power``
      - Idle power is 7.49% of busy MXFP8 power against a target of at most 5% (10.91 mW
        against 145.68 mW, synthesized netlist of the small build before the grid and vector

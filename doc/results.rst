@@ -41,62 +41,118 @@ in the Makefile).
 Whole builds
 ~~~~~~~~~~~~
 
-``make synth`` maps each build whole with the same script, libraries and
-constraints. Besides the summary it writes ``build/synth/<build>/paths.txt``
-with the worst path inside each unit, the worst path across each boundary where
-units meet, and every failing endpoint with its start point.
+``make synth-czn_npu_small`` maps the small build flat, with the same script,
+libraries and constraints as the units. It then writes
+``build/synth/czn_npu_small/paths.txt`` with the worst path inside each unit,
+the worst path across each boundary where units meet, and the failing endpoints
+with their start points. That list stops at 2,000 endpoints. A pair of units
+that the timer leaves unanswered fails the run. Whole builds write no inner
+stages, since only units are checked for equivalence.
 
-=========  ============================  ==========  =========  =========  ===========
-Build      Make target                   Slack (ps)  Cells      Registers  Area (um2)
-=========  ============================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``  -161.6      1,498,301  273,305    307,303.3
-large      ``make synth-czn_npu_large``  not done    not done   not done   not done
-=========  ============================  ==========  =========  =========  ===========
+The large build does not fit a flat run on this machine, so
+``make synth-czn_npu_large_linked`` builds it in parts. Every unit is
+synthesized on its own with the large build's parameters, the top-level logic
+is synthesized with the units as black boxes, and the netlists are then linked
+and timed as a whole against the same constraints, boundaries included. Unlike
+a flat run, nothing is optimized across a unit boundary, and nets of high
+fan-out that synthesis leaves to the layout are timed unbuffered inside the
+units. ``make synth-czn_npu_large`` stays the flat run.
 
-The small build took 20 minutes on three threads and 9.6 GB at its peak. Its
-total negative slack is -7,059.9 ps. The large build did not fit this machine:
-the run was killed by the kernel when memory ran out, after 35 minutes and at
-10.9 GB, while still in the mapping step and with other jobs sharing the 24 GiB.
-Going by the unit sizes the large build holds more than twice the cells of the
-small one, so it needs a machine with well over 20 GB free.
+=========  ===================================  ==========  =========  =========  ===========
+Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
+=========  ===================================  ==========  =========  =========  ===========
+small      ``make synth-czn_npu_small``         -358.2      1,662,052  299,919    329,398.6
+large      ``make synth-czn_npu_large_linked``  not run     not run    not run    not run
+=========  ===================================  ==========  =========  =========  ===========
+
+The small build was synthesized on the RTL with the quantizer's tree of row
+maxima, but before the command unit and accumulator changes listed under timing
+cases below, which have not been through a whole-build run. Synthesis took
+20 minutes on three threads and the path report about three more, with a peak
+of 5.7 GB. An earlier run that still wrote the inner stages was killed by the
+kernel at 11.3 GB when the machine ran out of memory. The total negative slack
+is -345,283.8 ps, and at least 2,000 endpoints fail (1,375 of those listed by
+more than 100 ps).
+
+Like every slack on this page, these come from the timer with ideal clocks and
+wires by fan-out alone, before any repair. Synthesis itself builds against its
+own estimate of the layout (wires of a rough placement, a clock tree, buffers
+at the ports). For this run that estimate met the clock with 13 ps to spare and
+found it loose, so synthesis did not speed up the paths that the timer shows
+failing. We take this to be why paths inside cmd, acc and vpu miss by 160 to
+280 ps more than in their unit runs, but we have not checked it separately.
+A change of logic depth does show up: the quantizer's row maximum went from
+-230.7 ps, in a whole-build run of the RTL before the change, to a worst
+quantizer path of +29.6 ps.
+
+The large build was not synthesized. The linked target was written for it, and
+its top-level and link steps were tried on a small case only, pwr with its
+synchronizer built apart, where the linked slack came within 0.1 ps of the
+synthesis slack. Its unit runs need 4 to 9 GB each and go one at a time
+through the machine's shared memory budget, which had no room for them in the
+time available. Going by the unit sizes, the large build holds more than twice
+the cells of the small one.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
 
-====  ==============================================  ==============================================  ==========
-Unit  Start point                                     End point                                       Slack (ps)
-====  ==============================================  ==============================================  ==========
-qnt   ``u_unpack.biased_q[23]``                       ``u_rows.r1_max_q[0]``                          -161.6
-acc   ``u_loop.sum_l2[69]`` (row 0, column 0)          ``u_loop.rounding_l3[0]``                       -152.7
-vpu   ``u_exec.pipe_a_q[991]``                        ``u_fma.s1_special_value[22]`` (lane 30)        -142.8
-dpe   ``g_row[0].g_col[0].u_engine.ctrl_s2[2]``       ``g_row[0].g_col[0].u_engine.sum_s3[69]``       -140.9
-cmd   ``u_regs.aw_addr_q[4]``                         ``u_sem.count_q[8]``                            -68.0
-dma   ``u_load.u_src_walk.base3_q[0]``                ``u_load.u_src_walk.addr_q[39]``                45.9
-opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``    ``u_fetch_b.block_q[1]``                        68.2
-spm   ``active_q``                                    ``u_arb.top_q[9]``                              721.9
-pwr   ``state_q[1]``                                  ``qdeny_q``                                     1,920.4
-====  ==============================================  ==============================================  ==========
+====  ===================================================  ==============================================  ==========
+Unit  Start point                                          End point                                       Slack (ps)
+====  ===================================================  ==============================================  ==========
+opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``         ``u_fetch_a.stream_addr_q[1]``                  -273.7
+cmd   ``u_regs.aw_addr_q[3]``                              ``u_sem.count_q[39]``                           -237.1
+vpu   ``u_func.g_lane[6].u_lane.reduce_q2[106]``           ``u_func.g_lane[6].u_lane.index_q3[43]``        -182.7
+acc   ``u_loop.sum_l2[69]`` (row 0, column 1)               ``u_loop.rounding_l3[0]``                       -123.3
+dma   ``u_load.u_src_walk.base3_q[0]``                     ``u_load.u_src_walk.addr_q[39]``                11.4
+qnt   ``u_reader.u_tags.read_ptr_q[2]``                    ``u_unpack.elem_q[280]``                        29.6
+dpe   ``g_row[1].g_col[3].u_engine.sum_s2[48]``            ``g_row[1].g_col[3].u_engine.sum_s3[69]``       368.7
+spm   ``active_q``                                         ``u_arb.top_q[0]``                              778.1
+pwr   ``state_q[1]``                                       ``qaccept_n_q``                                 1,892.6
+====  ===================================================  ==============================================  ==========
 
-The failing paths of the whole build are all inside units. The acc, vpu and
-dpe paths are the ones the unit runs show, and the qnt path appears only in the
-whole build (the unit alone meets 400 MHz by 19.7 ps). The cmd path runs from
-the registered AXI4-Lite write address through the semaphore decode and the
-host-delta range check into a semaphore counter. It meets timing in the unit
-run (59.8 ps) and misses by 68.0 ps in the whole build.
+The worst path across each boundary where units meet. The scratchpad arbiter
+to its banks lies inside spm (+778.1 ps), and cmd hands acc no signal.
 
-The boundaries timed so far all meet 400 MHz. The scratchpad arbiter to its
-banks lies inside spm, whose worst path has 721.9 ps of slack.
+==================================  ======================================================  ==========
+Boundary                            Worst endpoint                                          Slack (ps)
+==================================  ======================================================  ==========
+grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_col_decode.col_engine_b_d[204]``  809.8
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                     621.8
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[0]``                                379.2
+spm to opf                          ``u_opf.u_fetch_a.stream_addr_q[1]``                    512.4
+spm to acc                          ``u_acc.u_writeback.w1_row_q[33]``                      634.6
+spm to dma                          ``u_dma.u_load.u_unpack.elems_left_q[26]``              450.9
+dma to spm                          ``u_spm.u_arb.top_q[0]``                                512.1
+cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.out_data_q[13]``             793.1
+cmd to opf                          ``u_opf.u_walk.body_q[19]``                             1,328.2
+cmd to qnt                          ``u_qnt.u_reader.row_line_q[0]``                        1,037.5
+cmd to vpu                          ``u_vpu.body_q[35]``                                    1,230.8
+dma to cmd                          ``u_cmd.u_cpl.issue_q[23]``                             547.3
+opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                           1,357.5
+acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                            1,484.1
+==================================  ======================================================  ==========
 
-===============================================  =========================================  ==========
-Boundary                                         Worst endpoint                             Slack (ps)
-===============================================  =========================================  ==========
-grid broadcast, opf to dpe                       ``u_dpe...u_engine.product_s1[156]``       140.9
-dpe to acc                                       ``u_acc...u_norm.magnitude_n1[80]``        555.4
-accumulator write-back, acc to spm               ``u_spm.u_arb.top_q[9]``                   339.2
-===============================================  =========================================  ==========
+Every boundary between two units' registers meets. The failing endpoints,
+grouped by the units of their start and end points:
 
-The paths from cmd to the engines, between spm and its clients, and back to
-cmd were not timed: the run that wrote ``paths.txt`` was killed when the
-machine ran out of memory while it timed spm to opf.
+==========  =========  ==========  ==================================================================
+From, to    Endpoints  Worst (ps)  Path
+==========  =========  ==========  ==================================================================
+opf, dma    1,509      -358.2      chunk FIFO read pointer to the load engine's element count
+opf, opf    143        -273.7      chunk FIFO read pointer to the A and B fetch addresses
+opf, acc    243        -170.1      chunk FIFO read pointer to the write-back row
+opf, qnt    16         -80.2       chunk FIFO read pointer to the source line of the reader
+cmd, cmd    76         -237.1      registered write address to the semaphores, the fetch request and
+                                   the completion queue head
+vpu, vpu    5          -182.7      function unit lane, ``reduce_q2`` to ``index_q3``
+acc, acc    8          -123.3      normalization, ``sum_l2`` to ``rounding_l3``
+==========  =========  ==========  ==================================================================
+
+The paths that start in opf all begin at a chunk FIFO's read pointer and end in
+whichever client takes a scratchpad ready in that cycle. They run through
+opf's request logic, the scratchpad arbiter, whose ready outputs are worked out
+in the same cycle from the requests of all ports, and the client's logic behind
+its ready, without a register between. In the unit runs each of these ports has
+a 500 ps budget, while in the whole build the three pieces are in series.
 
 Layout
 ------
@@ -216,25 +272,66 @@ synthesis constraints.
 Timing cases
 ------------
 
-A failing path is reported to the unit's designer with its ends and slack.
-The clock is not relaxed for it.
+A failing path is reported to the unit's designer with its ends and slack, and
+is mended in the RTL. The clock is not relaxed for it, and no timing exception
+is used. The slacks of the whole build are those of the run above.
 
-====  ======================================  ====================================  ==========
-Unit  Start point                             End point                             Slack (ps)
-====  ======================================  ====================================  ==========
-vpu   ``u_func.g_lane[1].u_lane.reduce_q2``   ``u_func.g_lane[1].u_lane.index_q3``  -47.5
-====  ======================================  ====================================  ==========
+====  ==================  ============================================  ========================================  ==========  ====================================
+Unit  Run                 Start point                                   End point                                 Slack (ps)  State
+====  ==================  ============================================  ========================================  ==========  ====================================
+qnt   whole small build   ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
+cmd   whole small build   ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
+acc   whole small build   ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      changed, not yet synthesized
+cmd   whole small build   ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      open, no attempt
+opf   whole small build   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      open, outside these files
+vpu   ``make synth-vpu``  ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
+vpu   whole small build   ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
+====  ==================  ============================================  ========================================  ==========  ====================================
 
-The dpe grid no longer has a failing path. Its operands are decoded once per
-grid row and column and registered with the control per row, so the control
-port no longer fans out to every engine in the cycle of the products. Its worst
-path is the final add inside an engine (``sum_s2`` to ``sum_s3``), with 321.1 ps
-of slack on the small build and 272.4 ps on the large one.
+The quantizer found the largest exponent of a row with a running maximum, one
+compare and select per lane, so 32 of them stood in series between
+``biased_q`` and ``r1_max_q``. ``czn_qnt_rows`` now takes each half of the row
+through a tree of pairs and compares the two halves at the end, five levels in
+all. The unit bench, ``gemm_edges_quant``, ``quant_source_align`` and
+``mlp_step`` pass on it.
 
-The vpu path (``make synth-vpu``) is one endpoint of a function unit lane,
-with every other endpoint met. The function unit alone meets by 210 ps, so it
-comes from how the whole unit is mapped. The earlier misses of the redesigned
-unit, on the LOOP count test and the scalar adder, are gone.
+The command unit held the descriptor fetch of a ring while a tail write to it
+was pending, and decoded that from the registered write address in the same
+cycle, so the address compare stood in front of the fetch arbitration.
+``czn_cmd_regs`` now decodes the tail write when it takes the address and
+keeps the result in a register beside it. The same run showed the semaphore
+path, from the write address through the semaphore select, the host delta and
+the range check into every count, at -237.1 ps. It meets in the unit run
+(+40.9 ps), and no change to it was tried.
+
+The accumulator's leading-zero count picked the first nonzero byte of the
+74-bit sum through a chain of ten priority steps before the normalizing shift.
+``czn_acc_lzc`` now finds it with a tree of pairs, and a comparison against an
+independent count on every single-bit value and 200,000 random ones agreed. The
+unit bench and two GEMM cases pass. Neither this change nor the command unit's
+has been through a synthesis run yet, so their effect on these paths is not
+known.
+
+The paths that start at the operand fetch's chunk FIFO run through opf's
+request logic, the scratchpad arbiter and the client's logic behind its ready
+(see the whole-build paths above). Their files were not part of this work. We
+expect them to close if opf drives its scratchpad requests straight from
+registers and each client takes the ready into a register slice. Registering
+the arbiter's grants in spm instead would change the port timing and needs a
+design review.
+
+The vpu path is one endpoint of a function unit lane. The function unit alone
+meets by 210 ps, so the miss comes from how the whole unit is mapped. The
+earlier misses of the redesigned unit, on the LOOP count test and the scalar
+adder, are gone. The whole build shows the same endpoint, so it was left as
+listed.
+
+The dpe grid has no failing path. Its operands are decoded once per grid row
+and column and registered with the control per row, so the control port no
+longer fans out to every engine in the cycle of the products. Its worst path is
+the final add inside an engine (``sum_s2`` to ``sum_s3``), with 321.1 ps of
+slack on the small build and 272.4 ps on the large one, and 368.7 ps in the
+whole small build.
 
 Netlist runs
 ------------

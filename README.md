@@ -77,8 +77,8 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived on reasoning, not proved | `make mutants` |
 | Line and branch coverage of the RTL (target 90% each) and the test plan's cover points | not completed: the acc, cmd, dma, fifo, pwr and ram benches give 99.8% of lines and 99.9% of branches of the modules they reach; the others were not measured ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (-47.5 ps on one endpoint); the large build's grid meets by 272.4 ps ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner, before the grid and vector unit changes | -161.6 ps worst slack, missed; 1,498,301 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build | not completed, out of memory on a 24 GiB machine | `make synth-czn_npu_large` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner, before the last cmd and acc changes | -358.2 ps worst slack, missed, mostly on paths from opf through the scratchpad arbiter into its clients ([doc/results.rst](doc/results.rst)); 1,662,052 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole large build, linked from its units | not run ([doc/known_issues.rst](doc/known_issues.rst)) | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist before the grid and vector unit changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist` |
 | Idle power against busy MXFP8 power, small-build netlist before the grid and vector unit changes (target at most 5%) | 7.49%, missed | `make power` |
 | MXFP4 energy per MAC against MXFP8 (target at most 60%) | 57.84% | `make power` |
