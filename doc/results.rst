@@ -282,7 +282,7 @@ Unit  Run                 Start point                                   End poin
 qnt   whole small build   ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
 cmd   whole small build   ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
 acc   whole small build   ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      changed, not yet synthesized
-cmd   whole small build   ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      open, no attempt
+cmd   whole small build   ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      changed, not yet synthesized
 opf   whole small build   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      open, outside these files
 vpu   ``make synth-vpu``  ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
 vpu   whole small build   ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
@@ -300,17 +300,22 @@ was pending, and decoded that from the registered write address in the same
 cycle, so the address compare stood in front of the fetch arbitration.
 ``czn_cmd_regs`` now decodes the tail write when it takes the address and
 keeps the result in a register beside it. The same run showed the semaphore
-path, from the write address through the semaphore select, the host delta and
-the range check into every count, at -237.1 ps. It meets in the unit run
-(+40.9 ps), and no change to it was tried.
+path at -237.1 ps, from the write address through the semaphore select, the
+host delta and the range check into every count. It meets in the unit run
+(+40.9 ps). ``czn_cmd_sem`` now works out the host's result and its range check
+for all sixteen semaphores at once, and the written index picks one at the end,
+so the select no longer stands in front of the adders. Each count loads its own
+result, and only the accept goes through the select. This costs sixteen copies
+of the host adders. The cmd bench, the four cmd proofs and three top-level
+cases pass on both changes.
 
 The accumulator's leading-zero count picked the first nonzero byte of the
 74-bit sum through a chain of ten priority steps before the normalizing shift.
 ``czn_acc_lzc`` now finds it with a tree of pairs, and a comparison against an
 independent count on every single-bit value and 200,000 random ones agreed. The
-unit bench and two GEMM cases pass. Neither this change nor the command unit's
-has been through a synthesis run yet, so their effect on these paths is not
-known.
+unit bench and two GEMM cases pass. None of the command unit and accumulator
+changes has been through a synthesis run yet, so their effect on these paths is
+not known.
 
 The paths that start at the operand fetch's chunk FIFO run through opf's
 request logic, the scratchpad arbiter and the client's logic behind its ready
