@@ -54,9 +54,9 @@ Failing tests and missed targets
        in this run, so it did not speed up the paths that the timer reports failing.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine
-       ran out of memory. The linked build was written for it and tried on a small case only,
-       and its unit runs of 4 to 9 GB each found no room in the machine's shared memory budget
-       in the time available.
+       ran out of memory. The linked build was written for it and tried on a small case only.
+       Its unit runs need 4 to 9 GB each, and with the machine's memory shared among other
+       jobs they could not be run in the time available.
    * - Energy (use case 6), ``make power``
      - Idle power is 7.49% of busy MXFP8 power against a target of at most 5% (10.91 mW
        against 145.68 mW, synthesized netlist of the small build before the grid and vector

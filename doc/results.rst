@@ -49,7 +49,7 @@ with their start points. That list stops at 2,000 endpoints. A pair of units
 that the timer leaves unanswered fails the run. Whole builds write no inner
 stages, since only units are checked for equivalence.
 
-The large build does not fit a flat run on this machine, so
+The large build did not fit a flat run on this machine, so
 ``make synth-czn_npu_large_linked`` builds it in parts. Every unit is
 synthesized on its own with the large build's parameters, the top-level logic
 is synthesized with the units as black boxes, and the netlists are then linked
@@ -79,8 +79,8 @@ wires by fan-out alone, before any repair. Synthesis itself builds against its
 own estimate of the layout (wires of a rough placement, a clock tree, buffers
 at the ports). For this run that estimate met the clock with 13 ps to spare and
 found it loose, so synthesis did not speed up the paths that the timer shows
-failing. We take this to be why paths inside cmd, acc and vpu miss by 160 to
-280 ps more than in their unit runs, but we have not checked it separately.
+failing. We take this to be why paths inside cmd, acc and vpu miss by 135 to
+302 ps more than in their unit runs, but we have not checked it separately.
 A change of logic depth does show up: the quantizer's row maximum went from
 -230.7 ps, in a whole-build run of the RTL before the change, to a worst
 quantizer path of +29.6 ps.
@@ -88,9 +88,8 @@ quantizer path of +29.6 ps.
 The large build was not synthesized. The linked target was written for it, and
 its top-level and link steps were tried on a small case only, pwr with its
 synchronizer built apart, where the linked slack came within 0.1 ps of the
-synthesis slack. Its unit runs need 4 to 9 GB each and go one at a time
-through the machine's shared memory budget, which had no room for them in the
-time available. Going by the unit sizes, the large build holds more than twice
+synthesis slack. Its unit runs need 4 to 9 GB each, and with the machine's
+memory shared among other jobs they could not be run in the time available. Going by the unit sizes, the large build holds more than twice
 the cells of the small one.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
