@@ -273,19 +273,21 @@ Timing cases
 
 A failing path is reported to the unit's designer with its ends and slack, and
 is mended in the RTL. The clock is not relaxed for it, and no timing exception
-is used. The slacks of the whole build are those of the run above.
+is used. The whole-build slacks are those of the run above, but for the qnt row,
+which comes from a run of the same target on the RTL before the quantizer
+change.
 
-====  ==================  ============================================  ========================================  ==========  ====================================
-Unit  Run                 Start point                                   End point                                 Slack (ps)  State
-====  ==================  ============================================  ========================================  ==========  ====================================
-qnt   whole small build   ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
-cmd   whole small build   ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
-acc   whole small build   ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      changed, not yet synthesized
-cmd   whole small build   ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      changed, not yet synthesized
-opf   whole small build   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      open, outside these files
-vpu   ``make synth-vpu``  ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
-vpu   whole small build   ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
-====  ==================  ============================================  ========================================  ==========  ====================================
+====  ============================  ============================================  ========================================  ==========  ====================================
+Unit  Make target                   Start point                                   End point                                 Slack (ps)  State
+====  ============================  ============================================  ========================================  ==========  ====================================
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      changed, not yet synthesized
+acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      changed, not yet synthesized
+opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      open, in opf and the clients
+vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
+vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
+====  ============================  ============================================  ========================================  ==========  ====================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
 compare and select per lane, so 32 of them stood in series between
