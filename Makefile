@@ -52,6 +52,7 @@ help:
 	@echo "make synth             synthesis of both builds, whole"
 	@echo "make synth-<unit>      synthesis of one unit, or czn_npu_small / czn_npu_large"
 	@echo "                       (SYNTH_BUILD=large: the unit with the large build's parameters)"
+	@echo "make synth-czn_npu_large_linked  the large build linked from its unit netlists"
 	@echo "make pnr               layout and equivalence of the units in PNR_UNITS (outside CI)"
 	@echo "make pnr-<unit>        layout, checks and equivalence of one unit"
 	@echo "make equiv-<unit>      equivalence of the routed netlist of one unit"
