@@ -307,8 +307,8 @@ host delta and the range check into every count. It meets in the unit run
 for all sixteen semaphores at once, and the written index picks one at the end,
 so the select no longer stands in front of the adders. Each count loads its own
 result, and only the accept goes through the select. This costs sixteen copies
-of the host adders. The cmd bench, the four cmd proofs and three top-level
-cases pass on both changes.
+of the host adders. The cmd bench and the four cmd proofs pass on both
+changes.
 
 The accumulator's leading-zero count picked the first nonzero byte of the
 74-bit sum through a chain of ten priority steps before the normalizing shift.
@@ -316,7 +316,8 @@ The accumulator's leading-zero count picked the first nonzero byte of the
 independent count on every single-bit value and 200,000 random ones agreed. The
 unit bench and two GEMM cases pass. None of the command unit and accumulator
 changes has been through a synthesis run yet, so their effect on these paths is
-not known.
+not known. All 36 top-level cases (``make test-top``), lint and the
+elaboration check pass on the RTL with every change of this section.
 
 The paths that start at the operand fetch's chunk FIFO run through opf's
 request logic, the scratchpad arbiter and the client's logic behind its ready
