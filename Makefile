@@ -52,6 +52,7 @@ help:
 	@echo "make synth             synthesis of both builds, whole"
 	@echo "make synth-<unit>      synthesis of one unit, or czn_npu_small / czn_npu_large"
 	@echo "                       (SYNTH_BUILD=large: the unit with the large build's parameters)"
+	@echo "make synth-czn_npu_large_linked  the large build linked from its unit netlists"
 	@echo "make pnr               layout and equivalence of the units in PNR_UNITS (outside CI)"
 	@echo "make pnr-<unit>        layout, checks and equivalence of one unit"
 	@echo "make equiv-<unit>      equivalence of the routed netlist of one unit"
@@ -228,6 +229,9 @@ unit_top = $(or $(SYNTH_TOP),$(call first_top,$(1)),$(word 2,$(subst :, ,$(filte
 SYNTH_BUILD ?= small
 SYNTH_PARAMS ?= $(if $(filter large,$(SYNTH_BUILD)),BUILD=czn_pkg::CZN_BUILD_LARGE)
 synth_dir = $(BUILD_DIR)/synth/$(1)$(if $(filter large,$(SYNTH_BUILD)),_large)
+
+# pwr has no BUILD parameter, since it is the same in both builds.
+synth-pwr: SYNTH_PARAMS :=
 
 synth-%: FORCE
 	@mkdir -p $(call synth_dir,$*)
@@ -406,10 +410,40 @@ TOP_BENCH_FILES := $(shell sed -e 's://.*::' -e '/^-f/d' -e '/^[[:space:]]*$$/d'
 NETLIST_TIMEOUT ?= 7200
 
 # Whole builds also report the worst path inside each unit and across the boundaries where
-# units meet (from:to), and every failing endpoint, in build/synth/<build>/paths.txt.
+# units meet (from:to), and every failing endpoint, in build/synth/<build>/paths.txt. They
+# write no inner stages, since only units are checked for equivalence.
+synth-czn_npu_%: export SYNTH_STAGES := no
 synth-czn_npu_%: export SYNTH_PATH_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
 synth-czn_npu_%: export SYNTH_PATH_PAIRS := opf:dpe dpe:acc acc:spm spm:opf spm:acc spm:dma \
 	dma:spm cmd:dma cmd:opf cmd:acc cmd:qnt cmd:vpu dma:cmd opf:cmd acc:cmd
+
+# The large build linked from its units, for machines on which the flat run does not fit.
+# Each unit is synthesized on its own with the large build's parameters, the top-level logic
+# with the units as black boxes, and the netlists are linked and timed whole, boundaries
+# included. No logic is optimized across a unit boundary. A unit that misses the clock still
+# gives its netlist, and the miss shows in the linked slack. LINK_SYNTH_UNITS names the units
+# synthesized again first (all by default, none to link the netlists of the last runs).
+LINK_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
+LINK_SYNTH_UNITS ?= $(LINK_UNITS)
+LINK_DIR := $(BUILD_DIR)/synth/czn_npu_large_linked
+link_netlist = $(BUILD_DIR)/synth/$(1)_large/$(call unit_top,$(1)).v
+
+.PHONY: synth-czn_npu_large_linked
+synth-czn_npu_large_linked: FORCE
+	@mkdir -p $(LINK_DIR)/top
+	@for unit in $(LINK_SYNTH_UNITS); do \
+		rm -f $(BUILD_DIR)/synth/$${unit}_large/summary.txt; \
+		SYNTH_PATH_UNITS= SYNTH_STAGES= $(MAKE) --no-print-directory synth-$$unit SYNTH_BUILD=large \
+			|| test -f $(BUILD_DIR)/synth/$${unit}_large/summary.txt || exit 1; \
+	done
+	@for netlist in $(foreach unit,$(LINK_UNITS),$(call link_netlist,$(unit))); do test -f $$netlist \
+		|| { echo "synth-czn_npu_large_linked: no $$netlist"; exit 1; }; done
+	@printf '%s\n' $(foreach unit,$(LINK_UNITS),$(call link_netlist,$(unit))) > $(LINK_DIR)/units.txt
+	SYNTH_BLACKBOXES="$(foreach unit,$(LINK_UNITS),$(call unit_top,$(unit)))" SYNTH_PATH_UNITS= \
+		$(call SYNTH_RUN,czn_npu_large,$(LINK_DIR)/top,syn/czn_npu.sdc,rtl/czn_npu_large.f,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		2>&1 | tee $(LINK_DIR)/top/synth.log; exit $${PIPESTATUS[0]}
+	$(call SYNTH_LINK_RUN,czn_npu_large,$(LINK_DIR),syn/czn_npu.sdc,$(LINK_DIR)/top/czn_npu_large.v,$(LINK_DIR)/units.txt,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		2>&1 | tee $(LINK_DIR)/link.log; exit $${PIPESTATUS[0]}
 
 ASAP7_TYPICAL_LIBS := $(subst _SS_,_TT_,$(ASAP7_SLOW_LIBS))
 POWER_DIR := $(BUILD_DIR)/power
