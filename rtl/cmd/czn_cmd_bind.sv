@@ -24,7 +24,10 @@ bind czn_cmd_dispatch czn_cmd_dispatch_chk u_dispatch_chk (
     .queue_push_ready(queue_push_ready),
     .cmd_engine_job_valid(cmd_engine_job_valid),
     .engine_cmd_job_ready(engine_cmd_job_ready),
-    .cmd_engine_job(cmd_engine_job)
+    .cmd_engine_job(cmd_engine_job),
+    .queue_live_q(queue_live_q),
+    .queue_clock_enable(queue_clock_enable),
+    .queue_level(queue_level)
 );
 
 bind czn_cmd_cpl czn_cmd_cpl_chk u_cpl_chk (
@@ -45,7 +48,21 @@ bind czn_cmd_cpl czn_cmd_cpl_chk u_cpl_chk (
     .dma_cmd_wr_rsp_valid(dma_cmd_wr_rsp_valid),
     .dma_cmd_wr_rsp_ready(dma_cmd_wr_rsp_ready),
     .wr_rsp_ring(dma_cmd_wr_rsp.ring),
-    .waiting_ring(wait_pop_data.ring)
+    .waiting_ring(wait_pop_data.ring),
+    .cmd_live(cmd_live),
+    .dispatch_cpl_alloc_entry(dispatch_cpl_alloc_entry),
+    .free_push_valid(free_push_valid),
+    .free_push_data(free_push_data),
+    .free_pop_valid(free_pop_valid),
+    .free_pop_ready(free_pop_ready),
+    .granted_job(granted.job),
+    .dispatch_cpl_imm_valid(dispatch_cpl_imm_valid),
+    .record_pop_valid(record_pop_valid),
+    .record_pop_ready(record_pop_ready),
+    .free_tags_clock_enable(free_tags_clock_enable),
+    .imm_clock_enable(imm_clock_enable),
+    .records_clock_enable(records_clock_enable),
+    .waiting_clock_enable(waiting_clock_enable)
 );
 
 bind czn_cmd_fetch czn_cmd_fetch_chk u_fetch_chk (
@@ -62,7 +79,10 @@ bind czn_cmd_fetch czn_cmd_fetch_chk u_fetch_chk (
     .rd_rsp_slot(dma_cmd_rd_rsp.slot),
     .cmd_dma_rd_req_valid(cmd_dma_rd_req_valid),
     .cmd_dma_rd_req_ready(cmd_dma_rd_req_ready),
-    .cmd_dma_rd_req(cmd_dma_rd_req)
+    .cmd_dma_rd_req(cmd_dma_rd_req),
+    .slot_fill(slot_fill),
+    .slot_desc(slot_desc),
+    .rd_rsp_desc(dma_cmd_rd_rsp.desc)
 );
 
 bind czn_cmd_regs czn_cmd_regs_chk u_regs_chk (

@@ -59,7 +59,19 @@ module czn_cmd_cpl
   logic free_pop_valid;
   logic free_pop_ready;
   job_tag_t free_pop_data;
-  job_entry_t table_q[TAG_COUNT];
+  job_entry_t table_entry[TAG_COUNT];
+  logic [TAG_COUNT-1:0] entry_write;
+  logic [TAG_COUNT-1:0] entry_clk;
+
+  // Queue clocks
+  logic free_tags_clock_enable;
+  logic free_tags_clk;
+  logic imm_clock_enable;
+  logic imm_clk;
+  logic records_clock_enable;
+  logic records_clk;
+  logic waiting_clock_enable;
+  logic waiting_clk;
 
   // Arbitration
   logic imm_pop_valid;
@@ -108,11 +120,23 @@ module czn_cmd_cpl
     end
   end
 
+  // Each queue here is clocked only in the cycles that may change it: a push, a pop, and the
+  // first cycle after reset, in which the FIFO opens its input. Its flops keep their own enables.
+  assign free_tags_clock_enable = !cmd_live || free_push_valid ||
+      (free_pop_valid && free_pop_ready);
+
+  czn_clock_gate u_free_tags_clock_gate (
+      .clk        (clk),
+      .enable     (free_tags_clock_enable),
+      .test_enable(1'b0),
+      .gated_clk  (free_tags_clk)
+  );
+
   czn_fifo #(
       .WIDTH(JOB_TAG_W),
       .DEPTH(TAG_COUNT)
   ) u_free_tags (
-      .clk(clk),
+      .clk(free_tags_clk),
       .rst_n(rst_n),
       .push_valid(free_push_valid),
       .push_ready(),
@@ -123,18 +147,44 @@ module czn_cmd_cpl
       .level()
   );
 
-  always_ff @(posedge clk) begin
-    if (dispatch_cpl_alloc_valid) begin
-      table_q[cpl_dispatch_tag] <= dispatch_cpl_alloc_entry;
+  // Table entries
+  // Each entry has its own clock gate, opened by the write of its tag.
+  for (genvar t = 0; t < TAG_COUNT; t++) begin : g_entry
+    assign entry_write[t] = dispatch_cpl_alloc_valid && (cpl_dispatch_tag == job_tag_t'(t));
+
+    czn_clock_gate u_entry_clock_gate (
+        .clk        (clk),
+        .enable     (entry_write[t]),
+        .test_enable(1'b0),
+        .gated_clk  (entry_clk[t])
+    );
+
+    job_entry_t entry_q;
+
+    always_ff @(posedge entry_clk[t]) begin
+      if (entry_write[t]) begin
+        entry_q <= dispatch_cpl_alloc_entry;
+      end
     end
+
+    assign table_entry[t] = entry_q;
   end
 
   // Direct completions from dispatch
+  assign imm_clock_enable = !cmd_live || dispatch_cpl_imm_valid || (imm_pop_valid && imm_pop_ready);
+
+  czn_clock_gate u_imm_clock_gate (
+      .clk        (clk),
+      .enable     (imm_clock_enable),
+      .test_enable(1'b0),
+      .gated_clk  (imm_clk)
+  );
+
   czn_fifo #(
       .WIDTH($bits(cpl_entry_t)),
       .DEPTH(2)
   ) u_imm (
-      .clk(clk),
+      .clk(imm_clk),
       .rst_n(rst_n),
       .push_valid(dispatch_cpl_imm_valid),
       .push_ready(cpl_dispatch_imm_ready),
@@ -181,7 +231,7 @@ module czn_cmd_cpl
     if (grant == CPL_SOURCE_W'(IMM_SOURCE)) begin
       granted = imm_pop_data;
     end else begin
-      granted.job = table_q[granted_done.tag];
+      granted.job = table_entry[granted_done.tag];
       granted.status = granted_done.status;
       granted.counted = 1'b0;
     end
@@ -240,11 +290,20 @@ module czn_cmd_cpl
   assign cpl_regs_error_index = issue_q.job.seq[RING_PTR_W-1:0];
   assign cpl_regs_error_status = issue_status;
 
+  assign records_clock_enable = !cmd_live || issue_fire || (record_pop_valid && record_pop_ready);
+
+  czn_clock_gate u_records_clock_gate (
+      .clk        (clk),
+      .enable     (records_clock_enable),
+      .test_enable(1'b0),
+      .gated_clk  (records_clk)
+  );
+
   czn_fifo #(
       .WIDTH($bits(record_t)),
       .DEPTH(2)
   ) u_records (
-      .clk(clk),
+      .clk(records_clk),
       .rst_n(rst_n),
       .push_valid(issue_fire),
       .push_ready(record_push_ready),
@@ -263,11 +322,21 @@ module czn_cmd_cpl
   assign wait_push_data.index = record_pop_data.req.record.index;
   assign wait_push_data.irq = record_pop_data.irq;
 
+  assign waiting_clock_enable = !cmd_live || (cmd_dma_wr_req_valid && cmd_dma_wr_req_ready) ||
+      response_fire;
+
+  czn_clock_gate u_waiting_clock_gate (
+      .clk        (clk),
+      .enable     (waiting_clock_enable),
+      .test_enable(1'b0),
+      .gated_clk  (waiting_clk)
+  );
+
   czn_fifo #(
       .WIDTH($bits(record_wait_t)),
       .DEPTH(RECORD_OUTSTANDING)
   ) u_waiting (
-      .clk(clk),
+      .clk(waiting_clk),
       .rst_n(rst_n),
       .push_valid(cmd_dma_wr_req_valid && cmd_dma_wr_req_ready),
       .push_ready(wait_push_ready),

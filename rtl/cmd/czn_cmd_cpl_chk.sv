@@ -1,4 +1,5 @@
-// Completion checks: one completion a cycle, known tags, ordered responses, stable records
+// Completion checks: one completion a cycle, known tags, ordered responses, stable records,
+// clock gates open for every write
 module czn_cmd_cpl_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -20,7 +21,21 @@ module czn_cmd_cpl_chk
     input logic                      dma_cmd_wr_rsp_valid,
     input logic                      dma_cmd_wr_rsp_ready,
     input ring_idx_t                 wr_rsp_ring,
-    input ring_idx_t                 waiting_ring
+    input ring_idx_t                 waiting_ring,
+    input logic                      cmd_live,
+    input job_entry_t                dispatch_cpl_alloc_entry,
+    input logic                      free_push_valid,
+    input job_tag_t                  free_push_data,
+    input logic                      free_pop_valid,
+    input logic                      free_pop_ready,
+    input job_entry_t                granted_job,
+    input logic                      dispatch_cpl_imm_valid,
+    input logic                      record_pop_valid,
+    input logic                      record_pop_ready,
+    input logic                      free_tags_clock_enable,
+    input logic                      imm_clock_enable,
+    input logic                      records_clock_enable,
+    input logic                      waiting_clock_enable
 );
 
   logic [CPL_SOURCES-1:0] taken;
@@ -37,6 +52,7 @@ module czn_cmd_cpl_chk
   /* verilator lint_off UNUSEDSIGNAL */
   logic record_stable;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic queues_clocked;
 
   assign taken = {imm_pop_valid && imm_pop_ready, engine_cmd_done_valid & cmd_engine_done_ready};
   assign one_completion = ((taken & (taken - 1'b1)) == '0);
@@ -45,6 +61,18 @@ module czn_cmd_cpl_chk
   assign response_ordered = !(dma_cmd_wr_rsp_valid && dma_cmd_wr_rsp_ready) ||
       (wr_rsp_ring == waiting_ring);
   assign record_stable = !record_held_q || (cmd_dma_wr_req_valid && (cmd_dma_wr_req == record_q));
+
+  // A queue's clock must be open in every cycle that pushes or pops it, and in the first cycle
+  // after reset
+  assign queues_clocked =
+      (!(!cmd_live || free_push_valid || (free_pop_valid && free_pop_ready)) ||
+       free_tags_clock_enable) &&
+      (!(!cmd_live || dispatch_cpl_imm_valid || (imm_pop_valid && imm_pop_ready)) ||
+       imm_clock_enable) &&
+      (!(!cmd_live || issue_fire || (record_pop_valid && record_pop_ready)) ||
+       records_clock_enable) &&
+      (!(!cmd_live || (cmd_dma_wr_req_valid && cmd_dma_wr_req_ready) ||
+         (dma_cmd_wr_rsp_valid && dma_cmd_wr_rsp_ready)) || waiting_clock_enable);
 
   // Shadow of the tags in flight
   always_comb begin
@@ -93,6 +121,26 @@ module czn_cmd_cpl_chk
   end
 
 `ifndef FORMAL
+  // Shadow table on the free-running clock
+  // Every entry read for a completion must equal what its tag was last given. The proofs step
+  // every flop on one clock and ignore the gates, so this check runs in simulation only.
+  job_entry_t shadow_table_q[TAGS];
+
+  always_ff @(posedge clk) begin
+    if (dispatch_cpl_alloc_valid) begin
+      shadow_table_q[cpl_dispatch_tag] <= dispatch_cpl_alloc_entry;
+    end
+  end
+
+  table_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_push_valid |-> (granted_job == shadow_table_q[free_push_data]))
+  else $error("table entry of tag %0d lost a write", free_push_data);
+
+  queues_clocked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queues_clocked)
+  else $error("a completion queue was written with its clock gate closed");
+
   one_completion_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) one_completion)
   else $error("more than one completion taken in a cycle");
@@ -130,6 +178,9 @@ module czn_cmd_cpl_chk
     else $error("engine %0d done report changed before it was taken", e);
   end
 `else
+  formal_queues_clocked :
+  assert property (@(posedge clk) !rst_n || queues_clocked);
+
   formal_one_completion :
   assert property (@(posedge clk) !rst_n || one_completion);
 

@@ -64,6 +64,9 @@ module czn_cmd_dispatch
   logic [ENGINES-1:0][$clog2(ENGINE_QUEUE_DEPTH+1)-1:0] queue_level;
   job_t queue_push_data;
   logic [2**$bits(engine_e)-1:0] queue_room;
+  logic queue_live_q;
+  logic [ENGINES-1:0] queue_clock_enable;
+  logic [ENGINES-1:0] queue_clk;
 
   // Every semaphore is compared while the index is decoded, to keep the mux off the compare
   function automatic logic wait_met(sem_op_t wait_op, logic [SEMS-1:0][SEM_W-1:0] count);
@@ -220,14 +223,33 @@ module czn_cmd_dispatch
   assign queue_push_data.tag = cpl_dispatch_tag;
   assign queue_push_data.desc = winner_desc;
 
+  // Each queue is clocked only in the cycles that may change it: a push, a pop, and the first
+  // cycle after reset, in which the FIFO opens its input. Its flops keep their own enables.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_live_q <= 1'b0;
+    end else begin
+      queue_live_q <= 1'b1;
+    end
+  end
+
   for (genvar e = 0; e < ENGINES; e++) begin : g_queue
     assign queue_push_valid[e] = dispatch_cpl_alloc_valid && (winner_info.engine == engine_e'(e));
+    assign queue_clock_enable[e] = !queue_live_q || queue_push_valid[e] ||
+        (cmd_engine_job_valid[e] && engine_cmd_job_ready[e]);
+
+    czn_clock_gate u_queue_clock_gate (
+        .clk        (clk),
+        .enable     (queue_clock_enable[e]),
+        .test_enable(1'b0),
+        .gated_clk  (queue_clk[e])
+    );
 
     czn_fifo #(
         .WIDTH($bits(job_t)),
         .DEPTH(ENGINE_QUEUE_DEPTH)
     ) u_queue (
-        .clk(clk),
+        .clk(queue_clk[e]),
         .rst_n(rst_n),
         .push_valid(queue_push_valid[e]),
         .push_ready(queue_push_ready[e]),

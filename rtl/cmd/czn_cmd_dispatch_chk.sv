@@ -1,20 +1,26 @@
-// Dispatch checks: one take a cycle, no queue overflow, stable job outputs
+// Dispatch checks: one take a cycle, no queue overflow, stable job outputs, queue clocks open
+// for every push and pop
 module czn_cmd_dispatch_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
-(
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic      [  RINGS-1:0] take,
-    input logic                    take_valid,
-    input ring_idx_t               winner,
-    input logic      [  RINGS-1:0] regs_ring_halted,
-    input logic      [  RINGS-1:0] abort,
-    input logic      [ENGINES-1:0] queue_push_valid,
-    input logic      [ENGINES-1:0] queue_push_ready,
-    input logic      [ENGINES-1:0] cmd_engine_job_valid,
-    input logic      [ENGINES-1:0] engine_cmd_job_ready,
-    input job_t      [ENGINES-1:0] cmd_engine_job
+#(
+    parameter int unsigned LEVEL_W = $clog2(ENGINE_QUEUE_DEPTH + 1)
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic      [  RINGS-1:0]              take,
+    input logic                                 take_valid,
+    input ring_idx_t                            winner,
+    input logic      [  RINGS-1:0]              regs_ring_halted,
+    input logic      [  RINGS-1:0]              abort,
+    input logic      [ENGINES-1:0]              queue_push_valid,
+    input logic      [ENGINES-1:0]              queue_push_ready,
+    input logic      [ENGINES-1:0]              cmd_engine_job_valid,
+    input logic      [ENGINES-1:0]              engine_cmd_job_ready,
+    input job_t      [ENGINES-1:0]              cmd_engine_job,
+    input logic                                 queue_live_q,
+    input logic      [ENGINES-1:0]              queue_clock_enable,
+    input logic      [ENGINES-1:0][LEVEL_W-1:0] queue_level
 );
 
   logic one_push;
@@ -27,12 +33,16 @@ module czn_cmd_dispatch_chk
   /* verilator lint_off UNUSEDSIGNAL */
   logic jobs_stable;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic queues_clocked;
 
   assign one_push = ((queue_push_valid & (queue_push_valid - 1'b1)) == '0);
   assign winner_allowed = !take_valid ||
       (take[winner] && (!regs_ring_halted[winner] || abort[winner]));
   assign queues_safe = ((queue_push_valid & ~queue_push_ready) == '0);
   assign held = cmd_engine_job_valid & ~engine_cmd_job_ready;
+  assign queues_clocked = ((({ENGINES{!queue_live_q}} | queue_push_valid |
+                              (cmd_engine_job_valid & engine_cmd_job_ready)) &
+                             ~queue_clock_enable) == '0);
 
   // A job offered and not taken must be offered again unchanged
   always_ff @(posedge clk or negedge rst_n) begin
@@ -57,6 +67,32 @@ module czn_cmd_dispatch_chk
   end
 
 `ifndef FORMAL
+  // Shadow queue levels on the free-running clock
+  // Each queue's level must follow every push and pop, including those a closed gate would hide.
+  // The proofs ignore the gates, so this check runs in simulation only.
+  logic [ENGINES-1:0][LEVEL_W-1:0] shadow_level_q;
+  logic [ENGINES-1:0] push_fire;
+  logic [ENGINES-1:0] pop_fire;
+
+  assign push_fire = queue_push_valid & queue_push_ready;
+  assign pop_fire  = cmd_engine_job_valid & engine_cmd_job_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_level_q <= '0;
+    end else begin
+      for (int e = 0; e < ENGINES; e++) begin
+        if (push_fire[e] != pop_fire[e]) begin
+          shadow_level_q[e] <= push_fire[e] ? shadow_level_q[e] + 1'b1 : shadow_level_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  queue_level_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level == shadow_level_q)
+  else $error("an engine job queue lost a push or a pop");
+
   one_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n) one_push)
   else $error("more than one job dispatched in a cycle");
@@ -64,6 +100,10 @@ module czn_cmd_dispatch_chk
   halted_ring_takes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n) winner_allowed)
   else $error("a halted ring was taken from without an abort");
+
+  queues_clocked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queues_clocked)
+  else $error("an engine job queue was written with its clock gate closed");
 
   queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) queues_safe)
@@ -84,6 +124,9 @@ module czn_cmd_dispatch_chk
 
   formal_halted_ring_takes_nothing :
   assert property (@(posedge clk) !rst_n || winner_allowed);
+
+  formal_queues_clocked :
+  assert property (@(posedge clk) !rst_n || queues_clocked);
 
   formal_queue_no_overflow :
   assert property (@(posedge clk) !rst_n || queues_safe);

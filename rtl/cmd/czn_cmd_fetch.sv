@@ -57,6 +57,7 @@ module czn_cmd_fetch
   sem_op_t response_wait0;
   sem_op_t response_wait1;
   logic [RINGS-1:0][SLOTS-1:0] slot_fill;
+  logic [RINGS-1:0][SLOTS-1:0] slot_clk;
   logic [RINGS-1:0][SLOTS-1:0] slot_valid_d;
   desc_info_t [RINGS-1:0][SLOTS-1:0] slot_info_d;
   sem_op_t [RINGS-1:0][SLOTS-1:0] slot_wait0_q;
@@ -74,7 +75,7 @@ module czn_cmd_fetch
   logic response_fire;
 
   logic [RINGS-1:0][SLOTS-1:0] slot_valid_q;
-  desc_t [RINGS-1:0][SLOTS-1:0] slot_desc_q;
+  desc_t [RINGS-1:0][SLOTS-1:0] slot_desc;
   desc_info_t [RINGS-1:0][SLOTS-1:0] slot_info_q;
 
   function automatic desc_info_t decode(logic [3:0] opcode, desc_sync_t sync, axi_resp_e resp);
@@ -247,13 +248,27 @@ module czn_cmd_fetch
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int r = 0; r < RINGS; r++) begin
-      for (int s = 0; s < SLOTS; s++) begin
+  // Each slot's descriptor is clocked only when a response fills it, because the slots sit on
+  // the free-running clock and hold most of the unit's flops. The fill also stays the flops'
+  // own enable.
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      czn_clock_gate u_slot_clock_gate (
+          .clk        (clk),
+          .enable     (slot_fill[r][s]),
+          .test_enable(1'b0),
+          .gated_clk  (slot_clk[r][s])
+      );
+
+      desc_t desc_q;
+
+      always_ff @(posedge slot_clk[r][s]) begin
         if (slot_fill[r][s]) begin
-          slot_desc_q[r][s] <= dma_cmd_rd_rsp.desc;
+          desc_q <= dma_cmd_rd_rsp.desc;
         end
       end
+
+      assign slot_desc[r][s] = desc_q;
     end
   end
 
@@ -290,7 +305,7 @@ module czn_cmd_fetch
 
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      fetch_dispatch_desc[r] = slot_desc_q[r][dispatch_ring_head[r][0]];
+      fetch_dispatch_desc[r] = slot_desc[r][dispatch_ring_head[r][0]];
     end
   end
 

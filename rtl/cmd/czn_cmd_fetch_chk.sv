@@ -1,5 +1,5 @@
 // Prefetch checks: at most two ahead, never past the tail, consistent counts, responses into
-// empty slots
+// empty slots, slot descriptors kept across their clock gates
 module czn_cmd_fetch_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -19,7 +19,10 @@ module czn_cmd_fetch_chk
     input logic                                 rd_rsp_slot,
     input logic                                 cmd_dma_rd_req_valid,
     input logic                                 cmd_dma_rd_req_ready,
-    input cmd_rd_req_t                          cmd_dma_rd_req
+    input cmd_rd_req_t                          cmd_dma_rd_req,
+    input logic        [RINGS-1:0][  SLOTS-1:0] slot_fill,
+    input desc_t       [RINGS-1:0][  SLOTS-1:0] slot_desc,
+    input desc_t                                rd_rsp_desc
 );
 
   logic within_slots;
@@ -64,6 +67,35 @@ module czn_cmd_fetch_chk
   end
 
 `ifndef FORMAL
+  // Shadow slots on the free-running clock
+  // A full slot must hold the descriptor that last filled it. The proofs step every flop on one
+  // clock and ignore the gates, so this check runs in simulation only.
+  desc_t [RINGS-1:0][SLOTS-1:0] shadow_desc_q;
+  logic slots_kept;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < RINGS; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_fill[r][s]) begin
+          shadow_desc_q[r][s] <= rd_rsp_desc;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    slots_kept = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_valid_q[r][s] && (slot_desc[r][s] != shadow_desc_q[r][s])) slots_kept = 1'b0;
+      end
+    end
+  end
+
+  slot_desc_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_kept)
+  else $error("a descriptor slot lost a write");
+
   prefetch_within_slots :
   assert property (@(posedge clk) disable iff (!rst_n) within_slots)
   else $error("a ring fetched more than two descriptors ahead");
