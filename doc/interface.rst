@@ -836,7 +836,10 @@ and the quantizer. A unit's clock is enabled while the unit reports busy, while 
 it or any output of it is valid, and, for the DMA, while an AXI transaction is outstanding. It
 stays enabled four cycles longer, because a scratchpad read granted in the last such cycle
 returns its data four cycles later. The command unit, the registers and the Q-Channel logic run
-on the free clock.
+on the free clock. Inside the command unit, the descriptor slots, the engine job queues, the job
+tag table and the completion record queues have clock gates of their own. Each gate opens only in
+a cycle that writes its flops, and for a queue also in a cycle that pops it and in the first
+cycle after reset. These gates change nothing at the ports.
 
 .. list-table:: PWR_STATUS
    :header-rows: 1
