@@ -54,14 +54,6 @@ Failing tests and missed targets
      - Not completed. The run was killed by the kernel when the shared 24 GiB machine ran out
        of memory, after 35 minutes at 10.9 GB and still in the mapping step. The small build
        peaked at 9.6 GB, and the large one holds more than twice its cells.
-   * - Energy (use case 6), ``make power``
-     - Idle power is 7.49% of busy MXFP8 power against a target of at most 5% (10.91 mW
-       against 145.68 mW, synthesized netlist of the small build before the grid and vector
-       unit changes, typical corner). MXFP4 energy per MAC is 57.84% of MXFP8's and meets its
-       target. The idle power is 6.0 mW of clock pins of the about 16,000 flops of the command
-       unit and the power controller on the free-running clock, and 4.8 mW of SRAM macro
-       leakage. One measurement was made. The second attempt, clock gates on the command
-       unit's descriptor slots and queue storage driven by their write enables, was not made.
    * - ``make formal-dma_bursts_bmc``
      - Not decided, so ``make formal`` fails, and CI runs every other proof
        (``make formal-ci``). Burst balance is checked to 25 steps for reads and 28 for writes,
@@ -129,10 +121,9 @@ Features and checks not yet done
    * - Quantizer throughput at the top level
      - Measured only in the ``qnt`` bench with an ideal scratchpad (review R9).
    * - Gate-level runs
-     - ``make netlist-test`` and ``make netlist-reset`` passed on the synthesized netlist of
-       the small build, without timing, before the grid and vector unit changes of the same
-       landing, and were not run again. The routed netlist of a whole build and the large
-       build's netlist have not run, since neither exists.
+     - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
+       small build from the current RTL, without timing. The routed netlist of a whole build
+       and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-dram PERF_SIZE="512 512 512"`` generates the case first, which takes the
        model about 20 minutes, so it runs outside CI. The committed reduced case
@@ -186,6 +177,11 @@ Weaknesses found by review and analysis
      - The layout SDC gives ``clk_io`` a fixed 400 ps at both corners, while the real tree at
        BC is 190 to 260 ps, so most cells added to dma, cmd and qnt are hold buffers on
        outputs at BC.
+   * - Idle power margin
+     - Idle power meets its target at 4.25% of busy MXFP8 power, measured on the synthesized
+       netlist with an ideal clock and no wires. About 2,100 flops and 86 clock gates stay on
+       the free-running clock, and the clock tree that will drive them in a layout is not in
+       the figure, so the margin of 0.75 points may shrink. Macro leakage alone is 3.3%.
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.

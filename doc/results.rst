@@ -242,14 +242,16 @@ Netlist runs
 The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
-every flop and latch unknown.
+every flop and latch unknown. The netlist is the one that
+``make synth-czn_npu_small`` writes from the current RTL (1,666,802 cells),
+although that run misses 400 MHz.
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
 ======================  ===================================================================  ======
-``make netlist-test``   top-level bench, case ``gemm_mxfp8_basic`` (1,994 checks)            pass
+``make netlist-test``   top-level bench, case ``gemm_mxfp8_basic`` (2,003 checks)            pass
 ``make netlist-reset``  ``dv/netlist/tb_netlist_reset.sv`` from unknown values (210 checks)  pass
-``make power``          top-level bench, case ``power_mxfp8`` to its end (10,372 checks)     pass
+``make power``          top-level bench, case ``power_mxfp8`` to its end (10,392 checks)     pass
 ======================  ===================================================================  ======
 
 The reset bench holds the block's inputs quiet, clocks it for three cycles
@@ -259,6 +261,11 @@ VALID and READY output, both interrupts and the three Q-Channel outputs must be
 known, and in reset and at release every VALID, READY and interrupt must be
 low. The same bench without the reset pulse fails on unknown outputs, which
 shows that it can fail.
+
+The two plain runs take about 15 seconds and 2.3 GB each. A run that records
+activity for ``make power`` takes up to 11 GB and four and a half minutes, and
+the power analysis of one window 5.4 GB, so ``make power`` should run without
+parallel jobs on a machine of this size.
 
 Energy
 ------
@@ -285,32 +292,33 @@ onto the cell pins).
 ============  ======  ===========  ============  ==========  ===========  ============
 Window        Cycles  Grid issue   MACs          Power (mW)  Leakage      fJ per MAC
 ============  ======  ===========  ============  ==========  ===========  ============
-busy MXFP8    128     128          65,536        145.68      4.94         711.3
-busy MXFP4    156     128 (dual)   131,072       138.27      4.94         411.4
-idle          599     0            0             10.91       4.96
+busy MXFP8    128     128          65,536        142.71      4.96         696.8
+busy MXFP4    157     128 (dual)   131,072       136.80      4.96         409.7
+idle          608     0            0             6.07        4.98
 ============  ======  ===========  ============  ==========  ===========  ============
 
 =============================================  ===========  ======  =======
 Figure (``make power``)                        Target       Result  Verdict
 =============================================  ===========  ======  =======
-idle power / busy MXFP8 power                  at most 5%   7.49%   missed
-MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  57.84%  met
+idle power / busy MXFP8 power                  at most 5%   4.25%   met
+MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  58.79%  met
 =============================================  ===========  ======  =======
 
-These figures come from the steps of ``make power`` run one at a time on a
-shared machine: the RTL and netlist runs through make, then
-``syn/saif_pins.py``, ``syn/power.tcl`` and ``syn/power_figures.py`` by hand
-with the arguments the Makefile gives them. A single ``make power`` from start
-to end was not completed, because its runs were stopped for lack of memory.
+In the busy MXFP8 window the flops take 57.3 mW, the SRAM macros 41.6 mW
+(mostly internal power of their reads), other cells 33.5 mW and the clock net
+10.3 mW. Of the 6.07 mW idle power, 4.77 mW is macro leakage, which by itself
+is 3.3% of the busy power, and 1.07 mW is internal power of the flops that
+stay on the free-running clock. In the dual-mode window the grid takes a block
+in 128 of 157 cycles, so the MXFP4 figure includes 29 cycles of stall.
 
-In the busy MXFP8 window the flops take 59.4 mW, the SRAM macros 41.3 mW
-(mostly internal power of their reads), other cells 35.2 mW and the clock net
-9.8 mW. The idle power is 6.0 mW of flop clock pins on the free-running clock
-(the command unit and the power controller, about 16,000 flops, whose clock
-never stops) and 4.8 mW of macro leakage, which by itself is 3.3% of the busy
-power. The unit gates take everything else down to leakage. In the dual-mode
-window the grid takes a block in 128 of 156 cycles, so the MXFP4 figure
-includes 28 cycles of stall.
+The first measurement, made before the grid and vector unit changes, missed
+the idle target at 7.49% (10.91 mW against 145.68 mW). Then 6.0 mW of the idle
+power went to the clock pins of the command unit's 16,000 flops, which all sat
+on the free-running clock. The command unit now gives its descriptor slots,
+engine job queues, job tag table and completion record queues clock gates of
+their own, opened by the write enables those flops already had. In
+``make synth-cmd`` 14,227 of the unit's 16,287 flops sit behind its 81 gates,
+and the whole build keeps about 2,100 flops on the free-running clock.
 
 Not run
 -------
