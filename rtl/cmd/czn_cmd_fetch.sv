@@ -248,9 +248,8 @@ module czn_cmd_fetch
     end
   end
 
-  // Each slot's descriptor is clocked only when a response fills it, because the slots sit on
-  // the free-running clock and hold most of the unit's flops. The fill also stays the flops'
-  // own enable.
+  // Each slot's descriptor is clocked only when a response fills it, so its 512 flops draw no
+  // clock power while the rings are quiet. The fill also stays the flops' own enable.
   for (genvar r = 0; r < RINGS; r++) begin : g_ring
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       czn_clock_gate u_slot_clock_gate (
