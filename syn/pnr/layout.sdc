@@ -1,6 +1,5 @@
 # Layout constraints of one unit at 400 MHz, times in picoseconds
 set clock_period 2500
-set io_latency 400
 set input_delay_max 500
 set input_delay_min 50
 set output_delay_max 500
@@ -8,22 +7,30 @@ set output_delay_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# The flops beyond our ports hang on the same clock tree as the flops inside.
-# We time the ports against a virtual clock whose source latency stands for
-# that tree, so that the router does not pad every input for hold against a
-# neighbour it assumes has no tree. Only a source latency outlasts the clock
-# tree step. The ideal latency on clk keeps the budgets before it the same.
-create_clock -name clk_io -period $clock_period
-set_clock_latency -source $io_latency [get_clocks clk_io]
-set_clock_latency $io_latency [get_clocks clk]
+# The flops beyond our ports hang on the same clock tree as the flops inside,
+# so we count every port delay from the clock's arrival at one of our own
+# flops (the first by name). After the clock tree that arrival is the
+# propagated one at each corner, so a neighbour is as early or late as our
+# own tree there. A fixed latency on a virtual clock was right at WC only,
+# and at BC it padded outputs for hold and hid real input hold misses.
+set flops {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    lappend flops [list [get_full_name $pin] $pin]
+  }
+}
+set reference_pin [lindex [lsort -dictionary -index 0 $flops] 0 1]
+if {$reference_pin eq {}} {
+  error "layout.sdc: no flop to count the port delays from"
+}
 
 # Every port but the clock, rst_n included
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_delay_max -clock clk_io $data_inputs
-set_input_delay -min $input_delay_min -clock clk_io $data_inputs
-set_output_delay -max $output_delay_max -clock clk_io [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_io [all_outputs]
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
