@@ -35,6 +35,7 @@ close $handle
 set failed [expr {$open_nets > 0 || $drc_violations > 0}]
 set summary [list "top $::env(DESIGN_NAME)" "open_nets $open_nets" "drc_violations $drc_violations"]
 foreach corner $::env(CORNERS) {
+  report_clock_latency -corner $corner
   foreach {check kind} {setup max hold min} {
     set slack [worst_slack -$kind -corner $corner]
     if {$slack > 1e29} {
@@ -48,13 +49,77 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+
+# Ports without a minimum or a maximum delay
+# We read them back from the written SDC, where every delay line names its
+# ports, and a delay line that does not parse fails the check.
+set port_delays {}
+set unparsed_delays 0
+set handle [open $::env(RESULTS_DIR)/6_final.sdc]
+foreach line [split [read $handle] "\n"] {
+  if {![regexp {^set_(input|output)_delay\s} $line -> direction]} {
+    continue
+  }
+  if {![regexp {\[get_ports \{([^\}]+)\}\]\s*$} $line -> ports]} {
+    incr unparsed_delays
+    puts "unparsed port delay: $line"
+    continue
+  }
+  set kinds [lsearch -all -inline -regexp [split $line] {^-(min|max)$}]
+  if {[llength $kinds] == 0} {
+    set kinds {-min -max}
+  }
+  foreach port $ports {
+    foreach kind $kinds {
+      dict set port_delays $direction,$port$kind 1
+    }
+  }
+}
+close $handle
+set ports_without_delays 0
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    foreach kind {-min -max} {
+      if {![dict exists $port_delays $direction,$name$kind]} {
+        incr ports_without_delays
+        puts "no $direction delay $kind on $name"
+      }
+    }
+  }
+}
+
+# Untimed ends
+# Every finding is a line of the report, so only an empty one passes. This
+# runs after the slacks, so that the timing update has printed its own notes.
+set constraint_report $::env(REPORTS_DIR)/6_untimed.rpt
+file delete -force $constraint_report
+check_setup -verbose -unconstrained_endpoints -no_clock > $constraint_report
+if {![file exists $constraint_report]} {
+  puts "no constraint report $constraint_report"
+  exit 1
+}
+set handle [open $constraint_report]
+set untimed_lines [llength [regexp -all -inline -line {\S.*} [read $handle]]]
+close $handle
+
+lappend summary "port_delays_missing $ports_without_delays" "port_delays_unparsed $unparsed_delays" \
+  "untimed_report_lines $untimed_lines"
+if {$ports_without_delays > 0 || $unparsed_delays > 0 || $untimed_lines > 0} {
+  set failed 1
+}
+
 set cells 0
+set hold_buffers 0
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getType] ni {CORE_WELLTAP CORE_SPACER}} {
     incr cells
   }
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
 }
-lappend summary "cells $cells"
+lappend summary "cells $cells" "hold_buffers $hold_buffers"
 lappend summary "core_area_um2 [format %.1f [expr {[[$block getCoreArea] area] / double([$block getDbUnitsPerMicron]) ** 2}]]"
 lappend summary "verdict [expr {$failed ? {FAIL} : {PASS}}]"
 
