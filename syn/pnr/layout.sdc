@@ -8,11 +8,10 @@ set output_delay_min 50
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # The flops beyond our ports hang on the same clock tree as the flops inside,
-# so we count every port delay from the clock's arrival at one of our own
-# flops (the first by name). After the clock tree that arrival is the
-# propagated one at each corner, so a neighbour is as early or late as our
-# own tree there. A fixed latency on a virtual clock was right at WC only,
-# and at BC it padded outputs for hold and hid real input hold misses.
+# so every port delay counts from the clock's arrival at one of our own flops
+# (the first by name). After the tree that is the propagated arrival at each
+# corner. A fixed source latency on a virtual clock fits one corner only, and
+# the tree is built to wait for it.
 set flops {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[string match DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
