@@ -88,12 +88,8 @@ Failing tests and missed targets
        was not written. No test can kill the row through the scratchpad, because the
        specification leaves a failed job's destination undefined.
    * - ``make pnr``
-     - dma passes (``make pnr-dma``). qnt routes clean and is proved equal to its RTL but
-       misses hold at BC by 29.2 ps on its column write data outputs, whose detailed routes
-       lost some 50 ps of hold against the global route estimate. The hold margin of the
-       config was raised from 20 to 60 ps for this, and qnt has not been laid out again with
-       it. pwr, laid out again on its current RTL with that margin, misses hold at BC by
-       67.7 ps on its clock enable outputs, which got no hold buffer (cause not found). spm
+     - qnt and pwr pass (``make pnr-qnt``, ``make pnr-pwr``) with the layout SDC that counts
+       port delays from the unit's own tree. dma passed with the earlier SDC. spm
        stopped at global routing because its macros were off the M4 track grid and 17,776
        macro pins had no access point. The macro script was fixed, but spm was not run again.
        cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
@@ -182,10 +178,19 @@ Weaknesses found by review and analysis
        requests, write masks included, so a combinational path runs from port to port through
        the arbiter and carries both port budgets. Synthesis meets it by 82.4 ps and layout
        repair closed it, but at the top level it meets long wires.
-   * - Layout clock latency at BC
-     - The layout SDC gives ``clk_io`` a fixed 400 ps at both corners, while the real tree at
-       BC is 190 to 260 ps, so most cells added to dma, cmd and qnt are hold buffers on
-       outputs at BC.
+   * - Layout port clock
+     - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
+       the unit by name does, at each corner. In the assembled block the trees of two units
+       will differ by the skew of the top-level tree, and the 50 ps minimum delays are then
+       the only hold margin for it. The reference flop is not chosen by its place in the
+       tree, so the skew inside the unit (49 ps in qnt at WC) moves every port check by up to
+       that much. The dma and cmd figures were measured with the earlier SDC, whose fixed
+       400 ps on ``clk_io`` padded their outputs for hold at BC.
+   * - Layout hold margin
+     - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
+       qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
+       transpose buffer. The margin was raised from 20 ps for output nets that lost hold in
+       detailed routing under the earlier SDC, and was not lowered again.
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.

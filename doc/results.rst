@@ -118,22 +118,37 @@ BC      FF, 0.77 V, 25 C        setup and hold
 ======  ======================  =======================
 
 Every port but the clock has a maximum delay of 500 ps and a minimum delay of
-50 ps, on inputs and outputs alike. In ``syn/pnr/layout.sdc`` the ports are
-timed against a virtual clock (``clk_io``) with a source latency of 400 ps. The
-flops beyond a port sit on the same clock tree as the flops inside the unit, so
-without that latency the router pads every input for hold against the whole
-insertion delay of the unit's own tree. Before the clock tree is built, ``clk``
-carries the same 400 ps as an ideal latency, so the port budgets match those of
-synthesis. Note that this latency is the same at both corners, while a real tree
-is faster at BC, so outputs need hold buffers at BC instead.
+50 ps, on inputs and outputs alike, as in synthesis. The flops beyond a port
+sit on the same clock tree as the flops inside the unit, so
+``syn/pnr/layout.sdc`` counts every port delay from the clock's arrival at one
+flop of the unit (``-reference_pin``, the first flop by name) rather than from
+the clock source. Before the clock tree is built that arrival is the ideal
+clock edge, so the port budgets are those of synthesis. After it, the arrival
+is the propagated one at each corner, so a neighbour's flop is taken to clock
+as early or as late as the unit's own tree, at WC and at BC alike. For example,
+the tree of pwr reaches its flops in 14 to 17 ps at BC, so an output launched
+there is checked for hold against a capture at about 15 ps less the 50 ps
+minimum delay.
+
+The dma and cmd rows below were measured with the earlier SDC, which timed
+the ports against a virtual clock (``clk_io``) with a fixed source latency of
+400 ps at both corners and gave ``clk`` the same 400 ps as an ideal latency
+before the tree. The router builds the tree to wait for such a latency, so
+the trees came out near 400 ps at WC (dma 385 to 406 ps, pwr a chain of 16
+buffers at 392 ps) and 190 to 260 ps at BC. At BC every output then needed up
+to some 200 ps of hold buffers, and every input was timed for hold as if the
+neighbour clocked some 200 ps after the flop that takes the input, which would
+hide a real hold miss there.
 
 A unit passes when every signal net with two or more pins has a wire, the
 router's DRC report lists no violation, no setup or hold slack is negative at
 either corner, and the equivalence check proves the routed netlist equal to the
-RTL. ``make layout-<unit>`` runs the layout and these checks and writes
-``build/pnr/<unit>/layout.txt``. ``make equiv-<unit>`` proves the routed
-netlist against the RTL, and ``make pnr-<unit>`` does both. ``make pnr`` does
-all units in ``PNR_UNITS``. ``PNR_SDC=syn/czn_npu.sdc`` runs the layout
+RTL. The check also reads back the SDC written with the routed design and
+fails if a port but the clock lacks a minimum or a maximum delay, or if the
+constraint check of the timer finds an untimed end. ``make layout-<unit>``
+runs the layout and these checks and writes ``build/pnr/<unit>/layout.txt``.
+``make equiv-<unit>`` proves the routed netlist against the RTL, and
+``make pnr-<unit>`` does both. ``make pnr`` does all units in ``PNR_UNITS``. ``PNR_SDC=syn/czn_npu.sdc`` runs the layout
 against the synthesis constraints instead, where the ports are timed against
 the ideal clock.
 
@@ -144,8 +159,8 @@ they include the buffers that the router adds for hold.
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 dma   ``make pnr-dma``                          116,366  31,601.5    0          0    622.6     67.1     1,215.6   0.8        proved
-qnt   ``make pnr-qnt``                          250,148  73,836.1    0          0    404.2     65.2     1,321.1   **-29.2**  proved
-pwr   ``make pnr-pwr``                          281      33.1        0          0    1,051.6   67.9     1,291.8   **-67.7**  proved
+qnt   ``make pnr-qnt``                          323,541  73,850.8    0          0    443.9     51.3     1,410.7   49.4       proved
+pwr   ``make pnr-pwr``                          166      33.1        0          0    1,268.2   73.8     1,391.8   60.4       proved
 cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
@@ -160,26 +175,38 @@ nearly all outputs at BC, missed hold by up to 81.6 ps. The router added 9,635
 hold buffers for them, most of the 17,000 cells between synthesis and the
 routed netlist.
 
-pwr was laid out again on its current RTL with the 60 ps hold margin, and now
-misses hold at BC by 67.7 ps on its clock enable outputs
-(``pwr_dma_clock_enable``). Its tree, a chain of 16 small buffers, reaches the
-registers in 191 ps at BC, and the failing paths carry no hold buffer. With a
-20 ps margin, before the RTL change, it passed with 21.2 ps. Why hold repair
-left these outputs was not found in the time available.
+pwr passes with 166 cells, 23 of them hold buffers, and ``make pnr-pwr``
+took 73 seconds at a peak of 0.4 GB. Its earlier miss of -67.7 ps at BC on the
+clock enable outputs (``pwr_dma_clock_enable``) had two causes. Under the old
+SDC those outputs were captured at 400 ps less the 50 ps minimum delay, while
+the tree reached the registers in 191 ps at BC, so each needed some 130 ps of
+buffers. Hold repair then stopped at its limit of added buffers, which is 100
+for a netlist this small, after 96 buffers with 36 ends still short. With the
+port delays counted from the unit's own tree the outputs need no buffers, and
+the 23 that remain sit in front of register data pins and on ``rst_n``.
 
-qnt routes clean and its routed netlist is proved equal to the RTL, but it
-misses hold at BC by 29.2 ps on the column write data outputs
-(``qnt_col_wr_spm_req_wdata``). The tree reaches those registers in 212 ps at
-BC, while ``clk_io`` captures at 400 ps less the 50 ps minimum output delay.
-Hold repair had left every end at least 20 ps clear on the global route
-estimate, and the detailed routes of these output nets took about 50 ps more
-off than estimated. That run used a hold margin of 20 ps. The config now
-repairs hold to 60 ps before detailed routing (``HOLD_SLACK_MARGIN``), and qnt
-has not been laid out again with it. Against the synthesis constraints, an
-earlier qnt run was at -316 ps of hold over 5,552 endpoints (mostly inputs)
-after the clock tree when it was stopped. The inputs were timed against an
-ideal clock edge while the registers behind them sat about 400 ps down the
-tree, which is why the layout SDC adds the source latency on ``clk_io``.
+qnt passes with the new SDC and the 60 ps hold margin. ``make pnr-qnt`` took
+15 minutes for the layout and 2 for the equivalence check on three cores, at a
+peak of 4.6 GB (global routing took 3.9 GB of it). The tree reaches the flops
+in 318 to 367 ps at WC and 178 to 218 ps at BC, with 40 to 49 ps of skew, and
+the ports count from ``col_ends_q[0]``. The cost is area. Of the 323,541
+cells, 78,366 are hold buffers (50,445 after the clock tree and 27,921 after
+global routing), and the chains end at register data pins, 45,765 of them in
+the transpose buffer (``u_xpose``) and none at a port. Many paths between
+registers take less than the 60 ps margin at BC, so nearly every one is
+padded. Hold repair after the clock tree stopped at its limit of added buffers
+with the worst end at 45.2 ps, still clear of zero.
+
+The earlier qnt layout, with the old SDC and a 20 ps margin, routed clean and
+was proved equal but missed hold at BC by 29.2 ps on the column write data
+outputs (``qnt_col_wr_spm_req_wdata``). The tree reached those registers in
+212 ps at BC, while ``clk_io`` captured at 400 ps less the 50 ps minimum delay,
+and the detailed routes of the hold buffers on these outputs took some 50 ps
+more off than the global route estimate. That is why the margin was raised to
+60 ps. Against the synthesis constraints, an earlier qnt run was at -316 ps of
+hold over 5,552 endpoints (mostly inputs) after the clock tree when it was
+stopped, because the inputs were timed from the ideal clock edge while the
+registers behind them sat about 400 ps down the tree.
 
 The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
 automatic macro placer, which had taken 19 minutes on the 36 macros. The script
@@ -208,10 +235,9 @@ Earlier spm and qnt runs against the synthesis constraints failed hold after
 the clock tree at thousands of endpoints, mostly inputs (spm -394 ps over
 3,399 endpoints). There the inputs are timed from the ideal clock edge with a
 50 ps minimum delay, while the registers that take them are some 400 ps down
-the unit's own tree. The layout SDC times the ports against ``clk_io``, which
-stands for the tree of the neighbouring unit. With it, the worst spm hold end
-after the clock tree was at -33.3 ps before repair, against -394 ps with the
-synthesis constraints.
+the unit's own tree. The layout SDC counts the ports from that tree instead.
+With the earlier ``clk_io`` model, the worst spm hold end after the clock tree
+was at -33.3 ps before repair, against -394 ps with the synthesis constraints.
 
 Timing cases
 ------------
@@ -319,8 +345,7 @@ These steps of the release check were not run, or did not finish:
 
 * Routing of spm, which stopped on macro pin access as described above. The
   fix of the macro grid was checked only in a floorplan.
-* Layout of cmd on its current RTL, and of qnt and pwr with the raised hold
-  margin.
+* Layout of cmd on its current RTL and with the new layout SDC.
 * Layout of opf, dpe, acc and vpu, for lack of time.
 * Synthesis of the large build (``make synth-czn_npu_large``), which ran out
   of memory as described above. No layout of a whole build was tried, since
