@@ -88,8 +88,8 @@ Failing tests and missed targets
        was not written. No test can kill the row through the scratchpad, because the
        specification leaves a failed job's destination undefined.
    * - ``make pnr``
-     - qnt and pwr pass (``make pnr-qnt``, ``make pnr-pwr``) with the layout SDC that counts
-       port delays from the unit's own tree. dma passed with the earlier SDC. spm
+     - dma, qnt and pwr pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``) with the
+       layout SDC that counts port delays from the unit's own tree. spm
        stopped at global routing because its macros were off the M4 track grid and 17,776
        macro pins had no access point. The macro script was fixed, but spm was not run again.
        cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
@@ -184,13 +184,14 @@ Weaknesses found by review and analysis
        will differ by the skew of the top-level tree, and the 50 ps minimum delays are then
        the only hold margin for it. The reference flop is not chosen by its place in the
        tree, so the skew inside the unit (49 ps in qnt at WC) moves every port check by up to
-       that much. The dma and cmd figures were measured with the earlier SDC, whose fixed
-       400 ps on ``clk_io`` padded their outputs for hold at BC.
+       that much. The cmd figures were measured with the earlier SDC, whose fixed 400 ps on
+       ``clk_io`` padded its outputs for hold at BC.
    * - Layout hold margin
      - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
        qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
-       transpose buffer. The margin was raised from 20 ps for output nets that lost hold in
-       detailed routing under the earlier SDC, and was not lowered again.
+       transpose buffer, and in dma 18,281 of 124,517. The margin was raised from 20 ps for
+       output nets that lost hold in detailed routing under the earlier SDC, and was not
+       lowered again.
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.

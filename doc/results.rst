@@ -130,7 +130,7 @@ the tree of pwr reaches its flops in 14 to 17 ps at BC, so an output launched
 there is checked for hold against a capture at about 15 ps less the 50 ps
 minimum delay.
 
-The dma and cmd rows below were measured with the earlier SDC, which timed
+The cmd rows below were measured with the earlier SDC, which timed
 the ports against a virtual clock (``clk_io``) with a fixed source latency of
 400 ps at both corners and gave ``clk`` the same 400 ps as an ideal latency
 before the tree. The router builds the tree to wait for such a latency, so
@@ -158,7 +158,7 @@ they include the buffers that the router adds for hold.
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
-dma   ``make pnr-dma``                          116,366  31,601.5    0          0    622.6     67.1     1,215.6   0.8        proved
+dma   ``make pnr-dma``                          124,517  31,601.5    0          0    598.9     68.4     1,304.0   55.7       proved
 qnt   ``make pnr-qnt``                          323,541  73,850.8    0          0    443.9     51.3     1,410.7   49.4       proved
 pwr   ``make pnr-pwr``                          166      33.1        0          0    1,268.2   73.8     1,391.8   60.4       proved
 cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
@@ -167,13 +167,20 @@ cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          
 
 The cmd rows were measured before the latest change to its RTL (the ring tail
 rule), with a hold margin of 20 ps, and cmd passed with either SDC then. With
-``syn/pnr/layout.sdc`` cmd needed some 13,000 more cells, because its outputs
-are padded for hold at BC, where its tree is faster than the fixed 400 ps of
-``clk_io``. dma, also run with a 20 ps margin, shows the same effect. Its tree
-reaches the flops in 385 to 406 ps at WC, and after the tree 1,252 endpoints,
-nearly all outputs at BC, missed hold by up to 81.6 ps. The router added 9,635
-hold buffers for them, most of the 17,000 cells between synthesis and the
-routed netlist.
+the earlier layout SDC cmd needed some 13,000 more cells, because its outputs
+were padded for hold at BC, where its tree was faster than the fixed 400 ps of
+``clk_io``.
+
+dma passes with the new SDC and the 60 ps margin. ``make pnr-dma`` took 6
+minutes for the layout and 1 for the equivalence check on three cores, at a
+peak of 2.9 GB. The tree reaches the flops in 192 to 232 ps at WC and 117 to
+144 ps at BC, and the ports count from ``u_load.beat_count_q[0]``. Of its
+124,517 cells, 18,281 are hold buffers, whose chains end at register data pins
+(12,133 of them in the load and store engines) and none at a port. With the
+earlier SDC and a 20 ps margin dma had 116,366 cells and passed by 0.8 ps at
+BC. Its tree was then built out to 385 to 406 ps at WC, and after the tree
+1,252 endpoints, nearly all outputs at BC, missed hold by up to 81.6 ps, for
+which the router added 9,635 hold buffers.
 
 pwr passes with 166 cells, 23 of them hold buffers, and ``make pnr-pwr``
 took 73 seconds at a peak of 0.4 GB. Its earlier miss of -67.7 ps at BC on the
