@@ -289,7 +289,7 @@ module czn_cover_axi_reset (
 
   logic [7:0] reads_q;
   logic       burst_open_q;
-  logic       rst_n_q;
+  logic       rst_n_q = 1'b0;
 
   // The counts are cleared only at the edge after reset is seen, so the cover below still
   // sees the traffic that the reset cut off.
@@ -340,6 +340,90 @@ module czn_cover_pwr (
   c_deny_pending_completion :
   cover property (@(posedge clk) disable iff (!rst_n) judge && !command_idle);
   c_accept : cover property (@(posedge clk) disable iff (!rst_n) judge && quiet);
+
+endmodule
+
+module czn_cover_qch (
+    input logic clk,
+    input logic rst_n,
+    input logic judge,
+    input logic quiet,
+    input logic matrix_active,
+    input logic running,
+    input logic stopped,
+    input logic register_request
+);
+
+  logic gemm_denied_q;
+  logic has_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gemm_denied_q <= 1'b0;
+      has_run_q <= 1'b0;
+    end else begin
+      if (judge && !quiet && matrix_active) gemm_denied_q <= 1'b1;
+      if (running) has_run_q <= 1'b1;
+    end
+  end
+
+  // GEMM in flight at the judgement, then a later accept
+  c_qreq_gemm_denied :
+  cover property (@(posedge clk) disable iff (!rst_n) judge && !quiet && matrix_active);
+  c_qreq_accept_after_gemm_deny :
+  cover property (@(posedge clk) disable iff (!rst_n) judge && quiet && gemm_denied_q);
+
+  // A block that left reset is stopped too, so only a stop after a run counts here.
+  c_access_while_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n) stopped && has_run_q && register_request);
+
+  // Like the AXI reset monitor, these flops are not reset, so that they can see a reset come
+  // and go. They start cleared so that a random start is not taken for a reset.
+  logic rst_n_q = 1'b0;
+  logic stopped_q = 1'b0;
+  logic reset_while_stopped_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (rst_n) stopped_q <= stopped && has_run_q;
+    if (!rst_n && rst_n_q) reset_while_stopped_q <= stopped_q;
+  end
+
+  c_reset_while_stopped : cover property (@(posedge clk) !rst_n && rst_n_q && stopped_q);
+  c_access_first_cycle_after_stopped_reset :
+  cover property (@(posedge clk) rst_n && !rst_n_q && reset_while_stopped_q && register_request);
+
+endmodule
+
+module czn_cover_r_interleave #(
+    parameter int unsigned ID_W = 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            r_fire,
+    input logic            r_last,
+    input logic [ID_W-1:0] r_id
+);
+
+  logic [2**ID_W-1:0] open_q;
+  logic [2**ID_W-1:0] other_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else if (r_fire) begin
+      open_q[r_id] <= !r_last;
+    end
+  end
+
+  always_comb begin
+    other_open = open_q;
+    other_open[r_id] = 1'b0;
+  end
+
+  // A beat of one ID while a burst of another is part-way
+  c_r_beats_interleaved :
+  cover property (@(posedge clk) disable iff (!rst_n) r_fire && (other_open != '0));
 
 endmodule
 
@@ -503,6 +587,27 @@ bind czn_pwr czn_cover_pwr u_cover_pwr (
     .judge         (judge),
     .command_idle  (cmd_pwr_idle),
     .quiet         (quiet)
+);
+
+bind czn_pwr czn_cover_qch u_cover_qch (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .judge           (judge),
+    .quiet           (quiet),
+    .matrix_active   (unit_active[czn_pwr_pkg::UNIT_MATRIX]),
+    .running         (state_q == czn_pwr_pkg::PWR_RUN),
+    .stopped         (state_q == czn_pwr_pkg::PWR_STOPPED),
+    .register_request(s_axil_request)
+);
+
+bind czn_dma czn_cover_r_interleave #(
+    .ID_W(czn_pkg::AXI_ID_W)
+) u_cover_r_interleave (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .r_fire(m_axi_rvalid && m_axi_rready),
+    .r_last(m_axi_rlast),
+    .r_id  (m_axi_rid)
 );
 
 bind czn_spm_arb czn_cover_spm_arb #(
