@@ -360,19 +360,28 @@ $(BUILD_DIR)/formal/%.result: FORCE
 
 # Line and branch coverage
 # Every bench is built in Verilator with the monitors of dv/coverage and runs its
-# seeds or cases with the plusargs of make test. Use make -j to build in parallel.
+# seeds or cases with the plusargs of make test. The C++ of every bench is
+# compiled by a sub-make, so make -j shares its jobs among all the builds.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET := 90
-COVERAGE_CXX_JOBS ?= 2
 COVERAGE_MONITORS := $(sort $(wildcard dv/coverage/*.sv))
-# Verilator otherwise concatenates its C++ into one file per compile job, and a
-# bench of 50 to 170 MB of C++ in one or two files did not finish compiling. The
-# C++ is therefore kept in files of about a megabyte, and modules are not
-# inlined, so that a module with many instances is mostly compiled once.
-COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user --x-initial unique \
-	--output-groups 200 -fno-inline -Wno-fatal -Wno-lint -Wno-style
+# Verilator folds a submodule's input ports into its code through the gate and
+# DFG passes, which makes a copy of every engine and decoder of the grid per
+# instance (110 MB of C++ for the dpe bench, 28 MB without these passes).
+# Loops are kept as loops: unrolled, the constant loops of the operand fetch
+# bench's tasks gave one function of 560,000 lines (345 MB of C++ against 4.5 MB).
+# Small files are concatenated, because each one loads a 100 MB precompiled
+# header, and the generated code is compiled without optimization.
+COVERAGE_GROUPS ?= 60
+COVERAGE_OPT ?= -O0
+COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
+	--x-initial unique -fno-inline -fno-gate -fno-dfg --unroll-count 4 --unroll-stmts 200 \
+	--output-groups $(COVERAGE_GROUPS) -Wno-fatal -Wno-lint -Wno-style
+# Benches with the longest builds and runs go first
+COVERAGE_FIRST := top top_large dpe opf vpu vpu_func spm qnt
+COVERAGE_BENCHES := $(foreach b,$(COVERAGE_FIRST),$(filter $(b),$(BENCHES))) $(filter-out $(COVERAGE_FIRST),$(BENCHES))
 coverage_results = $(patsubst $(BUILD_DIR)/test/%,$(COVERAGE_DIR)/%,$(call bench_results,$(1)))
-COVERAGE_RESULTS := $(foreach b,$(BENCHES),$(call coverage_results,$(b)))
+COVERAGE_RESULTS := $(foreach b,$(COVERAGE_BENCHES),$(call coverage_results,$(b)))
 
 .PHONY: coverage
 coverage: $(COVERAGE_RESULTS)
@@ -382,12 +391,17 @@ coverage: $(COVERAGE_RESULTS)
 $(foreach b,$(BENCHES),$(eval $(call coverage_results,$(b)): $(COVERAGE_DIR)/$(b)/build.done))
 
 # A failed build leaves no binary, so each of its runs reports the failure.
-$(COVERAGE_DIR)/%/build.done: FORCE
+$(COVERAGE_DIR)/%/verilated: FORCE
 	@mkdir -p $(@D)
-	@rm -f $@ $(@D)/obj/Vtb_$*
+	@rm -rf $@ $(@D)/build.done $(@D)/obj
 	@echo "coverage build $*"
-	@verilator $(COVERAGE_FLAGS) -j $(COVERAGE_CXX_JOBS) --top-module tb_$* --Mdir $(@D)/obj \
+	@verilator $(COVERAGE_FLAGS) --top-module tb_$* --Mdir $(@D)/obj \
 		-f dv/$*/tb.f $(COVERAGE_MONITORS) > $(@D)/build.log 2>&1 \
+		&& touch $@ || echo "coverage build $*: Verilator failed, see $(@D)/build.log"
+
+$(COVERAGE_DIR)/%/build.done: $(COVERAGE_DIR)/%/verilated
+	@test -f $< && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_$*.mk \
+		OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
 		&& touch $@ || echo "coverage build $*: failed, see $(@D)/build.log"
 
 $(COVERAGE_DIR)/%.result: FORCE
@@ -395,7 +409,7 @@ $(COVERAGE_DIR)/%.result: FORCE
 		--seed $(if $(filter run_%,$(*F)),$(call run_seed,$(*D),$(patsubst run_%,%,$(*F))),$(patsubst seed%,%,$(*F))) \
 		--binary $(COVERAGE_DIR)/$(*D)/obj/Vtb_$(*D) --build-log $(COVERAGE_DIR)/$(*D)/build.log \
 		--database $(COVERAGE_DIR)/$*.dat --log $(COVERAGE_DIR)/$*.log --result $@ \
-		--timeout $(TEST_TIMEOUT) --known-failures $(KNOWN_FAILURES) \
+		--timeout $(TEST_TIMEOUT) --known-failures $(KNOWN_FAILURES) $(if $(call dut_of,$(*D)),--random-start) \
 		-- $(if $(filter run_%,$(*F)),$(call run_args,$(*D),$(patsubst run_%,%,$(*F))))
 	@cat $@
 
