@@ -28,8 +28,11 @@ def run(args):
 
     # Each $error ends a Verilator run by default, unlike the simulator of
     # make test, so the limit is raised to let a bench reach its own summary.
+    # Benches that make test starts from random values start so here, and the others
+    # from zeros, the nearest Verilator has to the simulator's unknown values.
+    start = "2" if args.random_start else "0"
     command = [args.binary, "+seed=%s" % args.seed, "+verilator+seed+%s" % args.seed,
-               "+verilator+rand+reset+2", "+verilator+error+limit+1000",
+               "+verilator+rand+reset+%s" % start, "+verilator+error+limit+1000",
                "+verilator+coverage+file+%s" % args.database] + args.plusargs
     with open(args.log, "w") as log:
         try:
@@ -61,6 +64,12 @@ def run(args):
             and all(re.search(known, line) for line in errors)):
         verdict = "KNOWN (doc/known_issues.rst)"
 
+    # Runs that pass in make test but trip a checker in Verilator only
+    waiver = coverage_waiver(args.waivers, args.bench, args.seed)
+    if (verdict == "FAIL (error in log)" and waiver and any(passed.match(line) for line in text)
+            and all(re.search(waiver, line) for line in errors)):
+        verdict = "KNOWN (Verilator only, doc/known_issues.rst)"
+
     if not verdict.startswith("FAIL") and not os.path.isfile(args.database):
         verdict = "FAIL (no coverage database)"
     write_result(args, verdict)
@@ -74,6 +83,19 @@ def known_pattern(path, bench):
             fields = line.rstrip("\n").split("\t")
             if len(fields) >= 2 and fields[0] == bench:
                 return fields[1]
+    return None
+
+
+def coverage_waiver(path, bench, seed):
+    if not path or not os.path.isfile(path):
+        return None
+    with open(path) as waivers:
+        for line in waivers:
+            if line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) >= 4 and fields[0] == bench and fields[1] == str(seed) and fields[3].strip():
+                return fields[2]
     return None
 
 
@@ -420,6 +442,8 @@ def main():
     one.add_argument("--result", required=True)
     one.add_argument("--timeout", type=int, default=900)
     one.add_argument("--known-failures", default="dv/known_failures")
+    one.add_argument("--waivers", default="dv/coverage/known_failures")
+    one.add_argument("--random-start", action="store_true")
     one.add_argument("plusargs", nargs="*")
 
     summary = commands.add_parser("report")
