@@ -370,13 +370,17 @@ COVERAGE_MONITORS := $(sort $(wildcard dv/coverage/*.sv))
 # instance (110 MB of C++ for the dpe bench, 28 MB without these passes).
 # Loops are kept as loops: unrolled, the constant loops of the operand fetch
 # bench's tasks gave one function of 560,000 lines (345 MB of C++ against 4.5 MB).
+# The benches in COVERAGE_UNROLLED keep Verilator's own unrolling, because with
+# the loops kept the large grid of the dpe bench computed wrong sums.
 # Small files are concatenated, because each one loads a 100 MB precompiled
 # header, and the generated code is compiled without optimization.
 COVERAGE_GROUPS ?= 60
 COVERAGE_OPT ?= -O0
 COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
-	--x-initial unique -fno-inline -fno-gate -fno-dfg --unroll-count 4 --unroll-stmts 200 \
-	--output-groups $(COVERAGE_GROUPS) -Wno-fatal -Wno-lint -Wno-style
+	--x-initial unique -fno-inline -fno-gate -fno-dfg --output-groups $(COVERAGE_GROUPS) \
+	-Wno-fatal -Wno-lint -Wno-style
+COVERAGE_LOOPS := --unroll-count 4 --unroll-stmts 200
+COVERAGE_UNROLLED ?= dpe
 # Benches with the longest builds and runs go first
 COVERAGE_FIRST := top top_large dpe opf vpu vpu_func spm qnt
 COVERAGE_BENCHES := $(foreach b,$(COVERAGE_FIRST),$(filter $(b),$(BENCHES))) $(filter-out $(COVERAGE_FIRST),$(BENCHES))
@@ -391,11 +395,13 @@ coverage: $(COVERAGE_RESULTS)
 $(foreach b,$(BENCHES),$(eval $(call coverage_results,$(b)): $(COVERAGE_DIR)/$(b)/build.done))
 
 # A failed build leaves no binary, so each of its runs reports the failure.
+.PRECIOUS: $(COVERAGE_DIR)/%/verilated
 $(COVERAGE_DIR)/%/verilated: FORCE
 	@mkdir -p $(@D)
 	@rm -rf $@ $(@D)/build.done $(@D)/obj
 	@echo "coverage build $*"
-	@verilator $(COVERAGE_FLAGS) --top-module tb_$* --Mdir $(@D)/obj \
+	@verilator $(COVERAGE_FLAGS) $(if $(filter $*,$(COVERAGE_UNROLLED)),,$(COVERAGE_LOOPS)) \
+		--top-module tb_$* --Mdir $(@D)/obj \
 		-f dv/$*/tb.f $(COVERAGE_MONITORS) > $(@D)/build.log 2>&1 \
 		&& touch $@ || echo "coverage build $*: Verilator failed, see $(@D)/build.log"
 
