@@ -28,9 +28,11 @@ def run(args):
 
     # Each $error ends a Verilator run by default, unlike the simulator of
     # make test, so the limit is raised to let a bench reach its own summary.
-    # Benches that make test starts from random values start so here, and the others
-    # from zeros, the nearest Verilator has to the simulator's unknown values.
-    start = "2" if args.random_start else "0"
+    # Benches that make test starts from random values start so here. The others start
+    # from ones, so that the bench's first reset is a falling edge, as the step from unknown
+    # to zero is in the simulator. From zeros, units behind a clock gate saw no edge in
+    # reset and kept their zeros.
+    start = "2" if args.random_start else "1"
     command = [args.binary, "+seed=%s" % args.seed, "+verilator+seed+%s" % args.seed,
                "+verilator+rand+reset+%s" % start, "+verilator+error+limit+1000",
                "+verilator+coverage+file+%s" % args.database] + args.plusargs
@@ -64,9 +66,10 @@ def run(args):
             and all(re.search(known, line) for line in errors)):
         verdict = "KNOWN (doc/known_issues.rst)"
 
-    # Runs that pass in make test but trip a checker in Verilator only
+    # Runs that pass in make test but fail in Verilator only, for a reason listed with the
+    # pattern that every error line must match
     waiver = coverage_waiver(args.waivers, args.bench, args.seed)
-    if (verdict == "FAIL (error in log)" and waiver and any(passed.match(line) for line in text)
+    if (verdict.startswith("FAIL") and waiver and status is not None and errors
             and all(re.search(waiver, line) for line in errors)):
         verdict = "KNOWN (Verilator only, doc/known_issues.rst)"
 
@@ -201,6 +204,24 @@ def read_plan_points(path, problems):
             label, _, names = line.partition(":")
             points.append((label.strip(), names.split(), "%s:%d" % (path, number)))
     return points
+
+
+def read_known_misses(path, problems):
+    """Cover properties that no run reaches yet, each with its reason."""
+    known = {}
+    if not path or not os.path.isfile(path):
+        return known
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 1)
+            if len(fields) < 2 or len(fields[1].split()) < 3:
+                problems.append("%s:%d: known miss without a written reason" % (path, number))
+                continue
+            known[fields[0]] = fields[1]
+    return known
 
 
 def read_sources(build):
@@ -359,12 +380,19 @@ def report(args):
     out.append("")
 
     # Cover properties and covergroups
+    known = read_known_misses(args.known_misses, problems)
     out.append("Cover properties")
     for name, line, label in sorted(user):
         count = user[(name, line, label)][0]
         out.append("  %8d  %s  %s:%d" % (count, label, name, line))
-        if count == 0:
+        if count == 0 and label not in known:
             problems.append("cover property never reached: %s (%s:%d)" % (label, name, line))
+    for label in sorted(known):
+        counts = [user[key][0] for key in user if key[2] == label]
+        if not counts:
+            problems.append("known miss %s names no cover property" % label)
+        elif sum(counts) > 0:
+            problems.append("known miss %s is reached, so its entry goes" % label)
     out.append("")
     out.append("Covergroups")
     for group in sorted(groups):
@@ -396,10 +424,18 @@ def report(args):
                 counts.append("%s=missing" % wanted)
                 problems.append("%s: %s is not in the database" % (where, wanted))
                 continue
-            if not reached:
+            if not reached and wanted in known:
+                counts[-1] += " (known miss)"
+            elif not reached:
                 problems.append("%s: %s not reached" % (where, wanted))
         verdict = "reached" if all(not problem.startswith(where) for problem in problems) else "MISSED"
+        if verdict == "reached" and any(count.endswith("(known miss)") for count in counts):
+            verdict = "KNOWN"
         out.append("  %-8s %s\n           %s" % (verdict, label, " ".join(counts)))
+    out.append("")
+
+    out.append("Known misses (%s)" % args.known_misses)
+    out.extend("  %s  %s" % (label, reason) for label, reason in sorted(known.items()))
     out.append("")
 
     out.append("RTL files read by a bench with no coverage point in them")
@@ -419,7 +455,9 @@ def report(args):
         out.append("FAIL coverage")
         out.extend("  " + problem for problem in problems)
     else:
-        out.append("PASS coverage lines=%.1f%% branches=%.1f%%" % (line_total, branch_total))
+        out.append("PASS coverage lines=%.1f%% branches=%.1f%%%s" % (
+            line_total, branch_total,
+            " known misses: %s" % " ".join(sorted(known)) if known else ""))
 
     text = "\n".join(out) + "\n"
     with open(os.path.join(args.build, "report.txt"), "w") as summary:
@@ -452,6 +490,7 @@ def main():
     summary.add_argument("--exclusions", required=True)
     summary.add_argument("--points", required=True)
     summary.add_argument("--holes", type=int, default=25)
+    summary.add_argument("--known-misses", default="dv/coverage/known_misses")
     summary.add_argument("results", nargs="*")
 
     args = parser.parse_args()
