@@ -72,8 +72,12 @@ def run(args):
     if (verdict.startswith("FAIL") and waiver and status is not None and errors
             and all(re.search(waiver, line) for line in errors)):
         verdict = "KNOWN (Verilator only, doc/known_issues.rst)"
+        # A run stopped by $fatal writes no database, and it has nothing to add
+        if not os.path.isfile(args.database):
+            verdict = "KNOWN (Verilator only, no database, doc/known_issues.rst)"
 
-    if not verdict.startswith("FAIL") and not os.path.isfile(args.database):
+    if not verdict.startswith("FAIL") and not os.path.isfile(args.database) \
+            and "no database" not in verdict:
         verdict = "FAIL (no coverage database)"
     write_result(args, verdict)
 
@@ -256,7 +260,7 @@ def report(args):
 
     usable = []
     for line in results:
-        if line.startswith("PASS ") or line.startswith("KNOWN "):
+        if (line.startswith("PASS ") or line.startswith("KNOWN ")) and "no database" not in line:
             database = line.split()[-1]
             if os.path.isfile(database):
                 usable.append(database)
