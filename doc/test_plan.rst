@@ -137,12 +137,16 @@ and branch coverage. Its first full run has not completed (see the known-issues 
    * - Q-Channel request meeting a doorbell write (review R3), pending completion (case C4)
      - ``pwr``, ``top`` cases ``qch_doorbell_race`` and ``qch_completion_pending``
    * - Q-Channel request during a GEMM, denied, then accepted once drained
-     - ``top`` case ``qch_gemm_deny``
+     - ``top`` case ``qch_gemm_deny``. The power monitor counts a denial while the matrix
+       unit is busy or has work pending, and a later accept.
    * - Register access and doorbell while stopped, reset while stopped with an access in the
        first cycle after it
-     - ``pwr``, ``top`` cases ``qch_stopped_access`` and ``qch_reset_stopped``
+     - ``pwr``, ``top`` cases ``qch_stopped_access`` and ``qch_reset_stopped``. The power
+       monitor counts a register request while stopped after a run, a reset that comes while
+       so stopped, and a register request in the first cycle after that reset.
    * - R beats of two IDs interleaved
-     - ``dma``, every ``top`` case that has descriptor reads during job reads
+     - ``dma``, every ``top`` case that has descriptor reads during job reads. The DMA
+       monitor counts an R beat while a burst of another ID is part-way.
    * - Scratchpad port waiting its full bound behind read-modify-writes (review R4)
      - ``spm``, ``make formal``
    * - Packed FP4 store at an odd nibble rejected (review R10)
