@@ -28,8 +28,13 @@ def run(args):
 
     # Each $error ends a Verilator run by default, unlike the simulator of
     # make test, so the limit is raised to let a bench reach its own summary.
+    # Benches that make test starts from random values start so here. The others start
+    # from ones, so that the bench's first reset is a falling edge, as the step from unknown
+    # to zero is in the simulator. From zeros, units behind a clock gate saw no edge in
+    # reset and kept their zeros.
+    start = "2" if args.random_start else "1"
     command = [args.binary, "+seed=%s" % args.seed, "+verilator+seed+%s" % args.seed,
-               "+verilator+rand+reset+2", "+verilator+error+limit+1000",
+               "+verilator+rand+reset+%s" % start, "+verilator+error+limit+1000",
                "+verilator+coverage+file+%s" % args.database] + args.plusargs
     with open(args.log, "w") as log:
         try:
@@ -61,7 +66,18 @@ def run(args):
             and all(re.search(known, line) for line in errors)):
         verdict = "KNOWN (doc/known_issues.rst)"
 
-    if not verdict.startswith("FAIL") and not os.path.isfile(args.database):
+    # Runs that pass in make test but fail in Verilator only, for a reason listed with the
+    # pattern that every error line must match
+    waiver = coverage_waiver(args.waivers, args.bench, args.seed)
+    if (verdict.startswith("FAIL") and waiver and status is not None and errors
+            and all(re.search(waiver, line) for line in errors)):
+        verdict = "KNOWN (Verilator only, doc/known_issues.rst)"
+        # A run stopped by $fatal writes no database, and it has nothing to add
+        if not os.path.isfile(args.database):
+            verdict = "KNOWN (Verilator only, no database, doc/known_issues.rst)"
+
+    if not verdict.startswith("FAIL") and not os.path.isfile(args.database) \
+            and "no database" not in verdict:
         verdict = "FAIL (no coverage database)"
     write_result(args, verdict)
 
@@ -74,6 +90,19 @@ def known_pattern(path, bench):
             fields = line.rstrip("\n").split("\t")
             if len(fields) >= 2 and fields[0] == bench:
                 return fields[1]
+    return None
+
+
+def coverage_waiver(path, bench, seed):
+    if not path or not os.path.isfile(path):
+        return None
+    with open(path) as waivers:
+        for line in waivers:
+            if line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) >= 4 and fields[0] == bench and fields[1] == str(seed) and fields[3].strip():
+                return fields[2]
     return None
 
 
@@ -181,6 +210,24 @@ def read_plan_points(path, problems):
     return points
 
 
+def read_known_misses(path, problems):
+    """Cover properties that no run reaches yet, each with its reason."""
+    known = {}
+    if not path or not os.path.isfile(path):
+        return known
+    with open(path) as source:
+        for number, line in enumerate(source, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 1)
+            if len(fields) < 2 or len(fields[1].split()) < 3:
+                problems.append("%s:%d: known miss without a written reason" % (path, number))
+                continue
+            known[fields[0]] = fields[1]
+    return known
+
+
 def read_sources(build):
     """RTL files that Verilator read for any bench, from its timestamp lists."""
     files = set()
@@ -213,7 +260,7 @@ def report(args):
 
     usable = []
     for line in results:
-        if line.startswith("PASS ") or line.startswith("KNOWN "):
+        if (line.startswith("PASS ") or line.startswith("KNOWN ")) and "no database" not in line:
             database = line.split()[-1]
             if os.path.isfile(database):
                 usable.append(database)
@@ -337,12 +384,19 @@ def report(args):
     out.append("")
 
     # Cover properties and covergroups
+    known = read_known_misses(args.known_misses, problems)
     out.append("Cover properties")
     for name, line, label in sorted(user):
         count = user[(name, line, label)][0]
         out.append("  %8d  %s  %s:%d" % (count, label, name, line))
-        if count == 0:
+        if count == 0 and label not in known:
             problems.append("cover property never reached: %s (%s:%d)" % (label, name, line))
+    for label in sorted(known):
+        counts = [user[key][0] for key in user if key[2] == label]
+        if not counts:
+            problems.append("known miss %s names no cover property" % label)
+        elif sum(counts) > 0:
+            problems.append("known miss %s is reached, so its entry goes" % label)
     out.append("")
     out.append("Covergroups")
     for group in sorted(groups):
@@ -374,10 +428,18 @@ def report(args):
                 counts.append("%s=missing" % wanted)
                 problems.append("%s: %s is not in the database" % (where, wanted))
                 continue
-            if not reached:
+            if not reached and wanted in known:
+                counts[-1] += " (known miss)"
+            elif not reached:
                 problems.append("%s: %s not reached" % (where, wanted))
         verdict = "reached" if all(not problem.startswith(where) for problem in problems) else "MISSED"
+        if verdict == "reached" and any(count.endswith("(known miss)") for count in counts):
+            verdict = "KNOWN"
         out.append("  %-8s %s\n           %s" % (verdict, label, " ".join(counts)))
+    out.append("")
+
+    out.append("Known misses (%s)" % args.known_misses)
+    out.extend("  %s  %s" % (label, reason) for label, reason in sorted(known.items()))
     out.append("")
 
     out.append("RTL files read by a bench with no coverage point in them")
@@ -397,7 +459,9 @@ def report(args):
         out.append("FAIL coverage")
         out.extend("  " + problem for problem in problems)
     else:
-        out.append("PASS coverage lines=%.1f%% branches=%.1f%%" % (line_total, branch_total))
+        out.append("PASS coverage lines=%.1f%% branches=%.1f%%%s" % (
+            line_total, branch_total,
+            " known misses: %s" % " ".join(sorted(known)) if known else ""))
 
     text = "\n".join(out) + "\n"
     with open(os.path.join(args.build, "report.txt"), "w") as summary:
@@ -420,6 +484,8 @@ def main():
     one.add_argument("--result", required=True)
     one.add_argument("--timeout", type=int, default=900)
     one.add_argument("--known-failures", default="dv/known_failures")
+    one.add_argument("--waivers", default="dv/coverage/known_failures")
+    one.add_argument("--random-start", action="store_true")
     one.add_argument("plusargs", nargs="*")
 
     summary = commands.add_parser("report")
@@ -428,6 +494,7 @@ def main():
     summary.add_argument("--exclusions", required=True)
     summary.add_argument("--points", required=True)
     summary.add_argument("--holes", type=int, default=25)
+    summary.add_argument("--known-misses", default="dv/coverage/known_misses")
     summary.add_argument("results", nargs="*")
 
     args = parser.parse_args()
