@@ -190,8 +190,10 @@ Weaknesses found by review and analysis
      - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
        qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
        transpose buffer, and in dma 18,281 of 124,517. The margin was raised from 20 ps for
-       output nets that lost hold in detailed routing under the earlier SDC, and was not
-       lowered again.
+       output nets that lost hold in detailed routing under the earlier SDC. With 20 ps and
+       the new SDC, qnt passes with 89 hold buffers and 27.0 ps of hold slack at BC
+       (``make pnr-qnt HOLD_SLACK_MARGIN=20``), but dma and pwr were not laid out with it,
+       so the config was not changed.
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.

@@ -160,6 +160,7 @@ Unit  Make target                               Cells    Core (um2)  Open nets  
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 dma   ``make pnr-dma``                          124,517  31,601.5    0          0    598.9     68.4     1,304.0   55.7       proved
 qnt   ``make pnr-qnt``                          323,541  73,850.8    0          0    443.9     51.3     1,410.7   49.4       proved
+qnt   ``make pnr-qnt HOLD_SLACK_MARGIN=20``     245,264  73,850.8    0          0    444.8     40.7     1,415.4   27.0       proved
 pwr   ``make pnr-pwr``                          166      33.1        0          0    1,268.2   73.8     1,391.8   60.4       proved
 cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
@@ -203,6 +204,14 @@ the transpose buffer (``u_xpose``) and none at a port. Many paths between
 registers take less than the 60 ps margin at BC, so nearly every one is
 padded. Hold repair after the clock tree stopped at its limit of added buffers
 with the worst end at 45.2 ps, still clear of zero.
+
+With the margin at 20 ps (``make pnr-qnt HOLD_SLACK_MARGIN=20``) qnt passes as
+well, with 89 hold buffers instead of 78,366, and its worst hold slack after
+detailed routing is 27.0 ps at BC. The layout took 11 minutes at a peak of
+3.5 GB. With the new SDC the outputs no longer need long hold chains, which is
+where the earlier run lost hold in detailed routing, so the 60 ps margin now
+costs area without a clear gain. The config keeps 60 ps because dma and pwr
+were measured with it, and neither was laid out again with 20 ps.
 
 The earlier qnt layout, with the old SDC and a 20 ps margin, routed clean and
 was proved equal but missed hold at BC by 29.2 ps on the column write data
