@@ -192,8 +192,8 @@ Weaknesses found by review and analysis
        transpose buffer, and in dma 18,281 of 124,517. The margin was raised from 20 ps for
        output nets that lost hold in detailed routing under the earlier SDC. With 20 ps and
        the new SDC, qnt passes with 89 hold buffers and 27.0 ps of hold slack at BC
-       (``make pnr-qnt HOLD_SLACK_MARGIN=20``), but dma and pwr were not laid out with it,
-       so the config was not changed.
+       (``make pnr-qnt HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was not laid out
+       with it, so the config was not changed.
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.

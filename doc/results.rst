@@ -162,6 +162,7 @@ dma   ``make pnr-dma``                          124,517  31,601.5    0          
 qnt   ``make pnr-qnt``                          323,541  73,850.8    0          0    443.9     51.3     1,410.7   49.4       proved
 qnt   ``make pnr-qnt HOLD_SLACK_MARGIN=20``     245,264  73,850.8    0          0    444.8     40.7     1,415.4   27.0       proved
 pwr   ``make pnr-pwr``                          166      33.1        0          0    1,268.2   73.8     1,391.8   60.4       proved
+pwr   ``make pnr-pwr HOLD_SLACK_MARGIN=20``     143      33.1        0          0    1,268.2   47.6     1,391.7   30.3       proved
 cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
@@ -210,8 +211,9 @@ well, with 89 hold buffers instead of 78,366, and its worst hold slack after
 detailed routing is 27.0 ps at BC. The layout took 11 minutes at a peak of
 3.5 GB. With the new SDC the outputs no longer need long hold chains, which is
 where the earlier run lost hold in detailed routing, so the 60 ps margin now
-costs area without a clear gain. The config keeps 60 ps because dma and pwr
-were measured with it, and neither was laid out again with 20 ps.
+costs area without a clear gain. pwr passes with 20 ps too, with no hold
+buffer. The config keeps 60 ps because dma was measured with it and was not
+laid out again with 20 ps.
 
 The earlier qnt layout, with the old SDC and a 20 ps margin, routed clean and
 was proved equal but missed hold at BC by 29.2 ps on the column write data
