@@ -39,8 +39,6 @@ module czn_cmd_sem
   logic delta_fits;
   sum_t host_total;
   logic host_ok;
-  sum_t host_by_sem[SEMS];
-  logic [SEMS-1:0] host_ok_by_sem;
 
   // Dispatched descriptors never name one semaphore in both waits (that one is INVALID)
   function automatic logic [SEM_W-1:0] wait_amount(sem_op_t wait0, sem_op_t wait1,
@@ -115,43 +113,33 @@ module czn_cmd_sem
   assign delta_fits = (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '0) ||
       (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '1);
 
-  // Every semaphore works out the host's result in parallel, and the written index picks one
-  // at the end, so the index select stays off the adders and the range check.
   always_comb begin
-    for (int unsigned s = 0; s < SEMS; s++) begin
-      sum_t delta;
-      sum_t plain;
-      sum_t signalled;
-      sum_t [RINGS-1:0] plain_by_ring;
-      sum_t [RINGS-1:0] signalled_by_ring;
-      logic [RINGS-1:0] plain_ok;
-      logic [RINGS-1:0] signalled_ok;
-      delta = SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
-      plain = $signed(SUM_W'(count_q[s])) + delta;
-      signalled = $signed(SUM_W'(count_q[s])) + delta + $signed(SUM_W'(increment[s]));
-      for (int r = 0; r < RINGS; r++) begin
-        sum_t amount;
-        amount =
-            $signed(SUM_W'(wait_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], SEM_IDX_W'(s))));
-        plain_by_ring[r] = plain - amount;
-        signalled_by_ring[r] = signalled - amount;
-        plain_ok[r] = in_range(plain_by_ring[r]);
-        signalled_ok[r] = in_range(signalled_by_ring[r]);
-      end
-      if (signal_applied) begin
-        host_by_sem[s] = pick_taken(dispatch_sem_take, signalled, signalled_by_ring);
-        host_ok_by_sem[s] = (any_take ? 1'b0 : in_range(signalled)) ||
-            (|(dispatch_sem_take & signalled_ok));
-      end else begin
-        host_by_sem[s] = pick_taken(dispatch_sem_take, plain, plain_by_ring);
-        host_ok_by_sem[s] = (any_take ? 1'b0 : in_range(plain)) ||
-            (|(dispatch_sem_take & plain_ok));
-      end
+    sum_t plain;
+    sum_t signalled;
+    sum_t [RINGS-1:0] plain_by_ring;
+    sum_t [RINGS-1:0] signalled_by_ring;
+    logic [RINGS-1:0] plain_ok;
+    logic [RINGS-1:0] signalled_ok;
+    plain = $signed(SUM_W'(count_q[regs_sem_write_index])) +
+        SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
+    signalled = plain + $signed(SUM_W'(increment[regs_sem_write_index]));
+    for (int r = 0; r < RINGS; r++) begin
+      sum_t amount;
+      amount = $signed(
+          SUM_W'(wait_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], regs_sem_write_index)));
+      plain_by_ring[r] = plain - amount;
+      signalled_by_ring[r] = signalled - amount;
+      plain_ok[r] = in_range(plain_by_ring[r]);
+      signalled_ok[r] = in_range(signalled_by_ring[r]);
+    end
+    if (signal_applied) begin
+      host_total = pick_taken(dispatch_sem_take, signalled, signalled_by_ring);
+      host_ok = (any_take ? 1'b0 : in_range(signalled)) || (|(dispatch_sem_take & signalled_ok));
+    end else begin
+      host_total = pick_taken(dispatch_sem_take, plain, plain_by_ring);
+      host_ok = (any_take ? 1'b0 : in_range(plain)) || (|(dispatch_sem_take & plain_ok));
     end
   end
-
-  assign host_total = host_by_sem[regs_sem_write_index];
-  assign host_ok = host_ok_by_sem[regs_sem_write_index];
 
   assign sem_regs_write_accept = regs_sem_write_valid && delta_fits && host_ok;
 
@@ -162,7 +150,7 @@ module czn_cmd_sem
     end else begin
       for (int unsigned s = 0; s < SEMS; s++) begin
         if (sem_regs_write_accept && (regs_sem_write_index == SEM_IDX_W'(s))) begin
-          count_q[s] <= SEM_W'(host_by_sem[s]);
+          count_q[s] <= SEM_W'(host_total);
         end else begin
           count_q[s] <= SEM_W'(hardware[s]);
         end
