@@ -48,9 +48,9 @@ Failing tests and missed targets
        opf's own fetch addresses (-273.7 ps), the acc write-back (-170.1 ps) and the qnt reader
        (-80.2 ps). The fix lies in opf and the scratchpad clients, whose files were not part of
        this work. Inside units, the cmd semaphore update from the write address misses by
-       237.1 ps, vpu by 182.7 ps on the path listed above, and acc by 123.3 ps. The cmd and acc
-       paths, and a cmd fetch path (-166.2 ps), were changed after the run and have not been
-       synthesized again. Synthesis's own layout estimate met the clock by 13 ps
+       237.1 ps (one attempt made the unit run miss and was taken back), vpu by 182.7 ps on
+       the path listed above, and acc by 123.3 ps. The acc path and a cmd fetch path
+       (-166.2 ps) were changed after the run and have not been synthesized whole again. Synthesis's own layout estimate met the clock by 13 ps
        in this run, so it did not speed up the paths that the timer reports failing.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine

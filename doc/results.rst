@@ -282,7 +282,7 @@ Unit  Make target                   Start point                                 
 ====  ============================  ============================================  ========================================  ==========  ====================================
 qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
-cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      changed, not yet synthesized
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      open after one attempt
 acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      changed, not yet synthesized
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      open, in opf and the clients
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
@@ -303,21 +303,24 @@ cycle, so the address compare stood in front of the fetch arbitration.
 keeps the result in a register beside it. The same run showed the semaphore
 path at -237.1 ps, from the write address through the semaphore select, the
 host delta and the range check into every count. It meets in the unit run
-(+40.9 ps). ``czn_cmd_sem`` now works out the host's result and its range check
-for all sixteen semaphores at once, and the written index picks one at the end,
-so the select no longer stands in front of the adders. Each count loads its own
-result, and only the accept goes through the select. This costs sixteen copies
-of the host adders. The cmd bench and the four cmd proofs pass on both
-changes.
+(+40.9 ps). One attempt worked out the host's result and its range check for all
+sixteen semaphores at once and let the written index pick one at the end, so
+that the select no longer stood in front of the adders. In the unit run
+(``make synth-cmd``) that missed the clock by 113.0 ps from count to count,
+with 69,059 cells against 60,880, because every count then drove sixteen times
+the adders and synthesis built them as ripple chains. It was taken back, and the
+path stays open. The cmd bench and the cmd proofs pass on the tail change.
 
 The accumulator's leading-zero count picked the first nonzero byte of the
 74-bit sum through a chain of ten priority steps before the normalizing shift.
 ``czn_acc_lzc`` now finds it with a tree of pairs, and a comparison against an
 independent count on every single-bit value and 200,000 random ones agreed. The
-unit bench and two GEMM cases pass. None of the command unit and accumulator
-changes has been through a synthesis run yet, so their effect on these paths is
+unit bench and two GEMM cases pass. Neither the tail change nor this one has
+been through a whole-build run yet, so their effect on these paths is
 not known. All 36 top-level cases (``make test-top``), lint and the
-elaboration check pass on the RTL with every change of this section.
+elaboration check passed with these changes and the semaphore attempt in place.
+Four of the cases, the cmd and acc benches and two cmd proofs had passed before
+the attempt, on the RTL as it is now.
 
 The paths that start at the operand fetch's chunk FIFO run through opf's
 request logic, the scratchpad arbiter and the client's logic behind its ready
