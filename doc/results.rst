@@ -304,6 +304,9 @@ idle power / busy MXFP8 power                  at most 5%   4.25%   met
 MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  58.79%  met
 =============================================  ===========  ======  =======
 
+These figures come from one run of ``make power`` from start to end, which
+took 19 minutes and 11.2 GB at its peak.
+
 In the busy MXFP8 window the flops take 57.3 mW, the SRAM macros 41.6 mW
 (mostly internal power of their reads), other cells 33.5 mW and the clock net
 10.3 mW. Of the 6.07 mW idle power, 4.77 mW is macro leakage, which by itself
