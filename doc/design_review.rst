@@ -414,3 +414,52 @@ bit against the reference model, so the faults were found in the wording, not in
      - None in the grid, whose phase registers load only on valid control words.
      - ``dpe`` bench: random idle cycles between MXINT8 phases (the bench fails unless at
        least one such bubble ran), each block checked.
+
+Command unit clock gates
+------------------------
+
+The clock gates inside the command unit (descriptor slots, engine job queues, job tag table
+and completion queues) were read as a diff by a reviewer who had no part in writing them,
+looking for a write or a pop that could happen with a gate closed. The gates keep every flop's
+own enable, so a gate can only lose an update, never make one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - An engine takes a job from its queue in a cycle with no push. A gate opened by pushes
+       alone would leave the read pointer behind, and the engine would get the same job twice.
+     - high
+     - Each queue's gate opens on a push, on a pop (valid and ready), and in the first cycle
+       after reset. The checkers assert in every cycle that a push or pop sees its gate open.
+     - ``cmd`` bench and every top-level case (``queues_clocked`` in the dispatch and
+       completion checkers, also proved in ``make formal-cmd_order``). A planted pop-only
+       gate fault was caught by the queue level check.
+   * - K2
+     - The FIFO raises its accept flag in the first cycle after reset. With the gate closed
+       in that cycle the queue would refuse every job after a reset.
+     - high
+     - The enable holds a term that is set until the first clock after reset
+       (``queue_live_q`` in dispatch, ``cmd_live`` in the completion unit).
+     - ``cmd`` bench reset in mid-traffic, top-level case ``graph_random_1_reset``.
+   * - K3
+     - The proofs take a pass-through model of the gate, because the solver does not take a
+       clock made by logic, so no proof covers the gates themselves.
+     - medium
+     - None in the design. Shadow copies on the free-running clock (slots, tag table, queue
+       levels) compare every read in simulation.
+     - ``cmd`` bench and top-level cases. Planted gate faults on a slot, a table entry and a
+       queue were each caught by its shadow check.
+   * - K4
+     - A gate enable that depends on an engine's ready input puts a path from another unit
+       into the gate's latch.
+     - low
+     - None needed. ``make synth-cmd`` meets 400 MHz with 26.9 ps, and its worst path is a
+       data path, not a gate enable.
+     - ``make synth-cmd``. Not yet timed in a layout of cmd with the gates.
