@@ -439,8 +439,8 @@ own enable, so a gate can only lose an update, never make one.
      - Each queue's gate opens on a push, on a pop (valid and ready), and in the first cycle
        after reset. The checkers assert in every cycle that a push or pop sees its gate open.
      - ``cmd`` bench and every top-level case (``queues_clocked`` in the dispatch and
-       completion checkers, also proved in ``make formal-cmd_order``). A planted pop-only
-       gate fault was caught by the queue level check.
+       completion checkers, also proved in ``make formal-cmd_order``), and the shadow level
+       of each queue.
    * - K2
      - The FIFO raises its accept flag in the first cycle after reset. With the gate closed
        in that cycle the queue would refuse every job after a reset.
