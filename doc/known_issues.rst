@@ -96,7 +96,7 @@ Failing tests and missed targets
        67.7 ps on its clock enable outputs, which got no hold buffer (cause not found). spm
        stopped at global routing because its macros were off the M4 track grid and 17,776
        macro pins had no access point. The macro script was fixed, but spm was not run again.
-       cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
+       cmd passes on its RTL with clock gates (``make pnr-cmd``). opf, dpe, acc and
        vpu were not run.
 
 Features and checks not yet done

@@ -19,7 +19,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        40.9        60,880     16,278     9,706.2
+cmd    ``czn_cmd``       ``make synth-cmd``                        26.9        61,068     16,287     9,732.1
 dma    ``czn_dma``       ``make synth-dma``                        221.2       99,280     22,681     14,258.8
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        257.5       142,316    39,015     21,735.6
@@ -146,15 +146,44 @@ Unit  Make target                               Cells    Core (um2)  Open nets  
 dma   ``make pnr-dma``                          116,366  31,601.5    0          0    622.6     67.1     1,215.6   0.8        proved
 qnt   ``make pnr-qnt``                          250,148  73,836.1    0          0    404.2     65.2     1,321.1   **-29.2**  proved
 pwr   ``make pnr-pwr``                          281      33.1        0          0    1,051.6   67.9     1,291.8   **-67.7**  proved
-cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
+cmd   ``make pnr-cmd``                          100,637  21,589.6    0          0    554.9     81.2     1,108.6   24.7       proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
-The cmd rows were measured before the latest change to its RTL (the ring tail
-rule), with a hold margin of 20 ps, and cmd passed with either SDC then. With
-``syn/pnr/layout.sdc`` cmd needed some 13,000 more cells, because its outputs
-are padded for hold at BC, where its tree is faster than the fixed 400 ps of
-``clk_io``. dma, also run with a 20 ps margin, shows the same effect. Its tree
+cmd was laid out on the RTL with the command unit's clock gates, with the 60 ps
+hold margin (``make pnr-cmd``). Synthesis maps its 81 gates onto the ASAP7
+integrated clock gate (``ICGx1_ASAP7_75t_R``), and 14,227 of its 16,287 flops
+sit behind one. The clock tree is built through the gates. Each gate drives one
+buffer, which feeds a subtree of its own, and after routing the tree reaches
+every flop, gated or not, in 326 to 375 ps at WC and in 172 to 204 ps at BC.
+The gates themselves are tapped 160 to 230 ps into the tree at WC, so their
+enables are checked against that earlier edge. Every one of the 81 enables is
+timed by a clock gating check, and the worst is met with 870.5 ps of setup at
+WC and 163.6 ps of hold at BC.
+
+After the clock tree 18,240 endpoints of cmd were inside the 60 ps hold margin.
+The worst were outputs such as ``cmd_store_job[214]`` at -95.7 ps, because at
+BC the tree is faster than the fixed 400 ps of ``clk_io``. Hold repair stopped
+at its buffer limit after the tree and again after global routing, with the
+worst end at 37.6 ps on the global route estimate, and the routed unit holds
+24.7 ps at BC. 31,493 of its 100,637 cells are hold buffers, and the unit has
+some 11,000 cells more than in its layout before the clock gates, which used a
+20 ps margin. On 3 cores the layout took 4 minutes 48 seconds, and its
+stages took these times:
+
+=========================  ========  =================
+Stage                      Time (s)  Peak memory (MiB)
+=========================  ========  =================
+Netlist read, floorplan    15.6      606
+Placement                  80.0      744
+Clock tree                 51.6      878
+Global route               29.5      1,114
+Detailed route             38.3      1,365
+Fill, GDS and reports      30.5      963
+Equivalence                52        not recorded
+=========================  ========  =================
+
+dma, also run with a 20 ps margin, shows the same effect at BC. Its tree
 reaches the flops in 385 to 406 ps at WC, and after the tree 1,252 endpoints,
 nearly all outputs at BC, missed hold by up to 81.6 ps. The router added 9,635
 hold buffers for them, most of the 17,000 cells between synthesis and the
@@ -319,8 +348,7 @@ These steps of the release check were not run, or did not finish:
 
 * Routing of spm, which stopped on macro pin access as described above. The
   fix of the macro grid was checked only in a floorplan.
-* Layout of cmd on its current RTL, and of qnt and pwr with the raised hold
-  margin.
+* Layout of qnt and pwr with the raised hold margin.
 * Layout of opf, dpe, acc and vpu, for lack of time.
 * Synthesis of the large build (``make synth-czn_npu_large``), which ran out
   of memory as described above. No layout of a whole build was tried, since
