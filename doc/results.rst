@@ -147,7 +147,7 @@ dma   ``make pnr-dma``                          116,366  31,601.5    0          
 qnt   ``make pnr-qnt``                          250,148  73,836.1    0          0    404.2     65.2     1,321.1   **-29.2**  proved
 pwr   ``make pnr-pwr``                          281      33.1        0          0    1,051.6   67.9     1,291.8   **-67.7**  proved
 cmd   ``make pnr-cmd``                          100,637  21,589.6    0          0    554.9     81.2     1,108.6   24.7       proved
-cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
+cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  100,679  21,589.6    0          0    513.1     104.0    1,095.5   48.4       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
 cmd was laid out on the RTL with the command unit's clock gates, with the 60 ps
@@ -180,8 +180,16 @@ Clock tree                 51.6      878
 Global route               29.5      1,114
 Detailed route             38.3      1,365
 Fill, GDS and reports      30.5      963
-Equivalence                52        not recorded
+Equivalence                52        1,982
 =========================  ========  =================
+
+The peak of the equivalence check was measured in a second run of
+``make equiv-cmd`` on the same routed netlist, which also proved it equal.
+
+Against the synthesis constraints (``PNR_SDC=syn/czn_npu.sdc``) cmd passes as
+well, with almost the same cell count. There the worst hold end after the
+clock tree was a register input at -239.5 ps (``u_perf.macs_q[14]``), and hold
+repair again stopped at its buffer limit in both passes.
 
 dma, also run with a 20 ps margin, shows the same effect at BC. Its tree
 reaches the flops in 385 to 406 ps at WC, and after the tree 1,252 endpoints,
