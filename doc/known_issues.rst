@@ -91,8 +91,9 @@ Failing tests and missed targets
        layout SDC that counts port delays from the unit's own tree. spm
        stopped at global routing because its macros were off the M4 track grid and 17,776
        macro pins had no access point. The macro script was fixed, but spm was not run again.
-       cmd passed before its latest RTL change and was not laid out again. dpe passes
-       (``make pnr-dpe``), with 5.3 ps of hold left at BC on its result outputs. opf, acc and
+       cmd passes on its RTL with clock gates (``make pnr-cmd``), laid out with the earlier
+       SDC. dpe passes (``make pnr-dpe``), also with the earlier SDC, with 5.3 ps of hold left at
+       BC on its result outputs. opf, acc and
        vpu were not run.
 
 Features and checks not yet done
@@ -187,8 +188,8 @@ Weaknesses found by review and analysis
        will differ by the skew of the top-level tree, and the 50 ps minimum delays are then
        the only hold margin for it. The reference flop is not chosen by its place in the
        tree, so the skew inside the unit (49 ps in qnt at WC) moves every port check by up to
-       that much. The cmd figures were measured with the earlier SDC, whose fixed 400 ps on
-       ``clk_io`` padded its outputs for hold at BC.
+       that much. The cmd and dpe figures were measured with the earlier SDC, whose fixed 400 ps on
+       ``clk_io`` padded their outputs for hold at BC.
    * - Layout hold margin
      - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
        qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
