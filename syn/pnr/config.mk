@@ -33,3 +33,12 @@ export HOLD_SLACK_MARGIN ?= 60
 export SETUP_SLACK_MARGIN ?= 0
 
 export NUM_CORES ?= $(shell nproc)
+
+# Scratchpad
+# Every bank takes data from all write ports and sends data to all read ports,
+# so that crossbar runs along and across the macro columns. At 45% the 50 um
+# channels between the columns overflowed the global router by some 900,000
+# tracks, so spm gets a larger core and channels about twice as wide.
+ifeq ($(PNR_TOP),czn_spm)
+export CORE_UTILIZATION = 30
+endif
