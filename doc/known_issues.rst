@@ -94,8 +94,13 @@ Failing tests and missed targets
        config was raised from 20 to 60 ps for this, and qnt has not been laid out again with
        it. pwr, laid out again on its current RTL with that margin, misses hold at BC by
        67.7 ps on its clock enable outputs, which got no hold buffer (cause not found). spm
-       stopped at global routing because its macros were off the M4 track grid and 17,776
-       macro pins had no access point. The macro script was fixed, but spm was not run again.
+       is not routed. At 45% core utilization its macro pins all have access points, but
+       global routing still overflowed by 874,005 tracks after 8 extra iterations and was
+       stopped, because the bank crossbar does not fit the 50 um channels between the macro
+       columns. spm now gets 30% (98 um channels), which cut the overflow of a global route
+       of the placement from 263,565 to 52,964 tracks. That layout was run only to
+       placement, and ``make pnr-spm`` at 30% has not run. Before that, hold repair at 45%
+       padded 19,791 ends with 23,740 buffers, of which 151 (inputs at WC) had failed.
        cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
        vpu were not run.
 

@@ -148,7 +148,11 @@ qnt   ``make pnr-qnt``                          250,148  73,836.1    0          
 pwr   ``make pnr-pwr``                          281      33.1        0          0    1,051.6   67.9     1,291.8   **-67.7**  proved
 cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
+spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
+
+The spm row is the run at 45% core utilization, which stopped in global
+routing, as described below.
 
 The cmd rows were measured before the latest change to its RTL (the ring tail
 rule), with a hold margin of 20 ps, and cmd passed with either SDC then. With
@@ -181,37 +185,84 @@ after the clock tree when it was stopped. The inputs were timed against an
 ideal clock edge while the registers behind them sat about 400 ps down the
 tree, which is why the layout SDC adds the source latency on ``clk_io``.
 
-The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
-automatic macro placer, which had taken 19 minutes on the 36 macros. The script
-stacks the macros in columns, tallest first and banks in name order, and sets
-the columns in back-to-back pairs, the left one as is and the right one
-mirrored. Every fakeram pin sits on the macro's left edge, so each pin then
-faces a channel of cells rather than another macro. Placing the macros takes 4
-seconds. At 45% core utilization the spm core is 493 um wide and holds 7
-columns with channels of 49.7 um. Global placement then took 9.5 minutes.
+The 36 spm macros (32 ``fakeram7_256x256`` for the element banks, 4
+``fakeram7_64x256`` for the scale banks) are placed by ``syn/pnr/macros.tcl``
+rather than by the automatic macro placer, which had taken 19 minutes on them.
+The script stacks the macros in columns, tallest first and banks in name order,
+and sets the columns in back-to-back pairs, the left one as is and the right
+one mirrored. Every fakeram pin sits on the macro's left edge, so each pin then
+faces a channel of cells rather than another macro. Each macro goes on the
+2.16 um grid that the 270 nm rows share with the 48 nm M4 tracks of its pins.
+A pin access run on the floorplan found an access point on every one of the
+18,820 macro pins. Placing the macros takes about 6 seconds.
 
-After global placement spm was 421.3 ps short of setup at WC, on a path from
-the input ``acc_wr_spm_req_wmask[18]`` through the bank arbiter to the output
-``spm_qnt_rd_req_ready`` with no register between. Each ready output is a grant
-that the arbiter works out in the same cycle from the requests of all ten
-ports, so the path carries both port budgets (1,000 ps of the 2,500 ps period)
-and crosses a core whose macros spread the logic over 490 um. Timing repair
-closed it, and after the clock tree the estimate was 194.5 ps of setup slack.
-Hold repair then took 19,720 ends to the 60 ps margin (the worst was -33.3 ps)
-with 27,271 buffers. Global routing stopped at once, because 17,776 macro pins
-had no access point. The macros had been put on the 270 nm row grid, which is
-off the 48 nm grid of the M4 tracks that the pins lie on. ``syn/pnr/macros.tcl``
-now puts them on the 2.16 um grid common to both, which a floorplan run
-confirmed, but spm has not been laid out again since.
+The first run of ``make pnr-spm`` used the 45% core utilization of every other
+unit. Its core was 493 um wide, with 7 macro columns and channels of 49.7 um,
+and it stopped in global routing. The first routes overflowed by 2,294,237
+tracks, and after 8 of the 30 extra iterations 874,005 were still over. The
+last five iterations took off 0.6 to 2.4% each, so we stopped the run there.
+The cause is the crossbar. Every element bank takes data from all five write
+ports (2,816 data and mask bits in all) and returns data to all five read ports
+(3,840 bits), so these buses run along every channel and across every column,
+and over a macro only M5 to M7 are free, with M6 the only horizontal layer. A
+separate global route of the same placement without the clock tree put 36% of
+the die over capacity, with 263,565 tracks over 115% and 77,163 gcell edges
+short of tracks, up to 273% next to the pin edge of the fourth column.
+
+The config therefore gives spm a core utilization of 30% (an spm block in
+``syn/pnr/config.mk``). The core is then 604 um wide (364,673 um2), the macros
+stand in 6 columns and the channels are 98.1 um wide. The flow's floorplan and
+placement stages were run on it one at a time, with the same config, and the
+same global route without the clock tree left 52,964 tracks over 115% on 285
+short gcell edges. The clock tree stage of that run was stopped when it passed
+2 GB, the memory it was allowed beside other jobs on the shared machine, and
+``make pnr-spm`` at 30% did not run in the time available. So spm has no routed
+result yet.
+
+In the first run the worst setup path after the clock tree ran from a port
+through the bank arbiter to ``spm_opf_b_req_ready``, at -130.7 ps at WC, and
+repair took it to +226.1 ps on the placement estimate. Each ready output is a
+grant that the arbiter works out in the same cycle from the requests of all ten
+ports, so this path carries both port budgets (1,000 ps of the 2,500 ps
+period). It did not keep spm from meeting setup before routing, but it has not
+been timed on routed wires. At 30% the same kind of path, to
+``spm_acc_wr_req_ready``, stood at -90.4 ps after placement, before timing
+repair.
+
+Hold repair after the clock tree took 19,791 ends to the 60 ps margin with
+23,740 buffers, but only 151 of those ends failed hold before repair. The tree
+reaches the registers in 540 to 555 ps at WC (skew 15 ps) and in about 340 ps
+at BC, against the fixed 400 ps of ``clk_io``. At WC the inputs therefore reach
+the capture registers (``wdata_s1``, ``scale_wdata_s1``, ``wmask_s1``) up to
+45.7 ps too early. At BC no end failed, but 19,013 lay inside the margin: the
+bank's data and mask registers (``wdata_s2`` to ``wdata_s3`` have no logic
+between them), the macro data pins and the 2,132 read data outputs. Most hold
+buffers therefore pad register-to-register paths that met, which is the price
+of the 60 ps margin rather than of the port budgets. At 30% the tree reaches
+the registers in 580 to 603 ps at WC (skew 22.7 ps).
 
 Earlier spm and qnt runs against the synthesis constraints failed hold after
 the clock tree at thousands of endpoints, mostly inputs (spm -394 ps over
 3,399 endpoints). There the inputs are timed from the ideal clock edge with a
 50 ps minimum delay, while the registers that take them are some 400 ps down
 the unit's own tree. The layout SDC times the ports against ``clk_io``, which
-stands for the tree of the neighbouring unit. With it, the worst spm hold end
-after the clock tree was at -33.3 ps before repair, against -394 ps with the
-synthesis constraints.
+stands for the tree of the neighbouring unit, and with it the worst spm hold
+end before repair is the -45.7 ps above.
+
+================================  ========================  ===================
+spm stage                         45%, ``make pnr-spm``     30%, stage by stage
+================================  ========================  ===================
+Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist
+Floorplan, macros and power grid  0:41, 0.73 GB             0:29, 0.73 GB
+Global placement                  9:17, 1.66 GB             8:03, 1.77 GB
+Resizing and detailed placement   0:55, 0.99 GB             2:04, 1.07 GB
+Clock tree and repair             1:43, 1.93 GB             stopped above 2 GB
+Global routing                    stopped at 5:19, 1.29 GB  not run
+================================  ========================  ===================
+
+Times are minutes and seconds of wall clock on three threads, and memory is
+the peak of each stage. Synthesis gives 94,692 cells, 19,258 registers and
++82.4 ps of setup slack at the slow corner.
 
 Timing cases
 ------------
@@ -317,8 +368,8 @@ Not run
 
 These steps of the release check were not run, or did not finish:
 
-* Routing of spm, which stopped on macro pin access as described above. The
-  fix of the macro grid was checked only in a floorplan.
+* Routing of spm. At 45% core utilization global routing overflowed, and the
+  layout at 30% was run only to placement, as described above.
 * Layout of cmd on its current RTL, and of qnt and pwr with the raised hold
   margin.
 * Layout of opf, dpe, acc and vpu, for lack of time.
