@@ -97,10 +97,10 @@ Failing tests and missed targets
        is not routed. At 45% core utilization its macro pins all have access points, but
        global routing still overflowed by 874,005 tracks after 8 extra iterations and was
        stopped, because the bank crossbar does not fit the 50 um channels between the macro
-       columns. spm now gets 30% (98 um channels), which cut the overflow of a global route
-       of the placement from 263,565 to 52,964 tracks. That layout was run only to
-       placement, and ``make pnr-spm`` at 30% has not run. Before that, hold repair at 45%
-       padded 19,791 ends with 23,740 buffers, of which 151 (inputs at WC) had failed.
+       columns. At 30% (98 um channels) global routing still failed, with 179,414 tracks
+       over after 30 iterations, most of them on M6 over the macro columns, the only
+       horizontal layer there. Hold repair padded 19,791 ends at 45% and 17,663 at 30%
+       (23,740 and 25,751 buffers), of which only the inputs at WC had failed.
        cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
        vpu were not run.
 

@@ -151,8 +151,8 @@ cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
-The spm row is the run at 45% core utilization, which stopped in global
-routing, as described below.
+The spm row is the first run, at 45% core utilization. Both spm runs failed
+global routing, as described below.
 
 The cmd rows were measured before the latest change to its RTL (the ring tail
 rule), with a hold margin of 20 ps, and cmd passed with either SDC then. With
@@ -211,13 +211,16 @@ short of tracks, up to 273% next to the pin edge of the fourth column.
 
 The config therefore gives spm a core utilization of 30% (an spm block in
 ``syn/pnr/config.mk``). The core is then 604 um wide (364,673 um2), the macros
-stand in 6 columns and the channels are 98.1 um wide. The flow's floorplan and
-placement stages were run on it one at a time, with the same config, and the
-same global route without the clock tree left 52,964 tracks over 115% on 285
-short gcell edges. The clock tree stage of that run was stopped when it passed
-2 GB, the memory it was allowed beside other jobs on the shared machine, and
-``make pnr-spm`` at 30% did not run in the time available. So spm has no routed
-result yet.
+stand in 6 columns and the channels are 98.1 um wide. A global route of the
+placement alone left 52,964 tracks over 115% on 285 short gcell edges, but the
+second run of ``make pnr-spm``, with the clock tree and 25,751 hold buffers,
+still failed global routing. After all 30 extra iterations 179,414 tracks were
+over, and M6 held 132,561 of the 186,694 tracks of congestion in the final
+report. The tightest areas lie over the macro columns, where M6 is the only
+horizontal layer, so wider channels alone will not route spm. The next step
+would be more room over the macros (a taller core with fewer columns to cross,
+or M8 and M9 with their wire RC in the layout), or a bank order that keeps each
+port's words within fewer columns.
 
 In the first run the worst setup path after the clock tree ran from a port
 through the bank arbiter to ``spm_opf_b_req_ready``, at -130.7 ps at WC, and
@@ -226,8 +229,8 @@ grant that the arbiter works out in the same cycle from the requests of all ten
 ports, so this path carries both port budgets (1,000 ps of the 2,500 ps
 period). It did not keep spm from meeting setup before routing, but it has not
 been timed on routed wires. At 30% the same kind of path, to
-``spm_acc_wr_req_ready``, stood at -90.4 ps after placement, before timing
-repair.
+``spm_acc_wr_req_ready``, stood at -90.4 ps after the clock tree, and repair
+took it to +225.5 ps.
 
 Hold repair after the clock tree took 19,791 ends to the 60 ps margin with
 23,740 buffers, but only 151 of those ends failed hold before repair. The tree
@@ -239,7 +242,8 @@ bank's data and mask registers (``wdata_s2`` to ``wdata_s3`` have no logic
 between them), the macro data pins and the 2,132 read data outputs. Most hold
 buffers therefore pad register-to-register paths that met, which is the price
 of the 60 ps margin rather than of the port budgets. At 30% the tree reaches
-the registers in 580 to 603 ps at WC (skew 22.7 ps).
+the registers in 580 to 603 ps at WC (skew 22.7 ps), the inputs failed by up to
+75.8 ps before repair, and 17,663 ends took 25,751 hold buffers.
 
 Earlier spm and qnt runs against the synthesis constraints failed hold after
 the clock tree at thousands of endpoints, mostly inputs (spm -394 ps over
@@ -249,16 +253,16 @@ the unit's own tree. The layout SDC times the ports against ``clk_io``, which
 stands for the tree of the neighbouring unit, and with it the worst spm hold
 end before repair is the -45.7 ps above.
 
-================================  ========================  ===================
-spm stage                         45%, ``make pnr-spm``     30%, stage by stage
-================================  ========================  ===================
+================================  ========================  ========================
+spm stage                         45%, ``make pnr-spm``     30%, ``make pnr-spm``
+================================  ========================  ========================
 Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist
-Floorplan, macros and power grid  0:41, 0.73 GB             0:29, 0.73 GB
-Global placement                  9:17, 1.66 GB             8:03, 1.77 GB
-Resizing and detailed placement   0:55, 0.99 GB             2:04, 1.07 GB
-Clock tree and repair             1:43, 1.93 GB             stopped above 2 GB
-Global routing                    stopped at 5:19, 1.29 GB  not run
-================================  ========================  ===================
+Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB
+Global placement                  9:17, 1.66 GB             4:46, 1.75 GB
+Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB
+Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB
+Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB
+================================  ========================  ========================
 
 Times are minutes and seconds of wall clock on three threads, and memory is
 the peak of each stage. Synthesis gives 94,692 cells, 19,258 registers and
@@ -368,8 +372,8 @@ Not run
 
 These steps of the release check were not run, or did not finish:
 
-* Routing of spm. At 45% core utilization global routing overflowed, and the
-  layout at 30% was run only to placement, as described above.
+* Routing of spm, whose global routing overflowed at 45% and at 30% core
+  utilization, as described above.
 * Layout of cmd on its current RTL, and of qnt and pwr with the raised hold
   margin.
 * Layout of opf, dpe, acc and vpu, for lack of time.
