@@ -88,12 +88,16 @@ Failing tests and missed targets
        free inputs was stopped without a result, and it is not in the repository.
    * - ``make pnr``
      - dma, qnt and pwr pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``) with the
-       layout SDC that counts port delays from the unit's own tree. spm
-       stopped at global routing because its macros were off the M4 track grid and 17,776
-       macro pins had no access point. The macro script was fixed, but spm was not run again.
-       cmd passes on its RTL with clock gates (``make pnr-cmd``), laid out with the earlier
-       SDC. dpe passes (``make pnr-dpe``), also with the earlier SDC, with 5.3 ps of hold left at
-       BC on its result outputs. opf, acc and
+       layout SDC that counts port delays from the unit's own tree. cmd passes on its RTL
+       with clock gates (``make pnr-cmd``) and dpe passes (``make pnr-dpe``, 5.3 ps of hold
+       left at BC on its result outputs), both laid out with the earlier SDC. spm is not
+       routed, after two attempts. At 45% core utilization its macro pins all have access
+       points, but global routing still overflowed by 874,005 tracks after 8 extra
+       iterations and was stopped, because the bank crossbar does not fit the 50 um channels
+       between the macro columns. At 30% (98 um channels) global routing still failed, with
+       179,414 tracks over after 30 iterations, most of them on M6 over the macro columns,
+       the only horizontal layer there. A taller core with fewer columns to cross, or
+       routing on M8 and M9, was not tried. opf, acc and
        vpu were not run.
 
 Features and checks not yet done

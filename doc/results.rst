@@ -221,7 +221,11 @@ pwr   ``make pnr-pwr HOLD_SLACK_MARGIN=20``     143      33.1        0          
 cmd   ``make pnr-cmd``                          100,637  21,589.6    0          0    554.9     81.2     1,108.6   24.7       proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  100,679  21,589.6    0          0    513.1     104.0    1,095.5   48.4       proved
 dpe   ``make pnr-dpe``                          350,864  81,339.6    0          0    629.2     102.5    1,167.3   5.3        proved
+spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
+
+The spm row is the first run, at 45% core utilization. Both spm runs failed
+global routing, as described below.
 
 cmd was laid out on the RTL with the command unit's clock gates, with the 60 ps
 hold margin (``make pnr-cmd``), but with the earlier layout SDC, whose virtual
@@ -342,36 +346,88 @@ against 289,613), so scaled from the dpe stages ``make pnr-vpu`` should take
 some 75 minutes on three cores and about 10 GB. That run could not be started
 early enough to end in the time available.
 
-The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
-automatic macro placer, which had taken 19 minutes on the 36 macros. The script
-stacks the macros in columns, tallest first and banks in name order, and sets
-the columns in back-to-back pairs, the left one as is and the right one
-mirrored. Every fakeram pin sits on the macro's left edge, so each pin then
-faces a channel of cells rather than another macro. Placing the macros takes 4
-seconds. At 45% core utilization the spm core is 493 um wide and holds 7
-columns with channels of 49.7 um. Global placement then took 9.5 minutes.
+The 36 spm macros (32 ``fakeram7_256x256`` for the element banks, 4
+``fakeram7_64x256`` for the scale banks) are placed by ``syn/pnr/macros.tcl``
+rather than by the automatic macro placer, which had taken 19 minutes on them.
+The script stacks the macros in columns, tallest first and banks in name order,
+and sets the columns in back-to-back pairs, the left one as is and the right
+one mirrored. Every fakeram pin sits on the macro's left edge, so each pin then
+faces a channel of cells rather than another macro. Each macro goes on the
+2.16 um grid that the 270 nm rows share with the 48 nm M4 tracks of its pins.
+A pin access run on the floorplan found an access point on every one of the
+18,820 macro pins. Placing the macros takes about 6 seconds.
 
-After global placement spm was 421.3 ps short of setup at WC, on a path from
-the input ``acc_wr_spm_req_wmask[18]`` through the bank arbiter to the output
-``spm_qnt_rd_req_ready`` with no register between. Each ready output is a grant
-that the arbiter works out in the same cycle from the requests of all ten
-ports, so the path carries both port budgets (1,000 ps of the 2,500 ps period)
-and crosses a core whose macros spread the logic over 490 um. Timing repair
-closed it, and after the clock tree the estimate was 194.5 ps of setup slack.
-Hold repair then took 19,720 ends to the 60 ps margin (the worst was -33.3 ps)
-with 27,271 buffers. Global routing stopped at once, because 17,776 macro pins
-had no access point. The macros had been put on the 270 nm row grid, which is
-off the 48 nm grid of the M4 tracks that the pins lie on. ``syn/pnr/macros.tcl``
-now puts them on the 2.16 um grid common to both, which a floorplan run
-confirmed, but spm has not been laid out again since.
+The first run of ``make pnr-spm`` used the 45% core utilization of every other
+unit. Its core was 493 um wide, with 7 macro columns and channels of 49.7 um,
+and it stopped in global routing. The first routes overflowed by 2,294,237
+tracks, and after 8 of the 30 extra iterations 874,005 were still over. The
+last five iterations took off 0.6 to 2.4% each, so we stopped the run there.
+The cause is the crossbar. Every element bank takes data from all five write
+ports (2,816 data and mask bits in all) and returns data to all five read ports
+(3,840 bits), so these buses run along every channel and across every column,
+and over a macro only M5 to M7 are free, with M6 the only horizontal layer. A
+separate global route of the same placement without the clock tree put 36% of
+the die over capacity, with 263,565 tracks over 115% and 77,163 gcell edges
+short of tracks, up to 273% next to the pin edge of the fourth column.
+
+The config therefore gives spm a core utilization of 30% (an spm block in
+``syn/pnr/config.mk``). The core is then 604 um wide (364,673 um2), the macros
+stand in 6 columns and the channels are 98.1 um wide. A global route of the
+placement alone left 52,964 tracks over 115% on 285 short gcell edges, but the
+second run of ``make pnr-spm``, with the clock tree and 25,751 hold buffers,
+still failed global routing. After all 30 extra iterations 179,414 tracks were
+over, and M6 held 132,561 of the 186,694 tracks of congestion in the final
+report. The tightest areas lie over the macro columns, where M6 is the only
+horizontal layer, so wider channels alone will not route spm. The next step
+would be more room over the macros (a taller core with fewer columns to cross,
+or M8 and M9 with their wire RC in the layout), or a bank order that keeps each
+port's words within fewer columns.
+
+In the first run the worst setup path after the clock tree ran from a port
+through the bank arbiter to ``spm_opf_b_req_ready``, at -130.7 ps at WC, and
+repair took it to +226.1 ps on the placement estimate. Each ready output is a
+grant that the arbiter works out in the same cycle from the requests of all ten
+ports, so this path carries both port budgets (1,000 ps of the 2,500 ps
+period). It did not keep spm from meeting setup before routing, but it has not
+been timed on routed wires. At 30% the same kind of path, to
+``spm_acc_wr_req_ready``, stood at -90.4 ps after the clock tree, and repair
+took it to +225.5 ps.
+
+Hold repair after the clock tree took 19,791 ends to the 60 ps margin with
+23,740 buffers, but only 151 of those ends failed hold before repair. The tree
+reaches the registers in 540 to 555 ps at WC (skew 15 ps) and in about 340 ps
+at BC, against the fixed 400 ps of ``clk_io``. At WC the inputs therefore reach
+the capture registers (``wdata_s1``, ``scale_wdata_s1``, ``wmask_s1``) up to
+45.7 ps too early. At BC no end failed, but 19,013 lay inside the margin: the
+bank's data and mask registers (``wdata_s2`` to ``wdata_s3`` have no logic
+between them), the macro data pins and the 2,132 read data outputs. Most hold
+buffers therefore pad register-to-register paths that met, which is the price
+of the 60 ps margin rather than of the port budgets. At 30% the tree reaches
+the registers in 580 to 603 ps at WC (skew 22.7 ps), the inputs failed by up to
+75.8 ps before repair, and 17,663 ends took 25,751 hold buffers.
 
 Earlier spm and qnt runs against the synthesis constraints failed hold after
 the clock tree at thousands of endpoints, mostly inputs (spm -394 ps over
 3,399 endpoints). There the inputs are timed from the ideal clock edge with a
 50 ps minimum delay, while the registers that take them are some 400 ps down
-the unit's own tree. The layout SDC counts the ports from that tree instead.
-With the earlier ``clk_io`` model, the worst spm hold end after the clock tree
-was at -33.3 ps before repair, against -394 ps with the synthesis constraints.
+the unit's own tree. The layout SDC now counts the ports from that tree. Both
+spm runs used the earlier model, a virtual clock ``clk_io`` with a fixed
+400 ps, and with it the worst spm hold end before repair was the -45.7 ps above.
+
+================================  ========================  ========================
+spm stage                         45%, ``make pnr-spm``     30%, ``make pnr-spm``
+================================  ========================  ========================
+Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist
+Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB
+Global placement                  9:17, 1.66 GB             4:46, 1.75 GB
+Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB
+Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB
+Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB
+================================  ========================  ========================
+
+Times are minutes and seconds of wall clock on three threads, and memory is
+the peak of each stage. Synthesis gives 94,692 cells, 19,258 registers and
++82.4 ps of setup slack at the slow corner.
 
 Timing cases
 ------------
@@ -540,16 +596,12 @@ Not run
 
 These steps of the release check were not run, or did not finish:
 
-* Routing of spm, which stopped on macro pin access as described above. The
-  fix of the macro grid was checked only in a floorplan.
-<<<<<<< HEAD
-* Layout of cmd on its current RTL and with the new layout SDC.
+* Routing of spm, whose global routing overflowed at 45% and at 30% core
+  utilization, as described above.
+* Layout of cmd and dpe with the new layout SDC. Both passed with the earlier one.
 * Layout of opf, acc and vpu, for lack of time.
-=======
-* Layout of qnt and pwr with the raised hold margin.
-* Layout of opf, dpe, acc and vpu, for lack of time.
->>>>>>> h-lay4
-* Synthesis of the large build (``make synth-czn_npu_large``), which ran out
-  of memory as described above. No layout of a whole build was tried, since
+* Synthesis of the large build. The flat run (``make synth-czn_npu_large``) ran
+  out of memory earlier, and the linked build (``make synth-czn_npu_large_linked``)
+  was tried on a small case only. No layout of a whole build was tried, since
   both are far past 40,000 cells.
 * Netlist runs and energy of the large build, and of any routed netlist.
