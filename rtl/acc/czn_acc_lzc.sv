@@ -1,4 +1,4 @@
-// Leading-zero count over eight-bit groups
+// Leading-zero count in two levels of eight-bit groups
 module czn_acc_lzc #(
     parameter  int unsigned WIDTH   = 74,
     localparam int unsigned COUNT_W = $clog2(WIDTH + 1)
@@ -9,7 +9,6 @@ module czn_acc_lzc #(
 
   localparam int unsigned GROUPS = (WIDTH + 7) / 8;
   localparam int unsigned PADDED_W = GROUPS * 8;
-  localparam int unsigned LEVELS = $clog2(GROUPS);
 
   logic [PADDED_W-1:0] padded;
   logic [GROUPS-1:0] group_zero;
@@ -38,32 +37,17 @@ module czn_acc_lzc #(
     end
   end
 
-  // First nonzero group, by a tree of pairs
-  // A left node always covers a whole power of two of groups, so its width is a single bit
-  // set on the right node's count.
+  // First nonzero group
   always_comb begin
-    logic [GROUPS-1:0] zero;
-    logic [GROUPS-1:0][COUNT_W-1:0] partial;
-    int unsigned nodes;
-    zero  = group_zero;
-    nodes = GROUPS;
+    logic found;
+    found = 1'b0;
+    count = COUNT_W'(WIDTH);
     for (int group = 0; group < GROUPS; group++) begin
-      partial[group] = COUNT_W'(group_count[group]);
-    end
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int node = 0; node < GROUPS; node++) begin
-        if (2 * node + 1 < nodes) begin
-          partial[node] = zero[2*node] ? (partial[2*node+1] | COUNT_W'(8 << level)) :
-              partial[2*node];
-          zero[node] = zero[2*node] && zero[2*node+1];
-        end else if (2 * node < nodes) begin
-          partial[node] = partial[2*node];
-          zero[node] = zero[2*node];
-        end
+      if (!found && !group_zero[group]) begin
+        found = 1'b1;
+        count = COUNT_W'(8 * group) + COUNT_W'(group_count[group]);
       end
-      nodes = (nodes + 1) >> 1;
     end
-    count = zero[0] ? COUNT_W'(WIDTH) : partial[0];
   end
 
 endmodule
