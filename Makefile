@@ -239,7 +239,7 @@ synth-%: FORCE
 # Each unit is placed and routed on its own from its synthesized netlist, with
 # one layout config and one layout SDC for all of them. The flow's own
 # synthesis is skipped by marking its netlist and SDC as up to date.
-PNR_UNITS ?= pwr spm cmd qnt dma
+PNR_UNITS ?= pwr spm cmd qnt dma opf acc
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC ?= syn/pnr/layout.sdc
 PNR_CHECKS := syn/pnr/signoff.tcl
