@@ -148,6 +148,7 @@ qnt   ``make pnr-qnt``                          250,148  73,836.1    0          
 pwr   ``make pnr-pwr``                          281      33.1        0          0    1,051.6   67.9     1,291.8   **-67.7**  proved
 cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
+opf   ``make pnr-opf``                          230,892  48,220.2    0          0    528.6     111.0    1,229.8   1.0        **no answer**
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
 The cmd rows were measured before the latest change to its RTL (the ring tail
@@ -180,6 +181,34 @@ earlier qnt run was at -316 ps of hold over 5,552 endpoints (mostly inputs)
 after the clock tree when it was stopped. The inputs were timed against an
 ideal clock edge while the registers behind them sat about 400 ps down the
 tree, which is why the layout SDC adds the source latency on ``clk_io``.
+
+opf routes clean and meets setup and hold at both corners, but the
+equivalence check gave no answer within its budget of 1,800 s, so the unit does
+not pass. The checker reported that it had found no relation between the
+registers of the RTL (40,647 bits) and those of the routed netlist (39,015), and
+it suggested naming the reset. Synthesis had turned 1,068 register bits into
+constants (``u_fetch_a.meta_q[17]``, for example) and merged others. Whether the
+routed netlist or already the synthesized one defeats the check has not been
+found out.
+
+Most of the opf cells were added for hold. After the clock tree 40,451 ends
+were under the 60 ps margin, more than the unit has registers, and hold repair
+inserted 32,748 buffers before it stopped at the flow's buffer limit, with every
+end at least 38.8 ps clear. After global routing the worst end was 31.9 ps
+clear, and repair inserted 39,281 more buffers to reach the margin, so the
+routed netlist has 230,892 cells against 142,316 from synthesis. The tightest
+hold end after detailed routing is the output ``opf_dpe_b_bus[841]`` at 1.0 ps
+at BC, behind four hold buffers. The tree reaches its register in 194 ps at BC,
+and ``clk_io`` captures at 350 ps (400 ps less the 50 ps minimum output delay).
+That end had been repaired to 60 ps on the global route estimate, and the
+detailed routes took some 59 ps of it off again, as they did on the qnt
+outputs. The worst setup end is the output ``opf_b_spm_req_word_en[2]`` with
+528.6 ps at WC.
+
+The opf flow took 620 s from floorplan to the final report, with a peak of
+2.8 GB in detailed routing. Synthesis took about 1.5 minutes and the
+equivalence check 31 minutes at about 4.5 GB, so ``make pnr-opf`` took 43
+minutes in all.
 
 The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
 automatic macro placer, which had taken 19 minutes on the 36 macros. The script
