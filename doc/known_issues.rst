@@ -96,8 +96,10 @@ Failing tests and missed targets
        67.7 ps on its clock enable outputs, which got no hold buffer (cause not found). spm
        stopped at global routing because its macros were off the M4 track grid and 17,776
        macro pins had no access point. The macro script was fixed, but spm was not run again.
-       cmd passed before its latest RTL change and was not laid out again. opf, dpe, acc and
-       vpu were not run.
+       cmd passed before its latest RTL change and was not laid out again. dpe and vpu were
+       not run. opf routes clean and meets setup and hold at both corners (1.0 ps of hold at
+       BC), but its equivalence check gave no answer within 1,800 s, having found no relation
+       between the registers of the RTL and of the routed netlist. acc was not run.
 
 Features and checks not yet done
 --------------------------------
