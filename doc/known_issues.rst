@@ -99,7 +99,8 @@ Failing tests and missed targets
        cmd passed before its latest RTL change and was not laid out again. dpe and vpu were
        not run. opf routes clean and meets setup and hold at both corners (1.0 ps of hold at
        BC), but its equivalence check gave no answer within 1,800 s, having found no relation
-       between the registers of the RTL and of the routed netlist. acc was not run.
+       between the registers of the RTL and of the routed netlist. acc passes
+       (``make pnr-acc``).
 
 Features and checks not yet done
 --------------------------------

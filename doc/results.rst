@@ -149,6 +149,7 @@ pwr   ``make pnr-pwr``                          281      33.1        0          
 cmd   ``make pnr-cmd``                          89,496   21,462.8    0          0    671.4     72.7     1,167.5   1.6        proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  76,095   21,462.8    0          0    687.2     73.1     1,179.0   33.1       proved
 opf   ``make pnr-opf``                          230,892  48,220.2    0          0    528.6     111.0    1,229.8   1.0        **no answer**
+acc   ``make pnr-acc``                          245,532  58,055.9    0          0    849.5     107.9    1,272.9   18.2       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
 The cmd rows were measured before the latest change to its RTL (the ring tail
@@ -187,9 +188,11 @@ equivalence check gave no answer within its budget of 1,800 s, so the unit does
 not pass. The checker reported that it had found no relation between the
 registers of the RTL (40,647 bits) and those of the routed netlist (39,015), and
 it suggested naming the reset. Synthesis had turned 1,068 register bits into
-constants (``u_fetch_a.meta_q[17]``, for example) and merged others. Whether the
-routed netlist or already the synthesized one defeats the check has not been
-found out.
+constants (``u_fetch_a.meta_q[17]``, for example) and merged others. The same
+check proved acc in 3 minutes, where synthesis had made only 13 register bits
+constant. Whether the routed netlist or already the synthesized one defeats the
+check has not been found out, and a check that names the reset (``rst_n``
+low) was prepared but not run.
 
 Most of the opf cells were added for hold. After the clock tree 40,451 ends
 were under the 60 ps margin, more than the unit has registers, and hold repair
@@ -206,9 +209,22 @@ outputs. The worst setup end is the output ``opf_b_spm_req_word_en[2]`` with
 528.6 ps at WC.
 
 The opf flow took 620 s from floorplan to the final report, with a peak of
-2.8 GB in detailed routing. Synthesis took about 1.5 minutes and the
+2.8 GB in detailed routing. Synthesis took about a minute and the
 equivalence check 31 minutes at about 4.5 GB, so ``make pnr-opf`` took 43
 minutes in all.
+
+acc routes clean, meets setup and hold at both corners, and its routed netlist
+is proved equal to the RTL, so the unit passes. After the clock tree 25,226 ends
+were under the 60 ps hold margin, the worst at -63.6 ps on the output
+``acc_wr_spm_req_wmask[27]``, and hold repair inserted 33,756 buffers. It inserted only 274 more after global routing, so the routed
+netlist has 245,532 cells against 200,116 from synthesis. The tightest hold end
+after detailed routing is the output ``acc_opf_credit`` at 18.2 ps at BC,
+behind seven hold buffers, and the tree reaches its register in 199 ps at BC.
+The worst setup end is the normalizer register ``u_norm.magnitude_n1[83]`` of
+one engine pipe, with 849.5 ps at WC from the input ``dpe_acc_result[2147]``.
+The acc flow took 589 s from floorplan to the final report, with a peak of
+3.1 GB in detailed routing. Synthesis took about a minute and the equivalence
+check 3 minutes at 4.6 GB, so ``make pnr-acc`` took about 16 minutes in all.
 
 The spm macros are placed by ``syn/pnr/macros.tcl`` rather than by the
 automatic macro placer, which had taken 19 minutes on the 36 macros. The script
