@@ -191,8 +191,9 @@ it suggested naming the reset. Synthesis had turned 1,068 register bits into
 constants (``u_fetch_a.meta_q[17]``, for example) and merged others. The same
 check proved acc in 3 minutes, where synthesis had made only 13 register bits
 constant. Whether the routed netlist or already the synthesized one defeats the
-check has not been found out, and a check that names the reset (``rst_n``
-low) was prepared but not run.
+check has not been found out. A second check, run by hand outside make with
+the reset named (``rst_n`` low for two cycles), gave no answer within 900 s
+either.
 
 Most of the opf cells were added for hold. After the clock tree 40,451 ends
 were under the 60 ps margin, more than the unit has registers, and hold repair
