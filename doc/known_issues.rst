@@ -97,8 +97,11 @@ Failing tests and missed targets
        between the macro columns. At 30% (98 um channels) global routing still failed, with
        179,414 tracks over after 30 iterations, most of them on M6 over the macro columns,
        the only horizontal layer there. A taller core with fewer columns to cross, or
-       routing on M8 and M9, was not tried. opf, acc and
-       vpu were not run.
+       routing on M8 and M9, was not tried. acc passes (``make pnr-acc``). opf routes clean
+       and meets setup and hold at both corners (1.0 ps of hold at BC), but its equivalence
+       check gave no answer within 1,800 s, having found no relation between the registers of
+       the RTL and of the routed netlist, and a second check with the reset named gave none in
+       900 s. opf and acc were laid out with the earlier SDC. vpu was not run.
 
 Features and checks not yet done
 --------------------------------

@@ -221,6 +221,8 @@ pwr   ``make pnr-pwr HOLD_SLACK_MARGIN=20``     143      33.1        0          
 cmd   ``make pnr-cmd``                          100,637  21,589.6    0          0    554.9     81.2     1,108.6   24.7       proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  100,679  21,589.6    0          0    513.1     104.0    1,095.5   48.4       proved
 dpe   ``make pnr-dpe``                          350,864  81,339.6    0          0    629.2     102.5    1,167.3   5.3        proved
+opf   ``make pnr-opf``                          230,892  48,220.2    0          0    528.6     111.0    1,229.8   1.0        **no answer**
+acc   ``make pnr-acc``                          245,532  58,055.9    0          0    849.5     107.9    1,272.9   18.2       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
@@ -269,6 +271,52 @@ well, with almost the same cell count. There the worst hold end after the
 clock tree was a register input at -239.5 ps (``u_perf.macs_q[14]``), and hold
 repair again stopped at its buffer limit in both passes.
 
+opf and acc were laid out with the earlier layout SDC (``clk_io`` fixed at
+400 ps), like cmd and dpe.
+
+opf routes clean and meets setup and hold at both corners, but the
+equivalence check gave no answer within its budget of 1,800 s, so the unit does
+not pass. The checker reported that it had found no relation between the
+registers of the RTL (40,647 bits) and those of the routed netlist (39,015), and
+it suggested naming the reset. Synthesis had turned 1,068 register bits into
+constants (``u_fetch_a.meta_q[17]``, for example) and merged others. The same
+check proved acc in 3 minutes, where synthesis had made only 13 register bits
+constant. Whether the routed netlist or already the synthesized one defeats the
+check has not been found out. A second check, run by hand outside make with
+the reset named (``rst_n`` low for two cycles), gave no answer within 900 s
+either.
+
+Most of the opf cells were added for hold. After the clock tree 40,451 ends
+were under the 60 ps margin, more than the unit has registers, and hold repair
+inserted 32,748 buffers before it stopped at the flow's buffer limit, with every
+end at least 38.8 ps clear. After global routing the worst end was 31.9 ps
+clear, and repair inserted 39,281 more buffers to reach the margin, so the
+routed netlist has 230,892 cells against 142,316 from synthesis. The tightest
+hold end after detailed routing is the output ``opf_dpe_b_bus[841]`` at 1.0 ps
+at BC, behind four hold buffers. The tree reaches its register in 194 ps at BC,
+and ``clk_io`` captures at 350 ps (400 ps less the 50 ps minimum output delay).
+That end had been repaired to 60 ps on the global route estimate, and the
+detailed routes took some 59 ps of it off again, as they did on the qnt
+outputs. The worst setup end is the output ``opf_b_spm_req_word_en[2]`` with
+528.6 ps at WC.
+
+The opf flow took 620 s from floorplan to the final report, with a peak of
+2.8 GB in detailed routing. Synthesis took about a minute and the
+equivalence check 31 minutes at about 4.5 GB, so ``make pnr-opf`` took 43
+minutes in all.
+
+acc routes clean, meets setup and hold at both corners, and its routed netlist
+is proved equal to the RTL, so the unit passes. After the clock tree 25,226 ends
+were under the 60 ps hold margin, the worst at -63.6 ps on the output
+``acc_wr_spm_req_wmask[27]``, and hold repair inserted 33,756 buffers. It inserted only 274 more after global
+routing, so the routed netlist has 245,532 cells against 200,116 from synthesis. The tightest hold end
+after detailed routing is the output ``acc_opf_credit`` at 18.2 ps at BC,
+behind seven hold buffers, and the tree reaches its register in 199 ps at BC.
+The worst setup end is the normalizer register ``u_norm.magnitude_n1[83]`` of
+one engine pipe, with 849.5 ps at WC from the input ``dpe_acc_result[2147]``.
+The acc flow took 589 s from floorplan to the final report, with a peak of
+3.1 GB in detailed routing. Synthesis took about a minute and the equivalence
+check 3 minutes at 4.6 GB, so ``make pnr-acc`` took about 16 minutes in all.
 
 dma passes with the new SDC and the 60 ps margin. ``make pnr-dma`` took 6
 minutes for the layout and 1 for the equivalence check on three cores, at a
@@ -598,8 +646,10 @@ These steps of the release check were not run, or did not finish:
 
 * Routing of spm, whose global routing overflowed at 45% and at 30% core
   utilization, as described above.
-* Layout of cmd and dpe with the new layout SDC. Both passed with the earlier one.
-* Layout of opf, acc and vpu, for lack of time.
+* Layout of cmd, dpe, opf and acc with the new layout SDC. They were laid out with
+  the earlier one.
+* An equivalence proof of the routed opf, whose check gave no answer.
+* Layout of vpu, for lack of time.
 * Synthesis of the large build. The flat run (``make synth-czn_npu_large``) ran
   out of memory earlier, and the linked build (``make synth-czn_npu_large_linked``)
   was tried on a small case only. No layout of a whole build was tried, since
