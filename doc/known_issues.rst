@@ -49,9 +49,12 @@ Failing tests and missed targets
        (-80.2 ps). The fix lies in opf and the scratchpad clients, whose files were not part of
        this work. Inside units, the cmd semaphore update from the write address misses by
        237.1 ps (one attempt made the unit run miss and was taken back), vpu by 182.7 ps on
-       the path listed above, and acc by 123.3 ps. The acc path and a cmd fetch path
-       (-166.2 ps) were changed after the run and have not been synthesized whole again. Synthesis's own layout estimate met the clock by 13 ps
-       in this run, so it did not speed up the paths that the timer reports failing.
+       the path listed above, and acc by 123.3 ps (one attempt, a tree of pairs for the
+       leading-zero count, made the unit run miss by 120.2 ps and was taken back). A cmd fetch
+       path (-166.2 ps) was changed after the run and has not been synthesized whole again.
+       Synthesis's own layout estimate met the clock by 13 ps in this run, so it did not speed
+       up the paths that the timer reports failing. Only one or no attempt was made on each
+       open path, so this is not yet a listed miss.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine
        ran out of memory. The linked build was written for it and tried on a small case only.

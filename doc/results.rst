@@ -19,14 +19,14 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        26.9        61,068     16,287     9,732.1
+cmd    ``czn_cmd``       ``make synth-cmd``                        28.4        60,941     16,291     9,728.0
 dma    ``czn_dma``       ``make synth-dma``                        221.2       99,280     22,681     14,258.8
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        257.5       142,316    39,015     21,735.6
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc``                        178.9       200,116    32,299     26,163.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        38.2        225,289    60,204     33,277.2
+qnt    ``czn_qnt``       ``make synth-qnt``                        9.9         224,476    60,204     33,225.5
 vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -37,6 +37,9 @@ listed under timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
+The cmd and qnt rows come from the RTL of this landing, with the command
+unit's clock gates and the quantizer's row maximum as a tree of pairs. The
+other rows were measured earlier on RTL that has not changed since.
 
 Whole builds
 ~~~~~~~~~~~~
@@ -492,7 +495,7 @@ Unit  Make target                   Start point                                 
 qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      open after one attempt
-acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      changed, not yet synthesized
+acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      open after one attempt      
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      open, in opf and the clients
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
 vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
@@ -520,16 +523,14 @@ with 69,059 cells against 60,880, because every count then drove sixteen times
 the adders and synthesis built them as ripple chains. It was taken back, and the
 path stays open. The cmd bench and the cmd proofs pass on the tail change.
 
-The accumulator's leading-zero count picked the first nonzero byte of the
+The accumulator's leading-zero count picks the first nonzero byte of the
 74-bit sum through a chain of ten priority steps before the normalizing shift.
-``czn_acc_lzc`` now finds it with a tree of pairs, and a comparison against an
-independent count on every single-bit value and 200,000 random ones agreed. The
-unit bench and two GEMM cases pass. Neither the tail change nor this one has
-been through a whole-build run yet, so their effect on these paths is
-not known. All 36 top-level cases (``make test-top``), lint and the
-elaboration check passed with these changes and the semaphore attempt in place.
-Four of the cases, the cmd and acc benches and two cmd proofs had passed before
-the attempt, on the RTL as it is now.
+One attempt found it with a tree of pairs instead, and a comparison against an
+independent count on every single-bit value and 200,000 random ones agreed.
+Synthesized alone (``make synth-acc``), that unit then missed the clock by
+120.2 ps, against +178.9 ps with the chain, so it was taken back and the path
+stays open. The tail change has not been through a whole-build run yet, so its
+effect on the fetch path is not known.
 
 The paths that start at the operand fetch's chunk FIFO run through opf's
 request logic, the scratchpad arbiter and the client's logic behind its ready

@@ -54,7 +54,7 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs every proof but the DMA burst check (`make formal-ci`) and all mutants (`make mutants`), and ends with these three, whose test summary is its last line. `make test-<bench>` runs one bench. Other targets run outside CI: `make formal`, `make coverage`, `make perf`, `make synth-<unit>`, `make synth` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
+CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs every proof (`make formal`), all mutants (`make mutants`) and line and branch coverage (`make coverage`), and ends with these three, whose test summary is its last line. `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
 
 - `make pnr`, the layout of each unit with its checks and equivalence proof
 - `make synth-czn_npu_small`, synthesis of the whole small build at 400 MHz, with its path report
@@ -72,17 +72,18 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
-| Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal-ci` |
-| Proof of DMA burst balance on jobs with bursts, bounded at 25 steps (reads) and 28 (writes) | not decided: the read task passed steps 0 to 21 and was stopped ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
+| Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
+| DMA outstanding limit (16 bursts each way) and R and B balance | proved, unbounded | `make formal-dma_ports` |
+| DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load and store with bursts in step 24; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived on reasoning, not proved | `make mutants` |
-| Line and branch coverage of the RTL (target 90% each) and the test plan's cover points | not completed: the acc, cmd, dma, fifo, pwr and ram benches give 99.8% of lines and 99.9% of branches of the modules they reach; the others were not measured ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
+| Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.9% of branches; every cover point reached but the full 19-cycle scratchpad wait behind read-modify-writes (R4), and four runs that fail only in Verilator ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (-47.5 ps on one endpoint); the large build's grid meets by 272.4 ps ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner, before the last cmd and acc changes | -358.2 ps worst slack, missed, mostly on paths from opf through the scratchpad arbiter into its clients ([doc/results.rst](doc/results.rst)); 1,662,052 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner, before the command unit's ring tail change | -358.2 ps worst slack, missed, mostly on paths from opf through the scratchpad arbiter into its clients ([doc/results.rst](doc/results.rst)); 1,662,052 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build, linked from its units | not run ([doc/known_issues.rst](doc/known_issues.rst)) | `make synth-czn_npu_large_linked` |
-| Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
+| Synthesized small-build netlist, RTL before the last quantizer, accumulator and ring tail timing changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.25% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.79% | `make power` |
-| Layout of dma at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | 116,366 cells, worst hold 0.8 ps at BC | `make pnr-dma` |
+| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | dma, qnt and pwr pass with the layout SDC of this landing; cmd, dpe and acc pass with the earlier one; opf routes and meets timing, but its equivalence check gave no answer; spm fails global routing after two attempts; vpu not run ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
