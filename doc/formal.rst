@@ -262,6 +262,12 @@ inputs, so its results hold for any prefetch and register behaviour. ``cmd_fetch
 together. The engine job queues (``czn_fifo``) are covered only through their pointer lemmas
 and the ``formal_jobs_stable`` property, not as a queue that keeps its tags in order.
 
+The command unit's clock gates are not in these proofs. The solver does not take a clock made
+by logic, so the cmd proofs and the completion response proof of mutant row 8 read
+``formal/cmd/czn_clock_gate_pass.sv``, which passes the clock through. That is exact for the
+values the flops take, because every gated flop keeps its own write enable, and the proofs do
+show that every push and pop of a gated queue sees its gate open (``formal_queues_clocked``).
+
 The DMA is proved in two parts. ``dma_ports`` proves the port properties that the muxes alone
 decide (the outstanding limit of 16 bursts in each direction, R and B balance, W after AW, the
 idle and outstanding flags) without a bound and for any behaviour of the engines and the

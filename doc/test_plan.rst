@@ -100,7 +100,8 @@ Cover points
 Each point must be seen at least once in ``make test``. The table names the run that reaches
 it. ``make coverage`` measures the points through bench-side monitors
 (``dv/coverage/czn_cover_points.sv``, mapped in ``dv/coverage/cover_points``) together with line
-and branch coverage. Its first full run has not completed (see the known-issues list).
+and branch coverage. Every point is reached there but R4, which the known-issues list gives
+with its reason.
 
 .. list-table::
    :header-rows: 1
