@@ -71,7 +71,11 @@ Failing tests and missed targets
        Verilator, and seed 2 of the acc bench fails at time 0 because Verilator also starts
        the testbench from random values. All pass in ``make test``. In the ``graph_random_1`` and
        ``mlp_step`` runs the FIFO and skid errors come in the cycle the reset asserts, from
-       properties that began before it. The cause of the others was not found. On 2 cores
+       properties that began before it. The cause of the others was not found. The simulator
+       starts the top-level design from unknown values and Verilator from random ones, so a
+       control flop that lacks a reset and matters after a reset in mid-traffic would show
+       in Verilator only. Until their cause is found these runs count as possible design
+       faults, not as tool differences. On 2 cores
        the whole target is estimated at 35 minutes. They are
        listed in ``dv/coverage/known_failures`` and the miss in ``dv/coverage/known_misses``.
        With loops kept as loops (the coverage builds' option) the large grid of the dpe bench
