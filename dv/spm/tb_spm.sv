@@ -8,6 +8,7 @@ module tb_spm;
   localparam logic [2:0] PHASE_RANDOM = 3'd2;
   localparam logic [2:0] PHASE_HOT = 3'd3;
   localparam logic [2:0] PHASE_MERGE = 3'd4;
+  localparam logic [2:0] PHASE_WORST = 3'd5;
   localparam int unsigned WINDOWS = 12;
   localparam int unsigned WINDOW_CYCLES = 1500;
   localparam int unsigned MERGE_CYCLES = 3000;
@@ -21,6 +22,8 @@ module tb_spm;
   int unsigned cycle;
   logic small_fill_done;
   logic large_fill_done;
+  logic small_worst_done;
+  logic large_worst_done;
   int unsigned small_checks;
   int unsigned large_checks;
   int unsigned small_errors;
@@ -45,6 +48,7 @@ module tb_spm;
       .release_next(release_next),
       .phase       (phase),
       .fill_done   (small_fill_done),
+      .worst_done  (small_worst_done),
       .checks      (small_checks),
       .errors      (small_errors)
   );
@@ -57,6 +61,7 @@ module tb_spm;
       .release_next(release_next),
       .phase       (phase),
       .fill_done   (large_fill_done),
+      .worst_done  (large_worst_done),
       .checks      (large_checks),
       .errors      (large_errors)
   );
@@ -125,6 +130,11 @@ module tb_spm;
     // Periodic partial writes on one bank pair against a top port
     phase = PHASE_MERGE;
     repeat (MERGE_CYCLES) @(posedge clk);
+    settle();
+
+    // Full wait behind read-modify-writes, built from the arbitration rules
+    phase = PHASE_WORST;
+    wait (small_worst_done && large_worst_done);
     settle();
 
     u_small.report();

@@ -7,6 +7,7 @@ module tb_spm_build #(
     input  logic              release_next,
     input  logic        [2:0] phase,
     output logic              fill_done,
+    output logic              worst_done,
     output int unsigned       checks,
     output int unsigned       errors
 );
@@ -19,6 +20,7 @@ module tb_spm_build #(
   localparam logic [2:0] PHASE_RANDOM = 3'd2;
   localparam logic [2:0] PHASE_HOT = 3'd3;
   localparam logic [2:0] PHASE_MERGE = 3'd4;
+  localparam logic [2:0] PHASE_WORST = 3'd5;
 
   // Geometry and port shapes
   localparam bit LARGE = (BUILD == CZN_BUILD_LARGE);
@@ -53,6 +55,17 @@ module tb_spm_build #(
   localparam int unsigned MERGE_ROW_WR = 6;
   localparam int unsigned MERGE_COL_WR = 7;
   localparam int unsigned MERGE_BANK = 2;
+
+  // Worst-case wait of the vector read port behind read-modify-writes
+  localparam int unsigned WORST_PORT = 8;
+  localparam int unsigned WORST_SYNC_WRITER = 7;
+  localparam int unsigned WORST_SYNC_BANK = 4;
+  localparam int unsigned WORST_ROUNDS = 4;
+  localparam int unsigned WORST_LAST = 20;
+  localparam int unsigned WORST_SYNC_LIMIT = 200;
+  localparam logic [1:0] WORST_SYNC = 2'd0;
+  localparam logic [1:0] WORST_RUN = 2'd1;
+  localparam logic [1:0] WORST_DONE = 2'd2;
 
   typedef struct {
     int unsigned due;
@@ -107,6 +120,14 @@ module tb_spm_build #(
   int unsigned scale_percent;
   int unsigned hot_rows;
   int unsigned scale_side_writes;
+  logic [1:0] worst_state;
+  int worst_at;
+  int unsigned worst_round;
+  int unsigned worst_row;
+  int unsigned worst_sync_cycles;
+  int unsigned worst_full_waits;
+  int unsigned worst_wait;
+  logic [PORTS-1:0] worst_expected[WORST_LAST+1];
 
   // Device under test
   czn_spm #(
@@ -244,6 +265,89 @@ module tb_spm_build #(
     return 16'h8000 | 16'(alias_bits + draw(port, words));
   endfunction
 
+
+  // Worst case of the wait bound
+  // The vector read port asks for banks 0 to 3 just as the pointer leaves it. Each of the nine
+  // other ports then asks for one of those banks in the cycle it becomes the top port and finds
+  // a bank held by a read-modify-write granted the cycle before, so it keeps the pointer two
+  // cycles. The held bank comes from the previous top port when that one writes, otherwise from
+  // a one-cycle partial write of a quantizer port on a bank that the next port does not yet
+  // request. The last write is the column writer's own, as top port, on a bank the vector read
+  // port is waiting for, which holds it a 19th cycle.
+  function automatic void worst_plan(input int unsigned port, input logic [1:0] state, input int at,
+                                     output bit issue, output int unsigned offset,
+                                     output bit partial);
+    issue   = 1'b0;
+    offset  = 0;
+    partial = 1'b0;
+    if (state == WORST_SYNC || (state == WORST_RUN && at < 0)) begin
+      issue  = (port == WORST_SYNC_WRITER || port == WORST_PORT);
+      offset = WORST_SYNC_BANK;
+      return;
+    end
+    if (state != WORST_RUN) return;
+    partial = IS_WRITE[port];
+    case (at)
+      0: begin
+        issue  = (port == 6);
+        offset = 0;
+      end
+      1: begin
+        issue  = (port == 9 || port == WORST_PORT);
+        offset = 0;
+      end
+      3: begin
+        issue  = (port == 0);
+        offset = 0;
+      end
+      5: begin
+        issue  = (port == 1);
+        offset = 0;
+      end
+      6: begin
+        issue  = (port == 6);
+        offset = 2;
+      end
+      7: begin
+        issue  = (port == 2);
+        offset = 0;
+      end
+      8: begin
+        issue  = (port == 7);
+        offset = OPF;
+      end
+      9: begin
+        issue  = (port == 3 || port == 6);
+        offset = (port == 3) ? OPF : 0;
+      end
+      10: begin
+        issue  = (port == 7);
+        offset = 1;
+      end
+      11: begin
+        issue  = (port == 4);
+        offset = (WIDE == 1) ? 1 : 0;
+      end
+      13: begin
+        issue  = (port == 5);
+        offset = 0;
+      end
+      14: begin
+        issue  = (port == 7);
+        offset = 2;
+      end
+      15: begin
+        issue  = (port == 6);
+        offset = 2;
+      end
+      17: begin
+        issue  = (port == 7);
+        offset = 2;
+      end
+      default: issue = 1'b0;
+    endcase
+  endfunction
+
   // Drivers
   for (genvar p = 0; p < PORTS; p++) begin : g_driver
     always @(posedge clk) begin
@@ -325,6 +429,17 @@ module tb_spm_build #(
             end
           end
 
+          PHASE_WORST: begin
+            int unsigned offset;
+            bit partial;
+            worst_plan(p, worst_state, worst_at + 1, issue, offset, partial);
+            addr = 16'(worst_row * BANKS + offset);
+            en   = '1;
+            for (int i = 0; i < MAX_WORDS; i++) begin
+              mask[i] = partial ? ((draw(p, 0) | 32'h1) & 32'h7FFF_FFFF) : '1;
+            end
+          end
+
           default: issue = 1'b0;
         endcase
 
@@ -350,6 +465,90 @@ module tb_spm_build #(
   always @(posedge clk) begin
     merge_cycle <= (phase == PHASE_MERGE) ? merge_cycle + 1 : 0;
   end
+
+  // Worst-case rounds
+  // A grant of the vector read port while the column writer asks for the same bank shows that
+  // the pointer is at the vector read port, so it is there again ten cycles later. Every grant
+  // of the round is then checked against the arbitration rules, cycle by cycle.
+  always @(posedge clk) begin
+    logic [PORTS-1:0] granted;
+    granted = valid & ready;
+    if (phase != PHASE_WORST || !rst_n) begin
+      worst_state <= WORST_SYNC;
+      worst_at <= 0;
+      worst_sync_cycles <= 0;
+    end else begin
+      case (worst_state)
+        WORST_SYNC: begin
+          worst_sync_cycles <= worst_sync_cycles + 1;
+          if (granted[WORST_PORT] && valid[WORST_SYNC_WRITER] && !ready[WORST_SYNC_WRITER] &&
+              (valid & ~(PORTS'(1) << WORST_PORT) & ~(PORTS'(1) << WORST_SYNC_WRITER)) == '0) begin
+            worst_state <= WORST_RUN;
+            worst_at <= -9;
+            worst_wait <= 0;
+          end else if (worst_sync_cycles > WORST_SYNC_LIMIT) begin
+            fail($sformatf(
+                 "worst case round %0d found no pointer position in %0d cycles",
+                 worst_round,
+                 WORST_SYNC_LIMIT
+                 ));
+            worst_state <= WORST_DONE;
+          end
+        end
+
+        WORST_RUN: begin
+          worst_at <= worst_at + 1;
+          if (worst_at < 0) begin
+            if (granted[WORST_PORT]) begin
+              fail($sformatf(
+                   "worst case round %0d: %s granted at step %0d, before its turn",
+                   worst_round,
+                   NAMES[WORST_PORT],
+                   worst_at
+                   ));
+              worst_state <= WORST_DONE;
+            end
+          end else begin
+            checks++;
+            if (worst_at >= 1 && valid[WORST_PORT] && !granted[WORST_PORT]) begin
+              worst_wait <= worst_wait + 1;
+            end
+            if (granted != worst_expected[worst_at]) begin
+              fail($sformatf(
+                   "worst case round %0d step %0d (cycle %0d): granted %b, expected %b (ports 9 to 0)",
+                   worst_round,
+                   worst_at,
+                   cycle,
+                   granted,
+                   worst_expected[worst_at]
+                   ));
+              worst_state <= WORST_DONE;
+            end else if (worst_at == WORST_LAST) begin
+              if (worst_wait != WAIT_BOUND) begin
+                fail($sformatf(
+                     "worst case round %0d: %s waited %0d cycles, expected %0d",
+                     worst_round,
+                     NAMES[WORST_PORT],
+                     worst_wait,
+                     WAIT_BOUND
+                     ));
+              end else begin
+                worst_full_waits <= worst_full_waits + 1;
+              end
+              worst_round <= worst_round + 1;
+              worst_row <= (worst_row + 37) % BANK_WORDS;
+              worst_sync_cycles <= 0;
+              worst_state <= (worst_round + 1 < WORST_ROUNDS) ? WORST_SYNC : WORST_DONE;
+            end
+          end
+        end
+
+        default: worst_state <= WORST_DONE;
+      endcase
+    end
+  end
+
+  assign worst_done = (worst_state == WORST_DONE);
 
   // Fill pointers
   always @(posedge clk) begin
@@ -592,6 +791,24 @@ module tb_spm_build #(
     fill_scale = 0;
     scale_percent = 10;
     hot_rows = 2;
+    worst_round = 0;
+    worst_row = seed % BANK_WORDS;
+    worst_full_waits = 0;
+    for (int n = 0; n <= WORST_LAST; n++) begin
+      worst_expected[n] = '0;
+    end
+    worst_expected[0]  = PORTS'(1) << 6 | PORTS'(1) << WORST_PORT;
+    worst_expected[2]  = PORTS'(1) << 9;
+    worst_expected[4]  = PORTS'(1) << 0;
+    worst_expected[6]  = PORTS'(1) << 1 | PORTS'(1) << 6;
+    worst_expected[8]  = PORTS'(1) << 2 | PORTS'(1) << 7;
+    worst_expected[9]  = PORTS'(1) << 6;
+    worst_expected[10] = PORTS'(1) << 3 | PORTS'(1) << 7;
+    worst_expected[12] = PORTS'(1) << 4;
+    worst_expected[14] = PORTS'(1) << 5 | PORTS'(1) << 7;
+    worst_expected[16] = PORTS'(1) << 6;
+    worst_expected[18] = PORTS'(1) << 7;
+    worst_expected[20] = PORTS'(1) << WORST_PORT;
     for (int p = 0; p <= PORTS; p++) begin
       rng[p] = seed * 32'h9E37_79B9 + (p + 1) * 32'h85EB_CA6B + (LARGE ? 32'h1234_5678 : 0);
       if (rng[p] == 0) rng[p] = 1;
@@ -637,6 +854,13 @@ module tb_spm_build #(
     end
     if (merge_top_grants == 0) begin
       fail("merge test reader was never granted");
+    end
+    $display("tb_spm %s: worst case reached a wait of %0d cycles in %0d of %0d rounds",
+             LARGE ? "large" : "small", WAIT_BOUND, worst_full_waits, WORST_ROUNDS);
+    if (worst_full_waits != WORST_ROUNDS) begin
+      fail($sformatf(
+           "worst case reached the full wait in %0d of %0d rounds", worst_full_waits, WORST_ROUNDS
+           ));
     end
     if (free_order != 0) begin
       $display("tb_spm %s: %0d reads met a write in the same cycle", LARGE ? "large" : "small",
