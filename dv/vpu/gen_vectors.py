@@ -13,6 +13,7 @@ import random
 import struct
 import sys
 
+import ml_dtypes
 import numpy as np
 import softfloatpy as sf
 
@@ -369,6 +370,134 @@ def convert_case(rng):
     case.load_program(program)
     case.run(0, [DATA_A, DATA_B, 0, 0, 0, DATA_OUT])
     return case
+
+
+# ml-dtypes, the independent reference of the BF16 conversions
+
+def _canonical32(bits):
+    return vpu.FP32_QNAN if vpu.is_nan(bits) else bits
+
+
+def ml_from_bf16(half):
+    value = np.array([half], dtype=np.uint16).view(ml_dtypes.bfloat16).astype(np.float32)
+    return _canonical32(int(value.view(np.uint32)[0]))
+
+
+def ml_to_bf16(bits):
+    if vpu.is_nan(bits):
+        return vpu.BF16_QNAN
+    value = np.array([bits], dtype=np.uint32).view(np.float32).astype(ml_dtypes.bfloat16)
+    return int(value.view(np.uint16)[0])
+
+
+BF16_CLASSES = [
+    0x0000, 0x8000,                                          # zeros
+    0x0001, 0x8001, 0x0040, 0x007F, 0x807F,                  # subnormals
+    0x0080, 0x8080, 0x0100, 0x3F80, 0xBF80, 0x3F81, 0x4049,  # normals
+    0x7F7F, 0xFF7F,
+    0x7F80, 0xFF80,                                          # infinities
+    0x7FC0, 0xFFC0, 0x7F81, 0xFF81, 0x7FFF, 0xFFFF,          # NaNs
+]
+
+# FP32 values whose BF16 rounding is a tie, just off a tie, or overflows
+FP32_ROUNDING = [
+    0x3F808000, 0x3F818000, 0xBF818000, 0x3F808001, 0x3F807FFF, 0x00008000, 0x00018000,
+    0x80018000, 0x007FFFFF, 0x00000001, 0x80000001, 0x7F7F8000, 0xFF7F8000, 0x7F7FFFFF,
+    0x7F7F7FFF, 0x7F7F7FFF ^ 0x80000000, 0x00000000, 0x80000000, 0x3F800000, 0x40490FDB,
+    0xC0490FDB, 0x00800000, 0x7F800000, 0xFF800000, 0x7FC00000, 0x7F800001, 0xFF800001,
+    0xFFFFFFFF, 0x33800000, 0x01018000, 0x477FFFFF, 0xC77F8000,
+]
+
+
+def convert_classes_case():
+    """VCVTF over every input class with imm 0 to 3, after VCVTBF rounding in both of its forms,
+    and the illegal form with b set, which faults and leaves its register alone."""
+    case = Case("convert_classes", 60, 60)
+    halves = BF16_CLASSES + BF16_CLASSES[::-1][:8]
+    halves = halves + halves[5:] + halves[:5]
+    case.put_vector(DATA_A, join_bf16_lanes(halves))
+    case.put_vector(DATA_A + 128, FP32_ROUNDING)
+    case.put_vector(DATA_A + 256, FP32_ROUNDING[16:] + FP32_ROUNDING[:16])
+    program = """
+        SLI s6, 64
+        VLD v0, s0, s6, 128
+        VLD v1, s0, s6, 128
+        VLD v2, s0, s6, 128
+        VCVTF v3, v0, 0
+        VCVTF v4, v0, 1
+        VCVTF v5, v0, 2
+        VCVTF v6, v0, 3
+        VCVTBF v7, v1
+        VCVTBF.BF16 v8, v1, v2
+        VCVTF v9, v7, 0
+        VCVTF v10, v7, 1
+        VCVTF v11, v8, 0
+        VCVTF v12, v8, 1
+        VCVTF v13, v0, 1
+        VCVTF v13, v13, 0
+        VST v3, s5, s6, 128
+        VST v4, s5, s6, 128
+        VST v5, s5, s6, 128
+        VST v6, s5, s6, 128
+        VST v7, s5, s6, 128
+        VST v8, s5, s6, 128
+        VST v9, s5, s6, 128
+        VST v10, s5, s6, 128
+        VST v11, s5, s6, 128
+        VST v12, s5, s6, 128
+        VST v13, s5, s6, 128
+        END
+    """
+    case.load_program(program)
+    assert case.run(0, [DATA_A, 0, 0, 0, 0, DATA_OUT]) == vpu.STATUS_OK
+
+    # The model's conversions agree with ml-dtypes
+    out = [case.read_lanes(DATA_OUT + 128 * k) for k in range(11)]
+    for imm, lanes in enumerate(out[:4]):
+        base = 32 * (imm & 1)
+        assert lanes == [ml_from_bf16(halves[base + i]) for i in range(32)], imm
+    narrow = [ml_to_bf16(bits) for bits in FP32_ROUNDING]
+    second = [ml_to_bf16(bits) for bits in FP32_ROUNDING[16:] + FP32_ROUNDING[:16]]
+    assert out[4] == join_bf16_lanes(narrow + [0] * 32)
+    assert out[5] == join_bf16_lanes(narrow + second)
+    assert out[6] == [ml_from_bf16(h) for h in narrow]
+    assert out[7] == [0] * 32
+    assert out[8] == [ml_from_bf16(h) for h in narrow]
+    assert out[9] == [ml_from_bf16(h) for h in second]
+    widened = [ml_from_bf16(halves[32 + i]) for i in range(32)]
+    widened_halves = [h for lane in widened for h in (lane & 0xFFFF, lane >> 16)]
+    assert out[10] == [ml_from_bf16(widened_halves[i]) for i in range(32)]
+
+    # With b set the instruction is illegal. The conversion before it completes, and neither
+    # its destination nor the store behind it changes.
+    dump = "SLI s6, 32\nVST v14, s5, s6, 128\nVST v15, s5, s6, 128\nVST v0, s5, s6, 128\nEND"
+    case.load_program(dump, pm_addr=128, ucode_addr=PROGRAM_BASE + 0x800)
+    for index, (imm, rd) in enumerate(((0, 14), (1, 14), (1, 0), (2, 15))):
+        illegal = """
+            SLI s6, 32
+            VBCI v14, 0x5A5A5A5A
+            VBCI v15, 0xA5A5A5A5
+            VCVTF v15, v0, %d
+            .word 0x%016x
+            VST v14, s5, s6, 128
+            END
+        """ % (1 - (imm & 1), vpu.encode(vpu.OP_VCVTF, rd=rd, ra=0, imm=imm, bf16=True))
+        pm_addr = 32 + 16 * index
+        case.load_program(illegal, pm_addr=pm_addr, ucode_addr=PROGRAM_BASE + 0x400 * (index + 3))
+        output = DATA_OUT + 0x800 + 0x200 * index
+        case.put_vector(output, [0xDEADBEEF] * 32)
+        assert case.run(pm_addr, [0, 0, 0, 0, 0, output]) == vpu.STATUS_VPU_FAULT, (imm, rd)
+        assert case.read_lanes(output) == [0xDEADBEEF] * 32
+        assert case.run(128, [0, 0, 0, 0, 0, output + 0x80]) == vpu.STATUS_OK
+        assert case.read_lanes(output + 0x80) == [0x5A5A5A5A] * 32
+        base = 32 * (1 - (imm & 1))
+        assert case.read_lanes(output + 0x100) == [ml_from_bf16(halves[base + i]) for i in range(32)]
+        assert case.read_lanes(output + 0x180) == join_bf16_lanes(halves)
+    return case
+
+
+def join_bf16_lanes(halves):
+    return [halves[2 * i] | (halves[2 * i + 1] << 16) for i in range(len(halves) // 2)]
 
 
 BF16_CORNERS = [0x0000, 0x8000, 0x0001, 0x8001, 0x007F, 0x0080, 0x8080, 0x3F80, 0xBF80, 0x3F81,
@@ -987,6 +1116,7 @@ def main():
     cases.append(overlap_case(rng))
     cases.append(fault_in_flight_case(rng))
     cases.append(reset_in_flight_case(rng))
+    cases.append(convert_classes_case())
 
     lines = ["# generated by dv/vpu/gen_vectors.py",
              "# build small, seed %d, %d cases" % (args.seed, len(cases)),
