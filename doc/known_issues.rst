@@ -220,5 +220,3 @@ Weaknesses found by review and analysis
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.
-   * - ``VCVTF`` with ``b`` set
-     - Not in any bench case.

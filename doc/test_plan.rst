@@ -161,6 +161,10 @@ with its reason.
    * - Every BF16 form, including min, max, compares, select, broadcasts and the two-source
        conversion
      - ``vpu`` cases ``bf16_*``, ``top`` case ``vector_bf16``
+   * - ``VCVTF`` on zeros, subnormals, normals, infinities and NaNs with ``imm`` 0 to 3, on the
+       ties and overflows of both forms of ``VCVTBF``, and with ``b`` set, which faults and
+       leaves its destination unchanged
+     - ``vpu`` case ``convert_classes``
    * - Reduction lane counts of 0, 1, 32 and above 32, with NaN and infinity lanes
      - ``vpu`` case ``reductions``, ``top`` case ``vector_reductions``
    * - An independent instruction issued beside a function in flight, a dependent one right
