@@ -40,6 +40,7 @@ SPM_OUT = 0x10000
 SPM_PROGRAM = 0x3C000
 VECTOR_BYTES = 128
 MAX_ULP = 2.0
+STATUS_VECTOR_BUSY = 1 << 12
 
 FP32_CORNERS = [
     0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x00000001, 0x80000001, 0x007FFFFF,
@@ -631,15 +632,29 @@ def vector_reset(rng):
     rings.add(0, desc.OP_STORE, move(DRAM_OUT, SPM_OUT, 0x100 + 2 * size), irq=True, waits=[(3, 1)])
 
     # Ring 1 fills its store source first, then loads and stores with nothing between them
-    rings.add(1, desc.OP_LOAD, move(DRAM_IN + 0x30000, 0x30000, 0x1000), waits=[(2, 1)], signals=[(4, 4)])
+    rings.add(1, desc.OP_LOAD, move(DRAM_IN + 0x30000, 0x30000, 0x1000), waits=[(2, 1)], signals=[(5, 1)])
     for step in range(4):
         rings.add(1, desc.OP_LOAD, move(DRAM_IN + 0x20000 + 0x1000 * step, 0x20000 + 0x1000 * step, 0x1000))
         rings.add(1, desc.OP_STORE, move(DRAM_OUT + 0x20000 + 0x1000 * step, 0x30000 + 0x800 * (step % 2), 0x800),
                   waits=[(4, 1)])
     rings.start(case, order=[0, 1])
+
+    # The host releases ring 1's stores itself, once it has seen the vector unit busy with the
+    # long run. The reset waits for a store burst, so the reads before the release always come
+    # before it, and the reads after it go on past it.
+    case.poll(sem_reg(5), 0xFF, 1)
+    case.ops.append(("call", lambda model: vector_busy_reads(4)))
+    case.write(sem_reg(4), 4)
+    case.ops.append(("call", lambda model: vector_busy_reads(24)))
     case.irq("done")
-    check_out(case, rings, sems=range(5))
+    check_out(case, rings, sems=range(6))
     return case, {}
+
+
+def vector_busy_reads(count):
+    """STATUS reads that expect the vector unit busy, written directly because the model has no
+    timing to say so."""
+    return ["RM %x %x %x" % (REG_STATUS, STATUS_VECTOR_BUSY, STATUS_VECTOR_BUSY)] * count
 
 
 LARGE_FAULT = """
