@@ -125,13 +125,13 @@ Features and checks not yet done
        runs, and a reset during a VECTOR program. The training step of use case 2 runs as
        ``mlp_step`` and ``mlp_step_large``. On the large build, ``vector_large`` runs the
        functions above the small build's element store and a fault at the end of the large one.
-       Not done: the other cases run on the small build only, and the reset case does not check
-       that the vector unit is busy when the reset comes. This follows from the timing instead.
-       The program starts when the short run before it completes, which also releases the DMA
-       traffic that triggers the reset. It issues in order, and each of its 48 iterations waits
-       at least 73 cycles for a reduction, a reciprocal and a multiply (48, 14 and 11 cycles of
-       latency), so it runs for at least 3,500 cycles. The reset came 785 cycles after the start
-       of the case.
+       Not done: the other cases run on the small build only.
+       The reset case reads ``STATUS`` and expects the vector unit busy, four times before the
+       host releases the stores of ring 1 by a semaphore write and 24 times after it. The reset
+       waits for a store burst, so the first four reads always come before it, and reads cut off
+       by the reset are not judged. A probe with the expected bit inverted failed on six reads
+       before the reset (``make test-top``, run ``vector_reset_reset``), the last of them four
+       cycles before it.
    * - Quantizer throughput at the top level
      - Measured only in the ``qnt`` bench with an ideal scratchpad (review R9).
    * - Gate-level runs

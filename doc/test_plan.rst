@@ -175,8 +175,8 @@ with its reason.
      - ``vpu`` case ``fault_in_flight``, ``top`` case ``vector_faults``
    * - A reset with functions and reductions in flight, then a job in the first cycle after it
      - ``vpu`` cases ``reset_in_flight`` and ``reset_mid_run``
-   * - A reset during a VECTOR job with DMA traffic, the case replayed from the first cycle
-       after it
+   * - A reset during a VECTOR job with DMA traffic, with the vector unit seen busy in
+       ``STATUS`` before it, the case replayed from the first cycle after it
      - ``top`` case ``vector_reset`` (run with ``reset_test``)
    * - Function and reduction streams at the target rate
      - ``vpu`` cases ``rate_*``
