@@ -318,12 +318,14 @@ cover properties of its own, which are reported as well.
      - ``c_r_beats_interleaved``, an R beat accepted by the DMA while a burst of another ID is
        part-way
 
-Every point is reached in ``make coverage`` but one. The scratchpad's full wait of 19 cycles
-behind a read-modify-write (R4) is not, because the random traffic of the spm bench waits at
-most 12 cycles. The bound is proved by ``make formal-spm_arb``, and a directed case is still
-to be written. The point is listed in ``dv/coverage/known_misses`` with that reason, so the
-report shows it as ``KNOWN`` and does not fail on it. A known miss that is reached, or that
-names no cover property, fails the report, so the list cannot go stale.
+The random traffic of the spm bench waits at most 12 cycles, so the scratchpad's full wait of
+19 cycles behind a read-modify-write (R4) comes from a directed phase of that bench. It builds
+the worst case from the arbitration rules, with each of the nine other ports keeping the
+pointer two cycles, checks every grant of it, and reaches the point four times per build and
+seed. A point that no run reaches yet can be listed in ``dv/coverage/known_misses`` with its
+reason, so that the report shows it as ``KNOWN`` and does not fail on it. A known miss that is
+reached, or that names no cover property, fails the report, so the list cannot go stale. The
+list is empty.
 
 The semaphore point at counts 0 and 255 needs a host write in the cycle where a completion
 signal lands on an empty semaphore, or a dispatch takes from a full one.

@@ -61,11 +61,10 @@ Failing tests and missed targets
        Its unit runs need 4 to 9 GB each, and with the machine's memory shared among other
        jobs they could not be run in the time available.
    * - ``make coverage``
-     - Passes (99.8% of lines, 99.9% of branches) with one cover point not reached and four
-       runs that fail in Verilator only.
-       The scratchpad's full wait of 19 cycles behind a read-modify-write (review R4) is not
-       reached in simulation, where the spm bench waits at most 12 cycles. The bound is
-       proved by ``make formal-spm_arb``, and no directed case has been written. The top-level
+     - Passes (99.8% of lines, 99.9% of branches) with four runs that fail in Verilator only.
+       The one cover point that run missed, the scratchpad's full wait of 19 cycles behind a
+       read-modify-write (review R4), is now reached by a directed phase of the spm bench,
+       shown by repeating only the spm runs of the target. The top-level
        runs with a reset in mid-traffic (``graph_random_1``, ``vector_reset`` and ``mlp_step``)
        trip FIFO, skid buffer, scratchpad, quantizer and vector function unit checkers in
        Verilator, and seed 2 of the acc bench fails at time 0 because Verilator also starts
@@ -77,7 +76,7 @@ Failing tests and missed targets
        in Verilator only. Until their cause is found these runs count as possible design
        faults, not as tool differences. On 2 cores
        the whole target is estimated at 35 minutes. They are
-       listed in ``dv/coverage/known_failures`` and the miss in ``dv/coverage/known_misses``.
+       listed in ``dv/coverage/known_failures``.
        With loops kept as loops (the coverage builds' option) the large grid of the dpe bench
        gives wrong sums in Verilator, so the dpe bench is built with Verilator's own unrolling.
        The cause was not found.

@@ -100,8 +100,7 @@ Cover points
 Each point must be seen at least once in ``make test``. The table names the run that reaches
 it. ``make coverage`` measures the points through bench-side monitors
 (``dv/coverage/czn_cover_points.sv``, mapped in ``dv/coverage/cover_points``) together with line
-and branch coverage. Every point is reached there but R4, which the known-issues list gives
-with its reason.
+and branch coverage. Every point is reached there.
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +148,7 @@ with its reason.
      - ``dma``, every ``top`` case that has descriptor reads during job reads. The DMA
        monitor counts an R beat while a burst of another ID is part-way.
    * - Scratchpad port waiting its full bound behind read-modify-writes (review R4)
-     - ``spm``, ``make formal``
+     - ``spm`` (directed worst-case phase), ``make formal``
    * - Packed FP4 store at an odd nibble rejected (review R10)
      - ``dma``
    * - FP32 add, multiply and fused multiply-add on subnormals, signed zeros, infinities, NaN,
