@@ -61,10 +61,15 @@ Failing tests and missed targets
        Its unit runs need 4 to 9 GB each, and with the machine's memory shared among other
        jobs they could not be run in the time available.
    * - ``make coverage``
-     - Passes (99.8% of lines, 99.9% of branches) with four runs that fail in Verilator only.
-       The one cover point that run missed, the scratchpad's full wait of 19 cycles behind a
-       read-modify-write (review R4), is now reached by a directed phase of the spm bench,
-       shown by repeating only the spm runs of the target. The top-level
+     - Passed in its last full run (99.8% of lines, 99.9% of branches) with four runs that
+       fail in Verilator only. The one cover point that run missed, the scratchpad's full wait
+       of 19 cycles behind a read-modify-write (review R4), is now reached by a directed phase
+       of the spm bench, shown by repeating only the spm runs of the target. The
+       ``vector_reset`` run now fails the target. Its stores wait for the host's ``STATUS``
+       reads, so its reset comes at cycle 820 instead of 783, and in Verilator it then also
+       trips the vector reduction unit's checker (``ready_after_interval`` 102 cycles after
+       the reset, ``write_follows_issue`` 347 and 375 cycles after it), which its entry in
+       ``dv/coverage/known_failures`` does not name. The top-level
        runs with a reset in mid-traffic (``graph_random_1``, ``vector_reset`` and ``mlp_step``)
        trip FIFO, skid buffer, scratchpad, quantizer and vector function unit checkers in
        Verilator, and seed 2 of the acc bench fails at time 0 because Verilator also starts
