@@ -53,8 +53,10 @@ is not written yet.
      - high
      - The top port's banks are reserved, no read-modify-write is granted on the banks of the
        next port in turn, and the pointer moves only on a grant or an idle top port.
-     - ``spm`` bench directed test with periodic partial writes on one bank pair, ``make
-       formal-spm_arb`` (wait bound of 19 cycles proved by k-induction at both bank counts).
+     - ``spm`` bench directed test with periodic partial writes on one bank pair, the bench's
+       worst-case phase, which holds one port exactly 19 cycles behind read-modify-writes and
+       checks every grant of it, and ``make formal-spm_arb`` (wait bound of 19 cycles proved
+       by k-induction at both bank counts).
    * - R5
      - S3 = 1 and a descriptor waits on (S3, 1) twice, or a dispatch and a host delta of -1 meet
        on S5 = 1. Each check passes alone and the counter wraps to 255.
@@ -313,8 +315,8 @@ their own, four register-file write ports and a separate scalar stage had the sa
      - ``b`` set is illegal on every instruction without a BF16 form, ``VCVTF`` included.
        Min and max of a NaN give 0x7FC0 in BF16 as they give 0x7FC00000 in FP32.
      - ``vpu`` bench cases ``fault_address`` (``VEXP2`` and ``VRSUM`` with ``b`` set),
-       ``fault_in_flight`` (``VRSQRT`` with ``b`` set) and ``bf16_forms``. ``VCVTF`` with ``b``
-       set is not yet in a case.
+       ``fault_in_flight`` (``VRSQRT`` with ``b`` set), ``bf16_forms`` and ``convert_classes``
+       (``VCVTF`` with ``b`` set).
    * - V8
      - The scoreboard invariant (one write per register in flight, no write without a pending
        bit, no two ports on one register) has no check.

@@ -743,9 +743,11 @@ Ten client ports reach both stores: DMA write and read, operand fetch A and B, a
 write, quantizer read, quantizer row write, quantizer column write, vector unit read and vector
 unit write. Each cycle one arbiter grants a set of ports whose banks do not overlap, in order
 from a rotating priority pointer. The banks of the top port are reserved for it even while it
-waits, a read-modify-write (a write with a partial byte mask) is not granted on banks that the
-next port in turn is requesting, and the pointer moves on only when the top port is granted or
-has no request. Read data returns exactly four cycles after the grant.
+waits, a read-modify-write (a write with a partial byte mask) of any port but the top port is
+not granted on banks that the next port in turn is requesting, and the pointer moves on only
+when the top port is granted or has no request. The top port's own read-modify-write is
+granted even on a bank the next port waits for, because holding it back would leave the two
+ports waiting on each other. Read data returns exactly four cycles after the grant.
 
 The two quantizer write ports carry one element word and, beside it, an optional whole scale
 word with its own address in the scale store. The arbiter sees the element bank and the scale

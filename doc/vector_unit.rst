@@ -904,6 +904,10 @@ of the job follows the last result. Two figures are checked against the target:
        random pairs (equal values, opposite signs, NaNs), and the two-source ``VCVTBF``.
    * - ``minmax_compare_select``, ``convert``
      - Min, max, compares with NaN and signed zeros, select, broadcasts, both conversions.
+   * - ``convert_classes``
+     - ``VCVTF`` on every BF16 input class (zeros, subnormals, normals, infinities, quiet and
+       signalling NaNs) after both forms of ``VCVTBF``, and ``VCVTF`` with ``b`` set, which
+       ends the job with a fault.
    * - ``transcendental_*``
      - 1,280 inputs per function, special values and subnormal results included.
    * - ``reductions``
