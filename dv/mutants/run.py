@@ -6,14 +6,18 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
+
+import mutant
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
 WORK = ROOT / "build" / "mutants"
 WAIVERS = Path(__file__).resolve().parent / "waivers"
+PROOFS = Path(__file__).resolve().parent / "proofs"
 MAX_WAIVED = 2
 
 
@@ -34,6 +38,25 @@ def read_waivers():
 WAIVED = read_waivers()
 
 
+def read_proofs():
+    """Rows that a proof under proof/ settles when their bench does not kill them."""
+    proofs = {}
+    if PROOFS.exists():
+        for line in PROOFS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, config, claim = line.split("\t", 2)
+                if not (PROOF_DIR / f"{config.strip()}.sby").is_file():
+                    sys.exit(f"run.py: proof of row {ident} names a missing {config}.sby")
+                if not claim.strip():
+                    sys.exit(f"run.py: proof of row {ident} states no claim")
+                proofs[ident.strip()] = (config.strip(), claim.strip())
+    return proofs
+
+
+PROOF_DIR = Path(__file__).resolve().parent / "proof"
+PROVED = read_proofs()
+
+
 def copy_tree(target):
     if target.exists():
         shutil.rmtree(target)
@@ -42,12 +65,16 @@ def copy_tree(target):
 
 def make(tree, goal, timeout, *variables):
     command = ["make", "--no-print-directory", "-C", str(tree), goal, *variables]
+    # A session of its own, so that a time-out also ends the simulator or prover below make
+    process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(command, stdin=subprocess.DEVNULL, capture_output=True,
-                                text=True, timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return None, ""
-    return result.returncode, result.stdout + result.stderr
+    return process.returncode, output
 
 
 LINE_GONE = "line gone"
@@ -58,16 +85,10 @@ def find_line(row):
     source = ROOT / row["file"]
     if not source.is_file():
         return None
-    lines = source.read_text().split("\n")
-    number = int(row["line"])
-    if number <= len(lines) and lines[number - 1] == row["old"]:
-        return number
-    # An edit above the line moves it; the row follows its text if that is still unique
-    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    return mutant.find_line(source.read_text().split("\n"), row)
 
 
-def run_row(row, timeout):
+def run_row(row, timeout, proof_timeout):
     try:
         number = find_line(row)
     except (OSError, ValueError) as error:
@@ -80,9 +101,7 @@ def run_row(row, timeout):
     tree = WORK / row["id"]
     copy_tree(tree)
     source = tree / row["file"]
-    lines = source.read_text().split("\n")
-    lines[number - 1] = row["new"]
-    source.write_text("\n".join(lines))
+    source.write_text("\n".join(mutant.apply(source.read_text().split("\n"), row, number)))
 
     bench = row["bench"]
     status, output = make(tree, f"sim-check-{bench}", timeout)
@@ -100,7 +119,22 @@ def run_row(row, timeout):
         return "not killed (time-out)"
     if status != 0:
         return "killed"
+    if row["id"] in PROVED:
+        return run_proof(row, proof_timeout)
     return "survived"
+
+
+def run_proof(row, timeout):
+    """Run the row's proof on the unchanged RTL, which builds its own mutant copy."""
+    config = PROVED[row["id"]][0]
+    build = WORK / row["id"] / "build" / "proof"
+    status, output = make(ROOT, f"formal-{config}", timeout, f"BUILD_DIR={build}")
+    (WORK / row["id"] / "build" / "proof.log").write_text(output)
+    if status is None:
+        return "survived (proof time-out)"
+    if status != 0:
+        return "survived (proof failed)"
+    return "proved"
 
 
 def main():
@@ -108,6 +142,8 @@ def main():
     parser.add_argument("--units", default="", help="space-separated units whose rows run")
     parser.add_argument("--ids", default="", help="comma-separated row ids instead of units")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
+    parser.add_argument("--proof-timeout", type=int, default=3600,
+                        help="seconds for the proof of a row that its bench does not kill")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
                         help="rows run side by side, each bench with make -j2")
     args = parser.parse_args()
@@ -126,7 +162,8 @@ def main():
 
     WORK.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_row(row, args.timeout), selected))
+        verdicts = list(pool.map(lambda row: run_row(row, args.timeout, args.proof_timeout),
+                                 selected))
 
     with open(WORK / "results.csv", "w", newline="") as handle:
         writer = csv.writer(handle)
@@ -136,17 +173,22 @@ def main():
                              verdict])
             print(f"{verdict:26s} #{row['id']} {row['file']}:{row['line']} ({row['bench']})")
     killed = sum(verdict == "killed" for verdict in verdicts)
+    proved = [row["id"] for row, verdict in zip(selected, verdicts) if verdict == "proved"]
     gone = [row["id"] for row, verdict in zip(selected, verdicts) if verdict.startswith(LINE_GONE)]
     waived = [row["id"] for row, verdict in zip(selected, verdicts)
-              if verdict != "killed" and row["id"] in WAIVED and row["id"] not in gone]
+              if verdict not in ("killed", "proved") and row["id"] in WAIVED
+              and row["id"] not in gone]
+    for ident in proved:
+        print(f"proved #{ident}: {PROVED[ident][1]}")
     for ident in waived:
         print(f"waived #{ident}: {WAIVED[ident]}")
     # A row whose line is gone is not run. It stays a failure until the row is taken out of
     # the table and a replacement is drawn, as dv/mutants/README.rst describes.
     for ident in gone:
         print(f"line gone #{ident}: remove the row and draw a replacement (dv/mutants/README.rst)")
-    missed = len(verdicts) - killed - len(waived) - len(gone)
-    print(f"{killed} killed, {len(waived)} waived, {len(gone)} line gone, {missed} not killed")
+    missed = len(verdicts) - killed - len(proved) - len(waived) - len(gone)
+    print(f"{killed} killed, {len(proved)} proved, {len(waived)} waived, {len(gone)} line gone, "
+          f"{missed} not killed")
     return 0 if missed == 0 and not gone else 1
 
 
