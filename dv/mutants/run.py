@@ -17,7 +17,6 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
 WORK = ROOT / "build" / "mutants"
 WAIVERS = Path(__file__).resolve().parent / "waivers"
-PROOFS = Path(__file__).resolve().parent / "proofs"
 MAX_WAIVED = 2
 
 
@@ -38,25 +37,6 @@ def read_waivers():
 WAIVED = read_waivers()
 
 
-def read_proofs():
-    """Rows that a proof under proof/ settles when their bench does not kill them."""
-    proofs = {}
-    if PROOFS.exists():
-        for line in PROOFS.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, config, claim = line.split("\t", 2)
-                if not (PROOF_DIR / f"{config.strip()}.sby").is_file():
-                    sys.exit(f"run.py: proof of row {ident} names a missing {config}.sby")
-                if not claim.strip():
-                    sys.exit(f"run.py: proof of row {ident} states no claim")
-                proofs[ident.strip()] = (config.strip(), claim.strip())
-    return proofs
-
-
-PROOF_DIR = Path(__file__).resolve().parent / "proof"
-PROVED = read_proofs()
-
-
 def copy_tree(target):
     if target.exists():
         shutil.rmtree(target)
@@ -65,7 +45,7 @@ def copy_tree(target):
 
 def make(tree, goal, timeout, *variables):
     command = ["make", "--no-print-directory", "-C", str(tree), goal, *variables]
-    # A session of its own, so that a time-out also ends the simulator or prover below make
+    # A session of its own, so that a time-out also ends the simulator below make
     process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
@@ -88,7 +68,7 @@ def find_line(row):
     return mutant.find_line(source.read_text().split("\n"), row)
 
 
-def run_row(row, timeout, proof_timeout):
+def run_row(row, timeout):
     try:
         number = find_line(row)
     except (OSError, ValueError) as error:
@@ -119,22 +99,7 @@ def run_row(row, timeout, proof_timeout):
         return "not killed (time-out)"
     if status != 0:
         return "killed"
-    if row["id"] in PROVED:
-        return run_proof(row, proof_timeout)
     return "survived"
-
-
-def run_proof(row, timeout):
-    """Run the row's proof on the unchanged RTL, which builds its own mutant copy."""
-    config = PROVED[row["id"]][0]
-    build = WORK / row["id"] / "build" / "proof"
-    status, output = make(ROOT, f"formal-{config}", timeout, f"BUILD_DIR={build}")
-    (WORK / row["id"] / "build" / "proof.log").write_text(output)
-    if status is None:
-        return "survived (proof time-out)"
-    if status != 0:
-        return "survived (proof failed)"
-    return "proved"
 
 
 def main():
@@ -142,8 +107,6 @@ def main():
     parser.add_argument("--units", default="", help="space-separated units whose rows run")
     parser.add_argument("--ids", default="", help="comma-separated row ids instead of units")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
-    parser.add_argument("--proof-timeout", type=int, default=3600,
-                        help="seconds for the proof of a row that its bench does not kill")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
                         help="rows run side by side, each bench with make -j2")
     args = parser.parse_args()
@@ -162,8 +125,7 @@ def main():
 
     WORK.mkdir(parents=True, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_row(row, args.timeout, args.proof_timeout),
-                                 selected))
+        verdicts = list(pool.map(lambda row: run_row(row, args.timeout), selected))
 
     with open(WORK / "results.csv", "w", newline="") as handle:
         writer = csv.writer(handle)
@@ -173,22 +135,17 @@ def main():
                              verdict])
             print(f"{verdict:26s} #{row['id']} {row['file']}:{row['line']} ({row['bench']})")
     killed = sum(verdict == "killed" for verdict in verdicts)
-    proved = [row["id"] for row, verdict in zip(selected, verdicts) if verdict == "proved"]
     gone = [row["id"] for row, verdict in zip(selected, verdicts) if verdict.startswith(LINE_GONE)]
     waived = [row["id"] for row, verdict in zip(selected, verdicts)
-              if verdict not in ("killed", "proved") and row["id"] in WAIVED
-              and row["id"] not in gone]
-    for ident in proved:
-        print(f"proved #{ident}: {PROVED[ident][1]}")
+              if verdict != "killed" and row["id"] in WAIVED and row["id"] not in gone]
     for ident in waived:
         print(f"waived #{ident}: {WAIVED[ident]}")
     # A row whose line is gone is not run. It stays a failure until the row is taken out of
     # the table and a replacement is drawn, as dv/mutants/README.rst describes.
     for ident in gone:
         print(f"line gone #{ident}: remove the row and draw a replacement (dv/mutants/README.rst)")
-    missed = len(verdicts) - killed - len(proved) - len(waived) - len(gone)
-    print(f"{killed} killed, {len(proved)} proved, {len(waived)} waived, {len(gone)} line gone, "
-          f"{missed} not killed")
+    missed = len(verdicts) - killed - len(waived) - len(gone)
+    print(f"{killed} killed, {len(waived)} waived, {len(gone)} line gone, {missed} not killed")
     return 0 if missed == 0 and not gone else 1
 
 
