@@ -80,6 +80,14 @@ because they name internal state of shared FIFOs that the checkers do not see.
    * - ``spm_arb``
      - ``czn_spm_arb_formal``
      - Bank arbiter with free requests that hold until granted.
+   * - ``dma_load_synthetic``
+     - ``dma_load_synthetic_env``
+     - The load engine, small build, beside its copy with mutant row 11 applied, which
+       ``dv/mutants/mutant.py`` writes from the mutant table when the proof starts. Both
+       copies share every input (job, R channel, ready signals, reset), free in every cycle,
+       and start in one state, with the flops that reset leaves alone at zero. The
+       reachability tasks limit jobs to four rows of 64 elements in the first 8 KiB.
+       The configuration lives in ``dv/mutants/proof``.
 
 Results
 -------
@@ -239,6 +247,29 @@ lemma that was missing.
      - cover, 30
      - 37 (18)
      - reached
+   * - Every port of the load engine equal to its row 11 mutant's (ready signals, AR, write
+       request with its data and mask, done with its status, busy), and no port but the
+       write data in the fan-out of the read data
+     - dma
+     - ``dma_load_synthetic`` ``bmc``
+     - abc bmc3
+     - bounded, 14
+     - 282 (430), inside ``make mutants``
+     - passed
+   * - A poisoned word whose data differs between the two reaches the write port's input
+     - dma
+     - ``dma_load_synthetic`` ``reach_offer``
+     - abc bmc3
+     - reach, 30
+     - 141 (198), probe
+     - reached in step 19
+   * - A job completes with status OK after such a word was dropped
+     - dma
+     - ``dma_load_synthetic`` ``reach_ok``
+     - abc bmc3
+     - reach, 30
+     - 294 (329), probe with jobs of at most three rows of 48 elements
+     - reached in step 23
 
 What is not proved
 ------------------
@@ -302,6 +333,13 @@ job is accepted. Bursts go out in job order and each ID is answered in order, so
 reports done, every burst issued before the next job was accepted must be answered. Planting
 an early done in a copy of the load or store engine trips the simulation copies in the dma
 bench.
+
+The miter of mutant row 11 is not a property of the design, so it has no SVA copy. Its
+``bmc`` task stops at 14 steps, which is before a poisoned word can reach the write port
+(step 19), so it does not settle the row, which stays waived
+(``dv/mutants/README.rst``). A reachability task asserts that its event never happens and
+expects that assertion to fail, because ``abc bmc3`` runs only in bmc mode. It fails the
+configuration if the event is not reached within its depth.
 
 Nothing here proves progress. A design that stops issuing bursts or never dispatches passes
 every property above, and deadlock freedom is left to the benches.

@@ -82,17 +82,19 @@ Failing tests and missed targets
        gives wrong sums in Verilator, so the dpe bench is built with Verilator's own unrolling.
        The cause was not found.
    * - ``make mutants``, row 11
-     - Still waived on reasoning, not proved. The mutant feeds the AXI read data instead of
-       zero into synthetic beats, which exist only after a job's read failed and are poisoned,
-       and every poisoned word is dropped before the scratchpad. No test can kill the row
+     - Still waived, not proved. The mutant feeds the AXI read data instead of zero into
+       synthetic beats, which exist only after a job's read failed and are poisoned, and
+       every poisoned word is dropped before the scratchpad. No test can kill the row
        through the scratchpad, because the specification leaves a failed job's destination
-       undefined. A miter of the five data-path stages with free inputs is not enough for a
-       proof: on the last chunk of a packed row the unpacker reads buffer bytes past those
-       that arrived, left over from the row before, and only the decoder makes sure that
-       those bytes lie past the row's last element and are cleared. The leftover bytes of a
-       poisoned row differ between the original and the mutant, so the miter must include
-       the load engine's control from the decoder on. A first run of such a stage miter with
-       free inputs was stopped without a result, and it is not in the repository.
+       undefined. The miter of the load engine and its mutant (``make
+       formal-dma_load_synthetic``, task ``bmc``) finds every port equal for 14 steps from
+       reset with every input free. That bound ends before the fault can show, because a
+       poisoned word first reaches the write port in step 19 (task ``reach_offer``). Each
+       further step took about three times as long as the one before, and step 15 had not
+       finished after 22 minutes. An unbounded proof needs induction lemmas that carry the
+       decoder's row lengths through the row queue to the unpacker. After a reset in
+       mid-row the unpacker's buffer can hold poisoned bytes past those that arrived, and
+       only the element limit, set from the row length, clears them on the next row.
    * - ``make pnr``
      - dma, qnt and pwr pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``) with the
        layout SDC that counts port delays from the unit's own tree. cmd passes on its RTL
