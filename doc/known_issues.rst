@@ -89,9 +89,9 @@ Failing tests and missed targets
        undefined. The miter of the load engine and its mutant (``make
        formal-dma_load_synthetic``, task ``bmc``) finds every port equal for 14 steps from
        reset with every input free. That bound ends before the fault can show, because a
-       poisoned word first reaches the write port in step 19 (task ``reach_offer``). Each
-       further step took about three times as long as the one before, and step 15 had not
-       finished after 22 minutes. An unbounded proof needs induction lemmas that carry the
+       poisoned word first reaches the write port in step 19 (task ``reach_offer``). In a
+       probe with a larger depth, step 14 took another 5 minutes and step 15 had not
+       finished after 22 more. An unbounded proof needs induction lemmas that carry the
        decoder's row lengths through the row queue to the unpacker. After a reset in
        mid-row the unpacker's buffer can hold poisoned bytes past those that arrived, and
        only the element limit, set from the row length, clears them on the next row.
