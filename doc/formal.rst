@@ -254,21 +254,21 @@ lemma that was missing.
      - ``dma_load_synthetic`` ``bmc``
      - abc bmc3
      - bounded, 14
-     - 282 (430), inside ``make mutants``
+     - 282 (430)
      - passed
    * - A poisoned word whose data differs between the two reaches the write port's input
      - dma
      - ``dma_load_synthetic`` ``reach_offer``
      - abc bmc3
      - reach, 30
-     - 141 (198), probe
+     - 261 (320)
      - reached in step 19
    * - A job completes with status OK after such a word was dropped
      - dma
      - ``dma_load_synthetic`` ``reach_ok``
      - abc bmc3
      - reach, 30
-     - 294 (329), probe with jobs of at most three rows of 48 elements
+     - 297 (344)
      - reached in step 23
 
 What is not proved
@@ -334,9 +334,11 @@ reports done, every burst issued before the next job was accepted must be answer
 an early done in a copy of the load or store engine trips the simulation copies in the dma
 bench.
 
-The miter of mutant row 11 is not a property of the design, so it has no SVA copy. Its
-``bmc`` task stops at 14 steps, which is before a poisoned word can reach the write port
-(step 19), so it does not settle the row, which stays waived
+The miter of mutant row 11 is not a property of the design, so it has no SVA copy. Its rows
+come from ``make formal-dma_load_synthetic SBY_JOBS=2``, except the ``bmc`` time, which is
+from an earlier run of the same task, because the latest one was paused for part of its run
+(508 s of CPU). Its ``bmc`` task stops at 14 steps, before a poisoned word can reach the
+write port (step 19), so it does not settle the row, which stays waived
 (``dv/mutants/README.rst``). A reachability task asserts that its event never happens and
 expects that assertion to fail, because ``abc bmc3`` runs only in bmc mode. It fails the
 configuration if the event is not reached within its depth.
