@@ -6,9 +6,12 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
+
+import mutant
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
@@ -42,12 +45,16 @@ def copy_tree(target):
 
 def make(tree, goal, timeout, *variables):
     command = ["make", "--no-print-directory", "-C", str(tree), goal, *variables]
+    # A session of its own, so that a time-out also ends the simulator below make
+    process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(command, stdin=subprocess.DEVNULL, capture_output=True,
-                                text=True, timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return None, ""
-    return result.returncode, result.stdout + result.stderr
+    return process.returncode, output
 
 
 LINE_GONE = "line gone"
@@ -58,13 +65,7 @@ def find_line(row):
     source = ROOT / row["file"]
     if not source.is_file():
         return None
-    lines = source.read_text().split("\n")
-    number = int(row["line"])
-    if number <= len(lines) and lines[number - 1] == row["old"]:
-        return number
-    # An edit above the line moves it; the row follows its text if that is still unique
-    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    return mutant.find_line(source.read_text().split("\n"), row)
 
 
 def run_row(row, timeout):
@@ -80,9 +81,7 @@ def run_row(row, timeout):
     tree = WORK / row["id"]
     copy_tree(tree)
     source = tree / row["file"]
-    lines = source.read_text().split("\n")
-    lines[number - 1] = row["new"]
-    source.write_text("\n".join(lines))
+    source.write_text("\n".join(mutant.apply(source.read_text().split("\n"), row, number)))
 
     bench = row["bench"]
     status, output = make(tree, f"sim-check-{bench}", timeout)
