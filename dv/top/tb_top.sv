@@ -275,6 +275,160 @@ module tb_top;
     end
   endfunction
 
+  // Rate windows of a case's rate.txt. Each write to PERF_CTRL opens a window, and the first
+  // reads of PERF_CYCLES_LO and _HI after it give the block's own count of its cycles.
+  localparam logic [15:0] REG_PERF_CYCLES_LO = 16'h0030;
+  localparam logic [15:0] REG_PERF_CYCLES_HI = 16'h0034;
+  localparam logic [15:0] REG_PERF_CTRL = 16'h0048;
+
+  typedef struct {
+    bit          has_low;
+    bit          has_high;
+    logic [31:0] low;
+    logic [31:0] high;
+  } rate_window_t;
+
+  rate_window_t rate_windows[$];
+  logic [15:0] rate_read_address[$];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      rate_windows.delete();
+      rate_read_address.delete();
+    end else begin
+      if (axil_awvalid && axil_awready && axil_awaddr == REG_PERF_CTRL) begin
+        rate_windows.push_back('{default: '0});
+      end
+      if (axil_arvalid && axil_arready) rate_read_address.push_back(axil_araddr);
+      if (axil_rvalid && axil_rready && rate_read_address.size() > 0) begin
+        logic [15:0] address;
+        int last;
+        address = rate_read_address.pop_front();
+        last = rate_windows.size() - 1;
+        if (last >= 0 && address == REG_PERF_CYCLES_LO && !rate_windows[last].has_low) begin
+          rate_windows[last].low = axil_rdata;
+          rate_windows[last].has_low = 1'b1;
+        end
+        if (last >= 0 && address == REG_PERF_CYCLES_HI && !rate_windows[last].has_high) begin
+          rate_windows[last].high = axil_rdata;
+          rate_windows[last].has_high = 1'b1;
+        end
+      end
+    end
+  end
+
+  // One line a window, in order: "span LABEL PAIRS TARGET ALLOWANCE" needs at most PAIRS / TARGET
+  // + ALLOWANCE cycles, and "report LABEL PAIRS" is only printed. "sustained LABEL SHORT LONG
+  // TARGET TOLERANCE" takes the rate of the difference of two spans, which leaves out the start
+  // and end of the job, and needs it within TOLERANCE (a fraction) of TARGET.
+  task automatic check_rates(string dir);
+    int fd;
+    int line_number;
+    int windows;
+    int fields;
+    bit known;
+    string line;
+    string where;
+    string kind;
+    string label;
+    string short_label;
+    string long_label;
+    int unsigned pairs;
+    int unsigned allowance;
+    real target;
+    real tolerance;
+    real rate;
+    longint unsigned cycles;
+    longint unsigned limit;
+    longint unsigned span_cycles[string];
+    int unsigned span_pair_counts[string];
+
+    fd = $fopen({dir, "/rate.txt"}, "r");
+    if (fd == 0) return;
+    line_number = 0;
+    windows = 0;
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      void'($fgets(line, fd));
+      line_number++;
+      if (czn_tb_case_pkg::czn_tb_case::skip_line(line)) continue;
+      where = $sformatf("%s/rate.txt line %0d", dir, line_number);
+      void'($sscanf(line, "%s", kind));
+
+      // Span of one window
+      if (kind == "span" || kind == "report") begin
+        if (kind == "span") begin
+          fields = $sscanf(line, "%s %s %d %f %d", kind, label, pairs, target, allowance);
+          check(fields == 5 && target > 0.0, {where, " not understood"});
+        end else begin
+          fields = $sscanf(line, "%s %s %d", kind, label, pairs);
+          check(fields == 3, {where, " not understood"});
+        end
+        known = windows < rate_windows.size();
+        if (known) known = rate_windows[windows].has_low && rate_windows[windows].has_high;
+        check(known, $sformatf("%s: window %0d (%s) has no counter reads", where, windows, label));
+        if (!known) begin
+          windows++;
+          continue;
+        end
+        cycles = {rate_windows[windows].high, rate_windows[windows].low};
+        windows++;
+        span_cycles[label] = cycles;
+        span_pair_counts[label] = pairs;
+        rate = (cycles == 0) ? 0.0 : real'(pairs) / real'(cycles);
+        if (kind == "report") begin
+          $display("tb_top: rate %s: %0d pairs in %0d cycles, %.4f per cycle (no target)", label,
+                   pairs, cycles, rate);
+          continue;
+        end
+        limit = longint'($ceil(real'(pairs) / target)) + allowance;
+        $display("tb_top: rate %s: %0d pairs in %0d cycles, %.4f per cycle, limit %0d cycles",
+                 label, pairs, cycles, rate, limit);
+        check(cycles > 0 && cycles <= limit, $sformatf(
+              "%s: rate %s of %.4f per cycle, %0d cycles against a limit of %0d",
+              dir,
+              label,
+              rate,
+              cycles,
+              limit
+              ));
+
+        // Difference of two spans
+      end else if (kind == "sustained") begin
+        fields = $sscanf(line, "%s %s %s %s %f %f", kind, label, short_label, long_label, target,
+                         tolerance);
+        known = fields == 6 && span_cycles.exists(short_label) && span_cycles.exists(long_label);
+        check(known, {where, " not understood"});
+        if (!known) continue;
+        pairs  = span_pair_counts[long_label] - span_pair_counts[short_label];
+        cycles = span_cycles[long_label] - span_cycles[short_label];
+        known  = span_cycles[long_label] > span_cycles[short_label];
+        rate   = known ? real'(pairs) / real'(cycles) : 0.0;
+        $display("tb_top: sustained rate %s: %0d pairs in %0d cycles, %.4f per cycle, target %.3f",
+                 label, pairs, cycles, rate, target);
+        check(rate >= target * (1.0 - tolerance), $sformatf(
+              "%s: sustained rate %s of %.4f per cycle is below %.3f less %.1f%%",
+              dir,
+              label,
+              rate,
+              target,
+              100.0 * tolerance
+              ));
+      end else begin
+        check(1'b0, {where, " not understood"});
+      end
+    end
+    $fclose(fd);
+    check(windows == rate_windows.size(), $sformatf(
+          "%s: %0d rate windows in rate.txt, %0d counter clears in the run",
+          dir,
+          windows,
+          rate_windows.size()
+          ));
+  endtask
+
   // rst_n moves between clock edges, so no edge sees it change
   task automatic apply_reset(int unsigned cycles);
     #0.3 rst_n = 1'b0;
@@ -299,10 +453,20 @@ module tb_top;
   // One case from reset to its checks
   task automatic run_plain(string dir);
     czn_tb_case_pkg::czn_tb_case test_case;
+    int rate_fd;
     apply_reset(RESET_CYCLES);
     env.load_case(dir, test_case);
     release_reset();
+
+    // A rate case runs its host without random delays, so that the spans hold none of its jitter
+    rate_fd = $fopen({dir, "/rate.txt"}, "r");
+    if (rate_fd != 0) begin
+      $fclose(rate_fd);
+      env.host.random_delays = 1'b0;
+    end
     env.run_case(test_case);
+    env.host.random_delays = 1'b1;
+    check_rates(dir);
   endtask
 
   // Reset with a write burst part-sent and reads outstanding, the DRAM model reset with the
