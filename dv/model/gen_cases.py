@@ -10,8 +10,8 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from czn_model import cases_qch, cases_vector, desc, engines, fp32, gemm, mlp  # noqa: E402
-from czn_model.case import Case, evaluate  # noqa: E402
+from czn_model import cases_qch, cases_quant_rate, cases_vector, desc, engines, fp32, gemm, mlp  # noqa: E402
+from czn_model.case import SCHEDULES, Case, evaluate  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
     FMT_E2M1,
@@ -1654,6 +1654,11 @@ def write_case(case, outcome, root):
     write_file(os.path.join(folder, "faults.txt"),
                [f"{lo:010x} {hi:010x} {RESP_NAMES[resp]} {direction}" for lo, hi, resp, direction in case.faults])
 
+    # Rate windows that the bench judges from the cycle counter
+    rates = getattr(case, "rates", None)
+    if rates:
+        write_file(os.path.join(folder, "rate.txt"), rates)
+
 
 class GemmMemo:
     """Replays a GEMM that an earlier schedule already ran on the same scratchpad bytes.
@@ -1701,6 +1706,7 @@ def builders(perf_size):
     out += [(name, functools.partial(mlp.training_case, name, build)) for name, build in mlp.CASES]
     out.append((util_name(perf_size), functools.partial(util_mxfp8, perf_size)))
     out += cases_qch.builders(sys.modules[__name__])
+    out += cases_quant_rate.builders(sys.modules[__name__])
     return out
 
 
@@ -1719,6 +1725,7 @@ def main():
         parser.error("--perf-size takes multiples of 128")
 
     engines.run_gemm = GemmMemo(engines.run_gemm)
+    engines.run_quant = GemmMemo(engines.run_quant)  # the same replay serves QUANT jobs
     engines.run_vector = mlp.VectorMemo(engines.run_vector)
     written = set()
     for name, make in builders(tuple(args.perf_size)):
@@ -1726,7 +1733,7 @@ def main():
             continue
         case, checks = make(random.Random(args.seed))
         assert case.name == name
-        outcome = evaluate(case)
+        outcome = evaluate(case, getattr(case, "schedules", SCHEDULES))
         for addr, value in checks.items():
             if isinstance(value, int):
                 value = value.to_bytes(4, "little")
