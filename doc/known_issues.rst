@@ -26,6 +26,15 @@ Failing tests and missed targets
        0.125 and meet the target, which the architecture states as a sustained rate. The
        latency-inclusive checks were written before the design review showed that no such
        window can reach the target, and they stay in as known failures.
+   * - ``make test-top``, case ``quant_rate_bf16``, dense layout
+     - A BF16 source quantized to E5M2 on both axes in a dense layout (192 x 256, a source stride
+       of 512 bytes and packed outputs) sustains 0.726 source pairs per cycle against one, and
+       its spans miss their limits at 0.676 pairs per cycle on both axes, 0.769 on rows alone and
+       0.730 on columns alone. The same format with the source and the outputs on separate banks
+       sustains 1.011, and FP32 in the dense layout 1.003 (performance document, section
+       "Quantizer"). A BF16 tile needs every read and write cycle, so each bank conflict among
+       the quantizer's own three ports costs the job a cycle. The run passes its data checks and
+       is listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
      - 84.93% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
        With loads alone (``make perf-spm-load``) the figure is 95.20%. The DMA ports rank ahead
@@ -133,7 +142,10 @@ Features and checks not yet done
        latency), so it runs for at least 3,500 cycles. The reset came 785 cycles after the start
        of the case.
    * - Quantizer throughput at the top level
-     - Measured only in the ``qnt`` bench with an ideal scratchpad (review R9).
+     - Measured by the ``quant_rate_*`` cases of ``make test-top`` for FP32 to E4M3, BF16 to
+       E5M2 and BF16 to E2M1 (review R9). Not measured at the top level: the FP6 formats and
+       MXINT8, FP32 to E2M1, E2M1 with its source on the banks of the write ports, and the large
+       build. Beside a DMA load the rate is only reported, because the specification gives none.
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
        small build from the current RTL, without timing. The routed netlist of a whole build
@@ -181,6 +193,13 @@ Weaknesses found by review and analysis
      - The unit bench times a job from the cycle it is taken to its first write request,
        because the register-file writes are not visible at the unit's ports. The rate between
        the first and the last write of a stream is measured only in the ``vpu_func`` bench.
+   * - Quantizer rate windows
+     - A span runs from the host's counter clear to its counter read after the interrupt, so it
+       holds a descriptor fetch, a completion record and the host's register accesses besides the
+       job, which the allowance of each span covers. The sustained rate is the difference of a
+       full job and one of 32 rows, and for the separate-bank jobs (384 and 640 pairs) it resolves
+       about a cycle a tile. The rate cases run the host without its random delays. With them, the
+       separate BF16 job measured 0.970 sustained and would fail its 2% tolerance.
    * - Top-level bench start state
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low

@@ -136,3 +136,179 @@ lose most of their bank conflicts with it. We estimate that a row request then l
 grants in five, and a chunk needs about 34 request cycles against the 32 cycles the grid
 spends on it. Placing the operand ports ahead of the DMA ports in the arbiter order would move
 the loss to the DMA streams, which would then no longer run at full rate.
+
+Quantizer
+---------
+
+The quantizer reads its source in pairs of 256-bit words, 64 bytes a request, and is built to
+take one pair per cycle. A 32 x 32 tile is 64 pairs of FP32 or 32 pairs of BF16, and its 32 row
+blocks and 32 column blocks leave on the two write ports. A whole-word block costs its port one
+cycle, and an E2M1 block, a half word, costs two when the blocks of a tile share a bank (see
+"Scratchpad arbitration" in the interface specification). Each job is therefore bound by its
+reads or its writes, whichever needs more cycles per tile:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Element format
+     - Read cycles per tile
+     - Write cycles per tile and port
+     - Source pairs per cycle
+   * - FP32
+     - any
+     - 64
+     - 32, or 64 for E2M1
+     - 1
+   * - BF16
+     - whole word (all but E2M1)
+     - 32
+     - 32
+     - 1
+   * - BF16
+     - E2M1
+     - 32
+     - 64
+     - 0.5
+
+These rates hold only while nothing else meets the quantizer's ports on their banks, and that
+includes its own read and write ports. The ``qnt`` bench grants every request at once and checks
+one pair per cycle from the first read to the last (``make test-qnt`` gives 1.0000 in all six of
+its rate cases, FP32 and BF16 on rows, columns and both).
+
+At the top level the ``quant_rate_*`` cases of ``make test-top`` time QUANT jobs with the cycle
+counter. The host writes ``PERF_CTRL``, rings the doorbell of a ring that holds one QUANT, waits
+for its interrupt and reads ``PERF_CYCLES``. A span thus includes the descriptor fetch and the
+completion record, each one DRAM latency (30 cycles in these cases), besides the job. The case's
+``rate.txt`` gives every span its source pairs, its target and an allowance, and the bench fails
+a span that takes longer than pairs / target + allowance cycles. The allowance is two DRAM
+latencies, two tile times at the target rate and 64 cycles for the handshakes: 252 cycles for
+FP32 and for E2M1, and 188 for BF16 to a whole-word format. Each shape that runs on both axes is
+also run with its first 32 rows only, and the difference of the two spans gives a sustained rate
+without the start and end of the job, which must be within 2% of the target. The host runs
+these cases without its random delays, so that the spans carry none of its jitter. Every output
+is stored to DRAM and compared with the model, as in every other case.
+
+Two layouts are used. In the dense one, the lines of every matrix follow each other (a 128 x 256
+FP32 source has a stride of 1,024 bytes, its row output 256 and its column output 128). In the
+separate one, the source rows are 256 bytes at a stride of 512 bytes, one turn of the 16 banks,
+so the source sits on banks 0 to 7, and the row and column lines sit in the upper half of the same
+turns from banks 8 and 12. Each tile then writes all its row blocks to one bank and all its
+column blocks to another, and neither is read.
+
+The results below are from the small build, measured on the RTL as it stood when these cases
+were added, with the seeds that ``make test-top`` gives each case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Job, layout
+     - Pairs
+     - Cycles
+     - Pairs per cycle
+     - Target
+   * - ``quant_rate_fp32``
+     - FP32 to E4M3, both axes, 128 x 256, dense
+     - 2,048
+     - 2,188
+     - 0.936
+     - 1, within 252 cycles, met
+   * - ``quant_rate_fp32``
+     - the same, rows only
+     - 2,048
+     - 2,160
+     - 0.948
+     - met
+   * - ``quant_rate_fp32``
+     - the same, columns only
+     - 2,048
+     - 2,195
+     - 0.933
+     - met
+   * - ``quant_rate_fp32``
+     - both axes, 128 rows less 32 rows (sustained)
+     - 1,536
+     - 1,532
+     - 1.003
+     - 1, within 2%, met
+   * - ``quant_rate_bf16``
+     - BF16 to E5M2, both axes, 192 x 256, dense
+     - 1,536
+     - 2,273
+     - 0.676
+     - 1, within 188 cycles, missed
+   * - ``quant_rate_bf16``
+     - the same, rows only
+     - 1,536
+     - 1,997
+     - 0.769
+     - missed
+   * - ``quant_rate_bf16``
+     - the same, columns only
+     - 1,536
+     - 2,103
+     - 0.730
+     - missed
+   * - ``quant_rate_bf16``
+     - both axes, 192 rows less 32 rows (sustained)
+     - 1,280
+     - 1,763
+     - 0.726
+     - 1, within 2%, missed
+   * - ``quant_rate_bf16``
+     - BF16 to E5M2, both axes, 128 x 128, separate banks
+     - 512
+     - 657
+     - 0.779
+     - 1, within 188 cycles, met
+   * - ``quant_rate_bf16``
+     - the same, 128 rows less 32 rows (sustained)
+     - 384
+     - 380
+     - 1.011
+     - 1, within 2%, met
+   * - ``quant_rate_e2m1``
+     - BF16 to E2M1, both axes, 192 x 128, separate banks
+     - 768
+     - 1,684
+     - 0.456
+     - 0.5, within 252 cycles, met
+   * - ``quant_rate_e2m1``
+     - the same, 192 rows less 32 rows (sustained)
+     - 640
+     - 1,239
+     - 0.517
+     - 0.5, within 2%, met
+   * - ``quant_rate_dma``
+     - FP32 to E4M3, both axes, 128 x 256, dense, alone
+     - 2,048
+     - 2,184
+     - 0.938
+     - 1, within 252 cycles, met
+   * - ``quant_rate_dma``
+     - the same job beside a 64 KiB LOAD
+     - 2,048
+     - 2,384
+     - 0.859
+     - none
+
+FP32 keeps its rate in the dense layout because its reads take 64 cycles a tile while each write
+port needs only 32, and the spare write cycles absorb the bank conflicts. BF16 needs every read
+and write cycle, so each conflict between the quantizer's own ports costs a cycle of the job. In
+the dense BF16 layout a source row is 512 bytes, so the 32 rows of a tile are all read from the
+same two banks, 2c and 2c + 1 for tile column c, while the row blocks of the tile before
+alternate between two banks and its column blocks spread over eight. With the banks kept apart
+the same format reaches the target, so the loss comes from the quantizer's ports meeting each
+other, not from the rest of the block, whose other scratchpad clients are idle during these
+spans. The BF16 miss is in the known-issues list.
+
+A 64 KiB LOAD started with the FP32 job, into the last quarter of the element store, stretches
+the job by 200 cycles (9%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
+the DMA write port. The specification sets no rate for a quantizer that shares its banks, so this
+figure is only reported.
+
+The sustained figures of the separate layouts rest on 384 and 640 pairs, so their resolution is
+about a cycle a tile. With the host's random delays, before the rate cases ran without them, the
+separate BF16 job measured 0.970 sustained (below the 2% tolerance) and the E2M1 job 0.500, on the
+same seeds. The separate BF16 job therefore meets its target only to within a cycle a tile.
