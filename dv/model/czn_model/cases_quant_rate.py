@@ -158,7 +158,7 @@ class RateCase:
         return self.case, {}
 
 
-def dense(helpers, spm, scales, source, rows, fmt):
+def dense(spm, scales, source, rows, fmt):
     """Output fields of a dense layout: lines packed one after another."""
     cols = source["n"]
     return dict(
@@ -197,7 +197,7 @@ def quant_rate_fp32(helpers, rng):
     run = RateCase(helpers, "quant_rate_fp32")
     spm, scales = helpers.Arena(0, helpers.SPM_ELEMENTS["small"]), scale_arena(helpers)
     source = run.source(rng, rows, cols, False, spm.take(rows * cols * 4, PAIR_BYTES))
-    outputs = dense(helpers, spm, scales, source, rows, FMT_E4M3)
+    outputs = dense(spm, scales, source, rows, FMT_E4M3)
     jobs = [run.quant(m=TILE, row_en=1, col_en=1, **outputs), run.quant(m=rows, row_en=1, col_en=1, **outputs),
             run.quant(m=rows, row_en=1, **outputs), run.quant(m=rows, col_en=1, **outputs)]
     run.start()
@@ -216,7 +216,7 @@ def quant_rate_bf16(helpers, rng):
     run = RateCase(helpers, "quant_rate_bf16")
     spm, scales = helpers.Arena(0, helpers.SPM_ELEMENTS["small"]), scale_arena(helpers)
     source = run.source(rng, rows, cols, True, spm.take(rows * cols * 2, PAIR_BYTES))
-    outputs = dense(helpers, spm, scales, source, rows, FMT_E5M2)
+    outputs = dense(spm, scales, source, rows, FMT_E5M2)
     separate = apart(run, rng, 128, 128, FMT_E5M2, spm.take(128 * TURN, TURN), scales)
     jobs = [run.quant(m=TILE, row_en=1, col_en=1, **outputs), run.quant(m=rows, row_en=1, col_en=1, **outputs),
             run.quant(m=rows, row_en=1, **outputs), run.quant(m=rows, col_en=1, **outputs),
@@ -255,7 +255,7 @@ def quant_rate_dma(helpers, rng):
     run = RateCase(helpers, "quant_rate_dma")
     spm, scales = helpers.Arena(0, helpers.SPM_ELEMENTS["small"]), scale_arena(helpers)
     source = run.source(rng, rows, cols, False, spm.take(rows * cols * 4, PAIR_BYTES))
-    outputs = dense(helpers, spm, scales, source, rows, FMT_E4M3)
+    outputs = dense(spm, scales, source, rows, FMT_E4M3)
     load_bytes = 0x10000
     spm_filler = spm.take(load_bytes, SPM_WORD)
     dram_filler = run.dram.take(load_bytes)
