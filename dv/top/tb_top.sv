@@ -454,18 +454,23 @@ module tb_top;
   task automatic run_plain(string dir);
     czn_tb_case_pkg::czn_tb_case test_case;
     int rate_fd;
+    bit reorder;
     apply_reset(RESET_CYCLES);
     env.load_case(dir, test_case);
     release_reset();
 
-    // A rate case runs its host without random delays, so that the spans hold none of its jitter
+    // A rate case runs its host without random delays and its DRAM without the extra delay that
+    // reorders bursts, so that the spans hold none of their jitter
+    reorder = env.dram.reorder;
     rate_fd = $fopen({dir, "/rate.txt"}, "r");
     if (rate_fd != 0) begin
       $fclose(rate_fd);
       env.host.random_delays = 1'b0;
+      env.dram.set_reorder(1'b0);
     end
     env.run_case(test_case);
     env.host.random_delays = 1'b1;
+    env.dram.set_reorder(reorder);
     check_rates(dir);
   endtask
 
