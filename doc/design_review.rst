@@ -91,9 +91,9 @@ is not written yet.
      - A wider write port and a K-block-major scale layout, so a tile's scales are whole words.
        C6 later split the port in two.
      - ``qnt`` bench throughput cases, one source pair per cycle with every request granted.
-       ``make test-top`` cases ``quant_rate_fp32`` (1.003 sustained), ``quant_rate_e2m1``
-       (0.517 against 0.5) and ``quant_rate_dma``. BF16 in a dense layout sustains 0.726 in
-       ``quant_rate_bf16`` (known issues), and 1.011 with its banks apart.
+       ``make test-top`` cases ``quant_rate_fp32`` (0.997 sustained), ``quant_rate_e2m1``
+       (0.501 against 0.5) and ``quant_rate_dma``. BF16 in a dense layout sustains 0.728 in
+       ``quant_rate_bf16`` (known issues), and 1.000 with its banks apart.
    * - R10
      - A packed FP4 store whose row starts at bit 4 must write the whole first byte and
        destroys the other nibble.
@@ -214,7 +214,7 @@ and the grid's decode and distribution stage.
      - low
      - None in the design. The interface specification states the E2M1 rate.
      - ``make test-top`` case ``quant_rate_e2m1``: BF16 to E2M1 on both axes, every block of a
-       tile on one bank of its port, 0.517 source pairs per cycle sustained against 0.5.
+       tile on one bank of its port, 0.501 source pairs per cycle sustained against 0.5.
    * - T5
      - The row and column scale outputs of one QUANT name the same word, so which value
        survives depends on other traffic on that bank.

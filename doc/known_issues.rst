@@ -28,10 +28,10 @@ Failing tests and missed targets
        window can reach the target, and they stay in as known failures.
    * - ``make test-top``, case ``quant_rate_bf16``, dense layout
      - A BF16 source quantized to E5M2 on both axes in a dense layout (192 x 256, a source stride
-       of 512 bytes and packed outputs) sustains 0.726 source pairs per cycle against one, and
-       its spans miss their limits at 0.676 pairs per cycle on both axes, 0.769 on rows alone and
-       0.730 on columns alone. The same format with the source and the outputs on separate banks
-       sustains 1.011, and FP32 in the dense layout 1.003 (performance document, section
+       of 512 bytes and packed outputs) sustains 0.728 source pairs per cycle against one, and
+       its spans miss their limits at 0.690 pairs per cycle on both axes, 0.777 on rows alone and
+       0.735 on columns alone. The same format with the source and the outputs on separate banks
+       sustains 1.000, and FP32 in the dense layout 0.997 (performance document, section
        "Quantizer"). A BF16 tile needs every read and write cycle, so each bank conflict among
        the quantizer's own three ports costs the job a cycle. The run passes its data checks and
        is listed in ``dv/known_failures``.
@@ -198,8 +198,10 @@ Weaknesses found by review and analysis
        holds a descriptor fetch, a completion record and the host's register accesses besides the
        job, which the allowance of each span covers. The sustained rate is the difference of a
        full job and one of 32 rows, and for the separate-bank jobs (384 and 640 pairs) it resolves
-       about a cycle a tile. The rate cases run the host without its random delays. With them, the
-       separate BF16 job measured 0.970 sustained and would fail its 2% tolerance.
+       about a cycle a tile. The rate cases therefore run the host without its random delays and
+       the DRAM model without its reordering delay. With both, the separate BF16 job ranged from
+       0.930 to 1.024 sustained over seeds 1 to 6, so these cases check the rate of an idle
+       system with fixed DRAM latency only.
    * - Top-level bench start state
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low

@@ -186,8 +186,9 @@ latencies, two tile times at the target rate and 64 cycles for the handshakes: 2
 FP32 and for E2M1, and 188 for BF16 to a whole-word format. Each shape that runs on both axes is
 also run with its first 32 rows only, and the difference of the two spans gives a sustained rate
 without the start and end of the job, which must be within 2% of the target. The host runs
-these cases without its random delays, so that the spans carry none of its jitter. Every output
-is stored to DRAM and compared with the model, as in every other case.
+these cases without its random delays and the DRAM model without its reordering delay, so that
+the spans carry no jitter of the testbench. Every output is stored to DRAM and compared with the
+model, as in every other case.
 
 Two layouts are used. In the dense one, the lines of every matrix follow each other (a 128 x 256
 FP32 source has a stride of 1,024 bytes, its row output 256 and its column output 128). In the
@@ -211,86 +212,86 @@ were added, with the seeds that ``make test-top`` gives each case.
    * - ``quant_rate_fp32``
      - FP32 to E4M3, both axes, 128 x 256, dense
      - 2,048
-     - 2,188
-     - 0.936
+     - 2,178
+     - 0.940
      - 1, within 252 cycles, met
    * - ``quant_rate_fp32``
      - the same, rows only
      - 2,048
-     - 2,160
-     - 0.948
+     - 2,141
+     - 0.957
      - met
    * - ``quant_rate_fp32``
      - the same, columns only
      - 2,048
-     - 2,195
-     - 0.933
+     - 2,176
+     - 0.941
      - met
    * - ``quant_rate_fp32``
      - both axes, 128 rows less 32 rows (sustained)
      - 1,536
-     - 1,532
-     - 1.003
+     - 1,540
+     - 0.997
      - 1, within 2%, met
    * - ``quant_rate_bf16``
      - BF16 to E5M2, both axes, 192 x 256, dense
      - 1,536
-     - 2,273
-     - 0.676
+     - 2,227
+     - 0.690
      - 1, within 188 cycles, missed
    * - ``quant_rate_bf16``
      - the same, rows only
      - 1,536
-     - 1,997
-     - 0.769
+     - 1,978
+     - 0.777
      - missed
    * - ``quant_rate_bf16``
      - the same, columns only
      - 1,536
-     - 2,103
-     - 0.730
+     - 2,091
+     - 0.735
      - missed
    * - ``quant_rate_bf16``
      - both axes, 192 rows less 32 rows (sustained)
      - 1,280
-     - 1,763
-     - 0.726
+     - 1,759
+     - 0.728
      - 1, within 2%, missed
    * - ``quant_rate_bf16``
      - BF16 to E5M2, both axes, 128 x 128, separate banks
      - 512
-     - 657
-     - 0.779
+     - 637
+     - 0.804
      - 1, within 188 cycles, met
    * - ``quant_rate_bf16``
      - the same, 128 rows less 32 rows (sustained)
      - 384
-     - 380
-     - 1.011
+     - 384
+     - 1.000
      - 1, within 2%, met
    * - ``quant_rate_e2m1``
      - BF16 to E2M1, both axes, 192 x 128, separate banks
      - 768
-     - 1,684
-     - 0.456
+     - 1,679
+     - 0.457
      - 0.5, within 252 cycles, met
    * - ``quant_rate_e2m1``
      - the same, 192 rows less 32 rows (sustained)
      - 640
-     - 1,239
-     - 0.517
+     - 1,277
+     - 0.501
      - 0.5, within 2%, met
    * - ``quant_rate_dma``
      - FP32 to E4M3, both axes, 128 x 256, dense, alone
      - 2,048
-     - 2,184
-     - 0.938
+     - 2,179
+     - 0.940
      - 1, within 252 cycles, met
    * - ``quant_rate_dma``
      - the same job beside a 64 KiB LOAD
      - 2,048
-     - 2,384
-     - 0.859
+     - 2,368
+     - 0.865
      - none
 
 FP32 keeps its rate in the dense layout because its reads take 64 cycles a tile while each write
@@ -304,11 +305,13 @@ other, not from the rest of the block, whose other scratchpad clients are idle d
 spans. The BF16 miss is in the known-issues list.
 
 A 64 KiB LOAD started with the FP32 job, into the last quarter of the element store, stretches
-the job by 200 cycles (9%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
+the job by 189 cycles (9%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
 the DMA write port. The specification sets no rate for a quantizer that shares its banks, so this
 figure is only reported.
 
-The sustained figures of the separate layouts rest on 384 and 640 pairs, so their resolution is
-about a cycle a tile. With the host's random delays, before the rate cases ran without them, the
-separate BF16 job measured 0.970 sustained (below the 2% tolerance) and the E2M1 job 0.500, on the
-same seeds. The separate BF16 job therefore meets its target only to within a cycle a tile.
+The sustained figures of the separate layouts rest on 384 and 640 pairs, so they resolve about a
+cycle a tile. They repeat from seed to seed only because the rate cases run the host without its
+random delays and the DRAM model without the delay that lets one ID overtake another. With both,
+the separate BF16 job ranged from 0.930 to 1.024 sustained over seeds 1 to 6, since each span
+starts with a descriptor fetch and ends with a completion record that took up to 22 cycles more
+or less. Without them, seeds 1 to 6 give the BF16 case the figures above.
