@@ -144,6 +144,13 @@ decimal.
      - ``RING INDEX STATUS SEQ``, one per expected completion record, in any order
    * - ``faults.txt``
      - ``LO HI SLVERR|DECERR R|W|RW``, optional, with LO and HI inclusive
+   * - ``rate.txt``
+     - Optional rate checks, one window per write to ``PERF_CTRL`` in order, timed by the
+       host's reads of ``PERF_CYCLES``: ``span LABEL PAIRS TARGET ALLOWANCE`` (the window
+       must end within PAIRS / TARGET + ALLOWANCE cycles), ``report LABEL PAIRS`` (printed
+       only) and ``sustained LABEL SHORT LONG TARGET TOLERANCE`` (the difference of two spans
+       must reach TARGET less the fraction TOLERANCE). A case with this file runs without the
+       host's random delays and the DRAM model's reordering delay.
 
 .. list-table::
    :header-rows: 1
