@@ -89,6 +89,8 @@ task automatic test_registers();
   sem_write(3, -255, AXI_RESP_OKAY, "sem back to 0");
   sem_expect(3, 0, "sem at 0");
   sem_write(3, -1, AXI_RESP_SLVERR, "sem at 0 minus 1");
+  write_expect(reg_sem(3) + 16'h2, 32'd1, AXI_RESP_SLVERR, "misaligned semaphore write");
+  sem_expect(3, 0, "misaligned semaphore write has no effect");
   sem_write(15, 255, AXI_RESP_OKAY, "last semaphore to 255");
   sem_expect(15, 255, "last semaphore");
 

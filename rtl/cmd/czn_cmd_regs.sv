@@ -298,7 +298,7 @@ module czn_cmd_regs
   assign regs_sem_write_index = aw_addr_q[5:2];
   assign regs_sem_write_delta = wdata;
   assign regs_sem_write_valid = write_fire && (w_strb_q == '1) &&
-      (aw_addr_q[AXIL_ADDR_W-1:6] == SEM_PAGE);
+      (aw_addr_q[AXIL_ADDR_W-1:6] == SEM_PAGE) && (aw_addr_q[1:0] == 2'b00);
 
   always_comb begin
     logic legal;
