@@ -179,14 +179,26 @@ module czn_acc_loop
 
   // Normalize. The shift stops at the smallest normal exponent, which leaves
   // subnormal results with their rounding point in the right place.
-  logic          [LZC_W-1:0] leading_zeros;
-  logic signed   [EXP_W-1:0] shift_limit;
-  logic                      shift_limited;
-  logic signed   [EXP_W-1:0] exp_unlimited;
-  logic          [LZC_W-1:0] norm_shift;
-  logic          [WIN_W-1:0] normalized;
-  logic                      valid_l3;
-  acc_rounding_t             rounding_l3;
+  // Whether the stop applies is read from the sum's top bits against a mask
+  // of the exponent, and the stopped shift runs beside the full one, so the
+  // leading-zero count only drives its own shifter. The sticky bit compares
+  // trailing and leading zeros instead of masking the shifted value.
+  localparam int unsigned KEPT_W = 25;
+  localparam int unsigned STICKY_TOP = WIN_W - KEPT_W - 1;
+
+  logic          [ LZC_W-1:0] leading_zeros;
+  logic          [ LZC_W-1:0] trailing_zeros;
+  logic          [ WIN_W-1:0] limit_mask;
+  logic                       shift_limited;
+  logic          [ LZC_W-1:0] limit_shift;
+  logic signed   [ EXP_W-1:0] exp_unlimited;
+  logic          [KEPT_W-1:0] kept_full;
+  logic          [KEPT_W-1:0] kept_limited;
+  logic          [KEPT_W-1:0] kept;
+  logic                       sticky_full;
+  logic                       sticky_limited;
+  logic                       valid_l3;
+  acc_rounding_t              rounding_l3;
 
   czn_acc_lzc #(
       .WIDTH(WIN_W)
@@ -195,14 +207,35 @@ module czn_acc_loop
       .count(leading_zeros)
   );
 
-  assign shift_limit = sum_l2.exp;
-  assign shift_limited = shift_limit < signed'(EXP_W'(leading_zeros));
-  assign norm_shift = shift_limited ? LZC_W'(shift_limit) : leading_zeros;
+  czn_acc_lzc #(
+      .WIDTH(WIN_W)
+  ) u_tzc (
+      .value({<<{sum_l2.total}}),
+      .count(trailing_zeros)
+  );
+
+  // The stop applies when the top exp + 1 bits are all zero
+  always_comb begin
+    for (int bit_index = 0; bit_index < WIN_W; bit_index++) begin
+      limit_mask[bit_index] = sum_l2.exp >= signed'(EXP_W'(WIN_W - 1 - bit_index));
+    end
+  end
+
+  assign shift_limited = (sum_l2.exp < signed'(EXP_W'(WIN_W))) &&
+      ((sum_l2.total & limit_mask) == '0);
+  assign limit_shift = sum_l2.exp[LZC_W-1:0];
 
   // A limited shift always ends at biased exponent 1, so the exponent does
   // not wait for the shift amount
   assign exp_unlimited = sum_l2.exp + EXP_W'(1) - EXP_W'(leading_zeros);
-  assign normalized = sum_l2.total << norm_shift;
+  assign kept_full = KEPT_W'((sum_l2.total << leading_zeros) >> (WIN_W - KEPT_W));
+  assign kept_limited = KEPT_W'((sum_l2.total << limit_shift) >> (WIN_W - KEPT_W));
+  assign kept = shift_limited ? kept_limited : kept_full;
+
+  // Bit i of the sum lands below the kept bits when i + shift <= STICKY_TOP.
+  // A zero sum counts WIN_W trailing zeros and never sets it.
+  assign sticky_full = ({1'b0, trailing_zeros} + {1'b0, leading_zeros}) <= (LZC_W + 1)'(STICKY_TOP);
+  assign sticky_limited = ({1'b0, trailing_zeros} + {1'b0, limit_shift}) <= (LZC_W + 1)'(STICKY_TOP);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,9 +252,9 @@ module czn_acc_loop
       rounding_l3.sign <= sum_l2.sign;
       rounding_l3.zero <= (sum_l2.total == '0);
       rounding_l3.exp <= shift_limited ? EXP_W'(1) : exp_unlimited;
-      rounding_l3.sig <= normalized[WIN_W-1-:24];
-      rounding_l3.guard <= normalized[WIN_W-25];
-      rounding_l3.sticky <= (normalized[WIN_W-26:0] != '0);
+      rounding_l3.sig <= kept[KEPT_W-1:1];
+      rounding_l3.guard <= kept[0];
+      rounding_l3.sticky <= shift_limited ? sticky_limited : sticky_full;
     end
   end
 
