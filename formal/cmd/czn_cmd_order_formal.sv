@@ -156,6 +156,7 @@ module czn_cmd_order_formal
       .sem_cpl_overflow(sem_cpl_overflow),
       .regs_sem_write_valid(regs_sem_write_valid),
       .regs_sem_write_index(regs_sem_write_index),
+      .regs_sem_write_select(SEMS'(1) << regs_sem_write_index),
       .regs_sem_write_delta(regs_sem_write_delta),
       .sem_regs_write_accept(sem_regs_write_accept),
       .sem_ring_count(sem_ring_count)

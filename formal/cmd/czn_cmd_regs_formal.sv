@@ -69,6 +69,7 @@ module czn_cmd_regs_formal
   logic [RINGS-1:0] regs_ring_tail_hold;
   logic regs_sem_write_valid;
   logic [SEM_IDX_W-1:0] regs_sem_write_index;
+  logic [SEMS-1:0] regs_sem_write_select;
   logic [AXIL_DATA_W-1:0] regs_sem_write_delta;
   logic regs_perf_clear;
   logic [2:0] regs_perf_latch;
@@ -147,6 +148,7 @@ module czn_cmd_regs_formal
       .regs_ring_tail_hold(regs_ring_tail_hold),
       .regs_sem_write_valid(regs_sem_write_valid),
       .regs_sem_write_index(regs_sem_write_index),
+      .regs_sem_write_select(regs_sem_write_select),
       .regs_sem_write_delta(regs_sem_write_delta),
       .regs_perf_clear(regs_perf_clear),
       .regs_perf_latch(regs_perf_latch),

@@ -99,6 +99,7 @@ module czn_cmd
   ring_ptr_t [RINGS-1:0] regs_ring_abort_end;
   logic regs_sem_write_valid;
   logic [SEM_IDX_W-1:0] regs_sem_write_index;
+  logic [SEMS-1:0] regs_sem_write_select;
   logic [AXIL_DATA_W-1:0] regs_sem_write_delta;
   logic regs_perf_clear;
   logic [2:0] regs_perf_latch;
@@ -291,6 +292,7 @@ module czn_cmd
       .cpl_regs_done_ring(cpl_regs_done_ring),
       .regs_sem_write_valid(regs_sem_write_valid),
       .regs_sem_write_index(regs_sem_write_index),
+      .regs_sem_write_select(regs_sem_write_select),
       .regs_sem_write_delta(regs_sem_write_delta),
       .sem_regs_write_accept(sem_regs_write_accept),
       .sem_ring_count(sem_ring_count),
@@ -383,6 +385,7 @@ module czn_cmd
       .sem_cpl_overflow(sem_cpl_overflow),
       .regs_sem_write_valid(regs_sem_write_valid),
       .regs_sem_write_index(regs_sem_write_index),
+      .regs_sem_write_select(regs_sem_write_select),
       .regs_sem_write_delta(regs_sem_write_delta),
       .sem_regs_write_accept(sem_regs_write_accept),
       .sem_ring_count(sem_ring_count)

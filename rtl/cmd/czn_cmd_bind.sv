@@ -98,6 +98,10 @@ bind czn_cmd_regs czn_cmd_regs_chk u_regs_chk (
     .s_axil_rvalid(s_axil_rvalid),
     .s_axil_rready(s_axil_rready),
     .s_axil_rdata(s_axil_rdata),
-    .s_axil_rresp(s_axil_rresp)
+    .s_axil_rresp(s_axil_rresp),
+    .aw_held_q(aw_held_q),
+    .aw_addr_q(aw_addr_q),
+    .aw_sem_q(aw_sem_q),
+    .aw_sem_select_q(aw_sem_select_q)
 );
 `endif

@@ -72,6 +72,7 @@ module czn_cmd_regs
     input  ring_idx_t                                       cpl_regs_done_ring,
     output logic                                            regs_sem_write_valid,
     output logic       [    SEM_IDX_W-1:0]                  regs_sem_write_index,
+    output logic       [         SEMS-1:0]                  regs_sem_write_select,
     output logic       [  AXIL_DATA_W-1:0]                  regs_sem_write_delta,
     input  logic                                            sem_regs_write_accept,
     input  logic       [         SEMS-1:0][      SEM_W-1:0] sem_ring_count,
@@ -136,6 +137,8 @@ module czn_cmd_regs
   logic aw_held_q;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
   logic [RINGS-1:0] aw_tail_ring_q;
+  logic aw_sem_q;
+  logic [SEMS-1:0] aw_sem_select_q;
   logic w_held_q;
   logic [AXIL_DATA_W-1:0] w_data_q;
   logic [AXIL_DATA_W/8-1:0] w_strb_q;
@@ -242,13 +245,18 @@ module czn_cmd_regs
     end
   end
 
-  // The tail decode is taken with the address, because the fetch arbitration waits on it.
+  // The tail and semaphore decodes are taken with the address, because the fetch arbitration
+  // and the semaphore update wait on them.
   always_ff @(posedge clk) begin
     if (aw_fire) begin
       aw_addr_q <= s_axil_awaddr;
       for (int r = 0; r < RINGS; r++) begin
         aw_tail_ring_q[r] <= (s_axil_awaddr[AXIL_ADDR_W-1:8] == RING_PAGE) &&
             (s_axil_awaddr[7:6] == RING_W'(r)) && (s_axil_awaddr[5:0] == RING_TAIL);
+      end
+      aw_sem_q <= (s_axil_awaddr[AXIL_ADDR_W-1:6] == SEM_PAGE) && (s_axil_awaddr[1:0] == 2'b00);
+      for (int s = 0; s < SEMS; s++) begin
+        aw_sem_select_q[s] <= (s_axil_awaddr[5:2] == SEM_IDX_W'(s));
       end
     end
     if (w_fire) begin
@@ -296,9 +304,9 @@ module czn_cmd_regs
   assign wring = aw_addr_q[7:6];
   assign woffset = aw_addr_q[5:0];
   assign regs_sem_write_index = aw_addr_q[5:2];
+  assign regs_sem_write_select = aw_sem_select_q;
   assign regs_sem_write_delta = wdata;
-  assign regs_sem_write_valid = write_fire && (w_strb_q == '1) &&
-      (aw_addr_q[AXIL_ADDR_W-1:6] == SEM_PAGE) && (aw_addr_q[1:0] == 2'b00);
+  assign regs_sem_write_valid = write_fire && (w_strb_q == '1) && aw_sem_q;
 
   always_comb begin
     logic legal;
@@ -380,7 +388,7 @@ module czn_cmd_regs
           end
           default: write_ok = 1'b0;
         endcase
-      end else if (aw_addr_q[AXIL_ADDR_W-1:6] == SEM_PAGE) begin
+      end else if (aw_sem_q) begin
         write_ok = sem_regs_write_accept;
       end else begin
         case (aw_addr_q)

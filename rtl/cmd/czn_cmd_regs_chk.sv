@@ -1,4 +1,4 @@
-// Register port checks: stable responses, nothing accepted out of reset
+// Register port checks: stable responses, nothing accepted out of reset, address decodes
 module czn_cmd_regs_chk
   import czn_pkg::*;
 (
@@ -14,8 +14,16 @@ module czn_cmd_regs_chk
     input logic                   s_axil_rvalid,
     input logic                   s_axil_rready,
     input logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic [            1:0] s_axil_rresp
+    input logic [            1:0] s_axil_rresp,
+    input logic                   aw_held_q,
+    input logic [AXIL_ADDR_W-1:0] aw_addr_q,
+    input logic                   aw_sem_q,
+    input logic [       SEMS-1:0] aw_sem_select_q
 );
+
+  // SEM[0] to SEM[15]
+  localparam logic [AXIL_ADDR_W-1:0] SEM_BASE = 16'h0080;
+  localparam logic [AXIL_ADDR_W-1:0] SEM_END = 16'h00C0;
 
   logic quiet_when_dead;
   logic b_held_q;
@@ -26,6 +34,7 @@ module czn_cmd_regs_chk
   /* verilator lint_off UNUSEDSIGNAL */
   logic responses_stable;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic sem_decode_ok;
 
   assign quiet_when_dead = cmd_live || !(s_axil_awready || s_axil_wready || s_axil_arready ||
                                          s_axil_bvalid || s_axil_rvalid);
@@ -49,6 +58,11 @@ module czn_cmd_regs_chk
   assign responses_stable = (!b_held_q || (s_axil_bvalid && (s_axil_bresp == bresp_q))) &&
       (!r_held_q || (s_axil_rvalid && ({s_axil_rresp, s_axil_rdata} == r_q)));
 
+  // The semaphore decode taken with the write address matches the address it is held with
+  assign sem_decode_ok = !aw_held_q || ((aw_sem_q == ((aw_addr_q >= SEM_BASE) &&
+      (aw_addr_q < SEM_END) && (aw_addr_q[1:0] == 2'b00))) &&
+      (aw_sem_select_q == (SEMS'(1) << aw_addr_q[5:2])));
+
 `ifndef FORMAL
   quiet_out_of_reset :
   assert property (@(posedge clk) quiet_when_dead)
@@ -67,12 +81,19 @@ module czn_cmd_regs_chk
       {s_axil_rdata, s_axil_rresp}
   ))
   else $error("read response changed before it was taken");
+
+  sem_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) sem_decode_ok)
+  else $error("semaphore decode does not match the held write address");
 `else
   formal_quiet_out_of_reset :
   assert property (@(posedge clk) quiet_when_dead);
 
   formal_responses_stable :
   assert property (@(posedge clk) !rst_n || responses_stable);
+
+  formal_sem_decode :
+  assert property (@(posedge clk) !rst_n || sem_decode_ok);
 `endif
 
 endmodule

@@ -17,7 +17,11 @@ module czn_cmd_sem
     input  sem_op_t                              cpl_sem_signal1,
     output logic                                 sem_cpl_overflow,
     input  logic                                 regs_sem_write_valid,
+    // The index goes to the checker and the coverage monitor only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic    [  SEM_IDX_W-1:0]            regs_sem_write_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [       SEMS-1:0]            regs_sem_write_select,
     input  logic    [AXIL_DATA_W-1:0]            regs_sem_write_delta,
     output logic                                 sem_regs_write_accept,
     output logic    [       SEMS-1:0][SEM_W-1:0] sem_ring_count
@@ -110,23 +114,37 @@ module czn_cmd_sem
 
   // Host delta
   // Deltas outside -512..511 can never land in range, so only the low bits enter the sum.
+  // The semaphore comes one-hot from the write address register, so its count, signal and waits
+  // are picked with AND-OR ahead of the sums instead of behind an index decode.
+  function automatic logic [SEM_W-1:0] selected_amount(sem_op_t op0, sem_op_t op1,
+                                                       logic [SEMS-1:0] select);
+    if (op0.enable && select[op0.sem]) return op0.count;
+    if (op1.enable && select[op1.sem]) return op1.count;
+    return '0;
+  endfunction
+
   assign delta_fits = (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '0) ||
       (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '1);
 
   always_comb begin
+    logic [SEM_W-1:0] host_count;
     sum_t plain;
     sum_t signalled;
     sum_t [RINGS-1:0] plain_by_ring;
     sum_t [RINGS-1:0] signalled_by_ring;
     logic [RINGS-1:0] plain_ok;
     logic [RINGS-1:0] signalled_ok;
-    plain = $signed(SUM_W'(count_q[regs_sem_write_index])) +
-        SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
-    signalled = plain + $signed(SUM_W'(increment[regs_sem_write_index]));
+    host_count = '0;
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      host_count |= count_q[s] & {SEM_W{regs_sem_write_select[s]}};
+    end
+    plain = $signed(SUM_W'(host_count)) + SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
+    signalled = plain +
+        $signed(SUM_W'(selected_amount(cpl_sem_signal0, cpl_sem_signal1, regs_sem_write_select)));
     for (int r = 0; r < RINGS; r++) begin
       sum_t amount;
       amount = $signed(
-          SUM_W'(wait_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], regs_sem_write_index)));
+          SUM_W'(selected_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], regs_sem_write_select)));
       plain_by_ring[r] = plain - amount;
       signalled_by_ring[r] = signalled - amount;
       plain_ok[r] = in_range(plain_by_ring[r]);
@@ -149,7 +167,7 @@ module czn_cmd_sem
       count_q <= '0;
     end else begin
       for (int unsigned s = 0; s < SEMS; s++) begin
-        if (sem_regs_write_accept && (regs_sem_write_index == SEM_IDX_W'(s))) begin
+        if (sem_regs_write_accept && regs_sem_write_select[s]) begin
           count_q[s] <= SEM_W'(host_total);
         end else begin
           count_q[s] <= SEM_W'(hardware[s]);
