@@ -43,6 +43,8 @@ module czn_cmd_sem
   logic delta_fits;
   sum_t host_total;
   logic host_ok;
+  logic host_write;
+  logic [SEM_W-1:0] written_count;
 
   // Dispatched descriptors never name one semaphore in both waits (that one is INVALID)
   function automatic logic [SEM_W-1:0] wait_amount(sem_op_t wait0, sem_op_t wait1,
@@ -161,14 +163,27 @@ module czn_cmd_sem
 
   assign sem_regs_write_accept = regs_sem_write_valid && delta_fits && host_ok;
 
+  // The range check settles last, so it picks between the host's result and the hardware result
+  // of the written semaphore once, and only the early select fans out to the sixteen counts.
+  always_comb begin
+    logic [SEM_W-1:0] hardware_written;
+    hardware_written = '0;
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      hardware_written |= SEM_W'(hardware[s]) & {SEM_W{regs_sem_write_select[s]}};
+    end
+    written_count = host_ok ? SEM_W'(host_total) : hardware_written;
+  end
+
+  assign host_write = regs_sem_write_valid && delta_fits;
+
   // Counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
       for (int unsigned s = 0; s < SEMS; s++) begin
-        if (sem_regs_write_accept && regs_sem_write_select[s]) begin
-          count_q[s] <= SEM_W'(host_total);
+        if (host_write && regs_sem_write_select[s]) begin
+          count_q[s] <= written_count;
         end else begin
           count_q[s] <= SEM_W'(hardware[s]);
         end
