@@ -98,6 +98,12 @@ module czn_cmd_cpl
   logic record_pop_ready;
   record_t record_pop_data;
 
+  // Record address, with the slot offset in bits OFFSET_TOP-1 to RECORD_LSB
+  localparam int unsigned RECORD_LSB = 3;
+  localparam int unsigned OFFSET_TOP = RECORD_LSB + RING_PTR_W;
+
+  logic [RINGS-1:0][AXI_ADDR_W-1:OFFSET_TOP] cq_base_upper_next;
+
   // Responses
   logic wait_push_ready;
   logic wait_pop_valid;
@@ -261,13 +267,30 @@ module czn_cmd_cpl
   assign issue_status = ((issue_q.status == STATUS_OK) && sem_cpl_overflow) ?
       STATUS_SEM_OVERFLOW : issue_q.status;
 
+  // Record address
+  // The queue base is only 8-byte aligned, so the slot offset is added to it. The carry out of
+  // the offset's bits picks the upper base bits or their increment, which is worked out per ring
+  // from the registers, so no 40-bit carry chain follows the ring select.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      cq_base_upper_next[r] = regs_ring_cq_base[r][AXI_ADDR_W-1:OFFSET_TOP] + 1'b1;
+    end
+  end
+
   always_comb begin
     ring_idx_t ring;
+    logic [RING_PTR_W:0] offset_sum;
     ring = issue_q.job.ring;
+    offset_sum = {1'b0, regs_ring_cq_base[ring][OFFSET_TOP-1:RECORD_LSB]} +
+        {1'b0, issued_q[ring] & ring_mask(regs_ring_size[ring])};
     record_push_data.irq = issue_q.job.irq;
     record_push_data.req.ring = ring;
-    record_push_data.req.addr = regs_ring_cq_base[ring] +
-        AXI_ADDR_W'({issued_q[ring] & ring_mask(regs_ring_size[ring]), 3'b0});
+    record_push_data.req.addr = {
+      offset_sum[RING_PTR_W] ? cq_base_upper_next[ring] :
+          regs_ring_cq_base[ring][AXI_ADDR_W-1:OFFSET_TOP],
+      offset_sum[RING_PTR_W-1:0],
+      regs_ring_cq_base[ring][RECORD_LSB-1:0]
+    };
     record_push_data.req.record.seq = issue_q.job.seq;
     record_push_data.req.record.reserved = '0;
     record_push_data.req.record.ring = ring;

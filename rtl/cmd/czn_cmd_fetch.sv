@@ -38,11 +38,16 @@ module czn_cmd_fetch
 );
 
   localparam int unsigned AHEAD_W = $clog2(SLOTS + 1);
+  // Descriptor address, with the slot offset in bits OFFSET_TOP-1 to DESC_LSB
+  localparam int unsigned DESC_LSB = 6;
+  localparam int unsigned OFFSET_TOP = DESC_LSB + RING_PTR_W;
 
   ring_ptr_t [RINGS-1:0] fetch_count_q;
   logic [RINGS-1:0][AHEAD_W-1:0] ahead_q;
   logic [RINGS-1:0][AHEAD_W-1:0] pending_q;
-  logic [RINGS-1:0][AXI_ADDR_W-1:0] ring_addr;
+  logic [RINGS-1:0][AXI_ADDR_W-1:OFFSET_TOP] base_upper;
+  logic [RINGS-1:0][AXI_ADDR_W-1:OFFSET_TOP] base_upper_next;
+  logic [RINGS-1:0][RING_PTR_W:0] offset_sum;
   logic [RINGS-1:0] take;
   logic [RINGS-1:0] load;
   logic [RINGS-1:0] answer;
@@ -120,14 +125,18 @@ module czn_cmd_fetch
   // checked against the fetch count and must not race a request that moves it.
   // The counts ahead of the head are kept in flops so that the pick does not wait for a 16-bit
   // subtract from the head. Each ring's next address is formed before the pick for the same
-  // reason.
+  // reason. Synthesis moves a whole add behind the pick to share it, so the add is split: the
+  // slot offset is added to the low base bits, and its carry picks the upper base bits or their
+  // increment, so no 40-bit carry chain follows the pick.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       caught_up[r] = (ahead_q[r] == '0);
       want[r] = cmd_live && !pwr_cmd_stop && !regs_ring_aborting[r] && !regs_ring_tail_hold[r] &&
           (ahead_q[r] < AHEAD_W'(SLOTS)) && (fetch_count_q[r] != regs_ring_tail[r]);
-      ring_addr[r] = regs_ring_base[r] +
-          AXI_ADDR_W'({fetch_count_q[r] & ring_mask(regs_ring_size[r]), 6'b0});
+      base_upper[r] = regs_ring_base[r][AXI_ADDR_W-1:OFFSET_TOP];
+      base_upper_next[r] = base_upper[r] + 1'b1;
+      offset_sum[r] = {1'b0, regs_ring_base[r][OFFSET_TOP-1:DESC_LSB]} +
+          {1'b0, fetch_count_q[r] & ring_mask(regs_ring_size[r])};
     end
   end
 
@@ -144,9 +153,13 @@ module czn_cmd_fetch
   end
 
   // Request register
-  assign load_request  = (|want) && (!request_valid_q || cmd_dma_rd_req_ready);
-  assign request_addr  = ring_addr[pick];
-  assign request_fire  = request_valid_q && cmd_dma_rd_req_ready;
+  assign load_request = (|want) && (!request_valid_q || cmd_dma_rd_req_ready);
+  assign request_addr = {
+    offset_sum[pick][RING_PTR_W] ? base_upper_next[pick] : base_upper[pick],
+    offset_sum[pick][RING_PTR_W-1:0],
+    regs_ring_base[pick][DESC_LSB-1:0]
+  };
+  assign request_fire = request_valid_q && cmd_dma_rd_req_ready;
   assign response_fire = dma_cmd_rd_rsp_valid && dma_cmd_rd_rsp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
