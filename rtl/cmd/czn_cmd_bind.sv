@@ -102,6 +102,7 @@ bind czn_cmd_regs czn_cmd_regs_chk u_regs_chk (
     .aw_held_q(aw_held_q),
     .aw_addr_q(aw_addr_q),
     .aw_sem_q(aw_sem_q),
-    .aw_sem_select_q(aw_sem_select_q)
+    .aw_sem_select_q(aw_sem_select_q),
+    .aw_ring_q(aw_ring_q)
 );
 `endif

@@ -137,6 +137,7 @@ module czn_cmd_regs
   logic aw_held_q;
   logic [AXIL_ADDR_W-1:0] aw_addr_q;
   logic [RINGS-1:0] aw_tail_ring_q;
+  logic [RINGS-1:0] aw_ring_q;
   logic aw_sem_q;
   logic [SEMS-1:0] aw_sem_select_q;
   logic w_held_q;
@@ -175,7 +176,10 @@ module czn_cmd_regs
 
   // Write decode
   logic [AXIL_DATA_W-1:0] wdata;
-  ring_idx_t wring;
+  ring_ptr_t new_ptr;
+  logic [RINGS-1:0] tail_ok;
+  logic [RINGS-1:0] cq_head_ok;
+  logic [RINGS-1:0] resume_ok;
   logic [5:0] woffset;
   logic write_ok;
   logic [RINGS-1:0] ring_quiet;
@@ -245,12 +249,14 @@ module czn_cmd_regs
     end
   end
 
-  // The tail and semaphore decodes are taken with the address, because the fetch arbitration
-  // and the semaphore update wait on them.
+  // The ring, tail and semaphore decodes are taken with the address, because the fetch
+  // arbitration, the ring checks and the semaphore update wait on them.
   always_ff @(posedge clk) begin
     if (aw_fire) begin
       aw_addr_q <= s_axil_awaddr;
       for (int r = 0; r < RINGS; r++) begin
+        aw_ring_q[r] <= (s_axil_awaddr[AXIL_ADDR_W-1:8] == RING_PAGE) &&
+            (s_axil_awaddr[7:6] == RING_W'(r));
         aw_tail_ring_q[r] <= (s_axil_awaddr[AXIL_ADDR_W-1:8] == RING_PAGE) &&
             (s_axil_awaddr[7:6] == RING_W'(r)) && (s_axil_awaddr[5:0] == RING_TAIL);
       end
@@ -280,7 +286,7 @@ module czn_cmd_regs
       ring_empty[r] = (tail_q[r] == dispatch_ring_head[r]) &&
           (cpl_ring_cq_tail[r] == dispatch_ring_head[r]);
       ring_quiet[r] = ring_empty[r] && fetch_ring_idle[r];
-      regs_ring_flush[r] = (write_base_lo || write_base_hi || write_size) && (wring == RING_W'(r));
+      regs_ring_flush[r] = (write_base_lo || write_base_hi || write_size) && aw_ring_q[r];
       regs_ring_tail_hold[r] = aw_held_q && w_held_q && aw_tail_ring_q[r];
     end
   end
@@ -288,7 +294,7 @@ module czn_cmd_regs
   // Events this cycle
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      mine[r] = (wring == RING_W'(r));
+      mine[r] = aw_ring_q[r];
       fail_here[r] = dispatch_regs_fail_valid && (dispatch_regs_fail_ring == RING_W'(r));
       cpl_here[r] = cpl_regs_error_valid && (cpl_regs_error_ring == RING_W'(r));
       cq_here[r] = cpl_regs_cq_error_valid && (cpl_regs_cq_error_ring == RING_W'(r));
@@ -301,17 +307,30 @@ module czn_cmd_regs
 
   // Write decode
   assign wdata = w_data_q;
-  assign wring = aw_addr_q[7:6];
+  assign new_ptr = wdata[RING_PTR_W-1:0];
   assign woffset = aw_addr_q[5:0];
   assign regs_sem_write_index = aw_addr_q[5:2];
   assign regs_sem_write_select = aw_sem_select_q;
   assign regs_sem_write_delta = wdata;
   assign regs_sem_write_valid = write_fire && (w_strb_q == '1) && aw_sem_q;
 
+  // Ring checks, worked out for every ring and picked by the ring decode
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      // A moved tail never cuts the abort, which runs to the tail it recorded
+      tail_ok[r] = !aborting_q[r] &&
+          ({1'b0, new_ptr - dispatch_ring_head[r]} <= ring_entries(size_q[r])) &&
+          ((new_ptr - dispatch_ring_head[r]) >= (fetch_ring_count[r] - dispatch_ring_head[r]));
+      cq_head_ok[r] = ((new_ptr - cq_head_q[r]) <= (cpl_ring_cq_tail[r] - cq_head_q[r]));
+      // An error landing in the same cycle changes the count, so we refuse
+      resume_ok[r] = halted_q[r] && !aborting_q[r] && !error_now[r] &&
+          (wdata[15:8] == error_count_q[r]);
+    end
+  end
+
   always_comb begin
     logic legal;
     logic [2:0] action;
-    ring_ptr_t new_ptr;
     write_ok = 1'b0;
     write_base_lo = 1'b0;
     write_base_hi = 1'b0;
@@ -328,42 +347,36 @@ module czn_cmd_regs
     regs_perf_clear = 1'b0;
     legal = write_fire && (w_strb_q == '1) && (aw_addr_q[1:0] == 2'b00);
     action = wdata[2:0];
-    new_ptr = wdata[RING_PTR_W-1:0];
 
     if (legal) begin
       if (aw_addr_q[AXIL_ADDR_W-1:8] == RING_PAGE) begin
         case (woffset)
           RING_BASE_LO: begin
-            write_ok = ring_quiet[wring];
+            write_ok = |(ring_quiet & aw_ring_q);
             write_base_lo = write_ok;
           end
           RING_BASE_HI: begin
-            write_ok = ring_quiet[wring];
+            write_ok = |(ring_quiet & aw_ring_q);
             write_base_hi = write_ok;
           end
           RING_SIZE: begin
-            write_ok   = ring_quiet[wring] && (wdata[AXIL_DATA_W-1:SIZE_W] == '0);
+            write_ok   = (|(ring_quiet & aw_ring_q)) && (wdata[AXIL_DATA_W-1:SIZE_W] == '0);
             write_size = write_ok;
           end
           RING_TAIL: begin
-            // A moved tail never cuts the abort, which runs to the tail it recorded
-            write_ok = !aborting_q[wring] &&
-                ({1'b0, new_ptr - dispatch_ring_head[wring]} <= ring_entries(size_q[wring])) &&
-                ((new_ptr - dispatch_ring_head[wring]) >=
-                 (fetch_ring_count[wring] - dispatch_ring_head[wring]));
+            write_ok   = |(tail_ok & aw_ring_q);
             write_tail = write_ok;
           end
           RING_CQ_BASE_LO: begin
-            write_ok = ring_quiet[wring];
+            write_ok = |(ring_quiet & aw_ring_q);
             write_cq_base_lo = write_ok;
           end
           RING_CQ_BASE_HI: begin
-            write_ok = ring_quiet[wring];
+            write_ok = |(ring_quiet & aw_ring_q);
             write_cq_base_hi = write_ok;
           end
           RING_CQ_HEAD: begin
-            write_ok = ((new_ptr - cq_head_q[wring]) <=
-                        (cpl_ring_cq_tail[wring] - cq_head_q[wring]));
+            write_ok = |(cq_head_ok & aw_ring_q);
             write_cq_head = write_ok;
           end
           RING_CTRL: begin
@@ -374,13 +387,11 @@ module czn_cmd_regs
                 write_halt = 1'b1;
               end
               3'b010: begin
-                // An error landing in the same cycle changes the count, so we refuse
-                write_ok = halted_q[wring] && !aborting_q[wring] && !error_now[wring] &&
-                    (wdata[15:8] == error_count_q[wring]);
+                write_ok = |(resume_ok & aw_ring_q);
                 write_resume = write_ok;
               end
               3'b100: begin
-                write_ok = halted_q[wring];
+                write_ok = |(halted_q & aw_ring_q);
                 write_abort = write_ok;
               end
               default: write_ok = 1'b0;
@@ -420,26 +431,28 @@ module czn_cmd_regs
       cq_head_q <= '0;
       irq_enable_q <= '0;
     end else begin
-      if (write_base_lo) begin
-        base_q[wring][AXIL_DATA_W-1:BASE_LSB] <= wdata[AXIL_DATA_W-1:BASE_LSB];
-      end
-      if (write_base_hi) begin
-        base_q[wring][AXI_ADDR_W-1:AXIL_DATA_W] <= wdata[AXI_ADDR_W-AXIL_DATA_W-1:0];
-      end
-      if (write_size) begin
-        size_q[wring] <= wdata[SIZE_W-1:0];
-      end
-      if (write_tail) begin
-        tail_q[wring] <= wdata[RING_PTR_W-1:0];
-      end
-      if (write_cq_base_lo) begin
-        cq_base_q[wring][AXIL_DATA_W-1:CQ_BASE_LSB] <= wdata[AXIL_DATA_W-1:CQ_BASE_LSB];
-      end
-      if (write_cq_base_hi) begin
-        cq_base_q[wring][AXI_ADDR_W-1:AXIL_DATA_W] <= wdata[AXI_ADDR_W-AXIL_DATA_W-1:0];
-      end
-      if (write_cq_head) begin
-        cq_head_q[wring] <= wdata[RING_PTR_W-1:0];
+      for (int r = 0; r < RINGS; r++) begin
+        if (write_base_lo && aw_ring_q[r]) begin
+          base_q[r][AXIL_DATA_W-1:BASE_LSB] <= wdata[AXIL_DATA_W-1:BASE_LSB];
+        end
+        if (write_base_hi && aw_ring_q[r]) begin
+          base_q[r][AXI_ADDR_W-1:AXIL_DATA_W] <= wdata[AXI_ADDR_W-AXIL_DATA_W-1:0];
+        end
+        if (write_size && aw_ring_q[r]) begin
+          size_q[r] <= wdata[SIZE_W-1:0];
+        end
+        if (write_tail && aw_ring_q[r]) begin
+          tail_q[r] <= wdata[RING_PTR_W-1:0];
+        end
+        if (write_cq_base_lo && aw_ring_q[r]) begin
+          cq_base_q[r][AXIL_DATA_W-1:CQ_BASE_LSB] <= wdata[AXIL_DATA_W-1:CQ_BASE_LSB];
+        end
+        if (write_cq_base_hi && aw_ring_q[r]) begin
+          cq_base_q[r][AXI_ADDR_W-1:AXIL_DATA_W] <= wdata[AXI_ADDR_W-AXIL_DATA_W-1:0];
+        end
+        if (write_cq_head && aw_ring_q[r]) begin
+          cq_head_q[r] <= wdata[RING_PTR_W-1:0];
+        end
       end
       if (write_irq_enable) begin
         irq_enable_q <= wdata[2*RINGS-1:0];

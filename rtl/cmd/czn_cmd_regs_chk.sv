@@ -18,12 +18,15 @@ module czn_cmd_regs_chk
     input logic                   aw_held_q,
     input logic [AXIL_ADDR_W-1:0] aw_addr_q,
     input logic                   aw_sem_q,
-    input logic [       SEMS-1:0] aw_sem_select_q
+    input logic [       SEMS-1:0] aw_sem_select_q,
+    input logic [      RINGS-1:0] aw_ring_q
 );
 
-  // SEM[0] to SEM[15]
+  // SEM[0] to SEM[15], then the ring pages of 64 bytes
   localparam logic [AXIL_ADDR_W-1:0] SEM_BASE = 16'h0080;
   localparam logic [AXIL_ADDR_W-1:0] SEM_END = 16'h00C0;
+  localparam logic [AXIL_ADDR_W-1:0] RING_BASE = 16'h0100;
+  localparam logic [AXIL_ADDR_W-1:0] RING_END = 16'h0200;
 
   logic quiet_when_dead;
   logic b_held_q;
@@ -34,7 +37,7 @@ module czn_cmd_regs_chk
   /* verilator lint_off UNUSEDSIGNAL */
   logic responses_stable;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic sem_decode_ok;
+  logic decode_ok;
 
   assign quiet_when_dead = cmd_live || !(s_axil_awready || s_axil_wready || s_axil_arready ||
                                          s_axil_bvalid || s_axil_rvalid);
@@ -58,10 +61,12 @@ module czn_cmd_regs_chk
   assign responses_stable = (!b_held_q || (s_axil_bvalid && (s_axil_bresp == bresp_q))) &&
       (!r_held_q || (s_axil_rvalid && ({s_axil_rresp, s_axil_rdata} == r_q)));
 
-  // The semaphore decode taken with the write address matches the address it is held with
-  assign sem_decode_ok = !aw_held_q || ((aw_sem_q == ((aw_addr_q >= SEM_BASE) &&
+  // The decodes taken with the write address match the address they are held with
+  assign decode_ok = !aw_held_q || ((aw_sem_q == ((aw_addr_q >= SEM_BASE) &&
       (aw_addr_q < SEM_END) && (aw_addr_q[1:0] == 2'b00))) &&
-      (aw_sem_select_q == (SEMS'(1) << aw_addr_q[5:2])));
+      (aw_sem_select_q == (SEMS'(1) << aw_addr_q[5:2])) &&
+      (aw_ring_q == (((aw_addr_q >= RING_BASE) && (aw_addr_q < RING_END)) ?
+      RINGS'(1) << aw_addr_q[7:6] : '0)));
 
 `ifndef FORMAL
   quiet_out_of_reset :
@@ -82,9 +87,9 @@ module czn_cmd_regs_chk
   ))
   else $error("read response changed before it was taken");
 
-  sem_decode :
-  assert property (@(posedge clk) disable iff (!rst_n) sem_decode_ok)
-  else $error("semaphore decode does not match the held write address");
+  address_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_ok)
+  else $error("ring or semaphore decode does not match the held write address");
 `else
   formal_quiet_out_of_reset :
   assert property (@(posedge clk) quiet_when_dead);
@@ -92,8 +97,8 @@ module czn_cmd_regs_chk
   formal_responses_stable :
   assert property (@(posedge clk) !rst_n || responses_stable);
 
-  formal_sem_decode :
-  assert property (@(posedge clk) !rst_n || sem_decode_ok);
+  formal_address_decode :
+  assert property (@(posedge clk) !rst_n || decode_ok);
 `endif
 
 endmodule
