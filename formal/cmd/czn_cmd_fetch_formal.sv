@@ -48,6 +48,8 @@ module czn_cmd_fetch_formal
   desc_info_t [RINGS-1:0] fetch_dispatch_info;
   sem_op_t [RINGS-1:0] fetch_ring_wait0;
   sem_op_t [RINGS-1:0] fetch_ring_wait1;
+  sem_select_t [RINGS-1:0] fetch_ring_wait0_select;
+  sem_select_t [RINGS-1:0] fetch_ring_wait1_select;
   logic fetch_cmd_idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -87,6 +89,8 @@ module czn_cmd_fetch_formal
       .fetch_dispatch_info(fetch_dispatch_info),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .fetch_cmd_idle(fetch_cmd_idle)
   );
 

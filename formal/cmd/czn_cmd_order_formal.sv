@@ -32,6 +32,16 @@ module czn_cmd_order_formal
 );
 
   logic cmd_live_q;
+  sem_select_t [RINGS-1:0] fetch_ring_wait0_select;
+  sem_select_t [RINGS-1:0] fetch_ring_wait1_select;
+
+  // The free head waits come with the selects that fetch decodes for them
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      fetch_ring_wait0_select[r] = sem_select(fetch_ring_wait0[r].enable, fetch_ring_wait0[r].sem);
+      fetch_ring_wait1_select[r] = sem_select(fetch_ring_wait1[r].enable, fetch_ring_wait1[r].sem);
+    end
+  end
   desc_t [RINGS-1:0] fetch_dispatch_desc;
   logic dispatch_cpl_alloc_valid;
   job_entry_t dispatch_cpl_alloc_entry;
@@ -115,6 +125,8 @@ module czn_cmd_order_formal
       .fetch_dispatch_info(fetch_dispatch_info),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .regs_ring_halted(regs_ring_halted),
       .regs_ring_aborting(regs_ring_aborting),
       .regs_ring_abort_end(regs_ring_abort_end),
@@ -150,6 +162,8 @@ module czn_cmd_order_formal
       .dispatch_sem_take(dispatch_sem_take),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .cpl_sem_valid(cpl_sem_valid),
       .cpl_sem_signal0(cpl_sem_signal0),
       .cpl_sem_signal1(cpl_sem_signal1),

@@ -115,6 +115,8 @@ module czn_cmd
   desc_info_t [RINGS-1:0] fetch_dispatch_info;
   sem_op_t [RINGS-1:0] fetch_ring_wait0;
   sem_op_t [RINGS-1:0] fetch_ring_wait1;
+  sem_select_t [RINGS-1:0] fetch_ring_wait0_select;
+  sem_select_t [RINGS-1:0] fetch_ring_wait1_select;
   logic fetch_cmd_idle;
 
   // Dispatch
@@ -332,6 +334,8 @@ module czn_cmd
       .fetch_dispatch_info(fetch_dispatch_info),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .fetch_cmd_idle(fetch_cmd_idle)
   );
 
@@ -344,6 +348,8 @@ module czn_cmd
       .fetch_dispatch_info(fetch_dispatch_info),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .regs_ring_halted(regs_ring_halted),
       .regs_ring_aborting(regs_ring_aborting),
       .regs_ring_abort_end(regs_ring_abort_end),
@@ -379,6 +385,8 @@ module czn_cmd
       .dispatch_sem_take(dispatch_sem_take),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .cpl_sem_valid(cpl_sem_valid),
       .cpl_sem_signal0(cpl_sem_signal0),
       .cpl_sem_signal1(cpl_sem_signal1),

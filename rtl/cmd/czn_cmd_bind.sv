@@ -82,7 +82,11 @@ bind czn_cmd_fetch czn_cmd_fetch_chk u_fetch_chk (
     .cmd_dma_rd_req(cmd_dma_rd_req),
     .slot_fill(slot_fill),
     .slot_desc(slot_desc),
-    .rd_rsp_desc(dma_cmd_rd_rsp.desc)
+    .rd_rsp_desc(dma_cmd_rd_rsp.desc),
+    .head_wait0_q(head_wait0_q),
+    .head_wait1_q(head_wait1_q),
+    .head_wait0_select_q(head_wait0_select_q),
+    .head_wait1_select_q(head_wait1_select_q)
 );
 
 bind czn_cmd_regs czn_cmd_regs_chk u_regs_chk (

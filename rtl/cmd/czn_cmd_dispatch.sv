@@ -8,41 +8,43 @@ module czn_cmd_dispatch
   import czn_pkg::*;
   import czn_cmd_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic       [  RINGS-1:0]            fetch_dispatch_valid,
-    input  logic       [  RINGS-1:0]            fetch_ring_caught_up,
-    input  desc_t      [  RINGS-1:0]            fetch_dispatch_desc,
-    input  desc_info_t [  RINGS-1:0]            fetch_dispatch_info,
-    input  sem_op_t    [  RINGS-1:0]            fetch_ring_wait0,
-    input  sem_op_t    [  RINGS-1:0]            fetch_ring_wait1,
-    input  logic       [  RINGS-1:0]            regs_ring_halted,
-    input  logic       [  RINGS-1:0]            regs_ring_aborting,
-    input  ring_ptr_t  [  RINGS-1:0]            regs_ring_abort_end,
-    input  ring_ptr_t  [  RINGS-1:0]            regs_ring_tail,
-    input  ring_ptr_t  [  RINGS-1:0]            regs_ring_cq_head,
-    input  ring_size_t [  RINGS-1:0]            regs_ring_size,
-    input  ring_ptr_t  [  RINGS-1:0]            cpl_ring_issued,
-    input  logic                                cpl_dispatch_tag_valid,
-    input  job_tag_t                            cpl_dispatch_tag,
-    output logic                                dispatch_cpl_alloc_valid,
-    output job_entry_t                          dispatch_cpl_alloc_entry,
-    input  logic                                cpl_dispatch_imm_ready,
-    output logic                                dispatch_cpl_imm_valid,
-    output cpl_entry_t                          dispatch_cpl_imm_entry,
-    input  logic       [   SEMS-1:0][SEM_W-1:0] sem_ring_count,
-    output logic       [  RINGS-1:0]            dispatch_sem_take,
-    output logic                                dispatch_fetch_take_valid,
-    output ring_idx_t                           dispatch_fetch_take_ring,
-    output ring_ptr_t  [  RINGS-1:0]            dispatch_ring_head,
-    output logic                                dispatch_regs_fail_valid,
-    output ring_idx_t                           dispatch_regs_fail_ring,
-    output ring_ptr_t                           dispatch_regs_fail_index,
-    output status_e                             dispatch_regs_fail_status,
-    output logic       [ENGINES-1:0]            cmd_engine_job_valid,
-    input  logic       [ENGINES-1:0]            engine_cmd_job_ready,
-    output job_t       [ENGINES-1:0]            cmd_engine_job,
-    output logic                                dispatch_cmd_queues_empty
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic        [  RINGS-1:0]            fetch_dispatch_valid,
+    input  logic        [  RINGS-1:0]            fetch_ring_caught_up,
+    input  desc_t       [  RINGS-1:0]            fetch_dispatch_desc,
+    input  desc_info_t  [  RINGS-1:0]            fetch_dispatch_info,
+    input  sem_op_t     [  RINGS-1:0]            fetch_ring_wait0,
+    input  sem_op_t     [  RINGS-1:0]            fetch_ring_wait1,
+    input  sem_select_t [  RINGS-1:0]            fetch_ring_wait0_select,
+    input  sem_select_t [  RINGS-1:0]            fetch_ring_wait1_select,
+    input  logic        [  RINGS-1:0]            regs_ring_halted,
+    input  logic        [  RINGS-1:0]            regs_ring_aborting,
+    input  ring_ptr_t   [  RINGS-1:0]            regs_ring_abort_end,
+    input  ring_ptr_t   [  RINGS-1:0]            regs_ring_tail,
+    input  ring_ptr_t   [  RINGS-1:0]            regs_ring_cq_head,
+    input  ring_size_t  [  RINGS-1:0]            regs_ring_size,
+    input  ring_ptr_t   [  RINGS-1:0]            cpl_ring_issued,
+    input  logic                                 cpl_dispatch_tag_valid,
+    input  job_tag_t                             cpl_dispatch_tag,
+    output logic                                 dispatch_cpl_alloc_valid,
+    output job_entry_t                           dispatch_cpl_alloc_entry,
+    input  logic                                 cpl_dispatch_imm_ready,
+    output logic                                 dispatch_cpl_imm_valid,
+    output cpl_entry_t                           dispatch_cpl_imm_entry,
+    input  logic        [   SEMS-1:0][SEM_W-1:0] sem_ring_count,
+    output logic        [  RINGS-1:0]            dispatch_sem_take,
+    output logic                                 dispatch_fetch_take_valid,
+    output ring_idx_t                            dispatch_fetch_take_ring,
+    output ring_ptr_t   [  RINGS-1:0]            dispatch_ring_head,
+    output logic                                 dispatch_regs_fail_valid,
+    output ring_idx_t                            dispatch_regs_fail_ring,
+    output ring_ptr_t                            dispatch_regs_fail_index,
+    output status_e                              dispatch_regs_fail_status,
+    output logic        [ENGINES-1:0]            cmd_engine_job_valid,
+    input  logic        [ENGINES-1:0]            engine_cmd_job_ready,
+    output job_t        [ENGINES-1:0]            cmd_engine_job,
+    output logic                                 dispatch_cmd_queues_empty
 );
 
   logic [RINGS-1:0][SEQ_W-1:0] seq_q;
@@ -68,14 +70,16 @@ module czn_cmd_dispatch
   logic [ENGINES-1:0] queue_clock_enable;
   logic [ENGINES-1:0] queue_clk;
 
-  // Every semaphore is compared while the index is decoded, to keep the mux off the compare
-  function automatic logic wait_met(sem_op_t wait_op, logic [SEMS-1:0][SEM_W-1:0] count);
+  // Every semaphore is compared, and the wait's one-hot select, decoded when the head was
+  // loaded, picks the result
+  function automatic logic wait_met(logic enable, logic [SEM_W-1:0] amount, sem_select_t select,
+                                    logic [SEMS-1:0][SEM_W-1:0] count);
     logic met;
     met = 1'b0;
     for (int s = 0; s < SEMS; s++) begin
-      if ((wait_op.sem == SEM_IDX_W'(s)) && (count[s] >= wait_op.count)) met = 1'b1;
+      met = met || (select[s] && (count[s] >= amount));
     end
-    return !wait_op.enable || met;
+    return !enable || met;
   endfunction
 
   always_comb begin
@@ -98,8 +102,17 @@ module czn_cmd_dispatch
       kind = fetch_dispatch_info[r].kind;
       engine = fetch_dispatch_info[r].engine;
       has_work = (regs_ring_tail[r] != head[r]);
-      waits_ok = wait_met(fetch_ring_wait0[r], sem_ring_count) &&
-          wait_met(fetch_ring_wait1[r], sem_ring_count);
+      waits_ok = wait_met(
+        fetch_ring_wait0[r].enable,
+        fetch_ring_wait0[r].count,
+        fetch_ring_wait0_select[r],
+        sem_ring_count
+      ) && wait_met(
+        fetch_ring_wait1[r].enable,
+        fetch_ring_wait1[r].count,
+        fetch_ring_wait1_select[r],
+        sem_ring_count
+      );
       fence_ok = (cpl_ring_issued[r] == head[r]);
       run[r] = 1'b0;
       if (has_work && fetch_dispatch_valid[r] && cq_room_q[r] && !regs_ring_halted[r]) begin

@@ -34,6 +34,8 @@ module czn_cmd_fetch
     output desc_info_t  [RINGS-1:0]                 fetch_dispatch_info,
     output sem_op_t     [RINGS-1:0]                 fetch_ring_wait0,
     output sem_op_t     [RINGS-1:0]                 fetch_ring_wait1,
+    output sem_select_t [RINGS-1:0]                 fetch_ring_wait0_select,
+    output sem_select_t [RINGS-1:0]                 fetch_ring_wait1_select,
     output logic                                    fetch_cmd_idle
 );
 
@@ -58,6 +60,8 @@ module czn_cmd_fetch
   desc_info_t [RINGS-1:0] head_info_q;
   sem_op_t [RINGS-1:0] head_wait0_q;
   sem_op_t [RINGS-1:0] head_wait1_q;
+  sem_select_t [RINGS-1:0] head_wait0_select_q;
+  sem_select_t [RINGS-1:0] head_wait1_select_q;
   desc_info_t response_info;
   sem_op_t response_wait0;
   sem_op_t response_wait1;
@@ -299,18 +303,26 @@ module czn_cmd_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_slot_q  <= '0;
+      head_slot_q <= '0;
       head_valid_q <= '0;
-      head_info_q  <= '0;
+      head_info_q <= '0;
       head_wait0_q <= '0;
       head_wait1_q <= '0;
+      head_wait0_select_q <= '0;
+      head_wait1_select_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
-        head_slot_q[r]  <= head_slot_d[r];
+        head_slot_q[r] <= head_slot_d[r];
         head_valid_q[r] <= slot_valid_d[r][head_slot_d[r]];
-        head_info_q[r]  <= slot_info_d[r][head_slot_d[r]];
+        head_info_q[r] <= slot_info_d[r][head_slot_d[r]];
         head_wait0_q[r] <= slot_wait0_d[r][head_slot_d[r]];
         head_wait1_q[r] <= slot_wait1_d[r][head_slot_d[r]];
+        head_wait0_select_q[r] <= sem_select(
+            slot_wait0_d[r][head_slot_d[r]].enable, slot_wait0_d[r][head_slot_d[r]].sem
+        );
+        head_wait1_select_q[r] <= sem_select(
+            slot_wait1_d[r][head_slot_d[r]].enable, slot_wait1_d[r][head_slot_d[r]].sem
+        );
       end
     end
   end
@@ -325,6 +337,8 @@ module czn_cmd_fetch
   assign fetch_dispatch_info = head_info_q;
   assign fetch_ring_wait0 = head_wait0_q;
   assign fetch_ring_wait1 = head_wait1_q;
+  assign fetch_ring_wait0_select = head_wait0_select_q;
+  assign fetch_ring_wait1_select = head_wait1_select_q;
 
   assign fetch_ring_caught_up = caught_up;
 

@@ -22,7 +22,11 @@ module czn_cmd_fetch_chk
     input cmd_rd_req_t                          cmd_dma_rd_req,
     input logic        [RINGS-1:0][  SLOTS-1:0] slot_fill,
     input desc_t       [RINGS-1:0][  SLOTS-1:0] slot_desc,
-    input desc_t                                rd_rsp_desc
+    input desc_t                                rd_rsp_desc,
+    input sem_op_t     [RINGS-1:0]              head_wait0_q,
+    input sem_op_t     [RINGS-1:0]              head_wait1_q,
+    input sem_select_t [RINGS-1:0]              head_wait0_select_q,
+    input sem_select_t [RINGS-1:0]              head_wait1_select_q
 );
 
   logic within_slots;
@@ -30,6 +34,7 @@ module czn_cmd_fetch_chk
   logic counts_agree;
   logic slot_free;
   logic request_held_q;
+  logic selects_agree;
   cmd_rd_req_t request_q;
   // Read only by the formal properties, which have no $stable
   /* verilator lint_off UNUSEDSIGNAL */
@@ -66,7 +71,25 @@ module czn_cmd_fetch_chk
     request_q <= cmd_dma_rd_req;
   end
 
+  // The head waits' one-hot selects follow the waits they were decoded from
+  always_comb begin
+    selects_agree = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      if ((head_wait0_select_q[r] != sem_select(
+              head_wait0_q[r].enable, head_wait0_q[r].sem
+          )) || (head_wait1_select_q[r] != sem_select(
+              head_wait1_q[r].enable, head_wait1_q[r].sem
+          ))) begin
+        selects_agree = 1'b0;
+      end
+    end
+  end
+
 `ifndef FORMAL
+  head_selects :
+  assert property (@(posedge clk) disable iff (!rst_n) selects_agree)
+  else $error("head wait select does not match its wait");
+
   // Shadow slots on the free-running clock
   // A full slot must hold the descriptor that last filled it. The proofs step every flop on one
   // clock and ignore the gates, so this check runs in simulation only.
@@ -119,6 +142,9 @@ module czn_cmd_fetch_chk
   ))
   else $error("descriptor request changed before it was taken");
 `else
+  formal_head_selects :
+  assert property (@(posedge clk) !rst_n || selects_agree);
+
   formal_prefetch_within_slots :
   assert property (@(posedge clk) !rst_n || within_slots);
 

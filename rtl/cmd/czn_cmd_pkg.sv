@@ -75,6 +75,13 @@ package czn_cmd_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // One-hot semaphore of an operation, zero when it is off
+  typedef logic [SEMS-1:0] sem_select_t;
+
+  function automatic sem_select_t sem_select(logic enable, logic [SEM_IDX_W-1:0] sem);
+    return enable ? SEMS'(1) << sem : '0;
+  endfunction
+
   // Entries of a ring (2^size) as a 17-bit count
   function automatic logic [RING_PTR_W:0] ring_entries(ring_size_t size);
     return (RING_PTR_W + 1)'(1) << size;

@@ -7,24 +7,26 @@ module czn_cmd_sem
   import czn_pkg::*;
   import czn_cmd_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic    [      RINGS-1:0]            dispatch_sem_take,
-    input  sem_op_t [      RINGS-1:0]            fetch_ring_wait0,
-    input  sem_op_t [      RINGS-1:0]            fetch_ring_wait1,
-    input  logic                                 cpl_sem_valid,
-    input  sem_op_t                              cpl_sem_signal0,
-    input  sem_op_t                              cpl_sem_signal1,
-    output logic                                 sem_cpl_overflow,
-    input  logic                                 regs_sem_write_valid,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic        [      RINGS-1:0]            dispatch_sem_take,
+    input  sem_op_t     [      RINGS-1:0]            fetch_ring_wait0,
+    input  sem_op_t     [      RINGS-1:0]            fetch_ring_wait1,
+    input  sem_select_t [      RINGS-1:0]            fetch_ring_wait0_select,
+    input  sem_select_t [      RINGS-1:0]            fetch_ring_wait1_select,
+    input  logic                                     cpl_sem_valid,
+    input  sem_op_t                                  cpl_sem_signal0,
+    input  sem_op_t                                  cpl_sem_signal1,
+    output logic                                     sem_cpl_overflow,
+    input  logic                                     regs_sem_write_valid,
     // The index goes to the checker and the coverage monitor only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [  SEM_IDX_W-1:0]            regs_sem_write_index,
+    input  logic        [  SEM_IDX_W-1:0]            regs_sem_write_index,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic    [       SEMS-1:0]            regs_sem_write_select,
-    input  logic    [AXIL_DATA_W-1:0]            regs_sem_write_delta,
-    output logic                                 sem_regs_write_accept,
-    output logic    [       SEMS-1:0][SEM_W-1:0] sem_ring_count
+    input  logic        [       SEMS-1:0]            regs_sem_write_select,
+    input  logic        [AXIL_DATA_W-1:0]            regs_sem_write_delta,
+    output logic                                     sem_regs_write_accept,
+    output logic        [       SEMS-1:0][SEM_W-1:0] sem_ring_count
 );
 
   // Sums carry three guard bits above the count and a sign
@@ -46,11 +48,12 @@ module czn_cmd_sem
   logic host_write;
   logic [SEM_W-1:0] written_count;
 
-  // Dispatched descriptors never name one semaphore in both waits (that one is INVALID)
-  function automatic logic [SEM_W-1:0] wait_amount(sem_op_t wait0, sem_op_t wait1,
-                                                   logic [SEM_IDX_W-1:0] index);
-    if (wait0.enable && (wait0.sem == index)) return wait0.count;
-    if (wait1.enable && (wait1.sem == index)) return wait1.count;
+  // Dispatched descriptors never name one semaphore in both waits (that one is INVALID). The
+  // waits come with one-hot selects, decoded when the head was loaded.
+  function automatic logic [SEM_W-1:0] wait_amount(
+      logic [SEM_W-1:0] count0, logic [SEM_W-1:0] count1, logic select0, logic select1);
+    if (select0) return count0;
+    if (select1) return count1;
     return '0;
   endfunction
 
@@ -104,8 +107,14 @@ module czn_cmd_sem
       signalled = plain + $signed(SUM_W'(increment[s]));
       for (int r = 0; r < RINGS; r++) begin
         sum_t amount;
-        amount =
-            $signed(SUM_W'(wait_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], SEM_IDX_W'(s))));
+        amount = $signed(
+            SUM_W'(wait_amount(
+              fetch_ring_wait0[r].count,
+              fetch_ring_wait1[r].count,
+              fetch_ring_wait0_select[r][s],
+              fetch_ring_wait1_select[r][s]
+            ))
+        );
         plain_by_ring[r] = plain - amount;
         signalled_by_ring[r] = signalled - amount;
       end
@@ -146,7 +155,13 @@ module czn_cmd_sem
     for (int r = 0; r < RINGS; r++) begin
       sum_t amount;
       amount = $signed(
-          SUM_W'(selected_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], regs_sem_write_select)));
+          SUM_W'(wait_amount(
+            fetch_ring_wait0[r].count,
+            fetch_ring_wait1[r].count,
+            |(fetch_ring_wait0_select[r] & regs_sem_write_select),
+            |(fetch_ring_wait1_select[r] & regs_sem_write_select)
+          ))
+      );
       plain_by_ring[r] = plain - amount;
       signalled_by_ring[r] = signalled - amount;
       plain_ok[r] = in_range(plain_by_ring[r]);
