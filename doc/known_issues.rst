@@ -42,19 +42,22 @@ Failing tests and missed targets
        mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
        and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -358.2 ps worst setup slack and -345,283.8 ps total at 400 MHz, with at least 2,000
-       failing endpoints. Most start at the operand fetch's chunk FIFO read pointer and run
-       through the scratchpad arbiter's same-cycle ready into the dma load engine (-358.2 ps),
-       opf's own fetch addresses (-273.7 ps), the acc write-back (-170.1 ps) and the qnt reader
-       (-80.2 ps). The fix lies in opf and the scratchpad clients, whose files were not part of
-       this work. Inside units, the cmd semaphore update from the write address misses by
-       237.1 ps (one attempt made the unit run miss and was taken back), vpu by 182.7 ps on
-       the path listed above, and acc by 123.3 ps (one attempt, a tree of pairs for the
-       leading-zero count, made the unit run miss by 120.2 ps and was taken back). A cmd fetch
-       path (-166.2 ps) was changed after the run and has not been synthesized whole again.
-       Synthesis's own layout estimate met the clock by 13 ps in this run, so it did not speed
-       up the paths that the timer reports failing. Only one or no attempt was made on each
-       open path, so this is not yet a listed miss.
+     - -251.1 ps worst setup slack and -126,400.6 ps total at 400 MHz, with 1,451 failing
+       endpoints. Most start at the operand fetch's chunk FIFO read pointer and run through
+       the scratchpad arbiter's same-cycle ready into the dma load engine (-251.1 ps), the acc
+       write-back (-193.2 ps) and opf's own fetch addresses (-186.2 ps). The fix lies in opf
+       and the scratchpad clients, whose files were not part of this work. Inside units,
+       cmd misses by 153.2 ps from a ring's head wait through the dispatch check into the
+       completion table entry it allocates (not among the failures of the earlier run), and
+       the cmd semaphore update by 67.6 ps from the written semaphore's select. The semaphore
+       update is a listed miss after two attempts (the one-hot decodes of this landing took
+       it from -237.1 ps). The table path had no attempt yet. vpu misses by 145.4 ps on the
+       path listed above, and qnt by 19.2 ps from the reader's tag pointer to the unpacked
+       elements, where the earlier run had +29.6 ps as the unit's worst. No acc endpoint
+       fails. Synthesis's own layout estimate met the clock by 3 ps in this run and did not
+       take it to be out of reach, so it did not speed up the paths that the timer reports
+       failing, most of which run through nets of high fan-out that the timer leaves
+       unbuffered.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine
        ran out of memory. The linked build was written for it and tried on a small case only.

@@ -19,13 +19,13 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        28.4        60,941     16,291     9,728.0
+cmd    ``czn_cmd``       ``make synth-cmd``                        139.0       61,705     16,408     9,838.6
 dma    ``czn_dma``       ``make synth-dma``                        221.2       99,280     22,681     14,258.8
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        257.5       142,316    39,015     21,735.6
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
-acc    ``czn_acc``       ``make synth-acc``                        178.9       200,116    32,299     26,163.1
+acc    ``czn_acc``       ``make synth-acc``                        215.9       201,578    32,299     26,214.5
 qnt    ``czn_qnt``       ``make synth-qnt``                        9.9         224,476    60,204     33,225.5
 vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
@@ -37,9 +37,11 @@ listed under timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
-The cmd and qnt rows come from the RTL of this landing, with the command
-unit's clock gates and the quantizer's row maximum as a tree of pairs. The
-other rows were measured earlier on RTL that has not changed since.
+The cmd and acc rows come from the RTL of this landing, with the command
+unit's one-hot write and wait decodes and the accumulator's reworked
+normalization (see timing cases below). The qnt row comes from the RTL with
+the quantizer's row maximum as a tree of pairs. The other rows were measured
+earlier on RTL that has not changed since.
 
 Whole builds
 ~~~~~~~~~~~~
@@ -64,29 +66,31 @@ units. ``make synth-czn_npu_large`` stays the flat run.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -358.2      1,662,052  299,919    329,398.6
+small      ``make synth-czn_npu_small``         -251.1      1,672,628  300,072    329,876.2
 large      ``make synth-czn_npu_large_linked``  not run     not run    not run    not run
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build was synthesized on the RTL with the quantizer's tree of row
-maxima, but before the command unit and accumulator changes listed under timing
-cases below, which have not been through a whole-build run. Synthesis took
-20 minutes on three threads and the path report about three more, with a peak
-of 5.7 GB. An earlier run that still wrote the inner stages was killed by the
+The small build was synthesized on the RTL of this landing, with the command
+unit and accumulator changes listed under timing cases below, but without any
+change to the scratchpad ready path of opf and its clients. Synthesis took
+14 minutes on three threads and the path report 3.5 more, with a peak of
+5.6 GB. An earlier run that still wrote the inner stages was killed by the
 kernel at 11.3 GB when the machine ran out of memory. The total negative slack
-is -345,283.8 ps, and at least 2,000 endpoints fail (1,375 of those listed by
-more than 100 ps).
+is -126,400.6 ps, and 1,451 endpoints fail, all of them listed.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
 own estimate of the layout (wires of a rough placement, a clock tree, buffers
-at the ports). For this run that estimate met the clock with 13 ps to spare and
-found it loose, so synthesis did not speed up the paths that the timer shows
-failing. We take this to be why paths inside cmd, acc and vpu miss by 135 to
-302 ps more than in their unit runs, but we have not checked it separately.
-A change of logic depth does show up: the quantizer's row maximum went from
--230.7 ps, in a whole-build run of the RTL before the change, to a worst
-quantizer path of +29.6 ps.
+at the ports, and buffers on nets of high fan-out that it leaves to the
+layout), and trades every picosecond that estimate leaves over for area. For
+this run the estimate met the clock with 3 ps to spare and found it loose, so
+synthesis did not take the clock to be out of reach and did not aim at a
+longer period because of the far misses through the scratchpad ready. The
+paths that fail here but meet in the unit runs are those whose nets fan out
+widely: the timer charges every sink a wire that grows with the size of the
+design, and leaves those nets unbuffered. A path inside a unit therefore needs
+a few hundred picoseconds of unit slack to meet in the whole build, and a
+smaller fan-out helps more than fewer gates.
 
 The large build was not synthesized. The linked target was written for it, and
 its top-level and link steps were tried on a small case only, pwr with its
@@ -100,37 +104,37 @@ The worst path inside each unit of the small build, from ``paths.txt``:
 ====  ===================================================  ==============================================  ==========
 Unit  Start point                                          End point                                       Slack (ps)
 ====  ===================================================  ==============================================  ==========
-opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``         ``u_fetch_a.stream_addr_q[1]``                  -273.7
-cmd   ``u_regs.aw_addr_q[3]``                              ``u_sem.count_q[39]``                           -237.1
-vpu   ``u_func.g_lane[6].u_lane.reduce_q2[106]``           ``u_func.g_lane[6].u_lane.index_q3[43]``        -182.7
-acc   ``u_loop.sum_l2[69]`` (row 0, column 1)               ``u_loop.rounding_l3[0]``                       -123.3
-dma   ``u_load.u_src_walk.base3_q[0]``                     ``u_load.u_src_walk.addr_q[39]``                11.4
-qnt   ``u_reader.u_tags.read_ptr_q[2]``                    ``u_unpack.elem_q[280]``                        29.6
-dpe   ``g_row[1].g_col[3].u_engine.sum_s2[48]``            ``g_row[1].g_col[3].u_engine.sum_s3[69]``       368.7
-spm   ``active_q``                                         ``u_arb.top_q[0]``                              778.1
-pwr   ``state_q[1]``                                       ``qaccept_n_q``                                 1,892.6
+opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``         ``u_fetch_a.stream_addr_q[2]``                  -186.2
+cmd   ``u_fetch.head_wait1_q[41]``                         ``u_cpl.g_entry[61].entry_q[1]``                -153.2
+vpu   ``u_func.g_lane[0].u_lane.reduce_q2[106]``           ``u_func.g_lane[0].u_lane.index_q3[43]``        -145.4
+qnt   ``u_reader.u_tags.read_ptr_q[0]``                    ``u_unpack.elem_q[220]``                        -19.2
+acc   ``u_norm.magnitude_n1[78]`` (row 1, column 3)        ``u_norm.operand_n2[128]``                      20.3
+dma   ``u_load.u_src_walk.base3_q[0]``                     ``u_load.u_src_walk.addr_q[39]``                98.4
+dpe   ``g_row[2].g_col[0].u_engine.shift_s1[142]``         ``g_row[2].g_col[0].u_engine.sum_s2[69]``       377.2
+spm   ``active_q``                                         ``u_arb.top_q[0]``                              924.2
+pwr   ``state_q[1]``                                       ``qaccept_n_q``                                 1,863.8
 ====  ===================================================  ==============================================  ==========
 
 The worst path across each boundary where units meet. The scratchpad arbiter
-to its banks lies inside spm (+778.1 ps), and cmd hands acc no signal.
+to its banks lies inside spm (+924.2 ps), and cmd hands acc no signal.
 
 ==================================  ======================================================  ==========
 Boundary                            Worst endpoint                                          Slack (ps)
 ==================================  ======================================================  ==========
-grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_col_decode.col_engine_b_d[204]``  809.8
-dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                     621.8
-accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[0]``                                379.2
-spm to opf                          ``u_opf.u_fetch_a.stream_addr_q[1]``                    512.4
-spm to acc                          ``u_acc.u_writeback.w1_row_q[33]``                      634.6
-spm to dma                          ``u_dma.u_load.u_unpack.elems_left_q[26]``              450.9
-dma to spm                          ``u_spm.u_arb.top_q[0]``                                512.1
-cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.out_data_q[13]``             793.1
-cmd to opf                          ``u_opf.u_walk.body_q[19]``                             1,328.2
-cmd to qnt                          ``u_qnt.u_reader.row_line_q[0]``                        1,037.5
-cmd to vpu                          ``u_vpu.body_q[35]``                                    1,230.8
-dma to cmd                          ``u_cmd.u_cpl.issue_q[23]``                             547.3
-opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                           1,357.5
-acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                            1,484.1
+grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_row_decode.row_engine_a_d[474]``  721.3
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                     748.5
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[0]``                                571.1
+spm to opf                          ``u_opf.u_fetch_a.stream_addr_q[11]``                   664.3
+spm to acc                          ``u_acc.u_writeback.w1_row_q[218]``                     644.7
+spm to dma                          ``u_dma.u_load.u_xpose.out_data[82]``                   596.4
+dma to spm                          ``u_spm.u_arb.top_q[0]``                                668.0
+cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.skid_data_q[1]``             605.6
+cmd to opf                          ``u_opf.u_walk.body_q[340]``                            1,738.9
+cmd to qnt                          ``u_qnt.u_reader.tile_row_q[0]``                        819.6
+cmd to vpu                          ``u_vpu.state_q[0]``                                    1,317.6
+dma to cmd                          ``u_cmd.u_cpl.issue_q[15]``                             725.3
+opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                           1,320.3
+acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                            1,558.9
 ==================================  ======================================================  ==========
 
 Every boundary between two units' registers meets. The failing endpoints,
@@ -139,14 +143,15 @@ grouped by the units of their start and end points:
 ==========  =========  ==========  ==================================================================
 From, to    Endpoints  Worst (ps)  Path
 ==========  =========  ==========  ==================================================================
-opf, dma    1,509      -358.2      chunk FIFO read pointer to the load engine's element count
-opf, opf    143        -273.7      chunk FIFO read pointer to the A and B fetch addresses
-opf, acc    243        -170.1      chunk FIFO read pointer to the write-back row
-opf, qnt    16         -80.2       chunk FIFO read pointer to the source line of the reader
-cmd, cmd    76         -237.1      registered write address to the semaphores, the fetch request and
-                                   the completion queue head
-vpu, vpu    5          -182.7      function unit lane, ``reduce_q2`` to ``index_q3``
-acc, acc    8          -123.3      normalization, ``sum_l2`` to ``rounding_l3``
+opf, dma    1,065      -251.1      chunk FIFO read pointer to the load engine's transpose output
+opf, acc    160        -193.2      chunk FIFO read pointer to the write-back row
+opf, opf    75         -186.2      chunk FIFO read pointer to the A and B fetch addresses
+cmd, cmd    93         -153.2      a ring's head wait through the dispatch check to the completion
+                                   table entry it allocates
+cmd, cmd    25         -67.6       written semaphore select to the semaphore counts
+cmd, cmd    16         -36.9       a ring's head wait to the semaphore counts
+vpu, vpu    9          -145.4      function unit lane, ``reduce_q2`` to ``index_q3``
+qnt, qnt    8          -19.2       reader's tag pointer to the unpacked elements
 ==========  =========  ==========  ==================================================================
 
 The paths that start in opf all begin at a chunk FIFO's read pointer and end in
@@ -485,20 +490,21 @@ Timing cases
 
 A failing path is reported to the unit's designer with its ends and slack, and
 is mended in the RTL. The clock is not relaxed for it, and no timing exception
-is used. The whole-build slacks are those of the run above, but for the qnt row,
-which comes from a run of the same target on the RTL before the quantizer
-change.
+is used. The slack column gives the figure that reported the path, mostly from
+an earlier whole-build run, and the state column gives its figure in the run
+above.
 
 ====  ============================  ============================================  ========================================  ==========  ====================================
 Unit  Make target                   Start point                                   End point                                 Slack (ps)  State
 ====  ============================  ============================================  ========================================  ==========  ====================================
-qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
-cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
-cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      open after one attempt
-acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      open after one attempt      
-opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      open, in opf and the clients
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed (+29.6 in the next run); the unit's worst is -19.2 above, on another path
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      fixed, no fetch endpoint fails
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      -67.6 after two attempts, missed
+cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q[41]``                  ``u_cpl.g_entry[61].entry_q[1]``          -153.2      open, first seen in the run above
+acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      fixed, no acc endpoint fails
+opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      -251.1, open in opf and the clients
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
-vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
+vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path, -145.4
 ====  ============================  ============================================  ========================================  ==========  ====================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
@@ -512,25 +518,67 @@ The command unit held the descriptor fetch of a ring while a tail write to it
 was pending, and decoded that from the registered write address in the same
 cycle, so the address compare stood in front of the fetch arbitration.
 ``czn_cmd_regs`` now decodes the tail write when it takes the address and
-keeps the result in a register beside it. The same run showed the semaphore
-path at -237.1 ps, from the write address through the semaphore select, the
-host delta and the range check into every count. It meets in the unit run
-(+40.9 ps). One attempt worked out the host's result and its range check for all
-sixteen semaphores at once and let the written index pick one at the end, so
-that the select no longer stood in front of the adders. In the unit run
-(``make synth-cmd``) that missed the clock by 113.0 ps from count to count,
-with 69,059 cells against 60,880, because every count then drove sixteen times
-the adders and synthesis built them as ripple chains. It was taken back, and the
-path stays open. The cmd bench and the cmd proofs pass on the tail change.
+keeps the result in a register beside it.
 
-The accumulator's leading-zero count picks the first nonzero byte of the
-74-bit sum through a chain of ten priority steps before the normalizing shift.
-One attempt found it with a tree of pairs instead, and a comparison against an
-independent count on every single-bit value and 200,000 random ones agreed.
-Synthesized alone (``make synth-acc``), that unit then missed the clock by
-120.2 ps, against +178.9 ps with the chain, so it was taken back and the path
-stays open. The tail change has not been through a whole-build run yet, so its
-effect on the fetch path is not known.
+The semaphore update had the same kind of path. The index was decoded from the
+registered write address, and the decode then chose the count, the signal and
+the waits in front of the host's sum, its range check and the pick by the
+dispatch winner, with the decoded bits fanning out to every count. An earlier
+attempt worked out the host's result for all sixteen semaphores at once and
+missed the unit run by 113.0 ps, because every count then drove sixteen times
+the adders. In the second attempt ``czn_cmd_regs`` decodes the semaphore, its
+page and the ring when it takes the write address, and keeps one-hot selects
+beside it. The semaphore unit picks the count, the signal and the waits with
+AND-OR, and the range check decides only between the host's result and the
+hardware result of the written semaphore, so the late accept drives eight bits
+and the early select fans out to the sixteen counts. With the one-hot select
+alone the unit run missed by 51.3 ps from count to count, because the accept
+still fanned out to all 128 count bits. The ring registers' checks (tail,
+completion queue head, resume) are worked out for every ring and picked by the
+ring select. Each ring's head waits carry a one-hot semaphore select that fetch
+decodes when it loads the head, for the dispatch check and the semaphore
+update. Two adds behind a ring pick, the descriptor fetch address and the
+completion record address, are split at the slot offset. The carry out of the
+offset picks the upper base bits or their increment, which is formed per ring
+from the registers. Synthesis had moved the whole 40-bit add behind the pick to
+share it, and built it as a ripple chain. With all of these, ``make synth-cmd``
+meets by 139.0 ps (it met by 28.4 ps before). The cmd bench, the cmd proofs and
+the top-level cases pass. An equivalence check with Yosys of the old and new
+``czn_cmd_fetch`` and ``czn_cmd_cpl``, register by register, passed; it is not
+kept in the repository.
+
+In the whole build above, no fetch request, completion queue head or
+completion record endpoint fails any more. The semaphore update, now from the
+written semaphore's select, misses by 67.6 ps (25 endpoints, against 237.1 ps
+before), and from a ring's head wait by 36.9 ps, so it stays listed as a miss
+after two attempts. A path that was not among the failures of the earlier run
+fails by 153.2 ps: a
+ring's head wait through the dispatch check and the take into the completion
+table entry that the dispatch allocates, whose write enable reaches every bit
+of the 64 entries. It meets in the unit run. Registering the allocation and
+writing the entry one cycle later, with a bypass for a completion of the same
+tag in that cycle, would take that fan-out off the dispatch path. It was not
+tried.
+
+The accumulator's normalize stage counted the leading zeros of the 74-bit sum,
+compared the count with the exponent to stop at the smallest normal exponent,
+shifted the whole sum by the result and took the sticky bit from the bits
+below the 25 it keeps. The count thus drove a 74-bit shifter through a compare
+and a select, and the sticky bit waited for the shifter. An earlier attempt
+found the first nonzero byte with a tree of pairs and missed the unit run by
+120.2 ps. In the second attempt the stop is read from the sum's top bits
+against a mask of the exponent, the stopped shift runs beside the full one, and
+the sticky bit compares the trailing-zero count plus the shift with the
+position of the last bit below the kept ones. The count then drives only the
+shifter of the 25 kept bits. The loop keeps its four stages and its registers,
+so nothing around it changes. An equivalence check with Yosys of the old and
+new ``czn_acc_loop``, register by register, passed (it is not kept in the
+repository), and a planted change of the sticky bound failed it. The acc bench
+and the top-level cases of both builds pass. ``make synth-acc`` meets by
+215.9 ps (178.9 ps before), with its worst path now in the normalizer ahead of
+the loop (``magnitude_n1`` to ``operand_n2``). In the whole build above no acc
+endpoint fails, and the same normalizer path is the unit's worst, with
+20.3 ps.
 
 The paths that start at the operand fetch's chunk FIFO run through opf's
 request logic, the scratchpad arbiter and the client's logic behind its ready
@@ -550,8 +598,9 @@ The dpe grid has no failing path. Its operands are decoded once per grid row
 and column and registered with the control per row, so the control port no
 longer fans out to every engine in the cycle of the products. Its worst path is
 the final add inside an engine (``sum_s2`` to ``sum_s3``), with 321.1 ps of
-slack on the small build and 272.4 ps on the large one, and 368.7 ps in the
-whole small build.
+slack on the small build and 272.4 ps on the large one. In the whole small
+build its worst path is the shift ahead of that add (``shift_s1`` to ``sum_s2``),
+with 377.2 ps.
 
 Netlist runs
 ------------
