@@ -62,6 +62,9 @@ module czn_cmd_cpl
   job_entry_t table_entry[TAG_COUNT];
   logic [TAG_COUNT-1:0] entry_write;
   logic [TAG_COUNT-1:0] entry_clk;
+  logic alloc_valid_q;
+  job_tag_t alloc_tag_q;
+  job_entry_t alloc_entry_q;
 
   // Queue clocks
   logic free_tags_clock_enable;
@@ -153,10 +156,29 @@ module czn_cmd_cpl
       .level()
   );
 
+  // Allocation register
+  // The dispatch decision settles late, and a write from it would reach every bit of the table,
+  // so the entry is written one cycle later from this register. A completion of the same tag in
+  // that cycle reads the register instead of the table.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+    end else begin
+      alloc_valid_q <= dispatch_cpl_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_cpl_alloc_valid) begin
+      alloc_tag_q   <= cpl_dispatch_tag;
+      alloc_entry_q <= dispatch_cpl_alloc_entry;
+    end
+  end
+
   // Table entries
   // Each entry has its own clock gate, opened by the write of its tag.
   for (genvar t = 0; t < TAG_COUNT; t++) begin : g_entry
-    assign entry_write[t] = dispatch_cpl_alloc_valid && (cpl_dispatch_tag == job_tag_t'(t));
+    assign entry_write[t] = alloc_valid_q && (alloc_tag_q == job_tag_t'(t));
 
     czn_clock_gate u_entry_clock_gate (
         .clk        (clk),
@@ -169,7 +191,7 @@ module czn_cmd_cpl
 
     always_ff @(posedge entry_clk[t]) begin
       if (entry_write[t]) begin
-        entry_q <= dispatch_cpl_alloc_entry;
+        entry_q <= alloc_entry_q;
       end
     end
 
@@ -237,7 +259,8 @@ module czn_cmd_cpl
     if (grant == CPL_SOURCE_W'(IMM_SOURCE)) begin
       granted = imm_pop_data;
     end else begin
-      granted.job = table_entry[granted_done.tag];
+      granted.job = (alloc_valid_q && (alloc_tag_q == granted_done.tag)) ? alloc_entry_q :
+          table_entry[granted_done.tag];
       granted.status = granted_done.status;
       granted.counted = 1'b0;
     end
