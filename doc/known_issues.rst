@@ -51,10 +51,11 @@ Failing tests and missed targets
        completion table entry it allocates (not among the failures of the earlier run), and
        the cmd semaphore update by 67.6 ps from the written semaphore's select. The semaphore
        update is a listed miss after two attempts (the one-hot decodes of this landing took
-       it from -237.1 ps). The table path had no attempt yet. vpu misses by 145.4 ps on the
-       path listed above, and qnt by 19.2 ps from the reader's tag pointer to the unpacked
-       elements, where the earlier run had +29.6 ps as the unit's worst. No acc endpoint
-       fails. Synthesis's own layout estimate met the clock by 3 ps in this run and did not
+       it from -237.1 ps). The table path was changed after the run (the allocation is
+       registered) and meets in the unit run, but it has not been synthesized whole again.
+       vpu misses by 145.4 ps on the path listed above, and qnt by 19.2 ps from the reader's
+       tag pointer to the unpacked elements, where the earlier run had +29.6 ps as the unit's
+       worst. No acc endpoint fails. Synthesis's own layout estimate met the clock by 3 ps in this run and did not
        take it to be out of reach, so it did not speed up the paths that the timer reports
        failing, most of which run through nets of high fan-out that the timer leaves
        unbuffered.

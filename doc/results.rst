@@ -19,7 +19,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        139.0       61,705     16,408     9,838.6
+cmd    ``czn_cmd``       ``make synth-cmd``                        92.1        61,716     16,476     9,868.7
 dma    ``czn_dma``       ``make synth-dma``                        221.2       99,280     22,681     14,258.8
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        257.5       142,316    39,015     21,735.6
@@ -38,8 +38,8 @@ area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
 The cmd and acc rows come from the RTL of this landing, with the command
-unit's one-hot write and wait decodes and the accumulator's reworked
-normalization (see timing cases below). The qnt row comes from the RTL with
+unit's one-hot write and wait decodes and registered table allocation, and the
+accumulator's reworked normalization (see timing cases below). The qnt row comes from the RTL with
 the quantizer's row maximum as a tree of pairs. The other rows were measured
 earlier on RTL that has not changed since.
 
@@ -500,7 +500,7 @@ Unit  Make target                   Start point                                 
 qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed (+29.6 in the next run); the unit's worst is -19.2 above, on another path
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      fixed, no fetch endpoint fails
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      -67.6 after two attempts, missed
-cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q[41]``                  ``u_cpl.g_entry[61].entry_q[1]``          -153.2      open, first seen in the run above
+cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q[41]``                  ``u_cpl.g_entry[61].entry_q[1]``          -153.2      first seen in the run above; changed after it, meets in ``make synth-cmd``
 acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      fixed, no acc endpoint fails
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      -251.1, open in opf and the clients
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
@@ -542,8 +542,8 @@ completion record address, are split at the slot offset. The carry out of the
 offset picks the upper base bits or their increment, which is formed per ring
 from the registers. Synthesis had moved the whole 40-bit add behind the pick to
 share it, and built it as a ripple chain. With all of these, ``make synth-cmd``
-meets by 139.0 ps (it met by 28.4 ps before). The cmd bench, the cmd proofs and
-the top-level cases pass. An equivalence check with Yosys of the old and new
+met by 139.0 ps (it met by 28.4 ps before), and the whole-build run above was
+made on that RTL. The cmd bench, the cmd proofs and the top-level cases pass. An equivalence check with Yosys of the old and new
 ``czn_cmd_fetch`` and ``czn_cmd_cpl``, register by register, passed; it is not
 kept in the repository.
 
@@ -555,10 +555,15 @@ after two attempts. A path that was not among the failures of the earlier run
 fails by 153.2 ps: a
 ring's head wait through the dispatch check and the take into the completion
 table entry that the dispatch allocates, whose write enable reaches every bit
-of the 64 entries. It meets in the unit run. Registering the allocation and
-writing the entry one cycle later, with a bypass for a completion of the same
-tag in that cycle, would take that fan-out off the dispatch path. It was not
-tried.
+of the 64 entries. It met in the unit run. After the whole-build run,
+``czn_cmd_cpl`` registers the allocation and writes the entry one cycle later,
+and a completion of the same tag in that cycle reads the register instead of
+the table. No engine of the design can complete a job in the cycle after its
+dispatch, because the job reaches the engine through its queue, so the
+simulations never take that bypass. With it ``make synth-cmd`` meets by
+92.1 ps, now from a ring's head wait to a semaphore count, and the cmd bench,
+the cmd proofs, the cmd mutants and the top-level cases of both builds pass. It
+has not been through a whole-build run.
 
 The accumulator's normalize stage counted the leading zeros of the 74-bit sum,
 compared the count with the exponent to stop at the smallest normal exponent,
