@@ -99,6 +99,7 @@ module czn_cmd
   ring_ptr_t [RINGS-1:0] regs_ring_abort_end;
   logic regs_sem_write_valid;
   logic [SEM_IDX_W-1:0] regs_sem_write_index;
+  logic [SEMS-1:0] regs_sem_write_select;
   logic [AXIL_DATA_W-1:0] regs_sem_write_delta;
   logic regs_perf_clear;
   logic [2:0] regs_perf_latch;
@@ -114,6 +115,8 @@ module czn_cmd
   desc_info_t [RINGS-1:0] fetch_dispatch_info;
   sem_op_t [RINGS-1:0] fetch_ring_wait0;
   sem_op_t [RINGS-1:0] fetch_ring_wait1;
+  sem_select_t [RINGS-1:0] fetch_ring_wait0_select;
+  sem_select_t [RINGS-1:0] fetch_ring_wait1_select;
   logic fetch_cmd_idle;
 
   // Dispatch
@@ -291,6 +294,7 @@ module czn_cmd
       .cpl_regs_done_ring(cpl_regs_done_ring),
       .regs_sem_write_valid(regs_sem_write_valid),
       .regs_sem_write_index(regs_sem_write_index),
+      .regs_sem_write_select(regs_sem_write_select),
       .regs_sem_write_delta(regs_sem_write_delta),
       .sem_regs_write_accept(sem_regs_write_accept),
       .sem_ring_count(sem_ring_count),
@@ -330,6 +334,8 @@ module czn_cmd
       .fetch_dispatch_info(fetch_dispatch_info),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .fetch_cmd_idle(fetch_cmd_idle)
   );
 
@@ -342,6 +348,8 @@ module czn_cmd
       .fetch_dispatch_info(fetch_dispatch_info),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .regs_ring_halted(regs_ring_halted),
       .regs_ring_aborting(regs_ring_aborting),
       .regs_ring_abort_end(regs_ring_abort_end),
@@ -377,12 +385,15 @@ module czn_cmd
       .dispatch_sem_take(dispatch_sem_take),
       .fetch_ring_wait0(fetch_ring_wait0),
       .fetch_ring_wait1(fetch_ring_wait1),
+      .fetch_ring_wait0_select(fetch_ring_wait0_select),
+      .fetch_ring_wait1_select(fetch_ring_wait1_select),
       .cpl_sem_valid(cpl_sem_valid),
       .cpl_sem_signal0(cpl_sem_signal0),
       .cpl_sem_signal1(cpl_sem_signal1),
       .sem_cpl_overflow(sem_cpl_overflow),
       .regs_sem_write_valid(regs_sem_write_valid),
       .regs_sem_write_index(regs_sem_write_index),
+      .regs_sem_write_select(regs_sem_write_select),
       .regs_sem_write_delta(regs_sem_write_delta),
       .sem_regs_write_accept(sem_regs_write_accept),
       .sem_ring_count(sem_ring_count)

@@ -62,6 +62,9 @@ module czn_cmd_cpl
   job_entry_t table_entry[TAG_COUNT];
   logic [TAG_COUNT-1:0] entry_write;
   logic [TAG_COUNT-1:0] entry_clk;
+  logic alloc_valid_q;
+  job_tag_t alloc_tag_q;
+  job_entry_t alloc_entry_q;
 
   // Queue clocks
   logic free_tags_clock_enable;
@@ -97,6 +100,12 @@ module czn_cmd_cpl
   logic record_pop_valid;
   logic record_pop_ready;
   record_t record_pop_data;
+
+  // Record address, with the slot offset in bits OFFSET_TOP-1 to RECORD_LSB
+  localparam int unsigned RECORD_LSB = 3;
+  localparam int unsigned OFFSET_TOP = RECORD_LSB + RING_PTR_W;
+
+  logic [RINGS-1:0][AXI_ADDR_W-1:OFFSET_TOP] cq_base_upper_next;
 
   // Responses
   logic wait_push_ready;
@@ -147,10 +156,29 @@ module czn_cmd_cpl
       .level()
   );
 
+  // Allocation register
+  // The dispatch decision settles late, and a write from it would reach every bit of the table,
+  // so the entry is written one cycle later from this register. A completion of the same tag in
+  // that cycle reads the register instead of the table.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+    end else begin
+      alloc_valid_q <= dispatch_cpl_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_cpl_alloc_valid) begin
+      alloc_tag_q   <= cpl_dispatch_tag;
+      alloc_entry_q <= dispatch_cpl_alloc_entry;
+    end
+  end
+
   // Table entries
   // Each entry has its own clock gate, opened by the write of its tag.
   for (genvar t = 0; t < TAG_COUNT; t++) begin : g_entry
-    assign entry_write[t] = dispatch_cpl_alloc_valid && (cpl_dispatch_tag == job_tag_t'(t));
+    assign entry_write[t] = alloc_valid_q && (alloc_tag_q == job_tag_t'(t));
 
     czn_clock_gate u_entry_clock_gate (
         .clk        (clk),
@@ -163,7 +191,7 @@ module czn_cmd_cpl
 
     always_ff @(posedge entry_clk[t]) begin
       if (entry_write[t]) begin
-        entry_q <= dispatch_cpl_alloc_entry;
+        entry_q <= alloc_entry_q;
       end
     end
 
@@ -231,7 +259,8 @@ module czn_cmd_cpl
     if (grant == CPL_SOURCE_W'(IMM_SOURCE)) begin
       granted = imm_pop_data;
     end else begin
-      granted.job = table_entry[granted_done.tag];
+      granted.job = (alloc_valid_q && (alloc_tag_q == granted_done.tag)) ? alloc_entry_q :
+          table_entry[granted_done.tag];
       granted.status = granted_done.status;
       granted.counted = 1'b0;
     end
@@ -261,13 +290,30 @@ module czn_cmd_cpl
   assign issue_status = ((issue_q.status == STATUS_OK) && sem_cpl_overflow) ?
       STATUS_SEM_OVERFLOW : issue_q.status;
 
+  // Record address
+  // The queue base is only 8-byte aligned, so the slot offset is added to it. The carry out of
+  // the offset's bits picks the upper base bits or their increment, which is worked out per ring
+  // from the registers, so no 40-bit carry chain follows the ring select.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      cq_base_upper_next[r] = regs_ring_cq_base[r][AXI_ADDR_W-1:OFFSET_TOP] + 1'b1;
+    end
+  end
+
   always_comb begin
     ring_idx_t ring;
+    logic [RING_PTR_W:0] offset_sum;
     ring = issue_q.job.ring;
+    offset_sum = {1'b0, regs_ring_cq_base[ring][OFFSET_TOP-1:RECORD_LSB]} +
+        {1'b0, issued_q[ring] & ring_mask(regs_ring_size[ring])};
     record_push_data.irq = issue_q.job.irq;
     record_push_data.req.ring = ring;
-    record_push_data.req.addr = regs_ring_cq_base[ring] +
-        AXI_ADDR_W'({issued_q[ring] & ring_mask(regs_ring_size[ring]), 3'b0});
+    record_push_data.req.addr = {
+      offset_sum[RING_PTR_W] ? cq_base_upper_next[ring] :
+          regs_ring_cq_base[ring][AXI_ADDR_W-1:OFFSET_TOP],
+      offset_sum[RING_PTR_W-1:0],
+      regs_ring_cq_base[ring][RECORD_LSB-1:0]
+    };
     record_push_data.req.record.seq = issue_q.job.seq;
     record_push_data.req.record.reserved = '0;
     record_push_data.req.record.ring = ring;

@@ -34,15 +34,22 @@ module czn_cmd_fetch
     output desc_info_t  [RINGS-1:0]                 fetch_dispatch_info,
     output sem_op_t     [RINGS-1:0]                 fetch_ring_wait0,
     output sem_op_t     [RINGS-1:0]                 fetch_ring_wait1,
+    output sem_select_t [RINGS-1:0]                 fetch_ring_wait0_select,
+    output sem_select_t [RINGS-1:0]                 fetch_ring_wait1_select,
     output logic                                    fetch_cmd_idle
 );
 
   localparam int unsigned AHEAD_W = $clog2(SLOTS + 1);
+  // Descriptor address, with the slot offset in bits OFFSET_TOP-1 to DESC_LSB
+  localparam int unsigned DESC_LSB = 6;
+  localparam int unsigned OFFSET_TOP = DESC_LSB + RING_PTR_W;
 
   ring_ptr_t [RINGS-1:0] fetch_count_q;
   logic [RINGS-1:0][AHEAD_W-1:0] ahead_q;
   logic [RINGS-1:0][AHEAD_W-1:0] pending_q;
-  logic [RINGS-1:0][AXI_ADDR_W-1:0] ring_addr;
+  logic [RINGS-1:0][AXI_ADDR_W-1:OFFSET_TOP] base_upper;
+  logic [RINGS-1:0][AXI_ADDR_W-1:OFFSET_TOP] base_upper_next;
+  logic [RINGS-1:0][RING_PTR_W:0] offset_sum;
   logic [RINGS-1:0] take;
   logic [RINGS-1:0] load;
   logic [RINGS-1:0] answer;
@@ -53,6 +60,8 @@ module czn_cmd_fetch
   desc_info_t [RINGS-1:0] head_info_q;
   sem_op_t [RINGS-1:0] head_wait0_q;
   sem_op_t [RINGS-1:0] head_wait1_q;
+  sem_select_t [RINGS-1:0] head_wait0_select_q;
+  sem_select_t [RINGS-1:0] head_wait1_select_q;
   desc_info_t response_info;
   sem_op_t response_wait0;
   sem_op_t response_wait1;
@@ -120,14 +129,18 @@ module czn_cmd_fetch
   // checked against the fetch count and must not race a request that moves it.
   // The counts ahead of the head are kept in flops so that the pick does not wait for a 16-bit
   // subtract from the head. Each ring's next address is formed before the pick for the same
-  // reason.
+  // reason. Synthesis moves a whole add behind the pick to share it, so the add is split: the
+  // slot offset is added to the low base bits, and its carry picks the upper base bits or their
+  // increment, so no 40-bit carry chain follows the pick.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       caught_up[r] = (ahead_q[r] == '0);
       want[r] = cmd_live && !pwr_cmd_stop && !regs_ring_aborting[r] && !regs_ring_tail_hold[r] &&
           (ahead_q[r] < AHEAD_W'(SLOTS)) && (fetch_count_q[r] != regs_ring_tail[r]);
-      ring_addr[r] = regs_ring_base[r] +
-          AXI_ADDR_W'({fetch_count_q[r] & ring_mask(regs_ring_size[r]), 6'b0});
+      base_upper[r] = regs_ring_base[r][AXI_ADDR_W-1:OFFSET_TOP];
+      base_upper_next[r] = base_upper[r] + 1'b1;
+      offset_sum[r] = {1'b0, regs_ring_base[r][OFFSET_TOP-1:DESC_LSB]} +
+          {1'b0, fetch_count_q[r] & ring_mask(regs_ring_size[r])};
     end
   end
 
@@ -144,9 +157,13 @@ module czn_cmd_fetch
   end
 
   // Request register
-  assign load_request  = (|want) && (!request_valid_q || cmd_dma_rd_req_ready);
-  assign request_addr  = ring_addr[pick];
-  assign request_fire  = request_valid_q && cmd_dma_rd_req_ready;
+  assign load_request = (|want) && (!request_valid_q || cmd_dma_rd_req_ready);
+  assign request_addr = {
+    offset_sum[pick][RING_PTR_W] ? base_upper_next[pick] : base_upper[pick],
+    offset_sum[pick][RING_PTR_W-1:0],
+    regs_ring_base[pick][DESC_LSB-1:0]
+  };
+  assign request_fire = request_valid_q && cmd_dma_rd_req_ready;
   assign response_fire = dma_cmd_rd_rsp_valid && dma_cmd_rd_rsp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,18 +303,26 @@ module czn_cmd_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_slot_q  <= '0;
+      head_slot_q <= '0;
       head_valid_q <= '0;
-      head_info_q  <= '0;
+      head_info_q <= '0;
       head_wait0_q <= '0;
       head_wait1_q <= '0;
+      head_wait0_select_q <= '0;
+      head_wait1_select_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
-        head_slot_q[r]  <= head_slot_d[r];
+        head_slot_q[r] <= head_slot_d[r];
         head_valid_q[r] <= slot_valid_d[r][head_slot_d[r]];
-        head_info_q[r]  <= slot_info_d[r][head_slot_d[r]];
+        head_info_q[r] <= slot_info_d[r][head_slot_d[r]];
         head_wait0_q[r] <= slot_wait0_d[r][head_slot_d[r]];
         head_wait1_q[r] <= slot_wait1_d[r][head_slot_d[r]];
+        head_wait0_select_q[r] <= sem_select(
+            slot_wait0_d[r][head_slot_d[r]].enable, slot_wait0_d[r][head_slot_d[r]].sem
+        );
+        head_wait1_select_q[r] <= sem_select(
+            slot_wait1_d[r][head_slot_d[r]].enable, slot_wait1_d[r][head_slot_d[r]].sem
+        );
       end
     end
   end
@@ -312,6 +337,8 @@ module czn_cmd_fetch
   assign fetch_dispatch_info = head_info_q;
   assign fetch_ring_wait0 = head_wait0_q;
   assign fetch_ring_wait1 = head_wait1_q;
+  assign fetch_ring_wait0_select = head_wait0_select_q;
+  assign fetch_ring_wait1_select = head_wait1_select_q;
 
   assign fetch_ring_caught_up = caught_up;
 

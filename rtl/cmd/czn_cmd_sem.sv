@@ -7,20 +7,26 @@ module czn_cmd_sem
   import czn_pkg::*;
   import czn_cmd_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic    [      RINGS-1:0]            dispatch_sem_take,
-    input  sem_op_t [      RINGS-1:0]            fetch_ring_wait0,
-    input  sem_op_t [      RINGS-1:0]            fetch_ring_wait1,
-    input  logic                                 cpl_sem_valid,
-    input  sem_op_t                              cpl_sem_signal0,
-    input  sem_op_t                              cpl_sem_signal1,
-    output logic                                 sem_cpl_overflow,
-    input  logic                                 regs_sem_write_valid,
-    input  logic    [  SEM_IDX_W-1:0]            regs_sem_write_index,
-    input  logic    [AXIL_DATA_W-1:0]            regs_sem_write_delta,
-    output logic                                 sem_regs_write_accept,
-    output logic    [       SEMS-1:0][SEM_W-1:0] sem_ring_count
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic        [      RINGS-1:0]            dispatch_sem_take,
+    input  sem_op_t     [      RINGS-1:0]            fetch_ring_wait0,
+    input  sem_op_t     [      RINGS-1:0]            fetch_ring_wait1,
+    input  sem_select_t [      RINGS-1:0]            fetch_ring_wait0_select,
+    input  sem_select_t [      RINGS-1:0]            fetch_ring_wait1_select,
+    input  logic                                     cpl_sem_valid,
+    input  sem_op_t                                  cpl_sem_signal0,
+    input  sem_op_t                                  cpl_sem_signal1,
+    output logic                                     sem_cpl_overflow,
+    input  logic                                     regs_sem_write_valid,
+    // The index goes to the checker and the coverage monitor only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [  SEM_IDX_W-1:0]            regs_sem_write_index,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [       SEMS-1:0]            regs_sem_write_select,
+    input  logic        [AXIL_DATA_W-1:0]            regs_sem_write_delta,
+    output logic                                     sem_regs_write_accept,
+    output logic        [       SEMS-1:0][SEM_W-1:0] sem_ring_count
 );
 
   // Sums carry three guard bits above the count and a sign
@@ -39,12 +45,15 @@ module czn_cmd_sem
   logic delta_fits;
   sum_t host_total;
   logic host_ok;
+  logic host_write;
+  logic [SEM_W-1:0] written_count;
 
-  // Dispatched descriptors never name one semaphore in both waits (that one is INVALID)
-  function automatic logic [SEM_W-1:0] wait_amount(sem_op_t wait0, sem_op_t wait1,
-                                                   logic [SEM_IDX_W-1:0] index);
-    if (wait0.enable && (wait0.sem == index)) return wait0.count;
-    if (wait1.enable && (wait1.sem == index)) return wait1.count;
+  // Dispatched descriptors never name one semaphore in both waits (that one is INVALID). The
+  // waits come with one-hot selects, decoded when the head was loaded.
+  function automatic logic [SEM_W-1:0] wait_amount(
+      logic [SEM_W-1:0] count0, logic [SEM_W-1:0] count1, logic select0, logic select1);
+    if (select0) return count0;
+    if (select1) return count1;
     return '0;
   endfunction
 
@@ -98,8 +107,14 @@ module czn_cmd_sem
       signalled = plain + $signed(SUM_W'(increment[s]));
       for (int r = 0; r < RINGS; r++) begin
         sum_t amount;
-        amount =
-            $signed(SUM_W'(wait_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], SEM_IDX_W'(s))));
+        amount = $signed(
+            SUM_W'(wait_amount(
+              fetch_ring_wait0[r].count,
+              fetch_ring_wait1[r].count,
+              fetch_ring_wait0_select[r][s],
+              fetch_ring_wait1_select[r][s]
+            ))
+        );
         plain_by_ring[r] = plain - amount;
         signalled_by_ring[r] = signalled - amount;
       end
@@ -110,23 +125,43 @@ module czn_cmd_sem
 
   // Host delta
   // Deltas outside -512..511 can never land in range, so only the low bits enter the sum.
+  // The semaphore comes one-hot from the write address register, so its count, signal and waits
+  // are picked with AND-OR ahead of the sums instead of behind an index decode.
+  function automatic logic [SEM_W-1:0] selected_amount(sem_op_t op0, sem_op_t op1,
+                                                       logic [SEMS-1:0] select);
+    if (op0.enable && select[op0.sem]) return op0.count;
+    if (op1.enable && select[op1.sem]) return op1.count;
+    return '0;
+  endfunction
+
   assign delta_fits = (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '0) ||
       (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '1);
 
   always_comb begin
+    logic [SEM_W-1:0] host_count;
     sum_t plain;
     sum_t signalled;
     sum_t [RINGS-1:0] plain_by_ring;
     sum_t [RINGS-1:0] signalled_by_ring;
     logic [RINGS-1:0] plain_ok;
     logic [RINGS-1:0] signalled_ok;
-    plain = $signed(SUM_W'(count_q[regs_sem_write_index])) +
-        SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
-    signalled = plain + $signed(SUM_W'(increment[regs_sem_write_index]));
+    host_count = '0;
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      host_count |= count_q[s] & {SEM_W{regs_sem_write_select[s]}};
+    end
+    plain = $signed(SUM_W'(host_count)) + SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
+    signalled = plain +
+        $signed(SUM_W'(selected_amount(cpl_sem_signal0, cpl_sem_signal1, regs_sem_write_select)));
     for (int r = 0; r < RINGS; r++) begin
       sum_t amount;
       amount = $signed(
-          SUM_W'(wait_amount(fetch_ring_wait0[r], fetch_ring_wait1[r], regs_sem_write_index)));
+          SUM_W'(wait_amount(
+            fetch_ring_wait0[r].count,
+            fetch_ring_wait1[r].count,
+            |(fetch_ring_wait0_select[r] & regs_sem_write_select),
+            |(fetch_ring_wait1_select[r] & regs_sem_write_select)
+          ))
+      );
       plain_by_ring[r] = plain - amount;
       signalled_by_ring[r] = signalled - amount;
       plain_ok[r] = in_range(plain_by_ring[r]);
@@ -143,14 +178,27 @@ module czn_cmd_sem
 
   assign sem_regs_write_accept = regs_sem_write_valid && delta_fits && host_ok;
 
+  // The range check settles last, so it picks between the host's result and the hardware result
+  // of the written semaphore once, and only the early select fans out to the sixteen counts.
+  always_comb begin
+    logic [SEM_W-1:0] hardware_written;
+    hardware_written = '0;
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      hardware_written |= SEM_W'(hardware[s]) & {SEM_W{regs_sem_write_select[s]}};
+    end
+    written_count = host_ok ? SEM_W'(host_total) : hardware_written;
+  end
+
+  assign host_write = regs_sem_write_valid && delta_fits;
+
   // Counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
       for (int unsigned s = 0; s < SEMS; s++) begin
-        if (sem_regs_write_accept && (regs_sem_write_index == SEM_IDX_W'(s))) begin
-          count_q[s] <= SEM_W'(host_total);
+        if (host_write && regs_sem_write_select[s]) begin
+          count_q[s] <= written_count;
         end else begin
           count_q[s] <= SEM_W'(hardware[s]);
         end
