@@ -463,3 +463,212 @@ own enable, so a gate can only lose an update, never make one.
      - None needed. ``make synth-cmd`` meets 400 MHz with 26.9 ps, and its worst path is a
        data path, not a gate enable.
      - ``make synth-cmd``. Not yet timed in a layout of cmd with the gates.
+
+Scratchpad client request stages
+--------------------------------
+
+To take the scratchpad arbiter's same-cycle grant out of the whole-build critical paths, the
+operand fetch (A and B), the DMA load writes, the acc write-back and the quantizer source reads
+now drive their requests from flops. The operand fetch keeps a request register that is worked
+out a cycle ahead and hands its staging buffer back four issues before the end of a chunk
+instead of three. The other three clients send their requests through a ``czn_skid`` register
+slice. A reviewer who had no part in the change read the diff of the six RTL files and their
+checkers against the scratchpad and ordering rules of the interface specification, and worked
+the cases below through it cycle by cycle. On the change, ``make test-opf``, ``test-dma``,
+``test-acc`` and ``test-qnt`` (every seed) and the top-level runs ``graph_random_1_reset``,
+``mlp_step_reset``, ``faults_1``, ``gemm_edges`` and ``gemm_pairs_e2m1`` were run in the
+simulator and passed. Synthesis was not run again for the review, and we read the logs of the
+unit and whole-build runs made on the change. Coverage, mutants, the utilization runs and the
+DMA burst proof were not run for the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - B's request for rows 2 and 3 waits at the port behind a DMA write while A reloads, so
+       B's preferred stream flips from even to odd rows in that cycle. If the new candidate
+       reached the port, the grant would serve another address than the one whose response
+       details enter the read pipe.
+     - high
+     - None needed. The fetch register loads only when it is empty or granted
+       (``next_ready``), each ``czn_skid`` changes its output register only on a grant
+       (``out_load``), and the response details are taken from the register at the grant.
+     - ``a_a_request_held`` and ``a_b_request_held`` (``opf`` bench), ``a_spm_wr_held``
+       (``dma`` bench), ``a_request_held`` (``acc`` bench), and the scratchpad's
+       ``a_valid_held`` on every port in the top-level runs.
+   * - S2
+     - A two-block MXFP8 chunk hands its staging buffer back at the issue of block 0, slot 3
+       (cycle t, four issues left). The next chunk's first request enters the register in
+       t + 1, is granted in t + 2 at the earliest, and its data is written at the end of
+       t + 6. The old chunk's last read is at the end of t + 4.
+     - high
+     - None needed. A chunk never stalls once it has started (``running_q`` in
+       ``head_ready``), so the margin is two cycles, as it was before the change. The
+       designer's probe with the release seven issues ahead fails the ``opf`` bench, and six
+       passes.
+     - ``make test-opf`` and the top-level GEMM runs listed above.
+   * - S3
+     - ``RELEASE_AHEAD`` is a fixed 4 and S2 holds only while it is at most
+       ``SPM_RD_LATENCY`` + 2. A scratchpad read latency of 1 would let a new chunk's data
+       land before the old chunk's last read.
+     - low
+     - None yet. A check at elaboration, or a release point worked out from
+       ``SPM_RD_LATENCY``, would keep the rule when the latency changes.
+     - Not yet covered. An overwrite shows as wrong data in the ``opf`` bench.
+   * - S4
+     - The quantizer's writer stalls with eight reads outstanding and a ninth read in the new
+       slice. If its tag were queued at the grant, the data queue could be offered a word it
+       has no room for, and read data cannot be refused.
+     - high
+     - None needed. The tag is queued when the read enters the slice (``issue``), and a read
+       enters only while the tag queue has room, so reads in the slice and in flight never
+       exceed its eight entries. The data queue is as deep.
+     - ``outstanding`` bound in ``czn_qnt_chk`` and the ``qnt`` bench.
+   * - S5
+     - A load in slot 1 gets SLVERR. Its last good word waits in the write slice while the
+       scratchpad serves the operand fetch, and the next word is poisoned and ends the job.
+       Dropping it at once reports the job done before its last write is granted. The
+       previous RTL could also drop a job's last word in the cycle of another job's final
+       grant, which gave one done for two jobs.
+     - high
+     - Fixed in the change. A poisoned word is dropped only when the slice is empty
+       (``slice_empty`` in ``czn_dma_spm_wr``), so no grant falls in the cycle of a drop.
+     - Not yet covered by a test. ``czn_dma_spm_wr_chk`` asserts both rules in the ``dma``
+       bench and the top-level fault runs, but no run reaches a poisoned word behind a full
+       slice (the designer's probe that let the word pass survived them, see known issues).
+   * - S6
+     - Two single-tile jobs with one row each (M = 1) follow each other. Job 1's last row is
+       granted and its done waits because the command unit holds ``cmd_acc_done_ready`` low.
+       Job 2's last row is granted from the new stage w3 and overwrites the done tag, so job 1
+       never completes.
+     - high
+     - None needed. ``last_pending_q`` is set when a job's last row leaves w2 and cleared when
+       its done is taken, and another job's last row waits in w2 while it is set
+       (``w2_hold``). The designer's probe with ``w2_hold`` forced low fails every ``acc``
+       seed.
+     - ``a_done_held`` in ``czn_acc_chk``, ``make test-acc``.
+   * - S7
+     - A reset arrives while the DMA slice holds two words, the quantizer has a read in its
+       slice and four in flight, and a job's last row waits in w3. A slice left full would
+       present a stale request after the release, and a tag queue out of step with the data
+       would pair a word with the wrong tile.
+     - high
+     - None needed. Every slice's valid flags, the fetch register's valid, ``part_q``,
+       ``last_pending_q``, ``meta_valid_q`` and the quantizer's queues are reset, and the
+       scratchpad drops its reads in flight in the same reset. ``czn_skid`` holds its ready
+       low in the cycle the reset is released.
+     - Top-level runs ``graph_random_1_reset`` and ``mlp_step_reset`` (a reset in
+       mid-traffic, then a job in the first cycle after it). Their Verilator runs, known
+       failures before the change, were not run for the review.
+   * - S8
+     - A quantizer job of 1,024 source pairs with its read port always granted. A slice
+       whose ready waited on its own output would lose a cycle on every request.
+     - medium
+     - None needed. ``czn_skid`` passes a word every cycle with a registered ready, and the
+       fetch register reloads in the cycle of its grant.
+     - ``qnt`` bench (1,024 pairs in 1,024 cycles), ``opf`` bench.
+   * - S9
+     - B's grant reaches A through ``other_reload`` and picks A's stream, its next request and
+       ``chunk_ready``, which pops A's chunk queue. A's chunk queue head also reaches B's
+       stream choice through ``fetch_next_group``.
+     - medium
+     - None needed after measurement. After the grant there is one select for the stream and
+       one for the request before the flops, and the second path does not pass the arbiter.
+       ``make synth-opf`` on the change meets 400 MHz by 125.4 ps, and ``make
+       synth-czn_npu_small`` has no failing path through these clients' ready (worst
+       -176.1 ps, inside cmd).
+     - The logs of those two runs, read for the review. The whole build with this change and
+       the command unit change below together has not been synthesized.
+
+Semaphore decode and accumulator normalization
+----------------------------------------------
+
+Two timing changes had the same review. In the command unit the written semaphore is decoded
+one-hot with the write address, and its count, signal and waits are picked by AND-OR, with a
+one-hot select kept beside each ring's head waits. In the acc loop the stop at the smallest
+normal exponent is read from a mask of the sum, and the sticky bit is formed from the leading
+and trailing zero counts. A reviewer who had no part in them read the diffs of the register
+file, the semaphore unit, the fetch and dispatch stages and the loop against the Semaphores and
+Registers sections of the interface specification and the accumulation rules of the numerics
+specification. ``make test-cmd`` (8 seeds) and ``make test-acc`` (3 seeds) were run on the
+change and passed. The new misaligned-write check was also run against the previous RTL, where
+it fails. The ring decode and the split descriptor and record address adds of the same change
+were read and found equal to the old logic by hand, and have no row. K5 is a fault that the
+designer found and fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K5
+     - ``SEM[3]`` is 0 and the host writes 1 to 0x008E with every strobe set. The port
+       answered SLVERR and the count still became 1, so a waiter could start early.
+     - high
+     - Fixed. The semaphore decode taken with the write address requires address bits [1:0]
+       to be 0 (``aw_sem_q``), and the update requires that decode.
+     - ``cmd`` bench ``test_registers`` (misaligned semaphore write, count read back). Run
+       against the previous RTL it fails with the count at 1.
+   * - K6
+     - ``SEM[3]`` is 0 and the host writes 1 at byte offsets 1 and 3, then with ``wstrb``
+       0111 and 0000. Each write must answer SLVERR and leave the count alone.
+     - medium
+     - None needed. ``aw_sem_q`` and the full-strobe term of ``regs_sem_write_valid`` refuse
+       them.
+     - Not yet covered by the bench, which tries offset 2 and a partial strobe on
+       ``IRQ_ENABLE`` only. A probe with these four writes passed ``cmd`` seed 1 and was not
+       kept.
+   * - K7
+     - The host writes ``SEM[1]`` (0x0084) and then ``RING_BASE_HI`` of ring 1 (0x0144). The
+       write select decodes bits [5:2] of every address, so it points at semaphore 1 again.
+       In another case a ring's head is reloaded and its wait select keeps the old head's
+       semaphore, so a dispatch takes its wait from the wrong count.
+     - high
+     - None needed. Every use of the write select sits behind ``aw_sem_q``, which needs the
+       semaphore page, and the head's selects load in the same cycle and from the same slot
+       as its waits.
+     - ``address_decode`` in ``czn_cmd_regs_chk`` and the head select compare in
+       ``czn_cmd_fetch_chk``, in every ``cmd`` seed.
+   * - K8
+     - ``SEM[4]`` is 0 and a completion signals 1 in the cycle the host writes -1, which must
+       be accepted with the count left at 0. ``SEM[2]`` is 254 and a completion signals 1 in
+       the cycle the host writes +1, which must be refused with the count still going to 255.
+     - high
+     - None needed. The host's sum takes the written semaphore's count, signal and waits by
+       its select, and a refused write stores that semaphore's hardware result
+       (``written_count``).
+     - ``cmd`` bench ``test_sem_race_limits`` and ``test_sem_completion_race``, whose offset
+       sweeps fail unless both outcomes occur.
+   * - A1
+     - The accumulator is +0 and the block value is 3 x 2^-150. The result is subnormal, so
+       the shift must stop at biased exponent 1 and rounding to nearest even gives
+       0x00000002. A mask one bit off from the leading-zero count would shift one place too
+       far or too short.
+     - high
+     - None needed. The stop applies exactly when the top exp + 1 bits are zero, which is the
+       old test that exp is below the leading-zero count for every exponent, negative ones
+       included, and the stopped shift is the same.
+     - ``make test-acc``. For the review the new loop was also proved equal to the previous
+       one with Yosys's equivalence passes (2,546 of 2,546 points). That proof is not part of
+       the project.
+   * - A2
+     - Two sums after the shift: an exact tie (guard bit set, nothing below it), which
+       rounds to even, and a tie plus one bit at the top sticky position, which rounds up. A
+       sticky test one place high rounds the first up, one place low rounds the second to
+       even. A zero sum must never set the sticky bit.
+     - high
+     - None needed. The lowest set bit lands in the sticky field exactly when the trailing
+       zeros plus the shift are at most ``STICKY_TOP``, and a zero sum counts the whole
+       window as trailing zeros.
+     - ``make test-acc``. A probe with ``STICKY_TOP`` one higher fails all three seeds, and
+       the equivalence proof of A1 finds it too.
