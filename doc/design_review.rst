@@ -596,11 +596,11 @@ normal exponent is read from a mask of the sum, and the sticky bit is formed fro
 and trailing zero counts. A reviewer who had no part in them read the diffs of the register
 file, the semaphore unit, the fetch and dispatch stages and the loop against the Semaphores and
 Registers sections of the interface specification and the accumulation rules of the numerics
-specification. ``make test-cmd`` (8 seeds) and ``make test-acc`` (3 seeds) were run on the
-change and passed. The new misaligned-write check was also run against the previous RTL, where
-it fails. The ring decode and the split descriptor and record address adds of the same change
-were read and found equal to the old logic by hand, and have no row. K5 is a fault that the
-designer found and fixed.
+specification. ``make test-cmd`` (8 seeds), ``make test-acc`` (3 seeds), ``make
+formal-cmd_regs`` and ``make formal-cmd_order`` were run on the change and passed. The new
+misaligned-write check was also run against the previous RTL, where it fails. The ring decode
+and the split descriptor and record address adds of the same change were read and found equal
+to the old logic by hand, and have no row. K5 is a fault that the designer found and fixed.
 
 .. list-table::
    :header-rows: 1
@@ -637,8 +637,8 @@ designer found and fixed.
      - None needed. Every use of the write select sits behind ``aw_sem_q``, which needs the
        semaphore page, and the head's selects load in the same cycle and from the same slot
        as its waits.
-     - ``address_decode`` in ``czn_cmd_regs_chk`` and the head select compare in
-       ``czn_cmd_fetch_chk``, in every ``cmd`` seed.
+     - ``address_decode`` in ``czn_cmd_regs_chk`` (also proved in ``make formal-cmd_regs``)
+       and the head select compare in ``czn_cmd_fetch_chk``, in every ``cmd`` seed.
    * - K8
      - ``SEM[4]`` is 0 and a completion signals 1 in the cycle the host writes -1, which must
        be accepted with the count left at 0. ``SEM[2]`` is 254 and a completion signals 1 in
@@ -648,7 +648,8 @@ designer found and fixed.
        its select, and a refused write stores that semaphore's hardware result
        (``written_count``).
      - ``cmd`` bench ``test_sem_race_limits`` and ``test_sem_completion_race``, whose offset
-       sweeps fail unless both outcomes occur.
+       sweeps fail unless both outcomes occur. ``make formal-cmd_order`` proves that the
+       hardware result and every accepted host result stay within 0 to 255.
    * - A1
      - The accumulator is +0 and the block value is 3 x 2^-150. The result is subnormal, so
        the shift must stop at biased exponent 1 and rounding to nearest even gives
