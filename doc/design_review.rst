@@ -541,7 +541,10 @@ DMA burst proof were not run for the review.
        (``slice_empty`` in ``czn_dma_spm_wr``), so no grant falls in the cycle of a drop.
      - Not yet covered by a test. ``czn_dma_spm_wr_chk`` asserts both rules in the ``dma``
        bench and the top-level fault runs, but no run reaches a poisoned word behind a full
-       slice (the designer's probe that let the word pass survived them, see known issues).
+       slice (see known issues). A probe of the review reaches it with an 18-burst load that
+       gets SLVERR on its first beat, so that only its last one-beat burst is poisoned, and
+       write grants at 15%. It passes on the change and fails ``a_drop_done_last`` when the
+       drop ignores the slice. The probe is not in the bench.
    * - S6
      - Two single-tile jobs with one row each (M = 1) follow each other. Job 1's last row is
        granted and its done waits because the command unit holds ``cmd_acc_done_ready`` low.
