@@ -588,6 +588,19 @@ DMA burst proof were not run for the review.
        -176.1 ps, inside cmd).
      - The logs of those two runs, read for the review. The whole build with this change and
        the command unit change below together has not been synthesized.
+   * - S10
+     - From idle, the matrix path's clock gate stays open after the GEMM job handshake
+       (cycle t) only through the power unit's hold of ``HOLD_CYCLES`` (4), because no busy
+       or pending term is set while the walk checks the job (t + 1) and pushes the first
+       chunk (t + 2). The fetch register now loads at the end of t + 3, one cycle later than
+       the old combinational request, so the hold must be at least 3 where 2 was enough.
+     - medium
+     - None yet. The design works with one cycle to spare, from a hold that was sized for the
+       scratchpad read pipeline. Counting a walk that is not idle or a chunk queue that is not
+       empty as matrix activity would take the start-up off the hold.
+     - Top-level GEMM runs from idle. A probe of the review with ``HOLD_CYCLES`` at 2 hangs
+       ``gemm_mxfp8_basic`` on the change and passes it on the previous RTL, and at 3 both
+       pass. Not yet covered by a check of its own.
 
 Semaphore decode and accumulator normalization
 ----------------------------------------------
