@@ -509,9 +509,9 @@ DMA burst proof were not run for the review.
        t + 6. The old chunk's last read is at the end of t + 4.
      - high
      - None needed. A chunk never stalls once it has started (``running_q`` in
-       ``head_ready``), so the margin is two cycles, as it was before the change. The
-       designer's probe with the release seven issues ahead fails the ``opf`` bench, and six
-       passes.
+       ``head_ready``), so the margin is two cycles, as it was before the change. With the
+       release seven issues ahead the ``opf`` bench fails on a wrong A scale, and with six it
+       passes (probes repeated for the review).
      - ``make test-opf`` and the top-level GEMM runs listed above.
    * - S3
      - ``RELEASE_AHEAD`` is a fixed 4 and S2 holds only while it is at most
@@ -553,8 +553,8 @@ DMA burst proof were not run for the review.
      - high
      - None needed. ``last_pending_q`` is set when a job's last row leaves w2 and cleared when
        its done is taken, and another job's last row waits in w2 while it is set
-       (``w2_hold``). The designer's probe with ``w2_hold`` forced low fails every ``acc``
-       seed.
+       (``w2_hold``). With ``w2_hold`` forced low the ``acc`` bench fails on a done for the
+       wrong job (probe repeated for the review).
      - ``a_done_held`` in ``czn_acc_chk``, ``make test-acc``.
    * - S7
      - A reset arrives while the DMA slice holds two words, the quantizer has a read in its
