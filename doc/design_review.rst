@@ -479,7 +479,8 @@ the cases below through it cycle by cycle. On the change, ``make test-opf``, ``t
 ``mlp_step_reset``, ``faults_1``, ``gemm_edges`` and ``gemm_pairs_e2m1`` were run in the
 simulator and passed. Synthesis was not run again for the review, and we read the logs of the
 unit and whole-build runs made on the change. Coverage, mutants, the utilization runs and the
-DMA burst proof were not run for the review.
+DMA burst proof were not run for the review. Probes of the review were made on copies of the
+change, are named in the rows, and are not part of the project.
 
 .. list-table::
    :header-rows: 1
@@ -586,7 +587,7 @@ DMA burst proof were not run for the review.
        ``make synth-opf`` on the change meets 400 MHz by 125.4 ps, and ``make
        synth-czn_npu_small`` has no failing path through these clients' ready (worst
        -176.1 ps, inside cmd).
-     - The logs of those two runs, read for the review. The whole build with this change and
+     - The logs and path reports of those two runs, read for the review. The whole build with this change and
        the command unit change below together has not been synthesized.
    * - S10
      - From idle, the matrix path's clock gate stays open after the GEMM job handshake
