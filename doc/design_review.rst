@@ -587,8 +587,9 @@ change, are named in the rows, and are not part of the project.
        ``make synth-opf`` on the change meets 400 MHz by 125.4 ps, and ``make
        synth-czn_npu_small`` has no failing path through these clients' ready (worst
        -176.1 ps, inside cmd).
-     - The logs and path reports of those two runs, read for the review. The whole build with this change and
-       the command unit change below together has not been synthesized.
+     - The logs and path reports of those two runs, read for the review. The whole build
+       with this change and the command unit change below together has not been
+       synthesized.
    * - S10
      - From idle, the matrix path's clock gate stays open after the GEMM job handshake
        (cycle t) only through the power unit's hold of ``HOLD_CYCLES`` (4), because no busy
