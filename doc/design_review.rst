@@ -618,7 +618,9 @@ specification. ``make test-cmd`` (8 seeds), ``make test-acc`` (3 seeds), ``make
 formal-cmd_regs`` and ``make formal-cmd_order`` were run on the change and passed. The new
 misaligned-write check was also run against the previous RTL, where it fails. The ring decode
 and the split descriptor and record address adds of the same change were read and found equal
-to the old logic by hand, and have no row. K5 is a fault that the designer found and fixed.
+to the old logic by hand, and have no row. NaN, infinity and the overflow to infinity are
+decided outside the changed normalization, and the equivalence proof named in A1 covers them
+too. K5 is a fault that the designer found and fixed.
 
 .. list-table::
    :header-rows: 1
