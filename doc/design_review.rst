@@ -503,8 +503,8 @@ of the project.
        (``next_ready``), each ``czn_skid`` changes its output register only on a grant
        (``out_load``), and the response details are taken from the register at the grant.
      - ``a_a_request_held`` and ``a_b_request_held`` (``opf`` bench), ``a_spm_wr_held``
-       (``dma`` bench), ``a_request_held`` (``acc`` bench), and the scratchpad's
-       ``a_valid_held`` on every port in the top-level runs.
+       (``dma`` bench, address only), ``a_request_held`` (``acc`` bench), and the
+       scratchpad's ``a_valid_held`` on every port and field in the top-level runs.
    * - S2
      - A two-block MXFP8 chunk hands its staging buffer back at the issue of block 0, slot 3
        (cycle t, four issues left). The next chunk's first request enters the register in
