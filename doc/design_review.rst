@@ -475,14 +475,14 @@ instead of three. The other three clients send their requests through a ``czn_sk
 slice. A reviewer who had no part in the change read the diff of the six RTL files and their
 checkers against the scratchpad and ordering rules of the interface specification, and worked
 the cases below through it cycle by cycle. On the change, ``make test-opf``, ``test-dma``,
-``test-acc`` and ``test-qnt`` (every seed) and eleven top-level runs were run in the simulator
-and passed: ``graph_random_1_reset``, ``mlp_step_reset``, ``vector_reset_reset``, ``faults_1``,
-``faults_2``, ``gemm_edges``, ``gemm_edges_quant``, ``gemm_pairs_e2m1``,
-``quant_source_align``, ``qch_gemm_deny`` and ``qch_completion_pending``. Synthesis was not run
-again for the review, and we read the logs of the unit and whole-build runs made on the change.
-Coverage, mutants, the utilization runs and the DMA burst proof were not run for the review.
-Probes of the review were made on copies of the change, are named in the rows, and are not part
-of the project.
+``test-acc`` and ``test-qnt`` (every seed) and thirteen top-level runs were run in the
+simulator and passed: ``graph_random_1_reset``, ``mlp_step_reset``, ``vector_reset_reset``,
+``faults_1``, ``faults_2``, ``gemm_edges``, ``gemm_edges_quant``, ``gemm_pairs_e2m1``,
+``quant_source_align``, ``qch_gemm_deny`` and ``qch_completion_pending``, and on the large
+build ``large_gemm`` and ``large_dma``. Synthesis was not run again for the review, and we read
+the logs of the unit and whole-build runs made on the change. Coverage, mutants, the
+utilization runs and the DMA burst proof were not run for the review. Probes of the review were
+made on copies of the change, are named in the rows, and are not part of the project.
 
 .. list-table::
    :header-rows: 1
