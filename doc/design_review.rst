@@ -479,10 +479,11 @@ the cases below through it cycle by cycle. On the change, ``make test-opf``, ``t
 simulator and passed: ``graph_random_1_reset``, ``mlp_step_reset``, ``vector_reset_reset``,
 ``faults_1``, ``faults_2``, ``gemm_edges``, ``gemm_edges_quant``, ``gemm_pairs_e2m1``,
 ``quant_source_align``, ``qch_gemm_deny`` and ``qch_completion_pending``, and on the large
-build ``large_gemm`` and ``large_dma``. Synthesis was not run again for the review, and we read
-the logs of the unit and whole-build runs made on the change. Coverage, mutants, the
-utilization runs and the DMA burst proof were not run for the review. Probes of the review were
-made on copies of the change, are named in the rows, and are not part of the project.
+build ``large_gemm`` and ``large_dma``. We read the logs of the unit and whole-build synthesis
+runs made on the change, and ran ``make synth-czn_npu_small`` on this change and the command
+unit change below merged together (two threads). Coverage, mutants, the utilization runs and
+the DMA burst proof were not run for the review. Probes of the review were made on copies of
+the change, are named in the rows, and are not part of the project.
 
 .. list-table::
    :header-rows: 1
@@ -586,12 +587,13 @@ made on copies of the change, are named in the rows, and are not part of the pro
      - medium
      - None needed after measurement. After the grant there is one select for the stream and
        one for the request before the flops, and the second path does not pass the arbiter.
-       ``make synth-opf`` on the change meets 400 MHz by 125.4 ps, and ``make
-       synth-czn_npu_small`` has no failing path through these clients' ready (worst
-       -176.1 ps, inside cmd).
-     - The logs and path reports of those two runs, read for the review. The whole build
-       with this change and the command unit change below together has not been
-       synthesized.
+       ``make synth-opf`` on the change meets 400 MHz by 125.4 ps. In whole-build synthesis
+       no failing path passes through these clients' ready, both on the change alone
+       (worst -176.1 ps, inside cmd) and merged with the command unit change (worst
+       -188.6 ps, inside qnt from the unpacker to the row maximum). The opf's own worst
+       path meets by 222.4 ps in the merged run.
+     - The logs and path reports of the designer's runs, and the merged
+       ``make synth-czn_npu_small`` run for the review.
    * - S10
      - From idle, the matrix path's clock gate stays open after the GEMM job handshake
        (cycle t) only through the power unit's hold of ``HOLD_CYCLES`` (4), because no busy
@@ -622,7 +624,8 @@ misaligned-write check was also run against the previous RTL, where it fails. Th
 and the split descriptor and record address adds of the same change were read and found equal
 to the old logic by hand, and have no row. NaN, infinity and the overflow to infinity are
 decided outside the changed normalization, and the equivalence proof named in A1 covers them
-too. K5 is a fault that the designer found and fixed.
+too. The merged whole-build synthesis run named in S9 was also read for the paths of these two
+changes. K5 is a fault that the designer found and fixed.
 
 .. list-table::
    :header-rows: 1
@@ -672,6 +675,17 @@ too. K5 is a fault that the designer found and fixed.
      - ``cmd`` bench ``test_sem_race_limits`` and ``test_sem_completion_race``, whose offset
        sweeps fail unless both outcomes occur. ``make formal-cmd_order`` proves that the
        hardware result and every accepted host result stay within 0 to 255.
+   * - K9
+     - Whole-build synthesis of this change merged with the request stage change. The
+       semaphore update from a ring's head waits to the counts misses 400 MHz by 152.6 ps
+       (176.1 ps before this change), although ``make synth-cmd`` on the change meets by
+       139.0 ps.
+     - medium
+     - None yet. The dma unit, whose RTL is the same in both whole-build runs, has its worst
+       path at +112.2 ps in one and -79.2 ps in the other, so differences of this size
+       between whole-build runs are not yet a measure of a fix.
+     - ``make synth-czn_npu_small`` on the two changes merged, run for the review (worst
+       -188.6 ps). Not yet met.
    * - A1
      - The accumulator is +0 and the block value is 3 x 2^-150. The result is subnormal, so
        the shift must stop at biased exponent 1 and rounding to nearest even gives
@@ -695,3 +709,11 @@ too. K5 is a fault that the designer found and fixed.
        window as trailing zeros.
      - ``make test-acc``. A probe with ``STICKY_TOP`` one higher fails all three seeds, and
        the equivalence proof of A1 finds it too.
+   * - A3
+     - In the same merged whole-build run, the normalization path from ``sum_l2`` to
+       ``rounding_l3`` misses 400 MHz by 142.2 ps, against 135.5 ps without the change,
+       although the designer's ``make synth-acc`` on the change meets by 215.9 ps.
+     - medium
+     - None yet. See K9 on the spread between whole-build runs.
+     - ``make synth-czn_npu_small`` on the two changes merged, run for the review. Not yet
+       met.
