@@ -483,7 +483,9 @@ build ``large_gemm`` and ``large_dma``. We read the logs of the unit and whole-b
 runs made on the change, and ran ``make synth-czn_npu_small`` on this change and the command
 unit change below merged together (two threads). Coverage, mutants, the utilization runs and
 the DMA burst proof were not run for the review. Probes of the review were made on copies of
-the change, are named in the rows, and are not part of the project.
+the change, are named in the rows, and are not part of the project. A later step, which keeps
+the quantizer's walk position in a register and its head tag in a slice, was read and run
+separately (S11). The operand fetch's last edits touch comments only.
 
 .. list-table::
    :header-rows: 1
@@ -607,6 +609,18 @@ the change, are named in the rows, and are not part of the project.
      - Top-level GEMM runs from idle. A probe of the review with ``HOLD_CYCLES`` at 2 hangs
        ``gemm_mxfp8_basic`` on the change and passes it on the previous RTL, and at 3 both
        pass. Not yet covered by a check of its own.
+   * - S11
+     - A later step of the change moves the quantizer's head tag into a ``czn_skid`` and cuts
+       the tag queue to six entries. If a read's data reached the data queue's head before
+       its tag reached the slice output, the pair would take the previous tile's tag, and if
+       the queue and slice held fewer tags than reads in flight, a read could have no room.
+     - high
+     - None needed. A tag is queued when its read enters the request slice, at least five
+       cycles before its data, and the tag slice passes one tag a cycle, so the tag always
+       waits at the output first. Six queue entries and two slice entries match the eight
+       data entries.
+     - ``make test-qnt`` (1,024 pairs in 1,024 cycles, both seeds) and the top-level runs
+       ``mlp_step_reset``, ``gemm_edges_quant`` and ``quant_source_align`` on the later step.
 
 Semaphore decode and accumulator normalization
 ----------------------------------------------
@@ -625,7 +639,8 @@ and the split descriptor and record address adds of the same change were read an
 to the old logic by hand, and have no row. NaN, infinity and the overflow to infinity are
 decided outside the changed normalization, and the equivalence proof named in A1 covers them
 too. The merged whole-build synthesis run named in S9 was also read for the paths of these two
-changes. K5 is a fault that the designer found and fixed.
+changes. A later step that writes the completion table from a register was read and run
+separately (K10). K5 is a fault that the designer found and fixed.
 
 .. list-table::
    :header-rows: 1
@@ -686,6 +701,16 @@ changes. K5 is a fault that the designer found and fixed.
        between whole-build runs are not yet a measure of a fix.
      - ``make synth-czn_npu_small`` on the two changes merged, run for the review (worst
        -188.6 ps). Not yet met.
+   * - K10
+     - A later step of the change writes the completion table entry a cycle after dispatch
+       from a register. A job dispatched in cycle t whose completion is granted in t + 1
+       would read the table entry before it is written and report the tag's previous job.
+     - high
+     - None needed. A completion of the tag held in the allocation register reads that
+       register instead of the table (``alloc_valid_q`` and ``alloc_tag_q`` in the completion
+       unit), and the table has no other reader.
+     - ``make test-cmd`` on the later step, 8 seeds. Whether a run reaches a completion in
+       the cycle after its dispatch was not checked.
    * - A1
      - The accumulator is +0 and the block value is 3 x 2^-150. The result is subnormal, so
        the shift must stop at biased exponent 1 and rounding to nearest even gives
