@@ -122,18 +122,21 @@ module czn_opf #(
   logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale0;
   spm_word_t [        1:0][  BIAS_WORDS-1:0]                        b_stage_bias;
 
-  // Bank groups of the row requests. B steers clear of the group A shows now, and A of the
-  // group B has been waiting on since the last cycle, which keeps the two free of a loop.
-  logic                                                             a_group_valid;
-  logic      [GROUP_W-1:0]                                          a_group;
-  logic                                                             b_held_valid;
-  logic      [GROUP_W-1:0]                                          b_held_group;
+  // Bank groups of the row requests. A steers clear of the group at B's port. B steers clear of
+  // the group A will show in the next cycle, which is A's next request if A reloads now and its
+  // port request otherwise, so no path loops between the two.
+  logic                                                             a_next_valid;
+  logic      [GROUP_W-1:0]                                          a_next_group;
+  logic                                                             a_reload;
+  logic                                                             b_port_valid;
+  logic      [GROUP_W-1:0]                                          b_port_group;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                             a_held_valid;
-  logic      [GROUP_W-1:0]                                          a_held_group;
-  logic                                                             b_group_valid;
-  logic      [GROUP_W-1:0]                                          b_group;
+  logic                                                             a_port_valid;
+  logic      [GROUP_W-1:0]                                          a_port_group;
+  logic                                                             b_next_valid;
+  logic      [GROUP_W-1:0]                                          b_next_group;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                             b_reload;
 
   czn_opf_fetch #(
       .GRID        (GRID),
@@ -153,12 +156,16 @@ module czn_opf #(
       .opf_spm_req_word_en(opf_a_spm_req_word_en),
       .spm_opf_rsp_valid  (spm_opf_a_rsp_valid),
       .spm_opf_rsp_rdata  (spm_opf_a_rsp_rdata),
-      .fetch_group_valid  (a_group_valid),
-      .fetch_group        (a_group),
-      .fetch_held_valid   (a_held_valid),
-      .fetch_held_group   (a_held_group),
-      .other_group_valid  (b_held_valid),
-      .other_group        (b_held_group),
+      .fetch_next_valid   (a_next_valid),
+      .fetch_next_group   (a_next_group),
+      .fetch_port_valid   (a_port_valid),
+      .fetch_port_group   (a_port_group),
+      .fetch_reload       (a_reload),
+      .other_port_valid   (b_port_valid),
+      .other_port_group   (b_port_group),
+      .other_next_valid   (1'b0),
+      .other_next_group   ('0),
+      .other_reload       (b_reload),
       .stage_release      (stage_release),
       .stage_full         (a_stage_full),
       .stage_data         (a_stage_data),
@@ -185,12 +192,16 @@ module czn_opf #(
       .opf_spm_req_word_en(opf_b_spm_req_word_en),
       .spm_opf_rsp_valid  (spm_opf_b_rsp_valid),
       .spm_opf_rsp_rdata  (spm_opf_b_rsp_rdata),
-      .fetch_group_valid  (b_group_valid),
-      .fetch_group        (b_group),
-      .fetch_held_valid   (b_held_valid),
-      .fetch_held_group   (b_held_group),
-      .other_group_valid  (a_group_valid),
-      .other_group        (a_group),
+      .fetch_next_valid   (b_next_valid),
+      .fetch_next_group   (b_next_group),
+      .fetch_port_valid   (b_port_valid),
+      .fetch_port_group   (b_port_group),
+      .fetch_reload       (b_reload),
+      .other_port_valid   (a_port_valid),
+      .other_port_group   (a_port_group),
+      .other_next_valid   (a_next_valid),
+      .other_next_group   (a_next_group),
+      .other_reload       (a_reload),
       .stage_release      (stage_release),
       .stage_full         (b_stage_full),
       .stage_data         (b_stage_data),

@@ -2,8 +2,10 @@
 // the blocks of every valid row, one scratchpad request per aligned group of words, and one
 // scale word per K block, and on B the bias row at the start of a tile. Rows are taken from
 // two streams (even and odd rows), and we pick the stream that keeps off the bank group of the
-// other side's request. Data lands in one of two staging buffers while the issue stage reads
-// the other, and a buffer counts as full once its last response is in.
+// other side's request. Requests pass through a register slice, so the scratchpad sees them
+// straight from flops and its grant only reloads that slice. Data lands in one of two staging
+// buffers while the issue stage reads the other, and a buffer counts as full once its last
+// response is in.
 module czn_opf_fetch #(
     parameter  int unsigned GRID         = 4,
     parameter  int unsigned WORDS        = 4,
@@ -27,14 +29,18 @@ module czn_opf_fetch #(
     output logic [WORDS-1:0] opf_spm_req_word_en,
     input logic spm_opf_rsp_valid,
     input czn_pkg::spm_word_t [WORDS-1:0] spm_opf_rsp_rdata,
-    // Bank group of this side's row request, now and as held from the last cycle
-    output logic fetch_group_valid,
-    output logic [GROUP_W-1:0] fetch_group,
-    output logic fetch_held_valid,
-    output logic [GROUP_W-1:0] fetch_held_group,
+    // Bank group of this side's row request, next and at the port
+    output logic fetch_next_valid,
+    output logic [GROUP_W-1:0] fetch_next_group,
+    output logic fetch_port_valid,
+    output logic [GROUP_W-1:0] fetch_port_group,
+    output logic fetch_reload,
     // Bank group the other side is using
-    input logic other_group_valid,
-    input logic [GROUP_W-1:0] other_group,
+    input logic other_port_valid,
+    input logic [GROUP_W-1:0] other_port_group,
+    input logic other_next_valid,
+    input logic [GROUP_W-1:0] other_next_group,
+    input logic other_reload,
     input logic stage_release,
     output logic [1:0] stage_full,
     output czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] stage_data,
@@ -88,9 +94,6 @@ module czn_opf_fetch #(
   logic          [               1:0][6:0] stream_row_q;
   addr_t         [               1:0]      stream_addr_q;
   logic                                    stream_q;
-  logic                                    hold_q;
-  logic          [       GROUP_W-1:0]      group_q;
-  logic                                    group_valid_q;
   logic                                    part_q;
   logic          [       BLOCK_W-1:0]      block_q;
   addr_t                                   scale_addr_q;
@@ -136,13 +139,11 @@ module czn_opf_fetch #(
 
   // The first request of a chunk goes out in the cycle the chunk is taken, so the state
   // registers only take over from the second request on.
-  logic                           first_request;
-  fetch_phase_e                   phase;
-  logic         [      ROW_W-1:0] row;
-  logic                           part;
-  logic         [    BLOCK_W-1:0] block;
-  logic         [SPM_WADDR_W-1:0] row_word;
-  addr_t                          scale_addr;
+  logic                       first_request;
+  fetch_phase_e               phase;
+  logic                       part;
+  logic         [BLOCK_W-1:0] block;
+  addr_t                      scale_addr;
 
   assign first_request = !started_q;
   assign phase = first_request ? FIRST_PHASE : phase_q;
@@ -151,15 +152,20 @@ module czn_opf_fetch #(
   assign scale_addr = first_request ? scale_first_addr : scale_addr_q;
 
   // Row streams
-  // A request that waits for its grant keeps its stream, and so does the second part of a row
-  // that straddles two word groups. Otherwise we alternate, unless the other side sits on the
-  // bank group of the preferred stream and the other stream would miss it.
+  // The second part of a row that straddles two word groups keeps its stream. Otherwise we
+  // alternate, unless the other side sits on the bank group of the preferred stream and the
+  // other stream would miss it.
   logic  [1:0][        6:0] stream_row;
   addr_t [1:0]              stream_addr;
   logic  [1:0]              stream_done;
   logic  [1:0][GROUP_W-1:0] stream_group;
   addr_t [1:0]              stream_next;
-  logic                     preferred;
+  logic  [1:0]              next_hit;
+  logic  [1:0]              port_hit;
+  logic                     fixed;
+  logic                     fixed_stream;
+  logic                     preferred_next;
+  logic                     preferred_port;
   logic                     stream;
   logic                     stream_last;
 
@@ -178,131 +184,199 @@ module czn_opf_fetch #(
     stream_next[0] = (first_request ? first_addr : stream_addr_q[0]) + (stride << 1);
     stream_next[1] = stream_addr_q[1] + (stride << 1);
 
-    preferred = !stream_q;
-    if (other_group_valid && stream_group[preferred] == other_group
-        && stream_group[!preferred] != other_group) begin
-      preferred = !preferred;
+    for (int t = 0; t < 2; t++) begin
+      next_hit[t] = other_next_valid && stream_group[t] == other_next_group;
+      port_hit[t] = other_port_valid && stream_group[t] == other_port_group;
     end
 
     if (first_request) begin
-      stream = 1'b0;
-    end else if (hold_q || part_q || stream_done[!stream_q]) begin
-      stream = stream_q;
+      fixed = 1'b1;
+      fixed_stream = 1'b0;
+    end else if (part_q || stream_done[!stream_q]) begin
+      fixed = 1'b1;
+      fixed_stream = stream_q;
     end else if (stream_done[stream_q]) begin
-      stream = !stream_q;
+      fixed = 1'b1;
+      fixed_stream = !stream_q;
     end else begin
-      stream = preferred;
+      fixed = 1'b0;
+      fixed_stream = stream_q;
+    end
+
+    preferred_next = !stream_q;
+    if (next_hit[preferred_next] && !next_hit[!preferred_next]) begin
+      preferred_next = !preferred_next;
+    end
+    preferred_port = !stream_q;
+    if (port_hit[preferred_port] && !port_hit[!preferred_port]) begin
+      preferred_port = !preferred_port;
     end
   end
 
-  assign row = stream_row[stream][ROW_W-1:0];
-  assign row_word = stream_addr[stream][SPM_ADDR_W-1:5];
-  assign stream_last = stream_row[stream] + 7'd2 >= rows && stream_done[!stream];
+  // The other side's request in the next cycle is its next one if it reloads now, and its port
+  // request if not. Its reload only picks between the two choices, which are worked out
+  // beforehand, as are the request candidates of both streams.
+  logic reload_stream;
 
-  // Word range of the current request group
-  logic [  SPM_WADDR_W-1:0] range_first;
-  logic [  SPM_WADDR_W-1:0] range_last;
+  assign reload_stream = fixed ? fixed_stream : preferred_next;
+  assign stream = (fixed || other_reload) ? reload_stream : preferred_port;
+
+  // Next request
+  typedef struct packed {
+    spm_cmd_t         cmd;
+    logic [WORDS-1:0] word_en;
+    request_meta_t    meta;
+  } request_t;
+
   logic [BLOCK_COUNT_W-1:0] row_words;
-  logic                     range_split;
-  logic [  SPM_WADDR_W-1:0] group_first;
-  logic [    WORD_LOG2-1:0] low_word;
-  logic [    WORD_LOG2-1:0] high_word;
   logic [  SPM_WADDR_W-1:0] bias_last_word;
 
   assign row_words = half_blocks ? (chunk.blocks + 1'b1) >> 1 : chunk.blocks;
   assign bias_last_word = SPM_WADDR_W'((chunk.bias_addr[SPM_ADDR_W-1:0]
       + SPM_ADDR_W'(ENTRIES * 4 - 1)) >> 5);
 
-  always_comb begin
-    if (phase == FETCH_BIAS) begin
-      range_first = chunk.bias_addr[SPM_ADDR_W-1:5];
-      range_last  = bias_last_word;
-    end else begin
-      range_first = row_word;
-      range_last  = range_first + SPM_WADDR_W'(row_words) - 1'b1;
+  // One candidate per stream
+  request_t [1:0] candidate_request;
+  logic     [1:0] candidate_last;
+  logic     [1:0] candidate_group_done;
+  logic     [1:0] candidate_stream_last;
+
+  for (genvar c = 0; c < 2; c++) begin : g_candidate
+    logic [SPM_WADDR_W-1:0] range_first;
+    logic [SPM_WADDR_W-1:0] range_last;
+    logic range_split;
+    logic [SPM_WADDR_W-1:0] group_first;
+    logic [WORD_LOG2-1:0] low_word;
+    logic [WORD_LOG2-1:0] high_word;
+    logic group_done;
+    request_t request;
+
+    assign candidate_stream_last[c] = stream_row[c] + 7'd2 >= rows && stream_done[1-c];
+
+    // Word range of the request group
+    always_comb begin
+      if (phase == FETCH_BIAS) begin
+        range_first = chunk.bias_addr[SPM_ADDR_W-1:5];
+        range_last  = bias_last_word;
+      end else begin
+        range_first = stream_addr[c][SPM_ADDR_W-1:5];
+        range_last  = range_first + SPM_WADDR_W'(row_words) - 1'b1;
+      end
+      range_split = (range_first >> WORD_LOG2) != (range_last >> WORD_LOG2);
+      group_first = (range_first >> WORD_LOG2) << WORD_LOG2;
+      low_word = part ? '0 : range_first[WORD_LOG2-1:0];
+      high_word = (range_split && !part) ? WORD_LOG2'(WORDS - 1) : range_last[WORD_LOG2-1:0];
     end
-    range_split = (range_first >> WORD_LOG2) != (range_last >> WORD_LOG2);
-    group_first = (range_first >> WORD_LOG2) << WORD_LOG2;
-    low_word = part ? '0 : range_first[WORD_LOG2-1:0];
-    high_word = (range_split && !part) ? WORD_LOG2'(WORDS - 1) : range_last[WORD_LOG2-1:0];
-  end
 
-  // Request
-  logic          request_fire;
-  logic          request_last;
-  logic          group_done;
-  request_meta_t request_meta;
+    always_comb begin
+      request = '0;
+      request.cmd.write = 1'b0;
+      request.meta.buffer = buffer_q;
+      request.meta.row = stream_row[c][ROW_W-1:0];
+      request.meta.block = block;
+      group_done = !range_split || part;
 
-  assign opf_spm_req_valid = started_q || (chunk_valid && !taken_q[buffer_q]);
-  assign request_fire = opf_spm_req_valid && spm_opf_req_ready;
-
-  always_comb begin
-    opf_spm_req.write = 1'b0;
-    opf_spm_req_word_en = '0;
-    request_meta = '0;
-    request_meta.buffer = buffer_q;
-    request_meta.row = row;
-    request_meta.block = block;
-    group_done = !range_split || part;
-
-    unique case (phase)
-      FETCH_ROWS, FETCH_BIAS: begin
-        opf_spm_req.addr = part ? group_first + SPM_WADDR_W'(WORDS) : group_first;
-        for (int w = 0; w < WORDS; w++) begin
-          opf_spm_req_word_en[w] = w >= int'(low_word) && w <= int'(high_word);
-        end
-        request_meta.kind = (phase == FETCH_BIAS) ? KIND_BIAS : KIND_DATA;
-        request_meta.rel = part ? REL_W'(WORDS) - REL_W'(range_first[WORD_LOG2-1:0])
+      unique case (phase)
+        FETCH_ROWS, FETCH_BIAS: begin
+          request.cmd.addr = part ? group_first + SPM_WADDR_W'(WORDS) : group_first;
+          for (int w = 0; w < WORDS; w++) begin
+            request.word_en[w] = w >= int'(low_word) && w <= int'(high_word);
+          end
+          request.meta.kind = (phase == FETCH_BIAS) ? KIND_BIAS : KIND_DATA;
+          request.meta.rel = part ? REL_W'(WORDS) - REL_W'(range_first[WORD_LOG2-1:0])
                                   : -REL_W'(range_first[WORD_LOG2-1:0]);
-      end
-      default: begin
-        opf_spm_req.addr = scale_addr[SPM_ADDR_W-1:5];
-        opf_spm_req_word_en[0] = 1'b1;
-        request_meta.kind = KIND_SCALE;
-        group_done = 1'b1;
-      end
-    endcase
-    request_meta.word_en = opf_spm_req_word_en;
+        end
+        default: begin
+          request.cmd.addr = scale_addr[SPM_ADDR_W-1:5];
+          request.word_en[0] = 1'b1;
+          request.meta.kind = KIND_SCALE;
+          group_done = 1'b1;
+        end
+      endcase
+      request.meta.word_en = request.word_en;
 
-    unique case (phase)
-      FETCH_ROWS: request_last = SIDE_A && group_done && stream_last;
-      FETCH_SCALES:
-      request_last = !SIDE_A && (block == BLOCK_W'(chunk.blocks - 1'b1)) && !bias_needed;
-      default: request_last = group_done;
-    endcase
-    request_meta.last = request_last;
+      unique case (phase)
+        FETCH_ROWS: candidate_last[c] = SIDE_A && group_done && candidate_stream_last[c];
+        FETCH_SCALES:
+        candidate_last[c] = !SIDE_A && (block == BLOCK_W'(chunk.blocks - 1'b1)) && !bias_needed;
+        default: candidate_last[c] = group_done;
+      endcase
+      request.meta.last = candidate_last[c];
+    end
+
+    assign candidate_request[c] = request;
+    assign candidate_group_done[c] = group_done;
   end
 
-  assign chunk_ready = request_fire && request_last;
+  logic     next_valid;
+  logic     next_ready;
+  logic     next_fire;
+  logic     request_last;
+  logic     group_done;
+  request_t next_request;
 
-  // Bank group of the row request, for the other side
-  assign fetch_group_valid = opf_spm_req_valid && phase == FETCH_ROWS;
-  assign fetch_group = opf_spm_req.addr[WORD_LOG2+:GROUP_W];
+  assign next_valid = started_q || (chunk_valid && !taken_q[buffer_q]);
+  assign next_fire = next_valid && next_ready;
+  assign next_request = candidate_request[stream];
+  assign request_last = candidate_last[stream];
+  assign group_done = candidate_group_done[stream];
+  assign stream_last = candidate_stream_last[stream];
 
-  // The stream is recorded whenever a request is shown, granted or not, so a waiting request
-  // keeps it and the next one alternates from it
+  assign chunk_ready = next_fire && request_last;
+
+  // Request slice
+  // The port is driven from the slice's output register, and the grant only reloads the slice,
+  // so no path runs from the chunk queue or the sequencer through the arbiter.
+  logic     request_valid;
+  logic     request_fire;
+  request_t request;
+
+  assign next_ready = !request_valid || spm_opf_req_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b0;
-      group_valid_q <= 1'b0;
-      stream_q <= 1'b1;
-    end else begin
-      hold_q <= opf_spm_req_valid && !spm_opf_req_ready;
-      group_valid_q <= fetch_group_valid;
-      if (opf_spm_req_valid) begin
-        stream_q <= (phase == FETCH_ROWS) ? stream : 1'b1;
-      end
+      request_valid <= 1'b0;
+    end else if (next_ready) begin
+      request_valid <= next_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (opf_spm_req_valid) begin
-      group_q <= fetch_group;
+    if (next_fire) begin
+      request <= next_request;
     end
   end
 
-  assign fetch_held_valid = hold_q && group_valid_q;
-  assign fetch_held_group = group_q;
+  assign opf_spm_req_valid = request_valid;
+  assign opf_spm_req = request.cmd;
+  assign opf_spm_req_word_en = request.word_en;
+  assign request_fire = request_valid && spm_opf_req_ready;
+
+  // Bank groups of the row requests, for the other side. The next group is the one this side
+  // takes if the other side reloads, which is the only case in which the other side uses it.
+  logic               next_rows;
+  logic               port_rows;
+  logic [GROUP_W-1:0] next_group;
+  logic [GROUP_W-1:0] port_group;
+
+  assign next_rows = next_valid && phase == FETCH_ROWS;
+  assign next_group = candidate_request[reload_stream].cmd.addr[WORD_LOG2+:GROUP_W];
+  assign port_rows = request_valid && request.meta.kind == KIND_DATA;
+  assign port_group = request.cmd.addr[WORD_LOG2+:GROUP_W];
+  assign fetch_next_valid = next_rows;
+  assign fetch_next_group = next_group;
+  assign fetch_port_valid = port_rows;
+  assign fetch_port_group = port_group;
+  assign fetch_reload = next_ready;
+
+  // The next request alternates from the stream of the last one taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_q <= 1'b1;
+    end else if (next_fire) begin
+      stream_q <= (phase == FETCH_ROWS) ? stream : 1'b1;
+    end
+  end
 
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,7 +387,7 @@ module czn_opf_fetch #(
       stream_row_q <= '0;
       part_q <= 1'b0;
       block_q <= '0;
-    end else if (request_fire) begin
+    end else if (next_fire) begin
       started_q <= !request_last;
       phase_q <= phase;
       stream_row_q <= stream_row;
@@ -349,7 +423,7 @@ module czn_opf_fetch #(
   end
 
   always_ff @(posedge clk) begin
-    if (request_fire) begin
+    if (next_fire) begin
       for (int t = 0; t < 2; t++) begin
         stream_addr_q[t] <= (phase == FETCH_ROWS && group_done && stream == 1'(t)) ? stream_next[t]
                                                                                   : stream_addr[t];
@@ -363,7 +437,7 @@ module czn_opf_fetch #(
 
   // Buffer facts, taken when a chunk starts
   always_ff @(posedge clk) begin
-    if (request_fire && first_request) begin
+    if (next_fire && first_request) begin
       info_q[buffer_q].half_blocks <= half_blocks;
       info_q[buffer_q].tail_valid <= chunk.tile_last && chunk.k_tail != '0;
       info_q[buffer_q].tail_block <= BLOCK_W'(chunk.blocks - 1'b1);
@@ -385,7 +459,7 @@ module czn_opf_fetch #(
 
   always_ff @(posedge clk) begin
     if (request_fire) begin
-      meta_q[0] <= request_meta;
+      meta_q[0] <= request.meta;
     end
     for (int s = 1; s < SPM_RD_LATENCY; s++) begin
       if (meta_valid_q[s-1]) begin
@@ -496,7 +570,7 @@ module czn_opf_fetch #(
         end else if (stage_release && release_buffer_q == 1'(b)) begin
           full_q[b] <= 1'b0;
         end
-        if (request_fire && request_last && buffer_q == 1'(b)) begin
+        if (next_fire && request_last && buffer_q == 1'(b)) begin
           taken_q[b] <= 1'b1;
         end else if (stage_release && release_buffer_q == 1'(b)) begin
           taken_q[b] <= 1'b0;

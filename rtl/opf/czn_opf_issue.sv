@@ -80,9 +80,18 @@ module czn_opf_issue #(
   assign chunk_ready = issue && last_phase && last_slot && last_block;
 
   // Early release
-  // A fetch request made the cycle after the release writes its buffer at least four cycles
-  // later (the scratchpad read latency), which is after the last read of this chunk.
-  assign release_point = last_block && (int8_pair ? last_slot && phase_q == 2'd0 : slot_q == 2'd0);
+  // A fetch request taken the cycle after the release reaches the port a cycle later, and its data
+  // is written four cycles after its grant (the scratchpad read latency), so it can't land before
+  // the last read of this chunk as long as at most RELEASE_AHEAD issues follow the release.
+  localparam int unsigned RELEASE_AHEAD = 4;
+  localparam int unsigned LEFT_W = BLOCK_W + 4;
+
+  logic [LEFT_W-1:0] issues_left;
+
+  assign issues_left = int8_pair ? LEFT_W'({BLOCK_W'(chunk.blocks - 1'b1) - block_q, ~slot_q, ~phase_q})
+      : LEFT_W'({BLOCK_W'(chunk.blocks - 1'b1) - block_q, ~slot_q});
+  assign release_point = issues_left == LEFT_W'(RELEASE_AHEAD)
+      || (!running_q && issues_left < LEFT_W'(RELEASE_AHEAD));
   assign stage_release = issue && release_point;
   assign tm = slot_q[1];
   assign tn = slot_q[0];
