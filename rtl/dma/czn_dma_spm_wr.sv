@@ -3,7 +3,8 @@
 // One aligned word of the data path is one request of WORDS scratchpad words.
 // The scale store takes one word per request, so on the wide port a word
 // there is split into its two halves. Poisoned words of a failed job are
-// dropped without a request.
+// dropped without a request. Requests leave through a register slice, so the
+// port is driven from flops and the grant only reloads the slice.
 module czn_dma_spm_wr
   import czn_pkg::*;
   import czn_dma_pkg::*;
@@ -32,22 +33,32 @@ module czn_dma_spm_wr
 
   localparam int unsigned WORD_SHIFT = $clog2(SPM_WORD_BYTES);
 
-  logic req_valid_q;
-  logic [1:0] part_q;
-  logic split_q;
-  spm_waddr_t base_q;
-  logic [WORDS*SPM_WORD_W-1:0] data_q;
-  logic [WORDS*SPM_WORD_BYTES-1:0] mask_q;
-  logic job_last_q;
-  logic [DMA_SLOT_W-1:0] slot_q;
-  logic grant;
-  logic final_part;
-  logic take;
+  typedef struct packed {
+    spm_cmd_t              cmd;
+    logic [WORDS-1:0]      word_en;
+    spm_word_t [WORDS-1:0] wdata;
+    spm_mask_t [WORDS-1:0] wmask;
+    logic                  job_last;
+    logic [DMA_SLOT_W-1:0] slot;
+  } request_t;
+
+  logic part_q;
   spm_waddr_t word_base;
   logic scale_space;
+  logic split;
+  logic part;
+  logic final_part;
   logic [WORDS-1:0] word_used;
-  logic [WORDS-1:0] used_q;
   logic drop;
+  logic drop_fire;
+  logic slice_empty;
+  logic next_valid;
+  logic next_ready;
+  logic next_fire;
+  request_t next_request;
+  logic request_valid;
+  logic grant;
+  request_t request;
 
   assign word_base   = spm_waddr_t'(word_addr >> WORD_SHIFT);
   assign scale_space = word_base[SPM_WADDR_W-1];
@@ -59,67 +70,82 @@ module czn_dma_spm_wr
   assign drop = word_poison;
 
   // One request, or one per used half in the scale store
-  assign grant = req_valid_q && spm_dma_wr_req_ready;
-  assign final_part = !split_q || (part_q == 2'd1) || !used_q[WORDS-1];
-  assign take = word_valid && word_ready && !drop;
-  assign word_ready = !req_valid_q || (grant && final_part);
+  assign split = (WORDS > 1) && scale_space;
+  assign part = part_q || (split && !word_used[0]);
+  assign final_part = !split || part || !word_used[WORDS-1];
+
+  // A dropped word waits until every earlier request is granted, so the done of a failed
+  // job's last word never comes ahead of its writes.
+  assign slice_empty = next_ready && !request_valid;
+  assign drop_fire = word_valid && drop && slice_empty;
+  assign next_valid = word_valid && !drop;
+  assign next_fire = next_valid && next_ready;
+  assign word_ready = drop ? slice_empty : (next_ready && final_part);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-      part_q <= '0;
-      split_q <= 1'b0;
-      job_done_valid <= 1'b0;
-    end else begin
-      job_done_valid <= (word_valid && word_ready && drop && word_job_last) ||
-          (grant && final_part && job_last_q);
-      if (take) begin
-        req_valid_q <= 1'b1;
-        split_q <= (WORDS > 1) && scale_space;
-        part_q <= ((WORDS > 1) && scale_space && !word_used[0]) ? 2'd1 : 2'd0;
-      end else if (grant) begin
-        if (final_part) begin
-          req_valid_q <= 1'b0;
-        end else begin
-          part_q <= 2'd1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      base_q <= word_base;
-      data_q <= word_data;
-      mask_q <= word_mask;
-      used_q <= word_used;
-      job_last_q <= word_job_last;
-      slot_q <= word_slot;
-    end
-    if (word_valid && word_ready && drop) begin
-      job_done_slot <= word_slot;
-    end else if (grant && final_part) begin
-      job_done_slot <= slot_q;
+      part_q <= 1'b0;
+    end else if (next_fire) begin
+      part_q <= !final_part;
     end
   end
 
   // Request fields
   always_comb begin
-    dma_wr_spm_req_valid = req_valid_q;
-    dma_wr_spm_req.write = 1'b1;
-    dma_wr_spm_req.addr = base_q;
-    dma_wr_spm_req_word_en = used_q;
+    next_request.cmd.write = 1'b1;
+    next_request.cmd.addr  = word_base;
+    next_request.word_en   = word_used;
     for (int word = 0; word < WORDS; word++) begin
-      dma_wr_spm_req_wdata[word] = data_q[word*SPM_WORD_W+:SPM_WORD_W];
-      dma_wr_spm_req_wmask[word] = mask_q[word*SPM_WORD_BYTES+:SPM_WORD_BYTES];
+      next_request.wdata[word] = word_data[word*SPM_WORD_W+:SPM_WORD_W];
+      next_request.wmask[word] = word_mask[word*SPM_WORD_BYTES+:SPM_WORD_BYTES];
     end
-    if (split_q) begin
-      dma_wr_spm_req.addr = base_q | spm_waddr_t'(part_q[0]);
-      dma_wr_spm_req_word_en = WORDS'(1);
-      if (part_q[0]) begin
-        dma_wr_spm_req_wdata[0] = data_q[(WORDS-1)*SPM_WORD_W+:SPM_WORD_W];
-        dma_wr_spm_req_wmask[0] = mask_q[(WORDS-1)*SPM_WORD_BYTES+:SPM_WORD_BYTES];
+    if (split) begin
+      next_request.cmd.addr = word_base | spm_waddr_t'(part);
+      next_request.word_en  = WORDS'(1);
+      if (part) begin
+        next_request.wdata[0] = word_data[(WORDS-1)*SPM_WORD_W+:SPM_WORD_W];
+        next_request.wmask[0] = word_mask[(WORDS-1)*SPM_WORD_BYTES+:SPM_WORD_BYTES];
       end
+    end
+    next_request.job_last = word_job_last && final_part;
+    next_request.slot = word_slot;
+  end
+
+  // Request slice
+  czn_skid #(
+      .WIDTH($bits(request_t))
+  ) u_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (next_valid),
+      .in_ready (next_ready),
+      .in_data  (next_request),
+      .out_valid(request_valid),
+      .out_ready(spm_dma_wr_req_ready),
+      .out_data (request)
+  );
+
+  assign dma_wr_spm_req_valid = request_valid;
+  assign dma_wr_spm_req = request.cmd;
+  assign dma_wr_spm_req_word_en = request.word_en;
+  assign dma_wr_spm_req_wdata = request.wdata;
+  assign dma_wr_spm_req_wmask = request.wmask;
+  assign grant = request_valid && spm_dma_wr_req_ready;
+
+  // Job done on the grant of its last request, or when its dropped last word is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_done_valid <= 1'b0;
+    end else begin
+      job_done_valid <= (drop_fire && word_job_last) || (grant && request.job_last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drop_fire) begin
+      job_done_slot <= word_slot;
+    end else if (grant && request.job_last) begin
+      job_done_slot <= request.slot;
     end
   end
 
