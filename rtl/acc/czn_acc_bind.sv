@@ -23,8 +23,8 @@ bind czn_acc czn_acc_chk #(
     .acc_busy               (acc_busy),
     .tile_state_q           (tile_state_q),
     .tile_desc_q            (tile_desc_q),
-    .writeback_row_done     (u_writeback.w2_finish),
-    .writeback_tile_last_row(u_writeback.w2_info_q.last_row),
-    .writeback_tile_tag     (u_writeback.w2_info_q.tag)
+    .writeback_row_done     (u_writeback.w3_finish),
+    .writeback_tile_last_row(u_writeback.w3_info.last_row),
+    .writeback_tile_tag     (u_writeback.w3_info.tag)
 );
 `endif

@@ -1,8 +1,9 @@
 // Tile write-back to the scratchpad, one row at a time. A sequencer walks the
 // rows of each finished tile, the next stage reads the row, converts it to
 // BF16 if asked and shifts it to its byte offset inside a two-request window,
-// and the issue stage sends one or two requests of the port's width. The tile
-// buffer is freed, and the job reported done, when its last request is granted.
+// and the issue stage passes one or two requests of the port's width to a
+// register slice that drives the port. The tile buffer is freed, and the job
+// reported done, when its last request is granted.
 module czn_acc_writeback
   import czn_acc_pkg::*;
 #(
@@ -173,6 +174,15 @@ module czn_acc_writeback
   });
 
   // Stage w2: issue one or two requests
+  typedef struct packed {
+    czn_pkg::spm_cmd_t              cmd;
+    logic [WORDS-1:0]               word_en;
+    czn_pkg::spm_word_t [WORDS-1:0] wdata;
+    czn_pkg::spm_mask_t [WORDS-1:0] wmask;
+    logic                           row_end;
+    row_info_t                      info;
+  } request_t;
+
   logic                                        w2_valid_q;
   logic                                        w2_second_q;
   logic                                        w2_need_second_q;
@@ -183,14 +193,21 @@ module czn_acc_writeback
   czn_pkg::spm_waddr_t                         w2_second_addr_q;
   logic                                        w2_load;
   logic                                        w2_hold;
-  logic                                        w2_grant;
+  logic                                        w2_take;
+  logic                                        w2_final;
   logic                                        w2_finish;
+  logic                                        next_ready;
+  request_t                                    w2_request;
+  logic                                        last_pending_q;
   logic                                        done_valid_q;
   czn_pkg::job_tag_t                           done_tag_q;
 
-  assign w2_hold   = w2_info_q.last_row && w2_info_q.job_last && done_valid_q;
-  assign w2_grant  = acc_wr_spm_req_valid && spm_acc_wr_req_ready;
-  assign w2_finish = w2_grant && (w2_second_q || !w2_need_second_q);
+  // A job's last row waits until the previous job's done has been taken, so at most one
+  // done is ever owed.
+  assign w2_hold   = w2_info_q.last_row && w2_info_q.job_last && last_pending_q;
+  assign w2_take   = w2_valid_q && !w2_hold && next_ready;
+  assign w2_final  = w2_second_q || !w2_need_second_q;
+  assign w2_finish = w2_take && w2_final;
   assign w2_ready  = !w2_valid_q || w2_finish;
   assign w2_load   = w1_valid_q && w2_ready;
 
@@ -204,7 +221,7 @@ module czn_acc_writeback
       end
       if (w2_load || w2_finish) begin
         w2_second_q <= 1'b0;
-      end else if (w2_grant) begin
+      end else if (w2_take) begin
         w2_second_q <= 1'b1;
       end
     end
@@ -221,37 +238,75 @@ module czn_acc_writeback
     end
   end
 
-  assign acc_wr_spm_req_valid = w2_valid_q && !w2_hold;
-  assign acc_wr_spm_req.write = 1'b1;
-  assign acc_wr_spm_req.addr  = w2_second_q ? w2_second_addr_q : w2_word_addr_q;
-
-  for (genvar word = 0; word < WORDS; word++) begin : g_word
-    localparam int unsigned LOW = word * WORD_BYTES;
-    localparam int unsigned HIGH = GROUP_BYTES + word * WORD_BYTES;
-    assign acc_wr_spm_req_wdata[word] = w2_second_q ?
-        w2_bytes_q[HIGH+:WORD_BYTES] : w2_bytes_q[LOW+:WORD_BYTES];
-    assign acc_wr_spm_req_wmask[word] = w2_second_q ?
-        w2_mask_q[HIGH+:WORD_BYTES] : w2_mask_q[LOW+:WORD_BYTES];
-    assign acc_wr_spm_req_word_en[word] = (acc_wr_spm_req_wmask[word] != '0);
+  always_comb begin
+    w2_request.cmd.write = 1'b1;
+    w2_request.cmd.addr  = w2_second_q ? w2_second_addr_q : w2_word_addr_q;
+    for (int word = 0; word < WORDS; word++) begin
+      w2_request.wdata[word] = w2_second_q ? w2_bytes_q[GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES]
+                                           : w2_bytes_q[word*WORD_BYTES+:WORD_BYTES];
+      w2_request.wmask[word] = w2_second_q ? w2_mask_q[GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES]
+                                           : w2_mask_q[word*WORD_BYTES+:WORD_BYTES];
+      w2_request.word_en[word] = (w2_request.wmask[word] != '0);
+    end
+    w2_request.row_end = w2_final;
+    w2_request.info = w2_info_q;
   end
 
+  // Stage w3: request slice
+  // The port is driven from the slice's output register, and the grant only reloads the slice.
+  logic      w3_valid;
+  logic      w3_grant;
+  logic      w3_finish;
+  request_t  w3_request;
+  row_info_t w3_info;
+
+  czn_skid #(
+      .WIDTH($bits(request_t))
+  ) u_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w2_valid_q && !w2_hold),
+      .in_ready (next_ready),
+      .in_data  (w2_request),
+      .out_valid(w3_valid),
+      .out_ready(spm_acc_wr_req_ready),
+      .out_data (w3_request)
+  );
+
+  assign acc_wr_spm_req_valid = w3_valid;
+  assign acc_wr_spm_req = w3_request.cmd;
+  assign acc_wr_spm_req_word_en = w3_request.word_en;
+  assign acc_wr_spm_req_wdata = w3_request.wdata;
+  assign acc_wr_spm_req_wmask = w3_request.wmask;
+  assign w3_grant = w3_valid && spm_acc_wr_req_ready;
+  assign w3_finish = w3_grant && w3_request.row_end;
+  assign w3_info = w3_request.info;
+
   // Tile freed and job done on the last grant
-  assign writeback_tile_free_valid = w2_finish && w2_info_q.last_row;
-  assign writeback_tile_free_tag   = w2_info_q.tag;
+  assign writeback_tile_free_valid = w3_finish && w3_info.last_row;
+  assign writeback_tile_free_tag = w3_info.tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid_q <= 1'b0;
-    end else if (w2_finish && w2_info_q.last_row && w2_info_q.job_last) begin
-      done_valid_q <= 1'b1;
-    end else if (cmd_acc_done_ready) begin
-      done_valid_q <= 1'b0;
+      last_pending_q <= 1'b0;
+      done_valid_q   <= 1'b0;
+    end else begin
+      if (w2_finish && w2_info_q.last_row && w2_info_q.job_last) begin
+        last_pending_q <= 1'b1;
+      end else if (done_valid_q && cmd_acc_done_ready) begin
+        last_pending_q <= 1'b0;
+      end
+      if (w3_finish && w3_info.last_row && w3_info.job_last) begin
+        done_valid_q <= 1'b1;
+      end else if (cmd_acc_done_ready) begin
+        done_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (w2_finish && w2_info_q.last_row && w2_info_q.job_last) begin
-      done_tag_q <= w2_info_q.job_tag;
+    if (w3_finish && w3_info.last_row && w3_info.job_last) begin
+      done_tag_q <= w3_info.job_tag;
     end
   end
 
