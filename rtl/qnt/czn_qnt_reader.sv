@@ -2,7 +2,9 @@
 // pair per cycle. Every read queues a tag with its place in the tile and the
 // output addresses of its row and tile, and its data joins the tag when it
 // returns. Read data can't be refused, so a read is issued only while the tag
-// queue has room, and the data queue is as deep as the tag queue.
+// queue has room, and the data queue is as deep as the tag queue. Reads pass
+// through a register slice, so the port is driven from flops and the grant only
+// reloads the slice. The tag is queued when the read enters the slice.
 module czn_qnt_reader
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -69,6 +71,12 @@ module czn_qnt_reader
   byte_addr_t col_scale_q;
 
   logic tag_push_ready;
+  logic next_valid;
+  logic next_ready;
+  spm_waddr_t next_addr;
+  logic request_valid;
+  spm_waddr_t request_addr;
+  logic grant;
   // Reads due per cycle and the queue states are only for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LATENCY-1:0] flight_valid_q;
@@ -121,11 +129,28 @@ module czn_qnt_reader
   end
 
   // Read requests
-  assign qnt_rd_spm_req_valid = active_q && tag_push_ready;
+  assign next_valid = active_q && tag_push_ready;
+  assign next_addr = spm_waddr_t'(src_pair >> WORD_SHIFT);
+  assign issue = next_valid && next_ready;
+
+  czn_skid #(
+      .WIDTH(SPM_WADDR_W)
+  ) u_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (next_valid),
+      .in_ready (next_ready),
+      .in_data  (next_addr),
+      .out_valid(request_valid),
+      .out_ready(spm_qnt_rd_req_ready),
+      .out_data (request_addr)
+  );
+
+  assign qnt_rd_spm_req_valid = request_valid;
   assign qnt_rd_spm_req.write = 1'b0;
-  assign qnt_rd_spm_req.addr = spm_waddr_t'(src_pair >> WORD_SHIFT);
+  assign qnt_rd_spm_req.addr = request_addr;
   assign qnt_rd_spm_req_word_en = '1;
-  assign issue = qnt_rd_spm_req_valid && spm_qnt_rd_req_ready;
+  assign grant = request_valid && spm_qnt_rd_req_ready;
   assign pop = pair_valid && pair_ready;
   assign busy = active_q;
 
@@ -139,7 +164,7 @@ module czn_qnt_reader
       end else if (issue && job_end) begin
         active_q <= 1'b0;
       end
-      flight_valid_q <= {flight_valid_q[LATENCY-2:0], issue};
+      flight_valid_q <= {flight_valid_q[LATENCY-2:0], grant};
     end
   end
 
