@@ -63,6 +63,18 @@ bind czn_dma_align_out czn_dma_path_chk u_path_chk (
     .last_chunk(last_chunk)
 );
 
+bind czn_dma_spm_wr czn_dma_spm_wr_chk u_spm_wr_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slice_push     (next_fire),
+    .slice_push_slot(next_request.slot),
+    .grant          (grant),
+    .grant_slot     (request.slot),
+    .grant_done     (grant && request.job_last),
+    .drop_done      (drop_fire && word_job_last),
+    .drop_slot      (word_slot)
+);
+
 bind czn_dma_spm_rd czn_dma_spm_rd_chk #(
     .RSP_DEPTH(RSP_DEPTH)
 ) u_spm_rd_chk (

@@ -17,4 +17,5 @@ rtl/dma/czn_dma.sv
 rtl/dma/czn_dma_chk.sv
 rtl/dma/czn_dma_path_chk.sv
 rtl/dma/czn_dma_spm_rd_chk.sv
+rtl/dma/czn_dma_spm_wr_chk.sv
 rtl/dma/czn_dma_bind.sv
