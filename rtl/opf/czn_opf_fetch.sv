@@ -228,12 +228,16 @@ module czn_opf_fetch #(
     request_meta_t    meta;
   } request_t;
 
+  // Words a request group spans past its first one. A row or the bias row never spans more
+  // than WORDS words, so only the low address bits decide where it splits, and no adder over
+  // the whole address stands in front of the sequencer.
   logic [BLOCK_COUNT_W-1:0] row_words;
-  logic [  SPM_WADDR_W-1:0] bias_last_word;
+  logic [    WORD_LOG2-1:0] row_extra;
+  logic [    WORD_LOG2-1:0] bias_extra;
 
-  assign row_words = half_blocks ? (chunk.blocks + 1'b1) >> 1 : chunk.blocks;
-  assign bias_last_word = SPM_WADDR_W'((chunk.bias_addr[SPM_ADDR_W-1:0]
-      + SPM_ADDR_W'(ENTRIES * 4 - 1)) >> 5);
+  assign row_words  = half_blocks ? (chunk.blocks + 1'b1) >> 1 : chunk.blocks;
+  assign row_extra  = WORD_LOG2'(row_words - 1'b1);
+  assign bias_extra = WORD_LOG2'((7'(chunk.bias_addr[4:0]) + 7'(ENTRIES * 4 - 1)) >> 5);
 
   // One candidate per stream
   request_t [1:0] candidate_request;
@@ -243,9 +247,10 @@ module czn_opf_fetch #(
 
   for (genvar c = 0; c < 2; c++) begin : g_candidate
     logic [SPM_WADDR_W-1:0] range_first;
-    logic [SPM_WADDR_W-1:0] range_last;
+    logic [WORD_LOG2:0] range_end;
     logic range_split;
     logic [SPM_WADDR_W-1:0] group_first;
+    logic [SPM_WADDR_W-1:0] second_group;
     logic [WORD_LOG2-1:0] low_word;
     logic [WORD_LOG2-1:0] high_word;
     logic group_done;
@@ -254,18 +259,23 @@ module czn_opf_fetch #(
     assign candidate_stream_last[c] = stream_row[c] + 7'd2 >= rows && stream_done[1-c];
 
     // Word range of the request group
+    // A second part never belongs to a chunk's first request, so its group comes from the
+    // stream register and not from the chunk queue.
     always_comb begin
       if (phase == FETCH_BIAS) begin
         range_first = chunk.bias_addr[SPM_ADDR_W-1:5];
-        range_last  = bias_last_word;
+        range_end = {1'b0, range_first[WORD_LOG2-1:0]} + {1'b0, bias_extra};
+        second_group = ((range_first >> WORD_LOG2) << WORD_LOG2) + SPM_WADDR_W'(WORDS);
       end else begin
         range_first = stream_addr[c][SPM_ADDR_W-1:5];
-        range_last  = range_first + SPM_WADDR_W'(row_words) - 1'b1;
+        range_end = {1'b0, range_first[WORD_LOG2-1:0]} + {1'b0, row_extra};
+        second_group = ((stream_addr_q[c][SPM_ADDR_W-1:5] >> WORD_LOG2) << WORD_LOG2)
+            + SPM_WADDR_W'(WORDS);
       end
-      range_split = (range_first >> WORD_LOG2) != (range_last >> WORD_LOG2);
+      range_split = range_end[WORD_LOG2];
       group_first = (range_first >> WORD_LOG2) << WORD_LOG2;
       low_word = part ? '0 : range_first[WORD_LOG2-1:0];
-      high_word = (range_split && !part) ? WORD_LOG2'(WORDS - 1) : range_last[WORD_LOG2-1:0];
+      high_word = (range_split && !part) ? WORD_LOG2'(WORDS - 1) : range_end[WORD_LOG2-1:0];
     end
 
     always_comb begin
@@ -278,7 +288,7 @@ module czn_opf_fetch #(
 
       unique case (phase)
         FETCH_ROWS, FETCH_BIAS: begin
-          request.cmd.addr = part ? group_first + SPM_WADDR_W'(WORDS) : group_first;
+          request.cmd.addr = part ? second_group : group_first;
           for (int w = 0; w < WORDS; w++) begin
             request.word_en[w] = w >= int'(low_word) && w <= int'(high_word);
           end
