@@ -27,8 +27,8 @@ Failing tests and missed targets
        latency-inclusive checks were written before the design review showed that no such
        window can reach the target, and they stay in as known failures.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
-     - 84.93% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
-       With loads alone (``make perf-spm-load``) the figure is 95.20%. The DMA ports rank ahead
+     - 86.16% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
+       With loads alone (``make perf-spm-load``) the figure is 95.03%. The DMA ports rank ahead
        of the operand ports in most pointer positions of the scratchpad arbiter, so A and B
        lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The 512-cube
        run of this measurement was not made because generating it takes the model too long.
@@ -42,19 +42,18 @@ Failing tests and missed targets
        mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
        and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -358.2 ps worst setup slack and -345,283.8 ps total at 400 MHz, with at least 2,000
-       failing endpoints. Most start at the operand fetch's chunk FIFO read pointer and run
-       through the scratchpad arbiter's same-cycle ready into the dma load engine (-358.2 ps),
-       opf's own fetch addresses (-273.7 ps), the acc write-back (-170.1 ps) and the qnt reader
-       (-80.2 ps). The fix lies in opf and the scratchpad clients, whose files were not part of
-       this work. Inside units, the cmd semaphore update from the write address misses by
-       237.1 ps (one attempt made the unit run miss and was taken back), vpu by 182.7 ps on
-       the path listed above, and acc by 123.3 ps (one attempt, a tree of pairs for the
-       leading-zero count, made the unit run miss by 120.2 ps and was taken back). A cmd fetch
-       path (-166.2 ps) was changed after the run and has not been synthesized whole again.
-       Synthesis's own layout estimate met the clock by 13 ps in this run, so it did not speed
-       up the paths that the timer reports failing. Only one or no attempt was made on each
-       open path, so this is not yet a listed miss.
+     - -176.1 ps worst setup slack at 400 MHz, with 391 failing endpoints whose slacks add up
+       to -36,189 ps. The paths from the operand fetch through the scratchpad arbiter's
+       same-cycle ready into opf, the dma load engine, the acc write-back and the qnt reader
+       (-358.2 ps before) no longer fail, since those clients drive their requests from
+       registers. Still failing: inside cmd, from the fetch state to the semaphores and in the
+       register port (-176.1 ps), the qnt reader's tag queue to the unpacker (-149.7 ps) and the
+       unpacker to the row maximum (-142.1 ps), inside vpu (-136.9 ps), the acc normalization
+       (-135.5 ps), and from the vpu load queue through the scratchpad ready into the dma store
+       engine (-115.3 ps), whose request and ready logic were not part of this work. The run
+       was made before the opf change that finds a request group's split from the low address
+       bits. Synthesis's own layout estimate met the clock by 4 ps in this run, so it did not
+       speed up the paths that the timer reports failing.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine
        ran out of memory. The linked build was written for it and tried on a small case only.
@@ -195,7 +194,15 @@ Weaknesses found by review and analysis
      - Each ``*_req_ready`` output is worked out in the same cycle from all ten ports'
        requests, write masks included, so a combinational path runs from port to port through
        the arbiter and carries both port budgets. Synthesis meets it by 82.4 ps and layout
-       repair closed it, but at the top level it meets long wires.
+       repair closed it, but at the top level it meets long wires. The operand fetch, the dma
+       load engine, the acc write-back and the qnt reader drive their requests from registers
+       and take the ready only into the register's reload, but the dma store, the qnt writers
+       and the vector unit do not yet.
+   * - Failed load's done behind its writes
+     - A dropped (poisoned) word of a failed load waits until the write slice of
+       ``czn_dma_spm_wr`` is empty, so the job's done never overtakes its earlier writes, and
+       ``czn_dma_spm_wr_chk`` asserts it. No test reaches the case: a probe that let the dropped
+       word pass a non-empty slice survived ``make test-dma`` and the top-level fault cases.
    * - Layout port clock
      - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
        the unit by name does, at each corner. In the assembled block the trees of two units

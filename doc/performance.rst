@@ -79,11 +79,19 @@ We found three things that cost cycles and changed the operand fetch unit as fol
 * With K = 512 the rows of A and of B each alternate between the same two groups of eight
   banks. Once either side lost a cycle to the DMA, the two met on every later request until one
   of them lost again. Each side now takes rows from an even and an odd stream and picks the
-  stream whose bank group the other side is not using (B looks at A's current request, and A
-  at B's request if it has been waiting since the last cycle).
-* A chunk never stalls once started, so the issue stage releases its staging buffers three
-  cycles before its last block goes out, and the issue queue holds one chunk more than the
+  stream whose bank group the other side will not be using in the next cycle.
+* A chunk never stalls once started, so the issue stage releases its staging buffers four
+  issues before its last block goes out, and the issue queue holds one chunk more than the
   fetch queues. The next fetch then starts early enough to absorb a few lost grants.
+
+Each fetch side works out its next request a cycle ahead and holds the one at its port in a
+register, so that the scratchpad's grant only reloads it. The stream choice then has to guess
+what the other side will show next. B looks at A's next request if A reloads in this cycle and
+at A's port request if not, and A looks at B's port request if B does not reload and otherwise
+just alternates. Both choices are worked out beforehand, and the other side's reload only picks
+one of them at the end. With the guess made from registered state alone (A's port request, or
+A's next one), ``make perf-spm`` fell to between 76.4% and 83.1%, because the two sides met
+again on most requests that lost a grant to the DMA.
 
 Results
 -------
@@ -101,9 +109,9 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - Target
    * - ``make perf-dram``
      - 256 x 256 x 512
-     - 20,434
+     - 20,395
      - 16,384
-     - 80.18%
+     - 80.33%
      - 80%
    * - ``make perf-dram PERF_SIZE="512 512 512"``
      - 512 x 512 x 512
@@ -113,15 +121,15 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 80%
    * - ``make perf-spm``
      - 256 x 256 x 512
-     - 19,292
+     - 19,015
      - 16,384
-     - 84.93%
+     - 86.16%
      - 95% (missed)
    * - ``make perf-spm-load``
      - 256 x 256 x 512
-     - 17,210
+     - 17,240
      - 16,384
-     - 95.20%
+     - 95.03%
      - 95%
 
 The full-size DRAM run takes about two minutes in the simulator. The scratchpad runs have not
@@ -129,7 +137,7 @@ been made at 512 x 512 x 512, because the reference model needs well over half a
 write those cases. ``make perf-spm-load`` is the same run with the store stream left out, so
 only loads stream at full rate besides the C stores.
 
-With both streams the grid is busy about 85% of the time in steady state, and every stall
+With both streams the grid is busy about 86% of the time in steady state, and every stall
 waits for operands. The DMA then asks for four words a cycle, and in the bank arbiter its two
 ports come before the operand ports in seven to nine of the ten pointer positions, so A and B
 lose most of their bank conflicts with it. We estimate that a row request then loses about two

@@ -64,29 +64,29 @@ units. ``make synth-czn_npu_large`` stays the flat run.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -358.2      1,662,052  299,919    329,398.6
+small      ``make synth-czn_npu_small``         -176.1      1,665,801  301,020    329,925.4
 large      ``make synth-czn_npu_large_linked``  not run     not run    not run    not run
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build was synthesized on the RTL with the quantizer's tree of row
-maxima, but before the command unit and accumulator changes listed under timing
-cases below, which have not been through a whole-build run. Synthesis took
-20 minutes on three threads and the path report about three more, with a peak
-of 5.7 GB. An earlier run that still wrote the inner stages was killed by the
-kernel at 11.3 GB when the machine ran out of memory. The total negative slack
-is -345,283.8 ps, and at least 2,000 endpoints fail (1,375 of those listed by
-more than 100 ps).
+The small build was synthesized on the RTL in which the operand fetch, the dma
+load engine, the accumulator write-back and the quantizer reader drive their
+scratchpad requests from registers, before the operand fetch change that finds
+a request group's split from the low address bits. At least 391 endpoints
+fail, and their slacks add up to -36,189 ps. An earlier run that still wrote
+the inner stages was killed by the kernel at 11.3 GB when the machine ran out
+of memory.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
 own estimate of the layout (wires of a rough placement, a clock tree, buffers
-at the ports). For this run that estimate met the clock with 13 ps to spare and
-found it loose, so synthesis did not speed up the paths that the timer shows
-failing. We take this to be why paths inside cmd, acc and vpu miss by 135 to
-302 ps more than in their unit runs, but we have not checked it separately.
-A change of logic depth does show up: the quantizer's row maximum went from
--230.7 ps, in a whole-build run of the RTL before the change, to a worst
-quantizer path of +29.6 ps.
+at the ports). For this run that estimate met the clock with 4 ps to spare,
+its latest path running from the vector unit's store queue through the arbiter
+into the operand fetch's stream state, so synthesis did not speed up the paths
+that the timer shows failing. We take this to be why paths inside units miss by
+far more than in their unit runs, but we have not checked it separately. The
+quantizer's row maximum went from -230.7 ps to +29.6 ps in an earlier run once
+its depth was cut, and it misses by 142.1 ps in this one, on RTL that the
+scratchpad client changes did not touch.
 
 The large build was not synthesized. The linked target was written for it, and
 its top-level and link steps were tried on a small case only, pwr with its
@@ -97,40 +97,40 @@ the cells of the small one.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
 
-====  ===================================================  ==============================================  ==========
-Unit  Start point                                          End point                                       Slack (ps)
-====  ===================================================  ==============================================  ==========
-opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``         ``u_fetch_a.stream_addr_q[1]``                  -273.7
-cmd   ``u_regs.aw_addr_q[3]``                              ``u_sem.count_q[39]``                           -237.1
-vpu   ``u_func.g_lane[6].u_lane.reduce_q2[106]``           ``u_func.g_lane[6].u_lane.index_q3[43]``        -182.7
-acc   ``u_loop.sum_l2[69]`` (row 0, column 1)               ``u_loop.rounding_l3[0]``                       -123.3
-dma   ``u_load.u_src_walk.base3_q[0]``                     ``u_load.u_src_walk.addr_q[39]``                11.4
-qnt   ``u_reader.u_tags.read_ptr_q[2]``                    ``u_unpack.elem_q[280]``                        29.6
-dpe   ``g_row[1].g_col[3].u_engine.sum_s2[48]``            ``g_row[1].g_col[3].u_engine.sum_s3[69]``       368.7
-spm   ``active_q``                                         ``u_arb.top_q[0]``                              778.1
-pwr   ``state_q[1]``                                       ``qaccept_n_q``                                 1,892.6
-====  ===================================================  ==============================================  ==========
+====  ============================================  ======================================================  ==========
+Unit  Start point                                   End point                                               Slack (ps)
+====  ============================================  ======================================================  ==========
+cmd   ``u_fetch.head_wait1_q[16]``                  ``u_sem.count_q[116]``                                  -176.1
+qnt   ``u_reader.u_tags.read_ptr_q[0]``             ``u_unpack.elem_q[220]``                                -149.7
+vpu   ``u_exec.pipe_b_q[159]``                      ``u_exec.g_lane[4].u_lane.u_fma.s1_special_value[23]``  -136.9
+acc   ``u_loop.sum_l2[69]`` (row 0, column 0)       ``u_loop.rounding_l3[0]``                               -135.5
+dma   ``u_store.u_dst_row_fifo.read_ptr_q[0]``      ``u_store.u_dst_row_fifo.level_q[1]``                   112.2
+opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_addr_q[28]``                         180.3
+dpe   ``g_row[0].g_col[0].u_engine.carry_s2[48]``   ``g_row[0].g_col[0].u_engine.sum_s3[69]``               396.8
+spm   ``active_q``                                  ``u_arb.top_q[9]``                                      858.9
+pwr   ``state_q[1]``                                ``qdeny_q``                                             1,869.2
+====  ============================================  ======================================================  ==========
 
 The worst path across each boundary where units meet. The scratchpad arbiter
-to its banks lies inside spm (+778.1 ps), and cmd hands acc no signal.
+to its banks lies inside spm (+858.9 ps), and cmd hands acc no signal.
 
 ==================================  ======================================================  ==========
 Boundary                            Worst endpoint                                          Slack (ps)
 ==================================  ======================================================  ==========
-grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_col_decode.col_engine_b_d[204]``  809.8
-dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                     621.8
-accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[0]``                                379.2
-spm to opf                          ``u_opf.u_fetch_a.stream_addr_q[1]``                    512.4
-spm to acc                          ``u_acc.u_writeback.w1_row_q[33]``                      634.6
-spm to dma                          ``u_dma.u_load.u_unpack.elems_left_q[26]``              450.9
-dma to spm                          ``u_spm.u_arb.top_q[0]``                                512.1
-cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.out_data_q[13]``             793.1
-cmd to opf                          ``u_opf.u_walk.body_q[19]``                             1,328.2
-cmd to qnt                          ``u_qnt.u_reader.row_line_q[0]``                        1,037.5
-cmd to vpu                          ``u_vpu.body_q[35]``                                    1,230.8
-dma to cmd                          ``u_cmd.u_cpl.issue_q[23]``                             547.3
-opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                           1,357.5
-acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                            1,484.1
+grid broadcast, opf to dpe          ``u_dpe.g_decode[1].u_col_decode.col_engine_b_d[156]``  591.9
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[83]``                     414.1
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[9]``                                796.7
+spm to opf                          ``u_opf.g_chunk_queue[1].u_chunk_fifo.level_q[1]``      643.8
+spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[289]``         868.3
+spm to dma                          ``u_dma.u_store.u_src_row_fifo.storage_q[6][1]``        535.8
+dma to spm                          ``u_spm.u_arb.top_q[9]``                                705.6
+cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.skid_data_q[0]``             686.8
+cmd to opf                          ``u_opf.u_walk.body_q[123]``                            768.6
+cmd to qnt                          ``u_qnt.u_reader.row_scale_tile_row_q[18]``             701.2
+cmd to vpu                          ``u_vpu.body_q[134]``                                   1,184.2
+dma to cmd                          ``u_cmd.u_cpl.issue_q[55]``                             546.4
+opf to cmd                          ``u_cmd.u_dispatch.g_queue[2].u_queue.read_ptr_q``      1,262.4
+acc to cmd                          ``u_cmd.u_regs.r_data_q[10]``                           1,778.8
 ==================================  ======================================================  ==========
 
 Every boundary between two units' registers meets. The failing endpoints,
@@ -139,22 +139,26 @@ grouped by the units of their start and end points:
 ==========  =========  ==========  ==================================================================
 From, to    Endpoints  Worst (ps)  Path
 ==========  =========  ==========  ==================================================================
-opf, dma    1,509      -358.2      chunk FIFO read pointer to the load engine's element count
-opf, opf    143        -273.7      chunk FIFO read pointer to the A and B fetch addresses
-opf, acc    243        -170.1      chunk FIFO read pointer to the write-back row
-opf, qnt    16         -80.2       chunk FIFO read pointer to the source line of the reader
-cmd, cmd    76         -237.1      registered write address to the semaphores, the fetch request and
-                                   the completion queue head
-vpu, vpu    5          -182.7      function unit lane, ``reduce_q2`` to ``index_q3``
-acc, acc    8          -123.3      normalization, ``sum_l2`` to ``rounding_l3``
+cmd, cmd    270        -176.1      fetch state to the semaphores, and the register port to itself
+                                   and to the completion unit
+vpu, dma    71         -115.3      vector load queue read pointer through the scratchpad ready into
+                                   the store engine's source row FIFO
+qnt, qnt    24         -149.7      reader tag queue read pointer to the unpacked lanes, and unpacked
+                                   exponents to the row maximum
+vpu, vpu    17         -136.9      lane multiply-add special values, and one function unit lane
+acc, acc    9          -135.5      normalization, ``sum_l2`` to ``rounding_l3``
 ==========  =========  ==========  ==================================================================
 
-The paths that start in opf all begin at a chunk FIFO's read pointer and end in
-whichever client takes a scratchpad ready in that cycle. They run through
-opf's request logic, the scratchpad arbiter, whose ready outputs are worked out
-in the same cycle from the requests of all ports, and the client's logic behind
-its ready, without a register between. In the unit runs each of these ports has
-a 500 ps budget, while in the whole build the three pieces are in series.
+Before this run, almost every failing path began at an operand fetch chunk
+FIFO's read pointer and ran through opf's request logic, the arbiter, whose
+ready outputs are worked out in the same cycle from the requests of all ports,
+and into whichever client took a ready in that cycle (-358.2 ps into the dma
+load engine, -273.7 ps into opf itself, -170.1 ps into the accumulator
+write-back and -80.2 ps into the quantizer reader). Those clients now drive
+their requests from registers and use the ready only to reload them, and none
+of those paths fails here. The one path of that kind left starts in the vector
+unit's load queue, whose request is not registered, and ends in the dma store
+engine, which takes the ready deep into its read pipeline.
 
 Layout
 ------
@@ -485,9 +489,9 @@ Timing cases
 
 A failing path is reported to the unit's designer with its ends and slack, and
 is mended in the RTL. The clock is not relaxed for it, and no timing exception
-is used. The whole-build slacks are those of the run above, but for the qnt row,
-which comes from a run of the same target on the RTL before the quantizer
-change.
+is used. The last three rows come from the whole-build run above. The other
+whole-build rows come from earlier runs of the same target, the first qnt row
+from one on the RTL before the quantizer change.
 
 ====  ============================  ============================================  ========================================  ==========  ====================================
 Unit  Make target                   Start point                                   End point                                 Slack (ps)  State
@@ -495,10 +499,13 @@ Unit  Make target                   Start point                                 
 qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      open after one attempt
-acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      open after one attempt      
-opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      open, in opf and the clients
+acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      open after one attempt
+opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      fixed, see below
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
 vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
+qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q[0]``             ``u_unpack.elem_q[220]``                  -149.7      open
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[2]``                      ``u_rows.r1_max_q[5]``                    -142.1      open, the path fixed above
+vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             dma ``u_store.u_src_row_fifo``            -115.3      open, in vpu and the dma store
 ====  ============================  ============================================  ========================================  ==========  ====================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
@@ -532,13 +539,24 @@ Synthesized alone (``make synth-acc``), that unit then missed the clock by
 stays open. The tail change has not been through a whole-build run yet, so its
 effect on the fetch path is not known.
 
-The paths that start at the operand fetch's chunk FIFO run through opf's
-request logic, the scratchpad arbiter and the client's logic behind its ready
-(see the whole-build paths above). Their files were not part of this work. We
-expect them to close if opf drives its scratchpad requests straight from
-registers and each client takes the ready into a register slice. Registering
-the arbiter's grants in spm instead would change the port timing and needs a
-design review.
+The paths that started at the operand fetch's chunk FIFO ran through opf's
+request logic, the scratchpad arbiter and the client's logic behind its ready.
+Each fetch side of opf now works out its next request a cycle ahead and keeps
+the one at its port in a register, which the grant reloads. The dma load
+engine, the accumulator write-back and the quantizer reader pass their
+requests through a register slice (``czn_skid``), so the grant only reloads the
+slice and their upstream ready comes from a flop. The arbiter and the port
+timing are unchanged. Each request path takes one cycle more, and every client
+still takes one request per cycle, which the unit benches, ``make test-top``
+and the utilization runs check. None of the paths through the scratchpad ready
+from these clients fails in the run above. The one left starts in the vector
+unit's load queue, whose request is not registered, and ends in the dma store
+engine, which takes the ready deep into its read pipeline. Neither file was
+part of this work.
+
+The two quantizer rows are inside the unit. The row maximum path is the one
+mended earlier, unchanged since, and the reader's tag queue feeds the unpacker
+through the queue's read multiplexer, as before the change.
 
 The vpu path is one endpoint of a function unit lane. The function unit alone
 meets by 210 ps, so the miss comes from how the whole unit is mapped. The
