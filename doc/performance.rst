@@ -115,9 +115,9 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 80%
    * - ``make perf-dram PERF_SIZE="512 512 512"``
      - 512 x 512 x 512
-     - 70,264
+     - 70,209
      - 65,536
-     - 93.27%
+     - 93.34%
      - 80%
    * - ``make perf-spm``
      - 256 x 256 x 512
