@@ -2,10 +2,10 @@
 // the blocks of every valid row, one scratchpad request per aligned group of words, and one
 // scale word per K block, and on B the bias row at the start of a tile. Rows are taken from
 // two streams (even and odd rows), and we pick the stream that keeps off the bank group of the
-// other side's request. Requests pass through a register slice, so the scratchpad sees them
-// straight from flops and its grant only reloads that slice. Data lands in one of two staging
-// buffers while the issue stage reads the other, and a buffer counts as full once its last
-// response is in.
+// other side's request. The request at the port sits in a register, worked out a cycle ahead,
+// so the scratchpad sees it straight from flops and its grant only reloads the register. Data
+// lands in one of two staging buffers while the issue stage reads the other, and a buffer
+// counts as full once its last response is in.
 module czn_opf_fetch #(
     parameter  int unsigned GRID         = 4,
     parameter  int unsigned WORDS        = 4,
@@ -137,7 +137,7 @@ module czn_opf_fetch #(
   // same time would make one side wait out the other's whole scale phase.
   localparam fetch_phase_e FIRST_PHASE = SIDE_A ? FETCH_SCALES : FETCH_ROWS;
 
-  // The first request of a chunk goes out in the cycle the chunk is taken, so the state
+  // The first request of a chunk is worked out in the cycle the chunk is taken, so the state
   // registers only take over from the second request on.
   logic                       first_request;
   fetch_phase_e               phase;
@@ -334,9 +334,9 @@ module czn_opf_fetch #(
 
   assign chunk_ready = next_fire && request_last;
 
-  // Request slice
-  // The port is driven from the slice's output register, and the grant only reloads the slice,
-  // so no path runs from the chunk queue or the sequencer through the arbiter.
+  // Request register
+  // The port is driven from this register, and the grant only reloads it and advances the
+  // sequencer, so no path runs from the chunk queue or the sequencer through the arbiter.
   logic     request_valid;
   logic     request_fire;
   request_t request;
