@@ -85,9 +85,38 @@ module czn_qnt_reader
   logic [OUTSTANDING_W-1:0] outstanding;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Facts about the walk position, kept in a register so that the walk's adders do not wait
+  // for the compares of the position against the job's last tile and row
+  typedef struct packed {
+    index_t tile_last_row;
+    index_t tile_last_col;
+    logic   last_half;
+    logic   last_row;
+    logic   last_col_tile;
+    logic   last_row_tile;
+  } place_t;
+
+  function automatic place_t place_of(logic [TILES_W-1:0] tile_row, logic [TILES_W-1:0] tile_col,
+                                      index_t row, logic [TILES_W-1:0] last_tile_row,
+                                      logic [TILES_W-1:0] last_tile_col, index_t last_rows,
+                                      index_t last_cols, logic src_bf16);
+    place_t place;
+    place.last_row_tile = tile_row == last_tile_row;
+    place.last_col_tile = tile_col == last_tile_col;
+    place.tile_last_row = place.last_row_tile ? last_rows : index_t'(LANES - 1);
+    place.tile_last_col = place.last_col_tile ? last_cols : index_t'(LANES - 1);
+    place.last_half = !src_bf16 && place.tile_last_col[INDEX_W-1];
+    place.last_row = row == place.tile_last_row;
+    return place;
+  endfunction
+
+  place_t place_q;
+  place_t next_place;
+  logic [TILES_W-1:0] next_tile_row;
+  logic [TILES_W-1:0] next_tile_col;
+  index_t next_row;
   index_t tile_last_row;
   index_t tile_last_col;
-  logic last_half;
   logic row_end;
   logic tile_end;
   logic tile_row_end;
@@ -100,13 +129,12 @@ module czn_qnt_reader
   qnt_tag_t issue_tag;
 
   // Position in the walk
-  assign tile_last_row = (tile_row_q == last_tile_row_q) ? last_rows_q : index_t'(LANES - 1);
-  assign tile_last_col = (tile_col_q == last_tile_col_q) ? last_cols_q : index_t'(LANES - 1);
-  assign last_half = !mode_q.src_bf16 && tile_last_col[INDEX_W-1];
-  assign row_end = (half_q == last_half);
-  assign tile_end = row_end && (row_q == tile_last_row);
-  assign tile_row_end = tile_end && (tile_col_q == last_tile_col_q);
-  assign job_end = tile_row_end && (tile_row_q == last_tile_row_q);
+  assign tile_last_row = place_q.tile_last_row;
+  assign tile_last_col = place_q.tile_last_col;
+  assign row_end = (half_q == place_q.last_half);
+  assign tile_end = row_end && place_q.last_row;
+  assign tile_row_end = tile_end && place_q.last_col_tile;
+  assign job_end = tile_row_end && place_q.last_row_tile;
   assign src_tile_bytes = mode_q.src_bf16 ? PAIR_BYTES : 2 * PAIR_BYTES;
   assign block_bytes = e2m1_q ? byte_addr_t'(SPM_WORD_BYTES / 2) : byte_addr_t'(SPM_WORD_BYTES);
   assign src_pair = src_line_q + (half_q ? PAIR_BYTES : '0);
@@ -186,6 +214,52 @@ module czn_qnt_reader
       row_scale_stride_q <= body.row_scale_stride;
       col_stride_q <= body.col_stride;
       col_scale_stride_q <= body.col_scale_stride;
+    end
+  end
+
+  // Position after this read
+  always_comb begin
+    next_tile_row = tile_row_q;
+    next_tile_col = tile_col_q;
+    next_row = row_q;
+    if (!row_end) begin
+      next_row = row_q;
+    end else if (!tile_end) begin
+      next_row = row_q + 1'b1;
+    end else if (!tile_row_end) begin
+      next_row = '0;
+      next_tile_col = tile_col_q + 1'b1;
+    end else begin
+      next_row = '0;
+      next_tile_col = '0;
+      next_tile_row = tile_row_q + 1'b1;
+    end
+    next_place = place_of(
+      next_tile_row,
+      next_tile_col,
+      next_row,
+      last_tile_row_q,
+      last_tile_col_q,
+      last_rows_q,
+      last_cols_q,
+      mode_q.src_bf16
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      place_q <= place_of(
+          '0,
+          '0,
+          '0,
+          TILES_W'((body.m - 1'b1) >> INDEX_W),
+          TILES_W'((body.n - 1'b1) >> INDEX_W),
+          index_t'(body.m - 1'b1),
+          index_t'(body.n - 1'b1),
+          body.src_bf16
+      );
+    end else if (issue) begin
+      place_q <= next_place;
     end
   end
 
