@@ -42,18 +42,19 @@ Failing tests and missed targets
        mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
        and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -176.1 ps worst setup slack at 400 MHz, with 391 failing endpoints whose slacks add up
-       to -36,189 ps. The paths from the operand fetch through the scratchpad arbiter's
-       same-cycle ready into opf, the dma load engine, the acc write-back and the qnt reader
-       (-358.2 ps before) no longer fail, since those clients drive their requests from
-       registers. Still failing: inside cmd, from the fetch state to the semaphores and in the
-       register port (-176.1 ps), the qnt reader's tag queue to the unpacker (-149.7 ps) and the
-       unpacker to the row maximum (-142.1 ps), inside vpu (-136.9 ps), the acc normalization
-       (-135.5 ps), and from the vpu load queue through the scratchpad ready into the dma store
-       engine (-115.3 ps), whose request and ready logic were not part of this work. The run
-       was made before the opf change that finds a request group's split from the low address
-       bits. Synthesis's own layout estimate met the clock by 4 ps in this run, so it did not
-       speed up the paths that the timer reports failing.
+     - -223.7 ps worst setup slack at 400 MHz, with 328 failing endpoints whose slacks add up
+       to -35,604 ps (-176.1 ps and 391 endpoints in the run before, a few commits earlier).
+       The paths from the operand fetch through the scratchpad arbiter's same-cycle ready into
+       opf, the dma load engine, the acc write-back and the qnt reader (-358.2 ps before) no
+       longer fail, since those clients drive their requests from registers. Still failing:
+       inside cmd (-223.7 ps), inside vpu (-174.7 ps), the qnt row maximum (-156.1 ps) and the
+       qnt reader's tag queue to the unpacker (-47.8 ps), the acc normalization (-83.0 ps), and
+       from the vpu load queue through the scratchpad ready into the dma store engine
+       (-78.0 ps) and into opf's B request register (-28.6 ps), where A's reload selects B's
+       stream. The vector unit's request and the dma store's ready logic were not part of this
+       work. The qnt reader's position change came after both runs. Synthesis's own layout
+       estimate met the clock by 12 ps in this run, so it did not speed up the paths that the
+       timer reports failing.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine
        ran out of memory. The linked build was written for it and tried on a small case only.

@@ -64,29 +64,31 @@ units. ``make synth-czn_npu_large`` stays the flat run.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -176.1      1,665,801  301,020    329,925.4
+small      ``make synth-czn_npu_small``         -223.7      1,672,241  301,020    330,139.3
 large      ``make synth-czn_npu_large_linked``  not run     not run    not run    not run
 =========  ===================================  ==========  =========  =========  ===========
 
 The small build was synthesized on the RTL in which the operand fetch, the dma
 load engine, the accumulator write-back and the quantizer reader drive their
-scratchpad requests from registers, before the operand fetch change that finds
-a request group's split from the low address bits. At least 391 endpoints
-fail, and their slacks add up to -36,189 ps. An earlier run that still wrote
-the inner stages was killed by the kernel at 11.3 GB when the machine ran out
-of memory.
+scratchpad requests from registers, before the quantizer reader change that
+keeps its position compares in a register. At least 328 endpoints fail, and
+their slacks add up to -35,604 ps. A run of the same target a few commits
+earlier, before the operand fetch change that finds a request group's split
+from the low address bits, gave -176.1 ps with 391 failing endpoints, and the
+figures below come from the later run but where that one is named. An earlier
+run that still wrote the inner stages was killed by the kernel at 11.3 GB when
+the machine ran out of memory.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
 own estimate of the layout (wires of a rough placement, a clock tree, buffers
-at the ports). For this run that estimate met the clock with 4 ps to spare,
-its latest path running from the vector unit's store queue through the arbiter
-into the operand fetch's stream state, so synthesis did not speed up the paths
-that the timer shows failing. We take this to be why paths inside units miss by
+at the ports). For this run that estimate met the clock with 12 ps to spare
+(4 ps in the run before), so synthesis did not speed up the paths that the
+timer shows failing. We take this to be why paths inside units miss by
 far more than in their unit runs, but we have not checked it separately. The
 quantizer's row maximum went from -230.7 ps to +29.6 ps in an earlier run once
-its depth was cut, and it misses by 142.1 ps in this one, on RTL that the
-scratchpad client changes did not touch.
+its depth was cut, and it misses by 156.1 ps in this one (142.1 ps in the run
+before), on RTL that the scratchpad client changes did not touch.
 
 The large build was not synthesized. The linked target was written for it, and
 its top-level and link steps were tried on a small case only, pwr with its
@@ -97,40 +99,40 @@ the cells of the small one.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
 
-====  ============================================  ======================================================  ==========
-Unit  Start point                                   End point                                               Slack (ps)
-====  ============================================  ======================================================  ==========
-cmd   ``u_fetch.head_wait1_q[16]``                  ``u_sem.count_q[116]``                                  -176.1
-qnt   ``u_reader.u_tags.read_ptr_q[0]``             ``u_unpack.elem_q[220]``                                -149.7
-vpu   ``u_exec.pipe_b_q[159]``                      ``u_exec.g_lane[4].u_lane.u_fma.s1_special_value[23]``  -136.9
-acc   ``u_loop.sum_l2[69]`` (row 0, column 0)       ``u_loop.rounding_l3[0]``                               -135.5
-dma   ``u_store.u_dst_row_fifo.read_ptr_q[0]``      ``u_store.u_dst_row_fifo.level_q[1]``                   112.2
-opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_addr_q[28]``                         180.3
-dpe   ``g_row[0].g_col[0].u_engine.carry_s2[48]``   ``g_row[0].g_col[0].u_engine.sum_s3[69]``               396.8
-spm   ``active_q``                                  ``u_arb.top_q[9]``                                      858.9
-pwr   ``state_q[1]``                                ``qdeny_q``                                             1,869.2
-====  ============================================  ======================================================  ==========
+====  ============================================  ============================================  ==========
+Unit  Start point                                   End point                                     Slack (ps)
+====  ============================================  ============================================  ==========
+cmd   ``u_fetch.head_wait1_q[3]``                   ``u_sem.count_q[71]``                         -223.7
+vpu   ``u_issue.instr_q[22]``                       ``u_issue.loop_q[63]``                        -174.7
+qnt   ``u_unpack.biased_q[2]``                      ``u_rows.r1_max_q[5]``                        -156.1
+acc   ``u_loop.sum_l2[68]`` (row 2, column 3)       ``u_loop.rounding_l3[0]``                     -83.0
+dma   ``u_store.u_dst_row_fifo.read_ptr_q[0]``      ``u_store.u_dst_row_fifo.level_q[1]``         10.6
+opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``g_chunk_queue[1].u_chunk_fifo.level_q[1]``  341.5
+dpe   ``g_row[0].g_col[3].u_engine.shift_s1[10]``   ``g_row[0].g_col[3].u_engine.sum_s2[30]``     393.1
+spm   ``active_q``                                  ``u_arb.top_q[9]``                            783.0
+pwr   ``state_q[1]``                                ``qdeny_q``                                   1,857.5
+====  ============================================  ============================================  ==========
 
 The worst path across each boundary where units meet. The scratchpad arbiter
-to its banks lies inside spm (+858.9 ps), and cmd hands acc no signal.
+to its banks lies inside spm (+783.0 ps), and cmd hands acc no signal.
 
 ==================================  ======================================================  ==========
 Boundary                            Worst endpoint                                          Slack (ps)
 ==================================  ======================================================  ==========
-grid broadcast, opf to dpe          ``u_dpe.g_decode[1].u_col_decode.col_engine_b_d[156]``  591.9
-dpe to acc                          ``u_acc...u_norm.magnitude_n1[83]``                     414.1
-accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[9]``                                796.7
-spm to opf                          ``u_opf.g_chunk_queue[1].u_chunk_fifo.level_q[1]``      643.8
-spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[289]``         868.3
-spm to dma                          ``u_dma.u_store.u_src_row_fifo.storage_q[6][1]``        535.8
-dma to spm                          ``u_spm.u_arb.top_q[9]``                                705.6
-cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.skid_data_q[0]``             686.8
-cmd to opf                          ``u_opf.u_walk.body_q[123]``                            768.6
-cmd to qnt                          ``u_qnt.u_reader.row_scale_tile_row_q[18]``             701.2
-cmd to vpu                          ``u_vpu.body_q[134]``                                   1,184.2
-dma to cmd                          ``u_cmd.u_cpl.issue_q[55]``                             546.4
-opf to cmd                          ``u_cmd.u_dispatch.g_queue[2].u_queue.read_ptr_q``      1,262.4
-acc to cmd                          ``u_cmd.u_regs.r_data_q[10]``                           1,778.8
+grid broadcast, opf to dpe          ``u_dpe.g_decode[3].u_row_decode.row_engine_a_d[234]``  629.1
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[78]``                     613.4
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[9]``                                747.4
+spm to opf                          ``u_opf.g_chunk_queue[1].u_chunk_fifo.level_q[1]``      661.1
+spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[10]``          936.7
+spm to dma                          ``u_dma.u_store.u_src_row_fifo.storage_q[3][1]``        605.1
+dma to spm                          ``u_spm.u_arb.top_q[9]``                                649.6
+cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.skid_data_q[0]``             755.0
+cmd to opf                          ``u_opf.u_walk.body_q[216]``                            1,503.2
+cmd to qnt                          ``u_qnt.u_reader.col_tile_q[9]``                        502.0
+cmd to vpu                          ``u_vpu.state_q[0]``                                    1,309.5
+dma to cmd                          ``u_cmd.u_cpl.issue_q[41]``                             813.6
+opf to cmd                          ``u_cmd.u_regs.r_data_q[9]``                            1,604.4
+acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                            1,651.5
 ==================================  ======================================================  ==========
 
 Every boundary between two units' registers meets. The failing endpoints,
@@ -139,26 +141,29 @@ grouped by the units of their start and end points:
 ==========  =========  ==========  ==================================================================
 From, to    Endpoints  Worst (ps)  Path
 ==========  =========  ==========  ==================================================================
-cmd, cmd    270        -176.1      fetch state to the semaphores, and the register port to itself
-                                   and to the completion unit
-vpu, dma    71         -115.3      vector load queue read pointer through the scratchpad ready into
+cmd, cmd    142        -223.7      fetch state to the semaphores, and inside the fetch, completion
+                                   and register units
+vpu, vpu    85         -174.7      issue stage loop counters, lane multiply-add and function unit
+vpu, dma    80         -78.0       vector load queue read pointer through the scratchpad ready into
                                    the store engine's source row FIFO
-qnt, qnt    24         -149.7      reader tag queue read pointer to the unpacked lanes, and unpacked
-                                   exponents to the row maximum
-vpu, vpu    17         -136.9      lane multiply-add special values, and one function unit lane
-acc, acc    9          -135.5      normalization, ``sum_l2`` to ``rounding_l3``
+acc, acc    11         -83.0       normalization, ``sum_l2`` to ``rounding_l3``
+qnt, qnt    8          -156.1      unpacked exponents to the row maximum, and the reader's tag queue
+                                   to the unpacked lanes (-47.8)
+vpu, opf    2          -28.6       vector load queue read pointer through the scratchpad ready and
+                                   A's reload into B's request register
 ==========  =========  ==========  ==================================================================
 
-Before this run, almost every failing path began at an operand fetch chunk
+Before the scratchpad clients' change, almost every failing path began at an operand fetch chunk
 FIFO's read pointer and ran through opf's request logic, the arbiter, whose
 ready outputs are worked out in the same cycle from the requests of all ports,
 and into whichever client took a ready in that cycle (-358.2 ps into the dma
 load engine, -273.7 ps into opf itself, -170.1 ps into the accumulator
 write-back and -80.2 ps into the quantizer reader). Those clients now drive
 their requests from registers and use the ready only to reload them, and none
-of those paths fails here. The one path of that kind left starts in the vector
-unit's load queue, whose request is not registered, and ends in the dma store
-engine, which takes the ready deep into its read pipeline.
+of those paths fails here. The paths of that kind left start in the vector
+unit's load queue, whose request is not registered. They end in the dma store
+engine, which takes the ready deep into its read pipeline, and in opf's B
+request register, where A's reload picks B's stream (see timing cases).
 
 Layout
 ------
@@ -489,7 +494,7 @@ Timing cases
 
 A failing path is reported to the unit's designer with its ends and slack, and
 is mended in the RTL. The clock is not relaxed for it, and no timing exception
-is used. The last three rows come from the whole-build run above. The other
+is used. The last four rows come from the whole-build run above. The other
 whole-build rows come from earlier runs of the same target, the first qnt row
 from one on the RTL before the quantizer change.
 
@@ -503,9 +508,10 @@ acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                       
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      fixed, see below
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
 vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
-qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q[0]``             ``u_unpack.elem_q[220]``                  -149.7      open
-qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[2]``                      ``u_rows.r1_max_q[5]``                    -142.1      open, the path fixed above
-vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             dma ``u_store.u_src_row_fifo``            -115.3      open, in vpu and the dma store
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[2]``                      ``u_rows.r1_max_q[5]``                    -156.1      open, the path fixed above
+qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q[0]``             ``u_unpack.elem_q[220]``                  -47.8       open
+vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             dma ``u_store.u_src_row_fifo``            -78.0       open, in vpu and the dma store
+vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf ``u_fetch_b.request[6]``              -28.6       open, in vpu
 ====  ============================  ============================================  ========================================  ==========  ====================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
@@ -550,13 +556,25 @@ timing are unchanged. Each request path takes one cycle more, and every client
 still takes one request per cycle, which the unit benches, ``make test-top``
 and the utilization runs check. None of the paths through the scratchpad ready
 from these clients fails in the run above. The one left starts in the vector
-unit's load queue, whose request is not registered, and ends in the dma store
-engine, which takes the ready deep into its read pipeline. Neither file was
-part of this work.
+unit's load queue, whose request is not registered, and ends either in the dma
+store engine, which takes the ready deep into its read pipeline, or in opf's B
+request register. B picks the stream for its next request by the group A will
+show next, which depends on whether A reloads, so A's ready selects between
+two choices worked out beforehand, and then between the two stream candidates.
+Without that select, B guessed wrong often enough that ``make perf-spm`` fell
+from 86.16% to 83.1%. From the scratchpad's own registers into opf the same run
+leaves 661.1 ps, so we expect the path to close once the vector unit registers
+its requests.
+Neither the vector unit's nor the dma store's file was part of this work.
 
 The two quantizer rows are inside the unit. The row maximum path is the one
 mended earlier, unchanged since, and the reader's tag queue feeds the unpacker
-through the queue's read multiplexer, as before the change.
+through the queue's read multiplexer, as before the change. The quantizer unit
+run on the reader with its slice missed by 172.8 ps, from the reader's tile row
+through the compares against the job's last tile into one adder that synthesis
+shared among the walk's address steps. The reader now keeps those compares for
+its current position in a register, worked out for the next position as each
+read is taken. That change came after the whole-build runs.
 
 The vpu path is one endpoint of a function unit lane. The function unit alone
 meets by 210 ps, so the miss comes from how the whole unit is mapped. The
