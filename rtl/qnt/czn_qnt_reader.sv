@@ -34,6 +34,9 @@ module czn_qnt_reader
 
   localparam int unsigned LATENCY = SPM_RD_LATENCY;
   localparam int unsigned OUTSTANDING_W = $clog2(RSP_DEPTH + 1);
+  // Two tags wait in the output slice, so the queue holds two fewer and the reads in flight
+  // still fit the data queue
+  localparam int unsigned TAG_DEPTH = RSP_DEPTH - 2;
   localparam byte_addr_t PAIR_BYTES = byte_addr_t'(QNT_RD_WORDS * SPM_WORD_BYTES);
 
   // Job constants
@@ -323,20 +326,46 @@ module czn_qnt_reader
   end
 
   // Tags from the issue, data from the scratchpad, in the same order
+  logic                               tag_queue_valid;
+  logic                               tag_queue_ready;
+  qnt_tag_t                           tag_queue_data;
+  logic                               tag_slice_ready;
+  logic     [$clog2(TAG_DEPTH+1)-1:0] tag_queue_level;
+
   czn_fifo #(
       .WIDTH($bits(qnt_tag_t)),
-      .DEPTH(RSP_DEPTH)
+      .DEPTH(TAG_DEPTH)
   ) u_tags (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(issue),
       .push_ready(tag_push_ready),
       .push_data (issue_tag),
-      .pop_valid (tag_valid),
-      .pop_ready (pop),
-      .pop_data  (pair_tag),
-      .level     (outstanding)
+      .pop_valid (tag_queue_valid),
+      .pop_ready (tag_queue_ready),
+      .pop_data  (tag_queue_data),
+      .level     (tag_queue_level)
   );
+
+  // The head tag comes from a register, not through the queue's read multiplexer, because the
+  // unpacker's column compare and normalization follow it in the same cycle. A tag is queued
+  // at least five cycles before its data returns, so it always waits there first.
+  czn_skid #(
+      .WIDTH($bits(qnt_tag_t))
+  ) u_tag_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tag_queue_valid),
+      .in_ready (tag_slice_ready),
+      .in_data  (tag_queue_data),
+      .out_valid(tag_valid),
+      .out_ready(pop),
+      .out_data (pair_tag)
+  );
+
+  assign tag_queue_ready = tag_slice_ready;
+  assign outstanding = OUTSTANDING_W'(tag_queue_level) + OUTSTANDING_W'(tag_valid)
+      + OUTSTANDING_W'(!tag_slice_ready);
 
   czn_fifo #(
       .WIDTH(PAIR_W),
