@@ -52,7 +52,7 @@ Failing tests and missed targets
        from the vpu load queue through the scratchpad ready into the dma store engine
        (-78.0 ps) and into opf's B request register (-28.6 ps), where A's reload selects B's
        stream. The vector unit's request and the dma store's ready logic were not part of this
-       work. The qnt reader's position change came after both runs. Synthesis's own layout
+       work. The qnt reader's position and head tag changes came after both runs. Synthesis's own layout
        estimate met the clock by 12 ps in this run, so it did not speed up the paths that the
        timer reports failing.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``

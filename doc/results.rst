@@ -20,13 +20,13 @@ Cells count every standard cell and macro, and the area includes the macros.
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        28.4        60,941     16,291     9,728.0
-dma    ``czn_dma``       ``make synth-dma``                        221.2       99,280     22,681     14,258.8
+dma    ``czn_dma``       ``make synth-dma``                        141.5       99,888     22,990     14,393.7
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
-opf    ``czn_opf``       ``make synth-opf``                        257.5       142,316    39,015     21,735.6
+opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
-acc    ``czn_acc``       ``make synth-acc``                        178.9       200,116    32,299     26,163.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        9.9         224,476    60,204     33,225.5
+acc    ``czn_acc``       ``make synth-acc``                        178.1       201,891    32,933     26,455.8
+qnt    ``czn_qnt``       ``make synth-qnt``                        123.9       225,466    60,255     33,264.2
 vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -37,9 +37,13 @@ listed under timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
-The cmd and qnt rows come from the RTL of this landing, with the command
-unit's clock gates and the quantizer's row maximum as a tree of pairs. The
-other rows were measured earlier on RTL that has not changed since.
+The cmd row comes from the RTL with the command unit's clock gates. The opf,
+dma, acc and qnt rows come from the RTL in which those units drive their
+scratchpad requests from registers. The other rows were measured earlier on
+RTL that has not changed since. The dma unit's worst path lies in the load
+engine's source walk (``base3_q`` to ``addr_q``), which the change did not
+touch, and opf's runs from A's chunk queue through B's stream choice into B's
+stream address.
 
 Whole builds
 ~~~~~~~~~~~~
@@ -574,7 +578,11 @@ run on the reader with its slice missed by 172.8 ps, from the reader's tile row
 through the compares against the job's last tile into one adder that synthesis
 shared among the walk's address steps. The reader now keeps those compares for
 its current position in a register, worked out for the next position as each
-read is taken. That change came after the whole-build runs.
+read is taken. A second unit run then missed by 42.7 ps on one endpoint, from
+the tag queue's read pointer through the column compare and normalization into
+``u_unpack.elem_q``, so the reader now gives its head tag from a register slice
+behind the tag queue. The unit then meets by 123.9 ps, its worst path being the
+row maximum. Both changes came after the whole-build runs.
 
 The vpu path is one endpoint of a function unit lane. The function unit alone
 meets by 210 ps, so the miss comes from how the whole unit is mapped. The
