@@ -89,9 +89,9 @@ register, so that the scratchpad's grant only reloads it. The stream choice then
 what the other side will show next. B looks at A's next request if A reloads in this cycle and
 at A's port request if not, and A looks at B's port request if B does not reload and otherwise
 just alternates. Both choices are worked out beforehand, and the other side's reload only picks
-one of them at the end. With the guess made from registered state alone (A's port request, or
-A's next one), ``make perf-spm`` fell to between 76.4% and 83.1%, because the two sides met
-again on most requests that lost a grant to the DMA.
+one of them at the end. In the variants we tried with the guess made from registered state
+alone (A's port request, A's next one, or both), ``make perf-spm`` fell to between 76.4% and
+83.1%. We did not trace where those cycles went.
 
 Results
 -------
