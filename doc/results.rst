@@ -565,8 +565,7 @@ store engine, which takes the ready deep into its read pipeline, or in opf's B
 request register. B picks the stream for its next request by the group A will
 show next, which depends on whether A reloads, so A's ready selects between
 two choices worked out beforehand, and then between the two stream candidates.
-Without that select, B guessed wrong often enough that ``make perf-spm`` fell
-from 86.16% to 83.1%. From the scratchpad's own registers into opf the same run
+Without that select ``make perf-spm`` fell from 86.16% to 83.1%. From the scratchpad's own registers into opf the same run
 leaves 661.1 ps, so we expect the path to close once the vector unit registers
 its requests.
 Neither the vector unit's nor the dma store's file was part of this work.
