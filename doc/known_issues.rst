@@ -36,8 +36,8 @@ Failing tests and missed targets
        the quantizer's own three ports costs the job a cycle. The run passes its data checks and
        is listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
-     - 84.93% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
-       With loads alone (``make perf-spm-load``) the figure is 95.20%. The DMA ports rank ahead
+     - 86.16% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
+       With loads alone (``make perf-spm-load``) the figure is 95.03%. The DMA ports rank ahead
        of the operand ports in most pointer positions of the scratchpad arbiter, so A and B
        lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The 512-cube
        run of this measurement was not made because generating it takes the model too long.
@@ -51,23 +51,19 @@ Failing tests and missed targets
        mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
        and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -251.1 ps worst setup slack and -126,400.6 ps total at 400 MHz, with 1,451 failing
-       endpoints. Most start at the operand fetch's chunk FIFO read pointer and run through
-       the scratchpad arbiter's same-cycle ready into the dma load engine (-251.1 ps), the acc
-       write-back (-193.2 ps) and opf's own fetch addresses (-186.2 ps). The fix lies in opf
-       and the scratchpad clients, whose files were not part of this work. Inside units,
-       cmd misses by 153.2 ps from a ring's head wait through the dispatch check into the
-       completion table entry it allocates (not among the failures of the earlier run), and
-       the cmd semaphore update by 67.6 ps from the written semaphore's select. The semaphore
-       update is a listed miss after two attempts (the one-hot decodes of this landing took
-       it from -237.1 ps). The table path was changed after the run (the allocation is
-       registered) and meets in the unit run, but it has not been synthesized whole again.
-       vpu misses by 145.4 ps on the path listed above, and qnt by 19.2 ps from the reader's
-       tag pointer to the unpacked elements, where the earlier run had +29.6 ps as the unit's
-       worst. No acc endpoint fails. Synthesis's own layout estimate met the clock by 3 ps in this run and did not
-       take it to be out of reach, so it did not speed up the paths that the timer reports
-       failing, most of which run through nets of high fan-out that the timer leaves
-       unbuffered.
+     - -223.7 ps worst setup slack at 400 MHz, with 328 failing endpoints whose slacks add up
+       to -35,604 ps (-176.1 ps and 391 endpoints in the run before, a few commits earlier).
+       The paths from the operand fetch through the scratchpad arbiter's same-cycle ready into
+       opf, the dma load engine, the acc write-back and the qnt reader (-358.2 ps before) no
+       longer fail, since those clients drive their requests from registers. Still failing:
+       inside cmd (-223.7 ps), inside vpu (-174.7 ps), the qnt row maximum (-156.1 ps) and the
+       qnt reader's tag queue to the unpacker (-47.8 ps), the acc normalization (-83.0 ps), and
+       from the vpu load queue through the scratchpad ready into the dma store engine
+       (-78.0 ps) and into opf's B request register (-28.6 ps), where A's reload selects B's
+       stream. The vector unit's request and the dma store's ready logic were not part of this
+       work. The qnt reader's position and head tag changes came after both runs. Synthesis's own layout
+       estimate met the clock by 12 ps in this run, so it did not speed up the paths that the
+       timer reports failing.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine
        ran out of memory. The linked build was written for it and tried on a small case only.
@@ -226,7 +222,15 @@ Weaknesses found by review and analysis
      - Each ``*_req_ready`` output is worked out in the same cycle from all ten ports'
        requests, write masks included, so a combinational path runs from port to port through
        the arbiter and carries both port budgets. Synthesis meets it by 82.4 ps and layout
-       repair closed it, but at the top level it meets long wires.
+       repair closed it, but at the top level it meets long wires. The operand fetch, the dma
+       load engine, the acc write-back and the qnt reader drive their requests from registers
+       and take the ready only into the register's reload, but the dma store, the qnt writers
+       and the vector unit do not yet.
+   * - Failed load's done behind its writes
+     - A dropped (poisoned) word of a failed load waits until the write slice of
+       ``czn_dma_spm_wr`` is empty, so the job's done never overtakes its earlier writes, and
+       ``czn_dma_spm_wr_chk`` asserts it. No test reaches the case: a probe that let the dropped
+       word pass a non-empty slice survived ``make test-dma`` and the top-level fault cases.
    * - Layout port clock
      - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
        the unit by name does, at each corner. In the assembled block the trees of two units

@@ -20,13 +20,13 @@ Cells count every standard cell and macro, and the area includes the macros.
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        92.1        61,716     16,476     9,868.7
-dma    ``czn_dma``       ``make synth-dma``                        221.2       99,280     22,681     14,258.8
+dma    ``czn_dma``       ``make synth-dma``                        141.5       99,888     22,990     14,393.7
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
-opf    ``czn_opf``       ``make synth-opf``                        257.5       142,316    39,015     21,735.6
+opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
-acc    ``czn_acc``       ``make synth-acc``                        215.9       201,578    32,299     26,214.5
-qnt    ``czn_qnt``       ``make synth-qnt``                        9.9         224,476    60,204     33,225.5
+acc    ``czn_acc``       ``make synth-acc``                        178.1       201,891    32,933     26,455.8
+qnt    ``czn_qnt``       ``make synth-qnt``                        123.9       225,466    60,255     33,264.2
 vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -37,11 +37,15 @@ listed under timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
-The cmd and acc rows come from the RTL of this landing, with the command
-unit's one-hot write and wait decodes and registered table allocation, and the
-accumulator's reworked normalization (see timing cases below). The qnt row comes from the RTL with
-the quantizer's row maximum as a tree of pairs. The other rows were measured
-earlier on RTL that has not changed since.
+The cmd row comes from the RTL of this landing, with the command unit's
+one-hot write and wait decodes and registered table allocation (see timing
+cases below). The opf, dma, acc and qnt rows come from the RTL in which those
+units drive their scratchpad requests from registers, the acc row also with
+the accumulator's reworked normalization. The other rows were measured earlier
+on RTL that has not changed since. The dma unit's worst path lies in the load
+engine's source walk (``base3_q`` to ``addr_q``), which the change did not
+touch, and opf's runs from A's chunk queue through B's stream choice into B's
+stream address.
 
 Whole builds
 ~~~~~~~~~~~~
@@ -68,29 +72,17 @@ Build      Make target                          Slack (ps)  Cells      Registers
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         -251.1      1,672,628  300,072    329,876.2
 large      ``make synth-czn_npu_large_linked``  not run     not run    not run    not run
-=========  ===================================  ==========  =========  =========  ===========
-
-The small build was synthesized on the RTL of this landing, with the command
-unit and accumulator changes listed under timing cases below, but without any
-change to the scratchpad ready path of opf and its clients. Synthesis took
-14 minutes on three threads and the path report 3.5 more, with a peak of
-5.6 GB. An earlier run that still wrote the inner stages was killed by the
-kernel at 11.3 GB when the machine ran out of memory. The total negative slack
-is -126,400.6 ps, and 1,451 endpoints fail, all of them listed.
-
+=========  ===================================  ==========  =========  =========  ====
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
 own estimate of the layout (wires of a rough placement, a clock tree, buffers
-at the ports, and buffers on nets of high fan-out that it leaves to the
-layout), and trades every picosecond that estimate leaves over for area. For
-this run the estimate met the clock with 3 ps to spare and found it loose, so
-synthesis did not take the clock to be out of reach and did not aim at a
-longer period because of the far misses through the scratchpad ready. The
-paths that fail here but meet in the unit runs are those whose nets fan out
-widely: the timer charges every sink a wire that grows with the size of the
-design, and leaves those nets unbuffered. A path inside a unit therefore needs
-a few hundred picoseconds of unit slack to meet in the whole build, and a
-smaller fan-out helps more than fewer gates.
+at the ports). For this run that estimate met the clock with 12 ps to spare
+(4 ps in the run before), so synthesis did not speed up the paths that the
+timer shows failing. We take this to be why paths inside units miss by
+far more than in their unit runs, but we have not checked it separately. The
+quantizer's row maximum went from -230.7 ps to +29.6 ps in an earlier run once
+its depth was cut, and it misses by 156.1 ps in this one (142.1 ps in the run
+before), on RTL that the scratchpad client changes did not touch.
 
 The large build was not synthesized. The linked target was written for it, and
 its top-level and link steps were tried on a small case only, pwr with its
@@ -101,7 +93,6 @@ the cells of the small one.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
 
-====  ===================================================  ==============================================  ==========
 Unit  Start point                                          End point                                       Slack (ps)
 ====  ===================================================  ==============================================  ==========
 opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``         ``u_fetch_a.stream_addr_q[2]``                  -186.2
@@ -117,6 +108,23 @@ pwr   ``state_q[1]``                                       ``qaccept_n_q``      
 
 The worst path across each boundary where units meet. The scratchpad arbiter
 to its banks lies inside spm (+924.2 ps), and cmd hands acc no signal.
+=======
+====  ============================================  ============================================  ==========
+Unit  Start point                                   End point                                     Slack (ps)
+====  ============================================  ============================================  ==========
+cmd   ``u_fetch.head_wait1_q[3]``                   ``u_sem.count_q[71]``                         -223.7
+vpu   ``u_issue.instr_q[22]``                       ``u_issue.loop_q[63]``                        -174.7
+qnt   ``u_unpack.biased_q[2]``                      ``u_rows.r1_max_q[5]``                        -156.1
+acc   ``u_loop.sum_l2[68]`` (row 2, column 3)       ``u_loop.rounding_l3[0]``                     -83.0
+dma   ``u_store.u_dst_row_fifo.read_ptr_q[0]``      ``u_store.u_dst_row_fifo.level_q[1]``         10.6
+opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``g_chunk_queue[1].u_chunk_fifo.level_q[1]``  341.5
+dpe   ``g_row[0].g_col[3].u_engine.shift_s1[10]``   ``g_row[0].g_col[3].u_engine.sum_s2[30]``     393.1
+spm   ``active_q``                                  ``u_arb.top_q[9]``                            783.0
+pwr   ``state_q[1]``                                ``qdeny_q``                                   1,857.5
+====  ============================================  ============================================  ==========
+
+The worst path across each boundary where units meet. The scratchpad arbiter
+to its banks lies inside spm (+783.0 ps), and cmd hands acc no signal.
 
 ==================================  ======================================================  ==========
 Boundary                            Worst endpoint                                          Slack (ps)
@@ -143,23 +151,29 @@ grouped by the units of their start and end points:
 ==========  =========  ==========  ==================================================================
 From, to    Endpoints  Worst (ps)  Path
 ==========  =========  ==========  ==================================================================
-opf, dma    1,065      -251.1      chunk FIFO read pointer to the load engine's transpose output
-opf, acc    160        -193.2      chunk FIFO read pointer to the write-back row
-opf, opf    75         -186.2      chunk FIFO read pointer to the A and B fetch addresses
-cmd, cmd    93         -153.2      a ring's head wait through the dispatch check to the completion
-                                   table entry it allocates
-cmd, cmd    25         -67.6       written semaphore select to the semaphore counts
-cmd, cmd    16         -36.9       a ring's head wait to the semaphore counts
-vpu, vpu    9          -145.4      function unit lane, ``reduce_q2`` to ``index_q3``
-qnt, qnt    8          -19.2       reader's tag pointer to the unpacked elements
+cmd, cmd    142        -223.7      fetch state to the semaphores, and inside the fetch, completion
+                                   and register units
+vpu, vpu    85         -174.7      issue stage loop counters, lane multiply-add and function unit
+vpu, dma    80         -78.0       vector load queue read pointer through the scratchpad ready into
+                                   the store engine's source row FIFO
+acc, acc    11         -83.0       normalization, ``sum_l2`` to ``rounding_l3``
+qnt, qnt    8          -156.1      unpacked exponents to the row maximum, and the reader's tag queue
+                                   to the unpacked lanes (-47.8)
+vpu, opf    2          -28.6       vector load queue read pointer through the scratchpad ready and
+                                   A's reload into B's request register
 ==========  =========  ==========  ==================================================================
 
-The paths that start in opf all begin at a chunk FIFO's read pointer and end in
-whichever client takes a scratchpad ready in that cycle. They run through
-opf's request logic, the scratchpad arbiter, whose ready outputs are worked out
-in the same cycle from the requests of all ports, and the client's logic behind
-its ready, without a register between. In the unit runs each of these ports has
-a 500 ps budget, while in the whole build the three pieces are in series.
+Before the scratchpad clients' change, almost every failing path began at an operand fetch chunk
+FIFO's read pointer and ran through opf's request logic, the arbiter, whose
+ready outputs are worked out in the same cycle from the requests of all ports,
+and into whichever client took a ready in that cycle (-358.2 ps into the dma
+load engine, -273.7 ps into opf itself, -170.1 ps into the accumulator
+write-back and -80.2 ps into the quantizer reader). Those clients now drive
+their requests from registers and use the ready only to reload them, and none
+of those paths fails here. The paths of that kind left start in the vector
+unit's load queue, whose request is not registered. They end in the dma store
+engine, which takes the ready deep into its read pipeline, and in opf's B
+request register, where A's reload picks B's stream (see timing cases).
 
 Layout
 ------
@@ -490,9 +504,9 @@ Timing cases
 
 A failing path is reported to the unit's designer with its ends and slack, and
 is mended in the RTL. The clock is not relaxed for it, and no timing exception
-is used. The slack column gives the figure that reported the path, mostly from
-an earlier whole-build run, and the state column gives its figure in the run
-above.
+is used. The last four rows come from the whole-build run above. The other
+whole-build rows come from earlier runs of the same target, the first qnt row
+from one on the RTL before the quantizer change.
 
 ====  ============================  ============================================  ========================================  ==========  ====================================
 Unit  Make target                   Start point                                   End point                                 Slack (ps)  State
@@ -505,6 +519,17 @@ acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                       
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      -251.1, open in opf and the clients
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
 vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path, -145.4
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      open after one attempt
+acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      open after one attempt
+opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      fixed, see below
+vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
+vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[2]``                      ``u_rows.r1_max_q[5]``                    -156.1      open, the path fixed above
+qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q[0]``             ``u_unpack.elem_q[220]``                  -47.8       open
+vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             dma ``u_store.u_src_row_fifo``            -78.0       open, in vpu and the dma store
+vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf ``u_fetch_b.request[6]``              -28.6       open, in vpu
 ====  ============================  ============================================  ========================================  ==========  ====================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
@@ -585,13 +610,39 @@ the loop (``magnitude_n1`` to ``operand_n2``). In the whole build above no acc
 endpoint fails, and the same normalizer path is the unit's worst, with
 20.3 ps.
 
-The paths that start at the operand fetch's chunk FIFO run through opf's
-request logic, the scratchpad arbiter and the client's logic behind its ready
-(see the whole-build paths above). Their files were not part of this work. We
-expect them to close if opf drives its scratchpad requests straight from
-registers and each client takes the ready into a register slice. Registering
-the arbiter's grants in spm instead would change the port timing and needs a
-design review.
+The paths that started at the operand fetch's chunk FIFO ran through opf's
+request logic, the scratchpad arbiter and the client's logic behind its ready.
+Each fetch side of opf now works out its next request a cycle ahead and keeps
+the one at its port in a register, which the grant reloads. The dma load
+engine, the accumulator write-back and the quantizer reader pass their
+requests through a register slice (``czn_skid``), so the grant only reloads the
+slice and their upstream ready comes from a flop. The arbiter and the port
+timing are unchanged. Each request path takes one cycle more, and every client
+still takes one request per cycle, which the unit benches, ``make test-top``
+and the utilization runs check. None of the paths through the scratchpad ready
+from these clients fails in the run above. The one left starts in the vector
+unit's load queue, whose request is not registered, and ends either in the dma
+store engine, which takes the ready deep into its read pipeline, or in opf's B
+request register. B picks the stream for its next request by the group A will
+show next, which depends on whether A reloads, so A's ready selects between
+two choices worked out beforehand, and then between the two stream candidates.
+Without that select ``make perf-spm`` fell from 86.16% to 83.1%. From the scratchpad's own registers into opf the same run
+leaves 661.1 ps, so we expect the path to close once the vector unit registers
+its requests.
+Neither the vector unit's nor the dma store's file was part of this work.
+
+The two quantizer rows are inside the unit. The row maximum path is the one
+mended earlier, unchanged since, and the reader's tag queue feeds the unpacker
+through the queue's read multiplexer, as before the change. The quantizer unit
+run on the reader with its slice missed by 172.8 ps, from the reader's tile row
+through the compares against the job's last tile into one adder that synthesis
+shared among the walk's address steps. The reader now keeps those compares for
+its current position in a register, worked out for the next position as each
+read is taken. A second unit run then missed by 42.7 ps on one endpoint, from
+the tag queue's read pointer through the column compare and normalization into
+``u_unpack.elem_q``, so the reader now gives its head tag from a register slice
+behind the tag queue. The unit then meets by 123.9 ps, its worst path being the
+row maximum. Both changes came after the whole-build runs.
 
 The vpu path is one endpoint of a function unit lane. The function unit alone
 meets by 210 ps, so the miss comes from how the whole unit is mapped. The

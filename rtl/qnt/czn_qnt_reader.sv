@@ -2,7 +2,9 @@
 // pair per cycle. Every read queues a tag with its place in the tile and the
 // output addresses of its row and tile, and its data joins the tag when it
 // returns. Read data can't be refused, so a read is issued only while the tag
-// queue has room, and the data queue is as deep as the tag queue.
+// queue has room, and the data queue is as deep as the tag queue. Reads pass
+// through a register slice, so the port is driven from flops and the grant only
+// reloads the slice. The tag is queued when the read enters the slice.
 module czn_qnt_reader
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -32,6 +34,9 @@ module czn_qnt_reader
 
   localparam int unsigned LATENCY = SPM_RD_LATENCY;
   localparam int unsigned OUTSTANDING_W = $clog2(RSP_DEPTH + 1);
+  // Two tags wait in the output slice, so the queue holds two fewer and the reads in flight
+  // still fit the data queue
+  localparam int unsigned TAG_DEPTH = RSP_DEPTH - 2;
   localparam byte_addr_t PAIR_BYTES = byte_addr_t'(QNT_RD_WORDS * SPM_WORD_BYTES);
 
   // Job constants
@@ -69,6 +74,12 @@ module czn_qnt_reader
   byte_addr_t col_scale_q;
 
   logic tag_push_ready;
+  logic next_valid;
+  logic next_ready;
+  spm_waddr_t next_addr;
+  logic request_valid;
+  spm_waddr_t request_addr;
+  logic grant;
   // Reads due per cycle and the queue states are only for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [LATENCY-1:0] flight_valid_q;
@@ -77,9 +88,38 @@ module czn_qnt_reader
   logic [OUTSTANDING_W-1:0] outstanding;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Facts about the walk position, kept in a register so that the walk's adders do not wait
+  // for the compares of the position against the job's last tile and row
+  typedef struct packed {
+    index_t tile_last_row;
+    index_t tile_last_col;
+    logic   last_half;
+    logic   last_row;
+    logic   last_col_tile;
+    logic   last_row_tile;
+  } place_t;
+
+  function automatic place_t place_of(logic [TILES_W-1:0] tile_row, logic [TILES_W-1:0] tile_col,
+                                      index_t row, logic [TILES_W-1:0] last_tile_row,
+                                      logic [TILES_W-1:0] last_tile_col, index_t last_rows,
+                                      index_t last_cols, logic src_bf16);
+    place_t place;
+    place.last_row_tile = tile_row == last_tile_row;
+    place.last_col_tile = tile_col == last_tile_col;
+    place.tile_last_row = place.last_row_tile ? last_rows : index_t'(LANES - 1);
+    place.tile_last_col = place.last_col_tile ? last_cols : index_t'(LANES - 1);
+    place.last_half = !src_bf16 && place.tile_last_col[INDEX_W-1];
+    place.last_row = row == place.tile_last_row;
+    return place;
+  endfunction
+
+  place_t place_q;
+  place_t next_place;
+  logic [TILES_W-1:0] next_tile_row;
+  logic [TILES_W-1:0] next_tile_col;
+  index_t next_row;
   index_t tile_last_row;
   index_t tile_last_col;
-  logic last_half;
   logic row_end;
   logic tile_end;
   logic tile_row_end;
@@ -92,13 +132,12 @@ module czn_qnt_reader
   qnt_tag_t issue_tag;
 
   // Position in the walk
-  assign tile_last_row = (tile_row_q == last_tile_row_q) ? last_rows_q : index_t'(LANES - 1);
-  assign tile_last_col = (tile_col_q == last_tile_col_q) ? last_cols_q : index_t'(LANES - 1);
-  assign last_half = !mode_q.src_bf16 && tile_last_col[INDEX_W-1];
-  assign row_end = (half_q == last_half);
-  assign tile_end = row_end && (row_q == tile_last_row);
-  assign tile_row_end = tile_end && (tile_col_q == last_tile_col_q);
-  assign job_end = tile_row_end && (tile_row_q == last_tile_row_q);
+  assign tile_last_row = place_q.tile_last_row;
+  assign tile_last_col = place_q.tile_last_col;
+  assign row_end = (half_q == place_q.last_half);
+  assign tile_end = row_end && place_q.last_row;
+  assign tile_row_end = tile_end && place_q.last_col_tile;
+  assign job_end = tile_row_end && place_q.last_row_tile;
   assign src_tile_bytes = mode_q.src_bf16 ? PAIR_BYTES : 2 * PAIR_BYTES;
   assign block_bytes = e2m1_q ? byte_addr_t'(SPM_WORD_BYTES / 2) : byte_addr_t'(SPM_WORD_BYTES);
   assign src_pair = src_line_q + (half_q ? PAIR_BYTES : '0);
@@ -121,11 +160,28 @@ module czn_qnt_reader
   end
 
   // Read requests
-  assign qnt_rd_spm_req_valid = active_q && tag_push_ready;
+  assign next_valid = active_q && tag_push_ready;
+  assign next_addr = spm_waddr_t'(src_pair >> WORD_SHIFT);
+  assign issue = next_valid && next_ready;
+
+  czn_skid #(
+      .WIDTH(SPM_WADDR_W)
+  ) u_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (next_valid),
+      .in_ready (next_ready),
+      .in_data  (next_addr),
+      .out_valid(request_valid),
+      .out_ready(spm_qnt_rd_req_ready),
+      .out_data (request_addr)
+  );
+
+  assign qnt_rd_spm_req_valid = request_valid;
   assign qnt_rd_spm_req.write = 1'b0;
-  assign qnt_rd_spm_req.addr = spm_waddr_t'(src_pair >> WORD_SHIFT);
+  assign qnt_rd_spm_req.addr = request_addr;
   assign qnt_rd_spm_req_word_en = '1;
-  assign issue = qnt_rd_spm_req_valid && spm_qnt_rd_req_ready;
+  assign grant = request_valid && spm_qnt_rd_req_ready;
   assign pop = pair_valid && pair_ready;
   assign busy = active_q;
 
@@ -139,7 +195,7 @@ module czn_qnt_reader
       end else if (issue && job_end) begin
         active_q <= 1'b0;
       end
-      flight_valid_q <= {flight_valid_q[LATENCY-2:0], issue};
+      flight_valid_q <= {flight_valid_q[LATENCY-2:0], grant};
     end
   end
 
@@ -161,6 +217,52 @@ module czn_qnt_reader
       row_scale_stride_q <= body.row_scale_stride;
       col_stride_q <= body.col_stride;
       col_scale_stride_q <= body.col_scale_stride;
+    end
+  end
+
+  // Position after this read
+  always_comb begin
+    next_tile_row = tile_row_q;
+    next_tile_col = tile_col_q;
+    next_row = row_q;
+    if (!row_end) begin
+      next_row = row_q;
+    end else if (!tile_end) begin
+      next_row = row_q + 1'b1;
+    end else if (!tile_row_end) begin
+      next_row = '0;
+      next_tile_col = tile_col_q + 1'b1;
+    end else begin
+      next_row = '0;
+      next_tile_col = '0;
+      next_tile_row = tile_row_q + 1'b1;
+    end
+    next_place = place_of(
+      next_tile_row,
+      next_tile_col,
+      next_row,
+      last_tile_row_q,
+      last_tile_col_q,
+      last_rows_q,
+      last_cols_q,
+      mode_q.src_bf16
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      place_q <= place_of(
+          '0,
+          '0,
+          '0,
+          TILES_W'((body.m - 1'b1) >> INDEX_W),
+          TILES_W'((body.n - 1'b1) >> INDEX_W),
+          index_t'(body.m - 1'b1),
+          index_t'(body.n - 1'b1),
+          body.src_bf16
+      );
+    end else if (issue) begin
+      place_q <= next_place;
     end
   end
 
@@ -224,20 +326,46 @@ module czn_qnt_reader
   end
 
   // Tags from the issue, data from the scratchpad, in the same order
+  logic                               tag_queue_valid;
+  logic                               tag_queue_ready;
+  qnt_tag_t                           tag_queue_data;
+  logic                               tag_slice_ready;
+  logic     [$clog2(TAG_DEPTH+1)-1:0] tag_queue_level;
+
   czn_fifo #(
       .WIDTH($bits(qnt_tag_t)),
-      .DEPTH(RSP_DEPTH)
+      .DEPTH(TAG_DEPTH)
   ) u_tags (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(issue),
       .push_ready(tag_push_ready),
       .push_data (issue_tag),
-      .pop_valid (tag_valid),
-      .pop_ready (pop),
-      .pop_data  (pair_tag),
-      .level     (outstanding)
+      .pop_valid (tag_queue_valid),
+      .pop_ready (tag_queue_ready),
+      .pop_data  (tag_queue_data),
+      .level     (tag_queue_level)
   );
+
+  // The head tag comes from a register, not through the queue's read multiplexer, because the
+  // unpacker's column compare and normalization follow it in the same cycle. A tag is queued
+  // at least five cycles before its data returns, so it always waits there first.
+  czn_skid #(
+      .WIDTH($bits(qnt_tag_t))
+  ) u_tag_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tag_queue_valid),
+      .in_ready (tag_slice_ready),
+      .in_data  (tag_queue_data),
+      .out_valid(tag_valid),
+      .out_ready(pop),
+      .out_data (pair_tag)
+  );
+
+  assign tag_queue_ready = tag_slice_ready;
+  assign outstanding = OUTSTANDING_W'(tag_queue_level) + OUTSTANDING_W'(tag_valid)
+      + OUTSTANDING_W'(!tag_slice_ready);
 
   czn_fifo #(
       .WIDTH(PAIR_W),
