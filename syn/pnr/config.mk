@@ -36,9 +36,16 @@ export NUM_CORES ?= $(shell nproc)
 
 # Scratchpad
 # Every bank takes data from all write ports and sends data to all read ports,
-# so that crossbar runs along and across the macro columns. At 45% the 50 um
-# channels between the columns overflowed the global router by some 900,000
-# tracks, so spm gets a larger core and channels about twice as wide.
+# so that crossbar runs along and across the macro columns. Over a macro only
+# M5 to M7 are free, and M6 alone runs across the columns, so square cores of
+# 45% and 30% still overflowed there. spm gets a core twice as tall as wide,
+# which stacks the 36 macros in four columns instead of six, and M8 and M9 for
+# signals, which the power grid leaves free. Hold is repaired to 20 ps here,
+# because the 60 ps margin had put some 25,000 buffers into the channels.
 ifeq ($(PNR_TOP),czn_spm)
 export CORE_UTILIZATION = 30
+export CORE_ASPECT_RATIO = 2
+export MAX_ROUTING_LAYER = M9
+export LAYER_PARASITICS_FILE = $(dir $(DESIGN_CONFIG))layer_rc.tcl
+export HOLD_SLACK_MARGIN = 20
 endif
