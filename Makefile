@@ -56,6 +56,7 @@ help:
 	@echo "make pnr               layout and equivalence of the units in PNR_UNITS (outside CI)"
 	@echo "make pnr-<unit>        layout, checks and equivalence of one unit"
 	@echo "make equiv-<unit>      equivalence of the routed netlist of one unit"
+	@echo "make equiv-synth-<unit> equivalence of the synthesized netlist of one unit"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make perf              utilization runs on the large build (outside CI)"
 
@@ -308,6 +309,20 @@ equiv-%: FORCE
 	echo "equivalence $$verdict" > $(BUILD_DIR)/pnr/$*/equivalence.txt; \
 	tail -n 3 $(BUILD_DIR)/pnr/$*/equivalence.log; \
 	echo "equivalence $*: $$verdict"; \
+	[ $$status -eq 0 ]
+
+# Equivalence of the synthesized netlist with the RTL, far quicker than the
+# routed one and a first look when that gives no answer
+equiv-synth-%: FORCE
+	@test -f $(BUILD_DIR)/synth/$*/$(call unit_top,$*).v || { echo "equivalence $*: no netlist, run make synth-$*"; exit 1; }
+	@echo "equivalence of the synthesized $*"
+	@$(call EQUIV_RUN,$(call unit_top,$*),$(BUILD_DIR)/synth/$*/equivalence,$(BUILD_DIR)/synth/$*/files.f,$(BUILD_DIR)/synth/$*/$(call unit_top,$*).v,$(BUILD_DIR)/synth/$*/stages,$(EQUIV_BUDGET),$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+		> $(BUILD_DIR)/synth/$*/equivalence.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (exit $$status)"; fi; \
+	echo "equivalence $$verdict" > $(BUILD_DIR)/synth/$*/equivalence.txt; \
+	tail -n 3 $(BUILD_DIR)/synth/$*/equivalence.log; \
+	echo "equivalence of the synthesized $*: $$verdict"; \
 	[ $$status -eq 0 ]
 
 # Mutants, MUTANT_JOBS rows side by side (default half the cores)
