@@ -42,9 +42,13 @@ export NUM_CORES ?= $(shell nproc)
 # which stacks the 36 macros in four columns instead of six, and M8 and M9 for
 # signals, which the power grid leaves free. Hold is repaired to 20 ps here,
 # because the 60 ps margin had put some 25,000 buffers into the channels.
+# The cells fill only 7% of the room that the macros leave, and at the usual
+# placement density they crowded into the middle channel, where the routes to
+# the macro pins overflowed, so they are spread at a density of 0.2.
 ifeq ($(PNR_TOP),czn_spm)
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 2
+export PLACE_DENSITY = 0.20
 export MAX_ROUTING_LAYER = M9
 export LAYER_PARASITICS_FILE = $(dir $(DESIGN_CONFIG))layer_rc.tcl
 export HOLD_SLACK_MARGIN = 20
