@@ -39,17 +39,19 @@ export NUM_CORES ?= $(shell nproc)
 # so that crossbar runs along and across the macro columns. Over a macro only
 # M5 to M7 are free, and M6 alone runs across the columns, so square cores of
 # 45% and 30% still overflowed there. spm gets a core twice as tall as wide,
-# which stacks the 36 macros in four columns instead of six, and M8 and M9 for
-# signals, which the power grid leaves free. Hold is repaired to 20 ps here,
-# because the 60 ps margin had put some 25,000 buffers into the channels.
-# The cells fill only 7% of the room that the macros leave, and at the usual
-# placement density they crowded into the middle channel, where the routes to
-# the macro pins overflowed, so they are spread at a density of 0.2.
+# which stacks the 36 macros in four columns instead of six, and M8 for
+# signals, which the power grid leaves free. With M9 as well the router left
+# 291 M8 minimum step faults at short M8 jogs between M7 and M9, so M9 stays
+# unused. The cells fill only 7% of the room that the macros leave, and at the
+# usual placement density they crowded into the middle channel, where the
+# routes to the macro pins overflowed, so they are spread at a density of 0.2.
+# Hold is repaired to 20 ps here, because the 60 ps margin had put some 25,000
+# buffers into the channels.
 ifeq ($(PNR_TOP),czn_spm)
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 2
 export PLACE_DENSITY = 0.20
-export MAX_ROUTING_LAYER = M9
+export MAX_ROUTING_LAYER = M8
 export LAYER_PARASITICS_FILE = $(dir $(DESIGN_CONFIG))layer_rc.tcl
 export HOLD_SLACK_MARGIN = 20
 endif
