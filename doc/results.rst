@@ -227,10 +227,12 @@ dpe   ``make pnr-dpe``                          350,864  81,339.6    0          
 opf   ``make pnr-opf``                          230,892  48,220.2    0          0    528.6     111.0    1,229.8   1.0        **no answer**
 acc   ``make pnr-acc``                          245,532  58,055.9    0          0    849.5     107.9    1,272.9   18.2       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
+spm   ``make pnr-spm``                          149,921  364,735.7   0          291  429.3     3.2      886.5     19.6       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
-The spm row is the first run, at 45% core utilization. Both spm runs failed
-global routing, as described below.
+The first spm row is the first run, at 45% core utilization, and the second
+is the fourth run, with its own floorplan and 291 minimum step faults on M8.
+The first three runs failed global routing, as described below.
 
 cmd was laid out on the RTL with the command unit's clock gates, with the 60 ps
 hold margin (``make pnr-cmd``), but with the earlier layout SDC, whose virtual
@@ -278,16 +280,37 @@ opf and acc were laid out with the earlier layout SDC (``clk_io`` fixed at
 400 ps), like cmd and dpe.
 
 opf routes clean and meets setup and hold at both corners, but the
-equivalence check gave no answer within its budget of 1,800 s, so the unit does
-not pass. The checker reported that it had found no relation between the
-registers of the RTL (40,647 bits) and those of the routed netlist (39,015), and
-it suggested naming the reset. Synthesis had turned 1,068 register bits into
-constants (``u_fetch_a.meta_q[17]``, for example) and merged others. The same
-check proved acc in 3 minutes, where synthesis had made only 13 register bits
-constant. Whether the routed netlist or already the synthesized one defeats the
-check has not been found out. A second check, run by hand outside make with
-the reset named (``rst_n`` low for two cycles), gave no answer within 900 s
-either.
+equivalence check of that layout gave no answer within its budget of 1,800 s.
+The checker reported that it had found no relation between the registers of
+the RTL (40,647 bits) and those of the routed netlist (39,015), and a second
+check, run by hand with the reset named (``rst_n`` low for two cycles), gave
+none in 900 s either.
+
+The routed netlist was not the cause. With the same job, the synthesized
+netlist (``make equiv-synth-opf``) gave no answer within 1,200 s either, with
+240,204 compare points undecided. The findings of the reference build name two
+places where the RTL leaves a value unknown (x): the read of the three-entry
+chunk FIFO in front of the issue stage (``g_chunk_queue[2].u_chunk_fifo``) at
+a read pointer of 3, past its last entry, and the default of case statements
+in the tile walker that no item matches. Neither can be reached after reset,
+and synthesis fills both with whatever value is cheapest. The job had
+``golden_x: free``, under which the netlist has to match every value that such
+an x might take, while the check lets the registers power up in any state, so
+it has to decide those unreachable states as well. With ``golden_x: dont_care``
+and nothing else changed, the check proved the same synthesized netlist equal
+in 3 minutes 41 seconds, at a peak of 4.6 GB on two threads. The proof covers
+the 1,068 register bits that synthesis made constant (most of them the A
+side's bias staging, which only the B side fills) and the six registers that
+it merged, which the first check had pointed at.
+
+The check script now sets ``golden_x: dont_care`` when, and only when, the
+findings name an x, an undriven net or a full or parallel case, and it prints
+those findings in the log. The references of dma, acc, vpu and opf hold such
+an x, so their checks now make this weaker claim. dma and acc had been proved
+with ``golden_x: free`` before the change. ``make equiv-synth-opf`` passes
+with the new job in 2 minutes 16 seconds at 4.6 GB on two threads
+(``EQUIV_THREADS=2``). These opf figures are for its RTL as it stood before
+the operand fetch changes of this landing.
 
 Most of the opf cells were added for hold. After the clock tree 40,451 ends
 were under the 60 ps margin, more than the unit has registers, and hold repair
@@ -434,6 +457,55 @@ would be more room over the macros (a taller core with fewer columns to cross,
 or M8 and M9 with their wire RC in the layout), or a bank order that keeps each
 port's words within fewer columns.
 
+The third run of ``make pnr-spm`` took the first two of these. The spm block
+of the config now sets a core twice as tall as it is wide
+(``CORE_ASPECT_RATIO = 2``, still at 30%), signal routes up to M9, and a hold
+margin of 20 ps. The core is then 427 um wide and 854 um tall, and the macros
+stand in four columns of up to nine, two back-to-back pairs with channels of
+95.4 um. The power grid uses M1, M2, M5 and M6 only, so M8 and M9 are free for
+signals, and M8 is a second horizontal layer over the macros. The platform
+gives no wire RC for them, which the estimates before extraction would take as
+free, so ``syn/pnr/layer_rc.tcl`` adds it: the resistance from the platform's
+extraction rules and M7's capacitance. The routed timing uses the extracted
+values either way. With the 20 ps margin, hold repair after the clock tree
+inserted 203 buffers where the 30% run had inserted 25,751.
+
+Global routing still did not converge. The first routes overflowed by
+1,950,150 tracks, the 30 extra iterations brought that down to 30,425, and
+seven more left 28,569 tracks over, falling by about 450 an iteration, so we
+stopped the run. Of the overflow in the last congestion report, 23,249 tracks
+lay on horizontal gcell edges and 2,515 on vertical ones. Nearly all of the
+horizontal overflow sat within 12 um of the pin edges of three macro columns,
+the two that face the middle channel and the one that faces the right edge,
+between 250 and 550 um up the core. That band is where global placement had
+packed the cells. Standard cells fill only 7% of the room that the macros
+leave (17,878 um2 of 267,830 um2), and at the placement density of 0.6 used by
+every unit they crowded the middle of the middle channel, while the top and
+bottom of every channel stayed almost empty. After the clock tree the worst
+setup end was again a ready output (``spm_vpu_wr_req_ready``, -122.7 ps at
+WC), which repair took to +208.9 ps. The tree reaches the registers in 492 to
+514 ps with 21.5 ps of skew.
+
+The fourth run kept these settings and spread the cells of spm at a placement
+density of 0.2. Global placement then filled the outer channels too and most
+of the height of the middle one, with at most 344 cells in a 12 um square where
+the third run had 704. Global routing converged in 80 s. The first routes
+overflowed by 1,265,183 tracks, and 11 extra iterations left 830 on edges that
+the router reports as over its adjusted capacity but with free tracks. The
+tightest area was at 108% of what detailed routing can fill. Detailed routing
+took 5 minutes 48 seconds and ended with 291 violations, all of them minimum
+step faults on M8, so the unit still fails. Every one lies at a short
+wrong-way jog on M8, 238 of them next to a via up to M9. There the router has
+landed the M9 via one M8 track away from the M7 via below and padded the short
+piece of M8 to its minimum area, and the pad steps 7 to 35 nm past the jog.
+The optimization passes of detailed routing counted no violation, and only
+its final rule check found these. Everything else passed. No net is open,
+setup and hold slack are 429.3 ps and 3.2 ps at WC and 886.5 ps and 19.6 ps at
+BC, and the routed netlist of 149,921 cells was proved equal to the RTL in
+98 s at 1.9 GB. The tree reaches the registers in 561 to 625 ps at WC, with
+63.9 ps of skew. Hold repair inserted 50 buffers after the clock tree and
+1,436 after global routing.
+
 In the first run the worst setup path after the clock tree ran from a port
 through the bank arbiter to ``spm_opf_b_req_ready``, at -130.7 ps at WC, and
 repair took it to +226.1 ps on the placement estimate. Each ready output is a
@@ -465,20 +537,24 @@ the unit's own tree. The layout SDC now counts the ports from that tree. Both
 spm runs used the earlier model, a virtual clock ``clk_io`` with a fixed
 400 ps, and with it the worst spm hold end before repair was the -45.7 ps above.
 
-================================  ========================  ========================
-spm stage                         45%, ``make pnr-spm``     30%, ``make pnr-spm``
-================================  ========================  ========================
-Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist
-Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB
-Global placement                  9:17, 1.66 GB             4:46, 1.75 GB
-Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB
-Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB
-Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB
-================================  ========================  ========================
+================================  ========================  ========================  ========================  =============
+spm stage                         45%                       30%                       Third run                 Fourth run
+================================  ========================  ========================  ========================  =============
+Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist              same netlist              same netlist
+Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB             0:33, 0.77 GB             0:32, 0.77 GB
+Global placement                  9:17, 1.66 GB             4:46, 1.75 GB             7:21, 1.90 GB             4:40, 1.83 GB
+Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB             2:24, 1.05 GB             1:28, 1.11 GB
+Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB             4:25, 2.46 GB             3:19, 2.52 GB
+Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB  stopped at 13:30, 1.4 GB  3:04, 3.02 GB
+Detailed routing                  --                        --                        --                        5:48, 4.98 GB
+Fill, GDS and reports             --                        --                        --                        3:44, 2.82 GB
+Equivalence                       --                        --                        --                        1:38, 1.88 GB
+================================  ========================  ========================  ========================  =============
 
-Times are minutes and seconds of wall clock on three threads, and memory is
-the peak of each stage. Synthesis gives 94,692 cells, 19,258 registers and
-+82.4 ps of setup slack at the slow corner.
+Times are minutes and seconds of wall clock, on three threads for the first
+two runs and on two for the others, and memory is the peak of each stage.
+Synthesis gives 94,692 cells, 19,258 registers and +82.4 ps of setup slack at
+the slow corner.
 
 Timing cases
 ------------
