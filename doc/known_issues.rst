@@ -94,21 +94,25 @@ Failing tests and missed targets
        the load engine's control from the decoder on. A first run of such a stage miter with
        free inputs was stopped without a result, and it is not in the repository.
    * - ``make pnr``
-     - dma, qnt and pwr pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``) with the
-       layout SDC that counts port delays from the unit's own tree. cmd passes on its RTL
-       with clock gates (``make pnr-cmd``) and dpe passes (``make pnr-dpe``, 5.3 ps of hold
-       left at BC on its result outputs), both laid out with the earlier SDC. spm is not
-       routed, after two attempts. At 45% core utilization its macro pins all have access
-       points, but global routing still overflowed by 874,005 tracks after 8 extra
-       iterations and was stopped, because the bank crossbar does not fit the 50 um channels
-       between the macro columns. At 30% (98 um channels) global routing still failed, with
-       179,414 tracks over after 30 iterations, most of them on M6 over the macro columns,
-       the only horizontal layer there. A taller core with fewer columns to cross, or
-       routing on M8 and M9, was not tried. acc passes (``make pnr-acc``). opf routes clean
-       and meets setup and hold at both corners (1.0 ps of hold at BC), but its equivalence
-       check gave no answer within 1,800 s, having found no relation between the registers of
-       the RTL and of the routed netlist, and a second check with the reset named gave none in
-       900 s. opf and acc were laid out with the earlier SDC. vpu was not run.
+     - dma, qnt, pwr and opf pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``,
+       ``make pnr-opf``) with the layout SDC that counts port delays from the unit's own
+       tree. cmd passes on its RTL with clock gates (``make pnr-cmd``), dpe passes
+       (``make pnr-dpe``, 5.3 ps of hold left at BC on its result outputs) and acc passes
+       (``make pnr-acc``), all three laid out with the earlier SDC. spm fails after four
+       attempts. The first three stopped in global routing: at 45% core utilization (50 um
+       channels between the macro columns) 874,005 tracks were over after 8 extra
+       iterations, at 30% (98 um channels) 179,414 after 30, mostly on M6 over the macro
+       columns, and with a core twice as tall as wide, four macro columns and signal routes
+       on M8 and M9, 28,569 after 37, at the pin edges of the macros next to the crowded
+       middle channel. The fourth run also spread the cells at a placement density of 0.2.
+       It routes every net, meets setup and hold at both corners (3.2 ps of hold at WC) and
+       is proved equal to the RTL, but detailed routing left 291 minimum step faults on M8,
+       each at a short wrong-way M8 jog, most of them under a via up to M9. The config now
+       keeps spm off M9, and that run was not finished. opf passes since the equivalence
+       check takes an x of its reference (a FIFO read past its last entry, a case with no
+       matching item) as don't care, as it now does for every unit whose reference holds
+       one. dma and acc, which hold such an x too, were proved before that change with the
+       stricter claim. vpu was not run.
 
 Features and checks not yet done
 --------------------------------
@@ -211,7 +215,8 @@ Weaknesses found by review and analysis
        output nets that lost hold in detailed routing under the earlier SDC. With 20 ps and
        the new SDC, qnt passes with 89 hold buffers and 27.0 ps of hold slack at BC
        (``make pnr-qnt HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was not laid out
-       with it, so the config was not changed.
+       with it, so the config was not changed. spm alone is repaired to 20 ps, because the
+       60 ps margin had put some 25,000 hold buffers into its routing channels.
    * - Idle power margin
      - Idle power meets its target at 4.25% of busy MXFP8 power, measured on the synthesized
        netlist with an ideal clock and no wires. About 2,100 flops and 86 clock gates stay on

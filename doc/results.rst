@@ -224,7 +224,7 @@ pwr   ``make pnr-pwr HOLD_SLACK_MARGIN=20``     143      33.1        0          
 cmd   ``make pnr-cmd``                          100,637  21,589.6    0          0    554.9     81.2     1,108.6   24.7       proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  100,679  21,589.6    0          0    513.1     104.0    1,095.5   48.4       proved
 dpe   ``make pnr-dpe``                          350,864  81,339.6    0          0    629.2     102.5    1,167.3   5.3        proved
-opf   ``make pnr-opf``                          230,892  48,220.2    0          0    528.6     111.0    1,229.8   1.0        **no answer**
+opf   ``make pnr-opf``                          214,354  48,220.2    0          0    560.7     81.7     1,304.3   50.9       proved
 acc   ``make pnr-acc``                          245,532  58,055.9    0          0    849.5     107.9    1,272.9   18.2       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 spm   ``make pnr-spm``                          149,921  364,735.7   0          291  429.3     3.2      886.5     19.6       proved
@@ -276,11 +276,11 @@ well, with almost the same cell count. There the worst hold end after the
 clock tree was a register input at -239.5 ps (``u_perf.macs_q[14]``), and hold
 repair again stopped at its buffer limit in both passes.
 
-opf and acc were laid out with the earlier layout SDC (``clk_io`` fixed at
-400 ps), like cmd and dpe.
+acc was laid out with the earlier layout SDC (``clk_io`` fixed at 400 ps),
+like cmd and dpe, and so was the first opf layout.
 
-opf routes clean and meets setup and hold at both corners, but the
-equivalence check of that layout gave no answer within its budget of 1,800 s.
+The first opf layout routed clean and met setup and hold at both corners, but
+the equivalence check of that layout gave no answer within its budget of 1,800 s.
 The checker reported that it had found no relation between the registers of
 the RTL (40,647 bits) and those of the routed netlist (39,015), and a second
 check, run by hand with the reset named (``rst_n`` low for two cycles), gave
@@ -312,7 +312,16 @@ with the new job in 2 minutes 16 seconds at 4.6 GB on two threads
 (``EQUIV_THREADS=2``). These opf figures are for its RTL as it stood before
 the operand fetch changes of this landing.
 
-Most of the opf cells were added for hold. After the clock tree 40,451 ends
+With the new job and the current layout SDC, ``make pnr-opf`` passes. The
+layout routes clean with 214,354 cells, 55,310 of them hold buffers (32,785
+inserted after the clock tree and 22,525 after global routing), and meets
+setup and hold with 560.7 ps and 81.7 ps at WC and 1,304.3 ps and 50.9 ps at
+BC. The tree reaches the registers in 377 to 381 ps at WC. The flow took 12
+minutes on two threads, with a peak of 2.8 GB in detailed routing, and the
+check proved the routed netlist equal to the RTL in 97 s at 4.6 GB.
+
+In the first opf layout, with the earlier SDC, most of the cells were added
+for hold. After the clock tree 40,451 ends
 were under the 60 ps margin, more than the unit has registers, and hold repair
 inserted 32,748 buffers before it stopped at the flow's buffer limit, with every
 end at least 38.8 ps clear. After global routing the worst end was 31.9 ps
@@ -326,9 +335,9 @@ detailed routes took some 59 ps of it off again, as they did on the qnt
 outputs. The worst setup end is the output ``opf_b_spm_req_word_en[2]`` with
 528.6 ps at WC.
 
-The opf flow took 620 s from floorplan to the final report, with a peak of
+That flow took 620 s from floorplan to the final report, with a peak of
 2.8 GB in detailed routing. Synthesis took about a minute and the
-equivalence check 31 minutes at about 4.5 GB, so ``make pnr-opf`` took 43
+equivalence check 31 minutes at about 4.5 GB, so that ``make pnr-opf`` took 43
 minutes in all.
 
 acc routes clean, meets setup and hold at both corners, and its routed netlist
@@ -721,11 +730,10 @@ Not run
 
 These steps of the release check were not run, or did not finish:
 
-* Routing of spm, whose global routing overflowed at 45% and at 30% core
-  utilization, as described above.
-* Layout of cmd, dpe, opf and acc with the new layout SDC. They were laid out with
+* A clean route of spm. Global routing overflowed in the first three runs, and
+  the fourth left 291 minimum step faults on M8, as described above.
+* Layout of cmd, dpe and acc with the new layout SDC. They were laid out with
   the earlier one.
-* An equivalence proof of the routed opf, whose check gave no answer.
 * Layout of vpu, for lack of time.
 * Synthesis of the large build. The flat run (``make synth-czn_npu_large``) ran
   out of memory earlier, and the linked build (``make synth-czn_npu_large_linked``)
