@@ -98,7 +98,7 @@ Failing tests and missed targets
        ``make pnr-opf``) with the layout SDC that counts port delays from the unit's own
        tree. cmd passes on its RTL with clock gates (``make pnr-cmd``), dpe passes
        (``make pnr-dpe``, 5.3 ps of hold left at BC on its result outputs) and acc passes
-       (``make pnr-acc``), all three laid out with the earlier SDC. spm fails after four
+       (``make pnr-acc``), all three laid out with the earlier SDC. spm fails after five
        attempts. The first three stopped in global routing: at 45% core utilization (50 um
        channels between the macro columns) 874,005 tracks were over after 8 extra
        iterations, at 30% (98 um channels) 179,414 after 30, mostly on M6 over the macro
@@ -107,8 +107,11 @@ Failing tests and missed targets
        middle channel. The fourth run also spread the cells at a placement density of 0.2.
        It routes every net, meets setup and hold at both corners (3.2 ps of hold at WC) and
        is proved equal to the RTL, but detailed routing left 291 minimum step faults on M8,
-       each at a short wrong-way M8 jog, most of them under a via up to M9. The config now
-       keeps spm off M9, and that run was not finished. opf passes since the equivalence
+       each at a short wrong-way M8 jog, most of them under a via up to M9. The fifth run,
+       the config committed, keeps spm off M9. It passes every check but the router's DRC
+       (372.1 ps of setup and 45.8 ps of hold at WC, 559.9 ps and 19.2 ps at BC, proved
+       equal), with 16 minimum step faults left on M8 at one-track wrong-way jogs of 8 nets.
+       A run that keeps signals on M7 and below was not made. opf passes since the equivalence
        check takes an x of its reference (a FIFO read past its last entry, a case with no
        matching item) as don't care, as it now does for every unit whose reference holds
        one. dma and acc, which hold such an x too, were proved before that change with the

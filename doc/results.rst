@@ -228,11 +228,13 @@ opf   ``make pnr-opf``                          214,354  48,220.2    0          
 acc   ``make pnr-acc``                          245,532  58,055.9    0          0    849.5     107.9    1,272.9   18.2       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 spm   ``make pnr-spm``                          149,921  364,735.7   0          291  429.3     3.2      886.5     19.6       proved
+spm   ``make pnr-spm``                          158,066  364,735.7   0          16   372.1     45.8     559.9     19.2       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
-The first spm row is the first run, at 45% core utilization, and the second
-is the fourth run, with its own floorplan and 291 minimum step faults on M8.
-The first three runs failed global routing, as described below.
+The spm rows are the first run, at 45% core utilization, the fourth run, with
+its own floorplan and routes up to M9, and the fifth, which routes up to M8
+and is the config committed. The first three runs failed global routing, and
+the last two left minimum step faults on M8, as described below.
 
 cmd was laid out on the RTL with the command unit's clock gates, with the 60 ps
 hold margin (``make pnr-cmd``), but with the earlier layout SDC, whose virtual
@@ -515,6 +517,20 @@ BC, and the routed netlist of 149,921 cells was proved equal to the RTL in
 63.9 ps of skew. Hold repair inserted 50 buffers after the clock tree and
 1,436 after global routing.
 
+The fifth run keeps the fourth run's settings but routes signals up to M8
+only, so no M7 to M9 transition needs a short piece of M8. Global routing
+converged as before (1,323,265 tracks over in the first routes, 1,187 after 11
+extra iterations, all on edges with free tracks), and detailed routing ended
+with 16 minimum step faults on M8, two on each of 8 nets. Each pair sits on the
+two sides of a wrong-way M8 jog of one track, which the router draws 54 nm
+wide, so that it steps 7 nm past the 40 nm wires on either side. Every other
+check passed. No net is open, setup and hold slack are 372.1 ps and 45.8 ps at
+WC and 559.9 ps and 19.2 ps at BC, and the routed netlist of 158,066 cells
+(1,841 of them hold buffers) was proved equal to the RTL in 51 s at 1.9 GB.
+The tree reaches the registers in 608 to 634 ps at WC with 25.5 ps of skew.
+This is the best spm layout so far, and its config is the one committed. A
+sixth run that keeps signals on M7 and below was queued but not run.
+
 In the first run the worst setup path after the clock tree ran from a port
 through the bank arbiter to ``spm_opf_b_req_ready``, at -130.7 ps at WC, and
 repair took it to +226.1 ps on the placement estimate. Each ready output is a
@@ -546,19 +562,19 @@ the unit's own tree. The layout SDC now counts the ports from that tree. Both
 spm runs used the earlier model, a virtual clock ``clk_io`` with a fixed
 400 ps, and with it the worst spm hold end before repair was the -45.7 ps above.
 
-================================  ========================  ========================  ========================  =============
-spm stage                         45%                       30%                       Third run                 Fourth run
-================================  ========================  ========================  ========================  =============
-Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist              same netlist              same netlist
-Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB             0:33, 0.77 GB             0:32, 0.77 GB
-Global placement                  9:17, 1.66 GB             4:46, 1.75 GB             7:21, 1.90 GB             4:40, 1.83 GB
-Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB             2:24, 1.05 GB             1:28, 1.11 GB
-Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB             4:25, 2.46 GB             3:19, 2.52 GB
-Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB  stopped at 13:30, 1.4 GB  3:04, 3.02 GB
-Detailed routing                  --                        --                        --                        5:48, 4.98 GB
-Fill, GDS and reports             --                        --                        --                        3:44, 2.82 GB
-Equivalence                       --                        --                        --                        1:38, 1.88 GB
-================================  ========================  ========================  ========================  =============
+================================  ========================  ========================  ========================  =============  =============
+spm stage                         45%                       30%                       Third run                 Fourth run     Fifth run
+================================  ========================  ========================  ========================  =============  =============
+Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist              same netlist              same netlist   same netlist
+Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB             0:33, 0.77 GB             0:32, 0.77 GB  0:25, 0.77 GB
+Global placement                  9:17, 1.66 GB             4:46, 1.75 GB             7:21, 1.90 GB             4:40, 1.83 GB  4:12, 1.82 GB
+Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB             2:24, 1.05 GB             1:28, 1.11 GB  1:47, 1.09 GB
+Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB             4:25, 2.46 GB             3:19, 2.52 GB  3:12, 2.40 GB
+Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB  stopped at 13:30, 1.4 GB  3:04, 3.02 GB  4:50, 3.07 GB
+Detailed routing                  --                        --                        --                        5:48, 4.98 GB  5:20, 5.02 GB
+Fill, GDS and reports             --                        --                        --                        3:44, 2.82 GB  3:06, 2.97 GB
+Equivalence                       --                        --                        --                        1:38, 1.88 GB  0:51, 1.86 GB
+================================  ========================  ========================  ========================  =============  =============
 
 Times are minutes and seconds of wall clock, on three threads for the first
 two runs and on two for the others, and memory is the peak of each stage.
@@ -731,7 +747,8 @@ Not run
 These steps of the release check were not run, or did not finish:
 
 * A clean route of spm. Global routing overflowed in the first three runs, and
-  the fourth left 291 minimum step faults on M8, as described above.
+  the fourth and fifth left 291 and 16 minimum step faults on M8, as described
+  above.
 * Layout of cmd, dpe and acc with the new layout SDC. They were laid out with
   the earlier one.
 * Layout of vpu, for lack of time.
