@@ -96,9 +96,9 @@ Failing tests and missed targets
    * - ``make pnr``
      - dma, qnt, pwr and opf pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``,
        ``make pnr-opf``) with the layout SDC that counts port delays from the unit's own
-       tree. cmd passes on its RTL with clock gates (``make pnr-cmd``), dpe passes
-       (``make pnr-dpe``, 5.3 ps of hold left at BC on its result outputs) and acc passes
-       (``make pnr-acc``), all three laid out with the earlier SDC. spm fails after five
+       tree, and so does dpe (``make pnr-dpe``). cmd passes on its RTL with clock gates
+       (``make pnr-cmd``) and acc passes (``make pnr-acc``), both laid out with the earlier
+       SDC. spm fails after five
        attempts. The first three stopped in global routing: at 45% core utilization (50 um
        channels between the macro columns) 874,005 tracks were over after 8 extra
        iterations, at 30% (98 um channels) 179,414 after 30, mostly on M6 over the macro
@@ -209,8 +209,8 @@ Weaknesses found by review and analysis
        will differ by the skew of the top-level tree, and the 50 ps minimum delays are then
        the only hold margin for it. The reference flop is not chosen by its place in the
        tree, so the skew inside the unit (49 ps in qnt at WC) moves every port check by up to
-       that much. The cmd and dpe figures were measured with the earlier SDC, whose fixed 400 ps on
-       ``clk_io`` padded their outputs for hold at BC.
+       that much. The cmd and acc figures were measured with the earlier SDC, whose fixed
+       400 ps on ``clk_io`` padded their outputs for hold at BC.
    * - Layout hold margin
      - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
        qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the

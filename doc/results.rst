@@ -223,7 +223,7 @@ pwr   ``make pnr-pwr``                          166      33.1        0          
 pwr   ``make pnr-pwr HOLD_SLACK_MARGIN=20``     143      33.1        0          0    1,268.2   47.6     1,391.7   30.3       proved
 cmd   ``make pnr-cmd``                          100,637  21,589.6    0          0    554.9     81.2     1,108.6   24.7       proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  100,679  21,589.6    0          0    513.1     104.0    1,095.5   48.4       proved
-dpe   ``make pnr-dpe``                          350,864  81,339.6    0          0    629.2     102.5    1,167.3   5.3        proved
+dpe   ``make pnr-dpe``                          340,038  81,339.6    0          0    612.4     80.6     1,185.6   54.7       proved
 opf   ``make pnr-opf``                          214,354  48,220.2    0          0    560.7     81.7     1,304.3   50.9       proved
 acc   ``make pnr-acc``                          245,532  58,055.9    0          0    849.5     107.9    1,272.9   18.2       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
@@ -279,7 +279,7 @@ clock tree was a register input at -239.5 ps (``u_perf.macs_q[14]``), and hold
 repair again stopped at its buffer limit in both passes.
 
 acc was laid out with the earlier layout SDC (``clk_io`` fixed at 400 ps),
-like cmd and dpe, and so was the first opf layout.
+like cmd and the first layouts of dpe and opf.
 
 The first opf layout routed clean and met setup and hold at both corners, but
 the equivalence check of that layout gave no answer within its budget of 1,800 s.
@@ -408,22 +408,28 @@ hold over 5,552 endpoints (mostly inputs) after the clock tree when it was
 stopped, because the inputs were timed from the ideal clock edge while the
 registers behind them sat about 400 ps down the tree.
 
-dpe passes with the shared config and no setting of its own. The whole
-``make pnr-dpe`` took 32 minutes on three cores with up to 7.1 GB in one
-process: synthesis 2.5 minutes, the layout flow 21 minutes, the checks 2 and
-equivalence 6.5. Within the flow, global placement took 2.7 minutes, the clock
-tree step 3.7, global routing 3.2, detailed routing 4.8 and the final reports
-with the GDS merge 3.8, and the flow peaked at 4.6 GB in detailed routing.
+dpe passes with the shared config, no setting of its own and the current
+layout SDC. ``make pnr-dpe`` took 24 minutes on two threads: synthesis 2.5
+minutes, the layout flow 17, the checks half a minute and the equivalence
+check 4.3 minutes at 5.8 GB. Within the flow, global placement took 2.9
+minutes, the clock tree step 3.1, global routing 2.1, detailed routing 2.7 and
+the final reports with the GDS merge 2.4, and the flow peaked at 4.7 GB in
+detailed routing. The tree reaches the registers in 383 to 394 ps at WC, with
+11.6 ps of skew. After the clock tree 12,558 ends were short of the 60 ps hold
+margin and repair added 14,718 buffers, then 62 more after global routing, so
+the routed unit has 340,038 cells, 14,780 of them hold buffers. Its worst hold
+slack is 54.7 ps at BC.
 
-The routed dpe holds some 61,000 cells more than its netlist, and most of them
-are hold buffers. The tree reaches the flops in 350 to 387 ps at WC and in about
-216 ps at BC, so the outputs are padded for hold at BC against the fixed 400 ps
-of ``clk_io``. After the clock tree 14,616 ends were short of the 60 ps hold
+The first dpe layout, with the earlier SDC, took 32 minutes on three cores with
+up to 7.1 GB in one process. Its routed netlist held some 61,000 cells more
+than the synthesized one, and most of them were hold buffers. The tree reached
+the flops in 350 to 387 ps at WC and in about 216 ps at BC, so the outputs were
+padded for hold at BC against the fixed 400 ps of ``clk_io``. After the clock tree 14,616 ends were short of the 60 ps hold
 margin (the worst at -58.4 ps on ``dpe_acc_result[2409]``), and repair added
-25,131 buffers, then 588 more after global routing. The worst hold end at BC is
+25,131 buffers, then 588 more after global routing. The worst hold end at BC was
 ``dpe_acc_result[1524]`` with 5.3 ps, launched by
 ``g_row[2].g_col[0].u_engine.meta_s3[20]`` through one NOR gate and the output
-buffer. The worst setup path at WC is the final add inside an engine
+buffer. The worst setup path at WC was the final add inside an engine
 (``sum_s2`` to ``sum_s3``), with 629.2 ps.
 
 vpu has not been laid out. It holds about twice the cells of dpe (596,276
@@ -749,8 +755,8 @@ These steps of the release check were not run, or did not finish:
 * A clean route of spm. Global routing overflowed in the first three runs, and
   the fourth and fifth left 291 and 16 minimum step faults on M8, as described
   above.
-* Layout of cmd, dpe and acc with the new layout SDC. They were laid out with
-  the earlier one.
+* Layout of cmd and acc with the new layout SDC. They were laid out with the
+  earlier one.
 * Layout of vpu, for lack of time.
 * Synthesis of the large build. The flat run (``make synth-czn_npu_large``) ran
   out of memory earlier, and the linked build (``make synth-czn_npu_large_linked``)
