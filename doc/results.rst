@@ -290,28 +290,28 @@ none in 900 s either.
 
 The routed netlist was not the cause. With the same job, the synthesized
 netlist (``make equiv-synth-opf``) gave no answer within 1,200 s either, with
-240,204 compare points undecided. The findings of the reference build name two
-places where the RTL leaves a value unknown (x): the read of the three-entry
-chunk FIFO in front of the issue stage (``g_chunk_queue[2].u_chunk_fifo``) at
-a read pointer of 3, past its last entry, and the default of case statements
-in the tile walker that no item matches. Neither can be reached after reset,
-and synthesis fills both with whatever value is cheapest. The job had
-``golden_x: free``, under which the netlist has to match every value that such
-an x might take, while the check lets the registers power up in any state, so
-it has to decide those unreachable states as well. With ``golden_x: dont_care``
-and nothing else changed, the check proved the same synthesized netlist equal
-in 3 minutes 41 seconds, at a peak of 4.6 GB on two threads. The proof covers
-the 1,068 register bits that synthesis made constant (most of them the A
-side's bias staging, which only the B side fills) and the six registers that
-it merged, which the first check had pointed at.
+240,204 compare points undecided. When the check builds its reference from the
+RTL, it lists two places where the RTL leaves a value unknown (x): the read of
+the three-entry chunk FIFO in front of the issue stage
+(``g_chunk_queue[2].u_chunk_fifo``) at a read pointer of 3, past its last
+entry, and the default of case statements in the tile walker that no item
+matches. Neither can be reached after reset, and synthesis fills both with
+whatever value is cheapest. The job required the netlist to match every value
+that such an x might take, while the check lets the registers power up in any
+state, so it had to decide those unreachable states as well. With the x taken
+as don't care and nothing else changed, the check proved the same synthesized
+netlist equal in 3 minutes 41 seconds, at a peak of 4.6 GB on two threads. The
+proof covers the 1,068 register bits that synthesis made constant (most of
+them the A side's bias staging, which only the B side fills) and the six
+registers that it merged, which the first check had pointed at.
 
-The check script now sets ``golden_x: dont_care`` when, and only when, the
-findings name an x, an undriven net or a full or parallel case, and it prints
-those findings in the log. The references of dma, acc, vpu and opf hold such
-an x, so their checks now make this weaker claim. dma and acc had been proved
-with ``golden_x: free`` before the change. ``make equiv-synth-opf`` passes
-with the new job in 2 minutes 16 seconds at 4.6 GB on two threads
-(``EQUIV_THREADS=2``). These opf figures are for its RTL as it stood before
+The check now takes an x of the reference as don't care when, and only when,
+the reference lists an x, an undriven net or a full or parallel case, and it
+prints that list in its log (see ``tools/README.rst``). The references of dma,
+acc, vpu and opf hold such an x, so their checks now make this weaker claim.
+dma and acc had been proved with the stricter one before the change.
+``make equiv-synth-opf`` passes with the new job in 2 minutes 16 seconds at
+4.6 GB on two threads. These opf figures are for its RTL as it stood before
 the operand fetch changes of this landing.
 
 With the new job and the current layout SDC, ``make pnr-opf`` passes. The
