@@ -508,9 +508,8 @@ density of 0.2. Global placement then filled the outer channels too and most
 of the height of the middle one, with at most 344 cells in a 12 um square where
 the third run had 704. Global routing converged in 80 s. The first routes
 overflowed by 1,265,183 tracks, and 11 extra iterations left 830 on edges that
-the router reports as over its adjusted capacity but with free tracks. The
-tightest area was at 108% of what detailed routing can fill. Detailed routing
-took 5 minutes 48 seconds and ended with 291 violations, all of them minimum
+are over the derated capacity of global routing but still have tracks left.
+Detailed routing took 5 minutes 48 seconds and ended with 291 violations, all of them minimum
 step faults on M8, so the unit still fails. Every one lies at a short
 wrong-way jog on M8, 238 of them next to a via up to M9. There the router has
 landed the M9 via one M8 track away from the M7 via below and padded the short
