@@ -242,14 +242,18 @@ pwr   ``make pnr-pwr``                          166      33.1        0          
 pwr   ``make pnr-pwr HOLD_SLACK_MARGIN=20``     143      33.1        0          0    1,268.2   47.6     1,391.7   30.3       proved
 cmd   ``make pnr-cmd``                          100,637  21,589.6    0          0    554.9     81.2     1,108.6   24.7       proved
 cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  100,679  21,589.6    0          0    513.1     104.0    1,095.5   48.4       proved
-dpe   ``make pnr-dpe``                          350,864  81,339.6    0          0    629.2     102.5    1,167.3   5.3        proved
-opf   ``make pnr-opf``                          230,892  48,220.2    0          0    528.6     111.0    1,229.8   1.0        **no answer**
+dpe   ``make pnr-dpe``                          340,038  81,339.6    0          0    612.4     80.6     1,185.6   54.7       proved
+opf   ``make pnr-opf``                          214,354  48,220.2    0          0    560.7     81.7     1,304.3   50.9       proved
 acc   ``make pnr-acc``                          245,532  58,055.9    0          0    849.5     107.9    1,272.9   18.2       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
+spm   ``make pnr-spm``                          149,921  364,735.7   0          291  429.3     3.2      886.5     19.6       proved
+spm   ``make pnr-spm``                          158,066  364,735.7   0          16   372.1     45.8     559.9     19.2       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
-The spm row is the first run, at 45% core utilization. Both spm runs failed
-global routing, as described below.
+The spm rows are the first run, at 45% core utilization, the fourth run, with
+its own floorplan and routes up to M9, and the fifth, which routes up to M8
+and is the config committed. The first three runs failed global routing, and
+the last two left minimum step faults on M8, as described below.
 
 cmd was laid out on the RTL with the command unit's clock gates, with the 60 ps
 hold margin (``make pnr-cmd``), but with the earlier layout SDC, whose virtual
@@ -293,22 +297,52 @@ well, with almost the same cell count. There the worst hold end after the
 clock tree was a register input at -239.5 ps (``u_perf.macs_q[14]``), and hold
 repair again stopped at its buffer limit in both passes.
 
-opf and acc were laid out with the earlier layout SDC (``clk_io`` fixed at
-400 ps), like cmd and dpe.
+acc was laid out with the earlier layout SDC (``clk_io`` fixed at 400 ps),
+like cmd and the first layouts of dpe and opf.
 
-opf routes clean and meets setup and hold at both corners, but the
-equivalence check gave no answer within its budget of 1,800 s, so the unit does
-not pass. The checker reported that it had found no relation between the
-registers of the RTL (40,647 bits) and those of the routed netlist (39,015), and
-it suggested naming the reset. Synthesis had turned 1,068 register bits into
-constants (``u_fetch_a.meta_q[17]``, for example) and merged others. The same
-check proved acc in 3 minutes, where synthesis had made only 13 register bits
-constant. Whether the routed netlist or already the synthesized one defeats the
-check has not been found out. A second check, run by hand outside make with
-the reset named (``rst_n`` low for two cycles), gave no answer within 900 s
-either.
+The first opf layout routed clean and met setup and hold at both corners, but
+the equivalence check of that layout gave no answer within its budget of 1,800 s.
+The checker reported that it had found no relation between the registers of
+the RTL (40,647 bits) and those of the routed netlist (39,015), and a second
+check, run by hand with the reset named (``rst_n`` low for two cycles), gave
+none in 900 s either.
 
-Most of the opf cells were added for hold. After the clock tree 40,451 ends
+The routed netlist was not the cause. With the same job, the synthesized
+netlist (``make equiv-synth-opf``) gave no answer within 1,200 s either, with
+240,204 compare points undecided. When the check builds its reference from the
+RTL, it lists two places where the RTL leaves a value unknown (x): the read of
+the three-entry chunk FIFO in front of the issue stage
+(``g_chunk_queue[2].u_chunk_fifo``) at a read pointer of 3, past its last
+entry, and the default of case statements in the tile walker that no item
+matches. Neither can be reached after reset, and synthesis fills both with
+whatever value is cheapest. The job required the netlist to match every value
+that such an x might take, while the check lets the registers power up in any
+state, so it had to decide those unreachable states as well. With the x taken
+as don't care and nothing else changed, the check proved the same synthesized
+netlist equal in 3 minutes 41 seconds, at a peak of 4.6 GB on two threads. The
+proof covers the 1,068 register bits that synthesis made constant (most of
+them the A side's bias staging, which only the B side fills) and the six
+registers that it merged, which the first check had pointed at.
+
+The check now takes an x of the reference as don't care when, and only when,
+the reference lists an x, an undriven net or a full or parallel case, and it
+prints that list in its log (see ``tools/README.rst``). The references of dma,
+acc, vpu and opf hold such an x, so their checks now make this weaker claim.
+dma and acc had been proved with the stricter one before the change.
+``make equiv-synth-opf`` passes with the new job in 2 minutes 16 seconds at
+4.6 GB on two threads. These opf figures are for its RTL as it stood before
+the operand fetch changes of this landing.
+
+With the new job and the current layout SDC, ``make pnr-opf`` passes. The
+layout routes clean with 214,354 cells, 55,310 of them hold buffers (32,785
+inserted after the clock tree and 22,525 after global routing), and meets
+setup and hold with 560.7 ps and 81.7 ps at WC and 1,304.3 ps and 50.9 ps at
+BC. The tree reaches the registers in 377 to 381 ps at WC. The flow took 12
+minutes on two threads, with a peak of 2.8 GB in detailed routing, and the
+check proved the routed netlist equal to the RTL in 97 s at 4.6 GB.
+
+In the first opf layout, with the earlier SDC, most of the cells were added
+for hold. After the clock tree 40,451 ends
 were under the 60 ps margin, more than the unit has registers, and hold repair
 inserted 32,748 buffers before it stopped at the flow's buffer limit, with every
 end at least 38.8 ps clear. After global routing the worst end was 31.9 ps
@@ -322,9 +356,9 @@ detailed routes took some 59 ps of it off again, as they did on the qnt
 outputs. The worst setup end is the output ``opf_b_spm_req_word_en[2]`` with
 528.6 ps at WC.
 
-The opf flow took 620 s from floorplan to the final report, with a peak of
+That flow took 620 s from floorplan to the final report, with a peak of
 2.8 GB in detailed routing. Synthesis took about a minute and the
-equivalence check 31 minutes at about 4.5 GB, so ``make pnr-opf`` took 43
+equivalence check 31 minutes at about 4.5 GB, so that ``make pnr-opf`` took 43
 minutes in all.
 
 acc routes clean, meets setup and hold at both corners, and its routed netlist
@@ -393,22 +427,28 @@ hold over 5,552 endpoints (mostly inputs) after the clock tree when it was
 stopped, because the inputs were timed from the ideal clock edge while the
 registers behind them sat about 400 ps down the tree.
 
-dpe passes with the shared config and no setting of its own. The whole
-``make pnr-dpe`` took 32 minutes on three cores with up to 7.1 GB in one
-process: synthesis 2.5 minutes, the layout flow 21 minutes, the checks 2 and
-equivalence 6.5. Within the flow, global placement took 2.7 minutes, the clock
-tree step 3.7, global routing 3.2, detailed routing 4.8 and the final reports
-with the GDS merge 3.8, and the flow peaked at 4.6 GB in detailed routing.
+dpe passes with the shared config, no setting of its own and the current
+layout SDC. ``make pnr-dpe`` took 24 minutes on two threads: synthesis 2.5
+minutes, the layout flow 17, the checks half a minute and the equivalence
+check 4.3 minutes at 5.8 GB. Within the flow, global placement took 2.9
+minutes, the clock tree step 3.1, global routing 2.1, detailed routing 2.7 and
+the final reports with the GDS merge 2.4, and the flow peaked at 4.7 GB in
+detailed routing. The tree reaches the registers in 383 to 394 ps at WC, with
+11.6 ps of skew. After the clock tree 12,558 ends were short of the 60 ps hold
+margin and repair added 14,718 buffers, then 62 more after global routing, so
+the routed unit has 340,038 cells, 14,780 of them hold buffers. Its worst hold
+slack is 54.7 ps at BC.
 
-The routed dpe holds some 61,000 cells more than its netlist, and most of them
-are hold buffers. The tree reaches the flops in 350 to 387 ps at WC and in about
-216 ps at BC, so the outputs are padded for hold at BC against the fixed 400 ps
-of ``clk_io``. After the clock tree 14,616 ends were short of the 60 ps hold
+The first dpe layout, with the earlier SDC, took 32 minutes on three cores with
+up to 7.1 GB in one process. Its routed netlist held some 61,000 cells more
+than the synthesized one, and most of them were hold buffers. The tree reached
+the flops in 350 to 387 ps at WC and in about 216 ps at BC, so the outputs were
+padded for hold at BC against the fixed 400 ps of ``clk_io``. After the clock tree 14,616 ends were short of the 60 ps hold
 margin (the worst at -58.4 ps on ``dpe_acc_result[2409]``), and repair added
-25,131 buffers, then 588 more after global routing. The worst hold end at BC is
+25,131 buffers, then 588 more after global routing. The worst hold end at BC was
 ``dpe_acc_result[1524]`` with 5.3 ps, launched by
 ``g_row[2].g_col[0].u_engine.meta_s3[20]`` through one NOR gate and the output
-buffer. The worst setup path at WC is the final add inside an engine
+buffer. The worst setup path at WC was the final add inside an engine
 (``sum_s2`` to ``sum_s3``), with 629.2 ps.
 
 vpu has not been laid out. It holds about twice the cells of dpe (596,276
@@ -453,6 +493,68 @@ would be more room over the macros (a taller core with fewer columns to cross,
 or M8 and M9 with their wire RC in the layout), or a bank order that keeps each
 port's words within fewer columns.
 
+The third run of ``make pnr-spm`` took the first two of these. The spm block
+of the config now sets a core twice as tall as it is wide
+(``CORE_ASPECT_RATIO = 2``, still at 30%), signal routes up to M9, and a hold
+margin of 20 ps. The core is then 427 um wide and 854 um tall, and the macros
+stand in four columns of up to nine, two back-to-back pairs with channels of
+95.4 um. The power grid uses M1, M2, M5 and M6 only, so M8 and M9 are free for
+signals, and M8 is a second horizontal layer over the macros. The platform
+gives no wire RC for them, which the estimates before extraction would take as
+free, so ``syn/pnr/layer_rc.tcl`` adds it: the resistance from the platform's
+extraction rules and M7's capacitance. The routed timing uses the extracted
+values either way. With the 20 ps margin, hold repair after the clock tree
+inserted 203 buffers where the 30% run had inserted 25,751.
+
+Global routing still did not converge. The first routes overflowed by
+1,950,150 tracks, the 30 extra iterations brought that down to 30,425, and
+seven more left 28,569 tracks over, falling by about 450 an iteration, so we
+stopped the run. Of the overflow in the last congestion report, 23,249 tracks
+lay on horizontal gcell edges and 2,515 on vertical ones. Nearly all of the
+horizontal overflow sat within 12 um of the pin edges of three macro columns,
+the two that face the middle channel and the one that faces the right edge,
+between 250 and 550 um up the core. That band is where global placement had
+packed the cells. Standard cells fill only 7% of the room that the macros
+leave (17,878 um2 of 267,830 um2), and at the placement density of 0.6 used by
+every unit they crowded the middle of the middle channel, while the top and
+bottom of every channel stayed almost empty. After the clock tree the worst
+setup end was again a ready output (``spm_vpu_wr_req_ready``, -122.7 ps at
+WC), which repair took to +208.9 ps. The tree reaches the registers in 492 to
+514 ps with 21.5 ps of skew.
+
+The fourth run kept these settings and spread the cells of spm at a placement
+density of 0.2. Global placement then filled the outer channels too and most
+of the height of the middle one, with at most 344 cells in a 12 um square where
+the third run had 704. Global routing converged in 80 s. The first routes
+overflowed by 1,265,183 tracks, and 11 extra iterations left 830 on edges that
+are over the derated capacity of global routing but still have tracks left.
+Detailed routing took 5 minutes 48 seconds and ended with 291 violations, all of them minimum
+step faults on M8, so the unit still fails. Every one lies at a short
+wrong-way jog on M8, 238 of them next to a via up to M9. There the router has
+landed the M9 via one M8 track away from the M7 via below and padded the short
+piece of M8 to its minimum area, and the pad steps 7 to 35 nm past the jog.
+The optimization passes of detailed routing counted no violation, and only
+its final rule check found these. Everything else passed. No net is open,
+setup and hold slack are 429.3 ps and 3.2 ps at WC and 886.5 ps and 19.6 ps at
+BC, and the routed netlist of 149,921 cells was proved equal to the RTL in
+98 s at 1.9 GB. The tree reaches the registers in 561 to 625 ps at WC, with
+63.9 ps of skew. Hold repair inserted 50 buffers after the clock tree and
+1,436 after global routing.
+
+The fifth run keeps the fourth run's settings but routes signals up to M8
+only, so no M7 to M9 transition needs a short piece of M8. Global routing
+converged as before (1,323,265 tracks over in the first routes, 1,187 after 11
+extra iterations, all on edges with free tracks), and detailed routing ended
+with 16 minimum step faults on M8, two on each of 8 nets. Each pair sits on the
+two sides of a wrong-way M8 jog of one track, which the router draws 54 nm
+wide, so that it steps 7 nm past the 40 nm wires on either side. Every other
+check passed. No net is open, setup and hold slack are 372.1 ps and 45.8 ps at
+WC and 559.9 ps and 19.2 ps at BC, and the routed netlist of 158,066 cells
+(1,841 of them hold buffers) was proved equal to the RTL in 51 s at 1.9 GB.
+The tree reaches the registers in 608 to 634 ps at WC with 25.5 ps of skew.
+This is the best spm layout so far, and its config is the one committed. A
+sixth run that keeps signals on M7 and below was queued but not run.
+
 In the first run the worst setup path after the clock tree ran from a port
 through the bank arbiter to ``spm_opf_b_req_ready``, at -130.7 ps at WC, and
 repair took it to +226.1 ps on the placement estimate. Each ready output is a
@@ -484,20 +586,24 @@ the unit's own tree. The layout SDC now counts the ports from that tree. Both
 spm runs used the earlier model, a virtual clock ``clk_io`` with a fixed
 400 ps, and with it the worst spm hold end before repair was the -45.7 ps above.
 
-================================  ========================  ========================
-spm stage                         45%, ``make pnr-spm``     30%, ``make pnr-spm``
-================================  ========================  ========================
-Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist
-Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB
-Global placement                  9:17, 1.66 GB             4:46, 1.75 GB
-Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB
-Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB
-Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB
-================================  ========================  ========================
+================================  ========================  ========================  ========================  =============  =============
+spm stage                         45%                       30%                       Third run                 Fourth run     Fifth run
+================================  ========================  ========================  ========================  =============  =============
+Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist              same netlist              same netlist   same netlist
+Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB             0:33, 0.77 GB             0:32, 0.77 GB  0:25, 0.77 GB
+Global placement                  9:17, 1.66 GB             4:46, 1.75 GB             7:21, 1.90 GB             4:40, 1.83 GB  4:12, 1.82 GB
+Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB             2:24, 1.05 GB             1:28, 1.11 GB  1:47, 1.09 GB
+Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB             4:25, 2.46 GB             3:19, 2.52 GB  3:12, 2.40 GB
+Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB  stopped at 13:30, 1.4 GB  3:04, 3.02 GB  4:50, 3.07 GB
+Detailed routing                  --                        --                        --                        5:48, 4.98 GB  5:20, 5.02 GB
+Fill, GDS and reports             --                        --                        --                        3:44, 2.82 GB  3:06, 2.97 GB
+Equivalence                       --                        --                        --                        1:38, 1.88 GB  0:51, 1.86 GB
+================================  ========================  ========================  ========================  =============  =============
 
-Times are minutes and seconds of wall clock on three threads, and memory is
-the peak of each stage. Synthesis gives 94,692 cells, 19,258 registers and
-+82.4 ps of setup slack at the slow corner.
+Times are minutes and seconds of wall clock, on three threads for the first
+two runs and on two for the others, and memory is the peak of each stage.
+Synthesis gives 94,692 cells, 19,258 registers and +82.4 ps of setup slack at
+the slow corner.
 
 Timing cases
 ------------
@@ -750,11 +856,11 @@ Not run
 
 These steps of the release check were not run, or did not finish:
 
-* Routing of spm, whose global routing overflowed at 45% and at 30% core
-  utilization, as described above.
-* Layout of cmd, dpe, opf and acc with the new layout SDC. They were laid out with
-  the earlier one.
-* An equivalence proof of the routed opf, whose check gave no answer.
+* A clean route of spm. Global routing overflowed in the first three runs, and
+  the fourth and fifth left 291 and 16 minimum step faults on M8, as described
+  above.
+* Layout of cmd and acc with the new layout SDC. They were laid out with the
+  earlier one.
 * Layout of vpu, for lack of time.
 * Synthesis of the large build. The flat run (``make synth-czn_npu_large``) ran
   out of memory earlier, and the linked build (``make synth-czn_npu_large_linked``)
