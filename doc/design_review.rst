@@ -550,12 +550,11 @@ separately (S11). The operand fetch's last edits touch comments only.
      - high
      - Fixed in the change. A poisoned word is dropped only when the slice is empty
        (``slice_empty`` in ``czn_dma_spm_wr``), so no grant falls in the cycle of a drop.
-     - Not yet covered by a test. ``czn_dma_spm_wr_chk`` asserts both rules in the ``dma``
-       bench and the top-level fault runs, but no run reaches a poisoned word behind a full
-       slice (see known issues). A probe of the review reaches it with an 18-burst load that
-       gets SLVERR on its first beat, so that only its last one-beat burst is poisoned, and
-       write grants at 15%. It passes on the change and fails ``a_drop_done_last`` when the
-       drop ignores the slice. The probe is not in the bench.
+     - ``dma`` bench ``test_error_tail``: an 18-burst load that gets SLVERR on its first
+       beat, so that only its last one-beat burst is synthetic, with write grants at 15%. The
+       case fails unless exactly 17 bursts issue. ``czn_dma_spm_wr_chk`` asserts both rules
+       in every run. With the drop made to ignore the slice in a copy of the RTL, the case
+       fails on both builds with "failed load done with writes of its job still waiting".
    * - S6
      - Two single-tile jobs with one row each (M = 1) follow each other. Job 1's last row is
        granted and its done waits because the command unit holds ``cmd_acc_done_ready`` low.

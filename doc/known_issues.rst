@@ -233,11 +233,6 @@ Weaknesses found by review and analysis
        load engine, the acc write-back and the qnt reader drive their requests from registers
        and take the ready only into the register's reload, but the dma store, the qnt writers
        and the vector unit do not yet.
-   * - Failed load's done behind its writes
-     - A dropped (poisoned) word of a failed load waits until the write slice of
-       ``czn_dma_spm_wr`` is empty, so the job's done never overtakes its earlier writes, and
-       ``czn_dma_spm_wr_chk`` asserts it. No test reaches the case: a probe that let the dropped
-       word pass a non-empty slice survived ``make test-dma`` and the top-level fault cases.
    * - Layout port clock
      - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
        the unit by name does, at each corner. In the assembled block the trees of two units

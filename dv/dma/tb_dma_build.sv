@@ -1453,6 +1453,40 @@ module tb_dma_build #(
     u_dram.clear_faults();
   endtask
 
+  // A failed load whose last word is synthetic while its real words still wait for the
+  // scratchpad: 16 bursts in flight, the 17th taken before the error, the 18th after it
+  task automatic test_error_tail();
+    transfer t;
+    longint unsigned base;
+    int unsigned length;
+    spm_grant_pct  = 15;
+    done_ready_pct = 100;
+    u_dram.set_latency(60, 60);
+    u_dram.set_backpressure(0);
+    u_dram.set_reorder(1'b0);
+    u_dram.clear_counters();
+    base = DRAM_JOB_BASE + 5 * DRAM_SLOT;
+    length = 17 * BYTES * AXI_MAX_BEATS + BYTES;
+    t = new_transfer(1'b0);
+    t.body.dram_addr = AXI_ADDR_W'(base);
+    t.body.spm_addr = 24'(0);
+    t.body.row_len = 24'(length);
+    t.expect_status = STATUS_SLVERR;
+    u_dram.add_fault(AXI_ADDR_W'(base), AXI_ADDR_W'(base + 7), AXI_RESP_SLVERR, "R");
+    watch_lo = base;
+    watch_hi = base + length;
+    watch_ar = 0;
+    launch(t);
+    finish_all(200000);
+    $display("tb_dma %s: failed tail load issued %0d of its 18 bursts", NAME, watch_ar);
+    if (watch_ar != 17) fail("the failed tail load did not end on one synthetic burst");
+    else checks++;
+    wait_idle();
+    check_records();
+    u_dram.clear_faults();
+    spm_grant_pct = 100;
+  endtask
+
   // Reset with traffic in flight, then jobs presented in the first cycle after release
   task automatic test_reset();
     transfer t;
@@ -1541,6 +1575,7 @@ module tb_dma_build #(
     $display("tb_dma %s: random done, %0d checks", NAME, checks);
     test_errors(1'b0);
     test_errors(1'b1);
+    test_error_tail();
     $display("tb_dma %s: errors done, %0d checks", NAME, checks);
     test_reset();
     $display("tb_dma %s: reset done, %0d checks", NAME, checks);
