@@ -23,11 +23,16 @@ module czn_fifo_chk #(
   int unsigned shadow_tail_q;
   logic [COUNT_W-1:0] shadow_count_q;
   logic settled_q;
+  logic checks_off;
   logic push_fire;
   logic pop_fire;
 
-  assign push_fire = push_valid && push_ready;
-  assign pop_fire  = pop_valid && pop_ready;
+  assign push_fire  = push_valid && push_ready;
+  assign pop_fire   = pop_valid && pop_ready;
+
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !settled_q;
 
   // Shadow queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,7 +91,7 @@ module czn_fifo_chk #(
   else $error("czn_fifo: pop data out of order");
 
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       pop_valid && !pop_ready |=> pop_valid && $stable(
       pop_data
   ))

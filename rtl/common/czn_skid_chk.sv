@@ -19,11 +19,16 @@ module czn_skid_chk #(
   logic shadow_tail_q;
   logic [1:0] shadow_count_q;
   logic settled_q;
+  logic checks_off;
   logic in_fire;
   logic out_fire;
 
-  assign in_fire  = in_valid && in_ready;
+  assign in_fire = in_valid && in_ready;
   assign out_fire = out_valid && out_ready;
+
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !settled_q;
 
   // Shadow queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,7 +84,7 @@ module czn_skid_chk #(
   else $error("czn_skid: output data out of order");
 
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ))

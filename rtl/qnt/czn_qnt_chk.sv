@@ -55,11 +55,27 @@ module czn_qnt_chk
     input logic                         buffer_read_full
 );
 
+  logic settled_q;
+  logic checks_off;
+
+  // Reset as seen at this clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !settled_q;
+
   // Requests hold until granted
   property hold_request(logic valid, logic ready, logic [$bits(
 spm_cmd_t
 )-1:0] request);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (checks_off) valid && !ready |=> valid && $stable(
         request
     );
   endproperty
@@ -76,7 +92,7 @@ spm_cmd_t
   ));
 
   assert_row_data_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       qnt_row_wr_spm_req_valid && !spm_qnt_row_wr_req_ready |=>
       $stable(
       qnt_row_wr_spm_req_wdata
@@ -84,7 +100,7 @@ spm_cmd_t
       qnt_row_wr_spm_req_wmask
   ));
   assert_col_data_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       qnt_col_wr_spm_req_valid && !spm_qnt_col_wr_req_ready |=>
       $stable(
       qnt_col_wr_spm_req_wdata
@@ -142,7 +158,7 @@ spm_cmd_t
 
   // Jobs and completion
   assert_done_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       quant_cmd_done_valid && !cmd_quant_done_ready |=>
       quant_cmd_done_valid && $stable(
       quant_cmd_done

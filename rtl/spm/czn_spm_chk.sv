@@ -25,6 +25,7 @@ module czn_spm_chk #(
   import czn_pkg::*;
 
   logic settled_q;
+  logic checks_off;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,6 +35,10 @@ module czn_spm_chk #(
     end
   end
 
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !settled_q;
+
   // Reset
   a_quiet_in_reset :
   assert property (@(posedge clk) !settled_q |-> port_grant == '0 && rsp_valid == '0)
@@ -42,7 +47,7 @@ module czn_spm_chk #(
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     // Client holds its request
     a_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         port_valid[p] && !port_grant[p] |=> port_valid[p] && $stable(
         port_req[p]
     ) && $stable(
@@ -81,7 +86,7 @@ module czn_spm_chk #(
       else $error("czn_spm: response on write port %0d", p);
     end else begin : g_read
       a_response_after_grant :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (checks_off)
           port_grant[p] |-> ##SPM_RD_LATENCY rsp_valid[p])
       else $error("czn_spm: port %0d read response missing", p);
 

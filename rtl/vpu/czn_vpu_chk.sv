@@ -60,6 +60,7 @@ module czn_vpu_chk
   localparam int unsigned WORDS = czn_pkg::VPU_PORT_WORDS;
 
   logic settled_q;
+  logic checks_off;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,6 +70,10 @@ module czn_vpu_chk
     end
   end
 
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !settled_q;
+
   // Reset
   a_quiet_in_reset :
   assert property (@(posedge clk) !settled_q |-> !vector_cmd_job_ready && !vector_cmd_done_valid
@@ -77,7 +82,7 @@ module czn_vpu_chk
 
   // Job handshakes
   a_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       cmd_vector_job_valid && !vector_cmd_job_ready |=> cmd_vector_job_valid &&
       $stable(
       cmd_vector_job
@@ -85,7 +90,7 @@ module czn_vpu_chk
   else $error("czn_vpu: job withdrawn or changed before it was taken");
 
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       vector_cmd_done_valid && !cmd_vector_done_ready |=> vector_cmd_done_valid &&
       $stable(
       vector_cmd_done
@@ -109,7 +114,7 @@ module czn_vpu_chk
 
   // Scratchpad requests
   a_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       vpu_rd_spm_req_valid && !spm_vpu_rd_req_ready |=> vpu_rd_spm_req_valid &&
       $stable(
       vpu_rd_spm_req
@@ -119,7 +124,7 @@ module czn_vpu_chk
   else $error("czn_vpu: read request changed before its grant");
 
   a_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       vpu_wr_spm_req_valid && !spm_vpu_wr_req_ready |=> vpu_wr_spm_req_valid &&
       $stable(
       vpu_wr_spm_req

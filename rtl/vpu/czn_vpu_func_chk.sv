@@ -17,6 +17,8 @@ module czn_vpu_func_chk
   localparam int unsigned INTERVAL = 4;
 
   logic issue_accept;
+  logic settled_q;
+  logic checks_off;
   logic [LATENCY-1:0] accept_history_q;
   reg_idx_t [LATENCY-1:0] rd_history_q;
 
@@ -35,6 +37,19 @@ module czn_vpu_func_chk
     rd_history_q <= {rd_history_q[LATENCY-2:0], issue_func_rd};
   end
 
+  // Reset as seen at this clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !settled_q;
+
   // Handshake
   valid_only_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) issue_func_valid |-> func_issue_ready);
@@ -45,12 +60,13 @@ module czn_vpu_func_chk
   ));
 
   ready_after_interval :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       issue_accept |=> !func_issue_ready [* (INTERVAL - 1)] ##1 func_issue_ready);
 
   // Every instruction writes once, a fixed time later, to its own register
   write_follows_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_accept |-> ##LATENCY func_write_valid);
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_accept |-> ##LATENCY func_write_valid);
 
   write_has_issue :
   assert property (@(posedge clk) disable iff (!rst_n)

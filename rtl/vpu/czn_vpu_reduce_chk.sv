@@ -23,6 +23,8 @@ module czn_vpu_reduce_chk
   localparam int unsigned LATENCY = REDUCE_WRITE_SLOT + 1;
 
   logic issue_accept;
+  logic settled_q;
+  logic checks_off;
   logic [LATENCY-1:0] accept_history_q;
   reg_idx_t [LATENCY-1:0] rd_history_q;
 
@@ -41,6 +43,19 @@ module czn_vpu_reduce_chk
     rd_history_q <= {rd_history_q[LATENCY-2:0], issue_reduce_rd};
   end
 
+  // Reset as seen at this clock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !settled_q;
+
   // Handshake
   valid_only_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) issue_reduce_valid |-> reduce_issue_ready);
@@ -51,7 +66,7 @@ module czn_vpu_reduce_chk
   ));
 
   ready_after_interval :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       issue_accept |=> !reduce_issue_ready [* (REDUCE_INTERVAL - 1)] ##1 reduce_issue_ready);
 
   // One reduction at a time in the slots of each level, so no unit gets two ops in a cycle
@@ -71,7 +86,8 @@ module czn_vpu_reduce_chk
 
   // Every reduction writes once, a fixed time later, to its own register
   write_follows_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_accept |-> ##LATENCY reduce_write_valid);
+  assert property (@(posedge clk) disable iff (checks_off)
+      issue_accept |-> ##LATENCY reduce_write_valid);
 
   write_has_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
