@@ -154,12 +154,17 @@ module tb_acc_bench
 
   // Inputs change and outputs are sampled at the falling edge, so the bench
   // never races the design's flops in any simulator. Nothing is sampled
-  // before the first reset has been released.
+  // before the first reset has been released, and a release counts only after
+  // rst_n has been seen low, because from a random start the first drive of
+  // rst_n can itself be a rising edge at time 0.
   bit reset_done;
 
-  initial reset_done = 1'b0;
-
-  always @(posedge rst_n) reset_done = 1'b1;
+  initial begin
+    reset_done = 1'b0;
+    @(negedge rst_n);
+    @(posedge rst_n);
+    reset_done = 1'b1;
+  end
 
   // Tile FIFO, as opf pushes it
   initial begin
@@ -170,7 +175,7 @@ module tb_acc_bench
     tiles_accepted = 0;
     wait (loaded);
     random = new(seed * 3 + 1);
-    @(negedge clk iff rst_n);
+    @(negedge clk iff reset_done);
     foreach (cases[tile]) begin
       repeat (random.below(4)) @(negedge clk);
       opf_acc_tile_valid = 1'b1;
@@ -220,7 +225,7 @@ module tb_acc_bench
     done_percent = 70;
     wait (loaded);
     random = new(seed * 5 + 2);
-    @(posedge clk iff rst_n);
+    @(posedge clk iff reset_done);
     foreach (cases[tile]) begin
       automatic acc_case current = cases[tile];
 
