@@ -63,9 +63,8 @@ add these options. None of them changes the design or what is counted.
      - Loops with constant bounds are kept as loops. Unrolled, the nested loops of the
        operand fetch bench's tasks became one function of 565,000 lines, and the opf bench
        had 345 MB of C++ (4.2 MB with the loops kept). It had never finished compiling.
-       The dpe bench (``COVERAGE_UNROLLED``) keeps Verilator's own unrolling, because with its
-       loops kept the large grid gave wrong sums in both seeds, with the first beats already
-       wrong. The cause was not found. With unrolling both seeds pass.
+       The dpe bench (``COVERAGE_UNROLLED``) keeps Verilator's own unrolling, because of a
+       Verilator fault described below.
    * - ``--output-groups 60``
      - Each C++ file loads a precompiled header of about 100 MB, which costs about half a
        second, so the small files are concatenated into at most 60 per bench.
@@ -78,6 +77,34 @@ add these options. None of them changes the design or what is counted.
 the benches is: top_large 71 MB, top 42 MB, dpe 26 MB, dma 21 MB, acc 16 MB, cmd 14 MB, spm
 13 MB, vpu 11 MB, opf 4.2 MB, qnt 3.3 MB and under 3 MB for each of the others. Verilator
 itself takes up to 1.8 GB (top_large), and no compile job took more than about 1 GB.
+
+Loops kept as loops
+-------------------
+
+Verilator 5.052 loses nonblocking writes to the elements of a packed array when they are made
+in a loop that it keeps as a loop, inside a process with timing controls (an ``initial`` block
+or a task that waits on a clock). Only the last iteration's write lands. This module shows it:
+
+.. code-block:: systemverilog
+
+   module t;
+     logic [7:0][31:0] a;
+     initial begin
+       for (int i = 0; i < 8; i++) a[i] <= 32'(i + 1);
+       #1;
+       for (int i = 0; i < 8; i++) if (a[i] != 32'(i + 1)) $display("a[%0d] = %0d", i, a[i]);
+     end
+   endmodule
+
+Built with ``--binary --timing --unroll-count 4`` it prints ``a[0]`` to ``a[6]`` as 0, and
+without ``--unroll-count`` it prints nothing. The same loop in an ``always_ff`` block and the
+same writes to an unpacked array came out right, so the design's own loops are not affected.
+The dpe bench's driver task writes the grid's operand buses (packed arrays of
+``opnd_bus_t``) in such loops. The small grid's loops have four iterations and are unrolled,
+but the large grid's have eight, so with the loops kept the large grid would compute on stale
+operands from its first beat, which matches the wrong sums seen there. Writing each bus into
+a variable with blocking assignments and then the whole array with one nonblocking assignment
+would avoid the fault and let the dpe bench drop ``COVERAGE_UNROLLED``.
 
 What is counted
 ---------------
@@ -107,7 +134,7 @@ once. The target is 90% of the lines and 90% of the branches, on the totals over
 A run that ``make test`` reports as a known failure (``dv/known_failures``) keeps its
 database. The one listed today (vpu) fails on a rate target, not on a data check.
 
-The runs differ from ``make test`` in three ways:
+The runs differ from ``make test`` in two ways:
 
 * A bench with a ``dut`` file starts from random values (``+verilator+rand+reset+2`` with the
   run's seed), testbench included, where the simulator randomizes only the design. The
@@ -118,27 +145,38 @@ The runs differ from ``make test`` in three ways:
   of all zeros.
 * A Verilator run ends at its first ``$error`` unless told otherwise, so the error limit is
   raised to let a failing bench reach its own summary line.
-* Three top-level runs with a reset in mid-traffic (``graph_random_1``, ``vector_reset`` and
-  ``mlp_step`` with ``reset_test``, seeds 4, 34 and 36) pass in ``make test`` but trip checker
-  properties in Verilator. They are listed in ``dv/coverage/known_failures`` (bench, seed, the
-  pattern that every error must match, and the reason), reported as ``KNOWN`` and keep their
-  databases. In the ``graph_random_1`` and ``mlp_step`` runs the FIFO and skid buffer errors come in
-  the cycle the reset asserts, from multi-cycle properties that began before it and that
-  Verilator does not seem to end at the reset (this was not checked further).
-  The scratchpad, quantizer and vector function unit errors come 80 to 1,400 cycles after the
-  reset, and their cause was not found. Any other error fails the run.
-* Seed 2 of the acc bench fails at time 0 in Verilator, which also starts the testbench from
-  random values. The bench marks the end of its reset on a rising edge of ``rst_n``, and with
-  this seed that edge comes at time 0, before the reset, so its write check sees the random
-  state of the design. It is listed in ``dv/coverage/known_failures`` in the same way.
+
+A run that passes in ``make test`` but fails in Verilator for a listed reason can be waived in
+``dv/coverage/known_failures`` (bench, seed, the pattern that every error must match, and the
+reason). The list is empty today.
+
+Verilator also differs from the simulator in how a property ends at a reset. A unit behind a
+clock gate gets no clock edge while reset is asserted, so a property attempt begun before a
+reset in mid-traffic (a request held until its grant, a read response four cycles after its
+grant) is next evaluated at the unit's first edge after the release. The simulator ends the
+attempt when ``rst_n`` falls, as ``disable iff`` asks, but Verilator tests the condition only
+at clock edges, where ``rst_n`` is high again, and failed the attempt. This tripped the FIFO,
+skid buffer, scratchpad, quantizer and vector function unit checkers 60 to 1,470 cycles after
+the reset in three top-level runs (``graph_random_1``, ``vector_reset`` and ``mlp_step`` with
+``reset_test``). These checkers, and those of the vector unit and its reduction unit, now
+keep a flop that is cleared by the reset and set at the first clock edge after it, and their
+multi-cycle properties are also disabled while that flop is low. With the fix, a copy of the FIFO whose read pointer moves on a stalled pop and a copy of
+the skid buffer that reloads its output while stalled, each behind a clock gate that closes
+for a reset in mid-traffic, still failed their hold properties after the reset, as did a
+withheld read response, request change, function unit write and reduction write driven into
+the other checkers, in both simulators for the FIFO and skid buffer and in Verilator for the
+rest.
 
 Results
 -------
 
-The figures below come from ``make coverage`` on this branch: 90 runs of 16 benches, of which
-83 pass, three are the vector unit's known failures of ``make test`` and four are the
-Verilator-only known failures above. The acc run stops before it writes a database, so 89
-databases are merged. The figures are per module with all instances merged.
+The figures below come from ``make coverage`` on this branch before the checker change above:
+90 runs of 16 benches, of which 83 passed, three were the vector unit's known failures of
+``make test`` and four were then waived as Verilator-only failures (the three top-level reset
+runs and seed 2 of the acc bench). The acc run stopped before it wrote a database, so 89
+databases were merged. Since then those four runs pass in Verilator builds of the top-level
+and acc benches, but the whole target has not been run again. The figures are per module with
+all instances merged.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1

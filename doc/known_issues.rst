@@ -61,26 +61,15 @@ Failing tests and missed targets
        Its unit runs need 4 to 9 GB each, and with the machine's memory shared among other
        jobs they could not be run in the time available.
    * - ``make coverage``
-     - Passes (99.8% of lines, 99.9% of branches) with one cover point not reached and four
-       runs that fail in Verilator only.
+     - Passes (99.8% of lines, 99.9% of branches) with one cover point not reached.
        The scratchpad's full wait of 19 cycles behind a read-modify-write (review R4) is not
        reached in simulation, where the spm bench waits at most 12 cycles. The bound is
-       proved by ``make formal-spm_arb``, and no directed case has been written. The top-level
-       runs with a reset in mid-traffic (``graph_random_1``, ``vector_reset`` and ``mlp_step``)
-       trip FIFO, skid buffer, scratchpad, quantizer and vector function unit checkers in
-       Verilator, and seed 2 of the acc bench fails at time 0 because Verilator also starts
-       the testbench from random values. All pass in ``make test``. In the ``graph_random_1`` and
-       ``mlp_step`` runs the FIFO and skid errors come in the cycle the reset asserts, from
-       properties that began before it. The cause of the others was not found. The simulator
-       starts the top-level design from unknown values and Verilator from random ones, so a
-       control flop that lacks a reset and matters after a reset in mid-traffic would show
-       in Verilator only. Until their cause is found these runs count as possible design
-       faults, not as tool differences. On 2 cores
-       the whole target is estimated at 35 minutes. They are
-       listed in ``dv/coverage/known_failures`` and the miss in ``dv/coverage/known_misses``.
-       With loops kept as loops (the coverage builds' option) the large grid of the dpe bench
-       gives wrong sums in Verilator, so the dpe bench is built with Verilator's own unrolling.
-       The cause was not found.
+       proved by ``make formal-spm_arb``, and no directed case has been written. The miss is
+       listed in ``dv/coverage/known_misses``. On 2 cores the whole target is estimated at 35
+       minutes. The dpe bench is still built with Verilator's own unrolling, because Verilator
+       5.052 loses nonblocking writes to the elements of a packed array made in a loop that it
+       keeps as a loop inside a process with timing controls, and the bench drives the large
+       grid's operand buses in such a loop (see the coverage document).
    * - ``make mutants``, row 11
      - Still waived on reasoning, not proved. The mutant feeds the AXI read data instead of
        zero into synthetic beats, which exist only after a job's read failed and are poisoned,
@@ -185,6 +174,16 @@ Weaknesses found by review and analysis
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low
        and no edge for the flops to see.
+   * - Checkers after a reset
+     - The multi-cycle properties of the FIFO, skid buffer, scratchpad, quantizer and vector
+       unit checkers (a request or output held until it is taken, a response or write a fixed
+       number of cycles after its cause) are off at the first clock edge after a reset, so an
+       attempt that would begin in that cycle is not checked. Nothing is accepted in that
+       cycle, so only a request or output already offered then escapes its hold check, and only
+       for that one cycle. The DMA, accumulator and operand fetch checkers (``czn_dma_chk``,
+       ``czn_acc_chk``, ``czn_opf_chk``) still end their hold properties at ``rst_n`` alone, so
+       in Verilator an attempt begun before a reset in mid-traffic can fail at their first clock
+       edge after it. None did in the three top-level reset runs.
    * - Coverage merging
      - Coverage merges all instances of a module, which hides holes that depend on a parameter
        (for example the DMA decoder's STORE-only checks).
