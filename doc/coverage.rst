@@ -101,10 +101,12 @@ without ``--unroll-count`` it prints nothing. The same loop in an ``always_ff`` 
 same writes to an unpacked array came out right, so the design's own loops are not affected.
 The dpe bench's driver task writes the grid's operand buses (packed arrays of
 ``opnd_bus_t``) in such loops. The small grid's loops have four iterations and are unrolled,
-but the large grid's have eight, so with the loops kept the large grid would compute on stale
-operands from its first beat, which matches the wrong sums seen there. Writing each bus into
-a variable with blocking assignments and then the whole array with one nonblocking assignment
-would avoid the fault and let the dpe bench drop ``COVERAGE_UNROLLED``.
+but the large grid's have eight, so with the loops kept the large grid computes on stale
+operands. Built so, the bench fails both seeds on the large grid from its first beat, and the
+small grid has no error. A copy of the bench that builds each set of buses in a variable with
+blocking assignments and then writes it with one nonblocking assignment passed both seeds in a
+coverage build with the loops kept. That change to the bench would let it drop
+``COVERAGE_UNROLLED``.
 
 What is counted
 ---------------
