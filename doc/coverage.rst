@@ -166,8 +166,7 @@ multi-cycle properties are also disabled while that flop is low. With the fix, a
 the skid buffer that reloads its output while stalled, each behind a clock gate that closes
 for a reset in mid-traffic, still failed their hold properties after the reset, as did a
 withheld read response, request change, function unit write and reduction write driven into
-the other checkers, in both simulators for the FIFO and skid buffer and in Verilator for the
-rest.
+the other checkers, in both simulators.
 
 Results
 -------
