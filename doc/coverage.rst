@@ -162,11 +162,12 @@ skid buffer, scratchpad, quantizer and vector function unit checkers 60 to 1,470
 the reset in three top-level runs (``graph_random_1``, ``vector_reset`` and ``mlp_step`` with
 ``reset_test``). These checkers, and those of the vector unit and its reduction unit, now
 keep a flop that is cleared by the reset and set at the first clock edge after it, and their
-multi-cycle properties are also disabled while that flop is low. With the fix, a copy of the FIFO whose read pointer moves on a stalled pop and a copy of
-the skid buffer that reloads its output while stalled, each behind a clock gate that closes
-for a reset in mid-traffic, still failed their hold properties after the reset, as did a
-withheld read response, request change, function unit write and reduction write driven into
-the other checkers, in both simulators.
+multi-cycle properties are also disabled while that flop is low. With the fix, a copy of the
+FIFO whose read pointer moves on a stalled pop and a copy of the skid buffer that reloads its
+output while stalled, each behind a clock gate that closes for a reset in mid-traffic, still
+failed their hold properties after the reset, as did a withheld read response, request
+change, function unit write and reduction write driven into the other checkers, in both
+simulators.
 
 Results
 -------
