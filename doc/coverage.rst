@@ -176,9 +176,12 @@ The figures below come from ``make coverage`` on this branch before the checker 
 90 runs of 16 benches, of which 83 passed, three were the vector unit's known failures of
 ``make test`` and four were then waived as Verilator-only failures (the three top-level reset
 runs and seed 2 of the acc bench). The acc run stopped before it wrote a database, so 89
-databases were merged. Since then every run of the top-level bench (all 36 cases) and of the
-acc bench passes in its Verilator build, but the other benches were not built again and the
-whole target has not been run again. The figures are per module with all instances merged.
+databases were merged. Since then the benches whose runs or checkers changed were built and
+run again in Verilator: every run of the top-level (all 36 cases), acc, fifo, skid, spm, qnt
+and vpu_func benches passes, and the vpu bench gives its three known failures of ``make
+test``. The cmd, dma, dpe, opf, pwr, ram, tbenv and top_large benches were not built again,
+and the whole target has not been run again. The figures are per module with all instances
+merged.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
