@@ -172,16 +172,12 @@ simulators.
 Results
 -------
 
-The figures below come from ``make coverage`` on this branch before the checker change above:
-90 runs of 16 benches, of which 83 passed, three were the vector unit's known failures of
-``make test`` and four were then waived as Verilator-only failures (the three top-level reset
-runs and seed 2 of the acc bench). The acc run stopped before it wrote a database, so 89
-databases were merged. Since then the benches whose runs or checkers changed were built and
-run again in Verilator: every run of the top-level (all 36 cases), acc, fifo, skid, spm, qnt
-and vpu_func benches passes, and the vpu bench gives its three known failures of ``make
-test``. The cmd, dma, dpe, opf, pwr, ram, tbenv and top_large benches were not built again,
-and the whole target has not been run again. The figures are per module with all instances
-merged.
+The figures below come from the steps of ``make coverage`` on this branch, run one bench at a
+time after the checker change above: the Makefile's build target of each bench, each run with
+the Makefile's arguments, and the report step. Of the 88 runs of 16 benches, 85 pass and three
+are the vector unit's known failures of ``make test``. The figures are per module with all
+instances merged. The earlier run, before the change, gave 4,709 of 4,718 lines and 1,511 of
+1,512 branches, and the command unit and quantizer RTL have changed since.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -197,10 +193,10 @@ merged.
      - 105 of 106
      - 99.1%
    * - cmd
-     - 647 of 647
+     - 655 of 655
      - 100%
-     - 168 of 168
-     - 100%
+     - 168 of 170
+     - 98.8%
    * - common
      - 57 of 57
      - 100%
@@ -227,7 +223,7 @@ merged.
      - 18 of 18
      - 100%
    * - qnt
-     - 371 of 371
+     - 369 of 369
      - 100%
      - 120 of 120
      - 100%
@@ -247,10 +243,10 @@ merged.
      - 380 of 380
      - 100%
    * - Total
-     - 4,709 of 4,718
+     - 4,715 of 4,724
      - 99.8%
-     - 1,511 of 1,512
-     - 99.9%
+     - 1,511 of 1,514
+     - 99.8%
 
 Note that 100% here is per module with all instances merged. The DMA's decoder, for example,
 rejects an unknown packing code only in its STORE instance, and the merged figure does not
@@ -391,7 +387,9 @@ The areas that matter most, in order:
    of the lane's order function (lines 57 to 59) were never reached. The default arms of the
    operand walker's state case (``czn_opf_walk`` line 176) and of the function unit's
    coefficient table (``czn_vpu_func_table`` line 525) are unreachable by design.
-#. The one missed branch is the ``exp_bound`` clamp of ``czn_acc_norm`` above.
+#. The missed branches are the ``exp_bound`` clamp of ``czn_acc_norm`` above and one each in
+   ``czn_cmd_cpl`` and ``czn_cmd_fetch``, which were first missed after the command unit's
+   changes and have not been examined.
 
 Exclusions
 ----------

@@ -61,7 +61,7 @@ Failing tests and missed targets
        Its unit runs need 4 to 9 GB each, and with the machine's memory shared among other
        jobs they could not be run in the time available.
    * - ``make coverage``
-     - Passes (99.8% of lines, 99.9% of branches) with one cover point not reached.
+     - Passes (99.8% of lines, 99.8% of branches) with one cover point not reached.
        The scratchpad's full wait of 19 cycles behind a read-modify-write (review R4) is not
        reached in simulation, where the spm bench waits at most 12 cycles. The bound is
        proved by ``make formal-spm_arb``, and no directed case has been written. The miss is
