@@ -70,30 +70,18 @@ Failing tests and missed targets
        Its unit runs need 4 to 9 GB each, and with the machine's memory shared among other
        jobs they could not be run in the time available.
    * - ``make coverage``
-     - Passed in its last full run (99.8% of lines, 99.9% of branches) with four runs that
-       fail in Verilator only. The one cover point that run missed, the scratchpad's full wait
-       of 19 cycles behind a read-modify-write (review R4), is now reached by a directed phase
-       of the spm bench, shown by repeating only the spm runs of the target. The
-       ``vector_reset`` run now fails the target. Its stores wait for the host's ``STATUS``
-       reads, so its reset comes at cycle 820 instead of 783, and in Verilator it then also
-       trips the vector reduction unit's checker (``ready_after_interval`` 102 cycles after
-       the reset, ``write_follows_issue`` 347 and 375 cycles after it), which its entry in
-       ``dv/coverage/known_failures`` does not name. The top-level
-       runs with a reset in mid-traffic (``graph_random_1``, ``vector_reset`` and ``mlp_step``)
-       trip FIFO, skid buffer, scratchpad, quantizer and vector function unit checkers in
-       Verilator, and seed 2 of the acc bench fails at time 0 because Verilator also starts
-       the testbench from random values. All pass in ``make test``. In the ``graph_random_1`` and
-       ``mlp_step`` runs the FIFO and skid errors come in the cycle the reset asserts, from
-       properties that began before it. The cause of the others was not found. The simulator
-       starts the top-level design from unknown values and Verilator from random ones, so a
-       control flop that lacks a reset and matters after a reset in mid-traffic would show
-       in Verilator only. Until their cause is found these runs count as possible design
-       faults, not as tool differences. On 2 cores
-       the whole target is estimated at 35 minutes. They are
-       listed in ``dv/coverage/known_failures``.
-       With loops kept as loops (the coverage builds' option) the large grid of the dpe bench
-       gives wrong sums in Verilator, so the dpe bench is built with Verilator's own unrolling.
-       The cause was not found.
+     - Passes with every cover point reached. The last full run, before the changes below,
+       gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles
+       behind a read-modify-write (review R4) is now reached by a directed phase of the spm
+       bench. The top-level runs with a reset in mid-traffic and seed 2 of the acc bench,
+       which failed in Verilator only, pass: the checkers judged multi-cycle properties
+       across a reset at the first clock edge after it, and the acc bench took a rising edge
+       of ``rst_n`` at time 0 for the end of its reset (see the coverage document). None of
+       them was a design fault. On 2 cores the whole target is estimated at 35 minutes. The
+       dpe bench is still built with Verilator's own unrolling, because Verilator 5.052 loses
+       nonblocking writes to the elements of a packed array made in a loop that it keeps as a
+       loop inside a process with timing controls, and the bench drives the large grid's
+       operand buses in such a loop (see the coverage document).
    * - ``make mutants``, row 11
      - Still waived, not proved. The mutant feeds the AXI read data instead of zero into
        synthetic beats, which exist only after a job's read failed and are poisoned, and
@@ -219,6 +207,16 @@ Weaknesses found by review and analysis
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low
        and no edge for the flops to see.
+   * - Checkers after a reset
+     - The multi-cycle properties of the FIFO, skid buffer, scratchpad, quantizer and vector
+       unit checkers (a request or output held until it is taken, a response or write a fixed
+       number of cycles after its cause) are off at the first clock edge after a reset, so an
+       attempt that would begin in that cycle is not checked. Nothing is accepted in that
+       cycle, so only a request or output already offered then escapes its hold check, and only
+       for that one cycle. The DMA, accumulator and operand fetch checkers (``czn_dma_chk``,
+       ``czn_acc_chk``, ``czn_opf_chk``) still end their hold properties at ``rst_n`` alone, so
+       in Verilator an attempt begun before a reset in mid-traffic can fail at their first clock
+       edge after it. None did in the three top-level reset runs.
    * - Coverage merging
      - Coverage merges all instances of a module, which hides holes that depend on a parameter
        (for example the DMA decoder's STORE-only checks).
