@@ -35,6 +35,7 @@ proc synth_report {top out_dir overrides} {
   # of each unit alone, not between all their cells, to keep the timer's memory down. A pair
   # that gives neither a path nor the word that none is found fails the run.
   set untimed {}
+  set cut {}
   if {[info exists ::env(SYNTH_PATH_UNITS)] && [llength $::env(SYNTH_PATH_UNITS)] > 0} {
     set scope [expr {[info exists ::env(SYNTH_PATH_SCOPE)] ? $::env(SYNTH_PATH_SCOPE) : "u_npu.u_"}]
     set paths $out_dir/paths.txt
@@ -47,13 +48,20 @@ proc synth_report {top out_dir overrides} {
       set group($unit) {}
     }
     set ends [concat [all_registers -cells] [get_cells -quiet -filter "is_macro==true" *]]
+    set glue {}
     foreach cell $ends {
       set name [get_full_name $cell]
+      set owner ""
       foreach unit $::env(SYNTH_PATH_UNITS) {
         if {[string first "${scope}${unit}." $name] == 0} {
-          lappend group($unit) $cell
+          set owner $unit
           break
         }
+      }
+      if {$owner eq ""} {
+        lappend glue $cell
+      } else {
+        lappend group($owner) $cell
       }
     }
 
@@ -91,6 +99,51 @@ proc synth_report {top out_dir overrides} {
         lappend untimed "$from:$to"
       }
     }
+
+    # With SYNTH_PATH_CROSSING=yes, every failing path into each unit from the registers and
+    # macros of the other units and of the top-level logic ("top"), and from the units into
+    # the top-level logic. The worst path to an endpoint often starts inside its own unit, so
+    # the list of failing endpoints alone can hide a failing path across the boundary. A list
+    # that reaches SYNTH_CROSSING_LIMIT endpoints fails the run, since it may be cut short.
+    if {[info exists ::env(SYNTH_PATH_CROSSING)] && $::env(SYNTH_PATH_CROSSING) eq "yes"} {
+      set limit [expr {[info exists ::env(SYNTH_CROSSING_LIMIT)] ? $::env(SYNTH_CROSSING_LIMIT) : 20000}]
+      set group(top) $glue
+      set sides [concat $::env(SYNTH_PATH_UNITS) top]
+      foreach to $sides {
+        set sources {}
+        foreach from $sides {
+          if {$from ne $to} {
+            lappend sources {*}$group($from)
+          }
+        }
+        set handle [open $paths a]
+        puts $handle "crossing into $to"
+        if {[llength $sources] == 0 || [llength $group($to)] == 0} {
+          puts $handle "no cells"
+          close $handle
+          continue
+        }
+        close $handle
+        file delete -force $piece
+        report_checks -from $sources -to $group($to) -slack_max 0 -group_path_count $limit \
+          -format end > $piece
+        set text ""
+        if {[file exists $piece]} {
+          set handle [open $piece]
+          set text [read $handle]
+          close $handle
+        }
+        set handle [open $paths a]
+        puts -nonewline $handle $text
+        close $handle
+        if {![regexp {slack -?[0-9.]+|no path is found} $text]} {
+          lappend untimed "crossing:$to"
+        } elseif {[regexp -all {(?n)^Endpoint } $text] >= $limit} {
+          lappend cut $to
+        }
+      }
+    }
+
     file delete -force $piece
     set handle [open $paths a]
     puts $handle "failing"
@@ -102,10 +155,16 @@ proc synth_report {top out_dir overrides} {
       close $handle
       puts "$top: paths not timed between $untimed"
     }
+    if {[llength $cut] > 0} {
+      set handle [open $paths a]
+      puts $handle "cut $cut"
+      close $handle
+      puts "$top: crossing paths cut at $limit endpoints into $cut"
+    }
   }
 
   puts "$top worst setup slack [format %.1f $slack] ps $verdict"
-  if {$slack < 0 || [llength $untimed] > 0} {
+  if {$slack < 0 || [llength $untimed] > 0 || [llength $cut] > 0} {
     exit 1
   }
 }
