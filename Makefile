@@ -443,12 +443,15 @@ synth-czn_npu_%: export SYNTH_PATH_PAIRS := opf:dpe dpe:acc acc:spm spm:opf spm:
 # included. No logic is optimized across a unit boundary. A unit that misses the clock still
 # gives its netlist, and the miss shows in the linked slack. LINK_SYNTH_UNITS names the units
 # synthesized again first (all by default, none to link the netlists of the last runs).
+# paths.txt also lists every failing path into each unit from the others and the top-level
+# logic, since the worst path to a register often starts in its own unit.
 LINK_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
 LINK_SYNTH_UNITS ?= $(LINK_UNITS)
 LINK_DIR := $(BUILD_DIR)/synth/czn_npu_large_linked
 link_netlist = $(BUILD_DIR)/synth/$(1)_large/$(call unit_top,$(1)).v
 
 .PHONY: synth-czn_npu_large_linked
+synth-czn_npu_large_linked: export SYNTH_PATH_CROSSING := yes
 synth-czn_npu_large_linked: FORCE
 	@mkdir -p $(LINK_DIR)/top
 	@for unit in $(LINK_SYNTH_UNITS); do \
