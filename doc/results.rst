@@ -11,9 +11,7 @@ are also synthesized whole. The tools behind each step are listed in
 Synthesis
 ---------
 
-The second dpe row is the 8x8 grid of the large build, synthesized with
-``SYNTH_BUILD=large``, which sets the top's ``BUILD`` parameter. The slack is
-the synthesis estimate at the slow corner with an ideal clock.
+The slack is the synthesis estimate at the slow corner with an ideal clock.
 Cells count every standard cell and macro, and the area includes the macros.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -24,15 +22,14 @@ dma    ``czn_dma``       ``make synth-dma``                        221.2       9
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        257.5       142,316    39,015     21,735.6
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
-dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc``                        178.9       200,116    32,299     26,163.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        9.9         224,476    60,204     33,225.5
 vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit but vpu meets 400 MHz in synthesis, and so does the dot-product
-grid of the large build. The vector unit misses it by 47.5 ps, on the path
+Every unit but vpu meets 400 MHz in synthesis. The vector unit misses it by
+47.5 ps, on the path
 listed under timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
@@ -40,6 +37,44 @@ in the Makefile).
 The cmd and qnt rows come from the RTL of this landing, with the command
 unit's clock gates and the quantizer's row maximum as a tree of pairs. The
 other rows were measured earlier on RTL that has not changed since.
+
+Units of the large build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
+top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
+netlists that the linked large build below is made of. The nine runs were made
+one after another on the same RTL, on three threads each.
+
+=====  ================  ========================================  ==========  =========  =========  ===========
+Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
+=====  ================  ========================================  ==========  =========  =========  ===========
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      -16.6       61,043     16,291     9,734.3
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      116.4       204,269    43,819     29,152.0
+spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      -117.3      178,789    32,264     388,695.4
+opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      225.3       526,668    144,663    79,365.3
+dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
+acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      61.7        785,176    125,801    102,650.8
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      9.9         224,476    60,204     33,225.5
+vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      -46.2       596,456    96,105     84,102.1
+pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
+=====  ================  ========================================  ==========  =========  =========  ===========
+
+Three units miss 400 MHz with the large parameters:
+
+* spm by 117.3 ps, from the input ``qnt_row_wr_spm_req_wmask[11]`` to the
+  output ``spm_dma_wr_req_ready``. This is the same-cycle ready path of the
+  arbiter (see the scratchpad ready path in the known issues), which meets by
+  82.4 ps with the 16 banks of the small build and misses with 32.
+* vpu by 46.2 ps, from ``u_exec.pipe_a_q[191]`` into the special-value flags
+  of one lane's fused multiply-add (``u_fma.s1_special_value[28]``). The
+  next endpoint is the loop count of the issue stage, at -35.6 ps.
+* cmd by 16.6 ps, from the completion issue register ``u_cpl.issue_q[69]``
+  to the completion record store (``u_cpl.u_records.storage_q[1][103]``).
+
+pwr has no ``BUILD`` parameter, and qnt does not use its own, so both give
+the same figures as in the small build. In vpu the parameter sets only the
+highest element-store address that a vector access may reach.
 
 Whole builds
 ~~~~~~~~~~~~
@@ -52,14 +87,18 @@ with their start points. That list stops at 2,000 endpoints. A pair of units
 that the timer leaves unanswered fails the run. Whole builds write no inner
 stages, since only units are checked for equivalence.
 
-The large build did not fit a flat run on this machine, so
-``make synth-czn_npu_large_linked`` builds it in parts. Every unit is
-synthesized on its own with the large build's parameters, the top-level logic
-is synthesized with the units as black boxes, and the netlists are then linked
-and timed as a whole against the same constraints, boundaries included. Unlike
-a flat run, nothing is optimized across a unit boundary, and nets of high
-fan-out that synthesis leaves to the layout are timed unbuffered inside the
-units. ``make synth-czn_npu_large`` stays the flat run.
+The flat run of the large build (``make synth-czn_npu_large``) was killed
+when the machine ran out of memory, so ``make synth-czn_npu_large_linked``
+builds it in parts. Every unit is synthesized on its own with the large build's
+parameters (the runs in the table above), the top-level logic is synthesized
+with the units as black boxes, and the netlists are then linked and timed as a
+whole against the same constraints, boundaries included. No logic is optimized
+across a unit boundary in this build, so it is not the flat synthesis of the
+full-size design that the release check asks for. Each side of a boundary was
+mapped against its own 500 ps port budget, and the timer then adds the two
+halves up. Nets of high fan-out that synthesis leaves to the layout are timed
+unbuffered inside the units, as in the unit runs. ``make synth-czn_npu_large``
+stays the flat run.
 
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)

@@ -59,6 +59,7 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs e
 - `make pnr`, the layout of each unit with its checks and equivalence proof
 - `make synth-czn_npu_small`, synthesis of the whole small build at 400 MHz, with its path report
 - `make netlist` and `make power` on that netlist
+- `make synth-czn_npu_large_linked`, the large build synthesized unit by unit and timed whole at 400 MHz, with its path report, in place of the flat run (`make synth-czn_npu_large`), which ran out of memory
 
 Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
