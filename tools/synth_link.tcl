@@ -43,4 +43,12 @@ lappend clock_nets {*}[get_nets -quiet -of_objects $macro_clock_pins]
 lappend clock_nets {*}[get_nets -quiet -of_objects [get_ports clk]]
 set_ideal_network $clock_nets
 
+# The reset from the top's synchronizer reaches the units' reset pins on one unbuffered net
+# (thousands of pins on one inverter), which only the layout buffers, so recovery checks are
+# left out and data pins alone are timed, as before placement.
+set reset_pins [all_registers -async_pins]
+if {[llength $reset_pins] > 0} {
+  set_false_path -to $reset_pins
+}
+
 synth_report $top $out_dir {}
