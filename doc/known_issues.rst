@@ -56,10 +56,19 @@ Failing tests and missed targets
        up the paths that the timer reports failing. Only one or no attempt was made on each
        open path, so this is not yet a listed miss.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - Not run. The flat run (``make synth-czn_npu_large``) was killed earlier when the machine
-       ran out of memory. The linked build was written for it and tried on a small case only.
-       Its unit runs need 4 to 9 GB each, and with the machine's memory shared among other
-       jobs they could not be run in the time available.
+     - -2,605.3 ps worst setup slack and -33,750,082.7 ps total at 400 MHz. The worst path
+       runs from the operand fetch's chunk FIFO read pointer through the scratchpad arbiter's
+       same-cycle ready into the dma load engine. Every failing path across a boundary in
+       its report starts in a scratchpad client or the arbiter and ends in another, but for
+       one from cmd into qnt (-118.9 ps). This build links units synthesized
+       on their own and optimizes nothing across a unit boundary, so it is not the flat run
+       of the full-size design that a release asks for. The flat run
+       (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
+       link alone peaks at 16.2 GB. Recovery checks are left out because the reset net
+       from the top to the units is unbuffered until layout. With the large build's
+       parameters, three units miss on their own: spm by 117.3 ps on the same ready path,
+       vpu by 46.2 ps and cmd by 16.6 ps (``make synth-<unit> SYNTH_BUILD=large``). One
+       run was made and no path was worked on yet, so this is not yet a listed miss.
    * - ``make coverage``
      - Passes (99.8% of lines, 99.9% of branches) with one cover point not reached and four
        runs that fail in Verilator only.

@@ -104,7 +104,7 @@ stays the flat run.
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         -358.2      1,662,052  299,919    329,398.6
-large      ``make synth-czn_npu_large_linked``  not run     not run    not run    not run
+large      ``make synth-czn_npu_large_linked``  -2,605.3    3,672,746  595,641    865,719.0
 =========  ===================================  ==========  =========  =========  ===========
 
 The small build was synthesized on the RTL with the quantizer's tree of row
@@ -127,12 +127,74 @@ A change of logic depth does show up: the quantizer's row maximum went from
 -230.7 ps, in a whole-build run of the RTL before the change, to a worst
 quantizer path of +29.6 ps.
 
-The large build was not synthesized. The linked target was written for it, and
-its top-level and link steps were tried on a small case only, pwr with its
-synchronizer built apart, where the linked slack came within 0.1 ps of the
-synthesis slack. Its unit runs need 4 to 9 GB each, and with the machine's
-memory shared among other jobs they could not be run in the time available. Going by the unit sizes, the large build holds more than twice
-the cells of the small one.
+The linked large build was run on the netlists of the unit runs in the table
+above, all made from one RTL state. Linking and timing took 13 minutes on three
+threads with a peak of 16.2 GB, most of it to flatten the 3.7 million cells.
+The worst slack is -2,605.3 ps, the total negative slack -33,750,082.7 ps, and
+the list of failing endpoints stops at 2,000, all of them in dma.
+
+A first link run showed a recovery miss of about -41,000 ps at the reset pins.
+The top's reset synchronizer drives the reset ports of all units through one
+``INVx1`` onto a net of 4,252 pins, which synthesis leaves to the layout. The
+link step therefore leaves recovery checks out and times data pins only, as is
+usual before placement.
+
+The worst path is the one that also limits the small build. It starts at the
+operand fetch's chunk FIFO read pointer, runs through opf's request logic and
+the scratchpad arbiter's same-cycle ready, and ends in the dma load engine
+(``u_dma.u_load.u_align_in.chunk_data[2]``). In the flat small build this path
+misses by 358.2 ps. Here each of the three units was mapped against its own
+500 ps port budgets, and nothing was rebuilt across the boundaries, so it
+misses by 2.6 ns.
+
+``build/synth/czn_npu_large_linked/paths.txt`` gives the worst path inside each
+unit. For dma, opf, acc, qnt and vpu these are far worse than in the unit runs,
+so they must leave the unit. Going by their end points, they run to the
+scratchpad arbiter and back through its ready, as the opf path does. We did not
+trace every one of them. The report lists such round trips under the unit
+itself. The cmd path is the one of the unit run, but at -198.4 ps instead of
+-16.6 ps, and we have not found out why.
+
+================  =============================================================  ===================================================  ==========
+Unit              Start point                                                    End point                                            Slack (ps)
+================  =============================================================  ===================================================  ==========
+dma               ``u_load.u_spm_wr.split_q``                                    ``u_load.u_align_in.chunk_data[2]``                  -1,962.6
+opf               ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``                   ``u_fetch_a.info_q[0]``                              -1,399.8
+qnt               ``u_xpose.u_queue.read_ptr_q[0]``                              ``u_reader.row_scale_q[16]``                         -718.0
+vpu               ``u_lsu.u_store_queue.read_ptr_q``                             ``u_lsu.tag_q[8]``                                   -669.1
+acc               ``u_writeback.w2_second_q``                                    ``u_writeback.w1_row_q[109]``                        -601.7
+cmd               ``u_cpl.issue_q[69]``                                          ``u_cpl.u_records.storage_q[1][103]``                -198.4
+dpe               ``g_row[5].g_col[2].u_engine.sum_s2[48]``                      ``g_row[5].g_col[2].u_engine.sum_s3[69]``            272.4
+spm               ``active_q``                                                   ``u_arb.top_q[6]``                                   591.9
+pwr               ``state_q[1]``                                                 ``qdeny_q``                                          1,965.6
+================  =============================================================  ===================================================  ==========
+
+The same file lists, under ``crossing into <unit>``, every endpoint of a unit
+that a failing path from another unit or from the top-level logic reaches, each
+with its worst such path. As a list of endpoints it is complete, since no
+unit reached the 20,000 endpoints at which it would be cut. A second failing
+path to the same endpoint from yet another unit is not listed there. Grouped by
+the units of their start and end points:
+
+==========  =========  ==========  ===============================================================
+From, to    Endpoints  Worst (ps)  Worst path
+==========  =========  ==========  ===============================================================
+opf, dma    16,332     -2,605.3    chunk FIFO read pointer to the load engine's aligner
+opf, acc    1,773      -1,774.6    chunk FIFO read pointer to the write-back row
+opf, qnt    1,164      -1,423.2    chunk FIFO read pointer to the reader's column scales
+vpu, opf    285        -1,120.1    store queue read pointer of the vector load and store unit to
+                                   the A fetch
+opf, spm    56         -983.0      chunk FIFO read pointer to the arbiter's top port
+opf, vpu    67         -957.7      chunk FIFO read pointer to the vector load tags
+==========  =========  ==========  ===============================================================
+
+No failing path from another unit or from the top-level logic ends in cmd,
+dpe, pwr or the top-level logic itself. The pairs of units that the report
+times on their own add these failing boundaries, whose end points also appear
+above with a worse path from opf: spm to dma (-1,046.9 ps), dma to spm
+(-353.3 ps), spm to acc (-199.7 ps) and cmd to qnt (-118.9 ps, from a dispatch
+queue read pointer to ``u_qnt.u_reader.row_scale_q[16]``). The grid broadcast
+from opf to dpe meets by 657.6 ps and dpe to acc by 531.0 ps.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
 
@@ -690,8 +752,9 @@ These steps of the release check were not run, or did not finish:
   the earlier one.
 * An equivalence proof of the routed opf, whose check gave no answer.
 * Layout of vpu, for lack of time.
-* Synthesis of the large build. The flat run (``make synth-czn_npu_large``) ran
-  out of memory earlier, and the linked build (``make synth-czn_npu_large_linked``)
-  was tried on a small case only. No layout of a whole build was tried, since
-  both are far past 40,000 cells.
+* A flat synthesis of the large build. The flat run
+  (``make synth-czn_npu_large``) ran out of memory earlier. The linked build
+  (``make synth-czn_npu_large_linked``) was run and misses by 2,605.3 ps, and it
+  optimizes nothing across unit boundaries. No layout of a whole build was
+  tried, since both are far past 40,000 cells.
 * Netlist runs and energy of the large build, and of any routed netlist.
