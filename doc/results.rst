@@ -11,9 +11,7 @@ are also synthesized whole. The tools behind each step are listed in
 Synthesis
 ---------
 
-The second dpe row is the 8x8 grid of the large build, synthesized with
-``SYNTH_BUILD=large``, which sets the top's ``BUILD`` parameter. The slack is
-the synthesis estimate at the slow corner with an ideal clock.
+The slack is the synthesis estimate at the slow corner with an ideal clock.
 Cells count every standard cell and macro, and the area includes the macros.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -24,15 +22,14 @@ dma    ``czn_dma``       ``make synth-dma``                        141.5       9
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
-dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc``                        178.1       201,891    32,933     26,455.8
 qnt    ``czn_qnt``       ``make synth-qnt``                        123.9       225,466    60,255     33,264.2
 vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit but vpu meets 400 MHz in synthesis, and so does the dot-product
-grid of the large build. The vector unit misses it by 47.5 ps, on the path
+Every unit but vpu meets 400 MHz in synthesis. The vector unit misses it by
+47.5 ps, on the path
 listed under timing cases below. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
@@ -47,6 +44,44 @@ engine's source walk (``base3_q`` to ``addr_q``), which the change did not
 touch, and opf's runs from A's chunk queue through B's stream choice into B's
 stream address.
 
+Units of the large build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
+top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
+netlists that the linked large build below is made of. The nine runs were made
+one after another on the same RTL, on three threads each.
+
+=====  ================  ========================================  ==========  =========  =========  ===========
+Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
+=====  ================  ========================================  ==========  =========  =========  ===========
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      -16.6       61,043     16,291     9,734.3
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      116.4       204,269    43,819     29,152.0
+spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      -117.3      178,789    32,264     388,695.4
+opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      225.3       526,668    144,663    79,365.3
+dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
+acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      61.7        785,176    125,801    102,650.8
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      9.9         224,476    60,204     33,225.5
+vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      -46.2       596,456    96,105     84,102.1
+pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
+=====  ================  ========================================  ==========  =========  =========  ===========
+
+Three units miss 400 MHz with the large parameters:
+
+* spm by 117.3 ps, from the input ``qnt_row_wr_spm_req_wmask[11]`` to the
+  output ``spm_dma_wr_req_ready``. This is the same-cycle ready path of the
+  arbiter (see the scratchpad ready path in the known issues), which meets by
+  82.4 ps with the 16 banks of the small build and misses with 32.
+* vpu by 46.2 ps, from ``u_exec.pipe_a_q[191]`` into the special-value flags
+  of one lane's fused multiply-add (``u_fma.s1_special_value[28]``). The
+  next endpoint is the loop count of the issue stage, at -35.6 ps.
+* cmd by 16.6 ps, from the completion issue register ``u_cpl.issue_q[69]``
+  to the completion record store (``u_cpl.u_records.storage_q[1][103]``).
+
+pwr has no ``BUILD`` parameter, and qnt does not use its own, so both give
+the same figures as in the small build. In vpu the parameter sets only the
+highest element-store address that a vector access may reach.
+
 Whole builds
 ~~~~~~~~~~~~
 
@@ -58,21 +93,25 @@ with their start points. That list stops at 2,000 endpoints. A pair of units
 that the timer leaves unanswered fails the run. Whole builds write no inner
 stages, since only units are checked for equivalence.
 
-The large build did not fit a flat run on this machine, so
-``make synth-czn_npu_large_linked`` builds it in parts. Every unit is
-synthesized on its own with the large build's parameters, the top-level logic
-is synthesized with the units as black boxes, and the netlists are then linked
-and timed as a whole against the same constraints, boundaries included. Unlike
-a flat run, nothing is optimized across a unit boundary, and nets of high
-fan-out that synthesis leaves to the layout are timed unbuffered inside the
-units. ``make synth-czn_npu_large`` stays the flat run.
+The flat run of the large build (``make synth-czn_npu_large``) was killed
+when the machine ran out of memory, so ``make synth-czn_npu_large_linked``
+builds it in parts. Every unit is synthesized on its own with the large build's
+parameters (the runs in the table above), the top-level logic is synthesized
+with the units as black boxes, and the netlists are then linked and timed as a
+whole against the same constraints, boundaries included. No logic is optimized
+across a unit boundary in this build, so it is not the flat synthesis of the
+full-size design that the release check asks for. Each side of a boundary was
+mapped against its own 500 ps port budget, and the timer then adds the two
+halves up. Nets of high fan-out that synthesis leaves to the layout are timed
+unbuffered inside the units, as in the unit runs. ``make synth-czn_npu_large``
+stays the flat run.
 
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         -251.1      1,672,628  300,072    329,876.2
-large      ``make synth-czn_npu_large_linked``  not run     not run    not run    not run
-=========  ===================================  ==========  =========  =========  ====
+large      ``make synth-czn_npu_large_linked``  -2,605.3    3,672,746  595,641    865,719.0
+=========  ===================================  ==========  =========  =========  ===========
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
 own estimate of the layout (wires of a rough placement, a clock tree, buffers
@@ -84,12 +123,74 @@ quantizer's row maximum went from -230.7 ps to +29.6 ps in an earlier run once
 its depth was cut, and it misses by 156.1 ps in this one (142.1 ps in the run
 before), on RTL that the scratchpad client changes did not touch.
 
-The large build was not synthesized. The linked target was written for it, and
-its top-level and link steps were tried on a small case only, pwr with its
-synchronizer built apart, where the linked slack came within 0.1 ps of the
-synthesis slack. Its unit runs need 4 to 9 GB each, and with the machine's
-memory shared among other jobs they could not be run in the time available. Going by the unit sizes, the large build holds more than twice
-the cells of the small one.
+The linked large build was run on the netlists of the unit runs in the table
+above, all made from one RTL state. Linking and timing took 13 minutes on three
+threads with a peak of 16.2 GB, most of it to flatten the 3.7 million cells.
+The worst slack is -2,605.3 ps, the total negative slack -33,750,082.7 ps, and
+the list of failing endpoints stops at 2,000, all of them in dma.
+
+A first link run showed a recovery miss of about -41,000 ps at the reset pins.
+The top's reset synchronizer drives the reset ports of all units through one
+``INVx1`` onto a net of 4,252 pins, which synthesis leaves to the layout. The
+link step therefore leaves recovery checks out and times data pins only, as is
+usual before placement.
+
+The worst path is the one that also limits the small build. It starts at the
+operand fetch's chunk FIFO read pointer, runs through opf's request logic and
+the scratchpad arbiter's same-cycle ready, and ends in the dma load engine
+(``u_dma.u_load.u_align_in.chunk_data[2]``). In the flat small build this path
+misses by 358.2 ps. Here each of the three units was mapped against its own
+500 ps port budgets, and nothing was rebuilt across the boundaries, so it
+misses by 2.6 ns.
+
+``build/synth/czn_npu_large_linked/paths.txt`` gives the worst path inside each
+unit. For dma, opf, acc, qnt and vpu these are far worse than in the unit runs,
+so they must leave the unit. Going by their end points, they run to the
+scratchpad arbiter and back through its ready, as the opf path does. We did not
+trace every one of them. The report lists such round trips under the unit
+itself. The cmd path is the one of the unit run, but at -198.4 ps instead of
+-16.6 ps, and we have not found out why.
+
+================  =============================================================  ===================================================  ==========
+Unit              Start point                                                    End point                                            Slack (ps)
+================  =============================================================  ===================================================  ==========
+dma               ``u_load.u_spm_wr.split_q``                                    ``u_load.u_align_in.chunk_data[2]``                  -1,962.6
+opf               ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``                   ``u_fetch_a.info_q[0]``                              -1,399.8
+qnt               ``u_xpose.u_queue.read_ptr_q[0]``                              ``u_reader.row_scale_q[16]``                         -718.0
+vpu               ``u_lsu.u_store_queue.read_ptr_q``                             ``u_lsu.tag_q[8]``                                   -669.1
+acc               ``u_writeback.w2_second_q``                                    ``u_writeback.w1_row_q[109]``                        -601.7
+cmd               ``u_cpl.issue_q[69]``                                          ``u_cpl.u_records.storage_q[1][103]``                -198.4
+dpe               ``g_row[5].g_col[2].u_engine.sum_s2[48]``                      ``g_row[5].g_col[2].u_engine.sum_s3[69]``            272.4
+spm               ``active_q``                                                   ``u_arb.top_q[6]``                                   591.9
+pwr               ``state_q[1]``                                                 ``qdeny_q``                                          1,965.6
+================  =============================================================  ===================================================  ==========
+
+The same file lists, under ``crossing into <unit>``, every endpoint of a unit
+that a failing path from another unit or from the top-level logic reaches, each
+with its worst such path. As a list of endpoints it is complete, since no
+unit reached the 20,000 endpoints at which it would be cut. A second failing
+path to the same endpoint from yet another unit is not listed there. Grouped by
+the units of their start and end points:
+
+==========  =========  ==========  ===============================================================
+From, to    Endpoints  Worst (ps)  Worst path
+==========  =========  ==========  ===============================================================
+opf, dma    16,332     -2,605.3    chunk FIFO read pointer to the load engine's aligner
+opf, acc    1,773      -1,774.6    chunk FIFO read pointer to the write-back row
+opf, qnt    1,164      -1,423.2    chunk FIFO read pointer to the reader's column scales
+vpu, opf    285        -1,120.1    store queue read pointer of the vector load and store unit to
+                                   the A fetch
+opf, spm    56         -983.0      chunk FIFO read pointer to the arbiter's top port
+opf, vpu    67         -957.7      chunk FIFO read pointer to the vector load tags
+==========  =========  ==========  ===============================================================
+
+No failing path from another unit or from the top-level logic ends in cmd,
+dpe, pwr or the top-level logic itself. The pairs of units that the report
+times on their own add these failing boundaries, whose end points also appear
+above with a worse path from opf: spm to dma (-1,046.9 ps), dma to spm
+(-353.3 ps), spm to acc (-199.7 ps) and cmd to qnt (-118.9 ps, from a dispatch
+queue read pointer to ``u_qnt.u_reader.row_scale_q[16]``). The grid broadcast
+from opf to dpe meets by 657.6 ps and dpe to acc by 531.0 ps.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
 
@@ -862,8 +963,9 @@ These steps of the release check were not run, or did not finish:
 * Layout of cmd and acc with the new layout SDC. They were laid out with the
   earlier one.
 * Layout of vpu, for lack of time.
-* Synthesis of the large build. The flat run (``make synth-czn_npu_large``) ran
-  out of memory earlier, and the linked build (``make synth-czn_npu_large_linked``)
-  was tried on a small case only. No layout of a whole build was tried, since
-  both are far past 40,000 cells.
+* A flat synthesis of the large build. The flat run
+  (``make synth-czn_npu_large``) ran out of memory earlier. The linked build
+  (``make synth-czn_npu_large_linked``) was run and misses by 2,605.3 ps, and it
+  optimizes nothing across unit boundaries. No layout of a whole build was
+  tried, since both are far past 40,000 cells.
 * Netlist runs and energy of the large build, and of any routed netlist.
