@@ -22,7 +22,7 @@ dma    ``czn_dma``       ``make synth-dma``                        141.5       9
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
-acc    ``czn_acc``       ``make synth-acc``                        178.1       201,891    32,933     26,455.8
+acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        123.9       225,466    60,255     33,264.2
 vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
@@ -332,6 +332,12 @@ the ideal clock.
 
 Slacks are in picoseconds. Cells count every cell but tap and fill cells, so
 they include the buffers that the router adds for hold.
+
+Every layout below was made on RTL from before this landing's timing changes:
+the registered scratchpad requests of opf, dma, acc and qnt, the command unit's
+one-hot decodes and registered table allocation, and the accumulator's
+reworked normalization. Those units must be laid out again before a release.
+dpe, spm and pwr have not changed since their runs.
 
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
@@ -811,9 +817,10 @@ shifter of the 25 kept bits. The loop keeps its four stages and its registers,
 so nothing around it changes. An equivalence check with Yosys of the old and
 new ``czn_acc_loop``, register by register, passed (it is not kept in the
 repository), and a planted change of the sticky bound failed it. The acc bench
-and the top-level cases of both builds pass. ``make synth-acc`` meets by
+and the top-level cases of both builds pass. ``make synth-acc`` met by
 215.9 ps (178.9 ps before), with its worst path now in the normalizer ahead of
-the loop (``magnitude_n1`` to ``operand_n2``). In the whole build above no acc
+the loop (``magnitude_n1`` to ``operand_n2``), and by 241.2 ps with the
+write-back's request slice added. In the whole build above no acc
 endpoint fails, and the same normalizer path is the unit's worst, with
 20.3 ps.
 
