@@ -127,7 +127,9 @@ Failing tests and missed targets
        check takes an x of its reference (a FIFO read past its last entry, a case with no
        matching item) as don't care, as it now does for every unit whose reference holds
        one. dma and acc, which hold such an x too, were proved before that change with the
-       stricter claim. vpu was not run.
+       stricter claim. vpu was not run. Every layout was made on RTL from before this
+       landing's timing changes to opf, dma, acc, qnt and cmd, so those five units must be
+       laid out again.
 
 Features and checks not yet done
 --------------------------------
@@ -158,12 +160,13 @@ Features and checks not yet done
        build. Beside a DMA load the rate is only reported, because the specification gives none.
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
-       small build from the current RTL, without timing. The routed netlist of a whole build
+       small build, without timing, but that netlist predates this landing's changes to opf,
+       dma, acc, qnt and cmd, and the runs have not been repeated on a new one. The routed netlist of a whole build
        and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-dram PERF_SIZE="512 512 512"`` generates the case first, which takes the
        model about 20 minutes, so it runs outside CI. The committed reduced case
-       (``make perf-dram``) reaches 80.30%, and its job graph limits it to about 81%.
+       (``make perf-dram``) reaches 80.33%, and its job graph limits it to about 81%.
    * - Review of the vector programs
      - LayerNorm in the training step normalizes with a fixed gain and shift, so it has no
        backward pass, and no BF16 form of the step was written.
@@ -240,6 +243,19 @@ Weaknesses found by review and analysis
        load engine, the acc write-back and the qnt reader drive their requests from registers
        and take the ready only into the register's reload, but the dma store, the qnt writers
        and the vector unit do not yet.
+   * - Request stage margins
+     - From the review of the registered scratchpad requests (rows S3 and S10 of the design
+       review). The matrix path's clock gate stays open from a GEMM job's handshake until opf's
+       first request only through the power unit's hold of four cycles, and opf's request
+       register now loads at the end of the third cycle, so one cycle of margin is left where
+       there were two. The operand fetch releases a staging buffer four issues before a chunk
+       ends, a constant that holds only while the scratchpad's read latency is four cycles,
+       and nothing checks the relation.
+   * - Command unit checks not exercised
+     - The bypass of the registered completion-table allocation is never taken in simulation,
+       because no engine completes a job in the cycle after its dispatch, and no mutant
+       reaches it. Semaphore writes with a partial strobe or at a byte offset are refused
+       (a probe of the review showed it), but the cmd bench writes none.
    * - Layout port clock
      - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
        the unit by name does, at each corner. In the assembled block the trees of two units
@@ -262,6 +278,9 @@ Weaknesses found by review and analysis
        netlist with an ideal clock and no wires. About 2,100 flops and 86 clock gates stay on
        the free-running clock, and the clock tree that will drive them in a layout is not in
        the figure, so the margin of 0.75 points may shrink. Macro leakage alone is 3.3%.
+       The figure was measured before this landing, whose command unit keeps about 68 more
+       flops on the free-running clock (the registered table allocation) and whose request
+       stages add registers in opf, dma, acc and qnt. ``make power`` was not run again.
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.
