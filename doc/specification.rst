@@ -290,7 +290,7 @@ Error bound
 
 The reference model's own tests compare each GEMM output with the float64 value of the same
 exact products. With n roundings (one per block, plus the bias), the error of the ordered sum
-stays within the recursive-summation bound gamma_n * sum of |terms|, with gamma_n = n*u / (1 -
+stays within the recursive-summation bound gamma_n * sum of ``|terms|``, with gamma_n = n*u / (1 -
 n*u) and u = 2^-24, as long as nothing overflows. ``make model-test`` runs that check.
 
 DMA transfer rates

@@ -533,7 +533,7 @@ The bits of g below 2^-31 are dropped, which moves the result by less than 2^-31
 In hardware x is turned into the two's complement integer floor(x * 2^31) (40 bits), and n and
 G are its upper and lower bits.
 
-Inputs with |x| below 2^-25 return 1.0 because that is the correctly rounded result.
+Inputs with ``|x|`` below 2^-25 return 1.0 because that is the correctly rounded result.
 2^x < 1 + 2^-24 for 0 < x < 1.44 * 2^-24, and 2^x > 1 - 2^-25 for -1.44 * 2^-25 < x < 0. Every
 other input in range has its lowest set bit at 2^-48 or above, so n and g are exact.
 
