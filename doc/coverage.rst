@@ -172,12 +172,14 @@ simulators.
 Results
 -------
 
-The figures below come from the steps of ``make coverage`` on this branch, run one bench at a
-time after the checker change above: the Makefile's build target of each bench, each run with
-the Makefile's arguments, and the report step. Of the 88 runs of 16 benches, 85 pass and three
-are the vector unit's known failures of ``make test``. The figures are per module with all
-instances merged. The earlier run, before the change, gave 4,709 of 4,718 lines and 1,511 of
-1,512 branches, and the command unit and quantizer RTL have changed since.
+The figures below come from one run of ``make coverage`` on the RTL of this landing, from a
+clean checkout with the CI script. Of the 92 runs of 16 benches, 88 pass, and four are known
+failures of ``make test`` (the vector unit's three rate seeds and the top-level case
+``quant_rate_bf16``). The figures are per module with all instances merged. The run reached
+every cover point of the test plan. Its first report failed because the command unit's
+semaphore exclusion still named lines from before that file changed, and the figures were
+taken again by the report step alone, from the same runs, with the exclusion moved to the
+new lines.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -188,24 +190,24 @@ instances merged. The earlier run, before the change, gave 4,709 of 4,718 lines 
      - Branches hit
      - Branches
    * - acc
-     - 250 of 254
-     - 98.4%
-     - 105 of 106
+     - 265 of 269
+     - 98.5%
+     - 111 of 112
      - 99.1%
    * - cmd
-     - 655 of 655
+     - 710 of 710
      - 100%
-     - 168 of 170
-     - 98.8%
+     - 174 of 176
+     - 98.9%
    * - common
      - 57 of 57
      - 100%
      - 40 of 40
      - 100%
    * - dma
-     - 729 of 729
+     - 717 of 717
      - 100%
-     - 378 of 378
+     - 374 of 374
      - 100%
    * - dpe
      - 243 of 243
@@ -213,9 +215,9 @@ instances merged. The earlier run, before the change, gave 4,709 of 4,718 lines 
      - 76 of 76
      - 100%
    * - opf
-     - 408 of 409
+     - 424 of 425
      - 99.8%
-     - 172 of 172
+     - 180 of 180
      - 100%
    * - pwr
      - 58 of 58
@@ -223,9 +225,9 @@ instances merged. The earlier run, before the change, gave 4,709 of 4,718 lines 
      - 18 of 18
      - 100%
    * - qnt
-     - 369 of 369
+     - 413 of 413
      - 100%
-     - 120 of 120
+     - 122 of 122
      - 100%
    * - spm
      - 133 of 133
@@ -243,9 +245,9 @@ instances merged. The earlier run, before the change, gave 4,709 of 4,718 lines 
      - 380 of 380
      - 100%
    * - Total
-     - 4,715 of 4,724
+     - 4,833 of 4,842
      - 99.8%
-     - 1,511 of 1,514
+     - 1,529 of 1,532
      - 99.8%
 
 Note that 100% here is per module with all instances merged. The DMA's decoder, for example,
@@ -410,8 +412,8 @@ and the reason.
    * - ``rtl/*/czn_*pkg.sv``
      - Verilator places no coverage point in a package function, so the functions of the
        packages are measured only through the values the benches check.
-   * - ``rtl/cmd/czn_cmd_sem.sv`` lines 46 and 47
-     - Verilator counts neither arm of an ``if`` that returns from a function, so these two
+   * - ``rtl/cmd/czn_cmd_sem.sv`` lines 55, 56, 132 and 133
+     - Verilator counts neither arm of an ``if`` that returns from a function, so these four
        branches read as missed whatever the traffic.
    * - ``rtl/dma/czn_dma.sv``, ``rtl/top/czn_npu.sv``
      - Structural modules with instances and plain assignments only, in which Verilator places
