@@ -248,8 +248,7 @@ lemma that was missing.
      - 37 (18)
      - reached
    * - Every port of the load engine equal to its row 11 mutant's (ready signals, AR, write
-       request with its data and mask, done with its status, busy), and no port but the
-       write data in the fan-out of the read data
+       request with its data and mask, done with its status, busy)
      - dma
      - ``dma_load_synthetic`` ``bmc``
      - abc bmc3

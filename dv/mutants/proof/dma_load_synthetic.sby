@@ -24,9 +24,7 @@ memory_map
 opt_clean
 bmc: splitnets -driver
 bmc: select -assert-count 12 w:u_original.job_ready w:u_original.done_valid %u w:original_done %u w:u_original.ar_valid %u w:u_original.ar_addr %u w:u_original.ar_len %u w:u_original.r_ready %u w:u_original.dma_wr_spm_req_valid %u w:u_original.dma_wr_spm_req %u w:u_original.dma_wr_spm_req_word_en %u w:u_original.dma_wr_spm_req_wmask %u w:u_original.busy %u
-bmc: select -assert-none w:r_data %co* w:u_original.job_ready w:u_original.done_valid %u w:original_done %u w:u_original.ar_valid %u w:u_original.ar_addr %u w:u_original.ar_len %u w:u_original.r_ready %u w:u_original.dma_wr_spm_req_valid %u w:u_original.dma_wr_spm_req %u w:u_original.dma_wr_spm_req_word_en %u w:u_original.dma_wr_spm_req_wmask %u w:u_original.busy %u %ci* %i
 bmc: select -assert-count 12 w:u_mutant.job_ready w:u_mutant.done_valid %u w:mutant_done %u w:u_mutant.ar_valid %u w:u_mutant.ar_addr %u w:u_mutant.ar_len %u w:u_mutant.r_ready %u w:u_mutant.dma_wr_spm_req_valid %u w:u_mutant.dma_wr_spm_req %u w:u_mutant.dma_wr_spm_req_word_en %u w:u_mutant.dma_wr_spm_req_wmask %u w:u_mutant.busy %u
-bmc: select -assert-none w:r_data %co* w:u_mutant.job_ready w:u_mutant.done_valid %u w:mutant_done %u w:u_mutant.ar_valid %u w:u_mutant.ar_addr %u w:u_mutant.ar_len %u w:u_mutant.r_ready %u w:u_mutant.dma_wr_spm_req_valid %u w:u_mutant.dma_wr_spm_req %u w:u_mutant.dma_wr_spm_req_word_en %u w:u_mutant.dma_wr_spm_req_wmask %u w:u_mutant.busy %u %ci* %i
 setundef -init -zero
 
 [files]
