@@ -51,19 +51,18 @@ Failing tests and missed targets
        mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
        and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -223.7 ps worst setup slack at 400 MHz, with 328 failing endpoints whose slacks add up
-       to -35,604 ps (-176.1 ps and 391 endpoints in the run before, a few commits earlier).
-       The paths from the operand fetch through the scratchpad arbiter's same-cycle ready into
-       opf, the dma load engine, the acc write-back and the qnt reader (-358.2 ps before) no
-       longer fail, since those clients drive their requests from registers. Still failing:
-       inside cmd (-223.7 ps), inside vpu (-174.7 ps), the qnt row maximum (-156.1 ps) and the
-       qnt reader's tag queue to the unpacker (-47.8 ps), the acc normalization (-83.0 ps), and
-       from the vpu load queue through the scratchpad ready into the dma store engine
-       (-78.0 ps) and into opf's B request register (-28.6 ps), where A's reload selects B's
-       stream. The vector unit's request and the dma store's ready logic were not part of this
-       work. The qnt reader's position and head tag changes came after both runs. Synthesis's own layout
-       estimate met the clock by 12 ps in this run, so it did not speed up the paths that the
-       timer reports failing.
+     - -265.3 ps worst setup slack at 400 MHz on the RTL of this landing, with 624 failing
+       endpoints whose slacks add up to -70,374.1 ps. 604 of them start at the vector unit's
+       load queue read pointer and run through the scratchpad arbiter's same-cycle ready into
+       opf's request registers (-265.3 ps) and the dma store engine's source row FIFO
+       (-200.2 ps), because the vector unit does not yet drive its scratchpad requests from
+       registers and the dma store takes the ready deep into its read pipeline. No attempt
+       has been made on these. The other failures are inside units: the qnt row maximum
+       (-153.5 ps, one change made, which met by 29.6 ps in one run) and the vpu multiply-add's
+       special-value flags (-151.3 ps). The paths from the operand fetch through the ready
+       into opf, the dma load engine, the acc write-back and the qnt reader (-417.1 ps on the
+       RTL before) and the cmd semaphore, cmd fetch and acc normalization paths no longer
+       fail. Whole runs of the same RTL differ by up to some 190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -2,605.3 ps worst setup slack and -33,750,082.7 ps total at 400 MHz. The worst path
        runs from the operand fetch's chunk FIFO read pointer through the scratchpad arbiter's

@@ -109,19 +109,99 @@ stays the flat run.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -251.1      1,672,628  300,072    329,876.2
+small      ``make synth-czn_npu_small``         -265.3      1,674,843  301,204    330,162.2
 large      ``make synth-czn_npu_large_linked``  -2,605.3    3,672,746  595,641    865,719.0
 =========  ===================================  ==========  =========  =========  ===========
+
+The small build was synthesized on the RTL of this landing, with the
+registered scratchpad requests of opf, dma, acc and qnt and the command unit
+and accumulator changes listed under timing cases below. Synthesis and the
+path report took 16 minutes of processor time on four threads, with a peak of
+5.6 GB. The total negative slack is -70,374.1 ps over 624 failing endpoints,
+all of them listed. The large build's figures come from the RTL before this
+landing (see below).
+
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
 own estimate of the layout (wires of a rough placement, a clock tree, buffers
-at the ports). For this run that estimate met the clock with 12 ps to spare
-(4 ps in the run before), so synthesis did not speed up the paths that the
-timer shows failing. We take this to be why paths inside units miss by
-far more than in their unit runs, but we have not checked it separately. The
-quantizer's row maximum went from -230.7 ps to +29.6 ps in an earlier run once
-its depth was cut, and it misses by 156.1 ps in this one (142.1 ps in the run
-before), on RTL that the scratchpad client changes did not touch.
+at the ports), and trades every picosecond that estimate leaves over for area.
+That estimate met the clock by a few picoseconds in each whole run, so
+synthesis did not take the clock to be out of reach. The timer charges every
+sink of a net a wire that grows with the size of the design and leaves nets of
+high fan-out unbuffered. In the whole build the cmd semaphore path costs some
+620 ps of wire against some 440 ps in the unit run, so a path inside a unit
+needs a few hundred picoseconds of unit slack to meet in the whole build, and
+a smaller fan-out helps more than fewer gates. Whole runs of identical RTL can
+also differ by up to some 190 ps on one path (the dma unit gave +112.2 ps in
+one run and -79.2 ps in another), so a single run's figure for a path near
+zero says little.
+
+The worst path inside each unit of the small build, from ``paths.txt``:
+
+====  =============================================  ======================================================  ==========
+Unit  Start point                                    End point                                               Slack (ps)
+====  =============================================  ======================================================  ==========
+qnt   ``u_unpack.biased_q[2]``                       ``u_rows.r1_max_q[5]``                                  -153.5
+vpu   ``u_exec.pipe_a_q[223]``                       ``u_exec.g_lane[6].u_lane.u_fma.s1_special_value[27]``  -151.3
+cmd   ``u_regs.aw_sem_select_q[9]``                  ``u_sem.count_q[91]``                                   23.3
+acc   ``u_norm.magnitude_n1[82]`` (row 0, column 2)  ``u_norm.operand_n2[124]``                              44.0
+dma   ``u_store.u_dst_walk.walk_q[152]``             ``u_store.u_dst_walk.base2_q[39]``                      70.7
+opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``   ``u_fetch_b.stream_addr_q[25]``                         138.8
+dpe   ``g_row[2].g_col[0].u_engine.carry_s2[48]``    ``g_row[2].g_col[0].u_engine.sum_s3[69]``               298.8
+spm   ``active_q``                                   ``u_arb.top_q[0]``                                      785.3
+pwr   ``state_q[1]``                                 ``qaccept_n_q``                                         1,886.2
+====  =============================================  ======================================================  ==========
+
+The worst path across each boundary where units meet, between the registers
+of the two units alone. The scratchpad arbiter to its banks lies inside spm
+(+785.3 ps), and cmd hands acc no signal.
+
+==================================  ===================================================  ==========
+Boundary                            Worst endpoint                                       Slack (ps)
+==================================  ===================================================  ==========
+grid broadcast, opf to dpe          ``u_dpe.g_decode[1].u_row_decode.row_engine_a_d``    523.6
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[79]``                  678.3
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[0]``                             806.8
+spm to opf                          ``u_opf.u_fetch_a.request[2]``                       573.7
+spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[305]``      872.4
+spm to dma                          ``u_dma.u_store.u_src_row_fifo.storage_q[7][13]``    641.5
+dma to spm                          ``u_spm.u_arb.top_q[0]``                             740.9
+cmd to dma                          ``u_dma.u_store.u_aw_skid.out_data_q[1]``            686.4
+cmd to opf                          ``u_opf.u_walk.body_q[242]``                         1,412.1
+cmd to qnt                          ``u_qnt.u_reader.col_scale_q[10]``                   967.7
+cmd to vpu                          ``u_vpu.state_q[0]``                                 1,357.6
+dma to cmd                          ``u_cmd.u_cpl.issue_q[55]``                          673.9
+opf to cmd                          ``u_cmd.u_regs.r_data_q[9]``                         1,552.2
+acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                         1,684.0
+==================================  ===================================================  ==========
+
+Every boundary between two units' registers meets. The failing endpoints,
+grouped by the units of their start and end points:
+
+==========  =========  ==========  ==================================================================
+From, to    Endpoints  Worst (ps)  Path
+==========  =========  ==========  ==================================================================
+vpu, opf    247        -265.3      vector load queue read pointer through the scratchpad ready into
+                                   opf's A request register
+vpu, dma    357        -200.2      vector load queue read pointer through the scratchpad ready into
+                                   the store engine's source row FIFO
+qnt, qnt    7          -153.5      unpacked exponents to the row maximum
+vpu, vpu    13         -151.3      lane multiply-add special-value flags
+==========  =========  ==========  ==================================================================
+
+Before the scratchpad clients' change, almost every failing path began at an
+operand fetch chunk FIFO's read pointer and ran through opf's request logic,
+the arbiter, whose ready outputs are worked out in the same cycle from the
+requests of all ports, and into whichever client took a ready in that cycle
+(-417.1 ps into the dma load engine in a run on the RTL before it, -358.2 ps in
+the run before that). The operand fetch, the dma load engine, the accumulator
+write-back and the quantizer reader now drive their requests from registers and
+use the ready only to reload them, and none of those paths fails here. The
+paths of that kind left start in the vector unit's load queue, whose request is
+not registered. They end in the dma store engine, which takes the ready deep
+into its read pipeline, and in opf's request registers, where one side's reload
+picks the other's stream. No attempt has been made on them yet. The cmd and
+acc paths that failed in the earlier runs meet in this one.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, all made from one RTL state. Linking and timing took 13 minutes on three
@@ -192,89 +272,6 @@ above with a worse path from opf: spm to dma (-1,046.9 ps), dma to spm
 queue read pointer to ``u_qnt.u_reader.row_scale_q[16]``). The grid broadcast
 from opf to dpe meets by 657.6 ps and dpe to acc by 531.0 ps.
 
-The worst path inside each unit of the small build, from ``paths.txt``:
-
-Unit  Start point                                          End point                                       Slack (ps)
-====  ===================================================  ==============================================  ==========
-opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``         ``u_fetch_a.stream_addr_q[2]``                  -186.2
-cmd   ``u_fetch.head_wait1_q[41]``                         ``u_cpl.g_entry[61].entry_q[1]``                -153.2
-vpu   ``u_func.g_lane[0].u_lane.reduce_q2[106]``           ``u_func.g_lane[0].u_lane.index_q3[43]``        -145.4
-qnt   ``u_reader.u_tags.read_ptr_q[0]``                    ``u_unpack.elem_q[220]``                        -19.2
-acc   ``u_norm.magnitude_n1[78]`` (row 1, column 3)        ``u_norm.operand_n2[128]``                      20.3
-dma   ``u_load.u_src_walk.base3_q[0]``                     ``u_load.u_src_walk.addr_q[39]``                98.4
-dpe   ``g_row[2].g_col[0].u_engine.shift_s1[142]``         ``g_row[2].g_col[0].u_engine.sum_s2[69]``       377.2
-spm   ``active_q``                                         ``u_arb.top_q[0]``                              924.2
-pwr   ``state_q[1]``                                       ``qaccept_n_q``                                 1,863.8
-====  ===================================================  ==============================================  ==========
-
-The worst path across each boundary where units meet. The scratchpad arbiter
-to its banks lies inside spm (+924.2 ps), and cmd hands acc no signal.
-=======
-====  ============================================  ============================================  ==========
-Unit  Start point                                   End point                                     Slack (ps)
-====  ============================================  ============================================  ==========
-cmd   ``u_fetch.head_wait1_q[3]``                   ``u_sem.count_q[71]``                         -223.7
-vpu   ``u_issue.instr_q[22]``                       ``u_issue.loop_q[63]``                        -174.7
-qnt   ``u_unpack.biased_q[2]``                      ``u_rows.r1_max_q[5]``                        -156.1
-acc   ``u_loop.sum_l2[68]`` (row 2, column 3)       ``u_loop.rounding_l3[0]``                     -83.0
-dma   ``u_store.u_dst_row_fifo.read_ptr_q[0]``      ``u_store.u_dst_row_fifo.level_q[1]``         10.6
-opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``g_chunk_queue[1].u_chunk_fifo.level_q[1]``  341.5
-dpe   ``g_row[0].g_col[3].u_engine.shift_s1[10]``   ``g_row[0].g_col[3].u_engine.sum_s2[30]``     393.1
-spm   ``active_q``                                  ``u_arb.top_q[9]``                            783.0
-pwr   ``state_q[1]``                                ``qdeny_q``                                   1,857.5
-====  ============================================  ============================================  ==========
-
-The worst path across each boundary where units meet. The scratchpad arbiter
-to its banks lies inside spm (+783.0 ps), and cmd hands acc no signal.
-
-==================================  ======================================================  ==========
-Boundary                            Worst endpoint                                          Slack (ps)
-==================================  ======================================================  ==========
-grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_row_decode.row_engine_a_d[474]``  721.3
-dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                     748.5
-accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[0]``                                571.1
-spm to opf                          ``u_opf.u_fetch_a.stream_addr_q[11]``                   664.3
-spm to acc                          ``u_acc.u_writeback.w1_row_q[218]``                     644.7
-spm to dma                          ``u_dma.u_load.u_xpose.out_data[82]``                   596.4
-dma to spm                          ``u_spm.u_arb.top_q[0]``                                668.0
-cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.skid_data_q[1]``             605.6
-cmd to opf                          ``u_opf.u_walk.body_q[340]``                            1,738.9
-cmd to qnt                          ``u_qnt.u_reader.tile_row_q[0]``                        819.6
-cmd to vpu                          ``u_vpu.state_q[0]``                                    1,317.6
-dma to cmd                          ``u_cmd.u_cpl.issue_q[15]``                             725.3
-opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                           1,320.3
-acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                            1,558.9
-==================================  ======================================================  ==========
-
-Every boundary between two units' registers meets. The failing endpoints,
-grouped by the units of their start and end points:
-
-==========  =========  ==========  ==================================================================
-From, to    Endpoints  Worst (ps)  Path
-==========  =========  ==========  ==================================================================
-cmd, cmd    142        -223.7      fetch state to the semaphores, and inside the fetch, completion
-                                   and register units
-vpu, vpu    85         -174.7      issue stage loop counters, lane multiply-add and function unit
-vpu, dma    80         -78.0       vector load queue read pointer through the scratchpad ready into
-                                   the store engine's source row FIFO
-acc, acc    11         -83.0       normalization, ``sum_l2`` to ``rounding_l3``
-qnt, qnt    8          -156.1      unpacked exponents to the row maximum, and the reader's tag queue
-                                   to the unpacked lanes (-47.8)
-vpu, opf    2          -28.6       vector load queue read pointer through the scratchpad ready and
-                                   A's reload into B's request register
-==========  =========  ==========  ==================================================================
-
-Before the scratchpad clients' change, almost every failing path began at an operand fetch chunk
-FIFO's read pointer and ran through opf's request logic, the arbiter, whose
-ready outputs are worked out in the same cycle from the requests of all ports,
-and into whichever client took a ready in that cycle (-358.2 ps into the dma
-load engine, -273.7 ps into opf itself, -170.1 ps into the accumulator
-write-back and -80.2 ps into the quantizer reader). Those clients now drive
-their requests from registers and use the ready only to reload them, and none
-of those paths fails here. The paths of that kind left start in the vector
-unit's load queue, whose request is not registered. They end in the dma store
-engine, which takes the ready deep into its read pipeline, and in opf's B
-request register, where A's reload picks B's stream (see timing cases).
 
 Layout
 ------
@@ -717,33 +714,24 @@ Timing cases
 
 A failing path is reported to the unit's designer with its ends and slack, and
 is mended in the RTL. The clock is not relaxed for it, and no timing exception
-is used. The last four rows come from the whole-build run above. The other
-whole-build rows come from earlier runs of the same target, the first qnt row
-from one on the RTL before the quantizer change.
+is used. The slack column gives the figure of the run that first reported the
+path, and the state column its figure in the whole run above, made on the RTL
+of this landing.
 
-====  ============================  ============================================  ========================================  ==========  ====================================
-Unit  Make target                   Start point                                   End point                                 Slack (ps)  State
-====  ============================  ============================================  ========================================  ==========  ====================================
-qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed (+29.6 in the next run); the unit's worst is -19.2 above, on another path
-cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      fixed, no fetch endpoint fails
-cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      -67.6 after two attempts, missed
-cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q[41]``                  ``u_cpl.g_entry[61].entry_q[1]``          -153.2      first seen in the run above; changed after it, meets in ``make synth-cmd``
-acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      fixed, no acc endpoint fails
-opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      -251.1, open in opf and the clients
-vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
-vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path, -145.4
-qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[15]``                     ``u_rows.r1_max_q[0]``                    -230.7      fixed, the unit's worst is now +29.6
-cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[6]``                       ``u_fetch.request_q[35]``                 -166.2      changed, not yet synthesized
-cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q[3]``                       ``u_sem.count_q[39]``                     -237.1      open after one attempt
-acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2[69]``                         ``u_loop.rounding_l3[0]``                 -123.3      open after one attempt
-opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready           -358.2      fixed, see below
-vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``      -47.5       open after five attempts
-vpu   ``make synth-czn_npu_small``  ``u_func.g_lane[6].u_lane.reduce_q2[106]``    ``u_func.g_lane[6].u_lane.index_q3[43]``  -182.7      the same path
-qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q[2]``                      ``u_rows.r1_max_q[5]``                    -156.1      open, the path fixed above
-qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q[0]``             ``u_unpack.elem_q[220]``                  -47.8       open
-vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             dma ``u_store.u_src_row_fifo``            -78.0       open, in vpu and the dma store
-vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf ``u_fetch_b.request[6]``              -28.6       open, in vpu
-====  ============================  ============================================  ========================================  ==========  ====================================
+====  ============================  ============================================  ====================================  ==========  ==========================================================================
+Unit  Make target                   Start point                                   End point                             Slack (ps)  State
+====  ============================  ============================================  ====================================  ==========  ==========================================================================
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q``                         ``u_rows.r1_max_q``                   -230.7      -153.5 after one change (a tree of pairs, +29.6 in the run after it), open
+qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q``                ``u_unpack.elem_q``                   -47.8       fixed, the head tag comes from a register
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_fetch.request_q``                 -166.2      fixed
+cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_sem.count_q``                     -237.1      fixed in the second attempt, +23.3
+cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q``                      ``u_cpl.g_entry[61].entry_q``         -153.2      fixed
+acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2``                             ``u_loop.rounding_l3``                -123.3      fixed in the second attempt
+opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready       -417.1      fixed
+vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf and dma store, through the ready  -265.3      open, not yet attempted
+vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``  -47.5       open after five attempts
+vpu   ``make synth-czn_npu_small``  ``u_exec.pipe_a_q``                           ``u_fma.s1_special_value``            -151.3      open, the unit's worst in this run
+====  ============================  ============================================  ====================================  ==========  ==========================================================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
 compare and select per lane, so 32 of them stood in series between
