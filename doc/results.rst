@@ -49,19 +49,21 @@ Units of the large build
 
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
-netlists that the linked large build below is made of. The nine runs were made
-one after another on the same RTL, on three threads each.
+netlists that the linked large build below is made of. The cmd, dma, opf, acc
+and qnt rows come from the RTL of this landing, and the spm, dpe, vpu and pwr
+rows from runs on the RTL before it, which has not changed for those units.
+Each run used three threads.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      -16.6       61,043     16,291     9,734.3
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      116.4       204,269    43,819     29,152.0
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      127.7       61,723     16,476     9,866.8
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      -9.6        210,127    45,507     30,005.5
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      -117.3      178,789    32,264     388,695.4
-opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      225.3       526,668    144,663    79,365.3
+opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
-acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      61.7        785,176    125,801    102,650.8
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      9.9         224,476    60,204     33,225.5
+acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      123.9       225,466    60,255     33,264.2
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      -46.2       596,456    96,105     84,102.1
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -75,8 +77,15 @@ Three units miss 400 MHz with the large parameters:
 * vpu by 46.2 ps, from ``u_exec.pipe_a_q[191]`` into the special-value flags
   of one lane's fused multiply-add (``u_fma.s1_special_value[28]``). The
   next endpoint is the loop count of the issue stage, at -35.6 ps.
-* cmd by 16.6 ps, from the completion issue register ``u_cpl.issue_q[69]``
-  to the completion record store (``u_cpl.u_records.storage_q[1][103]``).
+* dma by 9.6 ps, inside the store engine, from the burst FIFO's level
+  (``u_store.u_burst_fifo.level_q[2]``) to the burst's beat address
+  (``u_store.u_burst.beat_addr_q[10]``), RTL that this landing did not change.
+  The same unit met by 116.4 ps before this landing, so the miss looks like
+  the spread between runs rather than a new path, but it was not worked on.
+
+cmd missed by 16.6 ps before this landing, from the completion issue register
+to the completion record store, and meets by 127.7 ps with its registered
+table allocation.
 
 pwr has no ``BUILD`` parameter, and qnt does not use its own, so both give
 the same figures as in the small build. In vpu the parameter sets only the
