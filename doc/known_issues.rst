@@ -64,19 +64,18 @@ Failing tests and missed targets
        RTL before) and the cmd semaphore, cmd fetch and acc normalization paths no longer
        fail. Whole runs of the same RTL differ by up to some 190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -2,605.3 ps worst setup slack and -33,750,082.7 ps total at 400 MHz. The worst path
-       runs from the operand fetch's chunk FIFO read pointer through the scratchpad arbiter's
-       same-cycle ready into the dma load engine. Every failing path across a boundary in
-       its report starts in a scratchpad client or the arbiter and ends in another, but for
-       one from cmd into qnt (-118.9 ps). This build links units synthesized
-       on their own and optimizes nothing across a unit boundary, so it is not the flat run
-       of the full-size design that a release asks for. The flat run
+     - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the RTL of this
+       landing (-2,605.3 ps on the RTL before it). Nearly every failing path starts at a
+       scratchpad client whose request is not registered, the vector unit's load and store
+       queues and the quantizer's column writes, and runs through the arbiter's same-cycle
+       ready into another client's request register. This build links units synthesized on
+       their own and optimizes nothing across a unit boundary, so it is not the flat run of
+       the full-size design that a release asks for. The flat run
        (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
-       link alone peaks at 16.2 GB. Recovery checks are left out because the reset net
-       from the top to the units is unbuffered until layout. With the large build's
-       parameters, three units miss on their own: spm by 117.3 ps on the same ready path,
-       vpu by 46.2 ps and cmd by 16.6 ps (``make synth-<unit> SYNTH_BUILD=large``). One
-       run was made and no path was worked on yet, so this is not yet a listed miss.
+       link alone peaks at 15.8 GB. Recovery checks are left out because the reset net from
+       the top to the units is unbuffered until layout. With the large build's parameters,
+       three units miss on their own: spm by 117.3 ps on its same-cycle ready path, vpu by
+       46.2 ps and dma by 9.6 ps (``make synth-<unit> SYNTH_BUILD=large``).
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles

@@ -119,7 +119,7 @@ stays the flat run.
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         -265.3      1,674,843  301,204    330,162.2
-large      ``make synth-czn_npu_large_linked``  -2,605.3    3,672,746  595,641    865,719.0
+large      ``make synth-czn_npu_large_linked``  -1,734.4    3,699,643  598,852    867,882.7
 =========  ===================================  ==========  =========  =========  ===========
 
 The small build was synthesized on the RTL of this landing, with the
@@ -127,7 +127,7 @@ registered scratchpad requests of opf, dma, acc and qnt and the command unit
 and accumulator changes listed under timing cases below. Synthesis and the
 path report took 16 minutes of processor time on four threads, with a peak of
 5.6 GB. The total negative slack is -70,374.1 ps over 624 failing endpoints,
-all of them listed. The large build's figures come from the RTL before this
+all of them listed. The large build's figures also come from the RTL of this
 landing (see below).
 
 Like every slack on this page, these come from the timer with ideal clocks and
@@ -213,10 +213,13 @@ picks the other's stream. No attempt has been made on them yet. The cmd and
 acc paths that failed in the earlier runs meet in this one.
 
 The linked large build was run on the netlists of the unit runs in the table
-above, all made from one RTL state. Linking and timing took 13 minutes on three
-threads with a peak of 16.2 GB, most of it to flatten the 3.7 million cells.
-The worst slack is -2,605.3 ps, the total negative slack -33,750,082.7 ps, and
-the list of failing endpoints stops at 2,000, all of them in dma.
+above, so on the RTL of this landing. Linking and timing took 270 s of
+processor time on three threads with a peak of 15.8 GB, most of it to flatten
+the 3.7 million cells. The worst slack is -1,734.4 ps and the total negative
+slack -4,356,536.0 ps, over 5,810 failing endpoints. On the RTL before this
+landing the same target gave -2,605.3 ps and -33,750,082.7 ps, on the path from
+opf's chunk FIFO through the scratchpad ready into the dma load engine that the
+registered requests have removed.
 
 A first link run showed a recovery miss of about -41,000 ps at the reset pins.
 The top's reset synchronizer drives the reset ports of all units through one
@@ -224,62 +227,37 @@ The top's reset synchronizer drives the reset ports of all units through one
 link step therefore leaves recovery checks out and times data pins only, as is
 usual before placement.
 
-The worst path is the one that also limits the small build. It starts at the
-operand fetch's chunk FIFO read pointer, runs through opf's request logic and
-the scratchpad arbiter's same-cycle ready, and ends in the dma load engine
-(``u_dma.u_load.u_align_in.chunk_data[2]``). In the flat small build this path
-misses by 358.2 ps. Here each of the three units was mapped against its own
-500 ps port budgets, and nothing was rebuilt across the boundaries, so it
-misses by 2.6 ns.
+Nearly every failing path now starts at a scratchpad client whose request is
+not registered and runs through the arbiter's same-cycle ready into another
+client's request register: from the vector unit's store queue read pointer
+into the acc write-back (1,824 endpoints, -1,734.4 ps), the dma load engine
+(3,455, -1,630.1 ps), opf (367, -968.2 ps), the arbiter itself (56) and the qnt
+reader (67), and from the quantizer's transpose queue, whose column writes are
+not registered either, into the vector unit (67, -494.2 ps). Each unit was
+mapped against its own 500 ps port budgets and nothing was rebuilt across the
+boundaries, so these paths miss by far more than in the flat small build.
 
 ``build/synth/czn_npu_large_linked/paths.txt`` gives the worst path inside each
-unit. For dma, opf, acc, qnt and vpu these are far worse than in the unit runs,
-so they must leave the unit. Going by their end points, they run to the
-scratchpad arbiter and back through its ready, as the opf path does. We did not
-trace every one of them. The report lists such round trips under the unit
-itself. The cmd path is the one of the unit run, but at -198.4 ps instead of
--16.6 ps, and we have not found out why.
+unit. For dma, acc, qnt and vpu the worst pair of a unit's own registers is a
+round trip through the arbiter (a request register out, the ready back), which
+the report lists under the unit itself.
 
-================  =============================================================  ===================================================  ==========
-Unit              Start point                                                    End point                                            Slack (ps)
-================  =============================================================  ===================================================  ==========
-dma               ``u_load.u_spm_wr.split_q``                                    ``u_load.u_align_in.chunk_data[2]``                  -1,962.6
-opf               ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``                   ``u_fetch_a.info_q[0]``                              -1,399.8
-qnt               ``u_xpose.u_queue.read_ptr_q[0]``                              ``u_reader.row_scale_q[16]``                         -718.0
-vpu               ``u_lsu.u_store_queue.read_ptr_q``                             ``u_lsu.tag_q[8]``                                   -669.1
-acc               ``u_writeback.w2_second_q``                                    ``u_writeback.w1_row_q[109]``                        -601.7
-cmd               ``u_cpl.issue_q[69]``                                          ``u_cpl.u_records.storage_q[1][103]``                -198.4
-dpe               ``g_row[5].g_col[2].u_engine.sum_s2[48]``                      ``g_row[5].g_col[2].u_engine.sum_s3[69]``            272.4
-spm               ``active_q``                                                   ``u_arb.top_q[6]``                                   591.9
-pwr               ``state_q[1]``                                                 ``qdeny_q``                                          1,965.6
-================  =============================================================  ===================================================  ==========
+====  =========================================  ===========================================  ==========
+Unit  Start point                                End point                                    Slack (ps)
+====  =========================================  ===========================================  ==========
+dma   ``u_store.error_q[0][1]``                  ``u_load.u_spm_wr.u_request.out_data_q[1]``  -716.4
+vpu   ``u_lsu.u_store_queue.read_ptr_q``         ``u_lsu.tag_q[8]``                           -669.1
+acc   ``u_writeback.u_request.out_data_q[21]``   ``u_writeback.u_request.out_data_q[16]``     -474.4
+qnt   ``u_xpose.u_queue.read_ptr_q[1]``          ``u_reader.u_request.out_data_q[0]``         -451.6
+cmd   ``u_fetch.head_wait1_q[29]``               ``u_sem.count_q[76]``                        -34.0
+opf   ``u_fetch_b.request_valid``                ``u_fetch_b.stream_addr_q[25]``              2.7
+dpe   ``g_row[5].g_col[2].u_engine.sum_s2[48]``  ``g_row[5].g_col[2].u_engine.sum_s3[69]``    272.4
+spm   ``active_q``                               ``u_arb.top_q[6]``                           591.9
+pwr   ``state_q[1]``                             ``qdeny_q``                                  1,965.6
+====  =========================================  ===========================================  ==========
 
-The same file lists, under ``crossing into <unit>``, every endpoint of a unit
-that a failing path from another unit or from the top-level logic reaches, each
-with its worst such path. As a list of endpoints it is complete, since no
-unit reached the 20,000 endpoints at which it would be cut. A second failing
-path to the same endpoint from yet another unit is not listed there. Grouped by
-the units of their start and end points:
-
-==========  =========  ==========  ===============================================================
-From, to    Endpoints  Worst (ps)  Worst path
-==========  =========  ==========  ===============================================================
-opf, dma    16,332     -2,605.3    chunk FIFO read pointer to the load engine's aligner
-opf, acc    1,773      -1,774.6    chunk FIFO read pointer to the write-back row
-opf, qnt    1,164      -1,423.2    chunk FIFO read pointer to the reader's column scales
-vpu, opf    285        -1,120.1    store queue read pointer of the vector load and store unit to
-                                   the A fetch
-opf, spm    56         -983.0      chunk FIFO read pointer to the arbiter's top port
-opf, vpu    67         -957.7      chunk FIFO read pointer to the vector load tags
-==========  =========  ==========  ===============================================================
-
-No failing path from another unit or from the top-level logic ends in cmd,
-dpe, pwr or the top-level logic itself. The pairs of units that the report
-times on their own add these failing boundaries, whose end points also appear
-above with a worse path from opf: spm to dma (-1,046.9 ps), dma to spm
-(-353.3 ps), spm to acc (-199.7 ps) and cmd to qnt (-118.9 ps, from a dispatch
-queue read pointer to ``u_qnt.u_reader.row_scale_q[16]``). The grid broadcast
-from opf to dpe meets by 657.6 ps and dpe to acc by 531.0 ps.
+The grid broadcast from opf to dpe meets by 657.6 ps and dpe to acc by
+488.9 ps. No failing path ends in cmd, dpe or pwr.
 
 
 Layout

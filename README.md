@@ -81,7 +81,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (-47.5 ps on one endpoint); with the large build's parameters the grid meets by 272.4 ps, and spm, vpu and dma miss ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -265.3 ps worst slack, missed, on paths from the vector unit's unregistered scratchpad request through the arbiter's ready into opf and the dma store, and inside qnt and vpu; every other unit meets inside and at its boundaries ([doc/results.rst](doc/results.rst)); 1,674,843 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -2,605.3 ps worst slack, missed, on paths from the scratchpad clients through the arbiter's same-cycle ready ([doc/results.rst](doc/results.rst)); 3,672,746 cells | `make synth-czn_npu_large_linked` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -1,734.4 ps worst slack, missed, on paths from the vector unit's and the quantizer writers' unregistered scratchpad requests through the arbiter's same-cycle ready ([doc/results.rst](doc/results.rst)); 3,699,643 cells | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist, RTL before this landing's timing changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist (RTL before this landing) with activity from its own simulation (target at most 5%) | 4.25% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.79% | `make power` |
