@@ -49,7 +49,7 @@ FORCE:
 help:
 	@echo "make lint test elab    checks run by CI"
 	@echo "make test-<bench>      one bench, every seed"
-	@echo "make synth             synthesis of both builds, whole"
+	@echo "make synth             synthesis of both builds: the small one flat, the large one linked"
 	@echo "make synth-<unit>      synthesis of one unit, or czn_npu_small / czn_npu_large"
 	@echo "                       (SYNTH_BUILD=large: the unit with the large build's parameters)"
 	@echo "make synth-czn_npu_large_linked  the large build linked from its unit netlists"
@@ -210,8 +210,10 @@ sim-check-%: FORCE
 	@$(call SIM_CHECK,dv/$*/tb.f,tb_$*)
 
 # Synthesis of one unit or build, worst setup slack in build/synth/<name>/
+# The flat large build needs more than the 24 GiB of the team's machines, so
+# make synth builds it linked from its units (see below).
 .PHONY: synth
-synth: synth-czn_npu_small synth-czn_npu_large
+synth: synth-czn_npu_small synth-czn_npu_large_linked
 
 synth_sdc = $(firstword $(wildcard syn/$(1).sdc) syn/czn_npu.sdc)
 

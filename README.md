@@ -57,9 +57,8 @@ make lint test elab
 CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs every proof (`make formal`), all mutants (`make mutants`) and line and branch coverage (`make coverage`), and ends with these three, whose test summary is its last line. `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
 
 - `make pnr`, the layout of each unit with its checks and equivalence proof
-- `make synth-czn_npu_small`, synthesis of the whole small build at 400 MHz, with its path report
-- `make netlist` and `make power` on that netlist
-- `make synth-czn_npu_large_linked`, the large build synthesized unit by unit and timed whole at 400 MHz, with its path report, in place of the flat run (`make synth-czn_npu_large`), which ran out of memory
+- `make synth`, synthesis of both builds at 400 MHz with their path reports: the small build flat (`make synth-czn_npu_small`), and the large build unit by unit, linked and timed whole (`make synth-czn_npu_large_linked`). The flat run of the large build (`make synth-czn_npu_large`) needs more memory than the 24 GiB of our machines, so it is not part of the release
+- `make netlist` and `make power` on the small build's netlist
 
 Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
