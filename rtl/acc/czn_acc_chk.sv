@@ -36,10 +36,15 @@ module czn_acc_chk
   localparam int unsigned ADDR_W = czn_pkg::SPM_ADDR_W;
 
   logic settled_q;
+  logic checks_off;
   logic tile_accept;
   logic [1:0] tiles_held_q;
 
   assign tile_accept = opf_acc_tile_valid && acc_opf_tile_ready;
+
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off  = !rst_n || !settled_q;
 
   // Tiles held between acceptance and the credit that returns them
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,7 +73,7 @@ module czn_acc_chk
 
   // Tile FIFO
   a_tile_held :
-  assert property (@(posedge clk) disable iff (!rst_n) opf_acc_tile_valid && !acc_opf_tile_ready
+  assert property (@(posedge clk) disable iff (checks_off) opf_acc_tile_valid && !acc_opf_tile_ready
       |=> opf_acc_tile_valid && $stable(
       opf_acc_tile
   ) && $stable(
@@ -159,7 +164,7 @@ module czn_acc_chk
 
   // Write-back: the request, and its row position, stay put until granted
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_wr_spm_req_valid
+  assert property (@(posedge clk) disable iff (checks_off) acc_wr_spm_req_valid
       && !spm_acc_wr_req_ready |=> acc_wr_spm_req_valid && $stable(
       acc_wr_spm_req
   ) && $stable(
@@ -228,7 +233,7 @@ module czn_acc_chk
 
   // Done
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_cmd_done_valid && !cmd_acc_done_ready
+  assert property (@(posedge clk) disable iff (checks_off) acc_cmd_done_valid && !cmd_acc_done_ready
       |=> acc_cmd_done_valid && $stable(
       acc_cmd_done
   ))

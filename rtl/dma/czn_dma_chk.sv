@@ -64,6 +64,7 @@ module czn_dma_chk
   localparam int unsigned LEN_PTR_W = $clog2(AXI_MAX_OUTSTANDING);
 
   logic settled_q;
+  logic checks_off;
   logic [COUNT_W-1:0] reads_job_q;
   logic [COUNT_W-1:0] reads_cmd_q;
   logic [COUNT_W-1:0] writes_job_q;
@@ -121,6 +122,10 @@ module czn_dma_chk
   assign b_fire = m_axi_bvalid && m_axi_bready;
   assign reads = reads_job_q + reads_cmd_q;
   assign writes = writes_job_q + writes_cmd_q;
+
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !settled_q;
 
   // A response must belong to a burst of its ID still waiting for one
   assign r_matched = (m_axi_rid == AXI_ID_JOB) ? (reads_job_q != '0) :
@@ -384,7 +389,7 @@ module czn_dma_chk
 
   // Handshakes hold until taken
   a_done_load_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       load_cmd_done_valid && !cmd_load_done_ready |=> load_cmd_done_valid &&
       $stable(
       load_cmd_done
@@ -392,7 +397,7 @@ module czn_dma_chk
   else $error("czn_dma: load done withdrawn or changed");
 
   a_done_store_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       store_cmd_done_valid && !cmd_store_done_ready |=> store_cmd_done_valid &&
       $stable(
       store_cmd_done
@@ -400,7 +405,7 @@ module czn_dma_chk
   else $error("czn_dma: store done withdrawn or changed");
 
   a_rd_rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       dma_cmd_rd_rsp_valid && !cmd_dma_rd_rsp_ready |=> dma_cmd_rd_rsp_valid &&
       $stable(
       dma_cmd_rd_rsp
@@ -408,7 +413,7 @@ module czn_dma_chk
   else $error("czn_dma: descriptor response withdrawn or changed");
 
   a_wr_rsp_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       dma_cmd_wr_rsp_valid && !cmd_dma_wr_rsp_ready |=> dma_cmd_wr_rsp_valid &&
       $stable(
       dma_cmd_wr_rsp
@@ -416,7 +421,7 @@ module czn_dma_chk
   else $error("czn_dma: completion write response withdrawn or changed");
 
   a_spm_wr_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       dma_wr_spm_req_valid && !spm_dma_wr_req_ready |=> dma_wr_spm_req_valid &&
       $stable(
       dma_wr_spm_req
@@ -424,7 +429,7 @@ module czn_dma_chk
   else $error("czn_dma: scratchpad write request withdrawn or changed");
 
   a_spm_rd_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       dma_rd_spm_req_valid && !spm_dma_rd_req_ready |=> dma_rd_spm_req_valid &&
       $stable(
       dma_rd_spm_req

@@ -33,6 +33,7 @@ module czn_opf_chk #(
   logic [SPM_RD_LATENCY-1:0] a_grant_q;
   logic [SPM_RD_LATENCY-1:0] b_grant_q;
   logic                      out_of_reset_q;
+  logic                      checks_off;
   int                        credits_q;
   logic                      tile_start;
   logic                      tile_end;
@@ -69,6 +70,10 @@ module czn_opf_chk #(
     end
   end
 
+  // Multi-cycle properties also end at the first edge after a reset, because a gated
+  // clock can stop for the whole reset and Verilator tests disable iff at edges only
+  assign checks_off = !rst_n || !out_of_reset_q;
+
   // Quiet in the first cycle after reset
   a_first_cycle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,7 +94,7 @@ module czn_opf_chk #(
 
   // Offers are held until taken
   a_a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       opf_a_spm_req_valid && !spm_opf_a_req_ready
       |=> opf_a_spm_req_valid && $stable(
       opf_a_spm_req
@@ -98,7 +103,7 @@ module czn_opf_chk #(
   ));
 
   a_b_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       opf_b_spm_req_valid && !spm_opf_b_req_ready
       |=> opf_b_spm_req_valid && $stable(
       opf_b_spm_req
@@ -107,7 +112,7 @@ module czn_opf_chk #(
   ));
 
   a_tile_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       opf_acc_tile_valid && !acc_opf_tile_ready
       |=> opf_acc_tile_valid && $stable(
       opf_acc_tile
@@ -116,7 +121,7 @@ module czn_opf_chk #(
   ));
 
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       opf_cmd_done_valid && !cmd_opf_done_ready |=> opf_cmd_done_valid && $stable(
       opf_cmd_done
   ));
@@ -163,7 +168,7 @@ module czn_opf_chk #(
                                            : !tile_start && opf_dpe_ctrl.tile == tile_q));
 
   a_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       cmd_gemm_job_valid && !gemm_cmd_job_ready |=> cmd_gemm_job_valid);
 
   a_dual_formats :
