@@ -162,12 +162,22 @@ skid buffer, scratchpad, quantizer and vector function unit checkers 60 to 1,470
 the reset in three top-level runs (``graph_random_1``, ``vector_reset`` and ``mlp_step`` with
 ``reset_test``). These checkers, and those of the vector unit and its reduction unit, now
 keep a flop that is cleared by the reset and set at the first clock edge after it, and their
-multi-cycle properties are also disabled while that flop is low. With the fix, a copy of the
+multi-cycle properties are also disabled while that flop is low. The DMA, accumulator and
+operand fetch checkers do the same for their hold properties. With the fix, a copy of the
 FIFO whose read pointer moves on a stalled pop and a copy of the skid buffer that reloads its
 output while stalled, each behind a clock gate that closes for a reset in mid-traffic, still
 failed their hold properties after the reset, as did a withheld read response, request
 change, function unit write and reduction write driven into the other checkers, in both
 simulators.
+
+The 14 hold properties of ``czn_dma_chk`` (6), ``czn_acc_chk`` (3) and ``czn_opf_chk`` (5)
+were checked the same way, with a small bench outside the repository that drives each
+checker alone on a clock that stops for the reset. It first stalls every offer at a clock
+edge and resets in mid-stall, then, from the fourth cycle after the release, stalls one offer
+at a time and withdraws it a cycle later. In Verilator the checkers of the previous revision
+failed every one of the 14 stale attempts at the first edge after the release, and the new
+ones none, while the simulator failed none with either. Each withdrawn offer failed its own
+hold property in both simulators with both revisions.
 
 Results
 -------

@@ -218,15 +218,12 @@ Weaknesses found by review and analysis
        because the reset synchronizer would otherwise start some runs with reset already low
        and no edge for the flops to see.
    * - Checkers after a reset
-     - The multi-cycle properties of the FIFO, skid buffer, scratchpad, quantizer and vector
-       unit checkers (a request or output held until it is taken, a response or write a fixed
-       number of cycles after its cause) are off at the first clock edge after a reset, so an
-       attempt that would begin in that cycle is not checked. Nothing is accepted in that
-       cycle, so only a request or output already offered then escapes its hold check, and only
-       for that one cycle. The DMA, accumulator and operand fetch checkers (``czn_dma_chk``,
-       ``czn_acc_chk``, ``czn_opf_chk``) still end their hold properties at ``rst_n`` alone, so
-       in Verilator an attempt begun before a reset in mid-traffic can fail at their first clock
-       edge after it. None did in the three top-level reset runs.
+     - The multi-cycle properties of the FIFO, skid buffer, scratchpad, quantizer, vector
+       unit, DMA, accumulator and operand fetch checkers (a request or output held until it is
+       taken, a response or write a fixed number of cycles after its cause) are off at the
+       first clock edge after a reset, so an attempt that would begin in that cycle is not
+       checked. Nothing is accepted in that cycle, so only a request or output already offered
+       then escapes its hold check, and only for that one cycle.
    * - Coverage merging
      - Coverage merges all instances of a module, which hides holes that depend on a parameter
        (for example the DMA decoder's STORE-only checks).
