@@ -80,6 +80,16 @@ because they name internal state of shared FIFOs that the checkers do not see.
    * - ``spm_arb``
      - ``czn_spm_arb_formal``
      - Bank arbiter with free requests that hold until granted.
+   * - ``vpu_scoreboard``
+     - ``czn_vpu_scoreboard_formal``
+     - The vector unit's issue stage (``czn_vpu_issue``) and its four register-file write
+       ports. The harness instantiates ``czn_vpu_chk`` itself, since its bind names the whole
+       unit. The program memory is replaced by ``formal/vpu/czn_ram_sp_free.sv``, whose read
+       data is free in every cycle, so any instruction stream is issued. Job starts, program
+       loads, scalar parameters and every ready and waiting input of the load, store, function
+       and reduction paths are free. Each write port (lane pipe, loads, function unit,
+       reduction unit) writes only a register that was issued to its own unit and not yet
+       written, at most one per cycle, in any order and after any delay.
    * - ``dma_load_synthetic``
      - ``dma_load_synthetic_env``
      - The load engine, small build, beside its copy with mutant row 11 applied, which
@@ -247,6 +257,25 @@ lemma that was missing.
      - cover, 30
      - 37 (18)
      - reached
+   * - ``formal_write_pending`` (each write port writes a register with its pending bit
+       set), ``formal_one_writer`` (no two ports write one register in a cycle),
+       ``formal_set_only_when_clear`` (one write in flight per register),
+       ``formal_set_apart_from_clear``, with the lemma that the registers owed by the four
+       units are apart and together are the pending bits
+     - vpu
+     - ``vpu_scoreboard`` ``prove``
+     - smtbmc yices
+     - unbounded (k-induction, 2)
+     - 5 (7)
+     - proved
+   * - All four write ports writing in one cycle while an instruction issues with a
+       destination
+     - vpu
+     - ``vpu_scoreboard`` ``cover``
+     - smtbmc yices
+     - cover, 16
+     - 5 (6)
+     - reached in step 7
    * - Every port of the load engine equal to its row 11 mutant's (ready signals, AR, write
        request with its data and mask, done with its status, busy)
      - dma
@@ -332,6 +361,19 @@ job is accepted. Bursts go out in job order and each ID is answered in order, so
 reports done, every burst issued before the next job was accepted must be answered. Planting
 an early done in a copy of the load or store engine trips the simulation copies in the dma
 bench.
+
+The vector unit's scoreboard is proved at the issue stage. The harness stands in for the
+lane pipe, the load path, the function unit and the reduction unit, so the proof shows that
+the pending bits keep one write in flight per register and that every write finds its bit
+set, provided each unit writes back only the registers issued to it. That rule is not proved
+for the units themselves. It rests on the same properties running in every simulation of the
+unit, where the checker is bound to the whole unit. The proof holds for any instruction
+stream, any scalar values and any timing of the scratchpad side, because all of them are free.
+It is not vacuous. A copy of the issue stage that leaves the destination out of its hazard
+check fails ``formal_set_only_when_clear`` in step 5 of a bounded run, and with the lemmas
+and the other scoreboard properties taken out, ``formal_one_writer`` in step 6. A copy that sets no pending bit for
+a load fails the lemma in step 4, and without the lemmas ``formal_write_pending`` of the load
+port in step 5.
 
 The miter of mutant row 11 is not a property of the design, so it has no SVA copy. Its rows
 come from ``make formal-dma_load_synthetic SBY_JOBS=2``, except the ``bmc`` time, which is

@@ -198,8 +198,10 @@ Weaknesses found by review and analysis
        for the data path were not written.
    * - Vector unit scoreboard proof
      - The pending-bit invariants of the vector unit (one write per register in flight, no
-       write without a pending bit, no two ports on one register) are concurrent assertions in
-       ``czn_vpu_chk`` and run in every simulation, but they have no formal proof yet.
+       write without a pending bit, no two ports on one register) are proved without a bound
+       at the issue stage (``make formal-vpu_scoreboard``), with the four write units replaced
+       by a harness that writes back only registers issued to each. That the lane pipe, load
+       path, function unit and reduction unit obey this is checked only in simulation.
    * - Vector unit rate at the ports
      - The unit bench times a job from the cycle it is taken to its first write request,
        because the register-file writes are not visible at the unit's ports. The rate between

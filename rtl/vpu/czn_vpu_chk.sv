@@ -74,6 +74,33 @@ module czn_vpu_chk
   // clock can stop for the whole reset and Verilator tests disable iff at edges only
   assign checks_off = !rst_n || !settled_q;
 
+  // Write ports, the lane pipe in bit 0
+  logic [3:0] write_valid;
+  reg_idx_t [3:0] write_rd;
+
+  assign write_valid = {reduce_write_valid, func_write_valid, load_write_valid, lane_write_valid};
+  assign write_rd = {reduce_write_rd, func_write_rd, load_write_rd, lane_write_rd};
+
+`ifdef FORMAL
+  // Scoreboard
+  for (genvar p = 0; p < 4; p++) begin : g_formal_port
+    formal_write_pending :
+    assert property (@(posedge clk) !rst_n || !write_valid[p] || pending_q[write_rd[p]]);
+
+    for (genvar q = p + 1; q < 4; q++) begin : g_other
+      formal_one_writer :
+      assert property (@(posedge clk) !rst_n || !(write_valid[p] && write_valid[q]) ||
+          (write_rd[p] != write_rd[q]));
+    end
+  end
+
+  formal_set_apart_from_clear :
+  assert property (@(posedge clk) !rst_n || ((pending_set & pending_clear) == '0));
+
+  formal_set_only_when_clear :
+  assert property (@(posedge clk) !rst_n || ((pending_set & pending_q) == '0));
+`else
+
   // Reset
   a_quiet_in_reset :
   assert property (@(posedge clk) !settled_q |-> !vector_cmd_job_ready && !vector_cmd_done_valid
@@ -167,12 +194,6 @@ module czn_vpu_chk
   else $error("czn_vpu: a load and a store wait for grants at the same time");
 
   // Scoreboard
-  logic [3:0] write_valid;
-  reg_idx_t [3:0] write_rd;
-
-  assign write_valid = {reduce_write_valid, func_write_valid, load_write_valid, lane_write_valid};
-  assign write_rd = {reduce_write_rd, func_write_rd, load_write_rd, lane_write_rd};
-
   for (genvar p = 0; p < 4; p++) begin : g_port
     a_write_pending :
     assert property (@(posedge clk) disable iff (!rst_n) write_valid[p] |-> pending_q[write_rd[p]])
@@ -245,5 +266,6 @@ module czn_vpu_chk
   a_program_writes :
   assert property (@(posedge clk) disable iff (!rst_n) pm_write_valid |-> program_active)
   else $error("czn_vpu: program memory written outside a program load");
+`endif
 
 endmodule

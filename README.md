@@ -74,7 +74,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Quantizer at the top level, source pairs per cycle (target one, half for E2M1 on a shared bank) | FP32 0.997, BF16 with its banks apart 1.000, E2M1 0.501; BF16 in a dense layout 0.728, missed | `make test-top` (`quant_rate_*`) |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
-| Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
+| Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter, vector unit scoreboard at its issue stage | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
 | DMA outstanding limit (16 bursts each way) and R and B balance | proved, unbounded | `make formal-dma_ports` |
 | DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load and store with bursts in step 24; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
