@@ -325,9 +325,10 @@ their own, four register-file write ports and a separate scalar stage had the sa
        bit, no two ports on one register) has no check.
      - low
      - Concurrent assertions in ``czn_vpu_chk`` for each of these, for the function and
-       reduction unit handshakes and for a job that completes with work in flight. A formal
-       proof of the scoreboard was not made (known issues).
-     - Every ``vpu`` bench case and every top-level case that runs a VECTOR job.
+       reduction unit handshakes and for a job that completes with work in flight, and a
+       formal proof of the three at the issue stage, with the write units as a harness.
+     - Every ``vpu`` bench case and every top-level case that runs a VECTOR job, and
+       ``make formal-vpu_scoreboard``.
    * - V9
      - Level-1 ops of a reduction in cycles 0 to 7, each later op as soon as its pair is ready,
        adders of four stages. The unit shared by levels 4 and 5 is needed at offsets 15, 19
