@@ -303,7 +303,9 @@ The cover points of the test plan are cover properties and one covergroup in
 ``dv/coverage/czn_cover_points.sv``. The monitors there are bound into the design modules for
 coverage builds only, and ``dv/coverage/cover_points`` maps each test plan point to the
 properties or covergroup crosses that must all be reached. The accumulator's checker carries two
-cover properties of its own, which are reported as well.
+cover properties of its own, and the command unit's completion checker one
+(``c_completion_after_alloc``, a completion granted in the cycle after its dispatch), which are
+reported as well.
 
 .. list-table::
    :header-rows: 1

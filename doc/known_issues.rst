@@ -248,11 +248,6 @@ Weaknesses found by review and analysis
        there were two. The operand fetch releases a staging buffer four issues before a chunk
        ends, a constant that holds only while the scratchpad's read latency is four cycles,
        and nothing checks the relation.
-   * - Command unit checks not exercised
-     - The bypass of the registered completion-table allocation is never taken in simulation,
-       because no engine completes a job in the cycle after its dispatch, and no mutant
-       reaches it. Semaphore writes with a partial strobe or at a byte offset are refused
-       (a probe of the review showed it), but the cmd bench writes none.
    * - Layout port clock
      - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
        the unit by name does, at each corner. In the assembled block the trees of two units

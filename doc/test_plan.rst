@@ -41,7 +41,10 @@ Levels
        consumers cleared by halt and abort, stale resume, fetch errors, a full completion
        queue, record-write errors, power handshake, reset in mid-traffic, random job graphs
        with injected errors, ring tails moved back against the fetch pointer, with held
-       descriptor reads and across the wrap of the 16-bit counters.
+       descriptor reads and across the wrap of the 16-bit counters. Semaphore writes with
+       every partial strobe and at byte offsets 1 to 3, refused with no change to the count or
+       to a waiter. Engines that finish a job in the cycle it reaches them, so that its
+       completion is granted in the cycle after its dispatch.
    * - ``dma``
      - The bench's byte model of LOAD and STORE
      - Full-rate contiguous moves, 4-D strides, unaligned rows, transposes of 1, 2 and 4-byte
@@ -126,6 +129,10 @@ and branch coverage. Every point is reached there.
      - ``cmd`` (``test_sem_dispatch_race``, ``test_sem_completion_race`` and
        ``test_sem_race_limits``, which sweeps a host delta across a completion at 0 and a
        dispatch at 255), ``top`` cases ``faults_*``
+   * - Completion granted in the cycle after its dispatch, before its table entry is written
+     - ``cmd`` (``test_alloc_bypass``, whose engines answer a job in the cycle it is offered).
+       The bench counts such completions and fails without one, and the completion checker's
+       ``c_completion_after_alloc`` counts them in coverage runs.
    * - Completion queue full, ring waiting on ``CQ_HEAD`` (case C1)
      - ``cmd``, ``top`` cases ``ring_sync_fence`` and ``faults_5``
    * - Second error before resume (case C2), fetch error behind a waiting descriptor (case C3)

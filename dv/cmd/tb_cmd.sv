@@ -511,6 +511,13 @@ module tb_cmd;
   bit engine_hold[ENGINES];
   bit engine_done_hold[ENGINES];
   int presented[ENGINES];
+  // An engine set here takes a job and reports it done in the cycle the job is first offered,
+  // so the completion of a job dispatched in cycle T is granted in cycle T + 1
+  bit engine_instant[ENGINES];
+  bit instant_now[ENGINES];
+  bit any_instant;
+  bit job_offered_q[ENGINES];
+  int unsigned next_cycle_completions;
 
   function automatic void job_started(int engine, job_t job);
     tb_body_t body;
@@ -595,8 +602,26 @@ module tb_cmd;
       for (int e = 0; e < ENGINES; e++) begin
         engine_jobs[e].delete();
         presented[e] = -1;
+        job_offered_q[e] = 1'b0;
       end
     end else begin
+      // Instant engines answer the job on the bus, then the unit's ready settles
+      any_instant = 1'b0;
+      for (int e = 0; e < ENGINES; e++) begin
+        instant_now[e] = 1'b0;
+        if (engine_instant[e] && job_valid[e] && (presented[e] < 0)) begin
+          tb_body_t body;
+          body = job_bus[e].desc.body;
+          job_ready[e] = 1'b1;
+          done_valid[e] = 1'b1;
+          done_bus[e].tag = job_bus[e].tag;
+          done_bus[e].status = status_e'(body.status);
+          instant_now[e] = 1'b1;
+          any_instant = 1'b1;
+        end
+      end
+      if (any_instant) #1;
+
       for (int e = 0; e < ENGINES; e++) begin
         if (job_valid[e] && job_ready[e]) begin
           engine_job_t item;
@@ -606,7 +631,11 @@ module tb_cmd;
           item.due = cycle + body.latency;
           job_started(e, job_bus[e]);
           engine_jobs[e].push_back(item);
+          if (instant_now[e]) presented[e] = engine_jobs[e].size() - 1;
         end
+        // A job on a bus that was idle in the cycle before was dispatched in that cycle
+        if (instant_now[e] && done_ready[e] && !job_offered_q[e]) next_cycle_completions++;
+        job_offered_q[e] = job_valid[e];
         if (done_valid[e] && done_ready[e]) begin
           job_finished(engine_jobs[e][presented[e]].job, done_bus[e].status);
           engine_jobs[e].delete(presented[e]);
@@ -784,8 +813,11 @@ module tb_cmd;
       done_bus[e] = '0;
       engine_hold[e] = 0;
       engine_done_hold[e] = 0;
+      engine_instant[e] = 0;
+      job_offered_q[e] = 0;
       presented[e] = -1;
     end
+    next_cycle_completions = 0;
     pwr_cmd_stop = 1'b0;
     pwr_cmd_axil_close = 1'b0;
     engine_cmd_busy = '0;

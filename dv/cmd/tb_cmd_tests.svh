@@ -388,6 +388,99 @@ task automatic test_sem_edges();
   all_records_check();
 endtask
 
+// A semaphore write with a partial strobe or at a byte offset is refused and changes nothing,
+// not even a waiter that a whole write of the same delta would release
+task automatic test_sem_strobes();
+  logic [31:0] data;
+  logic [1:0] resp;
+  $display("test_sem_strobes");
+  reset_all();
+  ring_setup(0, 3);
+  sem_write(4, 1, AXI_RESP_OKAY, "sem 4 to 1");
+  for (int strobe = 0; strobe < 15; strobe++) begin
+    write_expect(reg_sem(4), 32'd1, AXI_RESP_SLVERR, $sformatf(
+                 "sem +1 with strobe %04b", strobe), 4'(strobe));
+    write_expect(reg_sem(4), -32'sd1, AXI_RESP_SLVERR, $sformatf(
+                 "sem -1 with strobe %04b", strobe), 4'(strobe));
+  end
+  sem_expect(4, 1, "partial strobes leave the count");
+
+  for (int offset = 1; offset < 4; offset++) begin
+    write_expect(reg_sem(4) + 16'(offset), 32'd1, AXI_RESP_SLVERR, $sformatf(
+                 "sem +1 at byte offset %0d", offset));
+    write_expect(reg_sem(4) + 16'(offset), 32'd1 << (8 * offset), AXI_RESP_SLVERR, $sformatf(
+                 "sem +1 in its own byte lane at offset %0d", offset), 4'(1 << offset));
+    write_expect(reg_sem(15) + 16'(offset), 32'd1, AXI_RESP_SLVERR, $sformatf(
+                 "last sem +1 at byte offset %0d", offset));
+    axil_read(reg_sem(4) + 16'(offset), data, resp);
+    check(resp == AXI_RESP_SLVERR, $sformatf("sem read at byte offset %0d answers SLVERR", offset));
+  end
+  sem_expect(4, 1, "byte offsets leave the count");
+  sem_expect(15, 0, "byte offsets leave the last semaphore");
+  sem_expect(5, 0, "byte offsets above sem 4 reach no other semaphore");
+
+  // A waiter on sem 5 stays held through every refused form of +1
+  void'(post_desc(0, job(OP_LOAD, 3, STATUS_OK, 0, sem_use(5, 1))));
+  doorbell(0);
+  ticks(30);
+  write_expect(reg_sem(5), 32'd1, AXI_RESP_SLVERR, "low byte alone", 4'b0001);
+  write_expect(reg_sem(5), 32'd1, AXI_RESP_SLVERR, "low half alone", 4'b0011);
+  write_expect(reg_sem(5), 32'd1, AXI_RESP_SLVERR, "top three bytes", 4'b1110);
+  write_expect(reg_sem(5) + 16'd1, 32'h100, AXI_RESP_SLVERR, "sem 5 at offset 1", 4'b0010);
+  write_expect(reg_sem(5) + 16'd2, 32'h0001_0000, AXI_RESP_SLVERR, "sem 5 at offset 2");
+  ticks(30);
+  check(seen_records == 0 && !start_cycle.exists(key(0, 0)),
+        "waiter held through refused semaphore writes");
+  sem_expect(5, 0, "refused writes leave sem 5");
+  sem_write(5, 1, AXI_RESP_OKAY, "whole write releases the waiter");
+  wait_records(1);
+  sem_expect(5, 0, "waiter consumed sem 5");
+  all_records_check();
+endtask
+
+// Jobs that finish in the cycle they reach their engine, so that a completion meets its own
+// table entry still in the allocation register
+task automatic test_alloc_bypass();
+  int unsigned earlier;
+  $display("test_alloc_bypass");
+  reset_all();
+  ring_setup(0, 4);
+  ring_setup(1, 4);
+  write_ok(REG_IRQ_ENABLE, 32'hFF);
+  engine_instant[ENGINE_QUANT] = 1'b1;
+  engine_instant[ENGINE_STORE] = 1'b1;
+  earlier = next_cycle_completions;
+
+  // Fresh tags first, then tags that come back round the free list
+  for (int i = 0; i < 12; i++) begin
+    void'(post_desc(0, job(OP_QUANT, 0, STATUS_OK, 0, '0, '0, sem_use(2, 1))));
+  end
+  doorbell(0);
+  wait_records(12);
+  sem_expect(2, 12, "instant jobs signalled");
+  consume_all(0);
+
+  // Instant jobs beside slower ones on another ring, and a waiter on the instant jobs' signal
+  for (int i = 0; i < 8; i++) begin
+    void'(post_desc(1, job(OP_LOAD, 5 + i, STATUS_OK, 0, '0, '0, sem_use(3, 1))));
+    void'(post_desc(0, job(OP_STORE, 0, STATUS_OK, 0, sem_use(3, 1), '0, sem_use(2, 1))));
+  end
+  void'(post_desc(0, job(OP_QUANT, 0, STATUS_OK, 0, sem_use(2, 20))));
+  doorbell(1);
+  doorbell(0);
+  wait_records(29);
+  sem_expect(2, 0, "waiter took every instant signal");
+  sem_expect(3, 0, "instant stores took every load signal");
+  engine_instant[ENGINE_QUANT] = 1'b0;
+  engine_instant[ENGINE_STORE] = 1'b0;
+  all_records_check();
+  $display("test_alloc_bypass: %0d completions granted in the cycle after their dispatch",
+           next_cycle_completions - earlier);
+  check(next_cycle_completions - earlier > 0, $sformatf(
+        "%0d completions granted in the cycle after their dispatch",
+        next_cycle_completions - earlier));
+endtask
+
 task automatic test_duplicates();
   sem_ref_t disabled;
   $display("test_duplicates");
@@ -1262,6 +1355,8 @@ task automatic run_tests();
   test_sem_dispatch_race();
   test_sem_completion_race();
   test_sem_race_limits();
+  test_sem_strobes();
+  test_alloc_bypass();
   test_duplicates();
   test_fence();
   test_priority();

@@ -137,6 +137,38 @@ module czn_cmd_cpl_chk
     free_push_valid |-> (granted_job == shadow_table_q[free_push_data]))
   else $error("table entry of tag %0d lost a write", free_push_data);
 
+  // Completion in the cycle after its dispatch, which reads the allocation register
+  logic alloc_last_q;
+  job_tag_t alloc_tag_last_q;
+  logic completion_meets_alloc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_last_q <= 1'b0;
+    end else begin
+      alloc_last_q <= dispatch_cpl_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_cpl_alloc_valid) begin
+      alloc_tag_last_q <= cpl_dispatch_tag;
+    end
+  end
+
+  always_comb begin
+    completion_meets_alloc = 1'b0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (alloc_last_q && engine_cmd_done_valid[e] && cmd_engine_done_ready[e] &&
+          (engine_cmd_done[e].tag == alloc_tag_last_q)) begin
+        completion_meets_alloc = 1'b1;
+      end
+    end
+  end
+
+  c_completion_after_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_meets_alloc);
+
   queues_clocked_a :
   assert property (@(posedge clk) disable iff (!rst_n) queues_clocked)
   else $error("a completion queue was written with its clock gate closed");
