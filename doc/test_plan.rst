@@ -131,8 +131,10 @@ and branch coverage. Every point is reached there.
        dispatch at 255), ``top`` cases ``faults_*``
    * - Completion granted in the cycle after its dispatch, before its table entry is written
      - ``cmd`` (``test_alloc_bypass``, whose engines answer a job in the cycle it is offered).
-       The bench counts such completions and fails without one, and the completion checker's
-       ``c_completion_after_alloc`` counts them in coverage runs.
+       The bench counts such completions and fails without one (16 to 18 per seed), and the
+       completion checker's ``c_completion_after_alloc`` counts them in coverage runs. A copy
+       of the completion unit that always reads the table fails the test on its records and
+       on the checker's ``table_entry_kept``.
    * - Completion queue full, ring waiting on ``CQ_HEAD`` (case C1)
      - ``cmd``, ``top`` cases ``ring_sync_fence`` and ``faults_5``
    * - Second error before resume (case C2), fetch error behind a waiting descriptor (case C3)
