@@ -177,7 +177,12 @@ edge and resets in mid-stall, then, from the fourth cycle after the release, sta
 at a time and withdraws it a cycle later. In Verilator the checkers of the previous revision
 failed every one of the 14 stale attempts at the first edge after the release, and the new
 ones none, while the simulator failed none with either. Each withdrawn offer failed its own
-hold property in both simulators with both revisions.
+hold property in both simulators with both revisions. In the unit benches (seed 1, the
+simulator), copies of the units with one planted fault each failed the new properties too: a
+load engine whose done register reloads while the command unit stalls it failed
+``a_done_load_held``, an accumulator write-back that drops its done after one cycle
+``a_done_held``, and an operand fetch whose request register reloads while the arbiter stalls
+it ``a_a_request_held`` and ``a_b_request_held``.
 
 Results
 -------
