@@ -772,8 +772,9 @@ of the 64 entries. It met in the unit run. After the whole-build run,
 ``czn_cmd_cpl`` registers the allocation and writes the entry one cycle later,
 and a completion of the same tag in that cycle reads the register instead of
 the table. No engine of the design can complete a job in the cycle after its
-dispatch, because the job reaches the engine through its queue, so the
-simulations never take that bypass. With it ``make synth-cmd`` meets by
+dispatch, because the job reaches the engine through its queue, so only the
+cmd bench takes that bypass, with engine models that answer a job in the cycle
+it is offered (``test_alloc_bypass``). With it ``make synth-cmd`` meets by
 92.1 ps, now from a ring's head wait to a semaphore count, and the cmd bench,
 the cmd proofs, the cmd mutants and the top-level cases of both builds pass. It
 has not been through a whole-build run.
