@@ -182,7 +182,9 @@ simulator), copies of the units with one planted fault each failed the new prope
 load engine whose done register reloads while the command unit stalls it failed
 ``a_done_load_held``, an accumulator write-back that drops its done after one cycle
 ``a_done_held``, and an operand fetch whose request register reloads while the arbiter stalls
-it ``a_a_request_held`` and ``a_b_request_held``.
+it ``a_a_request_held`` and ``a_b_request_held``. With every checker changed, the three top-level reset runs pass in
+their coverage builds (``make build/coverage/top/run_<case>_reset.result``) as they do in the
+simulator.
 
 Results
 -------
