@@ -198,8 +198,10 @@ Weaknesses found by review and analysis
        for the data path were not written.
    * - Vector unit scoreboard proof
      - The pending-bit invariants of the vector unit (one write per register in flight, no
-       write without a pending bit, no two ports on one register) are concurrent assertions in
-       ``czn_vpu_chk`` and run in every simulation, but they have no formal proof yet.
+       write without a pending bit, no two ports on one register) are proved without a bound
+       at the issue stage (``make formal-vpu_scoreboard``), with the four write units replaced
+       by a harness that writes back only registers issued to each. That the lane pipe, load
+       path, function unit and reduction unit obey this is checked only in simulation.
    * - Vector unit rate at the ports
      - The unit bench times a job from the cycle it is taken to its first write request,
        because the register-file writes are not visible at the unit's ports. The rate between
@@ -218,15 +220,12 @@ Weaknesses found by review and analysis
        because the reset synchronizer would otherwise start some runs with reset already low
        and no edge for the flops to see.
    * - Checkers after a reset
-     - The multi-cycle properties of the FIFO, skid buffer, scratchpad, quantizer and vector
-       unit checkers (a request or output held until it is taken, a response or write a fixed
-       number of cycles after its cause) are off at the first clock edge after a reset, so an
-       attempt that would begin in that cycle is not checked. Nothing is accepted in that
-       cycle, so only a request or output already offered then escapes its hold check, and only
-       for that one cycle. The DMA, accumulator and operand fetch checkers (``czn_dma_chk``,
-       ``czn_acc_chk``, ``czn_opf_chk``) still end their hold properties at ``rst_n`` alone, so
-       in Verilator an attempt begun before a reset in mid-traffic can fail at their first clock
-       edge after it. None did in the three top-level reset runs.
+     - The multi-cycle properties of the FIFO, skid buffer, scratchpad, quantizer, vector
+       unit, DMA, accumulator and operand fetch checkers (a request or output held until it is
+       taken, a response or write a fixed number of cycles after its cause) are off at the
+       first clock edge after a reset, so an attempt that would begin in that cycle is not
+       checked. Nothing is accepted in that cycle, so only a request or output already offered
+       then escapes its hold check, and only for that one cycle.
    * - Coverage merging
      - Coverage merges all instances of a module, which hides holes that depend on a parameter
        (for example the DMA decoder's STORE-only checks).
@@ -249,11 +248,6 @@ Weaknesses found by review and analysis
        there were two. The operand fetch releases a staging buffer four issues before a chunk
        ends, a constant that holds only while the scratchpad's read latency is four cycles,
        and nothing checks the relation.
-   * - Command unit checks not exercised
-     - The bypass of the registered completion-table allocation is never taken in simulation,
-       because no engine completes a job in the cycle after its dispatch, and no mutant
-       reaches it. Semaphore writes with a partial strobe or at a byte offset are refused
-       (a probe of the review showed it), but the cmd bench writes none.
    * - Layout port clock
      - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
        the unit by name does, at each corner. In the assembled block the trees of two units
