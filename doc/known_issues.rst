@@ -17,7 +17,7 @@ Failing tests and missed targets
      - Reason
    * - ``make test-vpu``, rate checks ``exp2_64``, ``rcp_64``, ``rsqrt_64`` and
        ``reductions_64``
-     - A stream of 64 independent functions reaches 7.557 results per cycle, and of 64
+     - A stream of 64 independent functions reaches 7.529 results per cycle, and of 64
        reductions 0.115 per cycle, against 8 and 0.125, when the rate is taken from the cycle
        the job is taken to its first write request, so that the latency of one instruction
        counts against it. The unit accepts a function every four cycles and a reduction every
@@ -238,9 +238,9 @@ Weaknesses found by review and analysis
        requests, write masks included, so a combinational path runs from port to port through
        the arbiter and carries both port budgets. Synthesis meets it by 82.4 ps and layout
        repair closed it, but at the top level it meets long wires. The operand fetch, the dma
-       load engine, the acc write-back and the qnt reader drive their requests from registers
-       and take the ready only into the register's reload, but the dma store, the qnt writers
-       and the vector unit do not yet.
+       load engine, the acc write-back, the qnt reader and the vector unit drive their
+       requests from registers and take the ready only into the register's reload, but the
+       dma store and the qnt writers do not yet.
    * - Request stage margins
      - From the review of the registered scratchpad requests (rows S3 and S10 of the design
        review). The matrix path's clock gate stays open from a GEMM job's handshake until opf's

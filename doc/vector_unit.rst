@@ -787,6 +787,13 @@ refused. A store waits in the store queue for its grants, and a request whose by
 empty is not sent. A program load reads one scratchpad word per request and writes it into the
 program memory when it returns.
 
+Each port is driven from a two-entry register slice (``czn_skid``) behind its queue, so the
+scratchpad's ready only reloads the slice, and the queue sees the slice's registered ready.
+The slice passes a request every cycle, so the ports keep their rate of one request per cycle,
+and each request reaches its port one cycle later than it would from the queue. A request in
+a slice counts as waiting for its grant, so a load is held at issue while a store is in the
+store queue or its slice, and a store likewise.
+
 ``END`` or a fault stops issue. The job completes once the scalar stage, the lanes, the
 function unit, the reduction unit and the load and store queues are empty, so every
 instruction issued before it, a function or reduction still in flight included, has written
@@ -870,7 +877,8 @@ fused multiply-add lane of its cases with softfloatpy, and every function result
 float64, and stops on a difference. The bench compares every word that a case initializes or
 the model writes, reports any other word the unit writes, and checks each job's tag and status.
 The checker ``czn_vpu_chk`` asserts the handshakes, the shape and stability of scratchpad
-requests, the read response timing, the ordering of loads and stores, and the scoreboard.
+requests, the read response timing, the ordering of loads and stores (from the port valids and
+the queues as well as from the waiting flags that issue holds on), and the scoreboard.
 
 The bench measures the rates of section Rate at the ports, because the register-file writes are
 not visible there. Each rate case runs a stream of 64 and then of 128 independent instructions
@@ -989,8 +997,8 @@ registers the host reads.
    * - Sustained rate of reductions (``make test-vpu``)
      - 0.125 per cycle (64 over 512 cycles), target met
    * - Rate from the job taken to its first write request, 64 instructions (``make test-vpu``)
-     - 7.557 results per cycle (271 cycles) for each function and 0.115 reductions per cycle
-       (557 cycles), below the target
+     - 7.529 results per cycle (272 cycles) for each function and 0.115 reductions per cycle
+       (558 cycles), below the target
    * - ``make test-top``, cases ``vector_*``
      - All six runs pass
    * - ``make test-top_large``, case ``vector_large``

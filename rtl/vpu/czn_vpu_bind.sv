@@ -24,6 +24,8 @@ bind czn_vpu czn_vpu_chk u_vpu_chk (
     .response_expected     (u_lsu.response_valid),
     .loads_waiting         (loads_waiting),
     .stores_waiting        (stores_waiting),
+    .load_queued           (u_lsu.load_head_valid),
+    .store_queued          (u_lsu.store_head_valid),
     .pending_q             (u_issue.pending_q),
     .pending_set           (u_issue.pending_set),
     .pending_clear         (u_issue.pending_clear),

@@ -27,6 +27,8 @@ module czn_vpu_chk
     input logic response_expected,
     input logic loads_waiting,
     input logic stores_waiting,
+    input logic load_queued,
+    input logic store_queued,
     input logic [VREGS-1:0] pending_q,
     input logic [VREGS-1:0] pending_set,
     input logic [VREGS-1:0] pending_clear,
@@ -165,6 +167,31 @@ module czn_vpu_chk
   a_memory_order :
   assert property (@(posedge clk) disable iff (!rst_n) !(loads_waiting && stores_waiting))
   else $error("czn_vpu: a load and a store wait for grants at the same time");
+
+  // Order at the ports, read from the port valids and the queues rather than from the
+  // waiting flags that issue holds on
+  a_read_after_stores :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vpu_rd_spm_req_valid |-> !vpu_wr_spm_req_valid && !store_queued)
+  else $error("czn_vpu: load request at the port while a store awaits its grant");
+
+  a_write_after_loads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vpu_wr_spm_req_valid |-> !vpu_rd_spm_req_valid && !load_queued)
+  else $error("czn_vpu: store request at the port while a load awaits its grant");
+
+  a_read_seen_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) vpu_rd_spm_req_valid |-> loads_waiting)
+  else $error("czn_vpu: read request at the port that issue does not see as waiting");
+
+  a_write_seen_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) vpu_wr_spm_req_valid |-> stores_waiting)
+  else $error("czn_vpu: write request at the port that issue does not see as waiting");
+
+  a_idle_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_idle |-> !vpu_rd_spm_req_valid && !vpu_wr_spm_req_valid)
+  else $error("czn_vpu: memory side idle with a request at a port");
 
   // Scoreboard
   logic [3:0] write_valid;

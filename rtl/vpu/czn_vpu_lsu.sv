@@ -2,7 +2,9 @@
 // A vector request must be aligned to its four words, so a vector at an address that is not a
 // multiple of 128 bytes takes two requests with word enables. Read data comes back a fixed
 // four cycles after each grant, and a delay line of tags says where it goes, so the unit never
-// refuses it. Program loads read one scratchpad word per request into the program memory.
+// refuses it. Program loads read one scratchpad word per request into the program memory. Both
+// ports are driven from register slices, so the grant only reloads a slice and the queues see
+// the slice's registered ready.
 module czn_vpu_lsu
   import czn_vpu_pkg::*;
 (
@@ -91,44 +93,72 @@ module czn_vpu_lsu
   assign program_next_word = program_word_q + czn_pkg::spm_waddr_t'(program_issued_q);
 
   // Read requests
+  typedef struct packed {
+    czn_pkg::spm_cmd_t cmd;
+    logic [WORDS-1:0]  word_en;
+    load_tag_t         tag;
+  } read_request_t;
+
+  logic read_next_valid;
+  logic read_next_ready;
+  logic read_accept;
+  read_request_t read_next;
+  logic read_valid;
+  read_request_t read_request;
   logic read_grant;
-  load_tag_t read_tag;
 
   always_comb begin
-    vpu_rd_spm_req = '0;
-    vpu_rd_spm_req_word_en = '0;
-    read_tag = '0;
+    read_next = '0;
     if (program_active_q) begin
-      vpu_rd_spm_req_valid = program_issued_q != program_words_q;
-      vpu_rd_spm_req.addr = {program_next_word[czn_pkg::SPM_WADDR_W-1:2], 2'b00};
-      vpu_rd_spm_req_word_en = WORDS'(1) << program_next_word[1:0];
-      read_tag.part = PART_PROGRAM;
-      read_tag.offset = program_next_word[1:0];
-      read_tag.pm_word = program_pm_word_q + PM_WORD_ADDR_W'(program_issued_q);
+      read_next_valid = program_issued_q != program_words_q;
+      read_next.cmd.addr = {program_next_word[czn_pkg::SPM_WADDR_W-1:2], 2'b00};
+      read_next.word_en = WORDS'(1) << program_next_word[1:0];
+      read_next.tag.part = PART_PROGRAM;
+      read_next.tag.offset = program_next_word[1:0];
+      read_next.tag.pm_word = program_pm_word_q + PM_WORD_ADDR_W'(program_issued_q);
     end else begin
-      vpu_rd_spm_req_valid = load_head_valid;
-      read_tag.offset = load_head.offset;
-      read_tag.rd = load_head.rd;
-      read_tag.count = load_head.count;
-      read_tag.bf16 = load_head.bf16;
+      read_next_valid = load_head_valid;
+      read_next.tag.offset = load_head.offset;
+      read_next.tag.rd = load_head.rd;
+      read_next.tag.count = load_head.count;
+      read_next.tag.bf16 = load_head.bf16;
       if (!load_split) begin
-        vpu_rd_spm_req.addr = load_head.base;
-        vpu_rd_spm_req_word_en = '1;
-        read_tag.part = PART_WHOLE;
+        read_next.cmd.addr = load_head.base;
+        read_next.word_en  = '1;
+        read_next.tag.part = PART_WHOLE;
       end else if (!load_part_q) begin
-        vpu_rd_spm_req.addr = load_head.base;
-        vpu_rd_spm_req_word_en = WORDS'(4'b1111 << load_head.offset);
-        read_tag.part = PART_FIRST;
+        read_next.cmd.addr = load_head.base;
+        read_next.word_en  = WORDS'(4'b1111 << load_head.offset);
+        read_next.tag.part = PART_FIRST;
       end else begin
-        vpu_rd_spm_req.addr = load_head.base + czn_pkg::spm_waddr_t'(WORDS);
-        vpu_rd_spm_req_word_en = WORDS'((4'b0001 << load_head.offset) - 4'b0001);
-        read_tag.part = PART_SECOND;
+        read_next.cmd.addr = load_head.base + czn_pkg::spm_waddr_t'(WORDS);
+        read_next.word_en  = WORDS'((4'b0001 << load_head.offset) - 4'b0001);
+        read_next.tag.part = PART_SECOND;
       end
     end
   end
 
-  assign read_grant = vpu_rd_spm_req_valid && spm_vpu_rd_req_ready;
-  assign load_head_pop = read_grant && !program_active_q && (!load_split || load_part_q);
+  // The queue and the program counters advance when the slice takes a request
+  assign read_accept   = read_next_valid && read_next_ready;
+  assign load_head_pop = read_accept && !program_active_q && (!load_split || load_part_q);
+
+  czn_skid #(
+      .WIDTH($bits(read_request_t))
+  ) u_read_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_next_valid),
+      .in_ready (read_next_ready),
+      .in_data  (read_next),
+      .out_valid(read_valid),
+      .out_ready(spm_vpu_rd_req_ready),
+      .out_data (read_request)
+  );
+
+  assign vpu_rd_spm_req_valid = read_valid;
+  assign vpu_rd_spm_req = read_request.cmd;
+  assign vpu_rd_spm_req_word_en = read_request.word_en;
+  assign read_grant = read_valid && spm_vpu_rd_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,7 +168,7 @@ module czn_vpu_lsu
       program_written_q <= '0;
       program_words_q <= '0;
     end else begin
-      if (read_grant && !program_active_q && load_split) begin
+      if (read_accept && !program_active_q && load_split) begin
         load_part_q <= !load_part_q;
       end
       if (program_start) begin
@@ -150,7 +180,7 @@ module czn_vpu_lsu
         if (program_done) begin
           program_active_q <= 1'b0;
         end
-        if (read_grant && program_active_q) begin
+        if (read_accept && program_active_q) begin
           program_issued_q <= program_issued_q + 1'b1;
         end
         if (pm_write_valid) begin
@@ -185,7 +215,7 @@ module czn_vpu_lsu
 
   always_ff @(posedge clk) begin
     if (read_grant) begin
-      tag_q[0] <= read_tag;
+      tag_q[0] <= read_request.tag;
     end
     for (int unsigned s = 1; s < LATENCY; s++) begin
       if (tag_valid_q[s-1]) begin
@@ -242,7 +272,6 @@ module czn_vpu_lsu
   store_cmd_t store_head;
   logic store_part_q;
   logic store_split;
-  logic write_grant;
   logic store_advance;
 
   czn_fifo #(
@@ -262,12 +291,27 @@ module czn_vpu_lsu
 
   assign store_split = store_head.offset != 2'd0;
 
+  // Write requests
+  typedef struct packed {
+    czn_pkg::spm_cmd_t              cmd;
+    logic [WORDS-1:0]               word_en;
+    czn_pkg::spm_word_t [WORDS-1:0] wdata;
+    czn_pkg::spm_mask_t [WORDS-1:0] wmask;
+  } write_request_t;
+
+  logic write_next_valid;
+  logic write_next_ready;
+  logic write_accept;
+  write_request_t write_next;
+  logic write_valid;
+  write_request_t write_request;
+
   // Word k of the vector goes to request word k + offset, or to word k + offset - 4 of the
   // second request.
   always_comb begin
-    vpu_wr_spm_req = '0;
-    vpu_wr_spm_req.write = 1'b1;
-    vpu_wr_spm_req.addr = store_part_q ? (store_head.base + czn_pkg::spm_waddr_t'(WORDS)) :
+    write_next = '0;
+    write_next.cmd.write = 1'b1;
+    write_next.cmd.addr = store_part_q ? (store_head.base + czn_pkg::spm_waddr_t'(WORDS)) :
         store_head.base;
     for (int unsigned j = 0; j < WORDS; j++) begin
       int unsigned k;
@@ -280,16 +324,16 @@ module czn_vpu_lsu
         k = j + WORDS - 32'(store_head.offset);
       end
       k = k % WORDS;
-      vpu_wr_spm_req_wdata[j] = store_head.data[czn_pkg::SPM_WORD_W*k+:czn_pkg::SPM_WORD_W];
-      vpu_wr_spm_req_wmask[j] = in_part ? store_head.mask[WORD_BYTES*k+:WORD_BYTES] : '0;
-      vpu_wr_spm_req_word_en[j] = in_part && (vpu_wr_spm_req_wmask[j] != '0);
+      write_next.wdata[j] = store_head.data[czn_pkg::SPM_WORD_W*k+:czn_pkg::SPM_WORD_W];
+      write_next.wmask[j] = in_part ? store_head.mask[WORD_BYTES*k+:WORD_BYTES] : '0;
+      write_next.word_en[j] = in_part && (write_next.wmask[j] != '0);
     end
   end
 
-  // A request with no byte to write is dropped without a grant
-  assign vpu_wr_spm_req_valid = store_head_valid && (vpu_wr_spm_req_word_en != '0);
-  assign write_grant = vpu_wr_spm_req_valid && spm_vpu_wr_req_ready;
-  assign store_advance = store_head_valid && (write_grant || (vpu_wr_spm_req_word_en == '0));
+  // A request with no byte to write is dropped at once and never enters the slice
+  assign write_next_valid = store_head_valid && (write_next.word_en != '0);
+  assign write_accept = write_next_valid && write_next_ready;
+  assign store_advance = store_head_valid && (write_accept || (write_next.word_en == '0));
   assign store_head_pop = store_advance && (!store_split || store_part_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,9 +344,30 @@ module czn_vpu_lsu
     end
   end
 
-  // Status
-  assign loads_waiting = load_head_valid;
-  assign stores_waiting = store_head_valid;
-  assign idle = !load_head_valid && !store_head_valid && (tag_valid_q == '0) && !program_active_q;
+  czn_skid #(
+      .WIDTH($bits(write_request_t))
+  ) u_write_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (write_next_valid),
+      .in_ready (write_next_ready),
+      .in_data  (write_next),
+      .out_valid(write_valid),
+      .out_ready(spm_vpu_wr_req_ready),
+      .out_data (write_request)
+  );
+
+  assign vpu_wr_spm_req_valid = write_valid;
+  assign vpu_wr_spm_req = write_request.cmd;
+  assign vpu_wr_spm_req_word_en = write_request.word_en;
+  assign vpu_wr_spm_req_wdata = write_request.wdata;
+  assign vpu_wr_spm_req_wmask = write_request.wmask;
+
+  // Status. A slice holds a request only while its output is valid, so an access awaits its
+  // grant while its queue or its slice holds it.
+  assign loads_waiting = load_head_valid || read_valid;
+  assign stores_waiting = store_head_valid || write_valid;
+  assign idle = !load_head_valid && !read_valid && !store_head_valid && !write_valid &&
+      (tag_valid_q == '0) && !program_active_q;
 
 endmodule
