@@ -761,8 +761,12 @@ two rows beside the addend alignment, the product sum, a 103-bit carry-select ad
 magnitude in two steps, the leading-zero count, normalization and rounding. Add is
 fma(a, 1.0, b) and multiply is fma(a, b, -0), which give the same bits as the separate
 operations. Min, max, compares, select, broadcasts and both conversions are computed in the
-first stage and ride along, so every lane result is written ten cycles after its issue, and a
-dependent instruction issues eleven cycles after its producer.
+first two stages and ride along, so every lane result is written ten cycles after its issue, and a
+dependent instruction issues eleven cycles after its producer. Min, max and the compares keep
+only their compare outcome in the first stage and pick their result in the second, and the
+multiply-add's special results (NaN, infinities, the zero of two zeros) are likewise picked in
+the second stage from operand classes registered in the first, so no wide select follows a
+compare or a class decode in one cycle.
 
 In BF16 each lane computes two independent operations, one for BF16 lane 2i (bits
 [32i+15:32i]) and one for lane 2i+1 (bits [32i+31:32i+16]). The multiplier array takes the two

@@ -3,7 +3,7 @@
 // below the window fold into a sticky bit), and normalize and round once, over nine stages.
 // In BF16 the multiplier array is split, the upper half runs through this window rounded at
 // eight bits and the lower half through czn_vpu_fma_low. The lane's simple operations ride
-// through the stages as a bypass value.
+// through the stages as a bypass value, which the lane gives one stage after its operands.
 module czn_vpu_fma
   import czn_vpu_pkg::*;
 (
@@ -88,8 +88,11 @@ module czn_vpu_fma
   logic s1_subtract;
   logic s1_addend_zero;
   scale_t s1_top_exponent;
-  logic s1_special;
-  logic [31:0] s1_special_value;
+  logic s1_bypass;
+  logic s1_any_nan;
+  logic s1_product_inf;
+  logic s1_product_zero;
+  logic s1_addend_inf;
   logic s1_bf16;
 
   logic in_any_nan;
@@ -141,24 +144,13 @@ module czn_vpu_fma
         s1_top_exponent <= scale_t'(in_exponent_sum) - scale_t'(99);
       end
 
-      s1_special <= 1'b1;
-      if (bypass) begin
-        s1_special_value <= bypass_value;
-      end else if (in_any_nan || (in_product_inf && in_product_zero) ||
-          (in_product_inf && fp32_is_inf(
-              c_upper
-          ) && (in_product_sign != c[31]))) begin
-        s1_special_value <= czn_pkg::FP32_QNAN;
-      end else if (in_product_inf) begin
-        s1_special_value <= {in_product_sign, FP32_POS_INF[30:0]};
-      end else if (fp32_is_inf(c_upper)) begin
-        s1_special_value <= c_upper;
-      end else if (in_product_zero && in_addend_zero) begin
-        s1_special_value <= {in_product_sign & c[31], 31'b0};
-      end else begin
-        s1_special <= 1'b0;
-        s1_special_value <= '0;
-      end
+      // Only the operand classes are kept here, and the special result is picked from them
+      // in stage 2, so its 32-bit select is off the operand path.
+      s1_bypass <= bypass;
+      s1_any_nan <= in_any_nan;
+      s1_product_inf <= in_product_inf;
+      s1_product_zero <= in_product_zero;
+      s1_addend_inf <= fp32_is_inf(c_upper);
     end
   end
 
@@ -210,6 +202,30 @@ module czn_vpu_fma
     end
   end
 
+  // Special results, in order: the bypass value, NaN (also from inf * 0 and inf - inf), an
+  // infinite product, an infinite addend, and the zero from two zeros.
+  logic special;
+  logic [31:0] special_value;
+
+  always_comb begin
+    special = 1'b1;
+    if (s1_bypass) begin
+      special_value = bypass_value;
+    end else if (s1_any_nan || (s1_product_inf && s1_product_zero) ||
+        (s1_product_inf && s1_addend_inf && s1_subtract)) begin
+      special_value = czn_pkg::FP32_QNAN;
+    end else if (s1_product_inf) begin
+      special_value = {s1_product_sign, FP32_POS_INF[30:0]};
+    end else if (s1_addend_inf) begin
+      special_value = {s1_addend_sign, FP32_POS_INF[30:0]};
+    end else if (s1_product_zero && s1_addend_zero) begin
+      special_value = {s1_product_sign & s1_addend_sign, 31'b0};
+    end else begin
+      special = 1'b0;
+      special_value = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_enable[1]) begin
       s2_product_sum <= product_sum;
@@ -220,8 +236,8 @@ module czn_vpu_fma
       s2_product_sign <= s1_product_sign;
       s2_addend_sign <= s1_addend_sign;
       s2_top_exponent <= s1_top_exponent;
-      s2_special <= s1_special;
-      s2_special_value <= s1_special_value;
+      s2_special <= special;
+      s2_special_value <= special_value;
       s2_bf16 <= s1_bf16;
     end
   end

@@ -44,49 +44,103 @@ module czn_vpu_lane
     logic equal;
   } order_t;
 
-  function automatic logic [15:0] bf16_simple(kind_e op, logic [15:0] x, logic [15:0] y);
+  function automatic order_t fp32_order(logic [31:0] x, logic [31:0] y);
+    order_t order;
+    order.any_nan = fp32_is_nan(x) || fp32_is_nan(y);
+    order.both_zero = fp32_is_zero(x) && fp32_is_zero(y);
+    order.below = order_key(x) < order_key(y);
+    order.equal = x == y;
+    return order;
+  endfunction
+
+  function automatic order_t bf16_order(logic [15:0] x, logic [15:0] y);
     order_t order;
     order.any_nan = bf16_is_nan(x[14:0]) || bf16_is_nan(y[14:0]);
     order.both_zero = (x[14:0] == '0) && (y[14:0] == '0);
     order.below = bf16_order_key(x) < bf16_order_key(y);
     order.equal = x == y;
+    return order;
+  endfunction
+
+  // Compare outcome of one pair, and whether min or max takes the second value
+  function automatic logic compare_true(kind_e op, order_t order);
     case (op)
-      KIND_MIN: return order.any_nan ? BF16_QNAN : (order.below ? x : y);
-      KIND_MAX: return order.any_nan ? BF16_QNAN : (order.below ? y : x);
-      KIND_CMPLT: return {16{!order.any_nan && !order.both_zero && order.below}};
-      KIND_CMPLE: return {16{!order.any_nan && (order.both_zero || order.below || order.equal)}};
-      default: return {16{!order.any_nan && (order.both_zero || order.equal)}};
+      KIND_CMPLT: return !order.any_nan && !order.both_zero && order.below;
+      KIND_CMPLE: return !order.any_nan && (order.both_zero || order.below || order.equal);
+      default: return !order.any_nan && (order.both_zero || order.equal);
     endcase
   endfunction
 
-  logic any_nan;
-  logic both_zero;
-  logic a_below_b;
-  logic a_equal_b;
-  logic [31:0] fp32_value;
-  logic [31:0] simple_value;
+  function automatic logic take_second(kind_e op, logic below);
+    return (op == KIND_MAX) ? below : !below;
+  endfunction
 
-  assign any_nan   = fp32_is_nan(a) || fp32_is_nan(b);
-  assign both_zero = fp32_is_zero(a) && fp32_is_zero(b);
-  assign a_below_b = order_key(a) < order_key(b);
-  assign a_equal_b = a == b;
+  // Stage 1: compares and the other simple operations
+  // Min, max and the compares keep only their outcome bits here and pick their result in
+  // stage 2, so the compare does not drive 32 selects in the cycle it is made.
+  order_t fp32_pair;
+  order_t upper_pair;
+  order_t lower_pair;
+  order_t [1:0] half_pair;
+  logic is_minmax;
+  logic is_compare;
+  logic [31:0] first_value;
 
-  // Simple operations
+  assign fp32_pair  = fp32_order(a, b);
+  assign upper_pair = bf16_order(a[31:16], b[31:16]);
+  assign lower_pair = bf16_order(a[15:0], b[15:0]);
+  assign half_pair  = bf16 ? {upper_pair, lower_pair} : {fp32_pair, fp32_pair};
+  assign is_minmax  = kind inside {KIND_MIN, KIND_MAX};
+  assign is_compare = kind inside {KIND_CMPLT, KIND_CMPLE, KIND_CMPEQ};
+
   always_comb begin
     case (kind)
-      KIND_MIN: fp32_value = any_nan ? czn_pkg::FP32_QNAN : (a_below_b ? a : b);
-      KIND_MAX: fp32_value = any_nan ? czn_pkg::FP32_QNAN : (a_below_b ? b : a);
-      KIND_CMPLT: fp32_value = {32{!any_nan && !both_zero && a_below_b}};
-      KIND_CMPLE: fp32_value = {32{!any_nan && (both_zero || a_below_b || a_equal_b)}};
-      KIND_CMPEQ: fp32_value = {32{!any_nan && (both_zero || a_equal_b)}};
-      KIND_SEL: fp32_value = (c & a) | (~c & b);
-      KIND_CANON: fp32_value = fp32_is_nan(a) ? czn_pkg::FP32_QNAN : a;
-      KIND_CVTBF: fp32_value = {to_bf16(b), to_bf16(a)};
-      default: fp32_value = a;
+      KIND_SEL: first_value = (c & a) | (~c & b);
+      KIND_CANON: first_value = fp32_is_nan(a) ? czn_pkg::FP32_QNAN : a;
+      KIND_CVTBF: first_value = {to_bf16(b), to_bf16(a)};
+      default: first_value = a;
     endcase
-    simple_value = fp32_value;
-    if (bf16 && (kind inside {KIND_MIN, KIND_MAX, KIND_CMPLT, KIND_CMPLE, KIND_CMPEQ})) begin
-      simple_value = {bf16_simple(kind, a[31:16], b[31:16]), bf16_simple(kind, a[15:0], b[15:0])};
+  end
+
+  logic s1_minmax;
+  logic s1_compare;
+  logic s1_bf16;
+  logic [31:0] s1_first;
+  logic [31:0] s1_second;
+  logic [1:0] s1_any_nan;
+  logic [1:0] s1_take_second;
+  logic [1:0] s1_true;
+
+  always_ff @(posedge clk) begin
+    if (stage_enable[0]) begin
+      s1_minmax <= is_minmax;
+      s1_compare <= is_compare;
+      s1_bf16 <= bf16;
+      s1_first <= first_value;
+      s1_second <= b;
+      for (int h = 0; h < 2; h++) begin
+        s1_any_nan[h] <= half_pair[h].any_nan;
+        s1_take_second[h] <= take_second(kind, half_pair[h].below);
+        s1_true[h] <= compare_true(kind, half_pair[h]);
+      end
+    end
+  end
+
+  // Stage 2: result of the simple operation, per 16-bit half. An FP32 NaN is 0x7FC00000, so
+  // its lower half is zero, while a BF16 NaN is 0x7FC0 in either half.
+  logic [31:0] simple_value;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      if (s1_compare) begin
+        simple_value[16*h+:16] = {16{s1_true[h]}};
+      end else if (s1_minmax && s1_any_nan[h]) begin
+        simple_value[16*h+:16] = (h == 1 || s1_bf16) ? BF16_QNAN : 16'h0000;
+      end else if (s1_minmax && s1_take_second[h]) begin
+        simple_value[16*h+:16] = s1_second[16*h+:16];
+      end else begin
+        simple_value[16*h+:16] = s1_first[16*h+:16];
+      end
     end
   end
 
