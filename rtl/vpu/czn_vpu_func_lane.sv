@@ -29,14 +29,14 @@ module czn_vpu_func_lane
     logic [31:0] special_value;
   } unpack_t;
 
-  // Stage 2: normalized fraction and exponent, exp2 magnitude in fixed point
+  // Stage 2: normalized fraction and exponent, exp2 operand in fixed point
   typedef struct packed {
     func_op_e                op;
     logic                    sign;
     logic [22:0]             fraction;
     func_exp_t               exponent;
-    logic [EXP2_FIXED_W-2:0] magnitude;
-    logic                    inexact;
+    logic [EXP2_FIXED_W-1:0] fixed_base;
+    logic                    fixed_increment;
     logic                    special;
     logic [31:0]             special_value;
   } reduce_t;
@@ -212,6 +212,8 @@ module czn_vpu_func_lane
   logic [EXP2_FIXED_W-2:0] exp2_left;
   logic [23:0] exp2_right;
   logic [23:0] exp2_lost_mask;
+  logic [EXP2_FIXED_W-2:0] exp2_magnitude;
+  logic exp2_inexact;
 
   assign exp2_shift = 7'(signed'({1'b0, unpack_q1.exponent}) - 9'sd119);
   assign exp2_significand = {1'b1, unpack_q1.fraction};
@@ -233,12 +235,18 @@ module czn_vpu_func_lane
     // An exp2 operand that is not special has an exponent field of 102 to 134, so the shift
     // into units of 2^-31 is -17 to 15
     if (exp2_shift >= 0) begin
-      reduce_d.magnitude = exp2_left;
-      reduce_d.inexact   = 1'b0;
+      exp2_magnitude = exp2_left;
+      exp2_inexact   = 1'b0;
     end else begin
-      reduce_d.magnitude = (EXP2_FIXED_W - 1)'(exp2_right);
-      reduce_d.inexact   = |(exp2_significand & exp2_lost_mask);
+      exp2_magnitude = (EXP2_FIXED_W - 1)'(exp2_right);
+      exp2_inexact   = |(exp2_significand & exp2_lost_mask);
     end
+
+    // floor(x * 2^31) of a negative x is -ceil(|x| * 2^31), which is ~magnitude when bits were
+    // lost and ~magnitude + 1 when none were. We invert here and leave only the increment to
+    // stage 3, because the sign would otherwise fan out to every bit in front of its adder.
+    reduce_d.fixed_base = unpack_q1.sign ? ~{1'b0, exp2_magnitude} : {1'b0, exp2_magnitude};
+    reduce_d.fixed_increment = unpack_q1.sign && !exp2_inexact;
     reduce_d.special = unpack_q1.special;
     reduce_d.special_value = unpack_q1.special_value;
   end
@@ -254,11 +262,7 @@ module czn_vpu_func_lane
   logic rsqrt_odd;
   func_exp_t rsqrt_even_exponent;
 
-  // floor(x * 2^31) of a negative x is -ceil(|x| * 2^31), which is ~magnitude when bits were
-  // lost and ~magnitude + 1 when none were
-  assign exp2_fixed = reduce_q2.sign ?
-      (~{1'b0, reduce_q2.magnitude}) + EXP2_FIXED_W'(!reduce_q2.inexact) :
-      {1'b0, reduce_q2.magnitude};
+  assign exp2_fixed = reduce_q2.fixed_base + EXP2_FIXED_W'(reduce_q2.fixed_increment);
   assign rsqrt_odd = reduce_q2.exponent[0];
   assign rsqrt_even_exponent = reduce_q2.exponent - func_exp_t'(rsqrt_odd);
 
