@@ -166,6 +166,10 @@ and branch coverage. Every point is reached there.
      - ``vpu`` case ``convert_classes``
    * - Reduction lane counts of 0, 1, 32 and above 32, with NaN and infinity lanes
      - ``vpu`` case ``reductions``, ``top`` case ``vector_reductions``
+   * - A load of the words that an earlier store writes, and a store over words that an earlier
+       load reads, with the earlier request waiting in its port's register slice
+     - ``vpu`` cases ``store_then_load`` and ``load_then_store``, with the port order
+       assertions of ``czn_vpu_chk``
    * - An independent instruction issued beside a function in flight, a dependent one right
        behind it, a store of the register it is still writing
      - ``vpu`` case ``overlap_hazards``
