@@ -41,25 +41,19 @@ Failing tests and missed targets
        of the operand ports in most pointer positions of the scratchpad arbiter, so A and B
        lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The 512-cube
        run of this measurement was not made because generating it takes the model too long.
-   * - Synthesis at 400 MHz, ``make synth-vpu``
-     - -47.5 ps on one endpoint inside the function unit (``u_func.g_lane[1].u_lane``, from
-       ``reduce_q2`` to ``index_q3[43]``), with every other endpoint met (the next is at
-       +8.4 ps). The function unit alone meets by 210 ps, so the miss comes from how the whole
-       unit is mapped. Earlier runs of the redesigned unit stopped at -242.0 ps (an earlier
-       function unit), -60.6 ps (the LOOP count's zero test behind the scalar register read,
-       now a zero flag kept with each register), -108.5 ps and -69.3 ps (the scalar adder
-       mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
-       and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
      - -265.3 ps worst setup slack at 400 MHz on the RTL of this landing, with 624 failing
        endpoints whose slacks add up to -70,374.1 ps. 604 of them start at the vector unit's
        load queue read pointer and run through the scratchpad arbiter's same-cycle ready into
        opf's request registers (-265.3 ps) and the dma store engine's source row FIFO
-       (-200.2 ps), because the vector unit does not yet drive its scratchpad requests from
-       registers and the dma store takes the ready deep into its read pipeline. No attempt
-       has been made on these. The other failures are inside units: the qnt row maximum
-       (-153.5 ps, one change made, which met by 29.6 ps in one run) and the vpu multiply-add's
-       special-value flags (-151.3 ps). The paths from the operand fetch through the ready
+       (-200.2 ps), because the vector unit did not yet drive its scratchpad requests from
+       registers and the dma store takes the ready deep into its read pipeline. The other
+       failures are inside units: the qnt row maximum (-153.5 ps, one change made, which met
+       by 29.6 ps in one run) and the vpu multiply-add's special-value flags (-151.3 ps).
+       Since this run the vector unit drives both requests from register slices and picks
+       the lane's special results in stage 2 (``make synth-vpu`` meets by 38.2 ps), but the
+       whole build has not been run on that RTL, and nothing has been done on the dma
+       store's side of these paths. The paths from the operand fetch through the ready
        into opf, the dma load engine, the acc write-back and the qnt reader (-417.1 ps on the
        RTL before) and the cmd semaphore, cmd fetch and acc normalization paths no longer
        fail. Whole runs of the same RTL differ by up to some 190 ps on one path.
@@ -68,14 +62,16 @@ Failing tests and missed targets
        landing (-2,605.3 ps on the RTL before it). Nearly every failing path starts at a
        scratchpad client whose request is not registered, the vector unit's load and store
        queues and the quantizer's column writes, and runs through the arbiter's same-cycle
-       ready into another client's request register. This build links units synthesized on
-       their own and optimizes nothing across a unit boundary, so it is not the flat run of
-       the full-size design that a release asks for. The flat run
+       ready into another client's request register. The vector unit's requests now come
+       from register slices, and the linked build has not been run on that RTL. This build
+       links units synthesized on their own and optimizes nothing across a unit boundary, so
+       it is not the flat run of the full-size design that a release asks for. The flat run
        (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
        link alone peaks at 15.8 GB. Recovery checks are left out because the reset net from
        the top to the units is unbuffered until layout. With the large build's parameters,
-       three units miss on their own: spm by 117.3 ps on its same-cycle ready path, vpu by
-       46.2 ps and dma by 9.6 ps (``make synth-<unit> SYNTH_BUILD=large``).
+       two units miss on their own: spm by 117.3 ps on its same-cycle ready path and dma by
+       9.6 ps (``make synth-<unit> SYNTH_BUILD=large``). vpu missed by 46.2 ps in the run the
+       link used and meets by 96.3 ps on its current RTL.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles
@@ -185,7 +181,7 @@ Weaknesses found by review and analysis
        that transposes FP32 or BF16 data through the DMA will be bound by it.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
-       staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 597,000
+       staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 600,000
        cells (``make synth-vpu``). None of these was optimized for area.
    * - DMA engine proofs without a bound
      - Load done after its last R beat, store done after its last B response, W beats per
@@ -241,6 +237,11 @@ Weaknesses found by review and analysis
        load engine, the acc write-back, the qnt reader and the vector unit drive their
        requests from registers and take the ready only into the register's reload, but the
        dma store and the qnt writers do not yet.
+   * - Vector unit write slice
+     - The write port's slice holds two requests of 1,024 data bits and 128 mask bits each,
+       so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.
+       ``make synth-vpu`` meets with the port's budget, but the whole build has not been run
+       on it, and the net may need buffering that costs the arbiter's ready path there.
    * - Request stage margins
      - From the review of the registered scratchpad requests (rows S3 and S10 of the design
        review). The matrix path's clock gate stays open from a GEMM job's handshake until opf's

@@ -24,13 +24,11 @@ opf    ``czn_opf``       ``make synth-opf``                        178.0       1
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        123.9       225,466    60,255     33,264.2
-vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
+vpu    ``czn_vpu``       ``make synth-vpu``                        38.2        599,884    99,549     84,971.8
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit but vpu meets 400 MHz in synthesis. The vector unit misses it by
-47.5 ps, on the path
-listed under timing cases below. The spm
+Every unit meets 400 MHz in synthesis. The spm
 area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
@@ -38,8 +36,13 @@ The cmd row comes from the RTL of this landing, with the command unit's
 one-hot write and wait decodes and registered table allocation (see timing
 cases below). The opf, dma, acc and qnt rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
-the accumulator's reworked normalization. The other rows were measured earlier
-on RTL that has not changed since. The dma unit's worst path lies in the load
+the accumulator's reworked normalization. The vpu row comes from the RTL in
+which the vector unit drives its scratchpad requests from register slices, the
+lanes pick their special and compare results in stage 2 and the function unit
+inverts a negative exp2 operand in stage 2 (see timing cases below), on two
+threads. Its worst path now runs from the issue register to the loop registers
+(``u_issue.instr_q`` to ``u_issue.loop_q``). The other rows were measured
+earlier on RTL that has not changed since. The dma unit's worst path lies in the load
 engine's source walk (``base3_q`` to ``addr_q``), which the change did not
 touch, and opf's runs from A's chunk queue through B's stream choice into B's
 stream address.
@@ -50,9 +53,10 @@ Units of the large build
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. The cmd, dma, opf, acc
-and qnt rows come from the RTL of this landing, and the spm, dpe, vpu and pwr
+and qnt rows come from the RTL of this landing, and the spm, dpe and pwr
 rows from runs on the RTL before it, which has not changed for those units.
-Each run used three threads.
+The vpu row comes from the same RTL as the vpu row above, on two threads.
+The other runs used three threads.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
@@ -64,19 +68,16 @@ opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       5
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
 qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      123.9       225,466    60,255     33,264.2
-vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      -46.2       596,456    96,105     84,102.1
+vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      96.3        599,459    99,549     84,967.0
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Three units miss 400 MHz with the large parameters:
+Two units miss 400 MHz with the large parameters:
 
 * spm by 117.3 ps, from the input ``qnt_row_wr_spm_req_wmask[11]`` to the
   output ``spm_dma_wr_req_ready``. This is the same-cycle ready path of the
   arbiter (see the scratchpad ready path in the known issues), which meets by
   82.4 ps with the 16 banks of the small build and misses with 32.
-* vpu by 46.2 ps, from ``u_exec.pipe_a_q[191]`` into the special-value flags
-  of one lane's fused multiply-add (``u_fma.s1_special_value[28]``). The
-  next endpoint is the loop count of the issue stage, at -35.6 ps.
 * dma by 9.6 ps, inside the store engine, from the burst FIFO's level
   (``u_store.u_burst_fifo.level_q[2]``) to the burst's beat address
   (``u_store.u_burst.beat_addr_q[10]``), RTL that this landing did not change.
@@ -85,7 +86,12 @@ Three units miss 400 MHz with the large parameters:
 
 cmd missed by 16.6 ps before this landing, from the completion issue register
 to the completion record store, and meets by 127.7 ps with its registered
-table allocation.
+table allocation. vpu missed by 46.2 ps, from ``u_exec.pipe_a_q[191]`` into the
+special-value flags of one lane's fused multiply-add
+(``u_fma.s1_special_value[28]``), with the loop count of the issue stage next
+at -35.6 ps. It meets by 96.3 ps with the changes of the timing cases below,
+its worst path now in the lower BF16 half of a lane's multiply-add
+(``u_low.s3_subtract`` to ``u_low.s4_sum``).
 
 pwr has no ``BUILD`` parameter, and qnt does not use its own, so both give
 the same figures as in the small build. In vpu the parameter sets only the
@@ -209,8 +215,9 @@ use the ready only to reload them, and none of those paths fails here. The
 paths of that kind left start in the vector unit's load queue, whose request is
 not registered. They end in the dma store engine, which takes the ready deep
 into its read pipeline, and in opf's request registers, where one side's reload
-picks the other's stream. No attempt has been made on them yet. The cmd and
-acc paths that failed in the earlier runs meet in this one.
+picks the other's stream. The vector unit has registered its requests since
+this run (see timing cases below), and the whole build has not been run again.
+The cmd and acc paths that failed in the earlier runs meet in this one.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, so on the RTL of this landing. Linking and timing took 270 s of
@@ -715,9 +722,9 @@ cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                        
 cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q``                      ``u_cpl.g_entry[61].entry_q``         -153.2      fixed
 acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2``                             ``u_loop.rounding_l3``                -123.3      fixed in the second attempt
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready       -417.1      fixed
-vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf and dma store, through the ready  -265.3      open, not yet attempted
-vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``  -47.5       open after five attempts
-vpu   ``make synth-czn_npu_small``  ``u_exec.pipe_a_q``                           ``u_fma.s1_special_value``            -151.3      open, the unit's worst in this run
+vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf and dma store, through the ready  -265.3      requests from register slices since, whole build not yet run on it
+vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``  -47.5       fixed in the sixth attempt, +38.2 in the unit run
+vpu   ``make synth-czn_npu_small``  ``u_exec.pipe_a_q``                           ``u_fma.s1_special_value``            -151.3      picked in stage 2 since, whole build not yet run on it
 ====  ============================  ============================================  ====================================  ==========  ==========================================================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
@@ -818,7 +825,8 @@ two choices worked out beforehand, and then between the two stream candidates.
 Without that select ``make perf-spm`` fell from 86.16% to 83.1%. From the scratchpad's own registers into opf the same run
 leaves 661.1 ps, so we expect the path to close once the vector unit registers
 its requests.
-Neither the vector unit's nor the dma store's file was part of this work.
+Neither the vector unit's nor the dma store's file was part of this work. The
+vector unit's requests were registered later, as described below.
 
 The two quantizer rows are inside the unit. The row maximum path is the one
 mended earlier, unchanged since, and the reader's tag queue feeds the unpacker
@@ -833,11 +841,30 @@ the tag queue's read pointer through the column compare and normalization into
 behind the tag queue. The unit then meets by 123.9 ps, its worst path being the
 row maximum. Both changes came after the whole-build runs.
 
-The vpu path is one endpoint of a function unit lane. The function unit alone
-meets by 210 ps, so the miss comes from how the whole unit is mapped. The
-earlier misses of the redesigned unit, on the LOOP count test and the scalar
-adder, are gone. The whole build shows the same endpoint, so it was left as
-listed.
+The vector unit's load and store queues drove the read and write ports through
+their request logic, so the scratchpad ready of every other client waited on
+the queue read pointers. Each port now takes its request from a ``czn_skid``
+slice behind its queue, as the dma load engine, acc and the qnt reader do, and
+the ready reloads only the slice. A request in a slice counts as waiting for
+its grant, so loads and stores keep their program order. The slices add one
+cycle from issue to a request. With the two lane changes below, the unit has
+3,444 more registers than before (99,549 against 96,105).
+
+The lane's multiply-add registered its special result in stage 1, behind the
+operand class decode and, for min, max and the compares, a 32-bit compare and a
+chain of 32-bit selects. Stage 1 now keeps the operand classes, the compare
+outcomes and the second operand, and stage 2 picks the result. The function
+unit path was a 40-bit increment of the inverted exp2 magnitude in stage 3,
+with the sign of the operand driving 41 loads ahead of a carry chain that
+synthesis built as a ripple (-78.1 ps in a unit run with the two changes
+above). Stage 2 now registers the inverted magnitude and the increment bit.
+For both lane changes, a bounded proof with SymbiYosys compared the old and the
+new RTL from an arbitrary register state: every lane result (12 steps, past the
+lane's ten-cycle latency) and the function unit's stage-3 register (six steps)
+were equal, and a planted change in each failed it. The proofs are not kept in
+the repository. ``make synth-vpu`` then met by 38.2 ps, with no endpoint of the
+lanes, the function unit or the memory side among the five worst. The whole
+builds have not been run on this RTL.
 
 The dpe grid has no failing path. Its operands are decoded once per grid row
 and column and registered with the control per row, so the control port no

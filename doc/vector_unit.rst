@@ -820,8 +820,8 @@ cycle of the write, is stated on its own.
    * - Target
      - Result
    * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
-     - 596,276 cells, 96,105 flops, worst setup slack -47.5 ps on one endpoint of a function
-       unit lane, not met (see the known-issues list)
+     - 599,884 cells, 99,549 flops, worst setup slack 38.2 ps (issue to the loop registers),
+       met
 
 A reset clears the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.

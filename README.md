@@ -42,7 +42,7 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 | Scratchpad of 32 or 16 banks with a ten-port arbiter and a proved wait bound of 19 cycles (spm) | working at unit and top level |
 | MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
 | Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level; a BF16 source in a dense layout reaches 0.73 of that rate at the top level |
-| Vector unit: 32 FP32 or 64 BF16 lanes at one instruction per cycle, pipelined exp2, reciprocal and reciprocal square root at 8 results per cycle, reductions at one per 8 cycles, microprogram memory (vpu) | working at unit and top level; misses 400 MHz in synthesis |
+| Vector unit: 32 FP32 or 64 BF16 lanes at one instruction per cycle, pipelined exp2, reciprocal and reciprocal square root at 8 results per cycle, reductions at one per 8 cycles, microprogram memory (vpu) | working at unit and top level |
 | Training step of a two-layer MLP (forward, data and weight gradients through the quantizer's other axis, Adam in FP32) as one job graph | bit-exact against the model on both builds |
 | Clock gates per unit and the Q-Channel handshake (pwr) | working at unit and top level |
 
@@ -79,9 +79,9 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load and store with bursts in step 24; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
-| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (-47.5 ps on one endpoint); with the large build's parameters the grid meets by 272.4 ps, and spm, vpu and dma miss ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -265.3 ps worst slack, missed, on paths from the vector unit's unregistered scratchpad request through the arbiter's ready into opf and the dma store, and inside qnt and vpu; every other unit meets inside and at its boundaries ([doc/results.rst](doc/results.rst)); 1,674,843 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -1,734.4 ps worst slack, missed, on paths from the vector unit's and the quantizer writers' unregistered scratchpad requests through the arbiter's same-cycle ready ([doc/results.rst](doc/results.rst)); 3,699,643 cells | `make synth-czn_npu_large_linked` |
+| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets; with the large build's parameters the grid meets by 272.4 ps, and spm and dma miss ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -265.3 ps worst slack, missed, on RTL before the vector unit's registered requests, on paths from the vector unit's unregistered scratchpad request through the arbiter's ready into opf and the dma store, and inside qnt and vpu; every other unit meets inside and at its boundaries ([doc/results.rst](doc/results.rst)); 1,674,843 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -1,734.4 ps worst slack, missed, on RTL before the vector unit's registered requests, on paths from the vector unit's and the quantizer writers' unregistered scratchpad requests through the arbiter's same-cycle ready ([doc/results.rst](doc/results.rst)); 3,699,643 cells | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist, RTL before this landing's timing changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist (RTL before this landing) with activity from its own simulation (target at most 5%) | 4.25% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.79% | `make power` |
