@@ -787,8 +787,8 @@ scratchpad request when its address is a multiple of 128, and two (with word ena
 is not, because a vector request must be aligned to its four words. Read data returns four
 cycles after each grant, and a delay line of tags beside it says where it goes. The data is
 written straight into the register file through its own write port, so nothing is ever
-refused. A store waits in the store queue for its grants, and a request whose byte mask is
-empty is not sent. A program load reads one scratchpad word per request and writes it into the
+refused. A store waits in the store queue, and then in the write port's slice below, for its
+grants, and a request whose byte mask is empty is not sent. A program load reads one scratchpad word per request and writes it into the
 program memory when it returns.
 
 Each port is driven from a two-entry register slice (``czn_skid``) behind its queue, so the
