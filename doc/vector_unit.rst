@@ -761,8 +761,12 @@ two rows beside the addend alignment, the product sum, a 103-bit carry-select ad
 magnitude in two steps, the leading-zero count, normalization and rounding. Add is
 fma(a, 1.0, b) and multiply is fma(a, b, -0), which give the same bits as the separate
 operations. Min, max, compares, select, broadcasts and both conversions are computed in the
-first stage and ride along, so every lane result is written ten cycles after its issue, and a
-dependent instruction issues eleven cycles after its producer.
+first two stages and ride along, so every lane result is written ten cycles after its issue, and a
+dependent instruction issues eleven cycles after its producer. Min, max and the compares keep
+only their compare outcome in the first stage and pick their result in the second, and the
+multiply-add's special results (NaN, infinities, the zero of two zeros) are likewise picked in
+the second stage from operand classes registered in the first, so no wide select follows a
+compare or a class decode in one cycle.
 
 In BF16 each lane computes two independent operations, one for BF16 lane 2i (bits
 [32i+15:32i]) and one for lane 2i+1 (bits [32i+31:32i+16]). The multiplier array takes the two
@@ -783,9 +787,16 @@ scratchpad request when its address is a multiple of 128, and two (with word ena
 is not, because a vector request must be aligned to its four words. Read data returns four
 cycles after each grant, and a delay line of tags beside it says where it goes. The data is
 written straight into the register file through its own write port, so nothing is ever
-refused. A store waits in the store queue for its grants, and a request whose byte mask is
-empty is not sent. A program load reads one scratchpad word per request and writes it into the
+refused. A store waits in the store queue, and then in the write port's slice below, for its
+grants, and a request whose byte mask is empty is not sent. A program load reads one scratchpad word per request and writes it into the
 program memory when it returns.
+
+Each port is driven from a two-entry register slice (``czn_skid``) behind its queue, so the
+scratchpad's ready only reloads the slice, and the queue sees the slice's registered ready.
+The slice passes a request every cycle, so the ports keep their rate of one request per cycle,
+and each request reaches its port one cycle later than it would from the queue. A request in
+a slice counts as waiting for its grant, so a load is held at issue while a store is in the
+store queue or its slice, and a store likewise.
 
 ``END`` or a fault stops issue. The job completes once the scalar stage, the lanes, the
 function unit, the reduction unit and the load and store queues are empty, so every
@@ -809,8 +820,8 @@ cycle of the write, is stated on its own.
    * - Target
      - Result
    * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
-     - 596,276 cells, 96,105 flops, worst setup slack -47.5 ps on one endpoint of a function
-       unit lane, not met (see the known-issues list)
+     - 599,884 cells, 99,549 flops, worst setup slack 38.2 ps (issue to the loop registers),
+       met
 
 A reset clears the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.
@@ -870,7 +881,8 @@ fused multiply-add lane of its cases with softfloatpy, and every function result
 float64, and stops on a difference. The bench compares every word that a case initializes or
 the model writes, reports any other word the unit writes, and checks each job's tag and status.
 The checker ``czn_vpu_chk`` asserts the handshakes, the shape and stability of scratchpad
-requests, the read response timing, the ordering of loads and stores, and the scoreboard.
+requests, the read response timing, the ordering of loads and stores (from the port valids and
+the queues as well as from the waiting flags that issue holds on), and the scoreboard.
 
 The bench measures the rates of section Rate at the ports, because the register-file writes are
 not visible there. Each rate case runs a stream of 64 and then of 128 independent instructions
@@ -989,8 +1001,8 @@ registers the host reads.
    * - Sustained rate of reductions (``make test-vpu``)
      - 0.125 per cycle (64 over 512 cycles), target met
    * - Rate from the job taken to its first write request, 64 instructions (``make test-vpu``)
-     - 7.557 results per cycle (271 cycles) for each function and 0.115 reductions per cycle
-       (557 cycles), below the target
+     - 7.529 results per cycle (272 cycles) for each function and 0.115 reductions per cycle
+       (558 cycles), below the target
    * - ``make test-top``, cases ``vector_*``
      - All six runs pass
    * - ``make test-top_large``, case ``vector_large``
