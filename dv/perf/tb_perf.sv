@@ -21,12 +21,33 @@ module tb_perf;
   longint unsigned cycles_read_cycle;
   int unsigned clears;
 
+  // Job data beats on AXI over the same span
+  logic [czn_pkg::AXI_ID_W-1:0] write_ids[$];
+  longint unsigned read_beats;
+  longint unsigned write_beats;
+  longint unsigned span_read_beats;
+  longint unsigned span_write_beats;
+
   always @(posedge u_bench.clk) begin
     if (u_bench.rst_n) begin
       if (u_bench.axil_awvalid && u_bench.axil_awready && u_bench.axil_awaddr == REG_PERF_CTRL) begin
         counter_words.delete();
         clear_cycle = u_bench.cycle;
         clears++;
+        read_beats  = 0;
+        write_beats = 0;
+      end
+
+      // W follows AW order, so each beat belongs to the oldest burst whose last beat is still due
+      if (u_bench.awvalid && u_bench.awready) begin
+        write_ids.push_back(u_bench.awid);
+      end
+      if (u_bench.rvalid && u_bench.rready && u_bench.rid == czn_pkg::AXI_ID_JOB) begin
+        read_beats++;
+      end
+      if (u_bench.wvalid && u_bench.wready && write_ids.size() > 0) begin
+        if (write_ids[0] == czn_pkg::AXI_ID_JOB) write_beats++;
+        if (u_bench.wlast) void'(write_ids.pop_front());
       end
       if (u_bench.axil_arvalid && u_bench.axil_arready) begin
         read_address.push_back(u_bench.axil_araddr);
@@ -37,11 +58,16 @@ module tb_perf;
         if (address >= REG_PERF_CYCLES_LO && address <= REG_PERF_MACS_HI
             && !counter_words.exists(address)) begin
           counter_words[address] = u_bench.axil_rdata;
-          if (address == REG_PERF_CYCLES_LO) cycles_read_cycle = u_bench.cycle;
+          if (address == REG_PERF_CYCLES_LO) begin
+            cycles_read_cycle = u_bench.cycle;
+            span_read_beats   = read_beats;
+            span_write_beats  = write_beats;
+          end
         end
       end
     end else begin
       read_address.delete();
+      write_ids.delete();
     end
   end
 
@@ -77,6 +103,12 @@ module tb_perf;
                clear_cycle, cycles_read_cycle);
       $display("PERF cycles=%0d busy=%0d macs=%0d utilization=%.2f%% target=%.2f%%", cycles, busy,
                macs, utilization, target);
+      if (cycles_read_cycle > clear_cycle) begin
+        $display(
+            "PERF job data beats in the span: %0d read (%.3f a cycle), %0d written (%.3f a cycle)",
+            span_read_beats, real'(span_read_beats) / real'(cycles_read_cycle - clear_cycle),
+            span_write_beats, real'(span_write_beats) / real'(cycles_read_cycle - clear_cycle));
+      end
       if (cycles == 0 || busy == 0) begin
         $display("PERF FAIL counters read zero");
       end else if (macs != busy * GRID_MACS) begin
