@@ -343,6 +343,10 @@ cover properties of its own, which are reported as well.
    * - Scratchpad port waiting its full bound behind read-modify-writes (R4)
      - ``c_full_wait_behind_rmw``, a grant after exactly 2 x PORTS - 1 cycles of waiting with a
        held bank seen in that time
+   * - Operand port losing a bank only to a promoted turn holder or an aged port
+     - ``c_turn_over_operand`` and ``c_aged_over_operand`` in the arbiter's checker, a grant
+       of another port on a bank of an eligible operand port in the second cycle of that
+       port's turn, and after it has waited the age limit
    * - Packed FP4 store at an odd nibble rejected (R10)
      - ``c_fp4_store_odd_nibble_rejected``
    * - Q-Channel request during a GEMM, denied, then accepted once drained

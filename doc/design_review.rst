@@ -52,7 +52,8 @@ is not written yet.
        wait is unbounded.
      - high
      - The top port's banks are reserved, no read-modify-write is granted on the banks of the
-       next port in turn, and the pointer moves only on a grant or an idle top port.
+       next port in turn, and the pointer moves only on a grant or an idle top port. The rule
+       on the next port's banks was dropped later, since the bound does not need it (P2).
      - ``spm`` bench directed test with periodic partial writes on one bank pair, the bench's
        worst-case phase, which holds one port exactly 19 cycles behind read-modify-writes and
        checks every grant of it, and ``make formal-spm_arb`` (wait bound of 19 cycles proved
@@ -746,3 +747,65 @@ separately (K10). K5 is a fault that the designer found and fixed.
      - None yet. See K9 on the spread between whole-build runs.
      - ``make synth-czn_npu_small`` on the two changes merged, run for the review. Not yet
        met.
+
+Scratchpad operand precedence
+-----------------------------
+
+The bank arbiter was changed so that the operand fetch ports win their bank conflicts: a
+non-operand port ranks ahead of them only in the second cycle of its own turn or after it has
+waited two cycles, and the rule that kept read-modify-writes off the next turn holder's banks
+was dropped to shorten the ready path. A reviewer who had no part in the change read the plan
+against the requirements, the architecture, the scratchpad sections of the interface
+specification and the arbiter, its proof and the worst-case phase of the ``spm`` bench. The
+plan's cases (the review R4 trace of 19 cycles, a turn holder refused by an operand port, a
+held bank and an operand claim in the same turn) were worked by hand against the rules. The
+reviewer simulated, proved and synthesized nothing. The age limit was added after the review,
+in answer to P1, and was not reviewed again. The turn rule that the bound rests on did not
+change with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The performance target holds while the DMA streams at full rate, but only the grid's
+       utilization was measured. With the operand ports always ahead, a DMA port needing one
+       grant a cycle loses every conflict outside its own turn, so the utilization could be
+       met by dropping the target's condition.
+     - medium
+     - The utilization run now counts the job data beats on R and W over the span. The DMA
+       fell from 0.906 to 0.627 beats per cycle each way. A non-operand port that has waited
+       two cycles now ranks ahead of the operand ports, which gives 0.681 at 99.36%. Full
+       rate is still not reached, which the known issues list.
+     - ``make perf-spm`` (both figures), ``c_aged_over_operand`` and the ``spm`` bench's
+       precedence phase, which checks every grant of A and the DMA write port against a model
+       of the rules.
+   * - P2
+     - Pointer on the quantizer read port, which is granted, the DMA write port next with one
+       of its banks held, and a vector store asking for a read-modify-write on the other. The
+       old rule kept the store off the bank, and the DMA write port was granted in the first
+       cycle of its turn. Without the rule the store is granted and the DMA port waits a
+       cycle, so dropping the rule does not only add grants.
+     - low
+     - None in the design. The interface specification says that a read-modify-write of a
+       later port can cost the next turn holder the first cycle of its turn. The bound does
+       not need the rule.
+     - Random phases of the ``spm`` bench and the wait bound of ``make formal-spm_arb``. No
+       directed case.
+   * - P3
+     - The bound was proved with 4 and 20 banks only, not with the 36 of the large build.
+     - low
+     - A third proof task with 36 banks.
+     - ``make formal-spm_arb``, task ``prove_large``.
+   * - P4
+     - A GEMM with small K, where the accumulator's write-back now loses bank conflicts to its
+       own job's operand reads.
+     - low
+     - None needed. The write-back ages after two cycles and keeps the bound of 19, and the
+       credit rule of R6 keeps the tile buffers safe whatever the wait.
+     - Top-level runs ``gemm_edges``, ``gemm_mxfp8_basic`` and ``graph_random_1_reset``.

@@ -79,7 +79,9 @@ because they name internal state of shared FIFOs that the checkers do not see.
        offered, and the checker's job properties are left to ``dma_bursts_bmc``.
    * - ``spm_arb``
      - ``czn_spm_arb_formal``
-     - Bank arbiter with free requests that hold until granted.
+     - Bank arbiter with free requests that hold until granted. The two operand ports are the
+       ports of precedence and never ask for a read-modify-write, as in the scratchpad, and the
+       age limit is the scratchpad's 2.
    * - ``dma_load_synthetic``
      - ``dma_load_synthetic_env``
      - The load engine, small build, beside its copy with mutant row 11 applied, which
@@ -102,7 +104,9 @@ configuration), and such a proof is unbounded. ``make formal`` runs every config
 is undecided or times out. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
 which passed all eight configurations in 10 minutes of wall-clock time on the shared machine.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
-runs at once.
+runs at once. The ``spm_arb`` rows come from one run of ``make formal-spm_arb SBY_JOBS=2`` on
+the arbiter with operand precedence, in which ``prove_large`` took 12 minutes, longer than
+``writes_bmc``.
 
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
@@ -226,27 +230,36 @@ lemma that was missing.
      - 572 (751)
      - reached in step 24
    * - Bank arbiter checks (no overlap, no grant without request or on a held bank, one top
-       port, wait bound of 19 cycles), 4 banks
+       port, wait bound of 19 cycles, operand ports refused only by a promoted turn holder or
+       an aged port), 4 banks
      - spm
      - ``spm_arb`` ``prove``
      - smtbmc yices
      - unbounded (k-induction, 8)
-     - 14 (8)
+     - 38 (15)
      - proved
-   * - The same checks, 20 banks
+   * - The same checks, 20 banks (the small build)
      - spm
      - ``spm_arb`` ``prove_small``
      - smtbmc yices
      - unbounded (k-induction, 8)
-     - 78 (61)
+     - 187 (82)
      - proved
-   * - A port granted exactly at the wait bound
+   * - The same checks, 36 banks (the large build)
+     - spm
+     - ``spm_arb`` ``prove_large``
+     - smtbmc yices
+     - unbounded (k-induction, 8)
+     - 717 (378)
+     - proved
+   * - A port granted exactly at the wait bound, and an operand port refused by a promoted
+       turn holder and by an aged port
      - spm
      - ``spm_arb`` ``cover``
      - smtbmc yices
      - cover, 30
-     - 37 (18)
-     - reached
+     - 127 (45)
+     - reached in steps 22, 4 and 5
    * - Every port of the load engine equal to its row 11 mutant's (ready signals, AR, write
        request with its data and mask, done with its status, busy)
      - dma

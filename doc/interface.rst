@@ -741,13 +741,48 @@ Scratchpad arbitration
 
 Ten client ports reach both stores: DMA write and read, operand fetch A and B, accumulator
 write, quantizer read, quantizer row write, quantizer column write, vector unit read and vector
-unit write. Each cycle one arbiter grants a set of ports whose banks do not overlap, in order
-from a rotating priority pointer. The banks of the top port are reserved for it even while it
-waits, a read-modify-write (a write with a partial byte mask) of any port but the top port is
-not granted on banks that the next port in turn is requesting, and the pointer moves on only
-when the top port is granted or has no request. The top port's own read-modify-write is
-granted even on a bank the next port waits for, because holding it back would leave the two
-ports waiting on each other. Read data returns exactly four cycles after the grant.
+unit write. Each cycle one arbiter grants a set of ports whose banks do not overlap. A rotating
+pointer gives each port a turn in the order above. The pointer moves on when the turn holder is
+granted or has no request, and otherwise stays, so a turn can last more than one cycle.
+
+The operand fetch ports take precedence over the other eight, because a grid cycle that is lost
+cannot be made up. Two rules keep the other ports moving. A port that is refused in the first
+cycle of its own turn is promoted for the rest of that turn and then ranks ahead of every port.
+A port that has waited two cycles (the age limit, counted while its request is valid and
+refused) ranks ahead of the operand ports until it is granted. In every cycle a port is granted when none of its banks is held by the second cycle of a
+read-modify-write and no port ranked ahead of it claims one of its banks. Ranks are decided
+pairwise:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Pair
+     - Ranked ahead
+   * - The turn holder, if it is an operand port or promoted, and any other port
+     - The turn holder
+   * - Two operand ports
+     - The one nearer the pointer
+   * - An operand port and another port
+     - The operand port, unless the other port has waited two cycles or more
+   * - Two other ports
+     - The one nearer the pointer, the turn holder first, whatever their waits
+
+The turn holder claims its banks whenever it has a request, so its banks are reserved for it even
+while it waits. Any other port claims its banks only when none of them is held. Read data
+returns exactly four cycles after the grant.
+
+For example, let operand port A ask for banks 0 to 7 in every cycle and the DMA write port for
+bank 0, both with whole byte masks and nothing else running. Once the DMA write port has been
+granted, A is granted in the next two cycles and the DMA write port in the third, because it
+has then waited two cycles, unless A holds the turn in that cycle. When the pointer reaches the
+DMA write port before it has aged, the port is refused in that cycle, promoted, and granted in
+the next.
+
+A read-modify-write (a write with a partial byte mask) holds its bank for a second cycle, in
+which nothing else is granted on it. A read-modify-write may be granted on a bank that the next
+turn holder needs, whether it comes from the turn holder or from a port ranked after it. The
+next turn holder then waits in the first cycle of its turn.
 
 The two quantizer write ports carry one element word and, beside it, an optional whole scale
 word with its own address in the scale store. The arbiter sees the element bank and the scale
@@ -759,11 +794,15 @@ second cycle, and a tile whose blocks share one bank (dense outputs with a power
 stride) runs at one block every two cycles.
 
 A port therefore waits at most 19 cycles (with its request valid and not granted) and is
-granted at the latest in the 20th cycle of its request. The bound is 2 x 10 - 1: a port with a
-request is granted by its second cycle as the top port, because a read-modify-write holds a bank
-one extra cycle and nothing new is granted on reserved banks, and each of the nine other ports
-holds the pointer at most two cycles. ``make formal`` proves the bound at both bank counts by
-k-induction, and the same property is asserted in every simulation.
+granted at the latest in the 20th cycle of its request. The bound is 2 x 10 - 1, because a turn
+lasts at most two cycles. In its first cycle the turn holder's banks are reserved against every
+port ranked after it, and the operand ports, which may rank ahead of an unpromoted holder, only
+read and never hold a bank. In its second cycle the holder ranks first and none of its banks is held,
+since a read-modify-write holds a bank one extra cycle only. Aged ports do not change this, because
+an unpromoted turn holder still ranks ahead of every port that can merge. A request that just
+misses its turn waits at most two cycles for each of the nine other ports and one cycle of its
+own turn. ``make formal`` proves the bound with 4, 20 and 36 banks by k-induction, and the same
+property, together with the precedence of the operand ports, is asserted in every simulation.
 
 Ordering
 --------

@@ -52,8 +52,9 @@ Levels
    * - ``spm``
      - The bench's memory model
      - Random traffic on all ten ports with partial writes and scale words, the wait bound,
-       periodic read-modify-writes against a reader on the same banks, reset in mid-traffic.
-       Both builds.
+       periodic read-modify-writes against a reader on the same banks, reset in mid-traffic,
+       operand port A against the DMA write port on one bank with every grant checked
+       against a model of the turn and age rules. Both builds.
    * - ``dpe``
      - Block products from the model
      - Every format pair, the E2M1 dual mode with distinct scales, MXINT8 four-phase blocks,
@@ -149,6 +150,10 @@ and branch coverage. Every point is reached there.
        monitor counts an R beat while a burst of another ID is part-way.
    * - Scratchpad port waiting its full bound behind read-modify-writes (review R4)
      - ``spm`` (directed worst-case phase), ``make formal``
+   * - Operand port losing a bank only to a promoted turn holder or an aged port, both cases
+       reached
+     - ``spm`` (precedence phase, cover points ``c_turn_over_operand`` and
+       ``c_aged_over_operand``), ``make formal-spm_arb``
    * - Packed FP4 store at an odd nibble rejected (review R10)
      - ``dma``
    * - FP32 add, multiply and fused multiply-add on subnormals, signed zeros, infinities, NaN,

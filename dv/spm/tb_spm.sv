@@ -9,9 +9,11 @@ module tb_spm;
   localparam logic [2:0] PHASE_HOT = 3'd3;
   localparam logic [2:0] PHASE_MERGE = 3'd4;
   localparam logic [2:0] PHASE_WORST = 3'd5;
+  localparam logic [2:0] PHASE_PRECEDENCE = 3'd6;
   localparam int unsigned WINDOWS = 12;
   localparam int unsigned WINDOW_CYCLES = 1500;
   localparam int unsigned MERGE_CYCLES = 3000;
+  localparam int unsigned PRECEDENCE_CYCLES = 400;
   localparam int unsigned WATCHDOG_CYCLES = 80000;
 
   logic clk;
@@ -135,6 +137,11 @@ module tb_spm;
     // Full wait behind read-modify-writes, built from the arbitration rules
     phase = PHASE_WORST;
     wait (small_worst_done && large_worst_done);
+    settle();
+
+    // Operand port against a DMA port that asks for the same bank in every cycle
+    phase = PHASE_PRECEDENCE;
+    repeat (PRECEDENCE_CYCLES) @(posedge clk);
     settle();
 
     u_small.report();

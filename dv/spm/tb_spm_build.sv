@@ -21,6 +21,7 @@ module tb_spm_build #(
   localparam logic [2:0] PHASE_HOT = 3'd3;
   localparam logic [2:0] PHASE_MERGE = 3'd4;
   localparam logic [2:0] PHASE_WORST = 3'd5;
+  localparam logic [2:0] PHASE_PRECEDENCE = 3'd6;
 
   // Geometry and port shapes
   localparam bit LARGE = (BUILD == CZN_BUILD_LARGE);
@@ -35,6 +36,7 @@ module tb_spm_build #(
   localparam int unsigned OPF = LARGE ? 8 : 4;
   localparam int unsigned LATENCY = 4;
   localparam int unsigned WAIT_BOUND = 19;
+  localparam int unsigned AGE_LIMIT = 2;
   localparam int unsigned WORDS[PORTS] = '{WIDE, WIDE, OPF, OPF, WIDE, 2, 1, 1, 4, 4};
   localparam bit IS_WRITE[PORTS] = '{1, 0, 0, 0, 1, 0, 1, 1, 0, 1};
   localparam string NAMES[PORTS] = '{
@@ -55,6 +57,11 @@ module tb_spm_build #(
   localparam int unsigned MERGE_ROW_WR = 6;
   localparam int unsigned MERGE_COL_WR = 7;
   localparam int unsigned MERGE_BANK = 2;
+
+  // Operand port A against the DMA write port on bank 0
+  localparam int unsigned PRECEDENCE_HIGH = 2;
+  localparam int unsigned PRECEDENCE_LOW = 0;
+  localparam int unsigned PRECEDENCE_MIN_GRANTS = 3;
 
   // Worst-case wait of the vector read port behind read-modify-writes
   localparam int unsigned WORST_PORT = 8;
@@ -128,6 +135,13 @@ module tb_spm_build #(
   int unsigned worst_full_waits;
   int unsigned worst_wait;
   logic [PORTS-1:0] worst_expected[WORST_LAST+1];
+  bit precedence_synced;
+  int unsigned precedence_wait;
+  int unsigned precedence_turn_grants;
+  int unsigned precedence_age_grants;
+  int unsigned model_pointer;
+  bit model_promoted;
+  int unsigned model_age;
 
   // Device under test
   czn_spm #(
@@ -429,6 +443,16 @@ module tb_spm_build #(
             end
           end
 
+          PHASE_PRECEDENCE: begin
+            // The writer pauses now and then, which moves its grants against the pointer
+            if (p == PRECEDENCE_HIGH || (p == PRECEDENCE_LOW && draw(p, 8) != 0)) begin
+              issue = 1'b1;
+              addr = 16'(draw(p, BANK_WORDS) * BANKS);
+              en = '1;
+              mask = '1;
+            end
+          end
+
           PHASE_WORST: begin
             int unsigned offset;
             bit partial;
@@ -549,6 +573,81 @@ module tb_spm_build #(
   end
 
   assign worst_done = (worst_state == WORST_DONE);
+
+  // Precedence rounds
+  // A requests banks 0 up in every cycle and the DMA writer bank 0 in most, both with whole
+  // masks, so exactly one of them is granted while both ask. A small model of the arbitration
+  // rules for these two ports predicts which. The writer wins when it has waited AGE_LIMIT
+  // cycles, or in the second cycle of its own turn, and A wins otherwise. Only a turn grant
+  // shows where the pointer is, so the model starts at the first grant of the writer after a
+  // shorter wait.
+  always @(posedge clk) begin
+    logic [PORTS-1:0] granted;
+    logic low_expected;
+    logic low_valid;
+    logic advance;
+    granted   = valid & ready;
+    low_valid = valid[PRECEDENCE_LOW];
+    if (phase != PHASE_PRECEDENCE || !rst_n) begin
+      precedence_synced <= 1'b0;
+      precedence_wait   <= 0;
+    end else begin
+      if (valid[PRECEDENCE_LOW]) begin
+        precedence_wait <= granted[PRECEDENCE_LOW] ? 0 : precedence_wait + 1;
+      end
+      if (valid[PRECEDENCE_LOW] && valid[PRECEDENCE_HIGH]) begin
+        checks++;
+        if (granted[PRECEDENCE_LOW] == granted[PRECEDENCE_HIGH]) begin
+          fail($sformatf(
+               "precedence cycle %0d: granted %b, expected exactly one of %s and %s",
+               cycle,
+               granted,
+               NAMES[PRECEDENCE_LOW],
+               NAMES[PRECEDENCE_HIGH]
+               ));
+        end
+      end
+      if (!precedence_synced) begin
+        if (granted[PRECEDENCE_LOW] && precedence_wait < AGE_LIMIT) begin
+          precedence_synced <= 1'b1;
+          model_pointer <= PRECEDENCE_LOW + 1;
+          model_promoted <= 1'b0;
+          model_age <= 0;
+        end
+      end else begin
+        if (!low_valid || model_pointer == PRECEDENCE_HIGH) begin
+          low_expected = 1'b0;
+        end else if (model_pointer == PRECEDENCE_LOW && model_promoted) begin
+          low_expected = 1'b1;
+        end else begin
+          low_expected = (model_age == AGE_LIMIT);
+        end
+        if (granted[PRECEDENCE_LOW] != low_expected) begin
+          fail($sformatf(
+               "precedence cycle %0d: %s granted %0b, expected %0b (pointer %0d)",
+               cycle,
+               NAMES[PRECEDENCE_LOW],
+               granted[PRECEDENCE_LOW],
+               low_expected,
+               model_pointer
+               ));
+        end
+        if (low_expected && model_pointer == PRECEDENCE_LOW) begin
+          precedence_turn_grants++;
+        end else if (low_expected) begin
+          precedence_age_grants++;
+        end
+        advance = (model_pointer != PRECEDENCE_LOW) || !low_valid || low_expected;
+        model_pointer  <= advance ? (model_pointer + 1) % PORTS : model_pointer;
+        model_promoted <= !advance;
+        if (!low_valid || low_expected) begin
+          model_age <= 0;
+        end else if (model_age < AGE_LIMIT) begin
+          model_age <= model_age + 1;
+        end
+      end
+    end
+  end
 
   // Fill pointers
   always @(posedge clk) begin
@@ -794,6 +893,8 @@ module tb_spm_build #(
     worst_round = 0;
     worst_row = seed % BANK_WORDS;
     worst_full_waits = 0;
+    precedence_turn_grants = 0;
+    precedence_age_grants = 0;
     for (int n = 0; n <= WORST_LAST; n++) begin
       worst_expected[n] = '0;
     end
@@ -860,6 +961,18 @@ module tb_spm_build #(
     if (worst_full_waits != WORST_ROUNDS) begin
       fail($sformatf(
            "worst case reached the full wait in %0d of %0d rounds", worst_full_waits, WORST_ROUNDS
+           ));
+    end
+    $display("tb_spm %s: precedence phase granted %s %0d times on its turn and %0d times aged",
+             LARGE ? "large" : "small", NAMES[PRECEDENCE_LOW], precedence_turn_grants,
+             precedence_age_grants);
+    if (precedence_turn_grants < PRECEDENCE_MIN_GRANTS ||
+        precedence_age_grants < PRECEDENCE_MIN_GRANTS) begin
+      fail($sformatf(
+           "precedence phase checked %0d turn and %0d aged grants, expected %0d of each",
+           precedence_turn_grants,
+           precedence_age_grants,
+           PRECEDENCE_MIN_GRANTS
            ));
     end
     if (free_order != 0) begin

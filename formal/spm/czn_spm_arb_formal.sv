@@ -1,7 +1,10 @@
 // Formal harness of the bank arbiter: free requests on a reduced bank count
 module czn_spm_arb_formal #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
-    parameter int unsigned BANKS = 4
+    parameter int unsigned BANKS = 4,
+    parameter logic [PORTS-1:0] HIGH_PORTS = PORTS'((1 << czn_pkg::SPM_PORT_OPF_A) |
+        (1 << czn_pkg::SPM_PORT_OPF_B)),
+    parameter int unsigned AGE_LIMIT = 2
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -31,8 +34,10 @@ module czn_spm_arb_formal #(
   end
 
   czn_spm_arb #(
-      .PORTS(PORTS),
-      .BANKS(BANKS)
+      .PORTS     (PORTS),
+      .BANKS     (BANKS),
+      .HIGH_PORTS(HIGH_PORTS),
+      .AGE_LIMIT (AGE_LIMIT)
   ) u_arb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -48,7 +53,9 @@ module czn_spm_arb_formal #(
   czn_spm_arb_chk #(
       .PORTS     (PORTS),
       .BANKS     (BANKS),
-      .WAIT_BOUND(2 * PORTS - 1)
+      .WAIT_BOUND(2 * PORTS - 1),
+      .HIGH_PORTS(HIGH_PORTS),
+      .AGE_LIMIT (AGE_LIMIT)
   ) u_chk (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -61,7 +68,8 @@ module czn_spm_arb_formal #(
       .held_banks   (held_banks)
   );
 
-  // Client rules: a request stays, unchanged, until its grant
+  // Client rules: a request stays, unchanged, until its grant, and the operand
+  // ports only read
   initial started_q = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -77,6 +85,9 @@ module czn_spm_arb_formal #(
     end
     for (int unsigned p = 0; p < PORTS; p++) begin
       assume ((req_rmw_banks[p] & ~req_banks[p]) == '0);
+      if (HIGH_PORTS[p]) begin
+        assume (req_rmw_banks[p] == '0);
+      end
       if (started_q && rst_n && pending_q[p]) begin
         assume (req_valid[p]);
         assume (req_banks[p] == banks_q[p]);

@@ -1,6 +1,7 @@
 [tasks]
 prove
 prove_small
+prove_large
 cover
 
 [options]
@@ -8,6 +9,8 @@ prove: mode prove
 prove: depth 8
 prove_small: mode prove
 prove_small: depth 8
+prove_large: mode prove
+prove_large: depth 8
 cover: mode cover
 cover: depth 30
 
@@ -15,8 +18,10 @@ cover: depth 30
 smtbmc yices
 
 [script]
-~prove_small: read_slang -DFORMAL czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
+prove: read_slang -DFORMAL czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
+cover: read_slang -DFORMAL czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
 prove_small: read_slang -DFORMAL -G BANKS=20 czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
+prove_large: read_slang -DFORMAL -G BANKS=36 czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
 prep -top czn_spm_arb_formal
 
 [files]

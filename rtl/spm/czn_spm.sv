@@ -145,6 +145,18 @@ module czn_spm #(
 
   localparam logic [SPM_PORTS-1:0] SCALE_SIDE_PORTS = scale_side_port_mask();
 
+  // Operand ports, which take precedence in the arbiter
+  localparam logic [SPM_PORTS-1:0] OPERAND_PORTS = SPM_PORTS'((1 << SPM_PORT_OPF_A) |
+      (1 << SPM_PORT_OPF_B));
+
+  // Cycles a request of another port waits before it ranks ahead of the operand ports
+  localparam int unsigned AGE_LIMIT = 2;
+
+  // The arbiter's wait bound needs ports of precedence that never merge
+  if ((OPERAND_PORTS & WRITE_PORTS) != '0) begin : g_operand_writes
+    $error("czn_spm: an operand port writes");
+  end
+
   // Word of a port that a bank serves: word 0 for the scale banks
   function automatic int unsigned bank_word(spm_port_e port, int unsigned bank);
     return (bank < ELEM_BANKS) ? bank % port_words(port) : 0;
@@ -353,8 +365,10 @@ module czn_spm #(
 
   // Arbiter
   czn_spm_arb #(
-      .PORTS(SPM_PORTS),
-      .BANKS(BANKS)
+      .PORTS     (SPM_PORTS),
+      .BANKS     (BANKS),
+      .HIGH_PORTS(OPERAND_PORTS),
+      .AGE_LIMIT (AGE_LIMIT)
   ) u_arb (
       .clk          (clk),
       .rst_n        (rst_n),

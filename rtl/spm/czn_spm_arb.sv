@@ -1,12 +1,14 @@
 // Bank arbiter of the scratchpad. Every cycle it grants a set of requests
-// whose banks are disjoint, with priority rotating from a top port. A request
-// loses to any higher-priority request that could be granted on a shared bank,
-// and a requesting top port holds its banks even while it waits, so we resolve
-// all ports in parallel rather than in a serial chain. The pointer moves on once
-// the top port is granted or idle, which bounds every wait (SPM_WAIT_BOUND).
+// whose banks are disjoint. A rotating pointer gives each port a turn, and the
+// port on turn holds its banks even while it waits. The operand ports win bank
+// conflicts against the other ports unless those have waited AGE_LIMIT cycles
+// or are in the second cycle of their turn, so the grid keeps its rate and every
+// wait stays bounded. All ports are resolved in parallel, not in a serial chain.
 module czn_spm_arb #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
-    parameter int unsigned BANKS = 20
+    parameter int unsigned BANKS = 20,
+    parameter logic [PORTS-1:0] HIGH_PORTS = '0,
+    parameter int unsigned AGE_LIMIT = 2
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -19,26 +21,32 @@ module czn_spm_arb #(
     output logic [BANKS-1:0]            held_banks
 );
 
-  // A requesting top port is granted by its second cycle, because its banks
-  // are reserved in the first and a merge holds a bank for one cycle only. A
-  // new request may find the pointer just past it, wait two cycles for each of
-  // the other ports, and then one more as top.
+  // A turn lasts at most two cycles, because the holder's banks are reserved in
+  // the first against every port that can merge, a merge holds a bank for one
+  // cycle only, and the holder ranks first in the second. A new request may find
+  // the pointer just past it, wait two cycles for each of the other ports, and
+  // then one more on its own turn.
   localparam int unsigned SPM_WAIT_BOUND = 2 * PORTS - 1;
+  localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
 
   logic [PORTS-1:0] top_q;
+  logic promoted_q;
+  // Operand ports never age, so their entries are constant and unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PORTS-1:0] aged;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PORTS-1:0] next_port;
   logic [BANKS-1:0] held_q;
   logic [BANKS-1:0] held_d;
-  logic [BANKS-1:0] next_banks;
   logic [PORTS-1:0] valid;
   logic [PORTS-1:0] eligible;
   logic [PORTS-1:0] claims;
+  logic [PORTS-1:0] first;
   logic [PORTS-1:0] advance_top;
   logic advance;
 
-  // Priority order
-  // Bit t of ahead_mask(q, p) is set when q comes before p with port t on top.
-  function automatic logic [PORTS-1:0] ahead_mask(int unsigned q, int unsigned p);
+  // Bit t of closer_mask(q, p) is set when q is nearer than p to the pointer at port t
+  function automatic logic [PORTS-1:0] closer_mask(int unsigned q, int unsigned p);
     logic [PORTS-1:0] mask;
     for (int unsigned t = 0; t < PORTS; t++) begin
       mask[t] = ((q + PORTS - t) % PORTS) < ((p + PORTS - t) % PORTS);
@@ -49,30 +57,20 @@ module czn_spm_arb #(
   assign valid = arb_enable ? req_valid : '0;
   assign next_port = {top_q[PORTS-2:0], top_q[PORTS-1]};
 
-  always_comb begin
-    next_banks = '0;
-    for (int unsigned k = 0; k < PORTS; k++) begin
-      if (next_port[k] && valid[k]) begin
-        next_banks |= req_banks[k];
-      end
-    end
-  end
+  // Turn holder
+  // An operand port ranks first on its turn at once, any other port once promoted.
+  assign first = top_q & (HIGH_PORTS | {PORTS{promoted_q}});
 
-  // Eligibility alone
-  // A read-modify-write from below the top two ports stays off the banks of the
-  // next port in turn, so that port can find a held bank only after a merge by
-  // the top port itself.
+  // Eligibility and claims
   for (genvar p = 0; p < PORTS; p++) begin : g_eligible
-    logic held_hit;
-    logic rmw_hit;
-
-    assign held_hit = |(req_banks[p] & held_q);
-    assign rmw_hit = !top_q[p] && !next_port[p] && (|(req_rmw_banks[p] & next_banks));
-    assign eligible[p] = valid[p] && !held_hit && !rmw_hit;
-    assign claims[p] = top_q[p] ? valid[p] : eligible[p];
+    assign eligible[p] = valid[p] && !(|(req_banks[p] & held_q));
+    assign claims[p]   = top_q[p] ? valid[p] : eligible[p];
   end
 
-  // Conflicts with higher priority
+  // Conflicts with higher rank
+  // Below the first place, the operand ports rank ahead of the other ports unless
+  // those have aged. The other ports rank among themselves by distance from the
+  // pointer, the turn holder first, so the holder's banks are safe from merges.
   for (genvar p = 0; p < PORTS; p++) begin : g_grant
     logic [PORTS-1:0] blocked_by;
 
@@ -80,16 +78,29 @@ module czn_spm_arb #(
       if (q == p) begin : g_self
         assign blocked_by[q] = 1'b0;
       end else begin : g_pair
-        localparam logic [PORTS-1:0] AHEAD = ahead_mask(q, p);
+        localparam logic [PORTS-1:0] CLOSER = closer_mask(q, p);
 
-        assign blocked_by[q] = (|(top_q & AHEAD)) && claims[q] && (|(req_banks[q] & req_banks[p]));
+        logic ahead;
+
+        if (HIGH_PORTS[q] && HIGH_PORTS[p]) begin : g_high_high
+          assign ahead = first[q] || (!first[p] && (|(top_q & CLOSER)));
+        end else if (HIGH_PORTS[q]) begin : g_high_low
+          assign ahead = first[q] || (!first[p] && !aged[p]);
+        end else if (HIGH_PORTS[p]) begin : g_low_high
+          assign ahead = first[q] || (!first[p] && aged[q]);
+        end else begin : g_low_low
+          assign ahead = |(top_q & CLOSER);
+        end
+
+        assign blocked_by[q] = ahead && claims[q] && (|(req_banks[q] & req_banks[p]));
       end
     end
 
     assign req_grant[p] = eligible[p] && !(|blocked_by);
   end
 
-  // Pointer
+  // Pointer and promotion
+  // A turn holder that was not granted is promoted for the next cycle.
   assign advance_top = top_q & (req_grant | ~valid);
   assign advance = |advance_top;
 
@@ -98,6 +109,35 @@ module czn_spm_arb #(
       top_q <= PORTS'(1);
     end else if (advance) begin
       top_q <= next_port;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promoted_q <= 1'b0;
+    end else begin
+      promoted_q <= !advance;
+    end
+  end
+
+  // Age of each waiting request
+  for (genvar p = 0; p < PORTS; p++) begin : g_age
+    if (HIGH_PORTS[p]) begin : g_none
+      assign aged[p] = 1'b0;
+    end else begin : g_count
+      logic [AGE_W-1:0] age_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_q <= '0;
+        end else if (!valid[p] || req_grant[p]) begin
+          age_q <= '0;
+        end else if (!aged[p]) begin
+          age_q <= age_q + 1'b1;
+        end
+      end
+
+      assign aged[p] = (age_q == AGE_W'(AGE_LIMIT));
     end
   end
 

@@ -2,7 +2,9 @@
 module czn_spm_arb_chk #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
     parameter int unsigned BANKS = 20,
-    parameter int unsigned WAIT_BOUND = 2 * PORTS - 1
+    parameter int unsigned WAIT_BOUND = 2 * PORTS - 1,
+    parameter logic [PORTS-1:0] HIGH_PORTS = '0,
+    parameter int unsigned AGE_LIMIT = 2
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -33,6 +35,11 @@ module czn_spm_arb_chk #(
   logic rmw_outside_banks;
   logic top_second;
   logic [PORTS-1:0] over_potential;
+  logic [PORTS-1:0] high_eligible;
+  logic precedence_lost;
+  logic high_rmw;
+  logic turn_over_high;
+  logic aged_over_high;
   int unsigned top_index;
 
   // Waiting time per port
@@ -103,6 +110,39 @@ module czn_spm_arb_chk #(
         (int'(wait_q[p]) + remaining > WAIT_BOUND);
   end
 
+  // Operand precedence
+  // Only a port in the second cycle of its turn, or one that has waited AGE_LIMIT
+  // cycles, may take a bank from an eligible operand port.
+  for (genvar h = 0; h < PORTS; h++) begin : g_high
+    if (HIGH_PORTS[h]) begin : g_class
+      assign high_eligible[h] = arb_enable && req_valid[h] && !(|(req_banks[h] & held_banks));
+    end else begin : g_other
+      assign high_eligible[h] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    precedence_lost = 1'b0;
+    turn_over_high = 1'b0;
+    aged_over_high = 1'b0;
+    high_rmw = 1'b0;
+    for (int unsigned h = 0; h < PORTS; h++) begin
+      high_rmw |= HIGH_PORTS[h] && req_valid[h] && (|req_rmw_banks[h]);
+      for (int unsigned l = 0; l < PORTS; l++) begin
+        if (!HIGH_PORTS[l] && req_grant[l] && high_eligible[h] &&
+            (|(req_banks[l] & req_banks[h]))) begin
+          if (top_port[l] && top_second) begin
+            turn_over_high = 1'b1;
+          end else if (int'(wait_q[l]) >= AGE_LIMIT) begin
+            aged_over_high = 1'b1;
+          end else begin
+            precedence_lost = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   assign grant_without_request = |(req_grant & ~req_valid) || (!arb_enable && (|req_grant));
   assign top_not_onehot = (top_port == '0) || ((top_port & (top_port - 1'b1)) != '0);
 
@@ -125,6 +165,9 @@ module czn_spm_arb_chk #(
       assert (!top_second_missed);
       assert (!(|over_bound));
       assert (!(|over_potential));
+      assert (!precedence_lost);
+      cover (turn_over_high);
+      cover (aged_over_high);
     end
   end
 `else
@@ -151,6 +194,20 @@ module czn_spm_arb_chk #(
   a_rmw_within_banks :
   assert property (@(posedge clk) disable iff (!rst_n) !rmw_outside_banks)
   else $error("czn_spm_arb: merge bank outside the request's banks");
+
+  a_operand_precedence :
+  assert property (@(posedge clk) disable iff (!rst_n) !precedence_lost)
+  else $error("czn_spm_arb: operand port lost a bank to a port without precedence");
+
+  a_operand_no_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) !high_rmw)
+  else $error("czn_spm_arb: operand port with a read-modify-write");
+
+  c_turn_over_operand :
+  cover property (@(posedge clk) disable iff (!rst_n) turn_over_high);
+
+  c_aged_over_operand :
+  cover property (@(posedge clk) disable iff (!rst_n) aged_over_high);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_bound
     a_wait_bound :

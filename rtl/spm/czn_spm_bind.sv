@@ -3,7 +3,9 @@
 bind czn_spm_arb czn_spm_arb_chk #(
     .PORTS     (PORTS),
     .BANKS     (BANKS),
-    .WAIT_BOUND(SPM_WAIT_BOUND)
+    .WAIT_BOUND(SPM_WAIT_BOUND),
+    .HIGH_PORTS(HIGH_PORTS),
+    .AGE_LIMIT (AGE_LIMIT)
 ) u_arb_chk (
     .clk          (clk),
     .rst_n        (rst_n),
