@@ -35,12 +35,16 @@ Failing tests and missed targets
        "Quantizer"). A BF16 tile needs every read and write cycle, so each bank conflict among
        the quantizer's own three ports costs the job a cycle. The run passes its data checks and
        is listed in ``dv/known_failures``.
-   * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
-     - 86.16% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
-       With loads alone (``make perf-spm-load``) the figure is 95.03%. The DMA ports rank ahead
-       of the operand ports in most pointer positions of the scratchpad arbiter, so A and B
-       lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The 512-cube
-       run of this measurement was not made because generating it takes the model too long.
+   * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad while the DMA
+       streams at full rate
+     - The grid reaches 99.36% at 256 x 256 x 512, but the DMA moves only 0.681 beats per cycle
+       each way during the span, not one, so the target's condition is not met. The operand
+       ports now win their bank conflicts unless the other port has waited two cycles or holds
+       its turn. No arbiter rule we measured gives both (performance document, section "How
+       the grid is kept busy"), and the old order gave 86.16% with the DMA at 0.906. Letting
+       the DMA win while the operand fetch is ahead of the grid would need the fill of its
+       staging buffers at the scratchpad, which has not been built. The 512-cube run of this
+       measurement was not made because generating it takes the model too long.
    * - Synthesis at 400 MHz, ``make synth-vpu``
      - -47.5 ps on one endpoint inside the function unit (``u_func.g_lane[1].u_lane``, from
        ``reduce_q2`` to ``index_q3[43]``), with every other endpoint met (the next is at
@@ -74,8 +78,10 @@ Failing tests and missed targets
        (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
        link alone peaks at 15.8 GB. Recovery checks are left out because the reset net from
        the top to the units is unbuffered until layout. With the large build's parameters,
-       three units miss on their own: spm by 117.3 ps on its same-cycle ready path, vpu by
-       46.2 ps and dma by 9.6 ps (``make synth-<unit> SYNTH_BUILD=large``).
+       two units miss on their own: vpu by 46.2 ps and dma by 9.6 ps (``make synth-<unit>
+       SYNTH_BUILD=large``). spm, which missed by 117.3 ps on its same-cycle ready path,
+       meets by 346.1 ps with the arbiter of operand precedence. The linked build has not been
+       run again with it.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles
@@ -126,8 +132,8 @@ Failing tests and missed targets
        matching item) as don't care, as it now does for every unit whose reference holds
        one. dma and acc, which hold such an x too, were proved before that change with the
        stricter claim. vpu was not run. Every layout was made on RTL from before this
-       landing's timing changes to opf, dma, acc, qnt and cmd, so those five units must be
-       laid out again.
+       landing's timing changes to opf, dma, acc, qnt and cmd and before the arbiter of operand
+       precedence in spm, so those six units must be laid out again.
 
 Features and checks not yet done
 --------------------------------
@@ -236,11 +242,21 @@ Weaknesses found by review and analysis
    * - Scratchpad ready path
      - Each ``*_req_ready`` output is worked out in the same cycle from all ten ports'
        requests, write masks included, so a combinational path runs from port to port through
-       the arbiter and carries both port budgets. Synthesis meets it by 82.4 ps and layout
-       repair closed it, but at the top level it meets long wires. The operand fetch, the dma
-       load engine, the acc write-back and the qnt reader drive their requests from registers
-       and take the ready only into the register's reload, but the dma store, the qnt writers
-       and the vector unit do not yet.
+       the arbiter and carries both port budgets. The arbiter no longer tests read-modify-writes
+       against the next turn holder's banks, and synthesis meets the path by 496.2 ps on the
+       small build and 346.1 ps on the large one (``make synth-spm``, with
+       ``SYNTH_BUILD=large``), from a write mask through the bank decode to a ready. It has not
+       been laid out again, and at the top level it meets long wires. The operand fetch, the
+       dma load engine, the acc write-back and the qnt reader drive their requests from
+       registers and take the ready only into the register's reload, but the dma store, the
+       qnt writers and the vector unit do not yet.
+   * - Scratchpad age limit
+     - The rule that an aged port ranks ahead of the operand ports was added after the review of
+       the arbiter plan, in answer to its finding P1, and was not reviewed again. It makes the
+       ranking pairwise rather than a total order (an aged port ahead of A, A ahead of a nearer
+       port, that port ahead of the aged one), so a cycle can refuse all three. The proofs and
+       the ``spm`` bench pass with it, but its effect on other mixes than the utilization runs
+       was not measured.
    * - Request stage margins
      - From the review of the registered scratchpad requests (rows S3 and S10 of the design
        review). The matrix path's clock gate stays open from a GEMM job's handshake until opf's

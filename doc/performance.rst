@@ -121,29 +121,78 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 80%
    * - ``make perf-spm``
      - 256 x 256 x 512
-     - 19,015
+     - 16,490
      - 16,384
-     - 86.16%
-     - 95% (missed)
+     - 99.36%
+     - 95%, with the DMA at full rate (the DMA moved 0.681 beats per cycle each way)
    * - ``make perf-spm-load``
      - 256 x 256 x 512
-     - 17,240
+     - 16,471
      - 16,384
-     - 95.03%
-     - 95%
+     - 99.47%
+     - 95% (the load stream moved 0.695 beats per cycle)
 
 The full-size DRAM run takes about two minutes in the simulator. The scratchpad runs have not
 been made at 512 x 512 x 512, because the reference model needs well over half an hour to
 write those cases. ``make perf-spm-load`` is the same run with the store stream left out, so
-only loads stream at full rate besides the C stores.
+only loads stream besides the C stores. With the old arbiter order it gave 95.03%.
 
-With both streams the grid is busy about 86% of the time in steady state, and every stall
-waits for operands. The DMA then asks for four words a cycle, and in the bank arbiter its two
-ports come before the operand ports in seven to nine of the ten pointer positions, so A and B
-lose most of their bank conflicts with it. We estimate that a row request then loses about two
-grants in five, and a chunk needs about 34 request cycles against the 32 cycles the grid
-spends on it. Placing the operand ports ahead of the DMA ports in the arbiter order would move
-the loss to the DMA streams, which would then no longer run at full rate.
+With both streams, the grid used to be busy about 86% of the time in steady state, and every
+stall waited for operands. The DMA asks for four words a cycle, and in the bank arbiter's old
+order its two ports came before the operand ports in seven to nine of the ten pointer positions,
+so A and B lost most of their bank conflicts with it. The arbiter now ranks the operand ports
+first, except against a port in the second cycle of its own turn or one that has waited two
+cycles (see "Scratchpad arbitration" in the interface specification).
+
+This moves the loss to the DMA streams, as we expected. The utilization run also counts the
+job data beats on the R and W channels over the span (ID 0, with each W beat given to the
+burst of its AW), and the table shows both figures for the rules we tried. Each row is one
+``make perf-spm`` run at 256 x 256 x 512. Only the last row is the committed RTL, and the
+others ran on copies of it with the rule or the age limit changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arbiter rule
+     - Utilization
+     - DMA read beats per cycle
+     - DMA write beats per cycle
+   * - Old order by distance from the pointer
+     - 86.16%
+     - 0.906
+     - 0.906
+   * - Operand ports first, no age limit
+     - 99.44%
+     - 0.627
+     - 0.627
+   * - Other ports first, operand ports after one cycle of waiting
+     - 94.74%
+     - 0.789
+     - 0.786
+   * - Operand ports first, age limit 8
+     - 99.44%
+     - 0.628
+     - 0.627
+   * - Operand ports first, age limit 4
+     - 99.28%
+     - 0.656
+     - 0.652
+   * - Operand ports first, age limit 1
+     - 95.48%
+     - 0.726
+     - 0.725
+   * - Operand ports first, age limit 2 (committed)
+     - 99.36%
+     - 0.681
+     - 0.681
+
+No rule reaches both the grid's target and the full DMA rate of one beat per cycle each way,
+and the old order did not either. We did not measure how often the operand fetch asks for a
+bank group. The figures fit a fetch that keeps its two staging buffers full whenever it can,
+and so asks in most cycles although the grid needs only 24 request cycles of every 32 on each
+side, while a DMA port that waits for it loses a beat it cannot make up. The age limit of 2 keeps a wide margin on the grid and gives the DMA most of what a
+limit of 1 would. A rule that lets the DMA win while the operand fetch is ahead of the grid
+needs to know how full the staging buffers are, which the scratchpad does not see.
 
 Quantizer
 ---------

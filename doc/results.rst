@@ -19,7 +19,7 @@ Unit   Top               Make target                               Slack (ps)  C
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        92.1        61,716     16,476     9,868.7
 dma    ``czn_dma``       ``make synth-dma``                        141.5       99,888     22,990     14,393.7
-spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
+spm    ``czn_spm``       ``make synth-spm``                        496.2       95,034     19,275     108,005.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
@@ -39,7 +39,10 @@ one-hot write and wait decodes and registered table allocation (see timing
 cases below). The opf, dma, acc and qnt rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
 the accumulator's reworked normalization. The other rows were measured earlier
-on RTL that has not changed since. The dma unit's worst path lies in the load
+on RTL that has not changed since. The spm row comes from the arbiter with
+operand precedence (two threads), whose worst path runs from
+``dma_wr_spm_req_wmask[11]`` through the bank decode and the arbiter to
+``spm_dma_wr_req_ready``. The dma unit's worst path lies in the load
 engine's source walk (``base3_q`` to ``addr_q``), which the change did not
 touch, and opf's runs from A's chunk queue through B's stream choice into B's
 stream address.
@@ -50,16 +53,17 @@ Units of the large build
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. The cmd, dma, opf, acc
-and qnt rows come from the RTL of this landing, and the spm, dpe, vpu and pwr
+and qnt rows come from the RTL of this landing, and the dpe, vpu and pwr
 rows from runs on the RTL before it, which has not changed for those units.
-Each run used three threads.
+Each run used three threads, except the spm run, which used two and was made
+on the arbiter with operand precedence.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      127.7       61,723     16,476     9,866.8
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      -9.6        210,127    45,507     30,005.5
-spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      -117.3      178,789    32,264     388,695.4
+spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       179,144    32,281     388,708.2
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
@@ -68,12 +72,8 @@ vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      -46.2       5
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Three units miss 400 MHz with the large parameters:
+Two units miss 400 MHz with the large parameters:
 
-* spm by 117.3 ps, from the input ``qnt_row_wr_spm_req_wmask[11]`` to the
-  output ``spm_dma_wr_req_ready``. This is the same-cycle ready path of the
-  arbiter (see the scratchpad ready path in the known issues), which meets by
-  82.4 ps with the 16 banks of the small build and misses with 32.
 * vpu by 46.2 ps, from ``u_exec.pipe_a_q[191]`` into the special-value flags
   of one lane's fused multiply-add (``u_fma.s1_special_value[28]``). The
   next endpoint is the loop count of the issue stage, at -35.6 ps.
@@ -82,6 +82,12 @@ Three units miss 400 MHz with the large parameters:
   (``u_store.u_burst.beat_addr_q[10]``), RTL that this landing did not change.
   The same unit met by 116.4 ps before this landing, so the miss looks like
   the spread between runs rather than a new path, but it was not worked on.
+
+spm missed by 117.3 ps on the RTL before, on the same-cycle ready path from
+``qnt_row_wr_spm_req_wmask[11]`` to ``spm_dma_wr_req_ready``. The arbiter no
+longer forms the next turn holder's banks and tests every read-modify-write
+against them, which took the longest chain off that path, and it now meets by
+346.1 ps from ``dma_wr_spm_req_wmask[11]`` to the same output.
 
 cmd missed by 16.6 ps before this landing, from the completion issue register
 to the completion record store, and meets by 127.7 ps with its registered

@@ -39,7 +39,7 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 |---|---|
 | Four prioritized descriptor rings, 16 semaphores, fences, completion queues with a host read index, halt, resume with error count, abort, a ring tail that may move back only over descriptors not yet fetched, interrupts, AXI4-Lite registers (cmd) | working at unit and top level |
 | AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs run at under a fifth of the AXI rate |
-| Scratchpad of 32 or 16 banks with a ten-port arbiter and a proved wait bound of 19 cycles (spm) | working at unit and top level |
+| Scratchpad of 32 or 16 banks with a ten-port arbiter that gives the operand fetch precedence and has a proved wait bound of 19 cycles (spm) | working at unit and top level |
 | MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
 | Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level; a BF16 source in a dense layout reaches 0.73 of that rate at the top level |
 | Vector unit: 32 FP32 or 64 BF16 lanes at one instruction per cycle, pipelined exp2, reciprocal and reciprocal square root at 8 results per cycle, reductions at one per 8 cycles, microprogram memory (vpu) | working at unit and top level; misses 400 MHz in synthesis |
@@ -69,7 +69,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 |---|---|---|
 | Tests: the model's own tests, 14 unit benches over their seeds, 40 small-build and 4 large-build top-level cases (93 runs) | 89 pass; the three vector unit seeds (latency-inclusive rate checks) and `quant_rate_bf16` (dense BF16 quantizer rate) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.34% | `make perf-dram PERF_SIZE="512 512 512"` |
-| GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 86.16%, missed | `make perf-spm` |
+| GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 99.36%, but the DMA moves 0.681 beats per cycle each way meanwhile, so the target's condition is missed | `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
 | Quantizer at the top level, source pairs per cycle (target one, half for E2M1 on a shared bank) | FP32 0.997, BF16 with its banks apart 1.000, E2M1 0.501; BF16 in a dense layout 0.728, missed | `make test-top` (`quant_rate_*`) |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
@@ -79,7 +79,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load and store with bursts in step 24; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
-| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (-47.5 ps on one endpoint); with the large build's parameters the grid meets by 272.4 ps, and spm, vpu and dma miss ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
+| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (-47.5 ps on one endpoint); with the large build's parameters the grid meets by 272.4 ps and spm by 346.1 ps, and vpu and dma miss ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -265.3 ps worst slack, missed, on paths from the vector unit's unregistered scratchpad request through the arbiter's ready into opf and the dma store, and inside qnt and vpu; every other unit meets inside and at its boundaries ([doc/results.rst](doc/results.rst)); 1,674,843 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -1,734.4 ps worst slack, missed, on paths from the vector unit's and the quantizer writers' unregistered scratchpad requests through the arbiter's same-cycle ready ([doc/results.rst](doc/results.rst)); 3,699,643 cells | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist, RTL before this landing's timing changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
