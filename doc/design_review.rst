@@ -795,8 +795,10 @@ change with it.
      - None in the design. The interface specification says that a read-modify-write of a
        later port can cost the next turn holder the first cycle of its turn. The bound does
        not need the rule.
-     - Random phases of the ``spm`` bench and the wait bound of ``make formal-spm_arb``. No
-       directed case.
+     - A cover of ``make formal-spm_arb`` (a new turn holder that waited in the cycle before
+       refused on a bank merged off turn in that cycle), reached in step 5 and unreachable in
+       30 steps with the old rule put back in a copy of the arbiter. The wait bound of the same
+       proof, and the random phases of the ``spm`` bench. No directed simulation case.
    * - P3
      - The bound was proved with 4 and 20 banks only, not with the 36 of the large build.
      - low

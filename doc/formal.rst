@@ -105,8 +105,8 @@ is undecided or times out. The DMA rows come from one run of ``make -j2 formal S
 which passed all eight configurations in 10 minutes of wall-clock time on the shared machine.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
 runs at once. The ``spm_arb`` rows come from one run of ``make formal-spm_arb SBY_JOBS=2`` on
-the arbiter with operand precedence, in which ``prove_large`` took 12 minutes, longer than
-``writes_bmc``.
+the arbiter with operand precedence, which took 289 seconds. An earlier run of the same
+proofs, with the machine more loaded, took 12 minutes for ``prove_large`` alone.
 
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
@@ -236,30 +236,31 @@ lemma that was missing.
      - ``spm_arb`` ``prove``
      - smtbmc yices
      - unbounded (k-induction, 8)
-     - 38 (15)
+     - 9 (13)
      - proved
    * - The same checks, 20 banks (the small build)
      - spm
      - ``spm_arb`` ``prove_small``
      - smtbmc yices
      - unbounded (k-induction, 8)
-     - 187 (82)
+     - 67 (85)
      - proved
    * - The same checks, 36 banks (the large build)
      - spm
      - ``spm_arb`` ``prove_large``
      - smtbmc yices
      - unbounded (k-induction, 8)
-     - 717 (378)
+     - 288 (344)
      - proved
-   * - A port granted exactly at the wait bound, and an operand port refused by a promoted
-       turn holder and by an aged port
+   * - A port granted exactly at the wait bound, an operand port refused by a promoted turn
+       holder and by an aged port, and a new turn holder refused on a bank that a port off
+       turn merged in the cycle before (review P2)
      - spm
      - ``spm_arb`` ``cover``
      - smtbmc yices
      - cover, 30
-     - 127 (45)
-     - reached in steps 22, 4 and 5
+     - 50 (42)
+     - reached in steps 22, 4, 5 and 5
    * - Every port of the load engine equal to its row 11 mutant's (ready signals, AR, write
        request with its data and mask, done with its status, busy)
      - dma

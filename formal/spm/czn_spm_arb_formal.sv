@@ -23,6 +23,10 @@ module czn_spm_arb_formal #(
   logic [PORTS-1:0][BANKS-1:0] rmw_banks_q;
   logic [PORTS-1:0][5:0] wait_q;
   logic [PORTS-1:0] at_bound;
+  logic [PORTS-1:0] top_prev_q;
+  logic [BANKS-1:0] merged_off_turn_q;
+  logic [BANKS-1:0] merged_off_turn_d;
+  logic turn_lost_to_merge;
 
   // Same reset behaviour as the scratchpad
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,9 +115,36 @@ module czn_spm_arb_formal #(
     assign at_bound[p] = req_grant[p] && (wait_q[p] == 6'(2 * PORTS - 1));
   end
 
+  // A new turn holder, already waiting in the cycle before, refused on a bank that a
+  // port off turn merged in that cycle. The rule on the next port's banks ruled it out.
+  always_comb begin
+    merged_off_turn_d = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (req_grant[p] && !top_port[p]) begin
+        merged_off_turn_d |= req_rmw_banks[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    top_prev_q <= top_port;
+    merged_off_turn_q <= merged_off_turn_d;
+  end
+
+  always_comb begin
+    turn_lost_to_merge = 1'b0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (top_port[p] && !top_prev_q[p] && pending_q[p] && !req_grant[p] &&
+          (|(req_banks[p] & merged_off_turn_q))) begin
+        turn_lost_to_merge = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (|at_bound);
+      cover (turn_lost_to_merge);
     end
   end
 
