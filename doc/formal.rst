@@ -79,7 +79,9 @@ because they name internal state of shared FIFOs that the checkers do not see.
        offered, and the checker's job properties are left to ``dma_bursts_bmc``.
    * - ``spm_arb``
      - ``czn_spm_arb_formal``
-     - Bank arbiter with free requests that hold until granted.
+     - Bank arbiter with free requests that hold until granted. The two operand ports are the
+       ports of precedence and never ask for a read-modify-write, as in the scratchpad, and the
+       age limit is the scratchpad's 2.
    * - ``vpu_scoreboard``
      - ``czn_vpu_scoreboard_formal``
      - The vector unit's issue stage (``czn_vpu_issue``) and its four register-file write
@@ -112,7 +114,9 @@ configuration), and such a proof is unbounded. ``make formal`` runs every config
 is undecided or times out. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
 which passed all eight configurations in 10 minutes of wall-clock time on the shared machine.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
-runs at once.
+runs at once. The ``spm_arb`` rows come from one run of ``make formal-spm_arb SBY_JOBS=2`` on
+the arbiter with operand precedence, which took 289 seconds. An earlier run of the same
+proofs, with the machine more loaded, took 12 minutes for ``prove_large`` alone.
 
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
@@ -236,27 +240,37 @@ lemma that was missing.
      - 572 (751)
      - reached in step 24
    * - Bank arbiter checks (no overlap, no grant without request or on a held bank, one top
-       port, wait bound of 19 cycles), 4 banks
+       port, wait bound of 19 cycles, operand ports refused only by a promoted turn holder or
+       an aged port), 4 banks
      - spm
      - ``spm_arb`` ``prove``
      - smtbmc yices
      - unbounded (k-induction, 8)
-     - 14 (8)
+     - 9 (13)
      - proved
-   * - The same checks, 20 banks
+   * - The same checks, 20 banks (the small build)
      - spm
      - ``spm_arb`` ``prove_small``
      - smtbmc yices
      - unbounded (k-induction, 8)
-     - 78 (61)
+     - 67 (85)
      - proved
-   * - A port granted exactly at the wait bound
+   * - The same checks, 36 banks (the large build)
+     - spm
+     - ``spm_arb`` ``prove_large``
+     - smtbmc yices
+     - unbounded (k-induction, 8)
+     - 288 (344)
+     - proved
+   * - A port granted exactly at the wait bound, an operand port refused by a promoted turn
+       holder and by an aged port, and a new turn holder refused on a bank that a port off
+       turn merged in the cycle before (review P2)
      - spm
      - ``spm_arb`` ``cover``
      - smtbmc yices
      - cover, 30
-     - 37 (18)
-     - reached
+     - 50 (42)
+     - reached in steps 22, 4, 5 and 5
    * - ``formal_write_pending`` (each write port writes a register with its pending bit
        set), ``formal_one_writer`` (no two ports write one register in a cycle),
        ``formal_set_only_when_clear`` (one write in flight per register),

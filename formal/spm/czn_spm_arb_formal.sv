@@ -1,7 +1,10 @@
 // Formal harness of the bank arbiter: free requests on a reduced bank count
 module czn_spm_arb_formal #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
-    parameter int unsigned BANKS = 4
+    parameter int unsigned BANKS = 4,
+    parameter logic [PORTS-1:0] HIGH_PORTS = PORTS'((1 << czn_pkg::SPM_PORT_OPF_A) |
+        (1 << czn_pkg::SPM_PORT_OPF_B)),
+    parameter int unsigned AGE_LIMIT = 2
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -20,6 +23,10 @@ module czn_spm_arb_formal #(
   logic [PORTS-1:0][BANKS-1:0] rmw_banks_q;
   logic [PORTS-1:0][5:0] wait_q;
   logic [PORTS-1:0] at_bound;
+  logic [PORTS-1:0] top_prev_q;
+  logic [BANKS-1:0] merged_off_turn_q;
+  logic [BANKS-1:0] merged_off_turn_d;
+  logic turn_lost_to_merge;
 
   // Same reset behaviour as the scratchpad
   always_ff @(posedge clk or negedge rst_n) begin
@@ -31,8 +38,10 @@ module czn_spm_arb_formal #(
   end
 
   czn_spm_arb #(
-      .PORTS(PORTS),
-      .BANKS(BANKS)
+      .PORTS     (PORTS),
+      .BANKS     (BANKS),
+      .HIGH_PORTS(HIGH_PORTS),
+      .AGE_LIMIT (AGE_LIMIT)
   ) u_arb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -48,7 +57,9 @@ module czn_spm_arb_formal #(
   czn_spm_arb_chk #(
       .PORTS     (PORTS),
       .BANKS     (BANKS),
-      .WAIT_BOUND(2 * PORTS - 1)
+      .WAIT_BOUND(2 * PORTS - 1),
+      .HIGH_PORTS(HIGH_PORTS),
+      .AGE_LIMIT (AGE_LIMIT)
   ) u_chk (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -61,7 +72,8 @@ module czn_spm_arb_formal #(
       .held_banks   (held_banks)
   );
 
-  // Client rules: a request stays, unchanged, until its grant
+  // Client rules: a request stays, unchanged, until its grant, and the operand
+  // ports only read
   initial started_q = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -77,6 +89,9 @@ module czn_spm_arb_formal #(
     end
     for (int unsigned p = 0; p < PORTS; p++) begin
       assume ((req_rmw_banks[p] & ~req_banks[p]) == '0);
+      if (HIGH_PORTS[p]) begin
+        assume (req_rmw_banks[p] == '0);
+      end
       if (started_q && rst_n && pending_q[p]) begin
         assume (req_valid[p]);
         assume (req_banks[p] == banks_q[p]);
@@ -100,9 +115,36 @@ module czn_spm_arb_formal #(
     assign at_bound[p] = req_grant[p] && (wait_q[p] == 6'(2 * PORTS - 1));
   end
 
+  // A new turn holder, already waiting in the cycle before, refused on a bank that a
+  // port off turn merged in that cycle. The rule on the next port's banks ruled it out.
+  always_comb begin
+    merged_off_turn_d = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (req_grant[p] && !top_port[p]) begin
+        merged_off_turn_d |= req_rmw_banks[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    top_prev_q <= top_port;
+    merged_off_turn_q <= merged_off_turn_d;
+  end
+
+  always_comb begin
+    turn_lost_to_merge = 1'b0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      if (top_port[p] && !top_prev_q[p] && pending_q[p] && !req_grant[p] &&
+          (|(req_banks[p] & merged_off_turn_q))) begin
+        turn_lost_to_merge = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover (|at_bound);
+      cover (turn_lost_to_merge);
     end
   end
 
