@@ -591,16 +591,34 @@ def pipeline(rings, staged, load_ring, gemm_ring, store_ring, first_sem=0):
 
 PAIR_SHAPES = [(16, 16, 96), (8, 8, 64), (12, 16, 45), (16, 9, 96), (5, 16, 70), (16, 16, 33)]
 
+# On the large build the shapes span several 16 x 16 tiles (32 x 16 in the E2M1 dual mode), and the
+# scratchpad buffers start just below the ends of the small build's stores, so they cross them.
+LARGE_PAIR_SHAPES = [(64, 32, 96), (48, 40, 64), (40, 24, 45), (32, 33, 96), (24, 48, 70), (56, 16, 33)]
+LARGE_SPM_START = 0x3E000
+LARGE_SCALE_START = SPM_SCALES + 0x1F00
 
-def gemm_pairs(fmt_a, rng):
+
+def case_name(name, build):
+    return name if build == "small" else f"{name}_{build}"
+
+
+def build_arenas(build, spm_limit=None):
+    """DRAM, element and scale arenas. On the large build they start near the ends of the small build's stores."""
+    if build == "small":
+        return (Arena(DATA_AREA, 0x400000), Arena(0, spm_limit or SPM_ELEMENTS["small"]),
+                Arena(SPM_SCALES, SPM_SCALES + SPM_SCALE_BYTES["small"]))
+    return (Arena(DATA_AREA, 0x400000), Arena(LARGE_SPM_START, SPM_ELEMENTS[build]),
+            Arena(LARGE_SCALE_START, SPM_SCALES + SPM_SCALE_BYTES[build]))
+
+
+def gemm_pairs(fmt_a, rng, build="small"):
     """GEMMs of one A format against every B format, directed rows first and random rows after."""
-    case = Case(f"gemm_pairs_{FORMAT_NAMES[fmt_a]}", backpressure=10 * (fmt_a % 3))
-    dram = Arena(DATA_AREA, 0x400000)
-    spm = Arena(0, SPM_ELEMENTS["small"])
-    scales = Arena(SPM_SCALES, SPM_SCALES + SPM_SCALE_BYTES["small"])
+    case = Case(case_name(f"gemm_pairs_{FORMAT_NAMES[fmt_a]}", build), build=build, backpressure=10 * (fmt_a % 3))
+    dram, spm, scales = build_arenas(build)
+    shapes = PAIR_SHAPES if build == "small" else LARGE_PAIR_SHAPES
     staged, checks = [], {}
     for index, fmt_b in enumerate(FORMATS):
-        rows, cols, k = PAIR_SHAPES[(index + fmt_a) % len(PAIR_SHAPES)]
+        rows, cols, k = shapes[(index + fmt_a) % len(shapes)]
         mode = (index + fmt_a) % 4
         a = directed_rows(rng, fmt_a, k, "a")[:rows]
         a += random_rows(rng, fmt_a, rows - len(a), k)
@@ -625,13 +643,11 @@ def gemm_pairs(fmt_a, rng):
 # Case 2: GEMM corner cases
 
 
-def gemm_edges(rng):
+def gemm_edges(rng, build="small"):
     """Shapes, special values and scales at the edges of the numerics, and back-to-back K = 32 GEMMs
     against heavy DMA traffic into the same banks."""
-    case = Case("gemm_edges", latency=30)
-    dram = Arena(DATA_AREA, 0x400000)
-    spm = Arena(0, 0x20000)
-    scales = Arena(SPM_SCALES, SPM_SCALES + SPM_SCALE_BYTES["small"])
+    case = Case(case_name("gemm_edges", build), build=build, latency=30)
+    dram, spm, scales = build_arenas(build, spm_limit=0x20000)
     jobs = []
     e4m3_nan, e5m2_inf, e5m2_nan = 0x7F, 0x7C, 0x7E
 
@@ -719,7 +735,7 @@ def gemm_edges(rng):
         checks.update(item[3])
 
     # Tile-buffer credit stress: back-to-back K = 32 and K = 1 GEMMs from one set of loads
-    stress_rows = 16
+    stress_rows = 16 if build == "small" else 32
     stress_count = 14
     stress_k1 = 10
     stress_a = [random_rows(rng, FMT_E4M3, stress_rows, 32) for _ in range(stress_count)]
@@ -736,9 +752,10 @@ def gemm_edges(rng):
     case.load(dram_a, b"".join(bytes(row) for group in stress_a for row in group))
     case.load(dram_b, b"".join(bytes(row) for group in stress_b for row in group))
     dram_as, dram_bs = dram.take(32 * stress_count), dram.take(32 * stress_count)
-    # One scale word per GEMM, so rows 16 to 31 of each word are padding
-    case.load(dram_as, b"".join(bytes(s[0] for s in group) + bytes(16) for group in stress_as))
-    case.load(dram_bs, b"".join(bytes(s[0] for s in group) + bytes(16) for group in stress_bs))
+    # One scale word per GEMM, whose rows past stress_rows are padding
+    pad = bytes(32 - stress_rows)
+    case.load(dram_as, b"".join(bytes(s[0] for s in group) + pad for group in stress_as))
+    case.load(dram_bs, b"".join(bytes(s[0] for s in group) + pad for group in stress_bs))
     spm_a, spm_b = spm.take(operand_bytes, 32), spm.take(operand_bytes, 32)
     spm_as, spm_bs = scales.take(32 * stress_count, 32), scales.take(32 * stress_count, 32)
     stress_loads = [
@@ -752,15 +769,16 @@ def gemm_edges(rng):
     stress_gemms, stress_stores = [], []
     for g in range(stress_count):
         k = 32 if g < stress_k1 else 1
-        spm_c = spm.take(stress_rows * 64, 32)
-        dram_c = dram.take(stress_rows * 64)
+        c_bytes = 4 * stress_rows
+        spm_c = spm.take(stress_rows * c_bytes, 32)
+        dram_c = dram.take(stress_rows * c_bytes)
         stress_gemms.append({"fmt_a": FMT_E4M3, "fmt_b": FMT_E5M2, "m": stress_rows, "n": stress_rows, "k": k,
-                             "a_addr": spm_a + 512 * g, "a_stride": 32, "a_scale_addr": spm_as + 32 * g,
-                             "a_scale_stride": 32, "b_addr": spm_b + 512 * g, "b_stride": 32,
+                             "a_addr": spm_a + 32 * stress_rows * g, "a_stride": 32, "a_scale_addr": spm_as + 32 * g,
+                             "a_scale_stride": 32, "b_addr": spm_b + 32 * stress_rows * g, "b_stride": 32,
                              "b_scale_addr": spm_bs + 32 * g, "b_scale_stride": 32,
-                             "c_addr": spm_c, "c_stride": 64})
-        stress_stores.append(dma_body(dram_addr=dram_c, spm_addr=spm_c, row_len=64, count1=stress_rows,
-                                      dram_stride1=64, spm_stride1=64))
+                             "c_addr": spm_c, "c_stride": c_bytes})
+        stress_stores.append(dma_body(dram_addr=dram_c, spm_addr=spm_c, row_len=c_bytes, count1=stress_rows,
+                                      dram_stride1=c_bytes, spm_stride1=c_bytes))
         expected = gemm.gemm(FMT_E4M3, FMT_E5M2, stress_a[g], stress_b[g], stress_as[g], stress_bs[g], k)
         checks.update({dram_c + 4 * (m * stress_rows + n): value.to_bytes(4, "little")
                        for m, row in enumerate(expected) for n, value in enumerate(row)})
