@@ -43,12 +43,13 @@ ASAP7_MACRO_LIBS := \
 	$(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
 	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib
 
-.PHONY: help lint test model-test elab formal mutants tool-versions check-tools FORCE
+.PHONY: help lint test test-release model-test elab formal mutants tool-versions check-tools FORCE
 FORCE:
 
 help:
 	@echo "make lint test elab    checks run by CI"
 	@echo "make test-<bench>      one bench, every seed"
+	@echo "make test-release      the cases of the dv/<bench>/cases_release lists"
 	@echo "make synth             synthesis of both builds, whole"
 	@echo "make synth-<unit>      synthesis of one unit, or czn_npu_small / czn_npu_large"
 	@echo "                       (SYNTH_BUILD=large: the unit with the large build's parameters)"
@@ -125,20 +126,28 @@ elab-unit-%: FORCE
 # module that starts from random state.
 # A bench with a case list dv/<bench>/cases (a case name a line, then reset_test
 # where wanted) has one run per case instead, so that long lists run in parallel.
+# A second list dv/<bench>/cases_release holds the cases that only make
+# test-release runs. Its seeds go on from the line numbers of the first list.
 BENCHES := $(sort $(patsubst dv/%/tb.f,%,$(wildcard dv/*/tb.f)))
 seeds_of = $(or $(shell sed -e 's/#.*//' dv/$(1)/seeds 2>/dev/null),1)
 dut_of = $(shell sed -e 's/#.*//' dv/$(1)/dut 2>/dev/null)
-case_table = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' dv/$(1)/cases | \
+case_table = sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' dv/$(1)/cases $(wildcard dv/$(1)/cases_release) | \
 	awk '{ name = $$1; args = "+case=dv/tests/cases/" $$1; \
 	if ($$2 == "reset_test") { name = name "_reset"; args = args " +reset_test" } \
 	print name, NR, args }'
-runs_of = $(shell $(call case_table,$(1)) | awk '{ print $$1 }')
+case_count = $(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' dv/$(1)/cases | wc -l)
+all_runs_of = $(shell $(call case_table,$(1)) | awk '{ print $$1 }')
+runs_of = $(wordlist 1,$(call case_count,$(1)),$(call all_runs_of,$(1)))
+release_runs_of = $(filter-out $(call runs_of,$(1)),$(call all_runs_of,$(1)))
 run_line = $(shell $(call case_table,$(1)) | awk -v r=$(2) '$$1 == r')
 run_seed = $(word 2,$(call run_line,$(1),$(2)))
 run_args = $(wordlist 3,99,$(call run_line,$(1),$(2)))
 bench_results = $(if $(wildcard dv/$(1)/cases),$(foreach r,$(call runs_of,$(1)),$(BUILD_DIR)/test/$(1)/run_$(r).result),$(foreach s,$(call seeds_of,$(1)),$(BUILD_DIR)/test/$(1)/seed$(s).result))
 MODEL_RESULT := $(if $(wildcard dv/model),$(BUILD_DIR)/test/model.result)
 TEST_RESULTS := $(MODEL_RESULT) $(foreach b,$(BENCHES),$(call bench_results,$(b)))
+RELEASE_BENCHES := $(patsubst dv/%/cases_release,%,$(wildcard dv/*/cases_release))
+RELEASE_RESULTS := $(if $(RELEASE_BENCHES),$(BUILD_DIR)/test/model_release.result) \
+	$(foreach b,$(RELEASE_BENCHES),$(foreach r,$(call release_runs_of,$(b)),$(BUILD_DIR)/test/$(b)/run_$(r).result))
 
 define summarize
 	@passed=0; failed=0; known=0; \
@@ -166,6 +175,10 @@ test: $(TEST_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
 model-test: $(MODEL_RESULT)
 	$(call summarize,$(MODEL_RESULT))
 
+# Cases too long for CI, run before a release
+test-release: $(RELEASE_RESULTS)
+	$(call summarize,$(RELEASE_RESULTS))
+
 $(foreach b,$(BENCHES),$(eval test-$(b): $(call bench_results,$(b)) ; $$(call summarize,$(call bench_results,$(b)))))
 
 # pytest exits 5 when it collects nothing, which counts as a failure here.
@@ -175,6 +188,15 @@ $(BUILD_DIR)/test/model.result: FORCE
 	status=$$?; \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (pytest exit $$status)"; fi; \
 	echo "$$verdict model-test  $(@D)/model.log" > $(abspath $@)
+
+# The release cases regenerated and compared with their committed copies
+$(BUILD_DIR)/test/model_release.result: FORCE
+	@mkdir -p $(@D)
+	@cd dv/model && CZN_RELEASE_CASES=1 PYTHONDONTWRITEBYTECODE=1 $(PYTHON) -m pytest -q -p no:cacheprovider \
+		-k release tests/test_case_files.py > $(abspath $(@D))/model_release.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (pytest exit $$status)"; fi; \
+	echo "$$verdict model-release  $(@D)/model_release.log" > $(abspath $@)
 
 # One seed of one bench. The run fails on a non-zero exit, a time-out, an
 # error message, or a missing PASS line with a non-zero check count. A bench

@@ -149,7 +149,8 @@ is not written yet.
      - Unit benches of dma, acc and spm run at both builds, and a short top-level set runs on
        the large build.
      - ``dma``, ``acc``, ``spm``, ``opf`` and ``qnt`` benches run both builds. ``top_large``
-       cases ``large_gemm`` and ``large_dma``.
+       cases ``large_gemm`` and ``large_dma``, and the GEMM, quantizer and job graph cases of
+       the test plan's section "Large build".
    * - C6
      - The quantizer sends a row block and a column block on one two-word write port with one
        address. On the large build with outputs at 0x0000 and 0x1000 both words always fall in

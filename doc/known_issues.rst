@@ -143,14 +143,25 @@ Features and checks not yet done
        three functions over every input class, reductions, a fault on one ring while another
        runs, and a reset during a VECTOR program. The training step of use case 2 runs as
        ``mlp_step`` and ``mlp_step_large``. On the large build, ``vector_large`` runs the
-       functions above the small build's element store and a fault at the end of the large one.
-       Not done: the other cases run on the small build only.
+       functions above the small build's element store and a fault at the end of the large one,
+       and ``vector_fp32_large`` and ``vector_bf16_large`` run the FP32 and BF16 cases with
+       their data below it. Not done on the large build: the function, reduction, fault and
+       reset cases, and the training step with a reset in mid-traffic.
        The reset case reads ``STATUS`` and expects the vector unit busy, four times before the
        host releases the stores of ring 1 by a semaphore write and 24 times after it. The reset
        waits for a store burst, so the first four reads always come before it, and reads cut off
        by the reset are not judged. A probe with the expected bit inverted failed on six reads
        before the reset (``make test-top``, run ``vector_reset_reset``), the last of them four
        cycles before it.
+   * - Top-level cases on the large build
+     - Eight cases of the large build were added to ``make test-top_large`` and eight more run
+       only before a release (``make test-release``, list ``dv/top_large/cases_release``),
+       because CI must stay near half an hour (test plan, section "Large build"). These run on
+       the small build only: the directed fault cases ``faults_1`` to ``faults_6``,
+       ``ring_dma_faults`` and ``ring_sync_fence``, the Q-Channel cases other than
+       ``qch_gemm_deny`` and ``qch_reset_stopped``, ``ring_tail_back``, ``gemm_edges_quant``
+       and the quantizer rate cases. The time that the new CI cases add to ``make coverage``
+       was not measured, because that target was not run.
    * - Quantizer throughput at the top level
      - Measured by the ``quant_rate_*`` cases of ``make test-top`` for FP32 to E4M3, BF16 to
        E5M2 and BF16 to E2M1 (review R9). Not measured at the top level: the FP6 formats and

@@ -90,9 +90,12 @@ Levels
        faults, a reset in mid-program), the training step and the quantizer's rate against the
        cycle counter, all with interleaved read data, on the small build.
    * - ``top_large``
-     - Whole cases from the model (``dv/top_large/cases``)
+     - Whole cases from the model (``dv/top_large/cases``, and ``dv/top_large/cases_release``
+       before a release)
      - Two-word write-back with partial masks, the 32 x 16 E2M1 tile, packed and unaligned
-       DMA on 512-bit beats, VECTOR jobs above the small build's element store.
+       DMA on 512-bit beats, VECTOR jobs above the small build's element store, and the small
+       build's GEMM, quantizer, job graph, vector and Q-Channel cases at the large grid's shapes
+       (section "Large build").
 
 Cover points
 ------------
@@ -222,3 +225,64 @@ compared, together with the completion records.
        carry), the updated weights within 2^-9, LayerNorm within 2^-16, and the loss of the
        batch lower after the step than before. Also GELU against float64 over a wide range and
        Adam where v is zero.
+
+Large build
+-----------
+
+The large build is the one whose throughput the requirements state, so its 8 x 8 grid, its 32
+banks and its 512-bit AXI port get the small build's top-level checks as well. The generators of
+the small build's cases take the build as a parameter (``dv/model/czn_model/cases_large.py``
+names them), and on the large build they use the large grid: M and N span several 16 x 16 tiles
+(32 x 16 in the E2M1 dual mode) with partial tiles at the edges, and the scratchpad buffers start
+at 0x3E000, just below the end of the small build's element store, so they cross it and spread
+over all 32 banks. Every expected value comes from the model, as on the small build.
+
+``make test-top_large`` (and so ``make test``) runs ``dv/top_large/cases``. The remaining cases
+are listed in ``dv/top_large/cases_release``, which ``make test-release`` runs before a release
+to keep CI near its half hour. That target also regenerates the release cases from the model and
+compares them with the committed copies, which ``make model-test`` does for the CI lists only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - List
+     - Content
+   * - ``gemm_pairs_e2m1_large``
+     - CI
+     - E2M1 against every B format, with the dual mode on 40 x 24 (one whole 32 x 16 tile and
+       partial ones), directed rows first, FP32 and BF16 output, with and without bias
+   * - ``gemm_pairs_<format>_large``, the other five A formats
+     - release
+     - Every other format pair, E4M3 by E5M2 and MXINT8 included, on shapes from 24 x 48 to
+       64 x 32 with K of 33, 45, 64, 70 and 96
+   * - ``gemm_edges_large``
+     - CI
+     - The corner cases of ``gemm_edges`` (K of 1, 33 and 70, all-zero blocks, NaN scales,
+       combined scales past the FP32 range, infinities and NaN elements), and the tile-buffer
+       credit stress with 32 x 32 GEMMs of K = 32 and K = 1 under DMA traffic through every bank
+   * - ``quant_axes_large``
+     - CI
+     - FP32 96 x 80 to E4M3, BF16 70 x 100 to E2M1 and FP32 64 x 48 to MXINT8, each along both
+       axes in one pass and along rows and columns in two separate passes, with a zero tile, a
+       NaN, an infinity and a value past the largest element. The generator checks that each axis
+       of the single pass equals its separate pass byte for byte in the model, and the bench
+       compares all of them with the model.
+   * - ``graph_faults_large_1``, ``_2``, ``_3``
+     - CI (seed 1 with ``reset_test``), release
+     - Random job graphs of 48 jobs and SYNC pairs over the four rings with GEMMs up to 32 x 32 x 128 of random
+       format pairs, under 30, 50 and 75% backpressure. Five loads or stores of each graph meet
+       SLVERR or DECERR, in whole buffers and in parts of them. A FENCE behind each failing job
+       holds its ring, and the host resumes the failed rings in the order in which the graph
+       placed the failures. Every record, its status and the final DRAM image are compared.
+   * - ``vector_fp32_large``, ``vector_bf16_large``
+     - CI
+     - The small build's FP32 and BF16 vector cases, unchanged but for the build
+   * - ``qch_gemm_deny_large``
+     - CI
+     - A Q-Channel request during a 64 x 64 x 256 GEMM is denied, and accepted once the queues
+       have drained
+   * - ``qch_reset_stopped_large``
+     - CI
+     - A reset while stopped, with a register access in the first cycle after it

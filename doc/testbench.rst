@@ -245,7 +245,11 @@ Run alone, the bench plays every case named in ``dv/top/cases`` (or ``dv/top_lar
 the large build) in one simulation, each from its own reset and with the DRAM memory cleared
 first. A line holds a case name, followed by ``reset_test`` for a run with a reset in
 mid-traffic. ``make test-top`` and ``make test-top_large`` instead start one simulation per line
-of the list, in parallel, with ``+case`` and the line's number as the seed. The design starts
+of the list, in parallel, with ``+case`` and the line's number as the seed. A bench can have a
+second list, ``cases_release`` (only ``dv/top_large`` has one), which ``make test`` leaves out.
+``make test-release`` runs its lines the same way before a release, with seeds that go on from
+the last line of the first list, and reports passes and known failures as ``make test`` does.
+A single run is ``make build/test/top_large/run_<case>.result`` whichever list names it. The design starts
 from unknown (X) values rather than random ones, because its reset synchronizer would otherwise
 start some runs with reset already low and no edge for the flops to see. Control state that the
 reset does not clear then shows up as X at a checked output. The plusargs below change what is

@@ -10,7 +10,7 @@ MODEL_DIR = os.path.join(os.path.dirname(__file__), "..")
 REPO = os.path.join(MODEL_DIR, "..", "..")
 GENERATOR = os.path.join(MODEL_DIR, "gen_cases.py")
 COMMITTED = os.path.join(REPO, "dv", "tests", "cases")
-LISTS = {"top/cases": "small", "top_large/cases": "large", "top/cases_perf": "large"}
+LISTS = {"top/cases": "small", "top_large/cases": "large", "top_large/cases_release": "large", "top/cases_perf": "large"}
 
 sys.path.insert(0, MODEL_DIR)
 import gen_cases  # noqa: E402
@@ -18,10 +18,24 @@ import gen_cases  # noqa: E402
 NAMES = [name for name, _ in gen_cases.builders(gen_cases.PERF_DEFAULT)]
 PERF_NAME = gen_cases.util_name(gen_cases.PERF_DEFAULT)
 FULL_PERF_NAME = gen_cases.util_name((512, 512, 512))
-QUICK_NAMES = [name for name in NAMES if name != PERF_NAME]
+
+
+def listed(list_names):
+    names = set()
+    for list_name in list_names:
+        with open(os.path.join(REPO, "dv", list_name)) as handle:
+            names.update(line.split()[0] for line in handle if line.strip() and not line.startswith("#"))
+    return names
+
+
+# Cases that only the release lists name are regenerated with make test-release
+RELEASE_LISTS = [name for name in LISTS if name.endswith("cases_release")]
+RELEASE_NAMES = sorted(listed(RELEASE_LISTS) - listed(set(LISTS) - set(RELEASE_LISTS)))
+QUICK_NAMES = [name for name in NAMES if name != PERF_NAME and name not in RELEASE_NAMES]
 
 # The utilization case takes minutes of Python GEMM, so it is regenerated only on request
 PERF_REASON = "set CZN_PERF_CASES=1 to regenerate the utilization case (several minutes)"
+RELEASE_REASON = "set CZN_RELEASE_CASES=1 to regenerate the cases of the release lists (make test-release)"
 
 
 def generate(tmp_path_factory, names):
@@ -51,6 +65,14 @@ def test_case_matches_committed(generated, name):
 @pytest.mark.skipif(not os.environ.get("CZN_PERF_CASES"), reason=PERF_REASON)
 def test_perf_case_matches_committed(tmp_path_factory):
     compare(generate(tmp_path_factory, [PERF_NAME]), PERF_NAME)
+
+
+@pytest.mark.skipif(not os.environ.get("CZN_RELEASE_CASES"), reason=RELEASE_REASON)
+def test_release_cases_match_committed(tmp_path_factory):
+    assert RELEASE_NAMES
+    generated = generate(tmp_path_factory, RELEASE_NAMES)
+    for name in RELEASE_NAMES:
+        compare(generated, name)
 
 
 def test_no_stale_generated_case():
