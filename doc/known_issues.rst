@@ -145,8 +145,10 @@ Features and checks not yet done
        ``mlp_step`` and ``mlp_step_large``. On the large build, ``vector_large`` runs the
        functions above the small build's element store and a fault at the end of the large one,
        and ``vector_fp32_large`` and ``vector_bf16_large`` run the FP32 and BF16 cases with
-       their data below it. Not done on the large build: the function, reduction, fault and
-       reset cases, and the training step with a reset in mid-traffic.
+       their data below it. The function, reduction and reset cases and the training step with
+       a reset in mid-traffic run on the large build before a release (``make test-release``).
+       ``vector_faults`` runs on the small build only, because its out-of-range load is in
+       range on the large build.
        The reset case reads ``STATUS`` and expects the vector unit busy, four times before the
        host releases the stores of ring 1 by a semaphore write and 24 times after it. The reset
        waits for a store burst, so the first four reads always come before it, and reads cut off
@@ -154,7 +156,7 @@ Features and checks not yet done
        before the reset (``make test-top``, run ``vector_reset_reset``), the last of them four
        cycles before it.
    * - Top-level cases on the large build
-     - Eight cases of the large build were added to ``make test-top_large`` and eight more run
+     - Eight runs of the large build were added to ``make test-top_large`` and twelve more run
        only before a release (``make test-release``, list ``dv/top_large/cases_release``),
        because CI must stay near half an hour (test plan, section "Large build"). These run on
        the small build only: the directed fault cases ``faults_1`` to ``faults_6``,

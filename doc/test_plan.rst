@@ -279,6 +279,12 @@ compares them with the committed copies, which ``make model-test`` does for the 
    * - ``vector_fp32_large``, ``vector_bf16_large``
      - CI
      - The small build's FP32 and BF16 vector cases, unchanged but for the build
+   * - ``vector_functions_large``, ``vector_reductions_large``, ``vector_reset_large``
+     - release (``vector_reset_large`` with ``reset_test``)
+     - The small build's function, reduction and reset cases, unchanged but for the build
+   * - ``mlp_step_large``
+     - release, with ``reset_test``
+     - The training step with a reset in mid-traffic first (the plain run is in CI)
    * - ``qch_gemm_deny_large``
      - CI
      - A Q-Channel request during a 64 x 64 x 256 GEMM is denied, and accepted once the queues

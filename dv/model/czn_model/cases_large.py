@@ -339,7 +339,7 @@ def builders(helpers):
     out += [(f"graph_faults_large_{seed}", functools.partial(graph_faults, helpers, seed, backpressure))
             for seed, backpressure in GRAPH_SEEDS]
     out += [(f"{name}_large", renamed(make, f"{name}_large")) for name, make in cases_vector.builders()
-            if name in ("vector_fp32", "vector_bf16")]
+            if name in ("vector_fp32", "vector_bf16", "vector_functions", "vector_reductions", "vector_reset")]
     out += [("qch_gemm_deny_large", lambda rng: cases_qch.gemm_deny(large, rng)),
             ("qch_reset_stopped_large", lambda rng: cases_qch.reset_stopped(large, rng))]
     return out
