@@ -233,14 +233,23 @@ The large build is the one whose throughput the requirements state, so its 8 x 8
 banks and its 512-bit AXI port get the small build's top-level checks as well. The generators of
 the small build's cases take the build as a parameter (``dv/model/czn_model/cases_large.py``
 names them), and on the large build they use the large grid: M and N span several 16 x 16 tiles
-(32 x 16 in the E2M1 dual mode) with partial tiles at the edges, and the scratchpad buffers start
-at 0x3E000, just below the end of the small build's element store, so they cross it and spread
-over all 32 banks. Every expected value comes from the model, as on the small build.
+(32 x 16 in the E2M1 dual mode) with partial tiles at the edges. The scratchpad buffers of the
+GEMM, quantizer, job graph and Q-Channel cases start at 0x3E000 and their scales at 0x101F00,
+just below the ends of the small build's stores, so they cross them and spread over all 32 banks.
+Every expected value comes from the model, as on the small build.
 
 ``make test-top_large`` (and so ``make test``) runs ``dv/top_large/cases``. The remaining cases
 are listed in ``dv/top_large/cases_release``, which ``make test-release`` runs before a release
 to keep CI near its half hour. That target also regenerates the release cases from the model and
 compares them with the committed copies, which ``make model-test`` does for the CI lists only.
+
+On a shared 8-core machine the eight runs added to the CI list took 2.8 minutes of processor
+time in all, from 6 to 38 seconds each (``make build/test/top_large/run_<case>.result`` one at a
+time), and ``make -j3 test-top_large`` with all twelve runs took 2 minutes 17 seconds.
+``make -j2 test-release`` took 9 minutes 35 seconds, most of it the regeneration of its cases,
+and its twelve runs took 5.9 minutes of processor time. Regenerating the new CI cases adds about
+a minute of processor time to ``make model-test``. Their time in ``make coverage`` was not
+measured.
 
 .. list-table::
    :header-rows: 1
@@ -271,8 +280,8 @@ compares them with the committed copies, which ``make model-test`` does for the 
        compares all of them with the model.
    * - ``graph_faults_large_1``, ``_2``, ``_3``
      - CI (seed 1 with ``reset_test``), release
-     - Random job graphs of 48 jobs and SYNC pairs over the four rings with GEMMs up to 32 x 32 x 128 of random
-       format pairs, under 30, 50 and 75% backpressure. Five loads or stores of each graph meet
+     - Random job graphs of 48 jobs and SYNC pairs over the four rings, with GEMMs up to
+       32 x 32 x 128 of random format pairs, under 30, 50 and 75% backpressure. Five loads or stores of each graph meet
        SLVERR or DECERR, in whole buffers and in parts of them. A FENCE behind each failing job
        holds its ring, and the host resumes the failed rings in the order in which the graph
        placed the failures. Every record, its status and the final DRAM image are compared.
