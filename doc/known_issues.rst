@@ -156,14 +156,13 @@ Features and checks not yet done
        before the reset (``make test-top``, run ``vector_reset_reset``), the last of them four
        cycles before it.
    * - Top-level cases on the large build
-     - Eight runs of the large build were added to ``make test-top_large`` and twelve more run
+     - Eight runs of the large build were added to ``make test-top_large`` and 22 more run
        only before a release (``make test-release``, list ``dv/top_large/cases_release``),
        because CI must stay near half an hour (test plan, section "Large build"). These run on
-       the small build only: the directed fault cases ``faults_1`` to ``faults_6``,
-       ``ring_dma_faults`` and ``ring_sync_fence``, the Q-Channel cases other than
-       ``qch_gemm_deny`` and ``qch_reset_stopped``, ``ring_tail_back``, ``gemm_edges_quant``
-       and the quantizer rate cases. The time that the new CI cases add to ``make coverage``
-       was not measured, because that target was not run.
+       the small build only: ``faults_3``, whose completion-queue error range is placed for
+       32-byte beats, ``ring_sync_fence``, ``gemm_edges_quant``, ``quant_source_align``,
+       ``vector_faults`` and the quantizer rate cases. The time that the new CI cases add to
+       ``make coverage`` was not measured, because that target was not run.
    * - Quantizer throughput at the top level
      - Measured by the ``quant_rate_*`` cases of ``make test-top`` for FP32 to E4M3, BF16 to
        E5M2 and BF16 to E2M1 (review R9). Not measured at the top level: the FP6 formats and

@@ -246,8 +246,9 @@ compares them with the committed copies, which ``make model-test`` does for the 
 On a shared 8-core machine the eight runs added to the CI list took 2.8 minutes of processor
 time in all, from 6 to 38 seconds each (``make build/test/top_large/run_<case>.result`` one at a
 time), and ``make -j3 test-top_large`` with all twelve runs took 2 minutes 17 seconds.
-``make -j2 test-release`` took 9 minutes 35 seconds, most of it the regeneration of its cases,
-and its twelve runs took 5.9 minutes of processor time. Regenerating the new CI cases adds about
+``make -j2 test-release`` took 9 minutes 35 seconds when it had twelve runs, most of it the
+regeneration of its cases, and those runs took 5.9 minutes of processor time. The ten directed
+fault and Q-Channel runs added since take about 6 seconds each. Regenerating the new CI cases adds about
 a minute of processor time to ``make model-test``. Their time in ``make coverage`` was not
 measured.
 
@@ -301,3 +302,13 @@ measured.
    * - ``qch_reset_stopped_large``
      - CI
      - A reset while stopped, with a register access in the first cycle after it
+   * - ``qch_doorbell_race_large``, ``qch_completion_pending_large``,
+       ``qch_stopped_access_large``, ``ring_tail_back_large``
+     - release
+     - The small build's other Q-Channel cases and ring tails moved back, with their scratchpad
+       buffers placed as above
+   * - ``ring_dma_faults_large``, ``faults_<n>_large``
+     - release
+     - The small build's directed fault cases, unchanged but for the build. ``faults_3`` is not
+       among them, because its completion-queue error range covers half of a 64-byte beat, so
+       on the large build the model fails the records before the one it is placed for as well.

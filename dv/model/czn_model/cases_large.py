@@ -340,6 +340,15 @@ def builders(helpers):
             for seed, backpressure in GRAPH_SEEDS]
     out += [(f"{name}_large", renamed(make, f"{name}_large")) for name, make in cases_vector.builders()
             if name in ("vector_fp32", "vector_bf16", "vector_functions", "vector_reductions", "vector_reset")]
-    out += [("qch_gemm_deny_large", lambda rng: cases_qch.gemm_deny(large, rng)),
-            ("qch_reset_stopped_large", lambda rng: cases_qch.reset_stopped(large, rng))]
+    out += [(f"{name}_large", make) for name, make in cases_qch.builders(large)]
+    out += [(f"{name}_large", renamed(make, f"{name}_large")) for name, make in fault_cases(helpers)]
     return out
+
+
+def fault_cases(helpers):
+    """The small build's directed fault cases, numbered as the generator numbers them. faults_3 is
+    left out, because its completion-queue error range covers half a 64-byte beat, so on the large
+    build it also fails the records before the one it is placed for."""
+    makes = {1: helpers.faults_job_errors, 2: helpers.faults_stranded, 4: helpers.faults_fetch,
+             5: helpers.faults_cq_full, 6: helpers.faults_semaphores}
+    return [("ring_dma_faults", helpers.dma_faults)] + [(f"faults_{n}", make) for n, make in makes.items()]
