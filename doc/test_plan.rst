@@ -246,9 +246,9 @@ compares them with the committed copies, which ``make model-test`` does for the 
 On a shared 8-core machine the eight runs added to the CI list took 2.8 minutes of processor
 time in all, from 6 to 38 seconds each (``make build/test/top_large/run_<case>.result`` one at a
 time), and ``make -j3 test-top_large`` with all twelve runs took 2 minutes 17 seconds.
-``make -j2 test-release`` took 9 minutes 35 seconds when it had twelve runs, most of it the
-regeneration of its cases, and those runs took 5.9 minutes of processor time. The ten directed
-fault and Q-Channel runs added since take about 6 seconds each. Regenerating the new CI cases adds about
+``make -j2 test-release`` took 6 minutes 54 seconds, nearly all of it the regeneration of its
+cases, which runs beside its 22 runs. The runs took about 7 minutes of processor time, from 6
+to 85 seconds each. Regenerating the new CI cases adds about
 a minute of processor time to ``make model-test``. Their time in ``make coverage`` was not
 measured.
 
