@@ -25,8 +25,10 @@ Levels
      - Main content
    * - ``model-test``
      - NumPy float64, ml-dtypes, softfloatpy, exact rationals
-     - Every element code against ml-dtypes, block products of all 36 format pairs, FP32
-       accumulation against exact rounding, the recursive-summation bound of GEMM outputs,
+     - Every element code against ml-dtypes, exact block sums and whole GEMMs of all 36
+       format pairs bit for bit against exact rationals (zero blocks, NaN and infinity
+       elements, NaN and extreme scales, K not a multiple of 32), FP32 accumulation against
+       exact rounding, the recursive-summation bound of GEMM outputs,
        quantization rules, DMA moves, job semantics under 25 event orders, the vector unit's
        instruction set, FP32 lane operations against softfloatpy, BF16 operations against
        exact rationals, exp2, reciprocal and reciprocal square root within 2 ulp of NumPy

@@ -10,7 +10,7 @@ REPO = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from czn_model import fp32  # noqa: E402
-from czn_model.gemm import BlockResult  # noqa: E402
+from czn_model.gemm import BlockResult, accumulate_block  # noqa: E402
 
 BUILDS = {"small": 4, "large": 8}
 SUM_W = 70
@@ -184,7 +184,7 @@ class Tile:
     def expected(self, row, col):
         acc = self.bias[col] if self.bias_en else 0
         for s, e, nan, inf, inf_neg in self.data[row][col]:
-            acc = fp32.accumulate(acc, BlockResult(s, e, nan, inf, inf_neg))
+            acc = accumulate_block(acc, BlockResult(s, e, nan, inf, inf_neg))
         return fp32.to_bf16(acc) if self.out_bf16 else acc
 
 

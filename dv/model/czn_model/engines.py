@@ -1,8 +1,7 @@
 """GEMM, QUANT and VECTOR jobs on the scratchpad image."""
 
-from . import fp32
 from .formats import BLOCK_ELEMS, FMT_E2M1, WIDTH
-from .gemm import dot
+from .gemm import gemm
 from .memory import SPM_SCALE_BASE
 from .quant import quantize
 
@@ -84,11 +83,10 @@ def run_gemm(spm, body):
     # Outputs
     size = 2 if body["out_bf16"] else 4
     writes = set()
+    values = gemm(fmt_a, fmt_b, a_rows, b_rows, a_scales, b_scales, k, bias, body["out_bf16"])
     for m in range(body["m"]):
         for n in range(body["n"]):
-            value = dot(fmt_a, fmt_b, a_rows[m], b_rows[n], a_scales[m], b_scales[n], k, bias[n])
-            if body["out_bf16"]:
-                value = fp32.to_bf16(value)
+            value = values[m][n]
             addr = body["c_addr"] + m * body["c_stride"] + size * n
             spm.write(addr, value.to_bytes(size, "little"))
             writes.update(spm.canonical(addr + i) for i in range(size))

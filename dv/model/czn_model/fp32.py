@@ -1,4 +1,4 @@
-"""Exact FP32 accumulation, rounding and BF16 conversion on integers."""
+"""FP32 bit patterns, their exact values and BF16 conversion."""
 
 import struct
 from fractions import Fraction
@@ -10,7 +10,6 @@ BF16_QNAN = 0x7FC0
 FP32_POS_INF = 0x7F800000
 FP32_NEG_INF = 0xFF800000
 FP32_MIN_EXP = -149
-FP32_MANT_BITS = 23
 
 
 def is_nan(bits):
@@ -51,59 +50,6 @@ def decompose(bits):
 def to_fraction(bits):
     integer, exponent = decompose(bits)
     return integer * Fraction(2) ** exponent
-
-
-def round_to_fp32(integer, exponent):
-    """Round integer * 2^exponent to FP32, nearest even, with subnormals and overflow to infinity."""
-    if integer == 0:
-        return 0
-    sign = 0x80000000 if integer < 0 else 0
-    magnitude = abs(integer)
-    top = exponent + magnitude.bit_length() - 1
-    lsb = max(top - FP32_MANT_BITS, FP32_MIN_EXP)
-
-    # Align to the target LSB
-    if lsb <= exponent:
-        significand = magnitude << (exponent - lsb)
-    else:
-        shift = lsb - exponent
-        significand = magnitude >> shift
-        rest = magnitude & ((1 << shift) - 1)
-        half = 1 << (shift - 1)
-        if rest > half or (rest == half and significand & 1):
-            significand += 1
-        if significand == 1 << (FP32_MANT_BITS + 1):
-            significand >>= 1
-            lsb += 1
-
-    # Pack
-    if significand < 1 << FP32_MANT_BITS:
-        return sign | significand
-    biased = lsb + 150
-    if biased >= 0xFF:
-        return sign | FP32_POS_INF
-    return sign | (biased << FP32_MANT_BITS) | (significand & 0x7FFFFF)
-
-
-def accumulate(acc_bits, result):
-    """FP32 bits of round(acc + S * 2^E) for one block result."""
-    if is_nan(acc_bits) or result.nan:
-        return FP32_QNAN
-    if is_inf(acc_bits):
-        if result.inf and result.inf_neg != is_negative(acc_bits):
-            return FP32_QNAN
-        return acc_bits
-    if result.inf:
-        return FP32_NEG_INF if result.inf_neg else FP32_POS_INF
-
-    acc_integer, acc_exponent = decompose(acc_bits)
-    if result.sum == 0:
-        # A zero block sum is +0, and -0 + +0 is +0 under nearest rounding
-        return 0 if acc_integer == 0 else acc_bits
-
-    exponent = min(acc_exponent, result.exp)
-    total = (acc_integer << (acc_exponent - exponent)) + (result.sum << (result.exp - exponent))
-    return round_to_fp32(total, exponent)
 
 
 def to_bf16(bits):

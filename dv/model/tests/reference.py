@@ -46,3 +46,58 @@ def block_value(fmt_a, fmt_b, a_codes, b_codes, xa, xb):
             return None
         total += a * b
     return total * formats.scale_value(xa) * formats.scale_value(xb)
+
+
+def block_result(fmt_a, fmt_b, a_codes, b_codes, xa, xb):
+    """Exact block value as a Fraction, or "nan", "+inf" or "-inf", from the specification's rules."""
+    if xa == 0xFF or xb == 0xFF:
+        return "nan"
+    infinities = set()
+    for code_a, code_b in zip(a_codes, b_codes):
+        a, b = formats.decode(fmt_a, code_a), formats.decode(fmt_b, code_b)
+        if np.isnan(a) or np.isnan(b):
+            return "nan"
+        if np.isinf(a) or np.isinf(b):
+            if a == 0 or b == 0:
+                return "nan"
+            infinities.add("+inf" if (a < 0) == (b < 0) else "-inf")
+    if len(infinities) == 2:
+        return "nan"
+    if infinities:
+        return infinities.pop()
+    return block_value(fmt_a, fmt_b, a_codes, b_codes, xa, xb)
+
+
+def accumulate(acc_bits, value):
+    """FP32 bits of acc + one block result, rounded once."""
+    nan, pos_inf, neg_inf = 0x7FC00000, 0x7F800000, 0xFF800000
+    acc_value = float(np.array([acc_bits], dtype=np.uint32).view(np.float32)[0])
+    if np.isnan(acc_value) or value == "nan":
+        return nan
+    if np.isinf(acc_value):
+        if value in ("+inf", "-inf") and (value == "-inf") != (acc_value < 0):
+            return nan
+        return acc_bits
+    if value == "+inf":
+        return pos_inf
+    if value == "-inf":
+        return neg_inf
+    total = fp32_fraction(acc_bits) + value
+    return round_fp32(total) if total else 0
+
+
+def gemm(fmt_a, fmt_b, a_codes, b_codes, a_scales, b_scales, k, bias_bits=None):
+    """FP32 bits of C = A B^T: bias, then each K block in order, elements past K taken as zero."""
+    blocks = (k + 31) // 32
+    out = []
+    for m, a_row in enumerate(a_codes):
+        row = []
+        for n, b_row in enumerate(b_codes):
+            acc = 0 if bias_bits is None else bias_bits[n]
+            for block in range(blocks):
+                lo, hi = 32 * block, min(32 * block + 32, k)
+                value = block_result(fmt_a, fmt_b, a_row[lo:hi], b_row[lo:hi], a_scales[m][block], b_scales[n][block])
+                acc = accumulate(acc, value)
+            row.append(acc)
+        out.append(row)
+    return out

@@ -7,9 +7,11 @@ import numpy as np
 import pytest
 
 from czn_model import fp32
-from czn_model.formats import FMT_E2M1, FMT_E4M3, FMT_E5M2
-from czn_model.gemm import BlockResult, block_dot
+from czn_model.formats import FMT_E4M3, FMT_E5M2
+from czn_model.formats import WIDTH
+from czn_model.gemm import BlockSums, accumulate, gemm
 
+import reference
 from reference import fp32_fraction, round_fp32
 
 ONE = 0x3F800000
@@ -28,8 +30,16 @@ def random_finite_bits(rng):
     return (rng.getrandbits(1) << 31) | (biased << 23) | rng.getrandbits(23)
 
 
-def reference_accumulate(acc_bits, result):
-    total = fp32_fraction(acc_bits) + Fraction(result.sum) * Fraction(2) ** result.exp
+def block(total, exp, nan=False, inf=False, inf_neg=False):
+    return BlockSums.from_ints([total], [exp], [nan], [inf], [inf_neg])
+
+
+def accumulate_one(acc_bits, result):
+    return int(accumulate([acc_bits], result)[0])
+
+
+def reference_accumulate(acc_bits, total, exp):
+    total = fp32_fraction(acc_bits) + Fraction(total) * Fraction(2) ** exp
     if total == 0:
         return 0
     return round_fp32(total)
@@ -47,92 +57,100 @@ def test_accumulate_random_against_rational():
             exp = acc_exponent + rng.randrange(-30, 30) - sum_bits // 2
         else:
             exp = rng.randrange(-320, 200)
-        result = BlockResult(total, exp)
-        assert fp32.accumulate(acc, result) == reference_accumulate(acc, result), (hex(acc), total, exp)
+        assert accumulate_one(acc, block(total, exp)) == reference_accumulate(acc, total, exp), (hex(acc), total, exp)
 
 
-def test_accumulate_block_dot_random():
-    rng = random.Random(2)
-    for _ in range(2000):
-        fmt_a, fmt_b = rng.randrange(6), rng.randrange(6)
-        width_a = 4 if fmt_a == FMT_E2M1 else 6 if fmt_a in (2, 3) else 8
-        width_b = 4 if fmt_b == FMT_E2M1 else 6 if fmt_b in (2, 3) else 8
-        a = [rng.getrandbits(width_a) for _ in range(32)]
-        b = [rng.getrandbits(width_b) for _ in range(32)]
-        result = block_dot(fmt_a, fmt_b, a, b, rng.randrange(100, 155), rng.randrange(100, 155))
-        if result.nan or result.inf:
-            continue
+def test_accumulate_many_at_once():
+    rng = random.Random(5)
+    accs, totals, exps = [], [], []
+    for _ in range(20000):
         acc = random_finite_bits(rng)
-        assert fp32.accumulate(acc, result) == reference_accumulate(acc, result)
+        sum_bits = rng.choice([1, 8, 25, 53, 54, 69])
+        accs.append(acc)
+        totals.append(rng.getrandbits(sum_bits) * rng.choice([1, -1]))
+        exps.append(((acc >> 23) & 0xFF) - 150 + rng.randrange(-30, 30) - sum_bits // 2)
+    out = accumulate(accs, BlockSums.from_ints(totals, exps))
+    for acc, total, exp, bits in zip(accs, totals, exps, out.tolist()):
+        assert bits == reference_accumulate(acc, total, exp), (hex(acc), total, exp)
+
+
+def test_accumulate_block_random():
+    rng = random.Random(2)
+    for _ in range(300):
+        fmt_a, fmt_b = rng.randrange(6), rng.randrange(6)
+        a = [[rng.getrandbits(WIDTH[fmt_a]) for _ in range(32)]]
+        b = [[rng.getrandbits(WIDTH[fmt_b]) for _ in range(32)]]
+        scales = [[rng.randrange(100, 155)]], [[rng.randrange(100, 155)]]
+        bias = [random_finite_bits(rng)]
+        expected = reference.gemm(fmt_a, fmt_b, a, b, *scales, 32, bias)
+        assert gemm(fmt_a, fmt_b, a, b, *scales, 32, bias) == expected
 
 
 def test_overflow_to_infinity():
-    half_ulp = BlockResult(1, 103)
-    assert fp32.accumulate(MAX_FINITE, half_ulp) == 0x7F800000
-    assert fp32.accumulate(MAX_FINITE | 0x80000000, BlockResult(-1, 103)) == 0xFF800000
-    below_half = BlockResult((1 << 40) - 1, 103 - 40)
-    assert fp32.accumulate(MAX_FINITE, below_half) == MAX_FINITE
+    half_ulp = block(1, 103)
+    assert accumulate_one(MAX_FINITE, half_ulp) == 0x7F800000
+    assert accumulate_one(MAX_FINITE | 0x80000000, block(-1, 103)) == 0xFF800000
+    below_half = block((1 << 40) - 1, 103 - 40)
+    assert accumulate_one(MAX_FINITE, below_half) == MAX_FINITE
+
+
+def one_block(fmt_a, fmt_b, a, b, xa, xb, bias=0):
+    return gemm(fmt_a, fmt_b, [a], [b], [[xa]], [[xb]], 32, [bias])[0][0]
 
 
 def test_combined_scale_plus_254():
     ones = [0x38] * 32
     smallest = [0x01] + [0] * 31
-    result = block_dot(FMT_E4M3, FMT_E4M3, ones, ones, 254, 254)
-    assert result.exp == -18 + 254
-    assert fp32.accumulate(0, result) == 0x7F800000
-    negative = block_dot(FMT_E4M3, FMT_E4M3, smallest, [0x81] + [0] * 31, 254, 254)
-    assert fp32.accumulate(ONE, negative) == 0xFF800000
-    zeros = block_dot(FMT_E4M3, FMT_E4M3, [0] * 32, ones, 254, 254)
-    assert fp32.accumulate(ONE, zeros) == ONE
+    # 32 * 2^254 overflows
+    assert one_block(FMT_E4M3, FMT_E4M3, ones, ones, 254, 254) == 0x7F800000
+    assert one_block(FMT_E4M3, FMT_E4M3, smallest, [0x81] + [0] * 31, 254, 254, ONE) == 0xFF800000
+    assert one_block(FMT_E4M3, FMT_E4M3, [0] * 32, ones, 254, 254, ONE) == ONE
 
 
 def test_combined_scale_minus_254():
     largest = [0x7E] * 32
-    result = block_dot(FMT_E4M3, FMT_E4M3, largest, largest, 0, 0)
-    assert result.exp == -18 - 254
-    assert fp32.accumulate(0, result) == 0
-    negative = block_dot(FMT_E4M3, FMT_E4M3, largest, [0xFE] * 32, 0, 0)
-    assert fp32.accumulate(0, negative) == 0x80000000
-    assert fp32.accumulate(MIN_SUBNORMAL, negative) == MIN_SUBNORMAL
-    assert fp32.accumulate(ONE, result) == ONE
+    assert one_block(FMT_E4M3, FMT_E4M3, largest, largest, 0, 0) == 0
+    assert one_block(FMT_E4M3, FMT_E4M3, largest, [0xFE] * 32, 0, 0) == 0x80000000
+    assert one_block(FMT_E4M3, FMT_E4M3, largest, [0xFE] * 32, 0, 0, MIN_SUBNORMAL) == MIN_SUBNORMAL
+    assert one_block(FMT_E4M3, FMT_E4M3, largest, largest, 0, 0, ONE) == ONE
 
 
 def test_subnormal_results():
     # 2^-150 is a tie between +0 and the smallest subnormal, so it goes to +0
-    assert fp32.accumulate(0, BlockResult(1, -150)) == 0
-    assert fp32.accumulate(0, BlockResult(3, -151)) == MIN_SUBNORMAL
-    assert fp32.accumulate(0, BlockResult(3, -150)) == 2
-    assert fp32.accumulate(0, BlockResult(0x7FFFFF, -149)) == 0x007FFFFF
-    assert fp32.accumulate(0x007FFFFF, BlockResult(1, -149)) == 0x00800000
-    assert fp32.accumulate(0x00800000, BlockResult(-1, -149)) == 0x007FFFFF
-    # E5M2 subnormals with the smallest scales
-    tiny = block_dot(FMT_E5M2, FMT_E5M2, [0x01] + [0] * 31, [0x01] + [0] * 31, 9, 9)
-    assert Fraction(tiny.sum) * Fraction(2) ** tiny.exp == Fraction(2) ** -268
-    assert fp32.accumulate(0, tiny) == 0
+    assert accumulate_one(0, block(1, -150)) == 0
+    assert accumulate_one(0, block(3, -151)) == MIN_SUBNORMAL
+    assert accumulate_one(0, block(3, -150)) == 2
+    assert accumulate_one(0, block(0x7FFFFF, -149)) == 0x007FFFFF
+    assert accumulate_one(0x007FFFFF, block(1, -149)) == 0x00800000
+    assert accumulate_one(0x00800000, block(-1, -149)) == 0x007FFFFF
+    # E5M2 subnormals with the smallest scales give 2^-268
+    tiny = [0x01] + [0] * 31
+    assert one_block(FMT_E5M2, FMT_E5M2, tiny, tiny, 9, 9) == 0
+    assert one_block(FMT_E5M2, FMT_E5M2, tiny, [0x81] + [0] * 31, 9, 9) == 0x80000000
 
 
 def test_cancellation_gives_positive_zero():
-    assert fp32.accumulate(ONE, BlockResult(-1, 0)) == 0
-    assert fp32.accumulate(MINUS_ONE, BlockResult(1, 0)) == 0
-    assert fp32.accumulate(0x80000000, BlockResult(0, -20)) == 0
-    assert fp32.accumulate(0, BlockResult(0, 5)) == 0
-    assert fp32.accumulate(MINUS_ONE, BlockResult(0, 5)) == MINUS_ONE
-    assert fp32.accumulate(0x80000000, BlockResult(-1, -300)) == 0x80000000
+    assert accumulate_one(ONE, block(-1, 0)) == 0
+    assert accumulate_one(MINUS_ONE, block(1, 0)) == 0
+    assert accumulate_one(0x80000000, block(0, -20)) == 0
+    assert accumulate_one(0, block(0, 5)) == 0
+    assert accumulate_one(MINUS_ONE, block(0, 5)) == MINUS_ONE
+    assert accumulate_one(0x80000000, block(-1, -300)) == 0x80000000
 
 
 def test_special_values():
-    pos_inf = BlockResult(0, 0, inf=True)
-    neg_inf = BlockResult(0, 0, inf=True, inf_neg=True)
-    nan = BlockResult(0, 0, nan=True)
-    assert fp32.accumulate(ONE, pos_inf) == 0x7F800000
-    assert fp32.accumulate(ONE, neg_inf) == 0xFF800000
-    assert fp32.accumulate(0x7F800000, BlockResult(-5, 100)) == 0x7F800000
-    assert fp32.accumulate(0xFF800000, neg_inf) == 0xFF800000
-    assert fp32.accumulate(0x7F800000, neg_inf) == fp32.FP32_QNAN
-    assert fp32.accumulate(0xFF800000, pos_inf) == fp32.FP32_QNAN
-    assert fp32.accumulate(ONE, nan) == fp32.FP32_QNAN
-    assert fp32.accumulate(0xFFC00001, BlockResult(1, 0)) == fp32.FP32_QNAN
-    assert fp32.accumulate(0x7F800001, pos_inf) == fp32.FP32_QNAN
+    pos_inf = block(0, 0, inf=True)
+    neg_inf = block(0, 0, inf=True, inf_neg=True)
+    nan = block(0, 0, nan=True)
+    assert accumulate_one(ONE, pos_inf) == 0x7F800000
+    assert accumulate_one(ONE, neg_inf) == 0xFF800000
+    assert accumulate_one(0x7F800000, block(-5, 100)) == 0x7F800000
+    assert accumulate_one(0xFF800000, neg_inf) == 0xFF800000
+    assert accumulate_one(0x7F800000, neg_inf) == fp32.FP32_QNAN
+    assert accumulate_one(0xFF800000, pos_inf) == fp32.FP32_QNAN
+    assert accumulate_one(ONE, nan) == fp32.FP32_QNAN
+    assert accumulate_one(0xFFC00001, block(1, 0)) == fp32.FP32_QNAN
+    assert accumulate_one(0x7F800001, pos_inf) == fp32.FP32_QNAN
 
 
 def test_to_bf16_against_ml_dtypes():

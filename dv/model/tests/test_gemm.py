@@ -1,5 +1,4 @@
 # Block dot products and GEMM against exact and float64 references
-import math
 import random
 from fractions import Fraction
 
@@ -10,6 +9,7 @@ from czn_model import fp32, formats
 from czn_model.formats import FMT_E2M1, FMT_E4M3, FMT_E5M2, FMT_INT8, FORMATS, WIDTH
 from czn_model.gemm import block_dot, gemm
 
+import reference
 from reference import block_value, fp32_fraction, round_fp32
 
 U32 = Fraction(1, 1 << 24)
@@ -25,73 +25,128 @@ def random_codes(rng, fmt, count=32, finite=False):
     return codes
 
 
+def block_sum(fmt_a, fmt_b, a, b, xa, xb):
+    """The model's exact sum S of one block, its exponent and its flags."""
+    result = block_dot(fmt_a, fmt_b, a, b, xa, xb)
+    return result.sum, result.exp, result.nan, result.inf, result.inf_neg
+
+
+def edge_codes(rng, fmt, count):
+    """Random codes with NaN and infinity codes rare, and some zero runs."""
+    codes = random_codes(rng, fmt, count, finite=rng.random() < 0.7)
+    for index in range(count):
+        if rng.random() < 0.15:
+            codes[index] = 0
+    if rng.random() < 0.2:
+        start = rng.randrange(count)
+        codes[start:start + 32] = [0] * len(codes[start:start + 32])
+    return codes
+
+
+def edge_scales(rng, rows, blocks):
+    kind = rng.randrange(4)
+    low, high = [(120, 135), (0, 256), (0, 4), (250, 256)][kind]
+    return [[rng.randrange(low, high) for _ in range(blocks)] for _ in range(rows)]
+
+
 @pytest.mark.parametrize("fmt_a", FORMATS)
 @pytest.mark.parametrize("fmt_b", FORMATS)
-def test_block_dot_exact(fmt_a, fmt_b):
+def test_block_sum_exact(fmt_a, fmt_b):
     rng = random.Random(fmt_a * 8 + fmt_b)
-    for _ in range(300):
+    for _ in range(100):
         a = random_codes(rng, fmt_a, finite=True)
         b = random_codes(rng, fmt_b, finite=True)
         for index in range(32):
             if rng.random() < 0.2:
                 a[index] = 0
         xa, xb = rng.randrange(255), rng.randrange(255)
-        result = block_dot(fmt_a, fmt_b, a, b, xa, xb)
-        assert not (result.nan or result.inf)
-        assert result.exp == formats.LSB_EXP[fmt_a] + formats.LSB_EXP[fmt_b] + xa + xb - 254
-        assert Fraction(result.sum) * Fraction(2) ** result.exp == block_value(fmt_a, fmt_b, a, b, xa, xb)
-        float_sum = sum(formats.decode(fmt_a, p) * formats.decode(fmt_b, q) for p, q in zip(a, b))
-        assert math.isclose(result.sum * 2.0 ** (result.exp - xa - xb + 254), float_sum, rel_tol=1e-12, abs_tol=1e-30)
+        total, exp, nan, inf, _ = block_sum(fmt_a, fmt_b, a, b, xa, xb)
+        assert not (nan or inf)
+        assert exp == formats.LSB_EXP[fmt_a] + formats.LSB_EXP[fmt_b] + xa + xb - 254
+        assert Fraction(total) * Fraction(2) ** exp == block_value(fmt_a, fmt_b, a, b, xa, xb)
 
 
-def test_block_dot_widest_sum():
+@pytest.mark.parametrize("fmt_a", FORMATS)
+@pytest.mark.parametrize("fmt_b", FORMATS)
+def test_gemm_against_exact_reference(fmt_a, fmt_b):
+    """Whole GEMMs bit for bit against Fractions: K not a multiple of 32, zero blocks, NaN and
+    infinity elements, NaN and extreme scales, random biases."""
+    rng = random.Random(1000 + fmt_a * 8 + fmt_b)
+    for _ in range(6):
+        m_size, n_size, k = rng.randrange(1, 4), rng.randrange(1, 4), rng.randrange(1, 130)
+        blocks = (k + 31) // 32
+        width = 32 * blocks + rng.choice([0, 0, 5])
+        a = [edge_codes(rng, fmt_a, width) for _ in range(m_size)]
+        b = [edge_codes(rng, fmt_b, width) for _ in range(n_size)]
+        a_scales, b_scales = edge_scales(rng, m_size, blocks), edge_scales(rng, n_size, blocks)
+        bias = [rng.choice([0, 0x80000000, rng.getrandbits(32), fp32.float_to_bits(rng.uniform(-4, 4))])
+                for _ in range(n_size)]
+        expected = reference.gemm(fmt_a, fmt_b, a, b, a_scales, b_scales, k, bias)
+        assert gemm(fmt_a, fmt_b, a, b, a_scales, b_scales, k, bias) == expected
+
+
+def test_block_sum_widest():
     largest = [0x7B] * 32
-    result = block_dot(FMT_E5M2, FMT_E5M2, largest, largest, 127, 127)
-    assert result.sum == 32 * (57344 << 16) ** 2
-    assert result.sum < 1 << 69
-    negative = block_dot(FMT_E5M2, FMT_E5M2, largest, [0xFB] * 32, 127, 127)
-    assert negative.sum == -result.sum
+    total, exp, *_ = block_sum(FMT_E5M2, FMT_E5M2, largest, largest, 127, 127)
+    assert total == 32 * (57344 << 16) ** 2
+    assert total < 1 << 69
+    assert exp == -32
+    negative, *_ = block_sum(FMT_E5M2, FMT_E5M2, largest, [0xFB] * 32, 127, 127)
+    assert negative == -total
 
 
-def test_block_dot_specials():
+def test_wide_sum_rounds_once():
+    # 2^68 + 1 needs 69 bits: with an accumulator of -2^68 only the low bit is left
+    big = [0x7B] + [0x01] + [0] * 30
+    one = [0x7B] + [0x01] + [0] * 30
+    total, exp, *_ = block_sum(FMT_E5M2, FMT_E5M2, big, one, 127, 127)
+    assert total == (57344 << 16) ** 2 + 1
+    bias = fp32.float_to_bits(-float((57344 << 16) ** 2) * 2.0**exp)
+    assert gemm(FMT_E5M2, FMT_E5M2, [big], [one], [[127]], [[127]], 32, [bias])[0][0] == fp32.float_to_bits(2.0**exp)
+
+
+def test_block_specials():
     zeros = [0] * 32
     ones = [0x38] * 32
+    nan, pos_inf, neg_inf = fp32.FP32_QNAN, fp32.FP32_POS_INF, fp32.FP32_NEG_INF
 
     def with_code(base, code, index=5):
         out = list(base)
         out[index] = code
         return out
 
+    def one(fmt_a, fmt_b, a, b, xa=127, xb=127):
+        return gemm(fmt_a, fmt_b, [a], [b], [[xa]], [[xb]], 32)[0][0]
+
     # NaN element, either side
-    assert block_dot(FMT_E4M3, FMT_E4M3, with_code(ones, 0x7F), ones, 127, 127).nan
-    assert block_dot(FMT_E4M3, FMT_E5M2, ones, with_code([0x3C] * 32, 0x7E), 127, 127).nan
+    assert one(FMT_E4M3, FMT_E4M3, with_code(ones, 0x7F), ones) == nan
+    assert one(FMT_E4M3, FMT_E5M2, ones, with_code([0x3C] * 32, 0x7E)) == nan
     # A NaN element multiplied by zero is still NaN
-    assert block_dot(FMT_E4M3, FMT_E4M3, with_code(zeros, 0xFF), zeros, 127, 127).nan
+    assert one(FMT_E4M3, FMT_E4M3, with_code(zeros, 0xFF), zeros) == nan
 
     # NaN scale, even with zero elements
-    assert block_dot(FMT_E4M3, FMT_E4M3, zeros, zeros, 0xFF, 127).nan
-    assert block_dot(FMT_INT8, FMT_E2M1, zeros, zeros, 127, 0xFF).nan
+    assert one(FMT_E4M3, FMT_E4M3, zeros, zeros, 0xFF, 127) == nan
+    assert one(FMT_INT8, FMT_E2M1, zeros, zeros, 127, 0xFF) == nan
 
     # Infinity times zero, opposite infinities
     e5_ones = [0x3C] * 32
-    assert block_dot(FMT_E5M2, FMT_E5M2, with_code(e5_ones, 0x7C), with_code(e5_ones, 0x00), 127, 127).nan
-    assert block_dot(FMT_E5M2, FMT_E5M2, with_code(e5_ones, 0x7C), with_code(e5_ones, 0x80), 127, 127).nan
+    assert one(FMT_E5M2, FMT_E5M2, with_code(e5_ones, 0x7C), with_code(e5_ones, 0x00)) == nan
+    assert one(FMT_E5M2, FMT_E5M2, with_code(e5_ones, 0x7C), with_code(e5_ones, 0x80)) == nan
     opposite = with_code(with_code(e5_ones, 0x7C, 1), 0xFC, 2)
-    assert block_dot(FMT_E5M2, FMT_E5M2, opposite, e5_ones, 127, 127).nan
+    assert one(FMT_E5M2, FMT_E5M2, opposite, e5_ones) == nan
 
     # Signed infinity
-    result = block_dot(FMT_E5M2, FMT_E5M2, with_code(e5_ones, 0x7C), with_code(e5_ones, 0xBC), 127, 127)
-    assert result.inf and result.inf_neg and not result.nan and result.sum == 0
-    result = block_dot(FMT_E5M2, FMT_E4M3, with_code(e5_ones, 0xFC), with_code(ones, 0xB8), 127, 127)
-    assert result.inf and not result.inf_neg
-    result = block_dot(FMT_E5M2, FMT_E5M2, with_code(with_code(e5_ones, 0x7C, 1), 0x7C, 2), e5_ones, 127, 127)
-    assert result.inf and not result.inf_neg
+    assert one(FMT_E5M2, FMT_E5M2, with_code(e5_ones, 0x7C), with_code(e5_ones, 0xBC)) == neg_inf
+    assert one(FMT_E5M2, FMT_E4M3, with_code(e5_ones, 0xFC), with_code(ones, 0xB8)) == pos_inf
+    assert one(FMT_E5M2, FMT_E5M2, with_code(with_code(e5_ones, 0x7C, 1), 0x7C, 2), e5_ones) == pos_inf
     # Infinity in an all-zero B column is infinity times zero
-    assert block_dot(FMT_E5M2, FMT_E4M3, with_code(zeros, 0x7C), zeros, 127, 127).nan
+    assert one(FMT_E5M2, FMT_E4M3, with_code(zeros, 0x7C), zeros) == nan
 
-    # Exact zero sum
-    cancel = block_dot(FMT_E4M3, FMT_E4M3, [0x38, 0xB8] + [0] * 30, [0x38, 0x38] + [0] * 30, 127, 127)
-    assert cancel.sum == 0 and not cancel.nan and not cancel.inf
+    # Exact zero sum is +0
+    total, _, is_nan, is_inf, _ = block_sum(FMT_E4M3, FMT_E4M3, [0x38, 0xB8] + [0] * 30, [0x38, 0x38] + [0] * 30,
+                                            127, 127)
+    assert total == 0 and not is_nan and not is_inf
+    assert one(FMT_E4M3, FMT_E4M3, [0x38, 0xB8] + [0] * 30, [0x38, 0x38] + [0] * 30) == 0
 
 
 def test_gemm_masks_elements_past_k():
