@@ -39,13 +39,17 @@ class Dram:
         return addr & ((1 << DRAM_ADDR_BITS) - 1)
 
     def read(self, addr, length):
-        return bytes(self.data.get(self._addr(addr + i), 0) for i in range(length))
+        mask = (1 << DRAM_ADDR_BITS) - 1
+        get = self.data.get
+        return bytes(get((addr + i) & mask, 0) for i in range(length))
 
     def write(self, addr, payload):
+        mask = (1 << DRAM_ADDR_BITS) - 1
         for offset, value in enumerate(payload):
-            byte_addr = self._addr(addr + offset)
+            byte_addr = (addr + offset) & mask
             self.data[byte_addr] = value
-            self.undefined.discard(byte_addr)
+            if self.undefined:
+                self.undefined.discard(byte_addr)
 
     def is_undefined(self, addrs):
         return any(self._addr(a) in self.undefined for a in addrs)
@@ -85,17 +89,35 @@ class Scratchpad:
         self.elem = bytearray(geometry["elem_bytes"])
         self.scale = bytearray(geometry["scale_bytes"])
         self.undefined = set()
+        self._elem_mask = len(self.elem) - 1
+        self._scale_mask = len(self.scale) - 1
 
     def locate(self, addr):
         addr &= (1 << SPM_ADDR_BITS) - 1
         if addr & SPM_SCALE_BASE:
-            return self.scale, addr & (len(self.scale) - 1), SPM_SCALE_BASE | (addr & (len(self.scale) - 1))
-        return self.elem, addr & (len(self.elem) - 1), addr & (len(self.elem) - 1)
+            return self.scale, addr & self._scale_mask, SPM_SCALE_BASE | (addr & self._scale_mask)
+        return self.elem, addr & self._elem_mask, addr & self._elem_mask
 
     def canonical(self, addr):
-        return self.locate(addr)[2]
+        addr &= (1 << SPM_ADDR_BITS) - 1
+        if addr & SPM_SCALE_BASE:
+            return SPM_SCALE_BASE | (addr & self._scale_mask)
+        return addr & self._elem_mask
+
+    def _run(self, addr, length):
+        """(store, offset, canonical address) of a run of bytes that stays in one store without
+        wrapping, or None."""
+        store, offset, key = self.locate(addr)
+        last_store, last_offset, _ = self.locate(addr + length - 1)
+        if length and last_store is store and last_offset == offset + length - 1:
+            return store, offset, key
+        return None
 
     def read(self, addr, length):
+        run = self._run(addr, length)
+        if run:
+            store, offset, _ = run
+            return bytes(store[offset:offset + length])
         out = bytearray()
         for i in range(length):
             store, offset, _ = self.locate(addr + i)
@@ -103,19 +125,35 @@ class Scratchpad:
         return bytes(out)
 
     def write(self, addr, payload):
+        if len(payload) == 1:
+            store, offset, key = self.locate(addr)
+            store[offset] = payload[0]
+            self.undefined.discard(key)
+            return
+        run = self._run(addr, len(payload))
+        if run:
+            store, offset, key = run
+            store[offset:offset + len(payload)] = payload
+            if self.undefined:
+                self.undefined.difference_update(range(key, key + len(payload)))
+            return
         for i, value in enumerate(payload):
             store, offset, key = self.locate(addr + i)
             store[offset] = value
             self.undefined.discard(key)
 
     def read_byte(self, addr):
-        store, offset, _ = self.locate(addr)
-        return store[offset]
+        addr &= (1 << SPM_ADDR_BITS) - 1
+        if addr & SPM_SCALE_BASE:
+            return self.scale[addr & self._scale_mask]
+        return self.elem[addr & self._elem_mask]
 
     def write_byte(self, addr, value):
         self.write(addr, bytes([value]))
 
     def is_undefined(self, addrs):
+        if not self.undefined:
+            return False
         return any(self.canonical(a) in self.undefined for a in addrs)
 
     def mark_undefined(self, addrs):

@@ -20,7 +20,7 @@ PERF_NAME = gen_cases.util_name(gen_cases.PERF_DEFAULT)
 FULL_PERF_NAME = gen_cases.util_name((512, 512, 512))
 QUICK_NAMES = [name for name in NAMES if name != PERF_NAME]
 
-# The utilization case takes minutes of Python GEMM, so it is regenerated only on request
+# The utilization case takes the job model minutes, so it is regenerated only on request
 PERF_REASON = "set CZN_PERF_CASES=1 to regenerate the utilization case (several minutes)"
 
 
