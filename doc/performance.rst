@@ -35,8 +35,9 @@ Running
 
 ``make perf`` runs ``make perf-dram`` and ``make perf-spm`` on the large build. Each prints
 the counters and fails when the case fails its checks or the utilization is below its target.
-A case that is not under ``dv/tests/cases`` is generated into the build folder first, which
-takes the reference model about 20 minutes for the DRAM case at full size.
+A case that is not under ``dv/tests/cases`` is generated into the build folder first. ``make
+perf-release`` runs both at 512 x 512 x 512, the two figures a release gives, and generates
+their cases in the build folder rather than keeping them in the repository.
 
 .. list-table::
    :header-rows: 1

@@ -1576,7 +1576,7 @@ def util_mxfp8(size, rng):
             rings.add(0, desc.OP_LOAD, body, signals=[(4 + index, chunks_m)])
     rings.add(1, desc.OP_SYNC, waits=[(8, 1)])
     tile = 0
-    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k) if rows * cols * k <= (1 << 21) else None
+    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k)
     checks = {}
     for i in range(chunks_m):
         for j in range(chunks_n):
@@ -1594,9 +1594,8 @@ def util_mxfp8(size, rng):
                              row_len=PERF_TILE * 4, count1=PERF_TILE, dram_stride1=4 * cols, spm_stride1=PERF_TILE * 4)
             rings.add(2, desc.OP_STORE, store, waits=[(9 + buffer, 1)], signals=[(11 + buffer, 1)])
             tile += 1
-    if expected is not None:
-        checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
-                  for m, row in enumerate(expected) for n, value in enumerate(row)}
+    checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
+              for m, row in enumerate(expected) for n, value in enumerate(row)}
 
     rings.start(case, order=[2, 1])
     case.write(REG_PERF_CTRL, 1)
@@ -1663,8 +1662,8 @@ def write_case(case, outcome, root):
 class GemmMemo:
     """Replays a GEMM that an earlier schedule already ran on the same scratchpad bytes.
 
-    Every case is played under many event orders, and the Python GEMM dominates the run time. A
-    replay needs the same body and the same value at every byte the model read.
+    Every case is played under many event orders. A replay needs the same body and the same
+    value at every byte the model read.
     """
 
     def __init__(self, run):

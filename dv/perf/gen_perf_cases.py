@@ -59,6 +59,11 @@ SEM_C_FREE = 11
 SEM_START = 13
 SEM_END = 14
 
+# Every stream job moves the same bytes, and the GEMM jobs and C stores are ordered by
+# semaphores, so two event orders besides the priority order are enough. The default count
+# would play the 512 x 512 x 512 case eight times as often.
+SCHEDULES = 2
+
 
 def spm_name(size, stores=True):
     shape = "512" if tuple(size) == (512, 512, 512) else "{}x{}x{}".format(*size)
@@ -155,11 +160,9 @@ def spm_mxfp8(size, stores, rng):
     log_position = len(case.ops)
     check_out(case, rings, sems=range(15))
 
-    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k) if rows * cols * k <= (1 << 21) else None
-    checks = {}
-    if expected is not None:
-        checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
-                  for m, row in enumerate(expected) for n, value in enumerate(row)}
+    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k)
+    checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
+              for m, row in enumerate(expected) for n, value in enumerate(row)}
     return case, checks, log_position
 
 
@@ -176,7 +179,7 @@ def main():
 
     engines.run_gemm = GemmMemo(engines.run_gemm)
     case, checks, log_position = spm_mxfp8(tuple(args.size), not args.loads_only, random.Random(args.seed))
-    outcome = evaluate(case)
+    outcome = evaluate(case, SCHEDULES)
     for addr, value in checks.items():
         if bytes(outcome.image[addr + i] for i in range(len(value))) != value:
             raise SystemExit(f"{case.name}: job model and GEMM model disagree at {addr:#x}")

@@ -19,12 +19,20 @@ PERF_DRAM_CASE := $(call perf_case,util_mxfp8_$(perf_suffix))
 PERF_SPM_CASE := $(call perf_case,spm_mxfp8_$(perf_suffix))
 PERF_SPM_LOAD_CASE := $(call perf_case,spm_load_mxfp8_$(perf_suffix))
 
-.PHONY: perf perf-dram perf-spm perf-spm-load
+.PHONY: perf perf-dram perf-spm perf-spm-load perf-release
 
 perf:
 	@status=0; \
 	for run in perf-dram perf-spm perf-spm-load; do \
 		$(MAKE) --no-print-directory $$run || status=1; \
+	done; \
+	exit $$status
+
+# Both figures of the full 512 x 512 x 512 GEMM, with their cases generated under the build folder
+perf-release:
+	@status=0; \
+	for run in perf-dram perf-spm; do \
+		$(MAKE) --no-print-directory $$run PERF_SIZE="512 512 512" || status=1; \
 	done; \
 	exit $$status
 
