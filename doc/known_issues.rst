@@ -35,6 +35,16 @@ Failing tests and missed targets
        "Quantizer"). A BF16 tile needs every read and write cycle, so each bank conflict among
        the quantizer's own three ports costs the job a cycle. The run passes its data checks and
        is listed in ``dv/known_failures``.
+   * - ``make test-top``, case ``quant_rate_e2m1_shared``
+     - A BF16 source quantized to E2M1 on both axes, with the row and column lines written to
+       the banks that the source is read from (192 x 128), reaches 0.398 source pairs per cycle
+       over its span and 0.434 sustained, against 0.5. The same job with the source and the
+       outputs on separate banks sustains 0.501 (``quant_rate_e2m1``). Each half-word block
+       holds its bank for two cycles (interface specification, "Scratchpad arbitration"), and
+       here those banks also hold the source. The specification's rate holds only while
+       nothing meets the quantizer's ports on their banks, its own ports included, so this is
+       a weakness of the layout rather than a broken rule. The run passes its data checks and
+       is listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
      - 86.16% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
        With loads alone (``make perf-spm-load``) the figure is 95.03%. The DMA ports rank ahead
@@ -152,10 +162,10 @@ Features and checks not yet done
        before the reset (``make test-top``, run ``vector_reset_reset``), the last of them four
        cycles before it.
    * - Quantizer throughput at the top level
-     - Measured by the ``quant_rate_*`` cases of ``make test-top`` for FP32 to E4M3, BF16 to
-       E5M2 and BF16 to E2M1 (review R9). Not measured at the top level: the FP6 formats and
-       MXINT8, FP32 to E2M1, E2M1 with its source on the banks of the write ports, and the large
-       build. Beside a DMA load the rate is only reported, because the specification gives none.
+     - Measured by the ``quant_rate_*`` cases of ``make test-top`` for every element format
+       from BF16 and from FP32, E2M1 with its source on the banks of the write ports included
+       (review R9). Not measured at the top level: the large build. Beside a DMA load the rate
+       is only reported, because the specification gives none.
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
        small build, without timing, but that netlist predates this landing's changes to opf,

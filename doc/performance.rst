@@ -290,6 +290,54 @@ were added, with the seeds that ``make test-top`` gives each case.
      - 1,277
      - 0.501
      - 0.5, within 2%, met
+   * - ``quant_rate_e2m1_fp32``
+     - FP32 to E2M1, both axes, 192 x 64, separate banks
+     - 768
+     - 925
+     - 0.830
+     - 1, within 252 cycles, met
+   * - ``quant_rate_e2m1_fp32``
+     - the same, 192 rows less 32 rows (sustained)
+     - 640
+     - 639
+     - 1.002
+     - 1, within 2%, met
+   * - ``quant_rate_e2m1_shared``
+     - BF16 to E2M1, both axes, 192 x 128, outputs on the source's banks
+     - 768
+     - 1,931
+     - 0.398
+     - 0.5, within 252 cycles, missed
+   * - ``quant_rate_e2m1_shared``
+     - the same, 192 rows less 32 rows (sustained)
+     - 640
+     - 1,475
+     - 0.434
+     - 0.5, within 2%, missed
+   * - ``quant_rate_fp6``, ``quant_rate_int8``
+     - BF16 to E2M3, and to MXINT8, both axes, 128 x 128, separate banks
+     - 512
+     - 638
+     - 0.803
+     - 1, within 188 cycles, met
+   * - ``quant_rate_fp6``, ``quant_rate_int8``
+     - the same, 128 rows less 32 rows (sustained)
+     - 384
+     - 383
+     - 1.003
+     - 1, within 2%, met
+   * - ``quant_rate_fp6``, ``quant_rate_int8``
+     - FP32 to E3M2, and to MXINT8, both axes, 128 x 128, dense
+     - 1,024
+     - 1,155
+     - 0.887
+     - 1, within 252 cycles, met
+   * - ``quant_rate_fp6``, ``quant_rate_int8``
+     - the same, 128 rows less 32 rows (sustained)
+     - 768
+     - 772
+     - 0.995
+     - 1, within 2%, met
    * - ``quant_rate_dma``
      - FP32 to E4M3, both axes, 128 x 256, dense, alone
      - 2,048
@@ -312,6 +360,12 @@ alternate between two banks and its column blocks spread over eight. With the ba
 the same format reaches the target, so the loss comes from the quantizer's ports meeting each
 other, not from the rest of the block, whose other scratchpad clients are idle during these
 spans. The BF16 miss is in the known-issues list.
+
+E2M3 and MXINT8 from BF16 took the same cycles, and so did E3M2 and MXINT8 from FP32, as
+expected for formats whose blocks are whole words. In the shared layout of ``quant_rate_e2m1_shared``
+the row lines start at bank 0 and the column lines at bank 4 of each turn of another area, so
+every block write meets the source reads on its bank. That layout misses half a pair per cycle,
+and the miss is in the known-issues list.
 
 A 64 KiB LOAD started with the FP32 job, into the last quarter of the element store, stretches
 the job by 189 cycles (9%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on

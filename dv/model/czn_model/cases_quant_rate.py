@@ -2,7 +2,7 @@
 
 from . import desc, fp32
 from .case import Case
-from .formats import FMT_E2M1, FMT_E4M3, FMT_E5M2
+from .formats import FMT_E2M1, FMT_E2M3, FMT_E3M2, FMT_E4M3, FMT_E5M2, FMT_INT8
 from .jobs import (
     REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
@@ -169,20 +169,36 @@ def dense(spm, scales, source, rows, fmt):
         col_scale_addr=scales.take(blocks(rows) * cols, SPM_WORD), col_scale_stride=cols)
 
 
-def apart(run, rng, rows, cols, fmt, base, scales):
-    """A BF16 source on banks 0 to 7 and the outputs on banks 8 to 15. Source rows are 256 bytes at
+def apart(run, rng, rows, cols, fmt, base, scales, bf16=True):
+    """A source on banks 0 to 7 and the outputs on banks 8 to 15. Source rows are 256 bytes at
     a stride of one turn of the 16 banks, and the output lines sit in the upper half of the same
     turns: row lines from bank 8 and column lines from bank 12. The blocks of one tile then land on
     one bank of each write port."""
     element_bytes = 16 if fmt == FMT_E2M1 else SPM_WORD
-    assert cols * 2 == TURN // 2 and base % TURN == 0
+    assert cols * (2 if bf16 else 4) == TURN // 2 and base % TURN == 0
     assert blocks(cols) * element_bytes <= TURN // 4 and blocks(rows) * element_bytes <= TURN // 4
-    source = run.source(rng, rows, cols, True, base, stride=TURN)
+    source = run.source(rng, rows, cols, bf16, base, stride=TURN)
     return dict(
         source, fmt=fmt, row_en=1, col_en=1,
         row_addr=base + 8 * SPM_WORD, row_stride=TURN,
         row_scale_addr=scales.take(blocks(cols) * rows, SPM_WORD), row_scale_stride=rows,
         col_addr=base + 12 * SPM_WORD, col_stride=TURN,
+        col_scale_addr=scales.take(blocks(rows) * cols, SPM_WORD), col_scale_stride=cols)
+
+
+def shared(run, rng, rows, cols, fmt, base, outputs, scales):
+    """A BF16 source on banks 0 to 7 as in apart, with the output lines on the same banks in
+    another area: row lines from bank 0 and column lines from bank 4 of each turn there. Every
+    block write then meets the source reads on its bank."""
+    element_bytes = 16 if fmt == FMT_E2M1 else SPM_WORD
+    assert cols * 2 == TURN // 2 and base % TURN == 0 and outputs % TURN == 0
+    assert blocks(cols) * element_bytes <= 4 * SPM_WORD and blocks(rows) * element_bytes <= 4 * SPM_WORD
+    source = run.source(rng, rows, cols, True, base, stride=TURN)
+    return dict(
+        source, fmt=fmt, row_en=1, col_en=1,
+        row_addr=outputs, row_stride=TURN,
+        row_scale_addr=scales.take(blocks(cols) * rows, SPM_WORD), row_scale_stride=rows,
+        col_addr=outputs + 4 * SPM_WORD, col_stride=TURN,
         col_scale_addr=scales.take(blocks(rows) * cols, SPM_WORD), col_scale_stride=cols)
 
 
@@ -277,8 +293,78 @@ def quant_rate_dma(helpers, rng):
     return run.finish()
 
 
+def timed_pairs(run, label, short, full, rate):
+    """Time a 32-row job and the full job of one layout, and judge both and their difference."""
+    jobs = [run.quant(m=TILE, **short), run.quant(**full)]
+    return [(f"{label}_short", jobs[0], rate), (label, jobs[1], rate)]
+
+
+def run_windows(run, windows):
+    run.start()
+    for _, body, _ in windows:
+        run.timed(body)
+    for label, body, rate in windows:
+        run.span(label, body, rate)
+    for label, _, rate in windows[1::2]:
+        run.sustained(label, f"{label}_short", label, rate)
+    return run.finish()
+
+
+def quant_rate_fp6(helpers, rng):
+    """BF16 to E2M3 on both axes with the source and the outputs on separate banks, then FP32 to
+    E3M2 on both axes in a dense layout. Six-bit elements take a byte each in the scratchpad, so
+    every block is a whole word and both jobs read one source pair a cycle."""
+    run = RateCase(helpers, "quant_rate_fp6")
+    spm, scales = helpers.Arena(0, helpers.SPM_ELEMENTS["small"]), scale_arena(helpers)
+    separate = apart(run, rng, 128, 128, FMT_E2M3, spm.take(128 * TURN, TURN), scales)
+    rows, cols = 128, 128
+    source = run.source(rng, rows, cols, False, spm.take(rows * cols * 4, PAIR_BYTES))
+    outputs = dense(spm, scales, source, rows, FMT_E3M2)
+    windows = timed_pairs(run, "e2m3_apart", separate, dict(separate, m=128), 1.0)
+    windows += timed_pairs(run, "e3m2_dense", dict(outputs, row_en=1, col_en=1),
+                           dict(outputs, m=rows, row_en=1, col_en=1), 1.0)
+    return run_windows(run, windows)
+
+
+def quant_rate_int8(helpers, rng):
+    """MXINT8 on both axes from BF16 with the source and the outputs on separate banks, and from
+    FP32 in a dense layout. Both read one source pair a cycle."""
+    run = RateCase(helpers, "quant_rate_int8")
+    spm, scales = helpers.Arena(0, helpers.SPM_ELEMENTS["small"]), scale_arena(helpers)
+    separate = apart(run, rng, 128, 128, FMT_INT8, spm.take(128 * TURN, TURN), scales)
+    rows, cols = 128, 128
+    source = run.source(rng, rows, cols, False, spm.take(rows * cols * 4, PAIR_BYTES))
+    outputs = dense(spm, scales, source, rows, FMT_INT8)
+    windows = timed_pairs(run, "bf16_apart", separate, dict(separate, m=128), 1.0)
+    windows += timed_pairs(run, "fp32_dense", dict(outputs, row_en=1, col_en=1),
+                           dict(outputs, m=rows, row_en=1, col_en=1), 1.0)
+    return run_windows(run, windows)
+
+
+def quant_rate_e2m1_fp32(helpers, rng):
+    """FP32 to E2M1 on both axes with the source and the outputs on separate banks. A tile takes
+    64 cycles of reads and 64 cycles of half-word writes on each port, so the job reads one
+    source pair a cycle."""
+    run = RateCase(helpers, "quant_rate_e2m1_fp32")
+    separate = apart(run, rng, 192, 64, FMT_E2M1, 0x00000, scale_arena(helpers), bf16=False)
+    return run_windows(run, timed_pairs(run, "both", separate, dict(separate, m=192), 1.0))
+
+
+def quant_rate_e2m1_shared(helpers, rng):
+    """BF16 to E2M1 on both axes with the output lines on the banks that the source is read from.
+    The writes need 64 cycles a tile on each port and the reads 32, so the target stays half a
+    source pair a cycle if the spare read cycles absorb the conflicts."""
+    run = RateCase(helpers, "quant_rate_e2m1_shared")
+    spm, scales = helpers.Arena(0, helpers.SPM_ELEMENTS["small"]), scale_arena(helpers)
+    base, outputs = spm.take(192 * TURN, TURN), spm.take(192 * TURN, TURN)
+    lines = shared(run, rng, 192, 128, FMT_E2M1, base, outputs, scales)
+    return run_windows(run, timed_pairs(run, "both", lines, dict(lines, m=192), 0.5))
+
+
 def builders(helpers):
     """(case name, builder) pairs; helpers is the generator module with the shared staging code."""
     cases = [("quant_rate_fp32", quant_rate_fp32), ("quant_rate_bf16", quant_rate_bf16),
-             ("quant_rate_e2m1", quant_rate_e2m1), ("quant_rate_dma", quant_rate_dma)]
+             ("quant_rate_e2m1", quant_rate_e2m1), ("quant_rate_dma", quant_rate_dma),
+             ("quant_rate_fp6", quant_rate_fp6), ("quant_rate_int8", quant_rate_int8),
+             ("quant_rate_e2m1_fp32", quant_rate_e2m1_fp32), ("quant_rate_e2m1_shared", quant_rate_e2m1_shared)]
     return [(name, lambda rng, make=make: make(helpers, rng)) for name, make in cases]

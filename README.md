@@ -71,7 +71,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.34% | `make perf-dram PERF_SIZE="512 512 512"` |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 86.16%, missed | `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
-| Quantizer at the top level, source pairs per cycle (target one, half for E2M1 on a shared bank) | FP32 0.997, BF16 with its banks apart 1.000, E2M1 0.501; BF16 in a dense layout 0.728, missed | `make test-top` (`quant_rate_*`) |
+| Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 to E4M3 0.997, to E3M2 or MXINT8 0.995, to E2M1 1.002; BF16 with its banks apart to E5M2 1.000, to E2M3 or MXINT8 1.003, to E2M1 0.501; BF16 in a dense layout 0.728 and BF16 to E2M1 with its outputs on the source's banks 0.434, missed | `make test-top` (`quant_rate_*`) |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
