@@ -45,6 +45,13 @@ Failing tests and missed targets
        nothing meets the quantizer's ports on their banks, its own ports included, so this is
        a weakness of the layout rather than a broken rule. The run passes its data checks and
        is listed in ``dv/known_failures``.
+   * - ``make test-top``, cases ``dma_transpose_load`` and ``dma_transpose_store``
+     - Transposed jobs of 128 rows of 256 bytes at 80 cycles of DRAM latency sustain 0.19 of
+       the AXI data rate for loads of 4-, 2- and 1-byte elements and for 4-byte stores, 0.094
+       for 2-byte stores and 0.047 for 1-byte stores, against at least half. The unit bench
+       gives the same figures (``make test-dma``, 32 KiB tiles). The store rate halves with
+       the element size, so stores move about the same number of elements per cycle whatever
+       their size. Both runs pass their data checks and are listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
      - 86.16% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
        With loads alone (``make perf-spm-load``) the figure is 95.03%. The DMA ports rank ahead
@@ -189,10 +196,8 @@ Weaknesses found by review and analysis
    * - Area
      - Weakness
    * - DMA transposes
-     - Transposed jobs run far below half of the AXI data rate at 80 cycles of latency: 0.19
-       of it for FP32 loads and stores and BF16 loads, and 0.094 for BF16 stores (3.00 bytes
-       per cycle on the small build), measured by ``make test-dma`` on 32 KiB tiles. A layer
-       that transposes FP32 or BF16 data through the DMA will be bound by it.
+     - A layer that transposes FP32 or BF16 data or scale tables through the DMA is bound by
+       the transposed rate in the failing tests above.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 597,000

@@ -378,3 +378,61 @@ random delays and the DRAM model without the delay that lets one ID overtake ano
 the separate BF16 job ranged from 0.930 to 1.024 sustained over seeds 1 to 6, since each span
 starts with a descriptor fetch and ends with a completion record that took up to 22 cycles more
 or less. Without them, seeds 1 to 6 give the BF16 case the figures above.
+
+Transposed DMA jobs
+-------------------
+
+A transposed LOAD or STORE must move at least half the AXI data rate, 16 bytes per cycle on the
+small build. The ``dma_transpose_load`` and ``dma_transpose_store`` cases of ``make test-top``
+time such jobs at 80 cycles of DRAM latency, in the same way as the quantizer cases: the host
+clears ``PERF_CYCLES``, rings the doorbell of a ring that holds the job, and reads the counter
+at its interrupt. Each element size of 4, 2 and 1 bytes runs a tile of 32 rows and one of 128
+rows, each row 256 bytes, so the tile has 64, 128 or 256 element columns. The ``rate.txt`` of
+these cases counts 32-byte AXI beats, and a span may take beats / 0.5 cycles plus 304 (three
+DRAM latencies and 64 cycles of handshakes). The difference of the two tiles gives a sustained
+rate, which must be within 2% of 0.5. A LOAD's tile is stored back to DRAM by a plain STORE,
+and a STORE's source is loaded by a plain LOAD, so every byte a timed job moved is compared
+with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - 128 rows, cycles
+     - Beats per cycle
+     - Sustained, beats per cycle
+     - Target
+   * - LOAD, 4-byte elements
+     - 5,614
+     - 0.182
+     - 0.191
+     - 0.5, missed
+   * - LOAD, 2-byte elements
+     - 5,630
+     - 0.182
+     - 0.191
+     - 0.5, missed
+   * - LOAD, 1-byte elements
+     - 5,706
+     - 0.180
+     - 0.189
+     - 0.5, missed
+   * - STORE, 4-byte elements
+     - 5,667
+     - 0.181
+     - 0.188
+     - 0.5, missed
+   * - STORE, 2-byte elements
+     - 11,099
+     - 0.092
+     - 0.094
+     - 0.5, missed
+   * - STORE, 1-byte elements
+     - 21,979
+     - 0.047
+     - 0.047
+     - 0.5, missed
+
+Each tile is 1,024 beats (32 KiB), and the sustained figure rests on the 768 beats between the
+two tiles. The figures agree with the unit bench's (specification, "DMA transfer rates").
+Every job misses the target, and the misses are in the known-issues list.

@@ -89,8 +89,10 @@ Levels
        injected faults, a reset in mid-traffic, Q-Channel requests during a GEMM, against a
        doorbell and against a pending completion, register access and reset while stopped,
        ring tails moved back, VECTOR jobs (FP32 and BF16 arithmetic, functions, reductions,
-       faults, a reset in mid-program), the training step and the quantizer's rate against the
-       cycle counter, all with interleaved read data, on the small build.
+       faults, a reset in mid-program), the training step, and against the cycle counter the
+       quantizer's rate for every element format and the rate of transposed LOAD and STORE jobs
+       of 4-, 2- and 1-byte elements at 80 cycles of latency, all with interleaved read data, on
+       the small build.
    * - ``top_large``
      - Whole cases from the model (``dv/top_large/cases``)
      - Two-word write-back with partial masks, the 32 x 16 E2M1 tile, packed and unaligned

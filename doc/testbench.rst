@@ -149,8 +149,9 @@ decimal.
        host's reads of ``PERF_CYCLES``: ``span LABEL PAIRS TARGET ALLOWANCE`` (the window
        must end within PAIRS / TARGET + ALLOWANCE cycles), ``report LABEL PAIRS`` (printed
        only) and ``sustained LABEL SHORT LONG TARGET TOLERANCE`` (the difference of two spans
-       must reach TARGET less the fraction TOLERANCE). A case with this file runs without the
-       host's random delays and the DRAM model's reordering delay.
+       must reach TARGET less the fraction TOLERANCE). PAIRS counts the unit of the target,
+       source pairs for the quantizer and 32-byte AXI beats for the DMA. A case with this file
+       runs without the host's random delays and the DRAM model's reordering delay.
 
 .. list-table::
    :header-rows: 1
