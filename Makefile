@@ -59,6 +59,7 @@ help:
 	@echo "make equiv-synth-<unit> equivalence of the synthesized netlist of one unit"
 	@echo "make mutants           mutants of the units in MUTANT_UNITS"
 	@echo "make perf              utilization runs on the large build (outside CI)"
+	@echo "make perf-release      both utilization runs at 512 x 512 x 512"
 
 OPEN_TOOLS := verilator verilator_coverage slang sby yosys yices-smt2 bitwuzla btormc
 

@@ -56,8 +56,9 @@ Failing tests and missed targets
      - 86.16% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
        With loads alone (``make perf-spm-load``) the figure is 95.03%. The DMA ports rank ahead
        of the operand ports in most pointer positions of the scratchpad arbiter, so A and B
-       lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The 512-cube
-       run of this measurement was not made because generating it takes the model too long.
+       lose most bank conflicts. Two rounds of fetch scheduling in opf were made. The full
+       512 x 512 x 512 run (``make perf-spm PERF_SIZE="512 512 512"``, part of ``make
+       perf-release``) gives 86.17%.
    * - Synthesis at 400 MHz, ``make synth-vpu``
      - -47.5 ps on one endpoint inside the function unit (``u_func.g_lane[1].u_lane``, from
        ``reduce_q2`` to ``index_q3[43]``), with every other endpoint met (the next is at
@@ -179,8 +180,11 @@ Features and checks not yet done
        dma, acc, qnt and cmd, and the runs have not been repeated on a new one. The routed netlist of a whole build
        and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
-     - ``make perf-dram PERF_SIZE="512 512 512"`` generates the case first, which takes the
-       model about 20 minutes, so it runs outside CI. The committed reduced case
+     - ``make perf-release`` generates both 512-cube cases first. On a machine shared with
+       other jobs the model took 764 s for the DRAM case and 563 s for the scratchpad case,
+       and the simulations 163 s and 181 s, so the runs stay outside CI. The GEMM itself takes the
+       model seconds. The rest goes to the job model, which moves DMA bytes one at a time and
+       plays the DRAM case under 25 event orders. The committed reduced case
        (``make perf-dram``) reaches 80.33%, and its job graph limits it to about 81%.
    * - Review of the vector programs
      - LayerNorm in the training step normalizes with a fixed gain and shift, so it has no

@@ -126,6 +126,12 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 16,384
      - 86.16%
      - 95% (missed)
+   * - ``make perf-spm PERF_SIZE="512 512 512"``
+     - 512 x 512 x 512
+     - 76,055
+     - 65,536
+     - 86.17%
+     - 95% (missed)
    * - ``make perf-spm-load``
      - 256 x 256 x 512
      - 17,240
@@ -133,10 +139,12 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 95.03%
      - 95%
 
-The full-size DRAM run takes about two minutes in the simulator. The scratchpad runs have not
-been made at 512 x 512 x 512, because the reference model needs well over half an hour to
-write those cases. ``make perf-spm-load`` is the same run with the store stream left out, so
-only loads stream at full rate besides the C stores.
+The two 512-cube rows are the runs that ``make perf-release`` makes. On a machine shared with
+other jobs the simulations took 163 s and 181 s (about 420 s each when it was busier), and the
+model took 764 s to write the DRAM case and 563 s to write the scratchpad case, nearly all of it in the job model's byte-by-byte
+DMA moves rather than in the GEMM. ``make perf-spm-load`` is the same run with the store
+stream left out, so only loads stream at full rate besides the C stores. It was not run at
+512 x 512 x 512.
 
 With both streams the grid is busy about 86% of the time in steady state, and every stall
 waits for operands. The DMA then asks for four words a cycle, and in the bank arbiter its two

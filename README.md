@@ -59,6 +59,7 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs e
 - `make pnr`, the layout of each unit with its checks and equivalence proof
 - `make synth-czn_npu_small`, synthesis of the whole small build at 400 MHz, with its path report
 - `make netlist` and `make power` on that netlist
+- `make perf-release`, both utilization figures of the full 512x512x512 GEMM, with their cases generated in `build/`
 - `make synth-czn_npu_large_linked`, the large build synthesized unit by unit and timed whole at 400 MHz, with its path report, in place of the flat run (`make synth-czn_npu_large`), which ran out of memory
 
 Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
@@ -68,8 +69,8 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Result | Figure | Make target |
 |---|---|---|
 | Tests: the model's own tests, 14 unit benches over their seeds, 40 small-build and 4 large-build top-level cases (93 runs) | 89 pass; the three vector unit seeds (latency-inclusive rate checks) and `quant_rate_bf16` (dense BF16 quantizer rate) are known failures ([doc/known_issues.rst](doc/known_issues.rst)). Six small-build rate cases added since were run one by one: `quant_rate_fp6`, `quant_rate_int8` and `quant_rate_e2m1_fp32` pass, and `quant_rate_e2m1_shared`, `dma_transpose_load` and `dma_transpose_store` are known failures | `make test`, `make build/test/top/run_<case>.result` |
-| GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.34% | `make perf-dram PERF_SIZE="512 512 512"` |
-| GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 86.16%, missed | `make perf-spm` |
+| GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.34% | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
+| GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 86.17% at 512x512x512, 86.16% at 256x256x512, missed | `make perf-spm PERF_SIZE="512 512 512"` (in `make perf-release`), `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
 | Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 to E4M3 0.997, to E3M2 or MXINT8 0.995, to E2M1 1.002; BF16 with its banks apart to E5M2 1.000, to E2M3 or MXINT8 1.003, to E2M1 0.501; BF16 in a dense layout 0.728 and BF16 to E2M1 with its outputs on the source's banks 0.434, missed | `make test-top` (`quant_rate_*`) |
 | Transposed DMA jobs at 80 cycles of latency, share of the AXI data rate, sustained (target half) | loads 0.19 for 4-, 2- and 1-byte elements; stores 0.188, 0.094 and 0.047; missed | `make test-top` (`dma_transpose_*`) |
