@@ -181,11 +181,14 @@ Features and checks not yet done
        and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-release`` generates both 512-cube cases first. On a machine shared with
-       other jobs the model took 764 s for the DRAM case and 563 s for the scratchpad case,
-       and the simulations 163 s and 181 s, so the runs stay outside CI. The GEMM itself takes the
-       model seconds. The rest goes to the job model, which moves DMA bytes one at a time and
-       plays the DRAM case under 25 event orders. The committed reduced case
-       (``make perf-dram``) reaches 80.33%, and its job graph limits it to about 81%.
+       other jobs the model took 59 s for the DRAM case and 563 s for the scratchpad case,
+       and the simulations 163 s and 181 s, so the runs stay outside CI. Both 512-cube cases
+       are played under two event orders besides the priority order, not 24. The committed
+       reduced DRAM case has the same job graph and is played under all 24, and the
+       scratchpad case's streams move the same bytes every time. Most of the scratchpad
+       case's time goes to the job model's byte-by-byte moves of its DMA streams. The
+       committed reduced case (``make perf-dram``) reaches 80.33%, and its job graph limits it
+       to about 81%.
    * - Review of the vector programs
      - LayerNorm in the training step normalizes with a fixed gain and shift, so it has no
        backward pass, and no BF16 form of the step was written.

@@ -1538,6 +1538,10 @@ def util_mxfp8(size, rng):
     overlap: A and B stay resident and two C buffers alternate between the GEMM and the store."""
     rows, cols, k = size
     case = Case(util_name(size), build="large", latency=80, timeout=2_000_000)
+    if tuple(size) != PERF_DEFAULT:
+        # The committed case has the same job graph and is played under every order, so a
+        # larger one gets two orders besides the priority order to keep its run to minutes
+        case.schedules = 2
     dram, spm, _ = arenas("large")
     blocks = k // 32
     a = [random_codes(rng, FMT_E4M3, k) for _ in range(rows)]
