@@ -182,7 +182,8 @@ Features and checks not yet done
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-release`` generates both 512-cube cases first. On a machine shared with
        other jobs the model took 59 s for the DRAM case and 563 s for the scratchpad case,
-       and the simulations 163 s and 181 s, so the runs stay outside CI. Both 512-cube cases
+       and the simulations 163 s and 181 s, so the runs stay outside CI. A whole run from an
+       empty build folder took 588 s. Both 512-cube cases
        are played under two event orders besides the priority order, not 24. The committed
        reduced DRAM case has the same job graph and is played under all 24, and the
        scratchpad case's streams move the same bytes every time. Most of the scratchpad

@@ -142,7 +142,8 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
 The two 512-cube rows are the runs that ``make perf-release`` makes. On a machine shared with
 other jobs the simulations took 163 s and 181 s (about 420 s each when it was busier), and the
 model took 59 s to write the DRAM case and 563 s to write the scratchpad case, most of the
-latter in the job model's byte-by-byte moves of the DMA streams. ``make perf-spm-load`` is the
+latter in the job model's byte-by-byte moves of the DMA streams. A whole ``make perf-release``
+from an empty build folder, both cases written and both runs made, took 588 s. ``make perf-spm-load`` is the
 same run with the store stream left out, so only loads stream at full rate besides the C
 stores. It was not run at 512 x 512 x 512.
 
