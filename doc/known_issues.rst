@@ -35,6 +35,23 @@ Failing tests and missed targets
        "Quantizer"). A BF16 tile needs every read and write cycle, so each bank conflict among
        the quantizer's own three ports costs the job a cycle. The run passes its data checks and
        is listed in ``dv/known_failures``.
+   * - ``make test-top``, case ``quant_rate_e2m1_shared``
+     - A BF16 source quantized to E2M1 on both axes, with the row and column lines written to
+       the banks that the source is read from (192 x 128), reaches 0.398 source pairs per cycle
+       over its span and 0.434 sustained, against 0.5. The same job with the source and the
+       outputs on separate banks sustains 0.501 (``quant_rate_e2m1``). Each half-word block
+       holds its bank for two cycles (interface specification, "Scratchpad arbitration"), and
+       here those banks also hold the source. The specification's rate holds only while
+       nothing meets the quantizer's ports on their banks, its own ports included, so this is
+       a weakness of the layout rather than a broken rule. The run passes its data checks and
+       is listed in ``dv/known_failures``.
+   * - ``make test-top``, cases ``dma_transpose_load`` and ``dma_transpose_store``
+     - Transposed jobs of 128 rows of 256 bytes at 80 cycles of DRAM latency sustain 0.19 of
+       the AXI data rate for loads of 4-, 2- and 1-byte elements and for 4-byte stores, 0.094
+       for 2-byte stores and 0.047 for 1-byte stores, against at least half. The unit bench
+       gives the same figures (``make test-dma``, 32 KiB tiles). The store rate halves with
+       the element size, so stores move about the same number of elements per cycle whatever
+       their size. Both runs pass their data checks and are listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad while the DMA
        streams at full rate
      - The grid reaches 99.36% at 256 x 256 x 512, but the DMA moves only 0.681 beats per cycle
@@ -43,8 +60,9 @@ Failing tests and missed targets
        its turn. No arbiter rule we measured gives both (performance document, section "How
        the grid is kept busy"), and the old order gave 86.16% with the DMA at 0.906. Letting
        the DMA win while the operand fetch is ahead of the grid would need the fill of its
-       staging buffers at the scratchpad, which has not been built. The 512-cube run of this
-       measurement was not made because generating it takes the model too long.
+       staging buffers at the scratchpad, which has not been built. The full 512 x 512 x 512 run
+       (``make perf-spm PERF_SIZE="512 512 512"``, part of ``make perf-release``) gave 86.17%
+       on the arbiter before operand precedence.
    * - Synthesis at 400 MHz, ``make synth-vpu``
      - -47.5 ps on one endpoint inside the function unit (``u_func.g_lane[1].u_lane``, from
        ``reduce_q2`` to ``index_q3[43]``), with every other endpoint met (the next is at
@@ -175,19 +193,26 @@ Features and checks not yet done
        ``vector_faults`` and the quantizer rate cases. The time that the new CI cases add to
        ``make coverage`` was not measured, because that target was not run.
    * - Quantizer throughput at the top level
-     - Measured by the ``quant_rate_*`` cases of ``make test-top`` for FP32 to E4M3, BF16 to
-       E5M2 and BF16 to E2M1 (review R9). Not measured at the top level: the FP6 formats and
-       MXINT8, FP32 to E2M1, E2M1 with its source on the banks of the write ports, and the large
-       build. Beside a DMA load the rate is only reported, because the specification gives none.
+     - Measured by the ``quant_rate_*`` cases of ``make test-top`` for every element format
+       from BF16 and from FP32, E2M1 with its source on the banks of the write ports included
+       (review R9). Not measured at the top level: the large build. Beside a DMA load the rate
+       is only reported, because the specification gives none.
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
        small build, without timing, but that netlist predates this landing's changes to opf,
        dma, acc, qnt and cmd, and the runs have not been repeated on a new one. The routed netlist of a whole build
        and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
-     - ``make perf-dram PERF_SIZE="512 512 512"`` generates the case first, which takes the
-       model about 20 minutes, so it runs outside CI. The committed reduced case
-       (``make perf-dram``) reaches 80.33%, and its job graph limits it to about 81%.
+     - ``make perf-release`` generates both 512-cube cases first. On a machine shared with
+       other jobs the model took 59 s for the DRAM case and 563 s for the scratchpad case,
+       and the simulations 163 s and 181 s, so the runs stay outside CI. A whole run from an
+       empty build folder took 588 s. Both 512-cube cases
+       are played under two event orders besides the priority order, not 24. The committed
+       reduced DRAM case has the same job graph and is played under all 24, and the
+       scratchpad case's streams move the same bytes every time. Most of the scratchpad
+       case's time goes to the job model's byte-by-byte moves of its DMA streams. The
+       committed reduced case (``make perf-dram``) reaches 80.33%, and its job graph limits it
+       to about 81%.
    * - Review of the vector programs
      - LayerNorm in the training step normalizes with a fixed gain and shift, so it has no
        backward pass, and no BF16 form of the step was written.
@@ -202,10 +227,8 @@ Weaknesses found by review and analysis
    * - Area
      - Weakness
    * - DMA transposes
-     - Transposed jobs run far below half of the AXI data rate at 80 cycles of latency: 0.19
-       of it for FP32 loads and stores and BF16 loads, and 0.094 for BF16 stores (3.00 bytes
-       per cycle on the small build), measured by ``make test-dma`` on 32 KiB tiles. A layer
-       that transposes FP32 or BF16 data through the DMA will be bound by it.
+     - A layer that transposes FP32 or BF16 data or scale tables through the DMA is bound by
+       the transposed rate in the failing tests above.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 600,000

@@ -35,8 +35,9 @@ Running
 
 ``make perf`` runs ``make perf-dram`` and ``make perf-spm`` on the large build. Each prints
 the counters and fails when the case fails its checks or the utilization is below its target.
-A case that is not under ``dv/tests/cases`` is generated into the build folder first, which
-takes the reference model about 20 minutes for the DRAM case at full size.
+A case that is not under ``dv/tests/cases`` is generated into the build folder first. ``make
+perf-release`` runs both at 512 x 512 x 512, the two figures a release gives, and generates
+their cases in the build folder rather than keeping them in the repository.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +126,12 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 16,384
      - 99.36%
      - 95%, with the DMA at full rate (the DMA moved 0.681 beats per cycle each way)
+   * - ``make perf-spm PERF_SIZE="512 512 512"``
+     - 512 x 512 x 512
+     - 76,055
+     - 65,536
+     - 86.17%
+     - 95% (missed, on the arbiter before operand precedence)
    * - ``make perf-spm-load``
      - 256 x 256 x 512
      - 16,471
@@ -132,10 +139,15 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 99.47%
      - 95% (the load stream moved 0.695 beats per cycle)
 
-The full-size DRAM run takes about two minutes in the simulator. The scratchpad runs have not
-been made at 512 x 512 x 512, because the reference model needs well over half an hour to
-write those cases. ``make perf-spm-load`` is the same run with the store stream left out, so
-only loads stream besides the C stores. With the old arbiter order it gave 95.03%.
+The full-size DRAM run takes about two minutes in the simulator. The two 512-cube rows are the
+runs that ``make perf-release`` makes. On a machine shared with other jobs the simulations took
+163 s and 181 s (about 420 s each when it was busier), and the model took 59 s to write the DRAM
+case and 563 s to write the scratchpad case, most of the latter in the job model's byte-by-byte
+moves of the DMA streams. A whole ``make perf-release`` from an empty build folder, both cases
+written and both runs made, took 588 s. The 512-cube scratchpad row was measured before the
+arbiter gave the operand ports precedence. ``make perf-spm-load`` is the same run with the
+store stream left out, so only loads stream besides the C stores. With the old arbiter order it
+gave 95.03%. It was not run at 512 x 512 x 512.
 
 With both streams, the grid used to be busy about 86% of the time in steady state, and every
 stall waited for operands. The DMA asks for four words a cycle, and in the bank arbiter's old
@@ -338,6 +350,54 @@ were added, with the seeds that ``make test-top`` gives each case.
      - 1,277
      - 0.501
      - 0.5, within 2%, met
+   * - ``quant_rate_e2m1_fp32``
+     - FP32 to E2M1, both axes, 192 x 64, separate banks
+     - 768
+     - 925
+     - 0.830
+     - 1, within 252 cycles, met
+   * - ``quant_rate_e2m1_fp32``
+     - the same, 192 rows less 32 rows (sustained)
+     - 640
+     - 639
+     - 1.002
+     - 1, within 2%, met
+   * - ``quant_rate_e2m1_shared``
+     - BF16 to E2M1, both axes, 192 x 128, outputs on the source's banks
+     - 768
+     - 1,931
+     - 0.398
+     - 0.5, within 252 cycles, missed
+   * - ``quant_rate_e2m1_shared``
+     - the same, 192 rows less 32 rows (sustained)
+     - 640
+     - 1,475
+     - 0.434
+     - 0.5, within 2%, missed
+   * - ``quant_rate_fp6``, ``quant_rate_int8``
+     - BF16 to E2M3, and to MXINT8, both axes, 128 x 128, separate banks
+     - 512
+     - 638
+     - 0.803
+     - 1, within 188 cycles, met
+   * - ``quant_rate_fp6``, ``quant_rate_int8``
+     - the same, 128 rows less 32 rows (sustained)
+     - 384
+     - 383
+     - 1.003
+     - 1, within 2%, met
+   * - ``quant_rate_fp6``, ``quant_rate_int8``
+     - FP32 to E3M2, and to MXINT8, both axes, 128 x 128, dense
+     - 1,024
+     - 1,155
+     - 0.887
+     - 1, within 252 cycles, met
+   * - ``quant_rate_fp6``, ``quant_rate_int8``
+     - the same, 128 rows less 32 rows (sustained)
+     - 768
+     - 772
+     - 0.995
+     - 1, within 2%, met
    * - ``quant_rate_dma``
      - FP32 to E4M3, both axes, 128 x 256, dense, alone
      - 2,048
@@ -361,6 +421,12 @@ the same format reaches the target, so the loss comes from the quantizer's ports
 other, not from the rest of the block, whose other scratchpad clients are idle during these
 spans. The BF16 miss is in the known-issues list.
 
+E2M3 and MXINT8 from BF16 took the same cycles, and so did E3M2 and MXINT8 from FP32, as
+expected for formats whose blocks are whole words. In the shared layout of ``quant_rate_e2m1_shared``
+the row lines start at bank 0 and the column lines at bank 4 of each turn of another area, so
+every block write meets the source reads on its bank. That layout misses half a pair per cycle,
+and the miss is in the known-issues list.
+
 A 64 KiB LOAD started with the FP32 job, into the last quarter of the element store, stretches
 the job by 189 cycles (9%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
 the DMA write port. The specification sets no rate for a quantizer that shares its banks, so this
@@ -372,3 +438,61 @@ random delays and the DRAM model without the delay that lets one ID overtake ano
 the separate BF16 job ranged from 0.930 to 1.024 sustained over seeds 1 to 6, since each span
 starts with a descriptor fetch and ends with a completion record that took up to 22 cycles more
 or less. Without them, seeds 1 to 6 give the BF16 case the figures above.
+
+Transposed DMA jobs
+-------------------
+
+A transposed LOAD or STORE must move at least half the AXI data rate, 16 bytes per cycle on the
+small build. The ``dma_transpose_load`` and ``dma_transpose_store`` cases of ``make test-top``
+time such jobs at 80 cycles of DRAM latency, in the same way as the quantizer cases: the host
+clears ``PERF_CYCLES``, rings the doorbell of a ring that holds the job, and reads the counter
+at its interrupt. Each element size of 4, 2 and 1 bytes runs a tile of 32 rows and one of 128
+rows, each row 256 bytes, so the tile has 64, 128 or 256 element columns. The ``rate.txt`` of
+these cases counts 32-byte AXI beats, and a span may take beats / 0.5 cycles plus 304 (three
+DRAM latencies and 64 cycles of handshakes). The difference of the two tiles gives a sustained
+rate, which must be within 2% of 0.5. A LOAD's tile is stored back to DRAM by a plain STORE,
+and a STORE's source is loaded by a plain LOAD, so every byte a timed job moved is compared
+with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - 128 rows, cycles
+     - Beats per cycle
+     - Sustained, beats per cycle
+     - Target
+   * - LOAD, 4-byte elements
+     - 5,614
+     - 0.182
+     - 0.191
+     - 0.5, missed
+   * - LOAD, 2-byte elements
+     - 5,630
+     - 0.182
+     - 0.191
+     - 0.5, missed
+   * - LOAD, 1-byte elements
+     - 5,706
+     - 0.180
+     - 0.189
+     - 0.5, missed
+   * - STORE, 4-byte elements
+     - 5,667
+     - 0.181
+     - 0.188
+     - 0.5, missed
+   * - STORE, 2-byte elements
+     - 11,099
+     - 0.092
+     - 0.094
+     - 0.5, missed
+   * - STORE, 1-byte elements
+     - 21,979
+     - 0.047
+     - 0.047
+     - 0.5, missed
+
+Each tile is 1,024 beats (32 KiB), and the sustained figure rests on the 768 beats between the
+two tiles. The figures agree with the unit bench's (specification, "DMA transfer rates").
+Every job misses the target, and the misses are in the known-issues list.

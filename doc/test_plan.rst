@@ -25,8 +25,10 @@ Levels
      - Main content
    * - ``model-test``
      - NumPy float64, ml-dtypes, softfloatpy, exact rationals
-     - Every element code against ml-dtypes, block products of all 36 format pairs, FP32
-       accumulation against exact rounding, the recursive-summation bound of GEMM outputs,
+     - Every element code against ml-dtypes, exact block sums and whole GEMMs of all 36
+       format pairs bit for bit against exact rationals (zero blocks, NaN and infinity
+       elements, NaN and extreme scales, K not a multiple of 32), FP32 accumulation against
+       exact rounding, the recursive-summation bound of GEMM outputs,
        quantization rules, DMA moves, job semantics under 25 event orders, the vector unit's
        instruction set, FP32 lane operations against softfloatpy, BF16 operations against
        exact rationals, exp2, reciprocal and reciprocal square root within 2 ulp of NumPy
@@ -91,8 +93,10 @@ Levels
        injected faults, a reset in mid-traffic, Q-Channel requests during a GEMM, against a
        doorbell and against a pending completion, register access and reset while stopped,
        ring tails moved back, VECTOR jobs (FP32 and BF16 arithmetic, functions, reductions,
-       faults, a reset in mid-program), the training step and the quantizer's rate against the
-       cycle counter, all with interleaved read data, on the small build.
+       faults, a reset in mid-program), the training step, and against the cycle counter the
+       quantizer's rate for every element format and the rate of transposed LOAD and STORE jobs
+       of 4-, 2- and 1-byte elements at 80 cycles of latency, all with interleaved read data, on
+       the small build.
    * - ``top_large``
      - Whole cases from the model (``dv/top_large/cases``, and ``dv/top_large/cases_release``
        before a release)

@@ -10,7 +10,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from czn_model import cases_large, cases_qch, cases_quant_rate, cases_vector, desc, engines, fp32, gemm, mlp  # noqa: E402
+from czn_model import cases_dma_rate, cases_large, cases_qch, cases_quant_rate, cases_vector, desc, engines, fp32, gemm, mlp  # noqa: E402
 from czn_model.case import SCHEDULES, Case, evaluate  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
@@ -1556,6 +1556,10 @@ def util_mxfp8(size, rng):
     overlap: A and B stay resident and two C buffers alternate between the GEMM and the store."""
     rows, cols, k = size
     case = Case(util_name(size), build="large", latency=80, timeout=2_000_000)
+    if tuple(size) != PERF_DEFAULT:
+        # The committed case has the same job graph and is played under every order, so a
+        # larger one gets two orders besides the priority order to keep its run to minutes
+        case.schedules = 2
     dram, spm, _ = arenas("large")
     blocks = k // 32
     a = [random_codes(rng, FMT_E4M3, k) for _ in range(rows)]
@@ -1594,7 +1598,7 @@ def util_mxfp8(size, rng):
             rings.add(0, desc.OP_LOAD, body, signals=[(4 + index, chunks_m)])
     rings.add(1, desc.OP_SYNC, waits=[(8, 1)])
     tile = 0
-    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k) if rows * cols * k <= (1 << 21) else None
+    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k)
     checks = {}
     for i in range(chunks_m):
         for j in range(chunks_n):
@@ -1612,9 +1616,8 @@ def util_mxfp8(size, rng):
                              row_len=PERF_TILE * 4, count1=PERF_TILE, dram_stride1=4 * cols, spm_stride1=PERF_TILE * 4)
             rings.add(2, desc.OP_STORE, store, waits=[(9 + buffer, 1)], signals=[(11 + buffer, 1)])
             tile += 1
-    if expected is not None:
-        checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
-                  for m, row in enumerate(expected) for n, value in enumerate(row)}
+    checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
+              for m, row in enumerate(expected) for n, value in enumerate(row)}
 
     rings.start(case, order=[2, 1])
     case.write(REG_PERF_CTRL, 1)
@@ -1681,8 +1684,8 @@ def write_case(case, outcome, root):
 class GemmMemo:
     """Replays a GEMM that an earlier schedule already ran on the same scratchpad bytes.
 
-    Every case is played under many event orders, and the Python GEMM dominates the run time. A
-    replay needs the same body and the same value at every byte the model read.
+    Every case is played under many event orders. A replay needs the same body and the same
+    value at every byte the model read.
     """
 
     def __init__(self, run):
@@ -1726,6 +1729,7 @@ def builders(perf_size):
     out += cases_qch.builders(sys.modules[__name__])
     out += cases_quant_rate.builders(sys.modules[__name__])
     out += cases_large.builders(sys.modules[__name__])
+    out += cases_dma_rate.builders(sys.modules[__name__])
     return out
 
 

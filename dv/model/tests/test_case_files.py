@@ -33,7 +33,7 @@ RELEASE_LISTS = [name for name in LISTS if name.endswith("cases_release")]
 RELEASE_NAMES = sorted(listed(RELEASE_LISTS) - listed(set(LISTS) - set(RELEASE_LISTS)))
 QUICK_NAMES = [name for name in NAMES if name != PERF_NAME and name not in RELEASE_NAMES]
 
-# The utilization case takes minutes of Python GEMM, so it is regenerated only on request
+# The utilization case takes the job model minutes, so it is regenerated only on request
 PERF_REASON = "set CZN_PERF_CASES=1 to regenerate the utilization case (several minutes)"
 RELEASE_REASON = "set CZN_RELEASE_CASES=1 to regenerate the cases of the release lists (make test-release)"
 
