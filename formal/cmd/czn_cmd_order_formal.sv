@@ -62,6 +62,9 @@ module czn_cmd_order_formal
   job_tag_t cpl_dispatch_tag;
   logic cpl_dispatch_imm_ready;
   logic [ENGINES-1:0] cmd_engine_done_ready;
+  logic cpl_sem_load;
+  sem_op_t cpl_sem_next_signal0;
+  sem_op_t cpl_sem_next_signal1;
   logic cpl_sem_valid;
   sem_op_t cpl_sem_signal0;
   sem_op_t cpl_sem_signal1;
@@ -164,6 +167,9 @@ module czn_cmd_order_formal
       .fetch_ring_wait1(fetch_ring_wait1),
       .fetch_ring_wait0_select(fetch_ring_wait0_select),
       .fetch_ring_wait1_select(fetch_ring_wait1_select),
+      .cpl_sem_load(cpl_sem_load),
+      .cpl_sem_next_signal0(cpl_sem_next_signal0),
+      .cpl_sem_next_signal1(cpl_sem_next_signal1),
       .cpl_sem_valid(cpl_sem_valid),
       .cpl_sem_signal0(cpl_sem_signal0),
       .cpl_sem_signal1(cpl_sem_signal1),
@@ -190,6 +196,9 @@ module czn_cmd_order_formal
       .engine_cmd_done_valid(engine_cmd_done_valid),
       .cmd_engine_done_ready(cmd_engine_done_ready),
       .engine_cmd_done(engine_cmd_done),
+      .cpl_sem_load(cpl_sem_load),
+      .cpl_sem_next_signal0(cpl_sem_next_signal0),
+      .cpl_sem_next_signal1(cpl_sem_next_signal1),
       .cpl_sem_valid(cpl_sem_valid),
       .cpl_sem_signal0(cpl_sem_signal0),
       .cpl_sem_signal1(cpl_sem_signal1),

@@ -34,6 +34,9 @@ module czn_cmd_tags_formal
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic cpl_dispatch_imm_ready;
+  logic cpl_sem_load;
+  sem_op_t cpl_sem_next_signal0;
+  sem_op_t cpl_sem_next_signal1;
   logic cpl_sem_valid;
   sem_op_t cpl_sem_signal0;
   sem_op_t cpl_sem_signal1;
@@ -78,6 +81,9 @@ module czn_cmd_tags_formal
       .engine_cmd_done_valid(engine_cmd_done_valid),
       .cmd_engine_done_ready(cmd_engine_done_ready),
       .engine_cmd_done(engine_cmd_done),
+      .cpl_sem_load(cpl_sem_load),
+      .cpl_sem_next_signal0(cpl_sem_next_signal0),
+      .cpl_sem_next_signal1(cpl_sem_next_signal1),
       .cpl_sem_valid(cpl_sem_valid),
       .cpl_sem_signal0(cpl_sem_signal0),
       .cpl_sem_signal1(cpl_sem_signal1),

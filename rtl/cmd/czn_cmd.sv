@@ -144,6 +144,9 @@ module czn_cmd
   logic [ENGINES-1:0] engine_cmd_done_valid;
   logic [ENGINES-1:0] cmd_engine_done_ready;
   job_done_t [ENGINES-1:0] engine_cmd_done;
+  logic cpl_sem_load;
+  sem_op_t cpl_sem_next_signal0;
+  sem_op_t cpl_sem_next_signal1;
   logic cpl_sem_valid;
   sem_op_t cpl_sem_signal0;
   sem_op_t cpl_sem_signal1;
@@ -387,6 +390,9 @@ module czn_cmd
       .fetch_ring_wait1(fetch_ring_wait1),
       .fetch_ring_wait0_select(fetch_ring_wait0_select),
       .fetch_ring_wait1_select(fetch_ring_wait1_select),
+      .cpl_sem_load(cpl_sem_load),
+      .cpl_sem_next_signal0(cpl_sem_next_signal0),
+      .cpl_sem_next_signal1(cpl_sem_next_signal1),
       .cpl_sem_valid(cpl_sem_valid),
       .cpl_sem_signal0(cpl_sem_signal0),
       .cpl_sem_signal1(cpl_sem_signal1),
@@ -413,6 +419,9 @@ module czn_cmd
       .engine_cmd_done_valid(engine_cmd_done_valid),
       .cmd_engine_done_ready(cmd_engine_done_ready),
       .engine_cmd_done(engine_cmd_done),
+      .cpl_sem_load(cpl_sem_load),
+      .cpl_sem_next_signal0(cpl_sem_next_signal0),
+      .cpl_sem_next_signal1(cpl_sem_next_signal1),
       .cpl_sem_valid(cpl_sem_valid),
       .cpl_sem_signal0(cpl_sem_signal0),
       .cpl_sem_signal1(cpl_sem_signal1),

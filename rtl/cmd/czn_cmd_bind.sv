@@ -7,6 +7,9 @@ bind czn_cmd_sem czn_cmd_sem_chk u_sem_chk (
     .fetch_ring_wait0(fetch_ring_wait0),
     .fetch_ring_wait1(fetch_ring_wait1),
     .sem_regs_write_accept(sem_regs_write_accept),
+    .cpl_sem_signal0(cpl_sem_signal0),
+    .cpl_sem_signal1(cpl_sem_signal1),
+    .increment_q(increment_q),
     .count_q(count_q),
     .hardware(hardware),
     .host_total(host_total)

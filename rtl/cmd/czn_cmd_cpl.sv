@@ -1,8 +1,8 @@
 // Completion serializer and record writer.
 // Engine done reports and the completions that dispatch produces directly (SYNC, FENCE, head
-// failures, aborts) are granted round-robin, one per cycle, into a single issue stage. There the
-// signals are applied through the semaphore unit, the record gets its queue slot and goes out on
-// the command port. The B response advances CQ_TAIL and raises the done interrupt. Job tags come
+// failures, aborts) are granted round-robin, one per cycle, into a granted stage and then an
+// issue stage. In the issue stage the signals are applied through the semaphore unit, the record
+// gets its queue slot and goes out on the command port. The B response advances CQ_TAIL and raises the done interrupt. Job tags come
 // from a free list that starts as a counter, so nothing needs to be preloaded.
 module czn_cmd_cpl
   import czn_pkg::*;
@@ -23,6 +23,9 @@ module czn_cmd_cpl
     input  logic        [ENGINES-1:0]                 engine_cmd_done_valid,
     output logic        [ENGINES-1:0]                 cmd_engine_done_ready,
     input  job_done_t   [ENGINES-1:0]                 engine_cmd_done,
+    output logic                                      cpl_sem_load,
+    output sem_op_t                                   cpl_sem_next_signal0,
+    output sem_op_t                                   cpl_sem_next_signal1,
     output logic                                      cpl_sem_valid,
     output sem_op_t                                   cpl_sem_signal0,
     output sem_op_t                                   cpl_sem_signal1,
@@ -88,6 +91,12 @@ module czn_cmd_cpl
   logic grant_valid;
   logic issue_free;
   cpl_entry_t granted;
+
+  // Granted stage
+  logic granted_valid_q;
+  cpl_entry_t granted_q;
+  logic granted_free;
+  logic issue_load;
 
   // Issue stage
   logic issue_valid_q;
@@ -228,6 +237,8 @@ module czn_cmd_cpl
   assign done_of = $bits(done_of)'(engine_cmd_done);
   assign granted_done = done_of[grant];
   assign issue_free = !issue_valid_q || issue_fire;
+  assign granted_free = !granted_valid_q || issue_free;
+  assign issue_load = granted_valid_q && issue_free;
 
   always_comb begin
     grant = last_source_q;
@@ -243,7 +254,7 @@ module czn_cmd_cpl
     end
   end
 
-  assign grant_valid = (|request) && issue_free;
+  assign grant_valid = (|request) && granted_free;
 
   always_comb begin
     for (int e = 0; e < ENGINES; e++) begin
@@ -266,21 +277,37 @@ module czn_cmd_cpl
     end
   end
 
+  // The grant decision and the table read take most of the cycle, so the entry is registered
+  // once more before the issue stage. That gives the semaphore unit a cycle to decode the
+  // signals into per-semaphore increments, which it loads together with the issue register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_source_q <= '0;
+      granted_valid_q <= 1'b0;
+      granted_q <= '0;
       issue_valid_q <= 1'b0;
       issue_q <= '0;
     end else begin
       if (grant_valid) begin
         last_source_q <= grant;
-        issue_q <= granted;
+        granted_q <= granted;
+      end
+      if (granted_free) begin
+        granted_valid_q <= grant_valid;
+      end
+      if (issue_load) begin
+        issue_q <= granted_q;
       end
       if (issue_free) begin
-        issue_valid_q <= grant_valid;
+        issue_valid_q <= granted_valid_q;
       end
     end
   end
+
+  // Semaphore increments, staged with the issue register
+  assign cpl_sem_load = issue_load;
+  assign cpl_sem_next_signal0 = granted_q.job.signal0;
+  assign cpl_sem_next_signal1 = granted_q.job.signal1;
 
   // Issue: signals, status and the record slot
   assign issue_fire = issue_valid_q && record_push_ready;

@@ -2,7 +2,8 @@
 // Each semaphore moves by old - dispatch wait + completion signal + host delta in one step.
 // The hardware terms go first: a completion whose signals would push any semaphore past the
 // maximum applies none of them and reports an overflow, and we accept the host delta only if
-// the full sum stays within 0 to SEM_MAX.
+// the full sum stays within 0 to SEM_MAX. A completion's signals are decoded into per-semaphore
+// increments when the completion unit loads its issue register, so the update starts from flops.
 module czn_cmd_sem
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -14,9 +15,15 @@ module czn_cmd_sem
     input  sem_op_t     [      RINGS-1:0]            fetch_ring_wait1,
     input  sem_select_t [      RINGS-1:0]            fetch_ring_wait0_select,
     input  sem_select_t [      RINGS-1:0]            fetch_ring_wait1_select,
+    input  logic                                     cpl_sem_load,
+    input  sem_op_t                                  cpl_sem_next_signal0,
+    input  sem_op_t                                  cpl_sem_next_signal1,
     input  logic                                     cpl_sem_valid,
+    // The issue register's signals go to the checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sem_op_t                                  cpl_sem_signal0,
     input  sem_op_t                                  cpl_sem_signal1,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                     sem_cpl_overflow,
     input  logic                                     regs_sem_write_valid,
     // The index goes to the checker and the coverage monitor only
@@ -37,7 +44,8 @@ module czn_cmd_sem
   typedef logic signed [SUM_W-1:0] sum_t;
 
   logic [SEMS-1:0][SEM_W-1:0] count_q;
-  logic [SEMS-1:0][SEM_W-1:0] increment;
+  logic [SEMS-1:0][SEM_W-1:0] next_increment;
+  logic [SEMS-1:0][SEM_W-1:0] increment_q;
   logic [SEMS-1:0] over;
   logic signal_applied;
   logic any_take;
@@ -61,21 +69,38 @@ module czn_cmd_sem
     return (value >= $signed(SUM_W'(0))) && (value <= SUM_MAX);
   endfunction
 
+  // Staged increments
+  // They load with the completion unit's issue register and hold while it holds. The issue
+  // register's fan-out to sixteen decoders sat on the path into the counts, and a whole build
+  // charges wire on every sink. A completion never names one semaphore twice (that descriptor is
+  // INVALID and signals nothing), so each semaphore gets at most one count.
+  always_comb begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      if (cpl_sem_next_signal0.enable && (cpl_sem_next_signal0.sem == SEM_IDX_W'(s))) begin
+        next_increment[s] = cpl_sem_next_signal0.count;
+      end else if (cpl_sem_next_signal1.enable && (cpl_sem_next_signal1.sem == SEM_IDX_W'(s))) begin
+        next_increment[s] = cpl_sem_next_signal1.count;
+      end else begin
+        next_increment[s] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      increment_q <= '0;
+    end else if (cpl_sem_load) begin
+      increment_q <= next_increment;
+    end
+  end
+
   // Completion signals
   // Overflow is judged on the count at the start of the cycle, without the wait of a dispatch
   // in the same cycle. That keeps the dispatch decision out of the completion status, and the
-  // result still never exceeds SEM_MAX. A completion never names one semaphore twice (that
-  // descriptor is INVALID and signals nothing), so each semaphore gets at most one count.
+  // result still never exceeds SEM_MAX.
   always_comb begin
     for (int unsigned s = 0; s < SEMS; s++) begin
-      if (cpl_sem_signal0.enable && (cpl_sem_signal0.sem == SEM_IDX_W'(s))) begin
-        increment[s] = cpl_sem_signal0.count;
-      end else if (cpl_sem_signal1.enable && (cpl_sem_signal1.sem == SEM_IDX_W'(s))) begin
-        increment[s] = cpl_sem_signal1.count;
-      end else begin
-        increment[s] = '0;
-      end
-      over[s] = ({1'b0, count_q[s]} + {1'b0, increment[s]}) > (SEM_W + 1)'(SEM_MAX);
+      over[s] = ({1'b0, count_q[s]} + {1'b0, increment_q[s]}) > (SEM_W + 1)'(SEM_MAX);
     end
   end
 
@@ -104,7 +129,7 @@ module czn_cmd_sem
       sum_t [RINGS-1:0] plain_by_ring;
       sum_t [RINGS-1:0] signalled_by_ring;
       plain = $signed(SUM_W'(count_q[s]));
-      signalled = plain + $signed(SUM_W'(increment[s]));
+      signalled = plain + $signed(SUM_W'(increment_q[s]));
       for (int r = 0; r < RINGS; r++) begin
         sum_t amount;
         amount = $signed(
@@ -125,20 +150,14 @@ module czn_cmd_sem
 
   // Host delta
   // Deltas outside -512..511 can never land in range, so only the low bits enter the sum.
-  // The semaphore comes one-hot from the write address register, so its count, signal and waits
-  // are picked with AND-OR ahead of the sums instead of behind an index decode.
-  function automatic logic [SEM_W-1:0] selected_amount(sem_op_t op0, sem_op_t op1,
-                                                       logic [SEMS-1:0] select);
-    if (op0.enable && select[op0.sem]) return op0.count;
-    if (op1.enable && select[op1.sem]) return op1.count;
-    return '0;
-  endfunction
-
+  // The semaphore comes one-hot from the write address register, so its count, increment and
+  // waits are picked with AND-OR ahead of the sums instead of behind an index decode.
   assign delta_fits = (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '0) ||
       (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '1);
 
   always_comb begin
     logic [SEM_W-1:0] host_count;
+    logic [SEM_W-1:0] host_increment;
     sum_t plain;
     sum_t signalled;
     sum_t [RINGS-1:0] plain_by_ring;
@@ -146,12 +165,13 @@ module czn_cmd_sem
     logic [RINGS-1:0] plain_ok;
     logic [RINGS-1:0] signalled_ok;
     host_count = '0;
+    host_increment = '0;
     for (int unsigned s = 0; s < SEMS; s++) begin
       host_count |= count_q[s] & {SEM_W{regs_sem_write_select[s]}};
+      host_increment |= increment_q[s] & {SEM_W{regs_sem_write_select[s]}};
     end
     plain = $signed(SUM_W'(host_count)) + SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
-    signalled = plain +
-        $signed(SUM_W'(selected_amount(cpl_sem_signal0, cpl_sem_signal1, regs_sem_write_select)));
+    signalled = plain + $signed(SUM_W'(host_increment));
     for (int r = 0; r < RINGS; r++) begin
       sum_t amount;
       amount = $signed(

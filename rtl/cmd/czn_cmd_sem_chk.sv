@@ -1,4 +1,4 @@
-// Semaphore checks: no wrap, waits met at dispatch
+// Semaphore checks: no wrap, waits met at dispatch, staged increments
 module czn_cmd_sem_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -11,6 +11,9 @@ module czn_cmd_sem_chk
     input sem_op_t     [RINGS-1:0]            fetch_ring_wait0,
     input sem_op_t     [RINGS-1:0]            fetch_ring_wait1,
     input logic                               sem_regs_write_accept,
+    input sem_op_t                            cpl_sem_signal0,
+    input sem_op_t                            cpl_sem_signal1,
+    input logic        [ SEMS-1:0][SEM_W-1:0] increment_q,
     input logic        [ SEMS-1:0][SEM_W-1:0] count_q,
     input logic signed [SUM_W-1:0]            hardware             [SEMS],
     input logic signed [SUM_W-1:0]            host_total
@@ -21,6 +24,7 @@ module czn_cmd_sem_chk
   logic waits_met;
   logic host_ok;
   logic [SEMS-1:0] in_range;
+  logic staged_match;
 
   function automatic logic wait_met(sem_op_t op, logic [SEMS-1:0][SEM_W-1:0] count);
     return !op.enable || (count[op.sem] >= op.count);
@@ -42,6 +46,24 @@ module czn_cmd_sem_chk
     end
   end
 
+  // Staged increments against the issue register's signals
+  always_comb begin
+    staged_match = 1'b1;
+    for (int s = 0; s < SEMS; s++) begin
+      logic [SEM_W-1:0] expected;
+      expected = '0;
+      if (cpl_sem_signal1.enable && (cpl_sem_signal1.sem == SEM_IDX_W'(s))) begin
+        expected = cpl_sem_signal1.count;
+      end
+      if (cpl_sem_signal0.enable && (cpl_sem_signal0.sem == SEM_IDX_W'(s))) begin
+        expected = cpl_sem_signal0.count;
+      end
+      if (increment_q[s] != expected) begin
+        staged_match = 1'b0;
+      end
+    end
+  end
+
   assign host_ok = !sem_regs_write_accept || ((host_total >= 0) && (host_total <= SUM_MAX));
 
 `ifndef FORMAL
@@ -56,6 +78,10 @@ module czn_cmd_sem_chk
   dispatch_waits_met :
   assert property (@(posedge clk) disable iff (!rst_n) waits_met)
   else $error("dispatch before its waits are met, or from two rings");
+
+  staged_increments :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_match)
+  else $error("staged semaphore increments differ from the issued signals");
 `else
   formal_hardware_in_range :
   assert property (@(posedge clk) !rst_n || (in_range == '1));
@@ -65,6 +91,9 @@ module czn_cmd_sem_chk
 
   formal_dispatch_waits_met :
   assert property (@(posedge clk) !rst_n || waits_met);
+
+  formal_staged_increments :
+  assert property (@(posedge clk) !rst_n || staged_match);
 `endif
 
 endmodule

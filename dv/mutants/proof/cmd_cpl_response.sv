@@ -30,6 +30,7 @@ module cmd_cpl_response_env
       .cpl_dispatch_tag_valid(), .cpl_dispatch_tag(),
       .dispatch_cpl_imm_valid, .dispatch_cpl_imm_entry, .cpl_dispatch_imm_ready(),
       .engine_cmd_done_valid, .cmd_engine_done_ready(), .engine_cmd_done,
+      .cpl_sem_load(), .cpl_sem_next_signal0(), .cpl_sem_next_signal1(),
       .cpl_sem_valid(), .cpl_sem_signal0(), .cpl_sem_signal1(), .sem_cpl_overflow,
       .regs_ring_cq_base, .regs_ring_size,
       .cpl_ring_issued(), .cpl_ring_cq_tail(),
