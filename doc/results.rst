@@ -17,7 +17,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        92.1        61,716     16,476     9,868.7
+cmd    ``czn_cmd``       ``make synth-cmd``                        206.6       62,136     16,649     9,957.3
 dma    ``czn_dma``       ``make synth-dma``                        141.5       99,888     22,990     14,393.7
 spm    ``czn_spm``       ``make synth-spm``                        496.2       95,034     19,275     108,005.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
@@ -33,8 +33,8 @@ area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
 The cmd row comes from the RTL of this landing, with the command unit's
-one-hot write and wait decodes and registered table allocation (see timing
-cases below). The opf, dma, acc and qnt rows come from the RTL in which those
+one-hot write and wait decodes, registered table allocation and staged
+semaphore increments (see timing cases below). The opf, dma, acc and qnt rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
 the accumulator's reworked normalization. The vpu row comes from the RTL in
 which the vector unit drives its scratchpad requests from register slices, the
@@ -728,6 +728,7 @@ qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q``              
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_fetch.request_q``                 -166.2      fixed
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_sem.count_q``                     -237.1      fixed in the second attempt, +23.3
 cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q``                      ``u_cpl.g_entry[61].entry_q``         -153.2      fixed
+cmd   ``make synth-czn_npu_small``  ``u_cpl.issue_q``                             ``u_sem.count_q``                     -78.5       +986.2 in the unit run, whole build not yet run on it
 acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2``                             ``u_loop.rounding_l3``                -123.3      fixed in the second attempt
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready       -417.1      fixed
 vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf and dma store, through the ready  -265.3      requests from register slices since, whole build not yet run on it
@@ -793,6 +794,52 @@ it is offered (``test_alloc_bypass``). With it ``make synth-cmd`` meets by
 92.1 ps, now from a ring's head wait to a semaphore count, and the cmd bench,
 the cmd proofs, the cmd mutants and the top-level cases of both builds pass. It
 has not been through a whole-build run.
+
+In a later whole-build run the completion's signals failed by 78.5 ps, from
+the completion issue register to a semaphore count, on a path that met by
+193.7 ps in the unit run. The semaphore unit decoded the issued completion's
+two signals for each of the sixteen semaphores, added each to its count,
+tested the carry, and picked every count's signalled or plain result by the
+OR of the sixteen tests. The issue register thus drove sixteen decoders at the
+head of the path and the overflow decision drove 86 sinks at its end.
+``czn_cmd_cpl`` now registers a granted completion once more ahead of its
+issue stage (``granted_q``). From that register the semaphore unit decodes the
+signals into one increment per semaphore (``increment_q``), which loads
+together with the issue register and holds while it holds. Each increment bit
+drives only its own semaphore's sums and the AND-OR pick of the host's sum. The
+overflow decision still drives every count.
+The overflow rule, the record's status and the addition of the signals in the
+cycle the record is issued are unchanged, so the only change seen at the ports
+is one more cycle between an engine's done report and its record write. The
+checker assertion ``staged_increments`` holds the increments equal to the
+decode of the issue register's signals. A copy of the completion unit that
+loads them at the grant instead fails it in cmd seed 1.
+
+``make synth-cmd`` meets by 206.6 ps, its worst path now from a ring's head
+wait to a count (92.1 ps before). The per-path figures below come from timing
+the netlists of ``make synth-cmd`` before and after the change once more, with
+the same libraries and constraints, between the named registers. That step is
+not part of the make targets. It reproduces the run's own figure for the head
+wait path in both netlists.
+
+=================================================  ==============  =============
+Path                                               Before (ps)     After (ps)
+=================================================  ==============  =============
+``u_cpl.issue_q`` to ``u_sem.count_q``             193.7           986.2
+``u_sem.increment_q`` to ``u_sem.count_q``         (none)          542.7
+``u_cpl.issue_q`` to any endpoint                  193.7           435.6
+engine done valid to ``issue_q`` or ``granted_q``  196.9           170.0
+=================================================  ==============  =============
+
+The last row starts at an input port, and the run's own report, which lists
+nothing below 206.6 ps, does not show it. Input paths are thus timed
+differently in that report and in the later reading, and the grant path lost
+27 ps in the later one. The cmd bench (8 seeds), ``make formal-cmd_order``,
+``formal-cmd_regs``, ``formal-cmd_tags``, ``formal-cmd_fetch`` and
+``formal-cmd_cpl_response``, and the top-level cases ``ring_sync_fence``,
+``graph_random_1``, ``graph_random_1_reset``, ``faults_6`` and
+``qch_doorbell_race`` pass on the change. The whole build has not been run on
+it.
 
 The accumulator's normalize stage counted the leading zeros of the 74-bit sum,
 compared the count with the exponent to stop at the smallest normal exponent,
