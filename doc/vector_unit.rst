@@ -994,7 +994,7 @@ registers the host reads.
    * - Target
      - Result
    * - ``make test-vpu`` (seeds 1, 2, 3)
-     - 35 cases, 20,194 checks per seed. Every case passes except the four rate checks that
+     - 36 cases, 20,950 checks per seed. Every case passes except the four rate checks that
        count the latency, listed in the known-issues list.
    * - Sustained rate of ``VEXP2``, ``VRCP`` and ``VRSQRT`` (``make test-vpu``)
      - 8.000 results per cycle (2,048 results over 256 cycles) each, target met
