@@ -85,6 +85,8 @@ bind czn_dma_spm_rd czn_dma_spm_rd_chk #(
     .credits_q           (credits_q),
     .spm_dma_rd_rsp_valid(spm_dma_rd_rsp_valid),
     .rsp_expected        (tag_valid_q[czn_pkg::SPM_RD_LATENCY-1]),
-    .rsp_synthetic       (rsp_tag.synthetic)
+    .rsp_synthetic       (rsp_tag.synthetic),
+    .skip_issue          (skip_issue),
+    .request_valid       (request_valid)
 );
 `endif

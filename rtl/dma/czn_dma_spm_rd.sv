@@ -5,7 +5,9 @@
 // response FIFO. On the wide port a word of the scale store is read as two
 // one-word requests and the halves are joined again on return. Rows of a
 // failed job are not read at all: their words pass down the same latency pipe
-// as zeros, so the data path still sees every word it expects.
+// as zeros, so the data path still sees every word it expects. Requests leave
+// through a register slice, so the port is driven from flops and the grant
+// only reloads the slice.
 module czn_dma_spm_rd
   import czn_pkg::*;
   import czn_dma_pkg::*;
@@ -43,13 +45,19 @@ module czn_dma_spm_rd
     logic upper;
   } read_tag_t;
 
+  typedef struct packed {
+    spm_cmd_t         cmd;
+    logic [WORDS-1:0] word_en;
+    logic             split;
+    logic             upper;
+  } request_t;
+
   logic row_valid_q;
   spm_waddr_t addr_q;
   logic [DMA_BYTES_W-1:0] words_left_q;
   logic [DMA_SLOT_W-1:0] slot_q;
   logic skip;
   logic skip_issue;
-  logic offered_q;
   logic tag_valid_q[SPM_RD_LATENCY];
   logic part_q;
   logic split;
@@ -66,17 +74,27 @@ module czn_dma_spm_rd
   logic fifo_push;
   logic [DATA_W-1:0] fifo_data;
   logic fifo_push_ready;
+  logic next_valid;
+  logic next_ready;
+  request_t next_request;
+  logic request_valid;
+  request_t request;
+  logic slice_empty;
+  logic grant;
 
   // Read issue
-  // A request already offered, or a split read that has sent its lower half,
-  // finishes before skipping starts
-  assign skip = slot_failed[slot_q] && !part_q && !offered_q;
+  // A split read that has sent its lower half finishes before skipping starts
+  assign skip = slot_failed[slot_q] && !part_q;
   assign split = (WORDS > 1) && addr_q[SPM_WADDR_W-1] && !skip;
   assign word_final = !split || part_q;
   assign credit_take = issue && (!split || !part_q);
-  assign dma_rd_spm_req_valid = row_valid_q && !skip && ((credits_q != '0) || (split && part_q));
-  assign skip_issue = row_valid_q && skip && (credits_q != '0);
-  assign issue = (dma_rd_spm_req_valid && spm_dma_rd_req_ready) || skip_issue;
+  assign next_valid = row_valid_q && !skip && ((credits_q != '0) || (split && part_q));
+
+  // A skipped word waits until every read in the slice is granted, so its zeros
+  // enter the latency pipe behind their data
+  assign slice_empty = next_ready && !request_valid;
+  assign skip_issue = row_valid_q && skip && (credits_q != '0) && slice_empty;
+  assign issue = (next_valid && next_ready) || skip_issue;
   assign row_final = issue && word_final && (words_left_q == DMA_BYTES_W'(1));
   assign row_in_ready = row_out_ready && (!row_valid_q || row_final);
   assign row_out_valid = row_in_valid && (!row_valid_q || row_final);
@@ -84,9 +102,11 @@ module czn_dma_spm_rd
   assign row_take = row_in_valid && row_in_ready;
 
   always_comb begin
-    dma_rd_spm_req.write = 1'b0;
-    dma_rd_spm_req.addr = split ? (addr_q | spm_waddr_t'(part_q)) : addr_q;
-    dma_rd_spm_req_word_en = split ? WORDS'(1) : '1;
+    next_request.cmd.write = 1'b0;
+    next_request.cmd.addr = split ? (addr_q | spm_waddr_t'(part_q)) : addr_q;
+    next_request.word_en = split ? WORDS'(1) : '1;
+    next_request.split = split;
+    next_request.upper = part_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -94,9 +114,7 @@ module czn_dma_spm_rd
       row_valid_q <= 1'b0;
       part_q <= 1'b0;
       credits_q <= CREDIT_W'(RSP_DEPTH);
-      offered_q <= 1'b0;
     end else begin
-      offered_q <= dma_rd_spm_req_valid && !spm_dma_rd_req_ready;
       if (row_take) begin
         row_valid_q <= 1'b1;
       end else if (row_final) begin
@@ -120,6 +138,25 @@ module czn_dma_spm_rd
     end
   end
 
+  // Request slice
+  czn_skid #(
+      .WIDTH($bits(request_t))
+  ) u_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (next_valid),
+      .in_ready (next_ready),
+      .in_data  (next_request),
+      .out_valid(request_valid),
+      .out_ready(spm_dma_rd_req_ready),
+      .out_data (request)
+  );
+
+  assign dma_rd_spm_req_valid = request_valid;
+  assign dma_rd_spm_req = request.cmd;
+  assign dma_rd_spm_req_word_en = request.word_en;
+  assign grant = request_valid && spm_dma_rd_req_ready;
+
   // Response tags, SPM_RD_LATENCY cycles behind the grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +164,7 @@ module czn_dma_spm_rd
         tag_valid_q[stage] <= 1'b0;
       end
     end else begin
-      tag_valid_q[0] <= issue;
+      tag_valid_q[0] <= grant || skip_issue;
       for (int stage = 1; stage < SPM_RD_LATENCY; stage++) begin
         tag_valid_q[stage] <= tag_valid_q[stage-1];
       end
@@ -135,9 +172,9 @@ module czn_dma_spm_rd
   end
 
   always_ff @(posedge clk) begin
-    tag_pipe_q[0].synthetic <= skip;
-    tag_pipe_q[0].split <= split;
-    tag_pipe_q[0].upper <= part_q;
+    tag_pipe_q[0].synthetic <= !grant;
+    tag_pipe_q[0].split <= grant && request.split;
+    tag_pipe_q[0].upper <= grant && request.upper;
     for (int stage = 1; stage < SPM_RD_LATENCY; stage++) begin
       tag_pipe_q[stage] <= tag_pipe_q[stage-1];
     end

@@ -9,7 +9,9 @@ module czn_dma_spm_rd_chk #(
     input logic [$clog2(RSP_DEPTH+1)-1:0] credits_q,
     input logic                           spm_dma_rd_rsp_valid,
     input logic                           rsp_expected,
-    input logic                           rsp_synthetic
+    input logic                           rsp_synthetic,
+    input logic                           skip_issue,
+    input logic                           request_valid
 );
 
 `ifdef FORMAL
@@ -22,6 +24,9 @@ module czn_dma_spm_rd_chk #(
 
   formal_credit_bound :
   assert property (@(posedge clk) !rst_n || (int'(credits_q) <= RSP_DEPTH));
+
+  formal_skip_behind_reads :
+  assert property (@(posedge clk) !rst_n || !skip_issue || !request_valid);
 `else
   a_room_for_data :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_push_ready)
@@ -39,6 +44,10 @@ module czn_dma_spm_rd_chk #(
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(credits_q) <= RSP_DEPTH)
   else $error("czn_dma: %0d read credits", credits_q);
+
+  a_skip_behind_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_issue |-> !request_valid)
+  else $error("czn_dma: skipped read word passed a read waiting in the request slice");
 `endif
 
 endmodule
