@@ -141,6 +141,9 @@ module czn_dma_store
   logic info_push_valid;
   logic info_push_ready;
   dma_burst_t info_push;
+  logic info_queue_valid;
+  logic info_queue_ready;
+  dma_burst_t info_queue;
   logic info_valid;
   logic info_ready;
   dma_burst_t info;
@@ -480,15 +483,30 @@ module czn_dma_store
   assign skid_aw_ready = aw_ready && bslot_push_ready;
   assign aw_fire = aw_valid && aw_ready;
 
+  // Registered ready into the splitter, so the burst queue's fill level does not reach
+  // its row state
+  czn_skid #(
+      .WIDTH($bits(dma_burst_t))
+  ) u_info_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (info_push_valid),
+      .in_ready (info_push_ready),
+      .in_data  (info_push),
+      .out_valid(info_queue_valid),
+      .out_ready(info_queue_ready),
+      .out_data (info_queue)
+  );
+
   czn_fifo #(
       .WIDTH($bits(dma_burst_t)),
       .DEPTH(BURST_DEPTH)
   ) u_burst_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(info_push_valid),
-      .push_ready(info_push_ready),
-      .push_data (info_push),
+      .push_valid(info_queue_valid),
+      .push_ready(info_queue_ready),
+      .push_data (info_queue),
       .pop_valid (info_valid),
       .pop_ready (info_ready),
       .pop_data  (info),
