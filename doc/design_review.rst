@@ -490,7 +490,12 @@ unit change below merged together (two threads). Coverage, mutants, the utilizat
 the DMA burst proof were not run for the review. Probes of the review were made on copies of
 the change, are named in the rows, and are not part of the project. A later step, which keeps
 the quantizer's walk position in a register and its head tag in a slice, was read and run
-separately (S11). The operand fetch's last edits touch comments only.
+separately (S11). The operand fetch's last edits touch comments only. The dma
+store engine's scratchpad reads went the same way later, through a ``czn_skid``
+slice whose grant starts the response tag, with a skipped word of a failed job
+held until the slice is empty so that its zeros stay behind the reads before
+it. That step had no review of its own. ``make test-dma`` (four seeds), ``make
+formal-dma_ports`` and both ``make synth-dma`` runs passed on it.
 
 .. list-table::
    :header-rows: 1

@@ -56,8 +56,10 @@ Failing tests and missed targets
        load queue read pointer and run through the scratchpad arbiter's same-cycle ready into
        opf's request registers (-265.3 ps) and the dma store engine's source row FIFO
        (-200.2 ps), because the vector unit does not yet drive its scratchpad requests from
-       registers and the dma store takes the ready deep into its read pipeline. No attempt
-       has been made on these. The other failures are inside units: the qnt row maximum
+       registers and the dma store took the ready deep into its read pipeline. The dma store
+       now drives its read request from a register slice (``make synth-dma`` meets by
+       196.7 ps), but the whole build has not been run again, and nothing has been done on
+       the vector unit's side. The other failures are inside units: the qnt row maximum
        (-153.5 ps, one change made, which met by 29.6 ps in one run) and the vpu multiply-add's
        special-value flags (-151.3 ps). The paths from the operand fetch through the ready
        into opf, the dma load engine, the acc write-back and the qnt reader (-417.1 ps on the
@@ -74,8 +76,9 @@ Failing tests and missed targets
        (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
        link alone peaks at 15.8 GB. Recovery checks are left out because the reset net from
        the top to the units is unbuffered until layout. With the large build's parameters,
-       three units miss on their own: spm by 117.3 ps on its same-cycle ready path, vpu by
-       46.2 ps and dma by 9.6 ps (``make synth-<unit> SYNTH_BUILD=large``).
+       two units miss on their own: spm by 117.3 ps on its same-cycle ready path and vpu by
+       46.2 ps (``make synth-<unit> SYNTH_BUILD=large``). dma, which missed by 9.6 ps, meets
+       by 101.2 ps since its store engine's burst splitter got a registered ready.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles
@@ -239,8 +242,8 @@ Weaknesses found by review and analysis
        the arbiter and carries both port budgets. Synthesis meets it by 82.4 ps and layout
        repair closed it, but at the top level it meets long wires. The operand fetch, the dma
        load engine, the acc write-back and the qnt reader drive their requests from registers
-       and take the ready only into the register's reload, but the dma store, the qnt writers
-       and the vector unit do not yet.
+       and take the ready only into the register's reload, and so do the dma store's reads,
+       but the qnt writers and the vector unit do not yet.
    * - Request stage margins
      - From the review of the registered scratchpad requests (rows S3 and S10 of the design
        review). The matrix path's clock gate stays open from a GEMM job's handshake until opf's

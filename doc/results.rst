@@ -18,7 +18,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        92.1        61,716     16,476     9,868.7
-dma    ``czn_dma``       ``make synth-dma``                        141.5       99,888     22,990     14,393.7
+dma    ``czn_dma``       ``make synth-dma``                        196.7       100,700    23,043     14,460.1
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
@@ -52,13 +52,14 @@ top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. The cmd, dma, opf, acc
 and qnt rows come from the RTL of this landing, and the spm, dpe, vpu and pwr
 rows from runs on the RTL before it, which has not changed for those units.
-Each run used three threads.
+Each run used three threads, except the dma row, which was run with two after
+the store engine's read request and burst splitter got their register slices.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      127.7       61,723     16,476     9,866.8
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      -9.6        210,127    45,507     30,005.5
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      101.2       210,048    45,564     30,023.9
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      -117.3      178,789    32,264     388,695.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
@@ -68,7 +69,7 @@ vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      -46.2       5
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Three units miss 400 MHz with the large parameters:
+Two units miss 400 MHz with the large parameters:
 
 * spm by 117.3 ps, from the input ``qnt_row_wr_spm_req_wmask[11]`` to the
   output ``spm_dma_wr_req_ready``. This is the same-cycle ready path of the
@@ -77,11 +78,13 @@ Three units miss 400 MHz with the large parameters:
 * vpu by 46.2 ps, from ``u_exec.pipe_a_q[191]`` into the special-value flags
   of one lane's fused multiply-add (``u_fma.s1_special_value[28]``). The
   next endpoint is the loop count of the issue stage, at -35.6 ps.
-* dma by 9.6 ps, inside the store engine, from the burst FIFO's level
-  (``u_store.u_burst_fifo.level_q[2]``) to the burst's beat address
-  (``u_store.u_burst.beat_addr_q[10]``), RTL that this landing did not change.
-  The same unit met by 116.4 ps before this landing, so the miss looks like
-  the spread between runs rather than a new path, but it was not worked on.
+
+dma missed by 9.6 ps in the store engine, from the burst FIFO's level
+(``u_store.u_burst_fifo.level_q[2]``) through the burst splitter's reload to
+its beat address (``u_store.u_burst.beat_addr_q[10]``). A register slice
+between the splitter and the burst FIFO now gives the splitter a registered
+ready, and the unit meets by 101.2 ps. Its worst path is now the walk's
+address step (``u_store.u_dst_walk.addr_q[39]``).
 
 cmd missed by 16.6 ps before this landing, from the completion issue register
 to the completion record store, and meets by 127.7 ps with its registered
@@ -210,7 +213,9 @@ paths of that kind left start in the vector unit's load queue, whose request is
 not registered. They end in the dma store engine, which takes the ready deep
 into its read pipeline, and in opf's request registers, where one side's reload
 picks the other's stream. No attempt has been made on them yet. The cmd and
-acc paths that failed in the earlier runs meet in this one.
+acc paths that failed in the earlier runs meet in this one. Since this run the
+dma store engine drives its read request from a register slice too, but the
+whole build has not been synthesized again.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, so on the RTL of this landing. Linking and timing took 270 s of
