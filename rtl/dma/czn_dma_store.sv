@@ -141,9 +141,6 @@ module czn_dma_store
   logic info_push_valid;
   logic info_push_ready;
   dma_burst_t info_push;
-  logic info_queue_valid;
-  logic info_queue_ready;
-  dma_burst_t info_queue;
   logic info_valid;
   logic info_ready;
   dma_burst_t info;
@@ -485,6 +482,10 @@ module czn_dma_store
 
   // Registered ready into the splitter, so the burst queue's fill level does not reach
   // its row state
+  logic info_queue_valid;
+  logic info_queue_ready;
+  dma_burst_t info_queue;
+
   czn_skid #(
       .WIDTH($bits(dma_burst_t))
   ) u_info_skid (
