@@ -1214,46 +1214,202 @@ module tb_dma_build #(
     end
   endtask
 
-  // Transposed FP32 and BF16 tiles of 32 KiB at 80 cycles of latency, timed from the job's
-  // hand-over to its done. The figure is printed for the specification, with no target.
+  // Tiles of a transposed job: E rows of 4E elements on a load, 4E rows of E on a store,
+  // with E elements to an AXI word
+  function automatic int unsigned tile_rows(bit is_store, int unsigned size);
+    return (is_store ? 4 * BYTES : BYTES) >> size;
+  endfunction
+
+  function automatic int unsigned tile_cols(bit is_store, int unsigned size);
+    return (is_store ? BYTES : 4 * BYTES) >> size;
+  endfunction
+
+  // Two row blocks and two column blocks of tiles each way, the second of each an edge
+  task automatic test_transpose_tiles();
+    spm_grant_pct  = 80;
+    done_ready_pct = 90;
+    u_dram.set_latency(30, 30);
+    u_dram.set_backpressure(10);
+    for (int size = 0; size < 3; size++) begin
+      for (int dir = 0; dir < 2; dir++) begin
+        transfer t;
+        int unsigned rows;
+        int unsigned cols;
+        rows = tile_rows(dir == 1, size);
+        cols = tile_cols(dir == 1, size);
+        t = new_transfer(dir == 1);
+        t.body.transpose = 1'b1;
+        t.body.elem_size_log2 = 2'(size);
+        t.body.count1 = 16'(rows + rnd_range(1, rows - 1));
+        t.body.row_len = 24'(cols + rnd_range(1, cols - 1));
+        while ((int'(t.body.count1) * int'(t.body.row_len) << size) > 40 * 1024) begin
+          t.body.row_len = t.body.row_len - 24'd1;
+        end
+        t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + 4 * DRAM_SLOT + rnd_range(0, 255));
+        t.body.spm_addr = 24'(SPM_SLOT + rnd_range(0, 255));
+        if (dir == 0) begin
+          t.body.dram_stride1 = 32'((t.body.row_len << size) + rnd_range(0, 40));
+          t.body.spm_stride1  = 24'((t.body.count1 << size) + rnd_range(0, 40));
+        end else begin
+          t.body.spm_stride1  = 24'((t.body.row_len << size) + rnd_range(0, 40));
+          t.body.dram_stride1 = 32'((t.body.count1 << size) + rnd_range(0, 40));
+        end
+        launch(t);
+        finish_all(200000);
+      end
+    end
+  endtask
+
+  // Back-to-back jobs on one engine: each element size in turn, so that a tile of one job
+  // fills while the last tile of the one before drains, then an untransposed job behind
+  // them. Then a transposed job that fails in mid-tile, followed by a good one.
+  task automatic test_transpose_overlap();
+    spm_grant_pct  = 90;
+    done_ready_pct = 90;
+    u_dram.set_latency(40, 40);
+    u_dram.set_backpressure(10);
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int size = 2; size >= 0; size--) begin
+        transfer t;
+        t = new_transfer(dir == 1);
+        t.body.transpose = 1'b1;
+        t.body.elem_size_log2 = 2'(size);
+        t.body.count1 = 16'(tile_rows(dir == 1, size) + rnd_range(1, 9));
+        t.body.row_len = 24'(rnd_range(10, 40));
+        t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + (4 + size) * DRAM_SLOT + rnd_range(0, 63));
+        t.body.spm_addr = 24'(size * SPM_SLOT + rnd_range(0, 63));
+        if (dir == 0) begin
+          t.body.dram_stride1 = 32'((t.body.row_len << size) + rnd_range(0, 20));
+          t.body.spm_stride1  = 24'((t.body.count1 << size) + rnd_range(0, 20));
+        end else begin
+          t.body.spm_stride1  = 24'((t.body.row_len << size) + rnd_range(0, 20));
+          t.body.dram_stride1 = 32'((t.body.count1 << size) + rnd_range(0, 20));
+        end
+        launch(t);
+      end
+      launch(random_transfer(dir == 1, 0, 7, 3));
+      finish_all(200000);
+    end
+
+    for (int dir = 0; dir < 2; dir++) begin
+      transfer t;
+      longint unsigned base;
+      base = DRAM_JOB_BASE + 5 * DRAM_SLOT;
+      t = new_transfer(dir == 1);
+      t.body.transpose = 1'b1;
+      t.body.elem_size_log2 = 2'd1;
+      t.body.count1 = 16'(2 * tile_rows(dir == 1, 1));
+      t.body.row_len = 24'(2 * tile_cols(dir == 1, 1));
+      t.body.dram_addr = AXI_ADDR_W'(base);
+      t.body.spm_addr = 24'(0);
+      if (dir == 0) begin
+        t.body.dram_stride1 = 32'(t.body.row_len << 1);
+        t.body.spm_stride1  = 24'(t.body.count1 << 1);
+      end else begin
+        t.body.spm_stride1  = 24'(t.body.row_len << 1);
+        t.body.dram_stride1 = 32'(t.body.count1 << 1);
+      end
+      // Row 3 of the first tile on a load, column 3 on a store
+      t.expect_status = STATUS_SLVERR;
+      u_dram.add_fault(AXI_ADDR_W'(base + 3 * t.body.dram_stride1),
+                       AXI_ADDR_W'(base + 3 * t.body.dram_stride1), AXI_RESP_SLVERR,
+                       (dir == 0) ? "R" : "W");
+      launch(t);
+      t = random_transfer(dir == 1, 1, 6, 2);
+      launch(t);
+      finish_all(200000);
+      u_dram.clear_faults();
+    end
+  endtask
+
+  // One transposed job of rows x 256 bytes at 80 cycles of latency, timed from its hand-over
+  // to its done
+  task automatic time_transpose(bit is_store, int unsigned size, int unsigned rows,
+                                output longint unsigned cycles);
+    transfer t;
+    longint unsigned start_cycle;
+    t = new_transfer(is_store);
+    t.body.transpose = 1'b1;
+    t.body.elem_size_log2 = 2'(size);
+    t.body.count1 = 16'(rows);
+    t.body.row_len = 24'(256 >> size);
+    t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + 9 * DRAM_SLOT);
+    t.body.spm_addr = 24'(0);
+    if (!is_store) begin
+      t.body.dram_stride1 = 32'(256);
+      t.body.spm_stride1  = 24'(rows << size);
+    end else begin
+      t.body.spm_stride1  = 24'(256);
+      t.body.dram_stride1 = 32'(rows << size);
+    end
+    wait_idle();
+    launch(t);
+    start_cycle = cycle_count;
+    finish_all(100000);
+    cycles = cycle_count - start_cycle;
+  endtask
+
+  // The target is half the AXI data rate for every element size and direction, on a job of
+  // 64 KiB in 256 rows (enough for the tallest tile, 4E rows of a 1-byte store on the large
+  // build) and on the sustained rate, the difference of 128 KiB and 64 KiB jobs. A 32 KiB job
+  // of 128 rows is only reported, because the first fill and the last drain weigh more in it.
   task automatic test_transpose_rate();
     spm_grant_pct  = 100;
     done_ready_pct = 100;
     u_dram.set_latency(80, 80);
     u_dram.set_backpressure(0);
     u_dram.set_reorder(1'b0);
-    for (int size = 2; size >= 1; size--) begin
+    for (int size = 2; size >= 0; size--) begin
       for (int dir = 0; dir < 2; dir++) begin
-        transfer t;
-        longint unsigned start_cycle;
-        longint unsigned cycles;
-        int unsigned bytes;
-        real rate;
-        t = new_transfer(dir == 1);
-        t.body.transpose = 1'b1;
-        t.body.elem_size_log2 = 2'(size);
-        t.body.count1 = 16'd128;
-        t.body.row_len = 24'((size == 2) ? 64 : 128);
-        t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + 9 * DRAM_SLOT);
-        t.body.spm_addr = 24'(0);
-        if (dir == 0) begin
-          t.body.dram_stride1 = 32'(t.body.row_len << size);
-          t.body.spm_stride1  = 24'(t.body.count1 << size);
+        longint unsigned short_cycles;
+        longint unsigned job_cycles;
+        longint unsigned long_cycles;
+        real short_rate;
+        real job_rate;
+        real sustained_rate;
+        string name;
+        time_transpose(dir == 1, size, 128, short_cycles);
+        time_transpose(dir == 1, size, 256, job_cycles);
+        time_transpose(dir == 1, size, 512, long_cycles);
+        short_rate = 32768.0 / real'(short_cycles) / real'(BYTES);
+        job_rate = 65536.0 / real'(job_cycles) / real'(BYTES);
+        sustained_rate = 65536.0 / real'(long_cycles - job_cycles) / real'(BYTES);
+        name = $sformatf("%0d-byte %s", 1 << size, dir ? "store" : "load");
+        $display(
+            "tb_dma %s: transposed %s, 64 KiB in %0d cycles, %0.3f of AXI, sustained %0.3f, 32 KiB %0.3f",
+            NAME, name, job_cycles, job_rate, sustained_rate, short_rate);
+        if (job_rate < 0.5) fail($sformatf("transposed %s rate %0.3f of AXI", name, job_rate));
+        else checks++;
+        if (sustained_rate < 0.5) begin
+          fail($sformatf("transposed %s sustained rate %0.3f of AXI", name, sustained_rate));
         end else begin
-          t.body.spm_stride1  = 24'(t.body.row_len << size);
-          t.body.dram_stride1 = 32'(t.body.count1 << size);
+          checks++;
         end
-        bytes = int'(t.body.count1) * int'(t.body.row_len) << size;
-        wait_idle();
-        launch(t);
-        start_cycle = cycle_count;
-        finish_all(100000);
-        cycles = cycle_count - start_cycle;
-        rate = real'(bytes) / real'(cycles);
-        $display("tb_dma %s: transposed %s %s, %0d B in %0d cycles, %0.2f B per cycle, %0.3f of AXI",
-                 NAME, (size == 2) ? "FP32" : "BF16", dir ? "store" : "load", bytes, cycles, rate,
-                 rate / real'(BYTES));
       end
+    end
+
+    // A row-major scale table of 512 rows of 16 K blocks into the scale store. Each row is
+    // one short burst, so this shape stays far below the target (a known issue). Reported only.
+    begin
+      transfer t;
+      longint unsigned start_cycle;
+      longint unsigned cycles;
+      t = new_transfer(1'b0);
+      t.body.transpose = 1'b1;
+      t.body.elem_size_log2 = 2'd0;
+      t.body.count1 = 16'd512;
+      t.body.row_len = 24'd16;
+      t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + 9 * DRAM_SLOT);
+      t.body.dram_stride1 = 32'd16;
+      t.body.spm_addr = 24'(SPM_SCALE_BASE);
+      t.body.spm_stride1 = 24'd512;
+      wait_idle();
+      launch(t);
+      start_cycle = cycle_count;
+      finish_all(100000);
+      cycles = cycle_count - start_cycle;
+      $display("tb_dma %s: transposed scale table load, 8 KiB in %0d cycles, %0.3f of AXI", NAME,
+               cycles, 8192.0 / real'(cycles) / real'(BYTES));
     end
   endtask
 
@@ -1487,8 +1643,20 @@ module tb_dma_build #(
     spm_grant_pct = 100;
   endtask
 
-  // Reset with traffic in flight, then jobs presented in the first cycle after release
-  task automatic test_reset();
+  // A 1-byte transpose of 128 x 128 elements in place of a 16 KiB row
+  function automatic void make_square_transpose(transfer t);
+    t.body.transpose = 1'b1;
+    t.body.elem_size_log2 = 2'd0;
+    t.body.count1 = 16'd128;
+    t.body.row_len = 24'd128;
+    t.body.dram_stride1 = 32'd128;
+    t.body.spm_stride1 = 24'd128;
+  endfunction
+
+  // Reset with traffic in flight, then jobs presented in the first cycle after release.
+  // With transposed set, the jobs in flight and those after the reset are 1-byte
+  // transposes, so the reset comes in mid-tile.
+  task automatic test_reset(bit transposed);
     transfer t;
     spm_grant_pct  = 70;
     done_ready_pct = 90;
@@ -1500,11 +1668,13 @@ module tb_dma_build #(
     t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + DRAM_SLOT);
     t.body.spm_addr = 24'(SPM_SLOT);
     t.body.row_len = 24'(16 * 1024);
+    if (transposed) make_square_transpose(t);
     launch(t);
     t = new_transfer(1'b1);
     t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + 2 * DRAM_SLOT);
     t.body.spm_addr = 24'(2 * SPM_SLOT);
     t.body.row_len = 24'(16 * 1024);
+    if (transposed) make_square_transpose(t);
     launch(t);
     repeat (rnd_range(150, 400)) @(posedge clk);
     if (!dma_pwr_outstanding || dma_busy != 2'b11) fail("reset test found nothing in flight");
@@ -1520,8 +1690,8 @@ module tb_dma_build #(
     record_written.delete();
 
     // Queued now so that valid is high in the cycle reset is released
-    launch(random_transfer(1'b0, 0, 3, 0));
-    launch(random_transfer(1'b1, 0, 4, 2));
+    launch(random_transfer(1'b0, transposed ? 1 : 0, 3, 0));
+    launch(random_transfer(1'b1, transposed ? 1 : 0, 4, 2));
     #0.3 rst_n = 1'b1;
     finish_all(100000);
     wait_idle();
@@ -1568,6 +1738,8 @@ module tb_dma_build #(
     test_packing();
     $display("tb_dma %s: packing done, %0d checks", NAME, checks);
     test_transpose();
+    test_transpose_tiles();
+    test_transpose_overlap();
     test_transpose_rate();
     $display("tb_dma %s: transpose done, %0d checks", NAME, checks);
     test_random(6, 3'b001);
@@ -1577,7 +1749,8 @@ module tb_dma_build #(
     test_errors(1'b1);
     test_error_tail();
     $display("tb_dma %s: errors done, %0d checks", NAME, checks);
-    test_reset();
+    test_reset(1'b0);
+    test_reset(1'b1);
     $display("tb_dma %s: reset done, %0d checks", NAME, checks);
     test_random(2, 3'b111);
     $display("tb_dma %s: %0d read beats interleaved with a burst of another ID", NAME,

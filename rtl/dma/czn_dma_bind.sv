@@ -89,4 +89,25 @@ bind czn_dma_spm_rd czn_dma_spm_rd_chk #(
     .skip_issue          (skip_issue),
     .request_valid       (request_valid)
 );
+
+bind czn_dma_xpose czn_dma_xpose_chk #(
+    .BYTES(BYTES)
+) u_xpose_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .fill_write           (fill_write),
+    .fill_buffer          (fill_buffer_q),
+    .drain_read           (drain_read),
+    .drain_buffer         (drain_buffer_q),
+    .full                 (full_q),
+    .queue_push           (queue_push),
+    .queue_push_ready     (queue_push_ready),
+    .turn_queue_push      (turn_queue_push),
+    .turn_queue_push_ready(turn_queue_push_ready),
+    .bypass_fire          (bypass_fire),
+    .idle                 (idle),
+    .turn_out_valid       (turn_out_valid),
+    .turn_out_ready       (turn_out_ready),
+    .turn_out_data        (turn_out_data)
+);
 `endif

@@ -1,9 +1,10 @@
 // Job validity and loop set-up of a LOAD or STORE body
 //
 // We turn the body into two three-level walks, one per side, and the settings
-// of the packing and transpose stages. A transposed job walks tiles of
-// BYTES/4 source rows by BYTES bytes: the source side visits row segments and
-// the destination side visits the columns of each tile.
+// of the packing and transpose stages. A transposed job walks tiles of four
+// E x E element blocks (E elements to a word): E rows of four words on a load,
+// 4E rows of one word on a store. The source side visits row segments and the
+// destination side visits the columns of each tile.
 module czn_dma_decode
   import czn_pkg::*;
   import czn_dma_pkg::*;
@@ -19,8 +20,7 @@ module czn_dma_decode
 );
 
   localparam int unsigned LANE_W = $clog2(BYTES);
-  localparam int unsigned TILE_ROWS = BYTES / 4;
-  localparam int unsigned TILE_ROWS_W = $clog2(TILE_ROWS);
+  localparam int unsigned BLOCKS_W = 2;
 
   logic [DMA_BYTES_W-1:0] row_len;
   logic [DMA_BYTES_W-1:0] dram_bytes;
@@ -43,7 +43,10 @@ module czn_dma_decode
   logic [DMA_COUNT_W-1:0] count1_minus_one;
   logic [DMA_COUNT_W-1:0] row_len_minus_one;
   logic [DMA_ADDR_W-1:0] elem_bytes;
-  logic [LANE_W:0] col_lanes;
+  logic [LANE_W+BLOCKS_W:0] tile_rows;
+  logic [LANE_W+BLOCKS_W:0] tile_cols;
+  logic [$clog2(LANE_W+BLOCKS_W+1)-1:0] tile_rows_log2;
+  logic [$clog2(LANE_W+BLOCKS_W+1)-1:0] tile_cols_log2;
   logic spm_align_bad;
   logic [4:0] spm_align_mask;
   logic unused_reserved;
@@ -121,12 +124,22 @@ module czn_dma_decode
   // Tile geometry of a transpose
   assign count1_minus_one = DMA_COUNT_W'(body.count1) - DMA_COUNT_W'(1);
   assign row_len_minus_one = DMA_COUNT_W'(body.row_len) - DMA_COUNT_W'(1);
-  assign col_lanes = (LANE_W + 1)'(BYTES) >> body.elem_size_log2;
-  assign tile_row_blocks = (count1_minus_one >> TILE_ROWS_W) + DMA_COUNT_W'(1);
-  assign tile_row_edge = (count1_minus_one & DMA_COUNT_W'(TILE_ROWS - 1)) + DMA_COUNT_W'(1);
-  assign tile_col_blocks = (row_len_minus_one >> (LANE_W - int'(body.elem_size_log2))) +
-      DMA_COUNT_W'(1);
-  assign tile_col_edge = (row_len_minus_one & DMA_COUNT_W'(col_lanes - 1'b1)) + DMA_COUNT_W'(1);
+  assign tile_rows_log2 = $bits(
+      tile_rows_log2
+  )'(LANE_W + (STORE ? BLOCKS_W : 0)) - $bits(
+      tile_rows_log2
+  )'(body.elem_size_log2);
+  assign tile_cols_log2 = $bits(
+      tile_cols_log2
+  )'(LANE_W + (STORE ? 0 : BLOCKS_W)) - $bits(
+      tile_cols_log2
+  )'(body.elem_size_log2);
+  assign tile_rows = (LANE_W + BLOCKS_W + 1)'(1) << tile_rows_log2;
+  assign tile_cols = (LANE_W + BLOCKS_W + 1)'(1) << tile_cols_log2;
+  assign tile_row_blocks = (count1_minus_one >> tile_rows_log2) + DMA_COUNT_W'(1);
+  assign tile_row_edge = (count1_minus_one & (DMA_COUNT_W'(tile_rows) - 1'b1)) + DMA_COUNT_W'(1);
+  assign tile_col_blocks = (row_len_minus_one >> tile_cols_log2) + DMA_COUNT_W'(1);
+  assign tile_col_edge = (row_len_minus_one & (DMA_COUNT_W'(tile_cols) - 1'b1)) + DMA_COUNT_W'(1);
 
   // Side selection
   assign dram_base = body.dram_addr;
@@ -137,33 +150,33 @@ module czn_dma_decode
   assign dst_base = STORE ? dram_base : spm_base;
   assign src_stride1 = STORE ? spm_step1 : dram_step1;
   assign dst_stride1 = STORE ? dram_step1 : spm_step1;
-  assign dst_col_block_step = dst_stride1 << (LANE_W - int'(body.elem_size_log2));
+  assign dst_col_block_step = dst_stride1 << tile_cols_log2;
 
   always_comb begin
     if (body.transpose) begin
       src_walk.base = src_base;
       src_walk.step1 = src_stride1;
-      src_walk.step2 = DMA_ADDR_W'(BYTES);
-      src_walk.step3 = src_stride1 << TILE_ROWS_W;
-      src_walk.count1_full = DMA_COUNT_W'(TILE_ROWS);
+      src_walk.step2 = DMA_ADDR_W'(tile_cols) << body.elem_size_log2;
+      src_walk.step3 = src_stride1 << tile_rows_log2;
+      src_walk.count1_full = DMA_COUNT_W'(tile_rows);
       src_walk.count1_edge = tile_row_edge;
       src_walk.count1_edge_outer = 1'b1;
       src_walk.count2 = tile_col_blocks;
       src_walk.count3 = tile_row_blocks;
-      src_walk.bytes_full = DMA_BYTES_W'(BYTES);
+      src_walk.bytes_full = DMA_BYTES_W'(tile_cols) << body.elem_size_log2;
       src_walk.bytes_edge = DMA_BYTES_W'(tile_col_edge) << body.elem_size_log2;
       src_walk.bytes_edge_outer = 1'b0;
 
       dst_walk.base = dst_base;
       dst_walk.step1 = dst_stride1;
       dst_walk.step2 = dst_col_block_step;
-      dst_walk.step3 = elem_bytes << TILE_ROWS_W;
-      dst_walk.count1_full = DMA_COUNT_W'(col_lanes);
+      dst_walk.step3 = elem_bytes << tile_rows_log2;
+      dst_walk.count1_full = DMA_COUNT_W'(tile_cols);
       dst_walk.count1_edge = tile_col_edge;
       dst_walk.count1_edge_outer = 1'b0;
       dst_walk.count2 = tile_col_blocks;
       dst_walk.count3 = tile_row_blocks;
-      dst_walk.bytes_full = DMA_BYTES_W'(TILE_ROWS) << body.elem_size_log2;
+      dst_walk.bytes_full = DMA_BYTES_W'(tile_rows) << body.elem_size_log2;
       dst_walk.bytes_edge = DMA_BYTES_W'(tile_row_edge) << body.elem_size_log2;
       dst_walk.bytes_edge_outer = 1'b1;
     end else begin

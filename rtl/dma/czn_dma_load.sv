@@ -467,7 +467,8 @@ module czn_dma_load
   );
 
   czn_dma_xpose #(
-      .BYTES(BYTES)
+      .BYTES(BYTES),
+      .STORE(1'b0)
   ) u_xpose (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -402,7 +402,8 @@ module czn_dma_store
   );
 
   czn_dma_xpose #(
-      .BYTES(BYTES)
+      .BYTES(BYTES),
+      .STORE(1'b1)
   ) u_xpose (
       .clk        (clk),
       .rst_n      (rst_n),

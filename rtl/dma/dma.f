@@ -6,6 +6,8 @@ rtl/dma/czn_dma_align_in.sv
 rtl/dma/czn_dma_align_out.sv
 rtl/dma/czn_dma_unpack.sv
 rtl/dma/czn_dma_pack.sv
+rtl/dma/czn_dma_tile_ram.sv
+rtl/dma/czn_dma_turn.sv
 rtl/dma/czn_dma_xpose.sv
 rtl/dma/czn_dma_spm_wr.sv
 rtl/dma/czn_dma_spm_rd.sv
@@ -18,4 +20,5 @@ rtl/dma/czn_dma_chk.sv
 rtl/dma/czn_dma_path_chk.sv
 rtl/dma/czn_dma_spm_rd_chk.sv
 rtl/dma/czn_dma_spm_wr_chk.sv
+rtl/dma/czn_dma_xpose_chk.sv
 rtl/dma/czn_dma_bind.sv

@@ -1,0 +1,12 @@
+// Empty shell of the transposer's RAM macro for the burst proofs. Its outputs
+// are cut, because no job in these proofs is transposed.
+(* blackbox *)
+module fakeram7_64x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+endmodule
