@@ -751,3 +751,71 @@ separately (K10). K5 is a fault that the designer found and fixed.
      - None yet. See K9 on the spread between whole-build runs.
      - ``make synth-czn_npu_small`` on the two changes merged, run for the review. Not yet
        met.
+
+Double-buffered transposer
+--------------------------
+
+Transposed jobs ran at 0.19 of the AXI data rate, because the transpose buffer filled and
+then drained, and every row segment went out as a one-beat burst. The redesign cuts a job into
+tiles of four E x E element blocks (E elements to an AXI word), E rows of four words on a
+LOAD and 4E rows of one word on a STORE, so every DRAM row or column segment is a four-beat
+burst and every scratchpad access a whole word. Two tile buffers in RAM take turns, and a
+corner turn in flops transposes one block at a time, after the RAM on a LOAD and before it on
+a STORE. A reviewer who had no part in the plan read it against the requirements, the
+architecture and the LOAD, STORE, error and ordering rules of the interface specification, and
+read the transposer, decoder and engine RTL it replaces. The rates were recomputed from the
+plan's own figures. Nothing was simulated, proved or synthesized for the review. No high fault
+was found. The review also worked the corner turn with edge rows and edge columns, the read of
+a buffer in the cycle before the fill writes it again, destination order, completion, the
+early release of a job's settings, errors and reset, and found them sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - Rows shorter than four AXI words stay far below half the AXI rate. A row-major
+       scale table of 512 rows of 16 bytes is one short burst per row, and so is FP32 data
+       with 64-byte rows on the large build. A LOAD whose scratchpad columns are not aligned
+       to the AXI word needs two partial writes per word.
+     - medium
+     - None in this change. Coalescing contiguous DRAM rows into one run needs a second
+       DRAM-side walk that cuts bursts across rows while the data path keeps its row
+       framing. The interface specification states the shapes for which the rate holds, and
+       the known issues list the others.
+     - The scale-table figure printed by ``make test-dma`` (``transposed scale table
+       load``). No target is checked for these shapes.
+   * - X2
+     - The 1-byte LOAD and STORE on the large build pass only because the measured job grew
+       from 32 KiB to 64 KiB. At 32 KiB the first tile's fill and the last tile's drain
+       (16 KiB each) bring the LOAD to about 0.497.
+     - medium
+     - The measure is fixed in the specification: a job of 64 KiB in 256 rows from hand-over
+       to done, and the sustained rate (a 128 KiB job of 512 rows less the 64 KiB job), both
+       checked against 0.5. A 32 KiB job of 128 rows is printed beside them, and the
+       specification says that smaller jobs are slower.
+     - ``make test-dma``, ``test_transpose_rate``, on both builds and every seed.
+   * - X3
+     - A transposed STORE issues the AWs of its first tile at once, and their W data exists
+       only once the tile is full, up to 256 source rows later on the large build. All 16
+       write slots and the W channel are then held, so a completion record waits some 340
+       cycles. An untransposed LOAD behind a transposed one waits for the transposer to
+       empty, and its R beats hold ``rready`` low for descriptor fetches too.
+     - low
+     - None in this change. Nothing hangs and no rule is broken. Holding a tile's AWs until
+       the tile is full needs a credit per tile between the transposer and the AW path.
+       Listed in the known issues.
+     - Not covered by a check of its own.
+   * - X4
+     - The plan named no synthesis or layout run although the unit missed at the large size,
+       and it adds eight macros and two wide gathers.
+     - low
+     - ``make synth-dma`` is run on both builds. The RAM output goes straight into a queue
+       register on both sides (the turn queue on a LOAD, the output queue on a STORE), so no
+       gather follows the macro in the same cycle. ``make pnr-dma`` was not run.
+     - ``make synth-dma`` and ``make synth-dma SYNTH_BUILD=large`` (results document).

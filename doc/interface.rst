@@ -418,6 +418,16 @@ i*size``. Transposes serve FP32 and BF16 data and scale tables (1-byte elements)
 MX element bytes is never meaningful, because their scales belong to the other axis, so the
 other axis of an MX matrix always comes from the quantizer.
 
+The DMA moves a transposed job in tiles. With E elements to an AXI word, a LOAD tile is E
+source rows of 4E elements and a STORE tile 4E source rows of E elements, cut from the job
+row block by row block and, within a row block, column block by column block. A LOAD reads
+each source row segment of a tile as one burst, and a STORE writes each destination column
+segment of a tile as one burst, so these bursts are four AXI words long (five when the
+segment is not aligned to the AXI word) except at the job's edges, and a segment that crosses
+a 4 KiB boundary is split there. The destination is written
+tile by tile in that order, and the rate section of the specification gives the shapes for
+which a transposed job moves at least half the AXI data rate.
+
 A LOAD or STORE is invalid, and completes with INVALID without any traffic, when any of the
 following holds: a count or ``row_len`` is zero, ``pack`` is 3, ``dram_bit_offset`` is not zero without
 packing, an FP6 load offset is odd or an FP4 load offset is not 0 or 4, a packed store has a

@@ -181,11 +181,27 @@ Weaknesses found by review and analysis
 
    * - Area
      - Weakness
-   * - DMA transposes
-     - Transposed jobs run far below half of the AXI data rate at 80 cycles of latency: 0.19
-       of it for FP32 loads and stores and BF16 loads, and 0.094 for BF16 stores (3.00 bytes
-       per cycle on the small build), measured by ``make test-dma`` on 32 KiB tiles. A layer
-       that transposes FP32 or BF16 data through the DMA will be bound by it.
+   * - DMA transposes of short rows
+     - A transposed job reaches half of the AXI data rate only when it fills its tiles: LOAD
+       rows of at least four AXI words, STORE jobs of at least 4E rows, and a scratchpad side
+       aligned to the AXI word (review X1). A row-major scale table (512 rows of 16 bytes
+       into the scale store) moves at 0.092 of the AXI rate on the small build and 0.045 on
+       the large one, because every row is one short burst, and a LOAD with unaligned
+       scratchpad columns writes each word in two partial halves. A 32 KiB job is slower than
+       the 64 KiB job of the measurement, down to 0.466 for a 1-byte load and 0.316 for a
+       1-byte store of 128 rows on the large build (review X2). Contiguous rows could be read
+       or written as one run, which is not built.
+   * - DMA transposes and other traffic
+     - A transposed STORE issues the AWs of its first tile before the tile is full, so all 16
+       write slots and the W channel wait on the tile's fill, up to 256 source rows on the
+       large build, and a completion record waits with them. An untransposed LOAD behind a
+       transposed one waits until the transposer is empty, and meanwhile its R beats hold
+       ``rready`` low for descriptor fetches as well (review X3). Nothing hangs.
+   * - DMA transposer area
+     - Each engine has its own transposer: two tile buffers in four RAM macros
+       (``fakeram7_64x256`` on the small build, ``fakeram7_256x256`` on the large one) and a
+       corner turn of BYTES x BYTES bytes in flops (8 kbit small, 32 kbit large) with two
+       gathers as wide as the AXI word. ``make pnr-dma`` has not been run on it.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 597,000

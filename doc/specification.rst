@@ -296,26 +296,51 @@ n*u) and u = 2^-24, as long as nothing overflows. ``make model-test`` runs that 
 DMA transfer rates
 ------------------
 
-A transposed LOAD or STORE moves far less than the AXI data rate. The table gives the rate of
-a 32 KiB tile of 128 rows (64 FP32 or 128 BF16 elements each) at 80 cycles of DRAM latency
-without backpressure, counted from the hand-over of the job to its completion. ``make
-test-dma`` prints these figures in the log of every seed, and they are the same for all seeds.
+A transposed job goes through the DMA in tiles of four E x E element blocks, where E is the
+number of elements in one AXI word (8, 16 or 32 on the small build for 4-, 2- and 1-byte
+elements, twice that on the large build). A LOAD tile is E rows of 4E elements, so each
+source row segment is four AXI words and one burst, and each destination column is one
+scratchpad word. A STORE tile is 4E rows of E elements, so each source row segment is one
+scratchpad word and each destination column four AXI words and one burst. One tile fills
+while the one before it drains.
+
+The rate holds for the shapes that fill the tile. On a LOAD the rows must be at least four AXI
+words long, and on a STORE the job must have at least 4E rows. The scratchpad side must be
+aligned to the AXI word. Shorter rows, such as a row-major scale table, make shorter bursts and
+run far slower (see the known issues).
+
+The table gives the rate at 80 cycles of DRAM latency without backpressure, for a job of
+256 rows and 64 KiB counted from the hand-over of the job to its completion, and the sustained
+rate, which is the difference of a 512-row job of 128 KiB and the 64 KiB job. Both must be at
+least half of the AXI data rate. A smaller job is slower, because the first tile's fill and the
+last tile's drain weigh more, so a 32 KiB job of 128 rows is given as well. ``make test-dma``
+prints these figures in the log of every seed and checks the first two, and they are the same
+for all seeds.
 
 .. list-table::
    :header-rows: 1
 
    * - Transposed job
-     - Small build, bytes per cycle (share of 32)
-     - Large build, bytes per cycle (share of 64)
-   * - FP32 load
-     - 6.03 (0.188)
-     - 11.91 (0.186)
-   * - FP32 store
-     - 5.97 (0.187)
-     - 11.84 (0.185)
-   * - BF16 load
-     - 6.01 (0.188)
-     - 11.84 (0.185)
-   * - BF16 store
-     - 3.00 (0.094)
-     - 5.97 (0.093)
+     - Small build, 64 KiB, sustained, 32 KiB (share of 32 bytes per cycle)
+     - Large build, 64 KiB, sustained, 32 KiB (share of 64 bytes per cycle)
+   * - 4-byte load
+     - 0.704, 0.736, 0.674
+     - 0.659, 0.736, 0.596
+   * - 4-byte store
+     - 0.696, 0.727, 0.668
+     - 0.652, 0.727, 0.591
+   * - 2-byte load
+     - 0.695, 0.736, 0.659
+     - 0.626, 0.736, 0.545
+   * - 2-byte store
+     - 0.688, 0.727, 0.652
+     - 0.621, 0.727, 0.541
+   * - 1-byte load
+     - 0.677, 0.736, 0.626
+     - 0.570, 0.736, 0.466
+   * - 1-byte store
+     - 0.670, 0.727, 0.621
+     - 0.566, 0.727, 0.316
+
+The 32 KiB 1-byte store of the large build has only 128 rows, half the 4E rows of its tile, so
+its bursts are two beats long.

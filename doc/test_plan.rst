@@ -47,8 +47,11 @@ Levels
      - Full-rate contiguous moves, 4-D strides, unaligned rows, transposes of 1, 2 and 4-byte
        elements, FP6 and FP4 at every offset, every INVALID rule, SLVERR and DECERR in the
        middle of long jobs, 16 bursts in flight at 80 cycles of latency, reset in
-       mid-traffic, read data of two IDs interleaved, the rate of transposed FP32 and BF16
-       jobs. Both builds.
+       mid-traffic, read data of two IDs interleaved. Transposes of two tiles each way with
+       edge tiles, back-to-back transposed jobs of each element size followed by an
+       untransposed one, a transposed job failing in mid-tile followed by a good one, a
+       reset in mid-tile, and the rate of 1-, 2- and 4-byte transposed loads and stores
+       against half the AXI data rate. Both builds.
    * - ``spm``
      - The bench's memory model
      - Random traffic on all ten ports with partial writes and scale words, the wait bound,

@@ -38,7 +38,7 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 | Feature | State |
 |---|---|
 | Four prioritized descriptor rings, 16 semaphores, fences, completion queues with a host read index, halt, resume with error count, abort, a ring tail that may move back only over descriptors not yet fetched, interrupts, AXI4-Lite registers (cmd) | working at unit and top level |
-| AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs run at under a fifth of the AXI rate |
+| AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs at 0.57 to 0.70 of the AXI rate for tiles of full rows, far less for short rows such as scale tables |
 | Scratchpad of 32 or 16 banks with a ten-port arbiter and a proved wait bound of 19 cycles (spm) | working at unit and top level |
 | MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
 | Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level; a BF16 source in a dense layout reaches 0.73 of that rate at the top level |
@@ -72,6 +72,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 86.16%, missed | `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
 | Quantizer at the top level, source pairs per cycle (target one, half for E2M1 on a shared bank) | FP32 0.997, BF16 with its banks apart 1.000, E2M1 0.501; BF16 in a dense layout 0.728, missed | `make test-top` (`quant_rate_*`) |
+| Transposed DMA loads and stores of 1-, 2- and 4-byte elements, 64 KiB jobs at 80 cycles of latency (target half the AXI rate) | 0.566 to 0.704 of the AXI rate, 0.727 to 0.736 sustained, on both builds; far less for short rows such as scale tables ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma` |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
