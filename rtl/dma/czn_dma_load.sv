@@ -229,6 +229,10 @@ module czn_dma_load
       .level     ()
   );
 
+  logic unpack_head_valid;
+  logic unpack_head_ready;
+  dma_xform_t unpack_head;
+
   czn_fifo #(
       .WIDTH($bits(dma_xform_t)),
       .DEPTH(JOB_DEPTH)
@@ -238,10 +242,25 @@ module czn_dma_load
       .push_valid(dispatch && !job_invalid),
       .push_ready(unpack_push_ready),
       .push_data (xform),
-      .pop_valid (unpack_valid),
-      .pop_ready (unpack_ready),
-      .pop_data  (unpack_xform),
+      .pop_valid (unpack_head_valid),
+      .pop_ready (unpack_head_ready),
+      .pop_data  (unpack_head),
       .level     ()
+  );
+
+  // Registered settings, so the unpacker's shifts start from a flop rather than the queue's
+  // read select
+  czn_skid #(
+      .WIDTH($bits(dma_xform_t))
+  ) u_unpack_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (unpack_head_valid),
+      .in_ready (unpack_head_ready),
+      .in_data  (unpack_head),
+      .out_valid(unpack_valid),
+      .out_ready(unpack_ready),
+      .out_data (unpack_xform)
   );
 
   czn_fifo #(

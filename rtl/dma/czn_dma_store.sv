@@ -515,6 +515,10 @@ module czn_dma_store
       .level     ()
   );
 
+  logic out_head_valid;
+  logic out_head_ready;
+  dma_queued_row_t out_head;
+
   czn_fifo #(
       .WIDTH($bits(dma_queued_row_t)),
       .DEPTH(BURST_DEPTH)
@@ -524,10 +528,24 @@ module czn_dma_store
       .push_valid(dst_fwd_valid),
       .push_ready(dst_fwd_ready),
       .push_data (row_queued(dst_fwd)),
-      .pop_valid (out_row_valid),
-      .pop_ready (out_row_ready),
-      .pop_data  (out_row_queued),
+      .pop_valid (out_head_valid),
+      .pop_ready (out_head_ready),
+      .pop_data  (out_head),
       .level     ()
+  );
+
+  // Registered row head, so the realigner's masks come from a flop
+  czn_skid #(
+      .WIDTH($bits(dma_queued_row_t))
+  ) u_out_row_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_head_valid),
+      .in_ready (out_head_ready),
+      .in_data  (out_head),
+      .out_valid(out_row_valid),
+      .out_ready(out_row_ready),
+      .out_data (out_row_queued)
   );
 
   czn_fifo #(
