@@ -767,7 +767,12 @@ read the transposer, decoder and engine RTL it replaces. The rates were recomput
 plan's own figures. Nothing was simulated, proved or synthesized for the review. No high fault
 was found. The review also worked the corner turn with edge rows and edge columns, the read of
 a buffer in the cycle before the fill writes it again, destination order, completion, the
-early release of a job's settings, errors and reset, and found them sound.
+early release of a job's settings, errors and reset, and found them sound. On the change,
+``make test-dma`` (four seeds, both builds), ``make lint``, ``make elab``, ``make
+formal-dma_bursts_bmc``, ``make formal-dma_ports``, the top-level runs ``ring_dma_faults``,
+``faults_1`` to ``faults_6``, ``graph_random_1_reset`` and, on the large build,
+``large_dma``, and ``make synth-dma`` on both builds were run and passed. Coverage, mutants,
+``make pnr-dma`` and the load engine miter of mutant row 11 were not run.
 
 .. list-table::
    :header-rows: 1

@@ -224,7 +224,7 @@ lemma that was missing.
      - smtbmc bitwuzla
      - cover, 26
      - 572 (751)
-     - reached in step 24
+     - reached in step 25 since the store's burst and row slices (24 before)
    * - Bank arbiter checks (no overlap, no grant without request or on a held bank, one top
        port, wait bound of 19 cycles), 4 banks
      - spm
@@ -306,11 +306,13 @@ store done after its last B response, W beats per burst, burst shape, busy flags
 framing) are checked by ``dma_bursts_bmc`` to a bound of 26 steps, with small jobs, one per
 engine at a time, and reads and writes in separate runs. A job passes the decoder, the walkers,
 the burst splitter, the AXI round trip and the data path to the scratchpad before its done, so
-a load or a store job that issued a burst first reports done in step 24, as the cover tasks
-show. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
-with bursts, and no job with more than one row, a transpose or packing. ``ROW_MAX`` and
-``COUNT_MAX`` are parameters of the harness alone, and the DMA is built with the product's
-values. The bound is not vacuous. In a copy of the RTL whose load engine reports done without
+a load job that issued a burst first reports done in step 24 and a store job in step 25, as
+the cover tasks show. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
+with bursts, and no job with more than one row, a transpose or packing. Because no job is
+transposed, the transposer's RAM macros are read as empty shells
+(``formal/dma/fakeram7_64x256_box.sv``) whose outputs are cut, so the proofs say nothing about
+data read from them. ``ROW_MAX`` and ``COUNT_MAX`` are parameters of the harness alone, and
+the DMA is built with the product's values. The bound is not vacuous. In a copy of the RTL whose load engine reports done without
 waiting for the scratchpad, ``reads_bmc`` fails ``formal_load_done_after_reads`` in step 14,
 and in one whose store engine does not wait for its outstanding write responses, ``writes_bmc``
 fails ``formal_store_done_after_writes`` in step 21.

@@ -78,7 +78,8 @@ Failing tests and missed targets
        the top to the units is unbuffered until layout. With the large build's parameters,
        two units miss on their own: spm by 117.3 ps on its same-cycle ready path and vpu by
        46.2 ps (``make synth-<unit> SYNTH_BUILD=large``). dma, which missed by 9.6 ps, meets
-       by 101.2 ps since its store engine's burst splitter got a registered ready.
+       by 124.6 ps with its registered queue heads and the double-buffered transposer. The
+       linked build has not been run again on it.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles
@@ -105,7 +106,11 @@ Failing tests and missed targets
        finished after 22 more. An unbounded proof needs induction lemmas that carry the
        decoder's row lengths through the row queue to the unpacker. After a reset in
        mid-row the unpacker's buffer can hold poisoned bytes past those that arrived, and
-       only the element limit, set from the row length, clears them on the next row.
+       only the element limit, set from the row length, clears them on the next row. Since
+       the double-buffered transposer the miter reads its RAM macros as empty shells whose
+       outputs are cut separately in the two copies, so a transposed job whose drain reached
+       the write port inside the bound would show a false difference. The miter was only
+       elaborated on that change, not run.
    * - ``make pnr``
      - dma, qnt, pwr and opf pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``,
        ``make pnr-opf``) with the layout SDC that counts port delays from the unit's own

@@ -18,7 +18,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        92.1        61,716     16,476     9,868.7
-dma    ``czn_dma``       ``make synth-dma``                        196.7       100,700    23,043     14,460.1
+dma    ``czn_dma``       ``make synth-dma``                        107.8       178,953    38,424     38,018.9
 spm    ``czn_spm``       ``make synth-spm``                        82.4        94,692     19,258     108,019.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
@@ -39,10 +39,13 @@ one-hot write and wait decodes and registered table allocation (see timing
 cases below). The opf, dma, acc and qnt rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
 the accumulator's reworked normalization. The other rows were measured earlier
-on RTL that has not changed since. The dma unit's worst path lies in the load
-engine's source walk (``base3_q`` to ``addr_q``), which the change did not
-touch, and opf's runs from A's chunk queue through B's stream choice into B's
-stream address.
+on RTL that has not changed since. The dma row was measured later, with two
+threads, on the double-buffered transposer, whose two tile buffers add four
+``fakeram7_64x256`` macros to each engine and whose corner turns add some
+16,000 flops, and with the registered queue heads described under the large
+build below. Its worst path still lies in the load engine's source walk
+(``walk_q`` to ``addr_q``), and opf's runs from A's chunk queue through B's
+stream choice into B's stream address.
 
 Units of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -52,14 +55,14 @@ top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. The cmd, dma, opf, acc
 and qnt rows come from the RTL of this landing, and the spm, dpe, vpu and pwr
 rows from runs on the RTL before it, which has not changed for those units.
-Each run used three threads, except the dma row, which was run with two after
-the store engine's read request and burst splitter got their register slices.
+Each run used three threads, except the dma row, which was run with two on the
+double-buffered transposer (four ``fakeram7_256x256`` macros to each engine).
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      127.7       61,723     16,476     9,866.8
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      101.2       210,048    45,564     30,023.9
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      124.6       514,199    100,438    95,079.7
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      -117.3      178,789    32,264     388,695.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
@@ -83,8 +86,13 @@ dma missed by 9.6 ps in the store engine, from the burst FIFO's level
 (``u_store.u_burst_fifo.level_q[2]``) through the burst splitter's reload to
 its beat address (``u_store.u_burst.beat_addr_q[10]``). A register slice
 between the splitter and the burst FIFO now gives the splitter a registered
-ready, and the unit meets by 101.2 ps. Its worst path is now the walk's
-address step (``u_store.u_dst_walk.addr_q[39]``).
+ready, and the unit met by 101.2 ps. With the double-buffered transposer the
+unit grew to 514,199 cells, and the first run missed by 49.2 ps, from the load
+engine's settings queue (``u_load.u_unpack_fifo.read_ptr_q``) into the
+unpacker's buffer and from the store's destination row queue into the
+realigner's byte mask. Both queues now have a registered head
+(``u_unpack_skid``, ``u_out_row_skid``), and the unit meets by 124.6 ps, with
+its worst path in the load engine's burst splitter.
 
 cmd missed by 16.6 ps before this landing, from the completion issue register
 to the completion record store, and meets by 127.7 ps with its registered

@@ -77,7 +77,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
 | DMA outstanding limit (16 bursts each way) and R and B balance | proved, unbounded | `make formal-dma_ports` |
-| DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load and store with bursts in step 24; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
+| DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load with bursts in step 24 and a store in step 25; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets but the vector unit (-47.5 ps on one endpoint); with the large build's parameters the grid meets by 272.4 ps, and spm, vpu and dma miss ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
