@@ -1246,7 +1246,7 @@ module tb_dma_build #(
           t.body.row_len = t.body.row_len - 24'd1;
         end
         t.body.dram_addr = AXI_ADDR_W'(DRAM_JOB_BASE + 4 * DRAM_SLOT + rnd_range(0, 255));
-        t.body.spm_addr = 24'(SPM_SLOT + rnd_range(0, 255));
+        t.body.spm_addr  = 24'(SPM_SLOT + rnd_range(0, 255));
         if (dir == 0) begin
           t.body.dram_stride1 = 32'((t.body.row_len << size) + rnd_range(0, 40));
           t.body.spm_stride1  = 24'((t.body.count1 << size) + rnd_range(0, 40));
