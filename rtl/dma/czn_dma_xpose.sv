@@ -172,6 +172,8 @@ module czn_dma_xpose
     );
   end
 
+  // Read data is taken in the cycle after its read. A drained buffer may be written in
+  // that cycle, which changes the macro's output only after the same edge.
   assign read_data = ram_rdata[read_buffer_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
