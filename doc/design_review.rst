@@ -495,6 +495,28 @@ the change, are named in the rows, and are not part of the project. A later step
 the quantizer's walk position in a register and its head tag in a slice, was read and run
 separately (S11). The operand fetch's last edits touch comments only.
 
+The vector unit and the dma store engine later went the same way. The vector unit's load
+and store queues each feed a ``czn_skid`` whose output drives the port, and a request in a
+slice counts as waiting for the ordering hold at issue. The store engine's read request
+leaves through a ``czn_skid`` whose grant starts the response tag, a skipped word of a failed
+job waits until that slice is empty, and a second slice gives the burst splitter a registered
+ready from the burst queue. A reviewer who had no part in these changes read the diffs of
+``czn_vpu_lsu``, ``czn_dma_spm_rd`` and ``czn_dma_store`` and their checkers against the
+Scratchpad arbitration, Ordering, Reset and LOAD and STORE sections of the interface
+specification and the Memory access and Microarchitecture sections of the vector unit
+specification, and worked the cases below through them cycle by cycle. Two timing changes of
+the vector lanes made on the same branch were read as well (S18). On copies of the changes,
+``make test-vpu`` (seeds 1 to 9) failed only the four rate checks of the known-issues list,
+and ``make test-vpu_func`` (three seeds), ``make test-dma`` (seeds 1 to 8), ``make lint`` and
+``make elab`` passed. So did the top-level runs ``vector_fp32``, ``vector_functions``,
+``vector_bf16``, ``vector_reductions``, ``vector_faults``, ``vector_reset_reset`` and
+``mlp_step_reset``, and on the large build ``vector_large``, on the vector unit change, and
+``faults_1``, ``ring_dma_faults``, ``graph_random_1_reset`` and on the large build
+``large_dma`` on the dma change. Synthesis, coverage, mutants and the formal targets were not
+run for the review. Probes were made on copies of the changes, are named in the rows, and are
+not part of the project. S23 is older than these changes and was found while working the
+abort case.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 30 22
@@ -628,6 +650,148 @@ separately (S11). The operand fetch's last edits touch comments only.
        data entries.
      - ``make test-qnt`` (1,024 pairs in 1,024 cycles, both seeds) and the top-level runs
        ``mlp_step_reset``, ``gemm_edges_quant`` and ``quant_source_align`` on the later step.
+   * - S12
+     - A ``VST`` of some words is followed by a ``VLD`` of the same words while the write
+       port is granted in 8% of cycles (``store_then_load``). The store moves from the store
+       queue into the write slice and waits there, so the queue is empty. If issue looked at
+       the queue alone, the load would be sent, could be granted first, and would return the
+       old data.
+     - high
+     - None needed. ``stores_waiting`` includes the slice's output valid, and a ``czn_skid``
+       holds a word only while its output is valid, so the flag covers both entries. The load
+       issues in the cycle after the store's last grant and reaches the port two cycles
+       later. With the slice term taken out of ``stores_waiting`` in a probe,
+       ``store_then_load`` read 25 to 29 wrong words on each of three seeds and
+       ``a_read_after_stores``, ``a_write_after_loads`` and ``a_write_seen_waiting`` fired.
+       ``a_memory_order`` did not, because it reads the same flags as issue.
+     - ``vpu`` bench ``store_then_load`` and the port order assertions of ``czn_vpu_chk``.
+   * - S13
+     - A ``VLD`` waits in the read slice while the read port is granted in 8% of cycles
+       (``load_then_store``), and a ``VST`` over the same words follows. If the store were
+       sent while the load waits, the load could return the new data.
+     - high
+     - None needed. ``loads_waiting`` includes the read slice's output valid. A probe
+       without that term failed ``load_then_store`` with 12 to 16 wrong words on each of
+       three seeds, and ``a_read_after_stores``, ``a_write_after_loads`` and
+       ``a_read_seen_waiting`` fired.
+     - ``vpu`` bench ``load_then_store`` and the port order assertions of ``czn_vpu_chk``.
+   * - S14
+     - A load at an address that is not a multiple of 128 takes two requests. Its first
+       half waits at the port for the longest wait while its second half sits in the skid
+       register and the next load is in the queue. If the response tag were taken from the
+       queue head, or at slice entry, the two halves and the next load would be paired with
+       the wrong data or register.
+     - high
+     - None needed. The tag travels through the slice with its request and enters the delay
+       line at the grant, ``load_part_q`` and the program counters move when the slice takes
+       a request, and the slice changes its output only on a grant.
+     - ``vpu`` bench ``unaligned_tails`` and every case's program load,
+       ``a_response_expected``, ``a_read_held`` and ``a_write_held``.
+   * - S15
+     - A run's last ``VST`` is still in the write slice when ``END`` issues, or a program
+       load has reads in the read slice. Reporting the job done before the last store is
+       granted, or before the last program word is written, would let a job ordered behind
+       it by a semaphore read stale data.
+     - high
+     - None needed. The drain waits for the memory side to be idle, which now includes both
+       slice valids, and the done follows two cycles after the last grant, as it did before.
+       A program load ends on the count of words written, which come four cycles after
+       their grants.
+     - ``a_idle_ports`` and ``a_busy_with_job``, the ``vpu`` bench, and the top-level
+       ``vector_*`` runs, whose DMA STOREs wait on the vector jobs' semaphores.
+   * - S16
+     - A reset arrives with a request in each of the vector unit's slices and a job is
+       offered in the first cycle after the release. A slice left valid would present a stale
+       request, and a slice that accepted in the release cycle would break the reset rule.
+     - high
+     - None needed. ``czn_skid`` resets its valids and holds its ready low in the release
+       cycle, the queues refuse pushes in that cycle, the job port is not ready then, and
+       the scratchpad drops its reads in flight in the same reset.
+     - ``vpu`` bench ``reset_mid_run`` and ``reset_in_flight``, and the top-level runs
+       ``vector_reset_reset`` and ``mlp_step_reset``.
+   * - S17
+     - Streams of independent functions or reductions, each followed by stores, with the
+       ports always granted. A slice whose ready waited on its own output would halve the
+       port rate.
+     - medium
+     - None needed. The slice passes a request every cycle. The sustained rates stay at
+       8.000 results and 0.125 reductions per cycle, and the latency-inclusive figures move
+       from 271 to 272 and from 557 to 558 cycles, as the documents say. Every load's data
+       and every turn between loads and stores now comes a cycle later, which no stated
+       target covers. The whole ``vpu`` bench takes 39,377 cycles on seed 1 against 37,045
+       on the previous RTL.
+     - ``make test-vpu`` (rate cases).
+   * - S18
+     - The lane now registers operand classes and compare outcomes in stage 1 and picks the
+       special or simple result in stage 2, and the function unit inverts a negative exp2
+       operand in stage 2. A term registered under the wrong stage enable, or a sign taken
+       from the wrong operand, would change result bits.
+     - high
+     - None needed. Read against the previous RTL, and compared with it in a probe that
+       runs the old and new ``czn_vpu_lane`` and ``czn_vpu_func_lane`` side by side on
+       random stage enables and inputs weighted to special values and exact exp2 operands:
+       10 million cycles, no difference. Planted faults in the old copies (inf minus inf,
+       ``VMAX`` of ordered pairs, the exp2 increment) showed in 26 to 5,360 cycles of
+       200,000. A fourth, the infinite addend taken unmasked, did not show, because it
+       changes only the low half, which the BF16 split mode takes from the low lane. The
+       probe is not a proof.
+     - ``make test-vpu_func``, the arithmetic cases of the ``vpu`` bench and the top-level
+       ``vector_*`` runs.
+   * - S19
+     - A store's slot fails (scratchpad grants at 80%) while a read of its source waits in the
+       request slice. If the skipped word entered the tag pipe in the cycle of that read's
+       grant, the pipe would take one entry for two words, and the data path would run a word
+       short, so the next job's first word would fill the failed job's last beat or the
+       engine would hang.
+     - high
+     - None needed. A skipped word waits until the slice is empty (``slice_empty``), so no
+       grant falls in its cycle. With that wait removed in a probe, ``a_skip_behind_reads``
+       fired on all four seeds while the bench's own data and record checks still passed,
+       so the assertion is what covers this case.
+     - ``a_skip_behind_reads`` in ``czn_dma_spm_rd_chk``, ``dma`` bench ``test_errors``.
+   * - S20
+     - On the large build a scale-store word is read as two one-word requests, and the lower
+       half waits in the slice while the upper half waits in the skid register. Split and
+       upper flags taken at slice entry would pair halves wrongly once grants and skips mix.
+     - high
+     - None needed. Both flags travel with the request and enter the tag pipe at the grant,
+       and a split read that has sent its lower half finishes before skipping starts.
+     - ``dma`` bench ``test_scale_rows`` on the large build, ``a_rsp_expected``.
+   * - S21
+     - Contiguous store at full rate. Read credits are taken when a request enters the slice
+       and come back when the response FIFO pops, so with the slice a credit is now held
+       seven cycles where it was held six.
+     - low
+     - None yet. Eight credits leave one to spare. In probes the store ran at 1.000 beats
+       per cycle with ``RSP_DEPTH`` at 7 and at 0.858 with 6, where the previous RTL still
+       ran at 1.000 with 6. Working ``RSP_DEPTH`` out from ``SPM_RD_LATENCY`` (latency plus
+       three, plus a spare) would keep the rate if the read latency grows.
+     - ``dma`` bench ``test_full_rate`` (1.000 beats per cycle on both builds).
+   * - S22
+     - A reset arrives with a read in the store's slice and a burst in the splitter's slice,
+       and jobs are offered in the first cycle after the release. A store job also reaches
+       its last beat while a read of it is still in the slice.
+     - high
+     - None needed. Both slices reset their valids and refuse input in the release cycle,
+       and ``slice_empty`` is low then, so no skipped word issues. The job's last beat needs
+       the word still in the slice, and the done waits for the last beat and every B.
+     - ``dma`` bench ``test_reset`` and top-level ``graph_random_1_reset``.
+   * - S23
+     - Older than these changes. A 40-burst store whose first burst gets SLVERR on B, with
+       DRAM latency 80. When the error arrives, 16 writes are outstanding, two bursts wait in
+       the store's AW slice, and the splitter's burst register holds a third, all marked real
+       when they were loaded. All three go out after the error response (19 AW of the job in
+       all), where the interface specification allows at most two. Only the failed job's own
+       destination, which is undefined, is written.
+     - medium
+     - None yet. Taking ``slot_failed`` into the burst register's output in the cycle of the
+       push (``axi_valid`` and ``info.synthetic`` from ``burst_synthetic_q ||
+       slot_failed[burst_slot_q]``) would leave only the two in the AW slice. Otherwise the
+       specification should say three. The burst slice of this change does not alter the
+       count.
+     - Not yet covered. A probe bench that counts the job's AW handshakes after its first
+       error response found three at 0%, 60% and 90% backpressure on both builds, on this
+       change and on the previous RTL.
 
 Semaphore decode and accumulator normalization
 ----------------------------------------------
@@ -762,8 +926,10 @@ specification and the arbiter, its proof and the worst-case phase of the ``spm``
 plan's cases (the review R4 trace of 19 cycles, a turn holder refused by an operand port, a
 held bank and an operand claim in the same turn) were worked by hand against the rules. The
 reviewer simulated, proved and synthesized nothing. The age limit was added after the review,
-in answer to P1, and was not reviewed again. The turn rule that the bound rests on did not
-change with it.
+in answer to P1. A second reviewer, also with no part in it, then worked the age limit and
+the pairwise ranking through cycle-by-cycle cases on a probe bench of the arbiter alone, ran
+``make formal-spm_arb`` and ``make test-spm`` on a copy, and tried the fix of P5 and a planted
+fault (P7) on copies (P5 to P7). The turn rule that the bound rests on did not change.
 
 .. list-table::
    :header-rows: 1
@@ -813,3 +979,114 @@ change with it.
      - None needed. The write-back ages after two cycles and keeps the bound of 19, and the
        credit rule of R6 keeps the tile buffers safe whatever the wait.
      - Top-level runs ``gemm_edges``, ``gemm_mxfp8_basic`` and ``graph_random_1_reset``.
+   * - P5
+     - Three ports on one bank rank in a cycle, so the bank stays idle although all three can
+       use it. A asks for banks 0 to 7 every cycle, and the DMA write and DMA read ports each
+       ask for bank 0 again in the cycle after each grant. With the pointer on an idle port,
+       the fresh DMA write port is nearer than the aged DMA read port and ranks ahead of it,
+       the aged DMA read port ranks ahead of A, and A ranks ahead of the fresh DMA write port.
+       Each is blocked by the next, and nobody is granted on bank 0. In steady state every 11
+       cycles give DMA write 4 grants, DMA read 1, A 1 and leave 5 idle. Over 220 cycles bank 0
+       was idle in 100 cycles with a request waiting, and A was granted 21 times against 79
+       for DMA write. No wait passed 11 cycles, so the bound of 19 holds.
+     - medium
+     - None yet. Ranking the non-operand ports by age before distance, with the turn holder
+       still first, makes the ranking a total order outside the turn holder. On a copy it
+       proved with 4 banks and cut the idle cycles of the case from 100 to 20, but its
+       20-bank proof had not finished after 15 minutes, the worst-case schedule of the
+       ``spm`` bench must be rebuilt for the new order, and its effect on ``make perf-spm``
+       was not measured, so it was not taken. Listed in the known issues.
+     - A probe bench of the arbiter alone and an extra bank assertion in a copy of the
+       checker, which fails in the 4-bank proof at step 5. Not a committed test.
+   * - P6
+     - The interface specification gives A's share under the age limit only against one other
+       port (2 of every 3 cycles). With a DMA write and a quantizer row write with a partial
+       mask both streaming on A's bank, each ages within two cycles, and A is granted only on
+       its own turn (20 grants in 220 cycles).
+     - low
+     - None in the arbiter. Giving A more than its turn against several aged ports would
+       undo the age limit (P1). The shares are listed in the known issues.
+     - Probe runs of the arbiter alone. No committed test.
+   * - P7
+     - The proof checks that no non-operand port is granted over an eligible operand port, but
+       not why an operand port was refused. A copy of the arbiter in which every non-operand
+       claim blocks A passes the 4-bank proof and every checker assertion, and only the
+       precedence phase of the ``spm`` bench fails on it.
+     - low
+     - None yet. An assertion of the refusal reason (a claim by the turn holder, an aged port
+       or the other operand port ranked ahead) would close it, with the bank assertion of P5.
+       Listed in the known issues.
+     - ``make test-spm``, precedence phase (all three seeds fail on the planted copy).
+
+Double-buffered transposer
+--------------------------
+
+Transposed jobs ran at 0.19 of the AXI data rate, because the transpose buffer filled and
+then drained, and every row segment went out as a one-beat burst. The redesign cuts a job into
+tiles of four E x E element blocks (E elements to an AXI word), E rows of four words on a
+LOAD and 4E rows of one word on a STORE, so every DRAM row or column segment is a four-beat
+burst and every scratchpad access a whole word. Two tile buffers in RAM take turns, and a
+corner turn in flops transposes one block at a time, after the RAM on a LOAD and before it on
+a STORE. A reviewer who had no part in the plan read it against the requirements, the
+architecture and the LOAD, STORE, error and ordering rules of the interface specification, and
+read the transposer, decoder and engine RTL it replaces. The rates were recomputed from the
+plan's own figures. Nothing was simulated, proved or synthesized for the review. No high fault
+was found. The review also worked the corner turn with edge rows and edge columns, the read of
+a buffer in the cycle before the fill writes it again, destination order, completion, the
+early release of a job's settings, errors and reset, and found them sound. On the change,
+``make test-dma`` (four seeds, both builds), ``make lint``, ``make elab``, ``make
+formal-dma_bursts_bmc``, ``make formal-dma_ports``, the top-level runs ``ring_dma_faults``,
+``faults_1`` to ``faults_6``, ``graph_random_1_reset`` and, on the large build,
+``large_dma``, and ``make synth-dma`` on both builds were run and passed. Coverage, mutants,
+``make pnr-dma`` and the load engine miter of mutant row 11 were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - Rows shorter than four AXI words stay far below half the AXI rate. A row-major
+       scale table of 512 rows of 16 bytes is one short burst per row, and so is FP32 data
+       with 64-byte rows on the large build. A LOAD whose scratchpad columns are not aligned
+       to the AXI word needs two partial writes per word.
+     - medium
+     - None in this change. Coalescing contiguous DRAM rows into one run needs a second
+       DRAM-side walk that cuts bursts across rows while the data path keeps its row
+       framing. The interface specification states the shapes for which the rate holds, and
+       the known issues list the others.
+     - The scale-table figure printed by ``make test-dma`` (``transposed scale table
+       load``). No target is checked for these shapes.
+   * - X2
+     - The 1-byte LOAD and STORE on the large build pass only because the measured job grew
+       from 32 KiB to 64 KiB. At 32 KiB the first tile's fill and the last tile's drain
+       (16 KiB each) bring the LOAD to about 0.497.
+     - medium
+     - The measure is fixed in the specification: a job of 64 KiB in 256 rows from hand-over
+       to done, and the sustained rate (a 128 KiB job of 512 rows less the 64 KiB job), both
+       checked against 0.5. A 32 KiB job of 128 rows is printed beside them, and the
+       specification says that smaller jobs are slower.
+     - ``make test-dma``, ``test_transpose_rate``, on both builds and every seed.
+   * - X3
+     - A transposed STORE issues the AWs of its first tile at once, and their W data exists
+       only once the tile is full, up to 256 source rows later on the large build. All 16
+       write slots and the W channel are then held, so a completion record waits some 340
+       cycles. An untransposed LOAD behind a transposed one waits for the transposer to
+       empty, and its R beats hold ``rready`` low for descriptor fetches too.
+     - low
+     - None in this change. Nothing hangs and no rule is broken. Holding a tile's AWs until
+       the tile is full needs a credit per tile between the transposer and the AW path.
+       Listed in the known issues.
+     - Not covered by a check of its own.
+   * - X4
+     - The plan named no synthesis or layout run although the unit missed at the large size,
+       and it adds eight macros and two wide gathers.
+     - low
+     - ``make synth-dma`` is run on both builds. The RAM output goes straight into a queue
+       register on both sides (the turn queue on a LOAD, the output queue on a STORE), so no
+       gather follows the macro in the same cycle. ``make pnr-dma`` was not run.
+     - ``make synth-dma`` and ``make synth-dma SYNTH_BUILD=large`` (results document).

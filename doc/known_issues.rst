@@ -83,8 +83,8 @@ Failing tests and missed targets
        by 29.6 ps in one run) and the vpu multiply-add's special-value flags (-151.3 ps).
        Since this run the vector unit drives both requests from register slices and picks
        the lane's special results in stage 2 (``make synth-vpu`` meets by 38.2 ps), but the
-       whole build has not been run on that RTL, and nothing has been done on the dma
-       store's side of these paths. The paths from the operand fetch through the ready
+       whole build has not been run on that RTL. The dma store now drives its read request
+       from a register slice too. The paths from the operand fetch through the ready
        into opf, the dma load engine, the acc write-back and the qnt reader (-417.1 ps on the
        RTL before) and the cmd semaphore, cmd fetch and acc normalization paths no longer
        fail. Whole runs of the same RTL differ by up to some 190 ps on one path.
@@ -100,11 +100,11 @@ Failing tests and missed targets
        (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
        link alone peaks at 15.8 GB. Recovery checks are left out because the reset net from
        the top to the units is unbuffered until layout. With the large build's parameters,
-       one unit misses on its own: dma by 9.6 ps (``make synth-dma SYNTH_BUILD=large``). spm,
-       which missed by 117.3 ps on its same-cycle ready path, meets by 346.1 ps with the
-       arbiter of operand precedence, and vpu, which missed by 46.2 ps in the run the link
-       used, meets by 96.3 ps on its current RTL. The linked build has not been run again with
-       either.
+       no unit misses on its own any more: spm, which missed by 117.3 ps on its same-cycle
+       ready path, meets by 346.1 ps with the arbiter of operand precedence, vpu, which missed
+       by 46.2 ps in the run the link used, meets by 96.3 ps, and dma, which missed by 9.6 ps,
+       meets by 124.6 ps with its registered queue heads and the double-buffered transposer.
+       The linked build has not been run again on them.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles
@@ -131,7 +131,11 @@ Failing tests and missed targets
        finished after 22 more. An unbounded proof needs induction lemmas that carry the
        decoder's row lengths through the row queue to the unpacker. After a reset in
        mid-row the unpacker's buffer can hold poisoned bytes past those that arrived, and
-       only the element limit, set from the row length, clears them on the next row.
+       only the element limit, set from the row length, clears them on the next row. Since
+       the double-buffered transposer the miter reads its RAM macros as empty shells whose
+       outputs are cut separately in the two copies, so a transposed job whose drain reached
+       the write port inside the bound would show a false difference. The miter was only
+       elaborated on that change, not run.
    * - ``make pnr``
      - dma, qnt, pwr and opf pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``,
        ``make pnr-opf``) with the layout SDC that counts port delays from the unit's own
@@ -226,9 +230,27 @@ Weaknesses found by review and analysis
 
    * - Area
      - Weakness
-   * - DMA transposes
-     - A layer that transposes FP32 or BF16 data or scale tables through the DMA is bound by
-       the transposed rate in the failing tests above.
+   * - DMA transposes of short rows
+     - A transposed job reaches half of the AXI data rate only when it fills its tiles: LOAD
+       rows of at least four AXI words, STORE jobs of at least 4E rows, and a scratchpad side
+       aligned to the AXI word (review X1). A row-major scale table (512 rows of 16 bytes
+       into the scale store) moves at 0.092 of the AXI rate on the small build and 0.045 on
+       the large one, because every row is one short burst, and a LOAD with unaligned
+       scratchpad columns writes each word in two partial halves. A 32 KiB job is slower than
+       the 64 KiB job of the measurement, down to 0.466 for a 1-byte load and 0.316 for a
+       1-byte store of 128 rows on the large build (review X2). Contiguous rows could be read
+       or written as one run, which is not built.
+   * - DMA transposes and other traffic
+     - A transposed STORE issues the AWs of its first tile before the tile is full, so all 16
+       write slots and the W channel wait on the tile's fill, up to 256 source rows on the
+       large build, and a completion record waits with them. An untransposed LOAD behind a
+       transposed one waits until the transposer is empty, and meanwhile its R beats hold
+       ``rready`` low for descriptor fetches as well (review X3). Nothing hangs.
+   * - DMA transposer area
+     - Each engine has its own transposer: two tile buffers in four RAM macros
+       (``fakeram7_64x256`` on the small build, ``fakeram7_256x256`` on the large one) and a
+       corner turn of BYTES x BYTES bytes in flops (8 kbit small, 32 kbit large) with two
+       gathers as wide as the AXI word. ``make pnr-dma`` has not been run on it.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 600,000
@@ -286,21 +308,25 @@ Weaknesses found by review and analysis
        small build and 346.1 ps on the large one (``make synth-spm``, with
        ``SYNTH_BUILD=large``), from a write mask through the bank decode to a ready. It has not
        been laid out again, and at the top level it meets long wires. The operand fetch, the
-       dma load engine, the acc write-back, the qnt reader and the vector unit drive their
-       requests from registers and take the ready only into the register's reload, but the
-       dma store and the qnt writers do not yet.
+       dma load engine, the acc write-back, the qnt reader, the vector unit and the dma
+       store's reads drive their requests from registers and take the ready only into the
+       register's reload, but the qnt writers do not yet.
    * - Vector unit write slice
      - The write port's slice holds two requests of 1,024 data bits and 128 mask bits each,
        so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.
        ``make synth-vpu`` meets with the port's budget, but the whole build has not been run
        on it, and the net may need buffering that costs the arbiter's ready path there.
    * - Scratchpad age limit
-     - The rule that an aged port ranks ahead of the operand ports was added after the review of
-       the arbiter plan, in answer to its finding P1, and was not reviewed again. It makes the
-       ranking pairwise rather than a total order (an aged port ahead of A, A ahead of a nearer
-       port, that port ahead of the aged one), so a cycle can refuse all three. The proofs and
-       the ``spm`` bench pass with it, but its effect on other mixes than the utilization runs
-       was not measured.
+     - The rule that an aged port ranks ahead of the operand ports makes the ranking pairwise
+       rather than a total order (an aged port ahead of A, A ahead of a nearer port, that port
+       ahead of the aged one), so a cycle can refuse all three and leave a bank idle (review
+       P5). In a probe of the arbiter alone with A and both DMA ports on one bank, the bank was
+       idle in 100 of 220 cycles with a request waiting, and A got 21 grants against 79 for the
+       DMA write port. The wait bound of 19 still holds. Ranking the non-operand ports by age
+       before distance removes most of it, but was not taken (review P5). With two aged
+       streams on its bank, A is granted only on its own turn (P6). The proof checks that no
+       non-operand port is granted over an operand port, but not why an operand port was
+       refused (P7).
    * - Request stage margins
      - From the review of the registered scratchpad requests (rows S3 and S10 of the design
        review). The matrix path's clock gate stays open from a GEMM job's handshake until opf's

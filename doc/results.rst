@@ -18,7 +18,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        206.6       62,136     16,649     9,957.3
-dma    ``czn_dma``       ``make synth-dma``                        141.5       99,888     22,990     14,393.7
+dma    ``czn_dma``       ``make synth-dma``                        107.8       178,953    38,424     38,018.9
 spm    ``czn_spm``       ``make synth-spm``                        496.2       95,034     19,275     108,005.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
@@ -44,11 +44,14 @@ threads. Its worst path now runs from the issue register to the loop registers
 (``u_issue.instr_q`` to ``u_issue.loop_q``). The spm row comes from the arbiter
 with operand precedence (two threads), whose worst path runs from
 ``dma_wr_spm_req_wmask[11]`` through the bank decode and the arbiter to
-``spm_dma_wr_req_ready``. The other rows were measured earlier on RTL that has
-not changed since. The dma unit's worst path lies in the load
-engine's source walk (``base3_q`` to ``addr_q``), which the change did not
-touch, and opf's runs from A's chunk queue through B's stream choice into B's
-stream address.
+``spm_dma_wr_req_ready``. The dma row was measured with two threads on the
+double-buffered transposer, whose two tile buffers add four
+``fakeram7_64x256`` macros to each engine and whose corner turns add some
+16,000 flops, and with the registered queue heads described under the large
+build below. Its worst path still lies in the load engine's source walk
+(``walk_q`` to ``addr_q``). The other rows were measured earlier on RTL that
+has not changed since. opf's worst path runs from A's chunk queue through B's
+stream choice into B's stream address.
 
 Units of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -58,15 +61,16 @@ top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. The cmd, dma, opf, acc
 and qnt rows come from the RTL of this landing, and the dpe and pwr rows from
 runs on the RTL before it, which has not changed for those units. The vpu row
-comes from the same RTL as the vpu row above, and the spm row from the arbiter
-with operand precedence, both on two threads. The other runs used three
-threads.
+comes from the same RTL as the vpu row above, the spm row from the arbiter
+with operand precedence and the dma row from the double-buffered transposer
+(four ``fakeram7_256x256`` macros to each engine), all on two threads. The
+other runs used three threads.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      127.7       61,723     16,476     9,866.8
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      -9.6        210,127    45,507     30,005.5
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      124.6       514,199    100,438    95,079.7
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       179,144    32,281     388,708.2
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
@@ -78,13 +82,19 @@ pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     1
 
 Two units miss 400 MHz with the large parameters:
 
-One unit misses 400 MHz with the large parameters:
+Every unit meets 400 MHz with the large parameters.
 
-* dma by 9.6 ps, inside the store engine, from the burst FIFO's level
-  (``u_store.u_burst_fifo.level_q[2]``) to the burst's beat address
-  (``u_store.u_burst.beat_addr_q[10]``), RTL that this landing did not change.
-  The same unit met by 116.4 ps before this landing, so the miss looks like
-  the spread between runs rather than a new path, but it was not worked on.
+dma missed by 9.6 ps in the store engine, from the burst FIFO's level
+(``u_store.u_burst_fifo.level_q[2]``) through the burst splitter's reload to
+its beat address (``u_store.u_burst.beat_addr_q[10]``). A register slice
+between the splitter and the burst FIFO now gives the splitter a registered
+ready, and the unit met by 101.2 ps. With the double-buffered transposer the
+unit grew to 514,199 cells, and the first run missed by 49.2 ps, from the load
+engine's settings queue (``u_load.u_unpack_fifo.read_ptr_q``) into the
+unpacker's buffer and from the store's destination row queue into the
+realigner's byte mask. Both queues now have a registered head
+(``u_unpack_skid``, ``u_out_row_skid``), and the unit meets by 124.6 ps, with
+its worst path in the load engine's burst splitter.
 
 spm missed by 117.3 ps on the RTL before, on the same-cycle ready path from
 ``qnt_row_wr_spm_req_wmask[11]`` to ``spm_dma_wr_req_ready``. The arbiter no
@@ -223,9 +233,9 @@ use the ready only to reload them, and none of those paths fails here. The
 paths of that kind left start in the vector unit's load queue, whose request is
 not registered. They end in the dma store engine, which takes the ready deep
 into its read pipeline, and in opf's request registers, where one side's reload
-picks the other's stream. The vector unit has registered its requests since
-this run (see timing cases below), and the whole build has not been run again.
-The cmd and acc paths that failed in the earlier runs meet in this one.
+picks the other's stream. The vector unit and the dma store engine have
+registered their requests since this run (see timing cases below). The cmd and
+acc paths that failed in the earlier runs meet in this one.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, so on the RTL of this landing. Linking and timing took 270 s of

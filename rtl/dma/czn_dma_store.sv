@@ -402,7 +402,8 @@ module czn_dma_store
   );
 
   czn_dma_xpose #(
-      .BYTES(BYTES)
+      .BYTES(BYTES),
+      .STORE(1'b1)
   ) u_xpose (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -480,20 +481,43 @@ module czn_dma_store
   assign skid_aw_ready = aw_ready && bslot_push_ready;
   assign aw_fire = aw_valid && aw_ready;
 
+  // Registered ready into the splitter, so the burst queue's fill level does not reach
+  // its row state
+  logic info_queue_valid;
+  logic info_queue_ready;
+  dma_burst_t info_queue;
+
+  czn_skid #(
+      .WIDTH($bits(dma_burst_t))
+  ) u_info_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (info_push_valid),
+      .in_ready (info_push_ready),
+      .in_data  (info_push),
+      .out_valid(info_queue_valid),
+      .out_ready(info_queue_ready),
+      .out_data (info_queue)
+  );
+
   czn_fifo #(
       .WIDTH($bits(dma_burst_t)),
       .DEPTH(BURST_DEPTH)
   ) u_burst_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(info_push_valid),
-      .push_ready(info_push_ready),
-      .push_data (info_push),
+      .push_valid(info_queue_valid),
+      .push_ready(info_queue_ready),
+      .push_data (info_queue),
       .pop_valid (info_valid),
       .pop_ready (info_ready),
       .pop_data  (info),
       .level     ()
   );
+
+  logic out_head_valid;
+  logic out_head_ready;
+  dma_queued_row_t out_head;
 
   czn_fifo #(
       .WIDTH($bits(dma_queued_row_t)),
@@ -504,10 +528,24 @@ module czn_dma_store
       .push_valid(dst_fwd_valid),
       .push_ready(dst_fwd_ready),
       .push_data (row_queued(dst_fwd)),
-      .pop_valid (out_row_valid),
-      .pop_ready (out_row_ready),
-      .pop_data  (out_row_queued),
+      .pop_valid (out_head_valid),
+      .pop_ready (out_head_ready),
+      .pop_data  (out_head),
       .level     ()
+  );
+
+  // Registered row head, so the realigner's masks come from a flop
+  czn_skid #(
+      .WIDTH($bits(dma_queued_row_t))
+  ) u_out_row_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_head_valid),
+      .in_ready (out_head_ready),
+      .in_data  (out_head),
+      .out_valid(out_row_valid),
+      .out_ready(out_row_ready),
+      .out_data (out_row_queued)
   );
 
   czn_fifo #(

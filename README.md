@@ -38,7 +38,7 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 | Feature | State |
 |---|---|
 | Four prioritized descriptor rings, 16 semaphores, fences, completion queues with a host read index, halt, resume with error count, abort, a ring tail that may move back only over descriptors not yet fetched, interrupts, AXI4-Lite registers (cmd) | working at unit and top level |
-| AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs run at under a fifth of the AXI rate |
+| AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs at 0.57 to 0.70 of the AXI rate for tiles of full rows, far less for short rows such as scale tables |
 | Scratchpad of 32 or 16 banks with a ten-port arbiter that gives the operand fetch precedence and has a proved wait bound of 19 cycles (spm) | working at unit and top level |
 | MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
 | Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level; a BF16 source in a dense layout reaches 0.73 of that rate at the top level |
@@ -72,12 +72,12 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 99.36% at 256x256x512, but the DMA moves 0.681 beats per cycle each way meanwhile, so the target's condition is missed; 86.17% at 512x512x512 on the arbiter before operand precedence | `make perf-spm`, `make perf-spm PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
 | Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 to E4M3 0.997, to E3M2 or MXINT8 0.995, to E2M1 1.002; BF16 with its banks apart to E5M2 1.000, to E2M3 or MXINT8 1.003, to E2M1 0.501; BF16 in a dense layout 0.728 and BF16 to E2M1 with its outputs on the source's banks 0.434, missed | `make test-top` (`quant_rate_*`) |
-| Transposed DMA jobs at 80 cycles of latency, share of the AXI data rate, sustained (target half) | loads 0.19 for 4-, 2- and 1-byte elements; stores 0.188, 0.094 and 0.047; missed | `make test-top` (`dma_transpose_*`) |
+| Transposed DMA loads and stores of 1-, 2- and 4-byte elements, 64 KiB jobs at 80 cycles of latency (target half the AXI rate) | 0.566 to 0.704 of the AXI rate, 0.727 to 0.736 sustained, on both builds; far less for short rows such as scale tables ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma` |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter, vector unit scoreboard at its issue stage | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
 | DMA outstanding limit (16 bursts each way) and R and B balance | proved, unbounded | `make formal-dma_ports` |
-| DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load and store with bursts in step 24; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
+| DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load with bursts in step 24 and a store in step 25; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets; with the large build's parameters the grid meets by 272.4 ps, spm by 346.1 ps and vpu by 96.3 ps, and dma misses ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
