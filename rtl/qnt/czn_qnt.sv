@@ -97,6 +97,7 @@ module czn_qnt
   logic lanes_fire;
   qnt_elem_t [LANES-1:0] lanes_elem;
   biased_t [LANES-1:0] lanes_biased;
+  biased_t [GROUPS-1:0] lanes_group_max;
   qnt_tag_t lanes_tag;
 
   logic rows_room;
@@ -200,17 +201,18 @@ module czn_qnt
   );
 
   czn_qnt_unpack u_unpack (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pair_valid  (pair_valid),
-      .pair_ready  (pair_ready),
-      .pair_data   (pair_data),
-      .pair_tag    (pair_tag),
-      .lanes_valid (lanes_valid),
-      .lanes_ready (lanes_ready),
-      .lanes_elem  (lanes_elem),
-      .lanes_biased(lanes_biased),
-      .lanes_tag   (lanes_tag)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pair_valid     (pair_valid),
+      .pair_ready     (pair_ready),
+      .pair_data      (pair_data),
+      .pair_tag       (pair_tag),
+      .lanes_valid    (lanes_valid),
+      .lanes_ready    (lanes_ready),
+      .lanes_elem     (lanes_elem),
+      .lanes_biased   (lanes_biased),
+      .lanes_group_max(lanes_group_max),
+      .lanes_tag      (lanes_tag)
   );
 
   // A pair moves on when the row queue has room for a finished row and the tile buffer is free
@@ -220,17 +222,17 @@ module czn_qnt
 
   // Outputs
   czn_qnt_rows u_rows (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lanes_fire  (lanes_fire && lanes_tag.mode.row_en),
-      .lanes_elem  (lanes_elem),
-      .lanes_biased(lanes_biased),
-      .lanes_tag   (lanes_tag),
-      .room        (rows_room),
-      .out_valid   (rows_valid),
-      .out_ready   (rows_ready),
-      .out_block   (rows_block),
-      .out_scale   (rows_scale)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lanes_fire     (lanes_fire && lanes_tag.mode.row_en),
+      .lanes_elem     (lanes_elem),
+      .lanes_group_max(lanes_group_max),
+      .lanes_tag      (lanes_tag),
+      .room           (rows_room),
+      .out_valid      (rows_valid),
+      .out_ready      (rows_ready),
+      .out_block      (rows_block),
+      .out_scale      (rows_scale)
   );
 
   czn_qnt_xpose u_xpose (

@@ -17,6 +17,9 @@ package czn_qnt_pkg;
   localparam int unsigned BASE_W = 5;
   localparam int unsigned MAG_W = 9;
   localparam int unsigned PAIR_W = QNT_RD_WORDS * SPM_WORD_W;
+  // Lanes per group maximum that the unpacker registers for the row path
+  localparam int unsigned GROUP_LANES = 4;
+  localparam int unsigned GROUPS = LANES / GROUP_LANES;
   localparam int unsigned RSP_DEPTH = 8;
   localparam int unsigned OUT_DEPTH = 8;
 
@@ -150,6 +153,15 @@ package czn_qnt_pkg;
       return scale_t'(SCALE_NAN);
     end
     return (max_biased > emax) ? max_biased - emax : '0;
+  endfunction
+
+  // Largest of four exponents, as a tree of pairs
+  function automatic biased_t max_of_four(biased_t [GROUP_LANES-1:0] values);
+    biased_t low;
+    biased_t high;
+    low  = (values[1] > values[0]) ? values[1] : values[0];
+    high = (values[3] > values[2]) ? values[3] : values[2];
+    return (high > low) ? high : low;
   endfunction
 
   function automatic logic [4:0] leading_zeros(logic [22:0] value);

@@ -7,26 +7,26 @@ module czn_qnt_rows
   import czn_pkg::*;
   import czn_qnt_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                    clk,
+    input  logic                    rst_n,
     // Rows from the source
-    input  logic                   lanes_fire,
-    input  qnt_elem_t  [LANES-1:0] lanes_elem,
-    input  biased_t    [LANES-1:0] lanes_biased,
+    input  logic                    lanes_fire,
+    input  qnt_elem_t  [ LANES-1:0] lanes_elem,
+    input  biased_t    [GROUPS-1:0] lanes_group_max,
     // Each path uses only part of the tag
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qnt_tag_t               lanes_tag,
+    input  qnt_tag_t                lanes_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   room,
+    output logic                    room,
     // Queue to the write ports
-    output logic                   out_valid,
-    input  logic                   out_ready,
-    output qnt_block_t             out_block,
-    output qnt_scale_t             out_scale
+    output logic                    out_valid,
+    input  logic                    out_ready,
+    output qnt_block_t              out_block,
+    output qnt_scale_t              out_scale
 );
 
   localparam int unsigned LEVEL_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned HALF_LEVELS = $clog2(HALF_LANES);
+  localparam int unsigned HALF_GROUPS = GROUPS / 2;
 
   typedef struct packed {
     index_t     row;
@@ -76,21 +76,9 @@ module czn_qnt_rows
   biased_t upper_max;
   biased_t all_max;
 
-  // Largest exponents of the arriving lanes
-  // A tree of pairs rather than a running maximum, which would chain one compare per lane.
-  function automatic biased_t max_of_half(biased_t [HALF_LANES-1:0] values);
-    biased_t [HALF_LANES-1:0] tree;
-    tree = values;
-    for (int step = 1; step <= HALF_LEVELS; step++) begin
-      for (int lane = 0; lane < (HALF_LANES >> step); lane++) begin
-        tree[lane] = (tree[2*lane+1] > tree[2*lane]) ? tree[2*lane+1] : tree[2*lane];
-      end
-    end
-    return tree[0];
-  endfunction
-
-  assign half_max = max_of_half(lanes_biased[HALF_LANES-1:0]);
-  assign upper_max = max_of_half(lanes_biased[LANES-1:HALF_LANES]);
+  // Largest exponents of the arriving lanes, from the group maxima of the unpacker
+  assign half_max = max_of_four(lanes_group_max[HALF_GROUPS-1:0]);
+  assign upper_max = max_of_four(lanes_group_max[GROUPS-1:HALF_GROUPS]);
   assign all_max = (upper_max > half_max) ? upper_max : half_max;
 
   // Row assembly

@@ -1,5 +1,7 @@
 // Splits a source word pair into 32 lanes (16 FP32 or 32 BF16 values), clears
-// values past the matrix edge and normalizes each lane for rounding.
+// values past the matrix edge and normalizes each lane for rounding. The
+// largest exponent of each group of four lanes is registered too, so the row
+// maximum starts two compare levels in.
 module czn_qnt_unpack
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -14,12 +16,15 @@ module czn_qnt_unpack
     input  logic                   lanes_ready,
     output qnt_elem_t [ LANES-1:0] lanes_elem,
     output biased_t   [ LANES-1:0] lanes_biased,
+    output biased_t   [GROUPS-1:0] lanes_group_max,
     output qnt_tag_t               lanes_tag
 );
 
   logic valid_q;
   qnt_elem_t [LANES-1:0] elem_q;
   biased_t [LANES-1:0] biased_q;
+  biased_t [GROUPS-1:0] group_max_q;
+  biased_t [LANES-1:0] biased;
   qnt_tag_t tag_q;
   logic [LANES-1:0][31:0] values;
   logic load;
@@ -41,6 +46,12 @@ module czn_qnt_unpack
     end
   end
 
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      biased[lane] = values[lane][30:23];
+    end
+  end
+
   assign pair_ready = !valid_q || lanes_ready;
   assign load = pair_valid && pair_ready;
 
@@ -57,7 +68,10 @@ module czn_qnt_unpack
       tag_q <= pair_tag;
       for (int lane = 0; lane < LANES; lane++) begin
         elem_q[lane]   <= normalize(values[lane]);
-        biased_q[lane] <= values[lane][30:23];
+        biased_q[lane] <= biased[lane];
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        group_max_q[group] <= max_of_four(biased[GROUP_LANES*group+:GROUP_LANES]);
       end
     end
   end
@@ -65,6 +79,7 @@ module czn_qnt_unpack
   assign lanes_valid = valid_q;
   assign lanes_elem = elem_q;
   assign lanes_biased = biased_q;
+  assign lanes_group_max = group_max_q;
   assign lanes_tag = tag_q;
 
 endmodule
