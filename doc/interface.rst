@@ -534,6 +534,11 @@ or the source, and the bytes where they do are undefined. E2M1 blocks are writte
 halves of a word. With neither ``row_en`` nor ``col_en`` set it completes OK without any
 access.
 
+The blocks of one output are written in no fixed order, so bytes that one output writes more
+than once (an output that overlaps itself, for example with a zero stride or by aliasing) are
+undefined. Every write of a QUANT on a write port is granted before any write of the next QUANT
+on that port.
+
 VECTOR
 ~~~~~~
 
@@ -802,6 +807,9 @@ The table lists every place where two requests can meet on one resource.
      - Refused with SLVERR.
    * - Two scratchpad ports on one word in one cycle
      - Both are served, in a free order.
+   * - Two writes of one QUANT output
+     - Free order. Their bytes are disjoint (the two E2M1 halves of a word are merged in the
+       bank), and bytes that one output writes twice are undefined.
    * - A vector unit load after its own store to the same word
      - The load waits until every earlier store of the vector unit is granted.
    * - Two jobs on the same bytes without a semaphore

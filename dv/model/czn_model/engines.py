@@ -121,17 +121,25 @@ def _scale_store(addr):
     return addr | SPM_SCALE_BASE
 
 
-def _write_codes(spm, fmt, base, codes, writes):
+def _note(spm, addr, output, repeated):
+    """Adds a byte to the bytes one output has written, and to repeated if it was already there."""
+    canonical = spm.canonical(addr)
+    if canonical in output:
+        repeated.add(canonical)
+    output.add(canonical)
+
+
+def _write_codes(spm, fmt, base, codes, output, repeated):
     if fmt == FMT_E2M1:
         for j in range(0, len(codes), 2):
             addr = _element_store(base + j // 2)
             spm.write_byte(addr, codes[j] | (codes[j + 1] << 4))
-            writes.add(spm.canonical(addr))
+            _note(spm, addr, output, repeated)
     else:
         for j, code in enumerate(codes):
             addr = _element_store(base + j)
             spm.write_byte(addr, code)
-            writes.add(spm.canonical(addr))
+            _note(spm, addr, output, repeated)
 
 
 def run_quant(spm, body):
@@ -153,27 +161,36 @@ def run_quant(spm, body):
             matrix[m][n] = int.from_bytes(spm.read(addr, size), "little")
     tainted = spm.is_undefined(reads)
 
+    # The blocks of one output may be written in any order, so a byte that one output writes more
+    # than once (an output that overlaps itself) is undefined.
     writes = set()
+    repeated = set()
     if body["row_en"]:
         scales, codes = quantize(matrix, fmt, "row", src_bf16=bool(body["src_bf16"]))
+        elements, scale_bytes = set(), set()
         for m in range(padded_rows):
             for block in range(len(scales[m])):
                 addr = _scale_store(body["row_scale_addr"] + block * body["row_scale_stride"] + m)
                 spm.write_byte(addr, scales[m][block])
-                writes.add(spm.canonical(addr))
+                _note(spm, addr, scale_bytes, repeated)
             if m < rows:
-                _write_codes(spm, fmt, body["row_addr"] + m * body["row_stride"], codes[m], writes)
+                _write_codes(spm, fmt, body["row_addr"] + m * body["row_stride"], codes[m], elements, repeated)
+        writes |= elements | scale_bytes
     if body["col_en"]:
         scales, codes = quantize(matrix, fmt, "col", src_bf16=bool(body["src_bf16"]))
+        elements, scale_bytes = set(), set()
         for n in range(padded_cols):
             for block in range(len(scales[n])):
                 addr = _scale_store(body["col_scale_addr"] + block * body["col_scale_stride"] + n)
                 spm.write_byte(addr, scales[n][block])
-                writes.add(spm.canonical(addr))
+                _note(spm, addr, scale_bytes, repeated)
             if n < cols:
-                _write_codes(spm, fmt, body["col_addr"] + n * body["col_stride"], codes[n], writes)
+                _write_codes(spm, fmt, body["col_addr"] + n * body["col_stride"], codes[n], elements, repeated)
+        writes |= elements | scale_bytes
     if tainted:
         spm.mark_undefined(writes)
+    else:
+        spm.mark_undefined(repeated)
     return STATUS_OK, reads, writes
 
 

@@ -309,6 +309,23 @@ def test_quant_job_both_axes():
     assert single.read(0x100000, 1) != b"\x00"
 
 
+def test_quant_output_over_itself_is_undefined():
+    model = make_model()
+    rows, cols = 64, 32
+    for m in range(rows):
+        model.spm.write(m * 128, b"".join(fp32.float_to_bits(float(m + n)).to_bytes(4, "little") for n in range(cols)))
+    body = {"m": rows, "n": cols, "fmt": FMT_E4M3, "src_addr": 0, "src_stride": 128, "row_en": 1, "col_en": 1,
+            "row_addr": 0x10000, "row_stride": 0, "row_scale_addr": 0x100000, "row_scale_stride": 64,
+            "col_addr": 0x14000, "col_stride": 64, "col_scale_addr": 0x100400, "col_scale_stride": 32}
+    post(model, 0, [desc.encode(desc.OP_QUANT, body)])
+    model.settle()
+    assert records(model, 0) == [(0, STATUS_OK, 0)]
+    # Every row block lands on the same 32 bytes, and the column output is written once
+    assert model.spm.is_undefined([0x10000 + i for i in range(32)])
+    assert not any(model.spm.is_undefined([0x14000 + 64 * n + i]) for n in range(cols) for i in range(rows))
+    assert not model.spm.is_undefined([0x100000 + m for m in range(rows)])
+
+
 def gemm_chain_case(with_semaphores):
     case = Case("chain")
     rng = random.Random(2)
