@@ -3,15 +3,13 @@
 // in one pass. Rows are quantized as they arrive, and columns come out of a
 // double-buffered tile buffer while the next tile loads. The next job starts
 // reading as soon as the last read of the previous one is issued, and jobs
-// complete in order, each once its last write has been granted.
+// complete in order, each once its last write has been granted. The build
+// only sets the bank count that the write queues steer around.
 module czn_qnt
   import czn_pkg::*;
   import czn_qnt_pkg::*;
 #(
-    // Both builds have the same quantizer
-    /* verilator lint_off UNUSEDPARAM */
     parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -64,6 +62,8 @@ module czn_qnt
   } job_entry_t;
 
   localparam int unsigned JOBS = 2;
+  localparam int unsigned BANKS = bank_count(BUILD);
+  localparam int unsigned PAIR_SEL_W = $clog2(build_elem_banks(BUILD)) - 1;
   localparam int unsigned JOBS_W = $clog2(JOBS + 1);
 
   quant_body_t body;
@@ -87,6 +87,9 @@ module czn_qnt
   logic start;
 
   logic reader_busy;
+  logic read_stream;
+  logic [PAIR_SEL_W-1:0] read_next_pair;
+  logic read_job;
   logic pair_valid;
   logic pair_ready;
   logic [PAIR_W-1:0] pair_data;
@@ -101,15 +104,28 @@ module czn_qnt
   qnt_tag_t lanes_tag;
 
   logic rows_room;
-  logic rows_valid;
-  logic rows_ready;
+  logic rows_push;
   qnt_block_t rows_block;
   qnt_scale_t rows_scale;
+  logic [ROW_LEVEL_W-1:0] rows_level;
+  logic [SCALE_LEVEL_W-1:0] rows_scale_level;
+  logic [ROW_QUEUE_DEPTH-1:0][BANKS-1:0] rows_slot_banks;
+  logic [ROW_QUEUE_DEPTH-1:0] rows_fill_slots;
+  logic [BANKS-1:0] rows_fill_banks;
+  logic [ROW_QUEUE_DEPTH-1:0] rows_taken_slots;
   logic xpose_ready;
-  logic cols_valid;
-  logic cols_ready;
+  logic cols_push;
   qnt_block_t cols_block;
   qnt_scale_t cols_scale;
+  logic [COL_LEVEL_W-1:0] cols_level;
+  logic [SCALE_LEVEL_W-1:0] cols_scale_level;
+  // The column queue picks last, so nothing steers around its slots
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COL_QUEUE_DEPTH-1:0][BANKS-1:0] cols_slot_banks;
+  logic [COL_QUEUE_DEPTH-1:0] cols_fill_slots;
+  logic [BANKS-1:0] cols_fill_banks;
+  logic [COL_QUEUE_DEPTH-1:0] cols_taken_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Job checks
   localparam int unsigned SCALE_FLAG_BIT = $clog2(SPM_SCALE_BASE);
@@ -182,12 +198,17 @@ module czn_qnt
   end
 
   // Source
-  czn_qnt_reader u_reader (
+  czn_qnt_reader #(
+      .BUILD(BUILD)
+  ) u_reader (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .start                 (start),
       .body                  (body),
       .busy                  (reader_busy),
+      .read_stream           (read_stream),
+      .read_next_pair        (read_next_pair),
+      .read_job              (read_job),
       .qnt_rd_spm_req_valid  (qnt_rd_spm_req_valid),
       .spm_qnt_rd_req_ready  (spm_qnt_rd_req_ready),
       .qnt_rd_spm_req        (qnt_rd_spm_req),
@@ -229,10 +250,11 @@ module czn_qnt
       .lanes_group_max(lanes_group_max),
       .lanes_tag      (lanes_tag),
       .room           (rows_room),
-      .out_valid      (rows_valid),
-      .out_ready      (rows_ready),
-      .out_block      (rows_block),
-      .out_scale      (rows_scale)
+      .push_valid     (rows_push),
+      .push_block     (rows_block),
+      .push_scale     (rows_scale),
+      .queue_level    (rows_level),
+      .scale_level    (rows_scale_level)
   );
 
   czn_qnt_xpose u_xpose (
@@ -243,41 +265,84 @@ module czn_qnt
       .lanes_elem  (lanes_elem),
       .lanes_biased(lanes_biased),
       .lanes_tag   (lanes_tag),
-      .out_valid   (cols_valid),
-      .out_ready   (cols_ready),
-      .out_block   (cols_block),
-      .out_scale   (cols_scale)
+      .push_valid  (cols_push),
+      .push_block  (cols_block),
+      .push_scale  (cols_scale),
+      .queue_level (cols_level),
+      .scale_level (cols_scale_level)
   );
 
-  czn_qnt_writer u_writer (
-      .row_valid                     (rows_valid),
-      .row_ready                     (rows_ready),
-      .row_block                     (rows_block),
-      .row_scale                     (rows_scale),
-      .col_valid                     (cols_valid),
-      .col_ready                     (cols_ready),
-      .col_block                     (cols_block),
-      .col_scale                     (cols_scale),
-      .row_job_end                   (row_job_end),
-      .col_job_end                   (col_job_end),
-      .qnt_row_wr_spm_req_valid      (qnt_row_wr_spm_req_valid),
-      .spm_qnt_row_wr_req_ready      (spm_qnt_row_wr_req_ready),
-      .qnt_row_wr_spm_req            (qnt_row_wr_spm_req),
-      .qnt_row_wr_spm_req_word_en    (qnt_row_wr_spm_req_word_en),
-      .qnt_row_wr_spm_req_wdata      (qnt_row_wr_spm_req_wdata),
-      .qnt_row_wr_spm_req_wmask      (qnt_row_wr_spm_req_wmask),
-      .qnt_row_wr_spm_req_scale_en   (qnt_row_wr_spm_req_scale_en),
-      .qnt_row_wr_spm_req_scale_addr (qnt_row_wr_spm_req_scale_addr),
-      .qnt_row_wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
-      .qnt_col_wr_spm_req_valid      (qnt_col_wr_spm_req_valid),
-      .spm_qnt_col_wr_req_ready      (spm_qnt_col_wr_req_ready),
-      .qnt_col_wr_spm_req            (qnt_col_wr_spm_req),
-      .qnt_col_wr_spm_req_word_en    (qnt_col_wr_spm_req_word_en),
-      .qnt_col_wr_spm_req_wdata      (qnt_col_wr_spm_req_wdata),
-      .qnt_col_wr_spm_req_wmask      (qnt_col_wr_spm_req_wmask),
-      .qnt_col_wr_spm_req_scale_en   (qnt_col_wr_spm_req_scale_en),
-      .qnt_col_wr_spm_req_scale_addr (qnt_col_wr_spm_req_scale_addr),
-      .qnt_col_wr_spm_req_scale_wdata(qnt_col_wr_spm_req_scale_wdata)
+  // Write queues. The row queue picks first, and the column queue keeps off its pick too.
+  czn_qnt_wqueue #(
+      .BUILD(BUILD),
+      .DEPTH(ROW_QUEUE_DEPTH),
+      .OTHER(1'b0),
+      .OTHER_DEPTH(1)
+  ) u_row_queue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .push_valid            (rows_push),
+      .push_block            (rows_block),
+      .push_scale            (rows_scale),
+      .level                 (rows_level),
+      .scale_level           (rows_scale_level),
+      .read_stream           (read_stream),
+      .read_next_pair        (read_next_pair),
+      .read_job              (read_job),
+      .slot_banks            (rows_slot_banks),
+      .fill_slots            (rows_fill_slots),
+      .fill_banks            (rows_fill_banks),
+      .taken_slots           (rows_taken_slots),
+      .other_slot_banks      ('0),
+      .other_fill_slots      ('0),
+      .other_fill_banks      ('0),
+      .other_taken_slots     ('0),
+      .wr_spm_req_valid      (qnt_row_wr_spm_req_valid),
+      .spm_wr_req_ready      (spm_qnt_row_wr_req_ready),
+      .wr_spm_req            (qnt_row_wr_spm_req),
+      .wr_spm_req_word_en    (qnt_row_wr_spm_req_word_en),
+      .wr_spm_req_wdata      (qnt_row_wr_spm_req_wdata),
+      .wr_spm_req_wmask      (qnt_row_wr_spm_req_wmask),
+      .wr_spm_req_scale_en   (qnt_row_wr_spm_req_scale_en),
+      .wr_spm_req_scale_addr (qnt_row_wr_spm_req_scale_addr),
+      .wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
+      .job_end               (row_job_end)
+  );
+
+  czn_qnt_wqueue #(
+      .BUILD(BUILD),
+      .DEPTH(COL_QUEUE_DEPTH),
+      .OTHER(1'b1),
+      .OTHER_DEPTH(ROW_QUEUE_DEPTH)
+  ) u_col_queue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .push_valid            (cols_push),
+      .push_block            (cols_block),
+      .push_scale            (cols_scale),
+      .level                 (cols_level),
+      .scale_level           (cols_scale_level),
+      .read_stream           (read_stream),
+      .read_next_pair        (read_next_pair),
+      .read_job              (read_job),
+      .slot_banks            (cols_slot_banks),
+      .fill_slots            (cols_fill_slots),
+      .fill_banks            (cols_fill_banks),
+      .taken_slots           (cols_taken_slots),
+      .other_slot_banks      (rows_slot_banks),
+      .other_fill_slots      (rows_fill_slots),
+      .other_fill_banks      (rows_fill_banks),
+      .other_taken_slots     (rows_taken_slots),
+      .wr_spm_req_valid      (qnt_col_wr_spm_req_valid),
+      .spm_wr_req_ready      (spm_qnt_col_wr_req_ready),
+      .wr_spm_req            (qnt_col_wr_spm_req),
+      .wr_spm_req_word_en    (qnt_col_wr_spm_req_word_en),
+      .wr_spm_req_wdata      (qnt_col_wr_spm_req_wdata),
+      .wr_spm_req_wmask      (qnt_col_wr_spm_req_wmask),
+      .wr_spm_req_scale_en   (qnt_col_wr_spm_req_scale_en),
+      .wr_spm_req_scale_addr (qnt_col_wr_spm_req_scale_addr),
+      .wr_spm_req_scale_wdata(qnt_col_wr_spm_req_scale_wdata),
+      .job_end               (col_job_end)
   );
 
 endmodule

@@ -1,58 +1,55 @@
-// Assertions for czn_qnt: handshakes, read credits, queues, tile buffers and jobs
+// Assertions for czn_qnt: handshakes, read credits, queue credits, tile buffers and jobs
 module czn_qnt_chk
   import czn_pkg::*;
   import czn_qnt_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         quant_cmd_job_ready,
-    input logic                         quant_cmd_done_valid,
-    input logic                         cmd_quant_done_ready,
-    input job_done_t                    quant_cmd_done,
-    input logic                         qnt_rd_spm_req_valid,
-    input logic                         spm_qnt_rd_req_ready,
-    input spm_cmd_t                     qnt_rd_spm_req,
-    input logic      [QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
-    input logic                         spm_qnt_rd_rsp_valid,
-    input logic                         qnt_row_wr_spm_req_valid,
-    input logic                         spm_qnt_row_wr_req_ready,
-    input spm_cmd_t                     qnt_row_wr_spm_req,
-    input spm_word_t                    qnt_row_wr_spm_req_wdata,
-    input spm_mask_t                    qnt_row_wr_spm_req_wmask,
-    input logic                         qnt_col_wr_spm_req_valid,
-    input logic                         spm_qnt_col_wr_req_ready,
-    input spm_cmd_t                     qnt_col_wr_spm_req,
-    input spm_word_t                    qnt_col_wr_spm_req_wdata,
-    input spm_mask_t                    qnt_col_wr_spm_req_wmask,
-    input logic                         qnt_busy,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          quant_cmd_job_ready,
+    input logic                          quant_cmd_done_valid,
+    input logic                          cmd_quant_done_ready,
+    input job_done_t                     quant_cmd_done,
+    input logic                          qnt_rd_spm_req_valid,
+    input logic                          spm_qnt_rd_req_ready,
+    input spm_cmd_t                      qnt_rd_spm_req,
+    input logic      [ QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
+    input logic                          spm_qnt_rd_rsp_valid,
+    input logic                          qnt_row_wr_spm_req_valid,
+    input logic                          spm_qnt_row_wr_req_ready,
+    input spm_cmd_t                      qnt_row_wr_spm_req,
+    input spm_word_t                     qnt_row_wr_spm_req_wdata,
+    input spm_mask_t                     qnt_row_wr_spm_req_wmask,
+    input logic                          qnt_col_wr_spm_req_valid,
+    input logic                          spm_qnt_col_wr_req_ready,
+    input spm_cmd_t                      qnt_col_wr_spm_req,
+    input spm_word_t                     qnt_col_wr_spm_req_wdata,
+    input spm_mask_t                     qnt_col_wr_spm_req_wmask,
+    input logic                          qnt_busy,
     // Internal state
-    input logic                         running,
-    input logic      [             1:0] jobs,
-    input logic      [             1:0] row_ends,
-    input logic      [             1:0] col_ends,
-    input logic                         response_expected,
-    input logic                         response_room,
-    input logic      [             3:0] outstanding,
-    input logic                         tag_valid,
-    input logic                         pair_valid,
-    input logic                         rows_push,
-    input logic                         rows_push_ready,
-    input logic      [             3:0] rows_level,
-    input logic                         rows_scale_needed,
-    input logic                         rows_scale_valid,
-    input logic                         rows_scale_push_ready,
-    input logic      [             3:0] rows_inflight,
-    input logic                         cols_push,
-    input logic                         cols_push_ready,
-    input logic      [             3:0] cols_level,
-    input logic                         cols_scale_needed,
-    input logic                         cols_scale_valid,
-    input logic                         cols_scale_push_ready,
-    input logic      [             3:0] cols_inflight,
-    input logic                         buffer_fill,
-    input logic                         buffer_fill_full,
-    input logic                         buffer_read,
-    input logic                         buffer_read_full
+    input logic                          running,
+    input logic      [              1:0] jobs,
+    input logic      [              1:0] row_ends,
+    input logic      [              1:0] col_ends,
+    input logic                          response_expected,
+    input logic                          response_room,
+    input logic      [              3:0] outstanding,
+    input logic                          tag_valid,
+    input logic                          read_active,
+    input logic                          tag_room_held,
+    input logic                          next_pair_held,
+    input logic                          pair_valid,
+    input logic      [  ROW_LEVEL_W-1:0] rows_level,
+    input logic      [  ROW_LEVEL_W-1:0] rows_inflight,
+    input logic      [SCALE_LEVEL_W-1:0] rows_scale_level,
+    input logic      [SCALE_LEVEL_W-1:0] rows_scale_inflight,
+    input logic      [  COL_LEVEL_W-1:0] cols_level,
+    input logic      [  COL_LEVEL_W-1:0] cols_inflight,
+    input logic      [SCALE_LEVEL_W-1:0] cols_scale_level,
+    input logic      [SCALE_LEVEL_W-1:0] cols_scale_inflight,
+    input logic                          buffer_fill,
+    input logic                          buffer_fill_full,
+    input logic                          buffer_read,
+    input logic                          buffer_read_full
 );
 
   logic settled_q;
@@ -127,28 +124,26 @@ spm_cmd_t
   assert property (@(posedge clk) disable iff (!rst_n) spm_qnt_rd_rsp_valid |-> response_room);
   assert_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'(RSP_DEPTH));
+  assert_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_room_held);
+  assert_next_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) read_active |-> next_pair_held);
   assert_tag_with_data :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid |-> tag_valid);
 
-  // Output queues never refuse a block and never promise more than they hold
-  assert_rows_push :
-  assert property (@(posedge clk) disable iff (!rst_n) rows_push |-> rows_push_ready);
-  assert_cols_push :
-  assert property (@(posedge clk) disable iff (!rst_n) cols_push |-> cols_push_ready);
-  assert_rows_scale_push :
-  assert property (@(posedge clk) disable iff (!rst_n) rows_push |-> rows_scale_push_ready);
-  assert_cols_scale_push :
-  assert property (@(posedge clk) disable iff (!rst_n) cols_push |-> cols_scale_push_ready);
-  assert_rows_scale_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rows_scale_needed |-> rows_scale_valid);
-  assert_cols_scale_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) cols_scale_needed |-> cols_scale_valid);
+  // Credits: the blocks and scale words in the pipelines always have room in their queues
   assert_rows_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (5'(rows_level) + 5'(rows_inflight)) <= 5'(OUT_DEPTH));
+      (8'(rows_level) + 8'(rows_inflight)) <= 8'(ROW_QUEUE_DEPTH));
   assert_cols_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (5'(cols_level) + 5'(cols_inflight)) <= 5'(OUT_DEPTH));
+      (8'(cols_level) + 8'(cols_inflight)) <= 8'(COL_QUEUE_DEPTH));
+  assert_rows_scale_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (8'(rows_scale_level) + 8'(rows_scale_inflight)) <= 8'(SCALE_QUEUE_DEPTH));
+  assert_cols_scale_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (8'(cols_scale_level) + 8'(cols_scale_inflight)) <= 8'(SCALE_QUEUE_DEPTH));
 
   // A tile buffer is filled only when free and read only when full
   assert_fill_free :

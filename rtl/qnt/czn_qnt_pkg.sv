@@ -21,7 +21,14 @@ package czn_qnt_pkg;
   localparam int unsigned GROUP_LANES = 4;
   localparam int unsigned GROUPS = LANES / GROUP_LANES;
   localparam int unsigned RSP_DEPTH = 8;
-  localparam int unsigned OUT_DEPTH = 8;
+  // Write queues. A row queue holds about half a tile of blocks that wait for the reader to
+  // leave their bank, besides the rows in the pipeline, and a column queue about four.
+  localparam int unsigned ROW_QUEUE_DEPTH = 32;
+  localparam int unsigned COL_QUEUE_DEPTH = 16;
+  localparam int unsigned SCALE_QUEUE_DEPTH = 8;
+  localparam int unsigned ROW_LEVEL_W = $clog2(ROW_QUEUE_DEPTH + 1);
+  localparam int unsigned COL_LEVEL_W = $clog2(COL_QUEUE_DEPTH + 1);
+  localparam int unsigned SCALE_LEVEL_W = $clog2(SCALE_QUEUE_DEPTH + 1);
 
   localparam logic [BIASED_W-1:0] BIASED_SPECIAL = 8'hFF;
   // A rounding shift past the whole significand and its round bit leaves only sticky
@@ -59,9 +66,10 @@ package czn_qnt_pkg;
     spm_waddr_t col_stride_words;
   } qnt_mode_t;
 
-  // Travels with every source read
+  // Travels with every source read. job alternates from one job to the next.
   typedef struct packed {
     qnt_mode_t  mode;
+    logic       job;
     index_t     row;
     logic       half;
     logic       row_end;
@@ -77,19 +85,25 @@ package czn_qnt_pkg;
 
   // One element block for a write port. A block with has_scale goes out
   // together with the next scale word of its queue. job_end marks the last
-  // block of a job.
+  // block of a job, and job is the tag's job bit.
   typedef struct packed {
     spm_waddr_t waddr;
     spm_word_t  data;
     spm_mask_t  mask;
     logic       has_scale;
     logic       job_end;
+    logic       job;
   } qnt_block_t;
 
   typedef struct packed {
     spm_waddr_t waddr;
     spm_word_t  data;
   } qnt_scale_t;
+
+  // Banks of the element store followed by those of the scale store, as the arbiter numbers them
+  function automatic int unsigned bank_count(czn_build_e build);
+    return build_elem_banks(build) + SCALE_BANKS;
+  endfunction
 
   // Element formats
   function automatic logic [2:0] fmt_mant_bits(elem_fmt_e fmt);

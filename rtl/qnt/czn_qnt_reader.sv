@@ -4,11 +4,16 @@
 // returns. Read data can't be refused, so a read is issued only while the tag
 // queue has room, and the data queue is as deep as the tag queue. Reads pass
 // through a register slice, so the port is driven from flops and the grant only
-// reloads the slice. The tag is queued when the read enters the slice.
+// reloads the slice. The tag is queued when the read enters the slice. The
+// bank pair of the walk's next read goes to the write queues, which keep
+// their blocks off it while the reader streams.
 module czn_qnt_reader
   import czn_pkg::*;
   import czn_qnt_pkg::*;
-(
+#(
+    parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
+    localparam int unsigned PAIR_SEL_W = $clog2(czn_pkg::build_elem_banks(BUILD)) - 1
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     // Job
@@ -18,6 +23,11 @@ module czn_qnt_reader
     input  quant_body_t                    body,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                           busy,
+    // Bank pair of the read at the port next cycle while the reader streams, and the job bit
+    // of its reads
+    output logic                           read_stream,
+    output logic        [  PAIR_SEL_W-1:0] read_next_pair,
+    output logic                           read_job,
     // Source reads
     output logic                           qnt_rd_spm_req_valid,
     input  logic                           spm_qnt_rd_req_ready,
@@ -38,9 +48,12 @@ module czn_qnt_reader
   // still fit the data queue
   localparam int unsigned TAG_DEPTH = RSP_DEPTH - 2;
   localparam byte_addr_t PAIR_BYTES = byte_addr_t'(QNT_RD_WORDS * SPM_WORD_BYTES);
+  localparam int unsigned ELEM_BANKS = build_elem_banks(BUILD);
+  localparam int unsigned BANK_SEL_W = $clog2(ELEM_BANKS);
 
   // Job constants
   logic active_q;
+  logic job_q;
   qnt_mode_t mode_q;
   logic e2m1_q;
   logic [TILES_W-1:0] last_tile_row_q;
@@ -73,15 +86,20 @@ module czn_qnt_reader
   byte_addr_t col_scale_tile_row_q;
   byte_addr_t col_scale_q;
 
-  logic tag_push_ready;
+  logic tag_room_q;
+  logic tag_room;
+  logic stream_q;
+  logic active_next;
   logic next_valid;
   logic next_ready;
   spm_waddr_t next_addr;
   logic request_valid;
   spm_waddr_t request_addr;
+  logic [PAIR_SEL_W-1:0] next_pair_q;
   logic grant;
   // Reads due per cycle and the queue states are only for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_push_ready;
   logic [LATENCY-1:0] flight_valid_q;
   logic rsp_push_ready;
   logic tag_valid;
@@ -144,6 +162,7 @@ module czn_qnt_reader
 
   always_comb begin
     issue_tag.mode = mode_q;
+    issue_tag.job = job_q;
     issue_tag.job_end = job_end;
     issue_tag.row = row_q;
     issue_tag.half = half_q;
@@ -160,7 +179,7 @@ module czn_qnt_reader
   end
 
   // Read requests
-  assign next_valid = active_q && tag_push_ready;
+  assign next_valid = active_q && tag_room_q;
   assign next_addr = spm_waddr_t'(src_pair >> WORD_SHIFT);
   assign issue = next_valid && next_ready;
 
@@ -185,13 +204,59 @@ module czn_qnt_reader
   assign pop = pair_valid && pair_ready;
   assign busy = active_q;
 
+  // While the reader may issue, the read at the port next cycle is the walk's next read, if the
+  // scratchpad takes the one there now. The writers take that guess from flops, so that they need
+  // not wait for the issue or the grant. A wrong guess costs a cycle, never a block.
+  byte_addr_t line_after;
+  logic half_after;
+  // Of the next source pair only the bank bits are kept, and next_pair is for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  byte_addr_t pair_after;
+  logic [PAIR_SEL_W-1:0] next_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign next_pair = next_addr[BANK_SEL_W-1:1];
+
+  assign read_stream = stream_q;
+  assign read_next_pair = next_pair_q;
+  assign read_job = job_q;
+
+  // Source pair of the read after this one
+  always_comb begin
+    line_after = src_line_q;
+    half_after = half_q;
+    if (!row_end) begin
+      half_after = 1'b1;
+    end else if (!tile_end) begin
+      half_after = 1'b0;
+      line_after = src_line_q + src_stride_q;
+    end else if (!tile_row_end) begin
+      half_after = 1'b0;
+      line_after = src_tile_q + src_tile_bytes;
+    end else begin
+      half_after = 1'b0;
+      line_after = src_tile_row_q + (src_stride_q << INDEX_W);
+    end
+    pair_after = line_after + (half_after ? PAIR_BYTES : '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      next_pair_q <= body.src_addr[WORD_SHIFT+BANK_SEL_W-1:WORD_SHIFT+1];
+    end else if (issue) begin
+      next_pair_q <= pair_after[WORD_SHIFT+BANK_SEL_W-1:WORD_SHIFT+1];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
+      job_q <= 1'b0;
       flight_valid_q <= '0;
     end else begin
       if (start) begin
         active_q <= 1'b1;
+        job_q <= !job_q;
       end else if (issue && job_end) begin
         active_q <= 1'b0;
       end
@@ -364,6 +429,23 @@ module czn_qnt_reader
   );
 
   assign tag_queue_ready = tag_slice_ready;
+
+  // Room in the tag queue next cycle, kept in a register so that a read issues from flops. Like
+  // the queue's own ready it is low in the cycle reset is released.
+  // The writers' guess that the reader streams is a copy of active_q && tag_room_q.
+  assign tag_room = ((4'(tag_queue_level) + 4'(issue)) - 4'(tag_queue_valid && tag_queue_ready)) <
+      4'(TAG_DEPTH);
+  assign active_next = start || (active_q && !(issue && job_end));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_room_q <= 1'b0;
+      stream_q   <= 1'b0;
+    end else begin
+      tag_room_q <= tag_room;
+      stream_q   <= active_next && tag_room;
+    end
+  end
   assign outstanding = OUTSTANDING_W'(tag_queue_level) + OUTSTANDING_W'(tag_valid)
       + OUTSTANDING_W'(!tag_slice_ready);
 

@@ -1,37 +1,38 @@
 // Row output. We quantize each source row as soon as it is complete (two
 // pairs for FP32, one for BF16), collect the 32 row scales of a tile into
-// one scale word, and queue each block for the row write port. The tile's
+// one scale word, and push each block into the row write queue. The tile's
 // last row carries the scale word. A row is accepted only while the queue
-// has room for it and for every row still in the pipeline.
+// has room for it and for every row still in the pipeline, and a tile's last
+// row also needs room in the scale queue.
 module czn_qnt_rows
   import czn_pkg::*;
   import czn_qnt_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Rows from the source
-    input  logic                    lanes_fire,
-    input  qnt_elem_t  [ LANES-1:0] lanes_elem,
-    input  biased_t    [GROUPS-1:0] lanes_group_max,
+    input  logic                           lanes_fire,
+    input  qnt_elem_t  [        LANES-1:0] lanes_elem,
+    input  biased_t    [       GROUPS-1:0] lanes_group_max,
     // Each path uses only part of the tag
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qnt_tag_t                lanes_tag,
+    input  qnt_tag_t                       lanes_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                    room,
-    // Queue to the write ports
-    output logic                    out_valid,
-    input  logic                    out_ready,
-    output qnt_block_t              out_block,
-    output qnt_scale_t              out_scale
+    output logic                           room,
+    // Row write queue
+    output logic                           push_valid,
+    output qnt_block_t                     push_block,
+    output qnt_scale_t                     push_scale,
+    input  logic       [  ROW_LEVEL_W-1:0] queue_level,
+    input  logic       [SCALE_LEVEL_W-1:0] scale_level
 );
-
-  localparam int unsigned LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned HALF_GROUPS = GROUPS / 2;
 
   typedef struct packed {
     index_t     row;
     logic       tile_end;
     logic       job_end;
+    logic       job;
     spm_waddr_t block_waddr;
     spm_waddr_t scale_waddr;
   } row_meta_t;
@@ -57,18 +58,10 @@ module czn_qnt_rows
 
   spm_word_t scale_word_q;
   spm_word_t scale_word;
-  qnt_block_t push_block;
-  qnt_scale_t push_scale;
-  logic scale_ready;
-  // The queues never refuse a push and the scale queue is never empty when
-  // needed, which the bound checker confirms
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic push_ready;
-  logic scale_push_ready;
-  logic scale_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEVEL_W-1:0] level;
-  logic [LEVEL_W-1:0] inflight_q;
+  logic [ROW_LEVEL_W-1:0] inflight_q;
+  logic [SCALE_LEVEL_W-1:0] scale_inflight_q;
+  logic block_room;
+  logic scale_room;
 
   logic hold_low;
   logic emit;
@@ -107,6 +100,7 @@ module czn_qnt_rows
       r1_meta_q.row <= lanes_tag.row;
       r1_meta_q.tile_end <= lanes_tag.tile_end;
       r1_meta_q.job_end <= lanes_tag.job_end;
+      r1_meta_q.job <= lanes_tag.job;
       r1_meta_q.block_waddr <= lanes_tag.row_place.waddr;
       r1_meta_q.scale_waddr <= lanes_tag.row_scale_waddr;
       if (lanes_tag.mode.src_bf16) begin
@@ -160,52 +154,31 @@ module czn_qnt_rows
     push_block.mask = block_mask;
     push_block.has_scale = block_meta.tile_end;
     push_block.job_end = block_meta.job_end;
+    push_block.job = block_meta.job;
     push_scale.waddr = block_meta.scale_waddr;
     push_scale.data = scale_word;
   end
 
-  // Rows between acceptance and the queue
+  assign push_valid = block_valid;
+
+  // Rows and tile ends between acceptance and the queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
-    end else if (emit != block_valid) begin
-      inflight_q <= emit ? inflight_q + 1'b1 : inflight_q - 1'b1;
+      scale_inflight_q <= '0;
+    end else begin
+      if (emit != block_valid) begin
+        inflight_q <= emit ? inflight_q + 1'b1 : inflight_q - 1'b1;
+      end
+      if ((emit && lanes_tag.tile_end) != (block_valid && block_meta.tile_end)) begin
+        scale_inflight_q <= (emit && lanes_tag.tile_end) ? scale_inflight_q + 1'b1 :
+            scale_inflight_q - 1'b1;
+      end
     end
   end
 
-  assign room = (level + inflight_q) < LEVEL_W'(OUT_DEPTH);
-
-  czn_fifo #(
-      .WIDTH($bits(qnt_block_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(block_valid),
-      .push_ready(push_ready),
-      .push_data (push_block),
-      .pop_valid (out_valid),
-      .pop_ready (out_ready),
-      .pop_data  (out_block),
-      .level     (level)
-  );
-
-  // A scale word leaves with its block, so it never waits for room of its own
-  assign scale_ready = out_ready && out_block.has_scale;
-
-  czn_fifo #(
-      .WIDTH($bits(qnt_scale_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_scales (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(block_valid && push_block.has_scale),
-      .push_ready(scale_push_ready),
-      .push_data (push_scale),
-      .pop_valid (scale_valid),
-      .pop_ready (scale_ready),
-      .pop_data  (out_scale),
-      .level     ()
-  );
+  assign block_room = (queue_level + inflight_q) < ROW_LEVEL_W'(ROW_QUEUE_DEPTH);
+  assign scale_room = (scale_level + scale_inflight_q) < SCALE_LEVEL_W'(SCALE_QUEUE_DEPTH);
+  assign room = block_room && (!lanes_tag.tile_end || scale_room);
 
 endmodule

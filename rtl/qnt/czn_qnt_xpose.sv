@@ -1,37 +1,39 @@
 // Column output. Source rows fill one of two 32x32 tile buffers while the
 // column maxima are kept up to date, and a full buffer is read back one
-// column per cycle, quantized and queued for the column write port while the
-// other buffer fills. The first column of a tile carries the tile's scale word.
+// column per cycle, quantized and pushed into the column write queue while
+// the other buffer fills. The first column of a tile carries the tile's scale
+// word, so it also needs room in the scale queue.
 // Rows past the matrix edge are never written, so they are read as zero.
 module czn_qnt_xpose
   import czn_pkg::*;
   import czn_qnt_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Rows from the source
-    output logic                   lanes_ready,
-    input  logic                   lanes_fire,
-    input  qnt_elem_t  [LANES-1:0] lanes_elem,
-    input  biased_t    [LANES-1:0] lanes_biased,
+    output logic                           lanes_ready,
+    input  logic                           lanes_fire,
+    input  qnt_elem_t  [        LANES-1:0] lanes_elem,
+    input  biased_t    [        LANES-1:0] lanes_biased,
     // Each path uses only part of the tag
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qnt_tag_t               lanes_tag,
+    input  qnt_tag_t                       lanes_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Queue to the write ports
-    output logic                   out_valid,
-    input  logic                   out_ready,
-    output qnt_block_t             out_block,
-    output qnt_scale_t             out_scale
+    // Column write queue
+    output logic                           push_valid,
+    output qnt_block_t                     push_block,
+    output qnt_scale_t                     push_scale,
+    input  logic       [  COL_LEVEL_W-1:0] queue_level,
+    input  logic       [SCALE_LEVEL_W-1:0] scale_level
 );
 
   localparam int unsigned BUFFERS = 2;
-  localparam int unsigned LEVEL_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
     elem_fmt_e  fmt;
     spm_waddr_t stride_words;
     logic       job_end;
+    logic       job;
     count_t     rows;
     count_t     cols;
     qnt_place_t col_place;
@@ -42,6 +44,7 @@ module czn_qnt_xpose
     spm_waddr_t block_waddr;
     logic       has_scale;
     logic       job_end;
+    logic       job;
     spm_waddr_t scale_waddr;
     spm_word_t  scale_data;
   } col_meta_t;
@@ -76,18 +79,10 @@ module czn_qnt_xpose
   spm_word_t block_data;
   spm_mask_t block_mask;
   col_meta_t block_meta;
-  qnt_block_t push_block;
-  qnt_scale_t push_scale;
-  logic scale_ready;
-  // The queues never refuse a push and the scale queue is never empty when
-  // needed, which the bound checker confirms
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic push_ready;
-  logic scale_push_ready;
-  logic scale_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LEVEL_W-1:0] level;
-  logic [LEVEL_W-1:0] inflight_q;
+  logic [COL_LEVEL_W-1:0] inflight_q;
+  logic [SCALE_LEVEL_W-1:0] scale_inflight_q;
+  logic block_room;
+  logic scale_room;
   logic room;
 
   assign lanes_ready = !full_q[load_sel_q];
@@ -129,6 +124,7 @@ module czn_qnt_xpose
       info_q[load_sel_q].fmt <= lanes_tag.mode.fmt;
       info_q[load_sel_q].stride_words <= lanes_tag.mode.col_stride_words;
       info_q[load_sel_q].job_end <= lanes_tag.job_end;
+      info_q[load_sel_q].job <= lanes_tag.job;
       info_q[load_sel_q].rows <= lanes_tag.rows;
       info_q[load_sel_q].cols <= lanes_tag.cols;
       info_q[load_sel_q].col_place <= lanes_tag.col_place;
@@ -138,7 +134,9 @@ module czn_qnt_xpose
 
   // Buffer hand-over
   assign read_info = info_q[read_sel_q];
-  assign room = (level + inflight_q) < LEVEL_W'(OUT_DEPTH);
+  assign block_room = (queue_level + inflight_q) < COL_LEVEL_W'(COL_QUEUE_DEPTH);
+  assign scale_room = (scale_level + scale_inflight_q) < SCALE_LEVEL_W'(SCALE_QUEUE_DEPTH);
+  assign room = block_room && ((read_col_q != '0) || scale_room);
   assign read_issue = full_q[read_sel_q] && room;
   assign read_last = (count_t'(read_col_q) + 1'b1) == read_info.cols;
 
@@ -204,6 +202,7 @@ module czn_qnt_xpose
       c0_upper_q <= read_info.col_place.upper;
       c0_fmt_q <= read_info.fmt;
       c0_meta_q.job_end <= read_info.job_end && read_last;
+      c0_meta_q.job <= read_info.job;
       c0_meta_q.block_waddr <= read_waddr;
       c0_meta_q.has_scale <= (read_col_q == '0);
       c0_meta_q.scale_waddr <= read_info.scale_waddr;
@@ -236,51 +235,27 @@ module czn_qnt_xpose
     push_block.mask = block_mask;
     push_block.has_scale = block_meta.has_scale;
     push_block.job_end = block_meta.job_end;
+    push_block.job = block_meta.job;
     push_scale.waddr = block_meta.scale_waddr;
     push_scale.data = block_meta.scale_data;
   end
 
-  // Columns between read-out and the queue
+  assign push_valid = block_valid;
+
+  // Columns and scale words between read-out and the queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
-    end else if (read_issue != block_valid) begin
-      inflight_q <= read_issue ? inflight_q + 1'b1 : inflight_q - 1'b1;
+      scale_inflight_q <= '0;
+    end else begin
+      if (read_issue != block_valid) begin
+        inflight_q <= read_issue ? inflight_q + 1'b1 : inflight_q - 1'b1;
+      end
+      if ((read_issue && (read_col_q == '0)) != (block_valid && block_meta.has_scale)) begin
+        scale_inflight_q <= (read_issue && (read_col_q == '0)) ? scale_inflight_q + 1'b1 :
+            scale_inflight_q - 1'b1;
+      end
     end
   end
-
-
-  czn_fifo #(
-      .WIDTH($bits(qnt_block_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(block_valid),
-      .push_ready(push_ready),
-      .push_data (push_block),
-      .pop_valid (out_valid),
-      .pop_ready (out_ready),
-      .pop_data  (out_block),
-      .level     (level)
-  );
-
-  // A scale word leaves with its block, so it never waits for room of its own
-  assign scale_ready = out_ready && out_block.has_scale;
-
-  czn_fifo #(
-      .WIDTH($bits(qnt_scale_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_scales (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(block_valid && push_block.has_scale),
-      .push_ready(scale_push_ready),
-      .push_data (push_scale),
-      .pop_valid (scale_valid),
-      .pop_ready (scale_ready),
-      .pop_data  (out_scale),
-      .level     ()
-  );
 
 endmodule

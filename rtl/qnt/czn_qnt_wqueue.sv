@@ -1,0 +1,295 @@
+// Write queue in front of one quantizer write port. Blocks wait in slots, and
+// each cycle we pick the oldest block whose banks the quantizer's own reader
+// (and, for the column queue, the row queue's pick) will not use in the next
+// cycle, so a block on a busy bank waits while younger ones go. The pick
+// enters a register slice that drives the port, and the grant only reloads
+// the slice. Scale words wait in order beside the slots and leave with the
+// block that carries them, so blocks with a scale leave in age order, and a
+// job's last block leaves only after every older block, ahead of any younger.
+// The queue that picks second keeps, for each pair of its slots and the other
+// queue's slots, whether their banks meet, so the other pick only has to be
+// looked up late in the cycle.
+module czn_qnt_wqueue
+  import czn_pkg::*;
+  import czn_qnt_pkg::*;
+#(
+    parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
+    parameter int unsigned DEPTH = 16,
+    // Keep off the other queue's pick, which only the queue that picks second does
+    parameter bit OTHER = 1'b0,
+    parameter int unsigned OTHER_DEPTH = 1,
+    localparam int unsigned BANKS = czn_qnt_pkg::bank_count(BUILD),
+    localparam int unsigned PAIR_SEL_W = $clog2(czn_pkg::build_elem_banks(BUILD)) - 1,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    // Blocks from the output pipeline, never refused
+    input  logic                                      push_valid,
+    input  qnt_block_t                                push_block,
+    input  qnt_scale_t                                push_scale,
+    output logic       [      LEVEL_W-1:0]            level,
+    output logic       [SCALE_LEVEL_W-1:0]            scale_level,
+    // Banks to keep off: the reader's for blocks of its own job, the other queue's pick for all
+    input  logic                                      read_stream,
+    input  logic       [   PAIR_SEL_W-1:0]            read_next_pair,
+    input  logic                                      read_job,
+    // This queue's slots as the other queue sees them, and the other queue's
+    output logic       [        DEPTH-1:0][BANKS-1:0] slot_banks,
+    output logic       [        DEPTH-1:0]            fill_slots,
+    output logic       [        BANKS-1:0]            fill_banks,
+    output logic       [        DEPTH-1:0]            taken_slots,
+    input  logic       [  OTHER_DEPTH-1:0][BANKS-1:0] other_slot_banks,
+    input  logic       [  OTHER_DEPTH-1:0]            other_fill_slots,
+    input  logic       [        BANKS-1:0]            other_fill_banks,
+    input  logic       [  OTHER_DEPTH-1:0]            other_taken_slots,
+    // Write port
+    output logic                                      wr_spm_req_valid,
+    input  logic                                      spm_wr_req_ready,
+    output spm_cmd_t                                  wr_spm_req,
+    output logic       [              0:0]            wr_spm_req_word_en,
+    output spm_word_t  [              0:0]            wr_spm_req_wdata,
+    output spm_mask_t  [              0:0]            wr_spm_req_wmask,
+    output logic                                      wr_spm_req_scale_en,
+    output spm_waddr_t                                wr_spm_req_scale_addr,
+    output spm_word_t                                 wr_spm_req_scale_wdata,
+    // Last block of a job granted
+    output logic                                      job_end
+);
+
+  localparam int unsigned ELEM_BANKS = build_elem_banks(BUILD);
+  localparam int unsigned BANK_SEL_W = $clog2(ELEM_BANKS);
+  localparam int unsigned SCALE_SEL_W = $clog2(SCALE_BANKS);
+
+  typedef struct packed {
+    qnt_block_t block;
+    qnt_scale_t scale;
+  } request_t;
+
+  // Slots
+  logic [DEPTH-1:0] slot_valid_q;
+  qnt_block_t [DEPTH-1:0] slot_q;
+  logic [DEPTH-1:0][BANKS-1:0] slot_banks_q;
+  // Bit j of older_q[i] is set when slot j was filled before slot i
+  logic [DEPTH-1:0][DEPTH-1:0] older_q;
+  logic [LEVEL_W-1:0] level_q;
+
+  logic [DEPTH-1:0] free;
+  logic [DEPTH-1:0] fill;
+  logic [BANKS-1:0] push_banks;
+  logic [DEPTH-1:0] end_slots;
+  logic [DEPTH-1:0] scale_slots;
+  logic [DEPTH-1:0] clash;
+  logic [DEPTH-1:0] order_ok;
+  logic [DEPTH-1:0] order_ok_q;
+  logic push_order_ok;
+  logic [DEPTH-1:0] eligible;
+  logic [DEPTH-1:0] pick;
+  logic [DEPTH-1:0] taken;
+  logic pick_valid;
+  logic pick_ready;
+  logic pick_fire;
+  qnt_block_t pick_block;
+  request_t pick_request;
+
+  logic scale_valid;
+  qnt_scale_t scale_head;
+  // The scale queue never refuses a push, which the bound checker confirms
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic scale_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic request_valid;
+  request_t request;
+
+  // Banks of an incoming block: its element word and, with a scale, its scale word
+  always_comb begin
+    for (int bank = 0; bank < ELEM_BANKS; bank++) begin
+      push_banks[bank] = (push_block.waddr[BANK_SEL_W-1:0] == BANK_SEL_W'(bank));
+    end
+    for (int bank = 0; bank < SCALE_BANKS; bank++) begin
+      push_banks[ELEM_BANKS+bank] = push_block.has_scale &&
+          (push_scale.waddr[SCALE_SEL_W-1:0] == SCALE_SEL_W'(bank));
+    end
+  end
+
+  // Lowest free slot
+  always_comb begin
+    free = ~slot_valid_q & (slot_valid_q + 1'b1);
+    fill = push_valid ? free : '0;
+  end
+
+  // Slots that meet the other queue's pick
+  if (OTHER) begin : g_other
+    // Bit r of clash_q[slot] is set when the slot's banks meet those of the other queue's slot
+    // r. Like the slot data it is read only under valid bits, so it is not reset.
+    logic [DEPTH-1:0][OTHER_DEPTH-1:0] clash_q;
+
+    always_ff @(posedge clk) begin
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        for (int other = 0; other < OTHER_DEPTH; other++) begin
+          if (fill[slot]) begin
+            clash_q[slot][other] <= (push_banks & (other_fill_slots[other] ?
+                other_fill_banks : other_slot_banks[other])) != '0;
+          end else if (other_fill_slots[other]) begin
+            clash_q[slot][other] <= (slot_banks_q[slot] & other_fill_banks) != '0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        clash[slot] = (clash_q[slot] & other_taken_slots) != '0;
+      end
+    end
+  end else begin : g_alone
+    // Only the queue that picks second looks at the other queue
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_other;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_other = (|other_slot_banks) || (|other_fill_slots) || (|other_fill_banks) ||
+        (|other_taken_slots);
+    assign clash = '0;
+  end
+
+  // Order rules, worked out a cycle ahead. A slot's elders only leave, so a rule met in the
+  // last cycle is met now, and a slot waits at most one cycle longer than it must.
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      end_slots[slot]   = slot_valid_q[slot] && slot_q[slot].job_end;
+      scale_slots[slot] = slot_valid_q[slot] && slot_q[slot].has_scale;
+    end
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      logic [DEPTH-1:0] elders;
+      elders = older_q[slot] & slot_valid_q;
+      order_ok[slot] = ((elders & end_slots) == '0) &&
+          (!slot_q[slot].job_end || (elders == '0)) &&
+          (!slot_q[slot].has_scale || ((elders & scale_slots) == '0));
+    end
+    push_order_ok = (end_slots == '0) && (!push_block.job_end || (slot_valid_q == '0)) &&
+        (!push_block.has_scale || (scale_slots == '0));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_ok_q <= '0;
+    end else begin
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        order_ok_q[slot] <= fill[slot] ? push_order_ok : order_ok[slot];
+      end
+    end
+  end
+
+  // Oldest eligible slot
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      logic read_free;
+      read_free = (slot_q[slot].job != read_job) || !read_stream ||
+          (slot_q[slot].waddr[BANK_SEL_W-1:1] != read_next_pair);
+      eligible[slot] = slot_valid_q[slot] && order_ok_q[slot] && !clash[slot] && read_free;
+    end
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      pick[slot] = eligible[slot] && ((older_q[slot] & eligible) == '0);
+    end
+  end
+
+  always_comb begin
+    pick_block = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (pick[slot]) begin
+        pick_block = qnt_block_t'(pick_block | slot_q[slot]);
+      end
+    end
+  end
+
+  assign pick_valid = |pick;
+  assign pick_fire = pick_valid && pick_ready;
+  assign taken = pick_fire ? pick : '0;
+
+  // Slot state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      older_q <= '0;
+      level_q <= '0;
+    end else begin
+      slot_valid_q <= (slot_valid_q & ~taken) | fill;
+      if (push_valid != pick_fire) begin
+        level_q <= push_valid ? level_q + 1'b1 : level_q - 1'b1;
+      end
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        // A slot taken in this cycle stays marked older until it is filled again
+        if (fill[slot]) begin
+          older_q[slot] <= slot_valid_q;
+        end else if (push_valid) begin
+          older_q[slot] <= older_q[slot] & ~free;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (fill[slot]) begin
+        slot_q[slot] <= push_block;
+        slot_banks_q[slot] <= push_banks;
+      end
+    end
+  end
+
+  assign level = level_q;
+  assign slot_banks = slot_banks_q;
+  assign fill_slots = fill;
+  assign fill_banks = push_banks;
+  assign taken_slots = taken;
+
+  // Scale words in order
+  czn_fifo #(
+      .WIDTH($bits(qnt_scale_t)),
+      .DEPTH(SCALE_QUEUE_DEPTH)
+  ) u_scales (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid && push_block.has_scale),
+      .push_ready(scale_push_ready),
+      .push_data (push_scale),
+      .pop_valid (scale_valid),
+      .pop_ready (pick_fire && ((pick & scale_slots) != '0)),
+      .pop_data  (scale_head),
+      .level     (scale_level)
+  );
+
+  // The scale side is zero without a scale word, so the port shows no stale word
+  always_comb begin
+    pick_request.block = pick_block;
+    pick_request.scale = (pick_block.has_scale && scale_valid) ? scale_head : '0;
+  end
+
+  // Request slice
+  czn_skid #(
+      .WIDTH($bits(request_t))
+  ) u_request (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pick_valid),
+      .in_ready (pick_ready),
+      .in_data  (pick_request),
+      .out_valid(request_valid),
+      .out_ready(spm_wr_req_ready),
+      .out_data (request)
+  );
+
+  assign wr_spm_req_valid = request_valid;
+  assign wr_spm_req.write = 1'b1;
+  assign wr_spm_req.addr = request.block.waddr;
+  assign wr_spm_req_word_en = 1'b1;
+  assign wr_spm_req_wdata[0] = request.block.data;
+  assign wr_spm_req_wmask[0] = request.block.mask;
+  assign wr_spm_req_scale_en = request.block.has_scale;
+  assign wr_spm_req_scale_addr = request.scale.waddr;
+  assign wr_spm_req_scale_wdata = request.scale.data;
+  assign job_end = request_valid && spm_wr_req_ready && request.block.job_end;
+
+endmodule

@@ -1,0 +1,199 @@
+// Assertions for czn_qnt_wqueue: slots, age order, picks and the scale queue
+module czn_qnt_wqueue_chk
+  import czn_pkg::*;
+  import czn_qnt_pkg::*;
+#(
+    parameter int unsigned DEPTH = 16,
+    parameter int unsigned BANKS = 20,
+    parameter int unsigned OTHER_DEPTH = 1,
+    parameter int unsigned PAIR_SEL_W = 3,
+    localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      push_valid,
+    input logic       [        DEPTH-1:0]            fill,
+    input logic       [        DEPTH-1:0]            slot_valid,
+    input logic       [        DEPTH-1:0][DEPTH-1:0] older,
+    input qnt_block_t [        DEPTH-1:0]            slots,
+    input logic       [        DEPTH-1:0][BANKS-1:0] slot_banks,
+    input logic       [        DEPTH-1:0]            pick,
+    input logic                                      pick_fire,
+    input logic                                      pick_ready,
+    input logic                                      read_pair_valid,
+    input logic       [   PAIR_SEL_W-1:0]            read_pair,
+    input logic                                      read_job,
+    input logic       [  OTHER_DEPTH-1:0][BANKS-1:0] other_slot_banks,
+    input logic       [  OTHER_DEPTH-1:0]            other_taken_slots,
+    input logic       [      LEVEL_W-1:0]            level,
+    input logic                                      push_has_scale,
+    input logic                                      scale_push_ready,
+    input logic                                      scale_valid,
+    input logic       [SCALE_LEVEL_W-1:0]            scale_level,
+    input logic                                      request_valid,
+    input logic                                      request_has_scale,
+    input logic                                      request_job_end,
+    input logic                                      wr_spm_req_scale_en,
+    input spm_waddr_t                                wr_spm_req_scale_addr,
+    input spm_word_t                                 wr_spm_req_scale_wdata,
+    input logic                                      spm_wr_req_ready
+);
+
+  logic settled_q;
+  logic checks_off;
+  logic age_total;
+  logic [DEPTH-1:0] picked_elders;
+  logic [BANKS-1:0] picked_banks;
+  logic picked_job_end;
+  logic picked_has_scale;
+  logic picked_job;
+  logic [DEPTH-1:0] slot_job_end;
+  logic [DEPTH-1:0] slot_has_scale;
+  logic [DEPTH-1:0] slot_job;
+  logic [DEPTH-1:0] oldest;
+  logic [BANKS-1:0] oldest_banks;
+  logic oldest_job;
+  logic [BANKS-1:0] other_banks;
+  logic [BANKS-1:0] read_banks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_n || !settled_q;
+
+  // Banks of the read at the port next cycle, two neighbours in the element store
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      read_banks[bank] = read_pair_valid && (bank < (BANKS - SCALE_BANKS)) &&
+          ((bank >> 1) == int'(read_pair));
+    end
+  end
+
+  // Banks of the other queue's pick, which goes to its port beside ours
+  always_comb begin
+    other_banks = '0;
+    for (int other = 0; other < OTHER_DEPTH; other++) begin
+      if (other_taken_slots[other]) begin
+        other_banks = other_banks | other_slot_banks[other];
+      end
+    end
+  end
+
+  // Fields of the valid slots, and the oldest of them
+  always_comb begin
+    oldest_banks = '0;
+    oldest_job   = 1'b0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      slot_job_end[slot] = slot_valid[slot] && slots[slot].job_end;
+      slot_has_scale[slot] = slot_valid[slot] && slots[slot].has_scale;
+      slot_job[slot] = slots[slot].job;
+      oldest[slot] = slot_valid[slot] && ((older[slot] & slot_valid) == '0);
+      if (oldest[slot]) begin
+        oldest_banks = oldest_banks | slot_banks[slot];
+        oldest_job   = oldest_job | slots[slot].job;
+      end
+    end
+  end
+
+  // Of two valid slots, exactly one is the older
+  always_comb begin
+    age_total = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        if ((i != j) && slot_valid[i] && slot_valid[j] && (older[i][j] == older[j][i])) begin
+          age_total = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The picked slot and what it knows
+  always_comb begin
+    picked_elders = '0;
+    picked_banks = '0;
+    picked_job_end = 1'b0;
+    picked_has_scale = 1'b0;
+    picked_job = 1'b0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (pick[slot]) begin
+        picked_elders = picked_elders | (older[slot] & slot_valid);
+        picked_banks = picked_banks | slot_banks[slot];
+        picked_job_end = picked_job_end | slot_job_end[slot];
+        picked_has_scale = picked_has_scale | slot_has_scale[slot];
+        picked_job = picked_job | slot_job[slot];
+      end
+    end
+  end
+
+  // Slots
+  assert_level :
+  assert property (@(posedge clk) disable iff (!rst_n) level == LEVEL_W'($countones(slot_valid)));
+  assert_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> $onehot(
+      fill
+  ) && ((fill & slot_valid) == '0));
+  assert_age_total :
+  assert property (@(posedge clk) disable iff (!rst_n) age_total);
+
+  // Picks
+  assert_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick
+  ) && ((pick & ~slot_valid) == '0));
+  // The order rules are a cycle old, so a slot that has just become the oldest may wait a cycle
+  assert_pick_oldest :
+  assert property (@(posedge clk) disable iff (checks_off) (oldest != '0) && (oldest == $past(
+      oldest
+  )) && ((oldest_banks & other_banks) == '0) &&
+      ((oldest_job != read_job) || ((oldest_banks & read_banks) == '0)) |-> (pick == oldest));
+  assert_pick_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick != '0) |-> ((picked_banks & other_banks) == '0) &&
+      ((picked_job != read_job) || ((picked_banks & read_banks) == '0)));
+  assert_end_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick != '0) && picked_job_end |-> (picked_elders == '0));
+  assert_end_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick != '0) |-> ((picked_elders & slot_job_end) == '0));
+  assert_scale_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pick != '0) && picked_has_scale |-> ((picked_elders & slot_has_scale) == '0));
+  assert_pick_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> pick_ready && (pick != '0));
+
+  // Scale queue
+  assert_scale_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && push_has_scale |-> scale_push_ready);
+  assert_scale_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_fire && picked_has_scale |-> scale_valid);
+  assert_scale_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(scale_level) == $countones(
+      slot_has_scale
+  ));
+
+  // Port
+  assert_scale_beside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_valid |-> (wr_spm_req_scale_en == request_has_scale));
+  assert_scale_hold :
+  assert property (@(posedge clk) disable iff (checks_off)
+      request_valid && !spm_wr_req_ready |=> request_valid &&
+      $stable(
+      wr_spm_req_scale_en
+  ) && $stable(
+      wr_spm_req_scale_addr
+  ) && $stable(
+      wr_spm_req_scale_wdata
+  ) && $stable(
+      request_job_end
+  ));
+
+endmodule
