@@ -76,6 +76,7 @@ bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .push_has_scale        (push_block.has_scale),
     .scale_push_ready      (scale_push_ready),
     .scale_valid           (scale_valid),
+    .scale_pop             (scale_pop_q),
     .scale_level           (scale_level),
     .request_valid         (request_valid),
     .request_has_scale     (request.block.has_scale),

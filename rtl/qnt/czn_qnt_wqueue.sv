@@ -93,6 +93,7 @@ module czn_qnt_wqueue
   request_t pick_request;
 
   logic scale_valid;
+  logic scale_pop_q;
   qnt_scale_t scale_head;
   // The scale queue never refuses a push, which the bound checker confirms
   /* verilator lint_off UNUSEDSIGNAL */
@@ -245,7 +246,17 @@ module czn_qnt_wqueue
   assign fill_banks = push_banks;
   assign taken_slots = taken;
 
-  // Scale words in order
+  // Scale words in order. A scale word leaves the queue a cycle after its block is picked, to
+  // keep the pick out of the queue's pointers. The order rules are a cycle old, so the next
+  // block with a scale word is picked two cycles later at the earliest and finds its own word.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_pop_q <= 1'b0;
+    end else begin
+      scale_pop_q <= pick_fire && ((pick & scale_slots) != '0);
+    end
+  end
+
   czn_fifo #(
       .WIDTH($bits(qnt_scale_t)),
       .DEPTH(SCALE_QUEUE_DEPTH)
@@ -256,7 +267,7 @@ module czn_qnt_wqueue
       .push_ready(scale_push_ready),
       .push_data (push_scale),
       .pop_valid (scale_valid),
-      .pop_ready (pick_fire && ((pick & scale_slots) != '0)),
+      .pop_ready (scale_pop_q),
       .pop_data  (scale_head),
       .level     (scale_level)
   );

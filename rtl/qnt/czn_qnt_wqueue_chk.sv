@@ -29,6 +29,7 @@ module czn_qnt_wqueue_chk
     input logic                                      push_has_scale,
     input logic                                      scale_push_ready,
     input logic                                      scale_valid,
+    input logic                                      scale_pop,
     input logic       [SCALE_LEVEL_W-1:0]            scale_level,
     input logic                                      request_valid,
     input logic                                      request_has_scale,
@@ -175,9 +176,9 @@ module czn_qnt_wqueue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_fire && picked_has_scale |-> scale_valid);
   assert_scale_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(scale_level) == $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(scale_level) == ($countones(
       slot_has_scale
-  ));
+  ) + 32'(scale_pop)));
 
   // Port
   assert_scale_beside :
