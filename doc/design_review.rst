@@ -746,3 +746,63 @@ separately (K10). K5 is a fault that the designer found and fixed.
      - None yet. See K9 on the spread between whole-build runs.
      - ``make synth-czn_npu_small`` on the two changes merged, run for the review. Not yet
        met.
+
+Quantizer write queues
+----------------------
+
+A BF16 tile to a whole-word format needs one read, one row write and one column write every
+cycle, so each bank conflict among the quantizer's own three ports cost the job a cycle. The
+change puts an out-of-order queue in front of each write port (32 slots for rows, 16 for
+columns, each with an age matrix). Every cycle a queue picks its oldest block whose banks the
+quantizer's reader will not use in the next cycle, and the column queue also keeps off the row
+queue's pick. The pick goes through a ``czn_skid`` slice, so both write ports are driven from
+flops. To meet 400 MHz the RTL then went beyond the plan in five places, which were not part of
+the review. The writers keep off the bank pair of the walk's next read, which the reader keeps in
+a register, whenever the reader may issue, so they guess that the read at the port now is
+granted, where the plan also blocked the read at the port. The reader issues from a registered
+copy of the tag queue's room. The column queue keeps a bit for each pair of its slots and the
+row queue's slots that says whether their banks meet, so the row queue's pick is only looked up
+at the end of the cycle. The order rules (job end, scale words) are worked out a cycle ahead,
+which is safe because a slot's elders only leave, and a scale word leaves its queue a cycle after
+its block is picked, which the one-cycle-old rules allow. A wrong guess costs a cycle only when
+another client holds the reader back. Bound checkers compare the registered pair and room with
+the values they stand for, and check every pick against the exact rules, in every simulation. The plan, with the bank pattern of the dense BF16 case worked cycle by cycle, was given to
+a reviewer who had no part in it, together with the requirements. The reviewer read the
+quantizer's RTL, ``czn_skid``, the arbiter and the model's QUANT, wrote two small cycle models of
+the queues, and found no high or medium fault. The plan was fixed for both findings before the
+RTL was written. ``make test-qnt`` (both seeds), the top-level runs ``quant_rate_fp32``,
+``quant_rate_bf16``, ``quant_rate_e2m1``, ``quant_rate_dma``, ``gemm_edges_quant``,
+``quant_source_align``, ``mlp_step``, ``mlp_step_reset``, ``graph_random_1`` to ``3``,
+``graph_random_1_reset`` and, on the large build, ``mlp_step_large`` pass on the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - Two dense BF16 jobs back to back, the second with its source at 0x1C0. Job A's last row
+       blocks (bank 15) wait for the reader, which is already on banks 14 and 15 for job B's
+       first tile, and job B's blocks wait behind A's last block. The row port idles for some
+       20 to 30 cycles and job A completes about 25 cycles late. No data fault or hang.
+     - low
+     - Fixed in the plan. Every read tag and queued block carries the reader's job bit, and a
+       block keeps off the reader's banks only while the reader reads its own job. Blocks of a
+       job whose reads have all issued go to the arbiter at once.
+     - The back-to-back batches of ``make test-qnt`` (random grants) and the assertion
+       ``assert_pick_oldest`` in ``czn_qnt_wqueue_chk``. No top-level span times two jobs
+       back to back, because no target covers it.
+   * - Q2
+     - The plan called two writes of one output "different words". E2M1 blocks of tiles 2c
+       and 2c + 1 share a word, and an output with a zero stride, or larger than its store,
+       writes one word several times, where the walk order used to decide which block stays.
+     - low
+     - The interface specification says that the order between writes of one output is free
+       because their bytes are disjoint (E2M1 halves are merged in the bank), and that bytes
+       one output writes more than once are undefined. The model marks them undefined.
+     - Model test ``test_quant_output_over_itself_is_undefined`` (``make model-test``).
+       ``quant_rate_e2m1`` runs E2M1 on both axes in a separate layout only.

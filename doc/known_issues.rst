@@ -26,15 +26,6 @@ Failing tests and missed targets
        0.125 and meet the target, which the architecture states as a sustained rate. The
        latency-inclusive checks were written before the design review showed that no such
        window can reach the target, and they stay in as known failures.
-   * - ``make test-top``, case ``quant_rate_bf16``, dense layout
-     - A BF16 source quantized to E5M2 on both axes in a dense layout (192 x 256, a source stride
-       of 512 bytes and packed outputs) sustains 0.728 source pairs per cycle against one, and
-       its spans miss their limits at 0.690 pairs per cycle on both axes, 0.777 on rows alone and
-       0.735 on columns alone. The same format with the source and the outputs on separate banks
-       sustains 1.000, and FP32 in the dense layout 0.997 (performance document, section
-       "Quantizer"). A BF16 tile needs every read and write cycle, so each bank conflict among
-       the quantizer's own three ports costs the job a cycle. The run passes its data checks and
-       is listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad
      - 86.16% at 256 x 256 x 512 when the DMA loads and stores at full rate at the same time.
        With loads alone (``make perf-spm-load``) the figure is 95.03%. The DMA ports rank ahead
@@ -58,8 +49,9 @@ Failing tests and missed targets
        (-200.2 ps), because the vector unit does not yet drive its scratchpad requests from
        registers and the dma store takes the ready deep into its read pipeline. No attempt
        has been made on these. The other failures are inside units: the qnt row maximum
-       (-153.5 ps, one change made, which met by 29.6 ps in one run) and the vpu multiply-add's
-       special-value flags (-151.3 ps). The paths from the operand fetch through the ready
+       (-153.5 ps) and the vpu multiply-add's special-value flags (-151.3 ps). A second change
+       to the row maximum (results document, timing cases) came after this run, and the whole
+       build has not been synthesized on it. The paths from the operand fetch through the ready
        into opf, the dma load engine, the acc write-back and the qnt reader (-417.1 ps on the
        RTL before) and the cmd semaphore, cmd fetch and acc normalization paths no longer
        fail. Whole runs of the same RTL differ by up to some 190 ps on one path.
@@ -68,7 +60,9 @@ Failing tests and missed targets
        landing (-2,605.3 ps on the RTL before it). Nearly every failing path starts at a
        scratchpad client whose request is not registered, the vector unit's load and store
        queues and the quantizer's column writes, and runs through the arbiter's same-cycle
-       ready into another client's request register. This build links units synthesized on
+       ready into another client's request register. The quantizer's writers now drive their
+       requests from registers, but the linked build has not been synthesized on that RTL.
+       This build links units synthesized on
        their own and optimizes nothing across a unit boundary, so it is not the flat run of
        the full-size design that a release asks for. The flat run
        (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
@@ -184,7 +178,9 @@ Weaknesses found by review and analysis
        per cycle on the small build), measured by ``make test-dma`` on 32 KiB tiles. A layer
        that transposes FP32 or BF16 data through the DMA will be bound by it.
    * - Area
-     - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
+     - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops and its two write
+       queues about 14,000 more (``make synth-qnt``, 74,226 registers against 60,255 before
+       them), the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 597,000
        cells (``make synth-vpu``). None of these was optimized for area.
    * - DMA engine proofs without a bound
@@ -213,6 +209,20 @@ Weaknesses found by review and analysis
        the DRAM model without its reordering delay. With both, the separate BF16 job ranged from
        0.930 to 1.024 sustained over seeds 1 to 6, so these cases check the rate of an idle
        system with fixed DRAM latency only.
+   * - Quantizer write queues beside other clients
+     - The write queues keep off the bank pair of the reader's next read on the guess that the
+       read at the port now is granted. When another client holds the reader back, a block can
+       meet the held read and the arbiter decides between them as before, which costs a cycle.
+       Beside a DMA load only ``quant_rate_dma`` measures the rate, and it is reported, not
+       judged. The queues steer only around the quantizer's own reads, never around other
+       clients.
+   * - Quantizer write queue timing
+     - The column queue's pick waits for the row queue's pick in the same cycle and then drives
+       a mux of some 580 bits into its slice, so the worst path of the unit runs through both
+       picks. Unit runs of the steps on the way to the final RTL ranged from -207.8 to +364.4 ps
+       (``make synth-qnt``) and from -164.5 to +203.3 ps (``SYNTH_BUILD=large``) on small
+       changes, and whole runs add wire delay (see the whole-build synthesis rows above). The
+       write queues have not been through a whole-build synthesis or a layout.
    * - Top-level bench start state
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low
@@ -239,8 +249,8 @@ Weaknesses found by review and analysis
        the arbiter and carries both port budgets. Synthesis meets it by 82.4 ps and layout
        repair closed it, but at the top level it meets long wires. The operand fetch, the dma
        load engine, the acc write-back and the qnt reader drive their requests from registers
-       and take the ready only into the register's reload, but the dma store, the qnt writers
-       and the vector unit do not yet.
+       and take the ready only into the register's reload, and so do the qnt writers, through
+       their write queues' slices, but the dma store and the vector unit do not yet.
    * - Request stage margins
      - From the review of the registered scratchpad requests (rows S3 and S10 of the design
        review). The matrix path's clock gate stays open from a GEMM job's handshake until opf's

@@ -179,8 +179,29 @@ reads or its writes, whichever needs more cycles per tile:
      - 64
      - 0.5
 
-These rates hold only while nothing else meets the quantizer's ports on their banks, and that
-includes its own read and write ports. The ``qnt`` bench grants every request at once and checks
+These rates hold while nothing else meets the quantizer's ports on their banks. A BF16 tile to a
+whole-word format needs every cycle of all three ports, so a cycle that one of them loses to
+another is lost to the job unless that port has other work it can do instead. We give each write
+port a queue that does not have to be taken in order (32 blocks for rows, 16 for columns). Each
+cycle a queue picks its oldest block whose banks the quantizer's own reader will not use in the
+next cycle, and the column queue also keeps off the block the row queue has just picked. A block
+on a bank that the reader holds for a whole tile then waits while younger blocks go, and leaves
+once the reader has moved on. The queues only steer around the quantizer's own reads. Against
+other clients of the scratchpad the arbiter decides as before.
+
+The dense BF16 case below shows why the queues must be that deep. Its source rows are 512 bytes
+apart, one turn of the 16 banks, so the 32 reads of tile column c all go to banks 2c and 2c + 1.
+The row blocks of that tile alternate between banks c and c + 8 (row stride 256 bytes) and its
+column blocks go to bank 6j + r mod 16 for column j and tile row r (column stride 192 bytes).
+Tile column 0 therefore reads bank 0 for 32 cycles while half of its own row blocks are due on
+bank 0. The row queue sends the 16 row blocks for bank 8 and 16 blocks still queued from the tile
+before, keeps the 16 for bank 0, and sends them during tile column 1, whose reads are on banks 2
+and 3. The row queue thus carries about 16 blocks from tile to tile besides those in the
+pipeline. In the same way the reader holds one of the eight banks of a tile's column blocks, so
+four of them wait in the column queue for the next tile. Before the queues this case lost about
+a hundred cycles in 256 to such meetings and ran at 0.73 pairs per cycle.
+
+The ``qnt`` bench grants every request at once and checks
 one pair per cycle from the first read to the last (``make test-qnt`` gives 1.0000 in all six of
 its rate cases, FP32 and BF16 on rows, columns and both).
 
@@ -205,8 +226,8 @@ so the source sits on banks 0 to 7, and the row and column lines sit in the uppe
 turns from banks 8 and 12. Each tile then writes all its row blocks to one bank and all its
 column blocks to another, and neither is read.
 
-The results below are from the small build, measured on the RTL as it stood when these cases
-were added, with the seeds that ``make test-top`` gives each case.
+The results below are from the small build with the write queues, each case run on its own as
+``make build/test/top/run_<case>.result`` with the seed that ``make test-top`` gives it.
 
 .. list-table::
    :header-rows: 1
@@ -220,14 +241,14 @@ were added, with the seeds that ``make test-top`` gives each case.
    * - ``quant_rate_fp32``
      - FP32 to E4M3, both axes, 128 x 256, dense
      - 2,048
-     - 2,178
-     - 0.940
+     - 2,176
+     - 0.941
      - 1, within 252 cycles, met
    * - ``quant_rate_fp32``
      - the same, rows only
      - 2,048
-     - 2,141
-     - 0.957
+     - 2,143
+     - 0.956
      - met
    * - ``quant_rate_fp32``
      - the same, columns only
@@ -238,50 +259,50 @@ were added, with the seeds that ``make test-top`` gives each case.
    * - ``quant_rate_fp32``
      - both axes, 128 rows less 32 rows (sustained)
      - 1,536
-     - 1,540
-     - 0.997
+     - 1,535
+     - 1.001
      - 1, within 2%, met
    * - ``quant_rate_bf16``
      - BF16 to E5M2, both axes, 192 x 256, dense
      - 1,536
-     - 2,227
-     - 0.690
-     - 1, within 188 cycles, missed
+     - 1,673
+     - 0.918
+     - 1, within 188 cycles, met
    * - ``quant_rate_bf16``
      - the same, rows only
      - 1,536
-     - 1,978
-     - 0.777
-     - missed
+     - 1,649
+     - 0.931
+     - met
    * - ``quant_rate_bf16``
      - the same, columns only
      - 1,536
-     - 2,091
-     - 0.735
-     - missed
+     - 1,668
+     - 0.921
+     - met
    * - ``quant_rate_bf16``
      - both axes, 192 rows less 32 rows (sustained)
      - 1,280
-     - 1,759
-     - 0.728
-     - 1, within 2%, missed
+     - 1,283
+     - 0.998
+     - 1, within 2%, met
    * - ``quant_rate_bf16``
      - BF16 to E5M2, both axes, 128 x 128, separate banks
      - 512
-     - 637
-     - 0.804
+     - 641
+     - 0.799
      - 1, within 188 cycles, met
    * - ``quant_rate_bf16``
      - the same, 128 rows less 32 rows (sustained)
      - 384
-     - 384
-     - 1.000
+     - 385
+     - 0.997
      - 1, within 2%, met
    * - ``quant_rate_e2m1``
      - BF16 to E2M1, both axes, 192 x 128, separate banks
      - 768
-     - 1,679
-     - 0.457
+     - 1,660
+     - 0.463
      - 0.5, within 252 cycles, met
    * - ``quant_rate_e2m1``
      - the same, 192 rows less 32 rows (sustained)
@@ -292,28 +313,25 @@ were added, with the seeds that ``make test-top`` gives each case.
    * - ``quant_rate_dma``
      - FP32 to E4M3, both axes, 128 x 256, dense, alone
      - 2,048
-     - 2,179
-     - 0.940
+     - 2,177
+     - 0.941
      - 1, within 252 cycles, met
    * - ``quant_rate_dma``
      - the same job beside a 64 KiB LOAD
      - 2,048
-     - 2,368
-     - 0.865
+     - 2,337
+     - 0.876
      - none
 
-FP32 keeps its rate in the dense layout because its reads take 64 cycles a tile while each write
-port needs only 32, and the spare write cycles absorb the bank conflicts. BF16 needs every read
-and write cycle, so each conflict between the quantizer's own ports costs a cycle of the job. In
-the dense BF16 layout a source row is 512 bytes, so the 32 rows of a tile are all read from the
-same two banks, 2c and 2c + 1 for tile column c, while the row blocks of the tile before
-alternate between two banks and its column blocks spread over eight. With the banks kept apart
-the same format reaches the target, so the loss comes from the quantizer's ports meeting each
-other, not from the rest of the block, whose other scratchpad clients are idle during these
-spans. The BF16 miss is in the known-issues list.
+FP32 kept its rate in the dense layout even before the queues, because its reads take 64 cycles a
+tile while each write port needs only 32, and the spare write cycles absorb the bank conflicts.
+In the dense BF16 layout each span is now within its allowance and the sustained rate is 0.998.
+The rest of a BF16 span is the start and end of the job (the descriptor fetch, the first tile's
+reads before any block leaves, the last tile's column blocks and the completion record), which
+the allowance covers.
 
 A 64 KiB LOAD started with the FP32 job, into the last quarter of the element store, stretches
-the job by 189 cycles (9%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
+the job by 160 cycles (7%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
 the DMA write port. The specification sets no rate for a quantizer that shares its banks, so this
 figure is only reported.
 
@@ -322,4 +340,5 @@ cycle a tile. They repeat from seed to seed only because the rate cases run the 
 random delays and the DRAM model without the delay that lets one ID overtake another. With both,
 the separate BF16 job ranged from 0.930 to 1.024 sustained over seeds 1 to 6, since each span
 starts with a descriptor fetch and ends with a completion record that took up to 22 cycles more
-or less. Without them, seeds 1 to 6 give the BF16 case the figures above.
+or less. Without them, seeds 1 to 6 gave the separate BF16 case the same figures before the
+write queues. With the queues only each case's own seed was run.

@@ -23,7 +23,7 @@ spm    ``czn_spm``       ``make synth-spm``                        82.4        9
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        123.9       225,466    60,255     33,264.2
+qnt    ``czn_qnt``       ``make synth-qnt``                        99.5        277,880    74,226     41,200.9
 vpu    ``czn_vpu``       ``make synth-vpu``                        -47.5       596,276    96,105     84,048.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -36,9 +36,13 @@ area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 in the Makefile).
 The cmd row comes from the RTL of this landing, with the command unit's
 one-hot write and wait decodes and registered table allocation (see timing
-cases below). The opf, dma, acc and qnt rows come from the RTL in which those
+cases below). The opf, dma and acc rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
-the accumulator's reworked normalization. The other rows were measured earlier
+the accumulator's reworked normalization. The qnt row comes from the RTL with
+the write queues in front of its write ports and the registered group maxima
+of the row maximum (two threads). Its worst path runs from the reader's
+registered bank pair through the row queue's pick and the column queue's pick
+into the column queue's request slice. The other rows were measured earlier
 on RTL that has not changed since. The dma unit's worst path lies in the load
 engine's source walk (``base3_q`` to ``addr_q``), which the change did not
 touch, and opf's runs from A's chunk queue through B's stream choice into B's
@@ -49,10 +53,11 @@ Units of the large build
 
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
-netlists that the linked large build below is made of. The cmd, dma, opf, acc
-and qnt rows come from the RTL of this landing, and the spm, dpe, vpu and pwr
-rows from runs on the RTL before it, which has not changed for those units.
-Each run used three threads.
+netlists that the linked large build below is made of. The cmd, dma, opf and
+acc rows come from the RTL of this landing, the qnt row from the RTL with its
+write queues (two threads), and the spm, dpe, vpu and pwr rows from runs on the
+RTL before it, which has not changed for those units. The other runs used
+three threads. The linked build below was made before the qnt write queues.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
@@ -63,7 +68,7 @@ spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      -117.3      1
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      123.9       225,466    60,255     33,264.2
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      203.3       281,574    74,995     41,654.7
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      -46.2       596,456    96,105     84,102.1
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -87,8 +92,9 @@ cmd missed by 16.6 ps before this landing, from the completion issue register
 to the completion record store, and meets by 127.7 ps with its registered
 table allocation.
 
-pwr has no ``BUILD`` parameter, and qnt does not use its own, so both give
-the same figures as in the small build. In vpu the parameter sets only the
+pwr has no ``BUILD`` parameter, so it gives the same figures as in the small
+build. qnt uses its own only for the bank count that its write queues steer
+around. In vpu the parameter sets only the
 highest element-store address that a vector access may reach.
 
 Whole builds
@@ -233,7 +239,10 @@ client's request register: from the vector unit's store queue read pointer
 into the acc write-back (1,824 endpoints, -1,734.4 ps), the dma load engine
 (3,455, -1,630.1 ps), opf (367, -968.2 ps), the arbiter itself (56) and the qnt
 reader (67), and from the quantizer's transpose queue, whose column writes are
-not registered either, into the vector unit (67, -494.2 ps). Each unit was
+not registered either, into the vector unit (67, -494.2 ps). The quantizer's
+writers have since been given write queues whose picks pass through register
+slices, so their requests now come from flops, but the linked build has not
+been made on that RTL. Each unit was
 mapped against its own 500 ps port budgets and nothing was rebuilt across the
 boundaries, so these paths miss by far more than in the flat small build.
 
@@ -708,7 +717,7 @@ of this landing.
 ====  ============================  ============================================  ====================================  ==========  ==========================================================================
 Unit  Make target                   Start point                                   End point                             Slack (ps)  State
 ====  ============================  ============================================  ====================================  ==========  ==========================================================================
-qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q``                         ``u_rows.r1_max_q``                   -230.7      -153.5 after one change (a tree of pairs, +29.6 in the run after it), open
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q``                         ``u_rows.r1_max_q``                   -230.7      -153.5 after the first change; second change made, whole build not rerun
 qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q``                ``u_unpack.elem_q``                   -47.8       fixed, the head tag comes from a register
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_fetch.request_q``                 -166.2      fixed
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_sem.count_q``                     -237.1      fixed in the second attempt, +23.3
@@ -725,7 +734,13 @@ compare and select per lane, so 32 of them stood in series between
 ``biased_q`` and ``r1_max_q``. ``czn_qnt_rows`` now takes each half of the row
 through a tree of pairs and compares the two halves at the end, five levels in
 all. The unit bench, ``gemm_edges_quant``, ``quant_source_align`` and
-``mlp_step`` pass on it.
+``mlp_step`` pass on it. The whole build still missed by 153.5 ps on that
+change, so in a second attempt the unpacker registers the largest exponent of
+each group of four lanes beside ``biased_q``, and the row stage needs only
+three compare levels from those registers. On that change alone ``make
+synth-qnt`` met by 451.4 ps, with the worst path in the unpacker's
+normalization and no row maximum endpoint among the five worst. The whole
+build has not been synthesized on it.
 
 The command unit held the descriptor fetch of a ring while a tail write to it
 was pending, and decoded that from the registered write address in the same

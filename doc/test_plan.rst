@@ -27,7 +27,8 @@ Levels
      - NumPy float64, ml-dtypes, softfloatpy, exact rationals
      - Every element code against ml-dtypes, block products of all 36 format pairs, FP32
        accumulation against exact rounding, the recursive-summation bound of GEMM outputs,
-       quantization rules, DMA moves, job semantics under 25 event orders, the vector unit's
+       quantization rules (an output that overlaps itself leaves undefined bytes), DMA moves,
+       job semantics under 25 event orders, the vector unit's
        instruction set, FP32 lane operations against softfloatpy, BF16 operations against
        exact rationals, exp2, reciprocal and reciprocal square root within 2 ulp of NumPy
        float64 over whole binades.
@@ -67,8 +68,10 @@ Levels
      - Tile walk, K chunks, masking past K, M and N, the dual mode and the credit rule.
    * - ``qnt``
      - Quantized blocks from the model
-     - Every format, FP32 and BF16, rows, columns and both, edge tiles, specials, throughput.
-       Both builds.
+     - Every format, FP32 and BF16, rows, columns and both, edge tiles, specials, throughput,
+       jobs back to back under random grants with the write queues taking blocks out of order.
+       ``czn_qnt_wqueue_chk`` checks every pick against the age order, the reader's banks, the
+       job-end barrier and the order of scale words. Both builds.
    * - ``vpu``
      - Programs and results from the model
      - Every instruction on corner and random operands, BF16 forms, functions over every

@@ -41,7 +41,7 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 | AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs run at under a fifth of the AXI rate |
 | Scratchpad of 32 or 16 banks with a ten-port arbiter and a proved wait bound of 19 cycles (spm) | working at unit and top level |
 | MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
-| Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level; a BF16 source in a dense layout reaches 0.73 of that rate at the top level |
+| Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level, with write queues that keep the quantizer's own reads and writes off each other's banks |
 | Vector unit: 32 FP32 or 64 BF16 lanes at one instruction per cycle, pipelined exp2, reciprocal and reciprocal square root at 8 results per cycle, reductions at one per 8 cycles, microprogram memory (vpu) | working at unit and top level; misses 400 MHz in synthesis |
 | Training step of a two-layer MLP (forward, data and weight gradients through the quantizer's other axis, Adam in FP32) as one job graph | bit-exact against the model on both builds |
 | Clock gates per unit and the Q-Channel handshake (pwr) | working at unit and top level |
@@ -67,11 +67,11 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 
 | Result | Figure | Make target |
 |---|---|---|
-| Tests: the model's own tests, 14 unit benches over their seeds, 40 small-build and 4 large-build top-level cases (93 runs) | 89 pass; the three vector unit seeds (latency-inclusive rate checks) and `quant_rate_bf16` (dense BF16 quantizer rate) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
+| Tests: the model's own tests, 14 unit benches over their seeds, 40 small-build and 4 large-build top-level cases (93 runs) | 89 pass in the last whole run; the three vector unit seeds (latency-inclusive rate checks) are known failures ([doc/known_issues.rst](doc/known_issues.rst)); `quant_rate_bf16`, the fourth known failure of that run, passes since the quantizer's write queues (run alone) | `make test` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.34% | `make perf-dram PERF_SIZE="512 512 512"` |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 86.16%, missed | `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
-| Quantizer at the top level, source pairs per cycle (target one, half for E2M1 on a shared bank) | FP32 0.997, BF16 with its banks apart 1.000, E2M1 0.501; BF16 in a dense layout 0.728, missed | `make test-top` (`quant_rate_*`) |
+| Quantizer at the top level, source pairs per cycle (target one, half for E2M1 on a shared bank) | sustained: FP32 1.001, BF16 in a dense layout 0.998, BF16 with its banks apart 0.997, E2M1 0.501 | `make test-top` (`quant_rate_*`, each run alone) |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
