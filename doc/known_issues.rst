@@ -26,15 +26,6 @@ Failing tests and missed targets
        0.125 and meet the target, which the architecture states as a sustained rate. The
        latency-inclusive checks were written before the design review showed that no such
        window can reach the target, and they stay in as known failures.
-   * - ``make test-top``, case ``quant_rate_bf16``, dense layout
-     - A BF16 source quantized to E5M2 on both axes in a dense layout (192 x 256, a source stride
-       of 512 bytes and packed outputs) sustains 0.728 source pairs per cycle against one, and
-       its spans miss their limits at 0.690 pairs per cycle on both axes, 0.777 on rows alone and
-       0.735 on columns alone. The same format with the source and the outputs on separate banks
-       sustains 1.000, and FP32 in the dense layout 0.997 (performance document, section
-       "Quantizer"). A BF16 tile needs every read and write cycle, so each bank conflict among
-       the quantizer's own three ports costs the job a cycle. The run passes its data checks and
-       is listed in ``dv/known_failures``.
    * - ``make test-top``, case ``quant_rate_e2m1_shared``
      - A BF16 source quantized to E2M1 on both axes, with the row and column lines written to
        the banks that the source is read from (192 x 128), reaches 0.398 source pairs per cycle
@@ -78,13 +69,12 @@ Failing tests and missed targets
        load queue read pointer and run through the scratchpad arbiter's same-cycle ready into
        opf's request registers (-265.3 ps) and the dma store engine's source row FIFO
        (-200.2 ps), because the vector unit did not yet drive its scratchpad requests from
-       registers and the dma store takes the ready deep into its read pipeline. The other
-       failures are inside units: the qnt row maximum (-153.5 ps, one change made, which met
-       by 29.6 ps in one run) and the vpu multiply-add's special-value flags (-151.3 ps).
-       Since this run the vector unit drives both requests from register slices and picks
-       the lane's special results in stage 2 (``make synth-vpu`` meets by 38.2 ps), but the
-       whole build has not been run on that RTL. The dma store now drives its read request
-       from a register slice too. The paths from the operand fetch through the ready
+       registers and the dma store took the ready deep into its read pipeline. The other
+       failures are inside units: the qnt row maximum (-153.5 ps) and the vpu multiply-add's
+       special-value flags (-151.3 ps). Since this run the vector unit drives both requests
+       from register slices and picks the lane's special results in stage 2, the dma store
+       drives its read request from a register slice, and a second change to the row maximum
+       was made (results document, timing cases). The paths from the operand fetch through the ready
        into opf, the dma load engine, the acc write-back and the qnt reader (-417.1 ps on the
        RTL before) and the cmd semaphore, cmd fetch and acc normalization paths no longer
        fail. Whole runs of the same RTL differ by up to some 190 ps on one path.
@@ -93,10 +83,11 @@ Failing tests and missed targets
        landing (-2,605.3 ps on the RTL before it). Nearly every failing path starts at a
        scratchpad client whose request is not registered, the vector unit's load and store
        queues and the quantizer's column writes, and runs through the arbiter's same-cycle
-       ready into another client's request register. The vector unit's requests now come
-       from register slices, and the linked build has not been run on that RTL. This build
-       links units synthesized on their own and optimizes nothing across a unit boundary, so
-       it is not the flat run of the full-size design that a release asks for. The flat run
+       ready into another client's request register. The vector unit's and the quantizer
+       writers' requests now come from registers, and the linked build has not been run on
+       that RTL. This build links units synthesized on their own and optimizes nothing across
+       a unit boundary, so it is not the flat run of the full-size design that a release asks
+       for. The flat run
        (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
        link alone peaks at 15.8 GB. Recovery checks are left out because the reset net from
        the top to the units is unbuffered until layout. With the large build's parameters,
@@ -252,7 +243,9 @@ Weaknesses found by review and analysis
        corner turn of BYTES x BYTES bytes in flops (8 kbit small, 32 kbit large) with two
        gathers as wide as the AXI word. ``make pnr-dma`` has not been run on it.
    * - Area
-     - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops, the operand fetch
+     - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops and its two write
+       queues about 14,000 more (``make synth-qnt``, 74,226 registers against 60,255 before
+       them), the operand fetch
        staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 600,000
        cells (``make synth-vpu``). None of these was optimized for area.
    * - DMA engine proofs without a bound
@@ -283,6 +276,20 @@ Weaknesses found by review and analysis
        the DRAM model without its reordering delay. With both, the separate BF16 job ranged from
        0.930 to 1.024 sustained over seeds 1 to 6, so these cases check the rate of an idle
        system with fixed DRAM latency only.
+   * - Quantizer write queues beside other clients
+     - The write queues keep off the bank pair of the reader's next read on the guess that the
+       read at the port now is granted. When another client holds the reader back, a block can
+       meet the held read and the arbiter decides between them as before, which costs a cycle.
+       Beside a DMA load only ``quant_rate_dma`` measures the rate, and it is reported, not
+       judged. The queues steer only around the quantizer's own reads, never around other
+       clients.
+   * - Quantizer write queue timing
+     - The column queue's pick waits for the row queue's pick in the same cycle and then drives
+       a mux of some 580 bits into its slice, so the worst path of the unit runs through both
+       picks. Unit runs of the steps on the way to the final RTL ranged from -207.8 to +364.4 ps
+       (``make synth-qnt``) and from -164.5 to +203.3 ps (``SYNTH_BUILD=large``) on small
+       changes, and whole runs add wire delay (see the whole-build synthesis rows above). The
+       write queues have not been through a whole-build synthesis or a layout.
    * - Top-level bench start state
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low
@@ -310,7 +317,7 @@ Weaknesses found by review and analysis
        been laid out again, and at the top level it meets long wires. The operand fetch, the
        dma load engine, the acc write-back, the qnt reader, the vector unit and the dma
        store's reads drive their requests from registers and take the ready only into the
-       register's reload, but the qnt writers do not yet.
+       register's reload, and so do the qnt writers, through their write queues' slices.
    * - Vector unit write slice
      - The write port's slice holds two requests of 1,024 data bits and 128 mask bits each,
        so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.

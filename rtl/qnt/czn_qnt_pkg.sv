@@ -17,8 +17,18 @@ package czn_qnt_pkg;
   localparam int unsigned BASE_W = 5;
   localparam int unsigned MAG_W = 9;
   localparam int unsigned PAIR_W = QNT_RD_WORDS * SPM_WORD_W;
+  // Lanes per group maximum that the unpacker registers for the row path
+  localparam int unsigned GROUP_LANES = 4;
+  localparam int unsigned GROUPS = LANES / GROUP_LANES;
   localparam int unsigned RSP_DEPTH = 8;
-  localparam int unsigned OUT_DEPTH = 8;
+  // Write queues. A row queue holds about half a tile of blocks that wait for the reader to
+  // leave their bank, besides the rows in the pipeline, and a column queue about four.
+  localparam int unsigned ROW_QUEUE_DEPTH = 32;
+  localparam int unsigned COL_QUEUE_DEPTH = 16;
+  localparam int unsigned SCALE_QUEUE_DEPTH = 8;
+  localparam int unsigned ROW_LEVEL_W = $clog2(ROW_QUEUE_DEPTH + 1);
+  localparam int unsigned COL_LEVEL_W = $clog2(COL_QUEUE_DEPTH + 1);
+  localparam int unsigned SCALE_LEVEL_W = $clog2(SCALE_QUEUE_DEPTH + 1);
 
   localparam logic [BIASED_W-1:0] BIASED_SPECIAL = 8'hFF;
   // A rounding shift past the whole significand and its round bit leaves only sticky
@@ -56,9 +66,10 @@ package czn_qnt_pkg;
     spm_waddr_t col_stride_words;
   } qnt_mode_t;
 
-  // Travels with every source read
+  // Travels with every source read. job alternates from one job to the next.
   typedef struct packed {
     qnt_mode_t  mode;
+    logic       job;
     index_t     row;
     logic       half;
     logic       row_end;
@@ -74,19 +85,25 @@ package czn_qnt_pkg;
 
   // One element block for a write port. A block with has_scale goes out
   // together with the next scale word of its queue. job_end marks the last
-  // block of a job.
+  // block of a job, and job is the tag's job bit.
   typedef struct packed {
     spm_waddr_t waddr;
     spm_word_t  data;
     spm_mask_t  mask;
     logic       has_scale;
     logic       job_end;
+    logic       job;
   } qnt_block_t;
 
   typedef struct packed {
     spm_waddr_t waddr;
     spm_word_t  data;
   } qnt_scale_t;
+
+  // Banks of the element store followed by those of the scale store, as the arbiter numbers them
+  function automatic int unsigned bank_count(czn_build_e build);
+    return build_elem_banks(build) + SCALE_BANKS;
+  endfunction
 
   // Element formats
   function automatic logic [2:0] fmt_mant_bits(elem_fmt_e fmt);
@@ -150,6 +167,15 @@ package czn_qnt_pkg;
       return scale_t'(SCALE_NAN);
     end
     return (max_biased > emax) ? max_biased - emax : '0;
+  endfunction
+
+  // Largest of four exponents, as a tree of pairs
+  function automatic biased_t max_of_four(biased_t [GROUP_LANES-1:0] values);
+    biased_t low;
+    biased_t high;
+    low  = (values[1] > values[0]) ? values[1] : values[0];
+    high = (values[3] > values[2]) ? values[3] : values[2];
+    return (high > low) ? high : low;
   endfunction
 
   function automatic logic [4:0] leading_zeros(logic [22:0] value);
