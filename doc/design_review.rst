@@ -914,6 +914,74 @@ separately (K10). K5 is a fault that the designer found and fixed.
      - ``make synth-czn_npu_small`` on the two changes merged, run for the review. Not yet
        met.
 
+Staged semaphore increments
+---------------------------
+
+The completion unit now registers a granted completion once more (``granted_q``) before its
+issue stage, and the semaphore unit decodes that register's signals into one increment per
+semaphore (``increment_q``), loaded with ``issue_q`` and held while it holds. A reviewer who
+had no part in the change read the diff of ``czn_cmd_cpl``, ``czn_cmd_sem``, the checker and
+the formal harnesses against the Semaphores, Completion, SYNC and FENCE, Errors and Reset
+sections of the interface specification, and the command unit's idle judgment. On a copy of
+the merged tree ``make test-cmd`` (8 seeds), ``make formal-cmd_order``, ``make
+formal-cmd_tags`` and the top-level cases ``qch_completion_pending`` and
+``graph_random_1_reset`` were run and passed. The copy was then given counters that change no
+logic. One fault was planted in it and run with and without the new assertion, and the
+formal copy of the assertion was renamed to try the fix of K11. Synthesis, the whole build,
+the other formal configurations and the other top-level cases were not run for the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - K11
+     - The record queue is full, so ``issue_q`` holds completion A while completion B waits
+       in ``granted_q``. A copy of the completion unit that loads the increments whenever
+       ``granted_q`` is valid (``cpl_sem_load = granted_valid_q``) would apply B's signals
+       with A's record. ``make formal-cmd_order`` still passes on it, because the filter
+       ``*tag*`` of both proof tasks also removes ``formal_staged_increments`` ("staged"
+       contains "tag"), and no other harness instantiates the semaphore unit. The property
+       is therefore proved nowhere.
+     - low
+     - The formal copy is renamed ``formal_increments_held``, so that no filter matches it.
+       With that name the review's copy proved it by k-induction in both the ``sem`` and
+       ``stable`` tasks, and the planted fault failed induction in both. Simulation already catches the fault:
+       ``staged_increments`` fails ``cmd`` seeds 1 and 2, and with that assertion off the
+       bench's end-of-test semaphore check fails seeds 1 to 4.
+     - ``make formal-cmd_order`` once renamed. ``cmd`` bench in every seed, which holds an
+       issued completion behind a full record queue with another one granted 212 to 442
+       times per seed.
+   * - K12
+     - A SYNC is dispatched in cycle t. The interface specification says it completes with
+       status OK in that cycle and its signals are applied then. The RTL adds them in the
+       cycle its record is issued, which was t + 2 at the earliest before this change and is
+       t + 3 now (the cmd seeds give 3 to 15 cycles). Nothing starts early, because
+       dispatch only ever sees the counts after the issue, but the sentence cannot be
+       verified as written. The change note in the results also says that the only change
+       at the ports is one more cycle between an engine's done report and its record write,
+       though SYNC, FENCE, head failures and aborts move by a cycle too.
+     - low
+     - The SYNC rule of the interface specification now says that a SYNC's signals, like
+       every descriptor's, are added in the cycle its record is issued, three cycles after
+       its dispatch at the earliest, and the results say that every record, direct ones
+       included, is written a cycle later.
+     - Not a test. Measured in the ``cmd`` bench on the review copy. The old figure of two
+       cycles comes from reading the previous pipeline.
+   * - K13
+     - The test plan says ``test_alloc_bypass`` sees 16 to 18 completions per seed that are
+       granted in the cycle after their dispatch. With the change the grant waits on room in
+       ``granted_q`` instead of ``issue_q``, the grants shift, and seed 7 now gives 19 (18
+       before) and seed 2 gives 18 (17 before). The test still passes, since it only needs
+       one.
+     - low
+     - The test plan gives 16 to 19.
+     - ``make test-cmd``, ``test_alloc_bypass`` log line.
+
 Scratchpad operand precedence
 -----------------------------
 

@@ -338,8 +338,9 @@ and a signal on the same semaphore are fine).
 SYNC and FENCE
 ~~~~~~~~~~~~~~
 
-A SYNC descriptor has no engine. It completes with status OK in the cycle it is dispatched, and
-its signals are applied then. A FENCE is dispatched only when every earlier descriptor of its
+A SYNC descriptor has no engine. It completes with status OK once it is dispatched, and like
+every descriptor its signals are added in the cycle its record is issued (three cycles after its
+dispatch at the earliest). A FENCE is dispatched only when every earlier descriptor of its
 ring has completed (its record has been issued), and then completes like a SYNC. Both take part
 in the semaphore rules like any other descriptor.
 

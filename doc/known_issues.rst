@@ -36,13 +36,16 @@ Failing tests and missed targets
        nothing meets the quantizer's ports on their banks, its own ports included, so this is
        a weakness of the layout rather than a broken rule. The run passes its data checks and
        is listed in ``dv/known_failures``.
-   * - ``make test-top``, cases ``dma_transpose_load`` and ``dma_transpose_store``
-     - Transposed jobs of 128 rows of 256 bytes at 80 cycles of DRAM latency sustain 0.19 of
-       the AXI data rate for loads of 4-, 2- and 1-byte elements and for 4-byte stores, 0.094
-       for 2-byte stores and 0.047 for 1-byte stores, against at least half. The unit bench
-       gives the same figures (``make test-dma``, 32 KiB tiles). The store rate halves with
-       the element size, so stores move about the same number of elements per cycle whatever
-       their size. Both runs pass their data checks and are listed in ``dv/known_failures``.
+   * - ``make test-top``, case ``dma_transpose_store``, 32-row tiles of 2- and 1-byte elements
+     - With the double-buffered transposer the 128-row tiles of every element size and the
+       32-row tiles of 4-byte elements meet their limits on loads and stores, and
+       ``dma_transpose_load`` passes. A transposed STORE of 32 rows of 2-byte elements takes
+       966 cycles against a limit of 816 (0.265 beats per cycle), and one of 1-byte elements
+       1,638 (0.156), because a STORE tile holds 4E source rows (64 and 128 on the small
+       build), so a job of 32 rows never fills one and pays the whole fill and drain (review
+       X1). The sustained figures of these two sizes come from the difference of a slow short
+       job and a full one, so they say nothing here. The run passes its data checks and is
+       listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad while the DMA
        streams at full rate
      - The grid reaches 99.36% at 256 x 256 x 512, but the DMA moves only 0.681 beats per cycle

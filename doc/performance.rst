@@ -477,41 +477,38 @@ with the model.
    :header-rows: 1
 
    * - Job
+     - 32 rows, cycles
      - 128 rows, cycles
-     - Beats per cycle
      - Sustained, beats per cycle
-     - Target
    * - LOAD, 4-byte elements
-     - 5,614
-     - 0.182
-     - 0.191
-     - 0.5, missed
+     - 656
+     - 1,699
+     - 0.736
    * - LOAD, 2-byte elements
-     - 5,630
-     - 0.182
-     - 0.191
-     - 0.5, missed
+     - 691
+     - 1,735
+     - 0.736
    * - LOAD, 1-byte elements
-     - 5,706
-     - 0.180
-     - 0.189
-     - 0.5, missed
+     - 771
+     - 1,815
+     - 0.736
    * - STORE, 4-byte elements
-     - 5,667
-     - 0.181
-     - 0.188
-     - 0.5, missed
+     - 658
+     - 1,714
+     - 0.727
    * - STORE, 2-byte elements
-     - 11,099
-     - 0.092
-     - 0.094
-     - 0.5, missed
+     - 966 (limit 816, missed)
+     - 1,750
+     - --
    * - STORE, 1-byte elements
-     - 21,979
-     - 0.047
-     - 0.047
-     - 0.5, missed
+     - 1,638 (limit 816, missed)
+     - 1,830
+     - --
 
-Each tile is 1,024 beats (32 KiB), and the sustained figure rests on the 768 beats between the
-two tiles. The figures agree with the unit bench's (specification, "DMA transfer rates").
-Every job misses the target, and the misses are in the known-issues list.
+These are the figures of the double-buffered transposer (``make build/test/top/run_dma_transpose_load.result``
+and ``run_dma_transpose_store.result``, seeds 45 and 46). A span of 32 rows may take 816 cycles
+and one of 128 rows 2,352. Every 128-row job meets its limit at 0.56 to 0.60 beats per cycle
+with the latency counted in. A 32-row STORE of 2- or 1-byte elements never fills a STORE tile
+of 4E rows and misses, as the known-issues list says, and for those two sizes the difference of
+the spans is no sustained rate. Before the redesign every job ran at 0.19 beats per cycle or
+less.

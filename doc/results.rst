@@ -833,8 +833,9 @@ together with the issue register and holds while it holds. Each increment bit
 drives only its own semaphore's sums and the AND-OR pick of the host's sum. The
 overflow decision still drives every count.
 The overflow rule, the record's status and the addition of the signals in the
-cycle the record is issued are unchanged, so the only change seen at the ports
-is one more cycle between an engine's done report and its record write. The
+cycle the record is issued are unchanged, so the change seen at the ports is
+one more cycle before every record write, those of SYNC and FENCE, head
+failures and aborts included. The
 checker assertion ``staged_increments`` holds the increments equal to the
 decode of the issue register's signals. A copy of the completion unit that
 loads them at the grant instead fails it in cmd seed 1.

@@ -145,7 +145,7 @@ and branch coverage. Every point is reached there.
        dispatch at 255), ``top`` cases ``faults_*``
    * - Completion granted in the cycle after its dispatch, before its table entry is written
      - ``cmd`` (``test_alloc_bypass``, whose engines answer a job in the cycle it is offered).
-       The bench counts such completions and fails without one (16 to 18 per seed), and the
+       The bench counts such completions and fails without one (16 to 19 per seed), and the
        completion checker's ``c_completion_after_alloc`` counts them in coverage runs. A copy
        of the completion unit that always reads the table fails the test on its records and
        on the checker's ``table_entry_kept``.

@@ -92,7 +92,7 @@ module czn_cmd_sem_chk
   formal_dispatch_waits_met :
   assert property (@(posedge clk) !rst_n || waits_met);
 
-  formal_staged_increments :
+  formal_increments_held :
   assert property (@(posedge clk) !rst_n || staged_match);
 `endif
 
