@@ -17,6 +17,8 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
 WORK = ROOT / "build" / "mutants"
 WAIVERS = Path(__file__).resolve().parent / "waivers"
+EQUIVALENT = Path(__file__).resolve().parent / "equivalent"
+PROOFS = Path(__file__).resolve().parent / "proof"
 MAX_WAIVED = 2
 
 
@@ -35,6 +37,42 @@ def read_waivers():
 
 
 WAIVED = read_waivers()
+
+
+def read_equivalent():
+    """Rows that survive their bench but are proved equivalent: id, proof file, reason."""
+    rows = {}
+    if EQUIVALENT.exists():
+        for line in EQUIVALENT.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, proof, reason = line.split("\t", 2)
+                if not reason.strip():
+                    sys.exit(f"run.py: equivalence of row {ident} has no reason")
+                rows[ident.strip()] = (proof.strip(), reason.strip())
+    return rows
+
+
+EQUIVALENT_ROWS = read_equivalent()
+
+
+def prove_equivalent(ident, timeout):
+    """Run the row's equivalence proof. Only a proof that passes counts."""
+    proof, _ = EQUIVALENT_ROWS[ident]
+    prefix = WORK / f"proof_{ident}" / "run"
+    if prefix.parent.exists():
+        shutil.rmtree(prefix.parent)
+    prefix.parent.mkdir(parents=True)
+    command = ["sby", "-f", proof, "--prefix", str(prefix)]
+    try:
+        result = subprocess.run(command, cwd=PROOFS, stdin=subprocess.DEVNULL,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                timeout=timeout)
+    except (OSError, subprocess.TimeoutExpired):
+        return "survived (proof did not finish)"
+    (prefix.parent / "sby.log").write_text(result.stdout)
+    if result.returncode != 0:
+        return f"survived (proof exit {result.returncode})"
+    return "proved equivalent"
 
 
 def copy_tree(target):
@@ -99,6 +137,8 @@ def run_row(row, timeout):
         return "not killed (time-out)"
     if status != 0:
         return "killed"
+    if row["id"] in EQUIVALENT_ROWS:
+        return prove_equivalent(row["id"], timeout)
     return "survived"
 
 
@@ -135,6 +175,10 @@ def main():
                              verdict])
             print(f"{verdict:26s} #{row['id']} {row['file']}:{row['line']} ({row['bench']})")
     killed = sum(verdict == "killed" for verdict in verdicts)
+    proved = [row["id"] for row, verdict in zip(selected, verdicts)
+              if verdict == "proved equivalent"]
+    for ident in proved:
+        print(f"proved equivalent #{ident}: {EQUIVALENT_ROWS[ident][1]}")
     gone = [row["id"] for row, verdict in zip(selected, verdicts) if verdict.startswith(LINE_GONE)]
     waived = [row["id"] for row, verdict in zip(selected, verdicts)
               if verdict != "killed" and row["id"] in WAIVED and row["id"] not in gone]
@@ -144,8 +188,9 @@ def main():
     # the table and a replacement is drawn, as dv/mutants/README.rst describes.
     for ident in gone:
         print(f"line gone #{ident}: remove the row and draw a replacement (dv/mutants/README.rst)")
-    missed = len(verdicts) - killed - len(waived) - len(gone)
-    print(f"{killed} killed, {len(waived)} waived, {len(gone)} line gone, {missed} not killed")
+    missed = len(verdicts) - killed - len(proved) - len(waived) - len(gone)
+    print(f"{killed} killed, {len(proved)} proved equivalent, {len(waived)} waived, "
+          f"{len(gone)} line gone, {missed} not killed")
     return 0 if missed == 0 and not gone else 1
 
 
