@@ -83,14 +83,16 @@ def run(args):
 
 
 def known_pattern(path, bench):
+    """Every pattern listed for the bench, as one alternation, as make test reads them."""
     if not os.path.isfile(path):
         return None
+    patterns = []
     with open(path) as known:
         for line in known:
             fields = line.rstrip("\n").split("\t")
             if len(fields) >= 2 and fields[0] == bench:
-                return fields[1]
-    return None
+                patterns.append("(?:%s)" % fields[1])
+    return "|".join(patterns) or None
 
 
 def coverage_waiver(path, bench, seed):
