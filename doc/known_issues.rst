@@ -67,38 +67,30 @@ Failing tests and missed targets
        mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
        and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -265.3 ps worst setup slack at 400 MHz on the RTL of this landing, with 624 failing
-       endpoints whose slacks add up to -70,374.1 ps. 604 of them start at the vector unit's
-       load queue read pointer and run through the scratchpad arbiter's same-cycle ready into
-       opf's request registers (-265.3 ps) and the dma store engine's source row FIFO
-       (-200.2 ps), because the vector unit did not yet drive its scratchpad requests from
-       registers and the dma store took the ready deep into its read pipeline. The other
-       failures are inside units: the qnt row maximum (-153.5 ps) and the vpu multiply-add's
-       special-value flags (-151.3 ps). Since this run the vector unit drives both requests
-       from register slices and picks the lane's special results in stage 2, the dma store
-       drives its read request from a register slice, and a second change to the row maximum
-       was made (results document, timing cases). The paths from the operand fetch through the ready
-       into opf, the dma load engine, the acc write-back and the qnt reader (-417.1 ps on the
-       RTL before) and the cmd semaphore, cmd fetch and acc normalization paths no longer
-       fail. Whole runs of the same RTL differ by up to some 190 ps on one path.
+     - -150.3 ps worst setup slack at 400 MHz on the RTL of this landing, with 283 failing
+       endpoints whose slacks add up to -20,798.8 ps, all inside three units and none across
+       a unit boundary: the quantizer's write-queue pick into the column queue's request slice
+       (240 endpoints, -114.4 ps), the cmd fetch stage's head wait through the dispatch
+       decision into the dispatch sequence register (38, -150.3 ps) and the vpu issue register
+       into the program memory's address (5, -44.0 ps). Each of these meets in its unit's own
+       run, and none has been worked on. Every path through the scratchpad's same-cycle ready
+       meets since every client drives its requests from registers, and the qnt row maximum
+       and vpu special-value paths of the run before (-265.3 ps) meet too. Whole runs of the
+       same RTL differ by up to some 190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the RTL of this
-       landing (-2,605.3 ps on the RTL before it). Nearly every failing path starts at a
-       scratchpad client whose request is not registered, the vector unit's load and store
-       queues and the quantizer's column writes, and runs through the arbiter's same-cycle
-       ready into another client's request register. The vector unit's and the quantizer
-       writers' requests now come from registers, and the linked build has not been run on
-       that RTL. This build links units synthesized on their own and optimizes nothing across
-       a unit boundary, so it is not the flat run of the full-size design that a release asks
-       for. The flat run
-       (``make synth-czn_npu_large``) was killed when the machine ran out of memory, and the
-       link alone peaks at 15.8 GB. Recovery checks are left out because the reset net from
-       the top to the units is unbuffered until layout. With the large build's parameters,
-       no unit misses on its own any more: spm, which missed by 117.3 ps on its same-cycle
-       ready path, meets by 346.1 ps with the arbiter of operand precedence, vpu, which missed
-       by 46.2 ps in the run the link used, meets by 96.3 ps, and dma, which missed by 9.6 ps,
-       meets by 124.6 ps with its registered queue heads and the double-buffered transposer.
-       The linked build has not been run again on them.
+     - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the RTL of the
+       previous landing, on paths from the vector unit's and the quantizer writers'
+       unregistered scratchpad requests through the arbiter's same-cycle ready, which this
+       landing registers. On this landing's RTL, before the quantizer's write queues, every unit
+       was synthesized with the large build's parameters and met (acc by 14.0 ps at the least,
+       qnt with its queues by 203.3 ps in its own run), but the link step was stopped when the
+       machine ran out of
+       memory (it needs some 16 GB, and the small build was synthesized beside it), and it was
+       not run again. This build links units synthesized on their own and optimizes nothing
+       across a unit boundary, so it is not the flat run of the full-size design that a
+       release asks for. The flat run (``make synth-czn_npu_large``) was killed when the
+       machine ran out of memory. Recovery checks are left out because the reset net from the
+       top to the units is unbuffered until layout.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles

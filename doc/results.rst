@@ -147,100 +147,99 @@ stays the flat run.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -265.3      1,674,843  301,204    330,162.2
+small      ``make synth-czn_npu_small``         -150.3      1,807,925  334,056    362,521.3
 large      ``make synth-czn_npu_large_linked``  -1,734.4    3,699,643  598,852    867,882.7
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build was synthesized on the RTL of this landing, with the
-registered scratchpad requests of opf, dma, acc and qnt and the command unit
-and accumulator changes listed under timing cases below. Synthesis and the
-path report took 16 minutes of processor time on four threads, with a peak of
-5.6 GB. The total negative slack is -70,374.1 ps over 624 failing endpoints,
-all of them listed. The large build's figures also come from the RTL of this
-landing (see below).
+The small build was synthesized on the RTL of this landing, with every
+scratchpad client driving its requests from registers (the vector unit and the
+dma store engine now too), the quantizer's write queues, the double-buffered
+dma transposer, the arbiter with operand precedence and the command unit's
+staged semaphore increments. Synthesis and the path report took 996 s of
+processor time on three threads, with a peak of 5.6 GB. The total negative
+slack is -20,798.8 ps over 283 failing endpoints (-70,374.1 ps over 624 in the
+run before these changes, at -265.3 ps). The large build's row is still the
+run on the RTL of the previous landing. A linked run on this landing's units
+was started, but its link step was stopped by the machine running out of
+memory while the small build was synthesized beside it, and it was not run
+again (see the known issues).
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
 own estimate of the layout (wires of a rough placement, a clock tree, buffers
 at the ports), and trades every picosecond that estimate leaves over for area.
-That estimate met the clock by a few picoseconds in each whole run, so
-synthesis did not take the clock to be out of reach. The timer charges every
-sink of a net a wire that grows with the size of the design and leaves nets of
-high fan-out unbuffered. In the whole build the cmd semaphore path costs some
-620 ps of wire against some 440 ps in the unit run, so a path inside a unit
-needs a few hundred picoseconds of unit slack to meet in the whole build, and
-a smaller fan-out helps more than fewer gates. Whole runs of identical RTL can
-also differ by up to some 190 ps on one path (the dma unit gave +112.2 ps in
-one run and -79.2 ps in another), so a single run's figure for a path near
-zero says little.
+The timer charges every sink of a net a wire that grows with the size of the
+design and leaves nets of high fan-out unbuffered. In the whole build the cmd
+semaphore path cost some 620 ps of wire against some 440 ps in the unit run, so
+a path inside a unit needs a few hundred picoseconds of unit slack to meet in
+the whole build, and a smaller fan-out helps more than fewer gates. Whole runs
+of identical RTL can also differ by up to some 190 ps on one path (the dma unit
+gave +112.2 ps in one run and -79.2 ps in another), so a single run's figure
+for a path near zero says little.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
 
-====  =============================================  ======================================================  ==========
-Unit  Start point                                    End point                                               Slack (ps)
-====  =============================================  ======================================================  ==========
-qnt   ``u_unpack.biased_q[2]``                       ``u_rows.r1_max_q[5]``                                  -153.5
-vpu   ``u_exec.pipe_a_q[223]``                       ``u_exec.g_lane[6].u_lane.u_fma.s1_special_value[27]``  -151.3
-cmd   ``u_regs.aw_sem_select_q[9]``                  ``u_sem.count_q[91]``                                   23.3
-acc   ``u_norm.magnitude_n1[82]`` (row 0, column 2)  ``u_norm.operand_n2[124]``                              44.0
-dma   ``u_store.u_dst_walk.walk_q[152]``             ``u_store.u_dst_walk.base2_q[39]``                      70.7
-opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``   ``u_fetch_b.stream_addr_q[25]``                         138.8
-dpe   ``g_row[2].g_col[0].u_engine.carry_s2[48]``    ``g_row[2].g_col[0].u_engine.sum_s3[69]``               298.8
-spm   ``active_q``                                   ``u_arb.top_q[0]``                                      785.3
-pwr   ``state_q[1]``                                 ``qaccept_n_q``                                         1,886.2
-====  =============================================  ======================================================  ==========
+====  =============================================  ==============================================================  ==========
+Unit  Start point                                    End point                                                       Slack (ps)
+====  =============================================  ==============================================================  ==========
+cmd   ``u_fetch.head_wait1_q[28]``                   ``u_dispatch.seq_q[127]``                                       -150.3
+qnt   ``u_reader.next_pair_q[2]``                    ``u_col_queue.u_request.out_data_q[65]``                        -114.4
+vpu   ``u_issue.instr_q[22]``                        program memory macro ``addr_in[5]``                             -44.0
+dma   ``u_store.u_dst_walk.walk_q[152]``             ``u_store.u_dst_walk.base2_q[39]``                              81.7
+acc   ``u_norm.magnitude_n1[75]`` (row 0, column 0)  ``u_norm.operand_n2[127]``                                      108.7
+opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``   ``u_fetch_b.stream_row_q[1]``                                   253.2
+dpe   ``g_row[0].g_col[2].u_engine.sum_s2[48]``      ``g_row[0].g_col[2].u_engine.sum_s3[69]``                       427.7
+spm   ``u_arb.held_q[15]``                           ``u_arb.top_q[3]``                                              1,166.2
+pwr   ``state_q[1]``                                 ``qaccept_n_q``                                                 1,874.9
+====  =============================================  ==============================================================  ==========
 
 The worst path across each boundary where units meet, between the registers
-of the two units alone. The scratchpad arbiter to its banks lies inside spm
-(+785.3 ps), and cmd hands acc no signal.
+of the two units alone. The scratchpad arbiter to its banks lies inside spm,
+and cmd hands acc no signal.
 
 ==================================  ===================================================  ==========
 Boundary                            Worst endpoint                                       Slack (ps)
 ==================================  ===================================================  ==========
-grid broadcast, opf to dpe          ``u_dpe.g_decode[1].u_row_decode.row_engine_a_d``    523.6
-dpe to acc                          ``u_acc...u_norm.magnitude_n1[79]``                  678.3
-accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[0]``                             806.8
-spm to opf                          ``u_opf.u_fetch_a.request[2]``                       573.7
-spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[305]``      872.4
-spm to dma                          ``u_dma.u_store.u_src_row_fifo.storage_q[7][13]``    641.5
-dma to spm                          ``u_spm.u_arb.top_q[0]``                             740.9
-cmd to dma                          ``u_dma.u_store.u_aw_skid.out_data_q[1]``            686.4
-cmd to opf                          ``u_opf.u_walk.body_q[242]``                         1,412.1
-cmd to qnt                          ``u_qnt.u_reader.col_scale_q[10]``                   967.7
-cmd to vpu                          ``u_vpu.state_q[0]``                                 1,357.6
-dma to cmd                          ``u_cmd.u_cpl.issue_q[55]``                          673.9
-opf to cmd                          ``u_cmd.u_regs.r_data_q[9]``                         1,552.2
-acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                         1,684.0
+grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_row_decode.row_engine_a_d``    644.7
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                  692.7
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[3]``                             882.8
+spm to opf                          ``u_opf.u_fetch_b.stream_addr_q[25]``                766.1
+spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[314]``      534.1
+spm to dma                          ``u_dma.u_load.u_spm_wr.u_request.out_data_q[42]``   1,116.4
+dma to spm                          ``u_spm.u_arb.top_q[3]``                             822.9
+cmd to dma                          ``u_dma.u_store.u_aw_skid.out_data_q[38]``           724.6
+cmd to opf                          ``u_opf.u_walk.tag_q[2]``                            1,790.7
+cmd to qnt                          ``u_qnt.u_reader.col_tile_q[20]``                    829.6
+cmd to vpu                          ``u_vpu.body_q[336]``                                1,140.5
+dma to cmd                          ``u_cmd.u_fetch.fetch_count_q[19]``                  444.9
+opf to cmd                          ``u_cmd.u_regs.r_data_q[9]``                         1,632.4
+acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                         1,732.4
 ==================================  ===================================================  ==========
 
-Every boundary between two units' registers meets. The failing endpoints,
-grouped by the units of their start and end points:
+Every boundary between two units' registers meets, and no failing path crosses
+one. The failing endpoints, grouped by the units of their start and end points:
 
 ==========  =========  ==========  ==================================================================
 From, to    Endpoints  Worst (ps)  Path
 ==========  =========  ==========  ==================================================================
-vpu, opf    247        -265.3      vector load queue read pointer through the scratchpad ready into
-                                   opf's A request register
-vpu, dma    357        -200.2      vector load queue read pointer through the scratchpad ready into
-                                   the store engine's source row FIFO
-qnt, qnt    7          -153.5      unpacked exponents to the row maximum
-vpu, vpu    13         -151.3      lane multiply-add special-value flags
+qnt, qnt    240        -114.4      reader's registered bank pair through the row queue's and the
+                                   column queue's picks into the column queue's request slice
+cmd, cmd    38         -150.3      fetch stage's head wait through the dispatch decision into the
+                                   dispatch sequence register
+vpu, vpu    5          -44.0       issue register to the program memory macro's address
 ==========  =========  ==========  ==================================================================
 
-Before the scratchpad clients' change, almost every failing path began at an
-operand fetch chunk FIFO's read pointer and ran through opf's request logic,
-the arbiter, whose ready outputs are worked out in the same cycle from the
-requests of all ports, and into whichever client took a ready in that cycle
-(-417.1 ps into the dma load engine in a run on the RTL before it, -358.2 ps in
-the run before that). The operand fetch, the dma load engine, the accumulator
-write-back and the quantizer reader now drive their requests from registers and
-use the ready only to reload them, and none of those paths fails here. The
-paths of that kind left start in the vector unit's load queue, whose request is
-not registered. They end in the dma store engine, which takes the ready deep
-into its read pipeline, and in opf's request registers, where one side's reload
-picks the other's stream. The vector unit and the dma store engine have
-registered their requests since this run (see timing cases below). The cmd and
-acc paths that failed in the earlier runs meet in this one.
+Every path through the scratchpad's same-cycle ready now meets: the paths
+from the vector unit's load queue into opf and the dma store (-265.3 ps and
+-200.2 ps in the run before) are gone with the vector unit's and the dma
+store's request slices, and so are the qnt row maximum (-153.5 ps) and the vpu
+special-value flags (-151.3 ps). The three groups left are new in this run. The
+quantizer's write-queue pick met by 99.5 ps in the unit run and its margin
+moved between -207.8 and +364.4 ps over the runs of its changes. The cmd
+dispatch path met in the unit run (``make synth-cmd`` gives +206.6 ps on a
+ring's head wait into a count) and did not fail in the whole runs before. The
+vpu program memory address path also meets in the unit run. None of the three
+has been worked on yet.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, so on the RTL of this landing. Linking and timing took 270 s of
