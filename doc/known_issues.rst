@@ -123,11 +123,12 @@ Failing tests and missed targets
        the write port inside the bound would show a false difference. The miter was only
        elaborated on that change, not run.
    * - ``make pnr``
-     - dma, qnt, pwr and opf pass (``make pnr-dma``, ``make pnr-qnt``, ``make pnr-pwr``,
-       ``make pnr-opf``) with the layout SDC that counts port delays from the unit's own
-       tree, and so does dpe (``make pnr-dpe``). cmd passes on its RTL with clock gates
-       (``make pnr-cmd``) and acc passes (``make pnr-acc``), both laid out with the earlier
-       SDC. spm fails after five
+     - cmd, opf and acc pass on the RTL of this landing (``make pnr-cmd``, ``make pnr-opf``,
+       ``make pnr-acc``), and pwr and dpe on RTL that has not changed since (``make
+       pnr-pwr``, ``make pnr-dpe``), all with the layout SDC that counts port delays from the
+       unit's own tree. dma and qnt passed on their RTL before this landing's changes (the
+       dma store's request slice and double-buffered transposer, the quantizer's write
+       queues) and must be laid out again. spm fails after five
        attempts. The first three stopped in global routing: at 45% core utilization (50 um
        channels between the macro columns) 874,005 tracks were over after 8 extra
        iterations, at 30% (98 um channels) 179,414 after 30, mostly on M6 over the macro
@@ -143,10 +144,8 @@ Failing tests and missed targets
        A run that keeps signals on M7 and below was not made. opf passes since the equivalence
        check takes an x of its reference (a FIFO read past its last entry, a case with no
        matching item) as don't care, as it now does for every unit whose reference holds
-       one. dma and acc, which hold such an x too, were proved before that change with the
-       stricter claim. vpu was not run. Every layout was made on RTL from before this
-       landing's timing changes to opf, dma, acc, qnt and cmd and before the arbiter of operand
-       precedence in spm, so those six units must be laid out again.
+       one, acc included. vpu was not run, and spm was laid out before the arbiter of operand
+       precedence, so it must be laid out again too.
 
 Features and checks not yet done
 --------------------------------

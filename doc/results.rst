@@ -349,11 +349,14 @@ the ideal clock.
 Slacks are in picoseconds. Cells count every cell but tap and fill cells, so
 they include the buffers that the router adds for hold.
 
-Every layout below was made on RTL from before this landing's timing changes:
-the registered scratchpad requests of opf, dma, acc and qnt, the command unit's
-one-hot decodes and registered table allocation, and the accumulator's
-reworked normalization. Those units must be laid out again before a release.
-dpe, spm and pwr have not changed since their runs.
+The cmd, opf and acc rows were laid out on the RTL of this landing with the
+current layout SDC, cmd with its staged semaphore increments, on two threads
+(``make pnr-acc`` took about 20 minutes, ``make pnr-cmd`` 14 and ``make
+pnr-opf`` 33, most of it in the equivalence check). The dma, qnt and spm rows
+predate this landing's changes to those units (the dma store's request slice
+and double-buffered transposer, the quantizer's write queues, the arbiter with
+operand precedence), so those three must be laid out again before a release,
+and vpu has not been laid out. dpe and pwr have not changed since their runs.
 
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
@@ -363,11 +366,10 @@ qnt   ``make pnr-qnt``                          323,541  73,850.8    0          
 qnt   ``make pnr-qnt HOLD_SLACK_MARGIN=20``     245,264  73,850.8    0          0    444.8     40.7     1,415.4   27.0       proved
 pwr   ``make pnr-pwr``                          166      33.1        0          0    1,268.2   73.8     1,391.8   60.4       proved
 pwr   ``make pnr-pwr HOLD_SLACK_MARGIN=20``     143      33.1        0          0    1,268.2   47.6     1,391.7   30.3       proved
-cmd   ``make pnr-cmd``                          100,637  21,589.6    0          0    554.9     81.2     1,108.6   24.7       proved
-cmd   ``make pnr-cmd PNR_SDC=syn/czn_npu.sdc``  100,679  21,589.6    0          0    513.1     104.0    1,095.5   48.4       proved
+cmd   ``make pnr-cmd``                          90,547   22,076.3    0          0    741.5     79.2     1,144.1   56.6       proved
 dpe   ``make pnr-dpe``                          340,038  81,339.6    0          0    612.4     80.6     1,185.6   54.7       proved
-opf   ``make pnr-opf``                          214,354  48,220.2    0          0    560.7     81.7     1,304.3   50.9       proved
-acc   ``make pnr-acc``                          245,532  58,055.9    0          0    849.5     107.9    1,272.9   18.2       proved
+opf   ``make pnr-opf``                          214,749  48,232.1    0          0    1,007.8   82.9     1,540.9   52.9       proved
+acc   ``make pnr-acc``                          246,468  58,839.2    0          0    852.0     67.1     1,450.6   56.1       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 spm   ``make pnr-spm``                          149,921  364,735.7   0          291  429.3     3.2      886.5     19.6       proved
 spm   ``make pnr-spm``                          158,066  364,735.7   0          16   372.1     45.8     559.9     19.2       proved
@@ -378,8 +380,8 @@ its own floorplan and routes up to M9, and the fifth, which routes up to M8
 and is the config committed. The first three runs failed global routing, and
 the last two left minimum step faults on M8, as described below.
 
-cmd was laid out on the RTL with the command unit's clock gates, with the 60 ps
-hold margin (``make pnr-cmd``), but with the earlier layout SDC, whose virtual
+Before this landing, cmd was laid out on the RTL with the command unit's clock
+gates, with the 60 ps hold margin (``make pnr-cmd``), but with the earlier layout SDC, whose virtual
 clock ``clk_io`` has a fixed 400 ps at both corners. Synthesis maps its 81 gates onto the ASAP7
 integrated clock gate (``ICGx1_ASAP7_75t_R``), and 14,227 of its 16,287 flops
 sit behind one. The clock tree is built through the gates. Each gate drives one
