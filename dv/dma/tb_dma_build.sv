@@ -604,6 +604,9 @@ module tb_dma_build #(
   int unsigned watch_spm_hi;
   int unsigned watch_spm_reads;
   int unsigned watch_aw;
+  bit watch_failed;
+  int unsigned watch_late_ar;
+  int unsigned watch_late_aw;
 
   always @(posedge clk) begin
     cycle_count++;
@@ -631,6 +634,22 @@ module tb_dma_build #(
     if (rst_n && m_axi_awvalid && m_axi_awready && m_axi_awid == AXI_ID_JOB &&
         m_axi_awaddr >= watch_lo && m_axi_awaddr < watch_hi) begin
       watch_aw++;
+    end
+
+    // Requests after the job's first error response, which counts from the next cycle
+    if (rst_n && watch_failed && m_axi_arvalid && m_axi_arready && m_axi_arid == AXI_ID_JOB &&
+        m_axi_araddr >= watch_lo && m_axi_araddr < watch_hi) begin
+      watch_late_ar++;
+    end
+    if (rst_n && watch_failed && m_axi_awvalid && m_axi_awready && m_axi_awid == AXI_ID_JOB &&
+        m_axi_awaddr >= watch_lo && m_axi_awaddr < watch_hi) begin
+      watch_late_aw++;
+    end
+    if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rid == AXI_ID_JOB && m_axi_rresp[1]) begin
+      watch_failed = 1'b1;
+    end
+    if (rst_n && m_axi_bvalid && m_axi_bready && m_axi_bid == AXI_ID_JOB && m_axi_bresp[1]) begin
+      watch_failed = 1'b1;
     end
   end
 
@@ -1641,6 +1660,46 @@ module tb_dma_build #(
     check_records();
     u_dram.clear_faults();
     spm_grant_pct = 100;
+  endtask
+
+  // A 40-burst job whose first burst fails, at 80 cycles of latency. Once the error
+  // response is in, at most the two bursts already queued may still be requested.
+  task automatic test_error_stop(bit is_store, axi_resp_e resp);
+    transfer t;
+    longint unsigned base;
+    int unsigned length;
+    int unsigned late;
+    spm_grant_pct  = 100;
+    done_ready_pct = 100;
+    u_dram.set_latency(80, 80);
+    u_dram.set_backpressure(0);
+    u_dram.set_reorder(1'b0);
+    u_dram.clear_counters();
+    base = DRAM_JOB_BASE + (is_store ? 7 : 5) * DRAM_SLOT;
+    length = 40 * BYTES * AXI_MAX_BEATS;
+    t = new_transfer(is_store);
+    t.body.dram_addr = AXI_ADDR_W'(base);
+    t.body.spm_addr = is_store ? 24'(2 * SPM_SLOT) : 24'(0);
+    t.body.row_len = 24'(length);
+    t.expect_status = (resp == AXI_RESP_SLVERR) ? STATUS_SLVERR : STATUS_DECERR;
+    u_dram.add_fault(AXI_ADDR_W'(base), AXI_ADDR_W'(base + 7), resp, is_store ? "W" : "R");
+    watch_lo = base;
+    watch_hi = base + length;
+    watch_failed = 1'b0;
+    watch_late_ar = 0;
+    watch_late_aw = 0;
+    launch(t);
+    finish_all(200000);
+    late = is_store ? watch_late_aw : watch_late_ar;
+    $display("tb_dma %s: failed %s with %s, requests after its error response: %0d", NAME,
+             is_store ? "store" : "load", resp.name(), late);
+    if (!watch_failed) fail("the failing job met no error response");
+    else if (late > 2) fail("the failed job issued more than two bursts after its error");
+    else checks++;
+    watch_failed = 1'b0;
+    wait_idle();
+    check_records();
+    u_dram.clear_faults();
   endtask
 
   // A 1-byte transpose of 128 x 128 elements in place of a 16 KiB row
