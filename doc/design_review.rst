@@ -575,9 +575,10 @@ abort case.
      - high
      - Fixed in the change. A poisoned word is dropped only when the slice is empty
        (``slice_empty`` in ``czn_dma_spm_wr``), so no grant falls in the cycle of a drop.
-     - ``dma`` bench ``test_error_tail``: an 18-burst load that gets SLVERR on its first
+     - ``dma`` bench ``test_error_tail``: a 17-burst load that gets SLVERR on its first
        beat, so that only its last one-beat burst is synthetic, with write grants at 15%. The
-       case fails unless exactly 17 bursts issue. ``czn_dma_spm_wr_chk`` asserts both rules
+       case fails unless exactly 16 bursts issue. It had 18 bursts until the S23 fix, which
+       also makes a 17th burst held in the splitter synthetic. ``czn_dma_spm_wr_chk`` asserts both rules
        in every run. With the drop made to ignore the slice in a copy of the RTL, the case
        fails on both builds with "failed load done with writes of its job still waiting".
    * - S6
@@ -784,14 +785,18 @@ abort case.
        all), where the interface specification allows at most two. Only the failed job's own
        destination, which is undefined, is written.
      - medium
-     - None yet. Taking ``slot_failed`` into the burst register's output in the cycle of the
-       push (``axi_valid`` and ``info.synthetic`` from ``burst_synthetic_q ||
-       slot_failed[burst_slot_q]``) would leave only the two in the AW slice. Otherwise the
-       specification should say three. The burst slice of this change does not alter the
-       count.
-     - Not yet covered. A probe bench that counts the job's AW handshakes after its first
-       error response found three at 0%, 60% and 90% backpressure on both builds, on this
-       change and on the previous RTL.
+     - Fixed after the review in ``czn_dma_burst``. The burst register's output is
+       synthetic when the burst was loaded synthetic or its slot has failed since
+       (``burst_synthetic_q || slot_failed[burst_slot_q]``), and that drives ``axi_valid``,
+       ``info_valid`` and ``info.synthetic``. A burst held in the register when the error arrives is pushed
+       synthetic, so only the two in the AW slice go out. The same module cuts the load's
+       bursts, and the rule holds there too. ``slot_failed`` decodes the engine's error
+       flops and ``burst_slot_q`` is a flop, so the push gains one small mux.
+     - ``dma`` bench ``test_error_stop``: a 40-burst store and a 40-burst load whose first
+       burst gets SLVERR, then the same with DECERR, at 80 cycles of latency and no
+       backpressure. The case counts the job's AW (or AR) handshakes in the cycles after its
+       first error response and fails above two. On the previous RTL the store gives three
+       on both builds and fails. On the fix it gives two, and the load none.
 
 Semaphore decode and accumulator normalization
 ----------------------------------------------

@@ -52,7 +52,8 @@ Levels
      - The bench's byte model of LOAD and STORE
      - Full-rate contiguous moves, 4-D strides, unaligned rows, transposes of 1, 2 and 4-byte
        elements, FP6 and FP4 at every offset, every INVALID rule, SLVERR and DECERR in the
-       middle of long jobs, 16 bursts in flight at 80 cycles of latency, reset in
+       middle of long jobs, at most two requests of a failed 40-burst load or store after
+       its first error response, 16 bursts in flight at 80 cycles of latency, reset in
        mid-traffic, read data of two IDs interleaved. Transposes of two tiles each way with
        edge tiles, back-to-back transposed jobs of each element size followed by an
        untransposed one, a transposed job failing in mid-tile followed by a good one, a

@@ -1629,7 +1629,7 @@ module tb_dma_build #(
   endtask
 
   // A failed load whose last word is synthetic while its real words still wait for the
-  // scratchpad: 16 bursts in flight, the 17th taken before the error, the 18th after it
+  // scratchpad: 16 bursts in flight when the error arrives, and the one-word 17th after it
   task automatic test_error_tail();
     transfer t;
     longint unsigned base;
@@ -1641,7 +1641,7 @@ module tb_dma_build #(
     u_dram.set_reorder(1'b0);
     u_dram.clear_counters();
     base = DRAM_JOB_BASE + 5 * DRAM_SLOT;
-    length = 17 * BYTES * AXI_MAX_BEATS + BYTES;
+    length = 16 * BYTES * AXI_MAX_BEATS + BYTES;
     t = new_transfer(1'b0);
     t.body.dram_addr = AXI_ADDR_W'(base);
     t.body.spm_addr = 24'(0);
@@ -1653,8 +1653,8 @@ module tb_dma_build #(
     watch_ar = 0;
     launch(t);
     finish_all(200000);
-    $display("tb_dma %s: failed tail load issued %0d of its 18 bursts", NAME, watch_ar);
-    if (watch_ar != 17) fail("the failed tail load did not end on one synthetic burst");
+    $display("tb_dma %s: failed tail load issued %0d of its 17 bursts", NAME, watch_ar);
+    if (watch_ar != 16) fail("the failed tail load did not end on one synthetic burst");
     else checks++;
     wait_idle();
     check_records();
@@ -1807,6 +1807,10 @@ module tb_dma_build #(
     test_errors(1'b0);
     test_errors(1'b1);
     test_error_tail();
+    test_error_stop(1'b1, AXI_RESP_SLVERR);
+    test_error_stop(1'b1, AXI_RESP_DECERR);
+    test_error_stop(1'b0, AXI_RESP_SLVERR);
+    test_error_stop(1'b0, AXI_RESP_DECERR);
     $display("tb_dma %s: errors done, %0d checks", NAME, checks);
     test_reset(1'b0);
     test_reset(1'b1);

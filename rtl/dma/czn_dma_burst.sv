@@ -52,6 +52,7 @@ module czn_dma_burst
   logic [DMA_SLOT_W-1:0] burst_slot_q;
   logic burst_fire;
   logic burst_load;
+  logic burst_synthetic;
 
   // Burst length
   assign page_room = (PAGE_BEATS_W + 1)'(PAGE_BEATS) -
@@ -123,13 +124,18 @@ module czn_dma_burst
     end
   end
 
+  // A burst held here when its slot fails turns synthetic before it is pushed, so only
+  // the bursts already in the request slice follow the error response. The failed
+  // flags decode the parent's error flops, so this adds one small mux to the push.
+  assign burst_synthetic = burst_synthetic_q || slot_failed[burst_slot_q];
+
   // Outputs
-  assign axi_valid = burst_valid_q && !burst_synthetic_q && info_ready;
+  assign axi_valid = burst_valid_q && !burst_synthetic && info_ready;
   assign axi_addr = {burst_addr_q, LANE_W'(0)};
   assign axi_len = burst_len_q;
-  assign info_valid = burst_valid_q && (burst_synthetic_q || axi_ready);
+  assign info_valid = burst_valid_q && (burst_synthetic || axi_ready);
   assign info.len = burst_len_q;
-  assign info.synthetic = burst_synthetic_q;
+  assign info.synthetic = burst_synthetic;
   assign info.slot = burst_slot_q;
 
 endmodule
