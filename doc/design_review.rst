@@ -1192,6 +1192,13 @@ RTL was written. ``make test-qnt`` (both seeds), the top-level runs ``quant_rate
 ``quant_source_align``, ``mlp_step``, ``mlp_step_reset``, ``graph_random_1`` to ``3``,
 ``graph_random_1_reset`` and, on the large build, ``mlp_step_large`` pass on the change.
 
+The write queues as built, with the timing changes made after the plan's review, then had a
+review of their own by a second reviewer with no part in them (Q3 to Q7). It read the diff of
+the quantizer against the QUANT, scratchpad arbitration and ordering rules of the interface
+specification, ran ``make test-qnt`` and the top-level ``quant_rate_bf16`` case on a copy, and
+made three planted faults in the queue and a bench probe that resets with full queues, all on
+copies. No synthesis, layout or formal run was made for it.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 35 8 30 22
@@ -1223,3 +1230,47 @@ RTL was written. ``make test-qnt`` (both seeds), the top-level runs ``quant_rate
        one output writes more than once are undefined. The model marks them undefined.
      - Model test ``test_quant_output_over_itself_is_undefined`` (``make model-test``).
        ``quant_rate_e2m1`` runs E2M1 on both axes in a separate layout only.
+   * - Q3
+     - The scale word leaves its queue a cycle after its block is picked, so the word at the
+       head is the picked block's own only because the next block with a scale word cannot be
+       picked in the next cycle. No assertion states this. On a copy with the order rules
+       taken from the same cycle, a block with a scale word went out with the previous tile's
+       scale word, ``make test-qnt`` failed on data (512 and 448 errors), and no assertion
+       fired.
+     - low
+     - None yet. An assertion that no block with a scale word is picked while a scale pop is
+       pending would check the rule where it is made. Listed in the known issues.
+     - The data compare of the ``qnt`` bench and the top-level quantizer cases.
+   * - Q4
+     - ``assert_pick_oldest`` checks the pick only when the oldest slot is itself free to go.
+       On a copy whose queue only ever takes its oldest valid slot (in order), every assertion
+       passed and only the rate cases of the ``qnt`` bench failed (0.878 to 0.985 pairs per
+       cycle). A copy that takes the lowest free slot fires the assertion.
+     - low
+     - None yet. An assertion that the picked slot is the oldest free one, and that a free
+       slot is picked whenever the slice can take it, would cover every run. Listed in the
+       known issues.
+     - ``make test-qnt`` rate cases, which grant every request at once.
+   * - Q5
+     - ``assert_scale_beside`` and ``assert_pick_when_ready`` in ``czn_qnt_wqueue_chk``
+       restate how their signals are built and can never fire.
+     - low
+     - None yet. Listed in the known issues with Q3, whose assertion would replace the first.
+     - None needed.
+   * - Q6
+     - A wrong guess of the reader's next bank pair also comes from the quantizer's own E2M1
+       half-word blocks: a block granted as a read-modify-write holds its bank in the next
+       cycle, when the read at the port may be on the pair that nothing kept the block off.
+       Nothing is lost, and the rate is met with the outputs apart from the source.
+     - low
+     - None in the design. The known issue on the write queues beside other clients names
+       this as a second way to lose a cycle.
+     - ``quant_rate_e2m1_shared`` (known failure). No case times FP32 to E2M1 with its
+       outputs on the source's banks.
+   * - Q7
+     - The span figures of ``quant_rate_bf16`` in the performance document were one cycle off
+       on the merged RTL (1,674, 1,650, 1,669 and 642 cycles against 1,673, 1,649, 1,668 and
+       641). The sustained figures matched and every span was within its allowance.
+     - low
+     - The performance document gives the figures of the merged RTL.
+     - ``make build/test/top/run_quant_rate_bf16.result``.

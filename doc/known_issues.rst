@@ -317,6 +317,12 @@ Weaknesses found by review and analysis
        so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.
        ``make synth-vpu`` meets with the port's budget, but the whole build has not been run
        on it, and the net may need buffering that costs the arbiter's ready path there.
+   * - Quantizer write queue checker
+     - The checker of the write queues does not assert that a block with a scale word is never
+       picked while the previous scale word is still to leave, nor that a pick is the oldest
+       free slot and that a free slot is always picked (review Q3 and Q4), and two of its
+       assertions restate how their signals are built (Q5). Faults of those kinds are caught
+       only by the data compare and the rate cases of the ``qnt`` bench.
    * - Scratchpad age limit
      - The rule that an aged port ranks ahead of the operand ports makes the ranking pairwise
        rather than a total order (an aged port ahead of A, A ahead of a nearer port, that port

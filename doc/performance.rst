@@ -326,19 +326,19 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_bf16``
      - BF16 to E5M2, both axes, 192 x 256, dense
      - 1,536
-     - 1,673
+     - 1,674
      - 0.918
      - 1, within 188 cycles, met
    * - ``quant_rate_bf16``
      - the same, rows only
      - 1,536
-     - 1,649
+     - 1,650
      - 0.931
      - met
    * - ``quant_rate_bf16``
      - the same, columns only
      - 1,536
-     - 1,668
+     - 1,669
      - 0.921
      - met
    * - ``quant_rate_bf16``
@@ -350,7 +350,7 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_bf16``
      - BF16 to E5M2, both axes, 128 x 128, separate banks
      - 512
-     - 641
+     - 642
      - 0.799
      - 1, within 188 cycles, met
    * - ``quant_rate_bf16``
