@@ -141,8 +141,10 @@ across a unit boundary in this build, so it is not the flat synthesis of the
 full-size design that the release check asks for. Each side of a boundary was
 mapped against its own 500 ps port budget, and the timer then adds the two
 halves up. Nets of high fan-out that synthesis leaves to the layout are timed
-unbuffered inside the units, as in the unit runs. ``make synth-czn_npu_large``
-stays the flat run.
+unbuffered inside the units, as in the unit runs. ``make synth`` therefore
+synthesizes the small build flat and the large build linked, and that linked
+run is the large build's synthesis for a release. ``make synth-czn_npu_large``
+stays the flat run for a machine with more memory.
 
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
