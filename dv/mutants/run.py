@@ -40,7 +40,7 @@ WAIVED = read_waivers()
 
 
 def read_equivalent():
-    """Rows that survive their bench but are proved equivalent: id, proof file, reason."""
+    """Rows that survive their bench but are proved equivalent: id, proof file and tasks, reason."""
     rows = {}
     if EQUIVALENT.exists():
         for line in EQUIVALENT.read_text().splitlines():
@@ -62,7 +62,7 @@ def prove_equivalent(ident, timeout):
     if prefix.parent.exists():
         shutil.rmtree(prefix.parent)
     prefix.parent.mkdir(parents=True)
-    command = ["sby", "-f", proof, "--prefix", str(prefix)]
+    command = ["sby", "-f", *proof.split(), "--prefix", str(prefix)]
     try:
         result = subprocess.run(command, cwd=PROOFS, stdin=subprocess.DEVNULL,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
