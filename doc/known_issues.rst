@@ -55,8 +55,9 @@ Failing tests and missed targets
        the grid is kept busy"), and the old order gave 86.16% with the DMA at 0.906. Letting
        the DMA win while the operand fetch is ahead of the grid would need the fill of its
        staging buffers at the scratchpad, which has not been built. The full 512 x 512 x 512 run
-       (``make perf-spm PERF_SIZE="512 512 512"``, part of ``make perf-release``) gave 86.17%
-       on the arbiter before operand precedence.
+       (``make perf-spm PERF_SIZE="512 512 512"``, part of ``make perf-release``) gives 99.85%
+       with the DMA at 0.678 beats per cycle each way (86.17% on the arbiter before operand
+       precedence).
    * - Synthesis at 400 MHz, ``make synth-vpu``
      - -47.5 ps on one endpoint inside the function unit (``u_func.g_lane[1].u_lane``, from
        ``reduce_q2`` to ``index_q3[43]``), with every other endpoint met (the next is at

@@ -116,9 +116,9 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 80%
    * - ``make perf-dram PERF_SIZE="512 512 512"``
      - 512 x 512 x 512
-     - 70,209
+     - 69,716
      - 65,536
-     - 93.34%
+     - 94.00%
      - 80%
    * - ``make perf-spm``
      - 256 x 256 x 512
@@ -128,10 +128,10 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 95%, with the DMA at full rate (the DMA moved 0.681 beats per cycle each way)
    * - ``make perf-spm PERF_SIZE="512 512 512"``
      - 512 x 512 x 512
-     - 76,055
+     - 65,633
      - 65,536
-     - 86.17%
-     - 95% (missed, on the arbiter before operand precedence)
+     - 99.85%
+     - 95%, with the DMA at full rate (the DMA moved 0.678 beats per cycle each way)
    * - ``make perf-spm-load``
      - 256 x 256 x 512
      - 16,471
@@ -144,8 +144,10 @@ runs that ``make perf-release`` makes. On a machine shared with other jobs the s
 163 s and 181 s (about 420 s each when it was busier), and the model took 59 s to write the DRAM
 case and 563 s to write the scratchpad case, most of the latter in the job model's byte-by-byte
 moves of the DMA streams. A whole ``make perf-release`` from an empty build folder, both cases
-written and both runs made, took 588 s. The 512-cube scratchpad row was measured before the
-arbiter gave the operand ports precedence. ``make perf-spm-load`` is the same run with the
+written and both runs made, took 588 s. Both 512-cube rows were measured by one ``make
+perf-release`` on the RTL of this landing. On the arbiter before operand precedence the
+scratchpad run gave 86.17% (76,055 cycles) and the DRAM run 93.34% (70,209 cycles).
+``make perf-spm-load`` is the same run with the
 store stream left out, so only loads stream besides the C stores. With the old arbiter order it
 gave 95.03%. It was not run at 512 x 512 x 512.
 
