@@ -68,11 +68,11 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Result | Figure | Make target |
 |---|---|---|
 | Tests: the model's own tests, 14 unit benches over their seeds, 40 small-build and 4 large-build top-level cases (93 runs) | 89 pass; the three vector unit seeds (latency-inclusive rate checks) and `quant_rate_bf16` (dense BF16 quantizer rate) are known failures ([doc/known_issues.rst](doc/known_issues.rst)). Six small-build rate cases added since were run one by one: `quant_rate_fp6`, `quant_rate_int8` and `quant_rate_e2m1_fp32` pass, and `quant_rate_e2m1_shared`, `dma_transpose_load` and `dma_transpose_store` are known failures | `make test`, `make build/test/top/run_<case>.result` |
-| GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 93.34% | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
-| GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 99.36% at 256x256x512, but the DMA moves 0.681 beats per cycle each way meanwhile, so the target's condition is missed; 86.17% at 512x512x512 on the arbiter before operand precedence | `make perf-spm`, `make perf-spm PERF_SIZE="512 512 512"` (in `make perf-release`) |
+| GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.00% | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
+| GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 99.85% at 512x512x512 and 99.36% at 256x256x512, but the DMA moves 0.678 and 0.681 beats per cycle each way meanwhile, so the target's condition is missed | `make perf-spm PERF_SIZE="512 512 512"` (in `make perf-release`), `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
-| Quantizer at the top level, source pairs per cycle (target one, half for E2M1 on a shared bank) | sustained: FP32 1.001, BF16 in a dense layout 0.998, BF16 with its banks apart 0.997, E2M1 0.501 | `make test-top` (`quant_rate_*`) |
-| Transposed DMA loads and stores of 1-, 2- and 4-byte elements, 64 KiB jobs at 80 cycles of latency (target half the AXI rate) | 0.566 to 0.704 of the AXI rate, 0.727 to 0.736 sustained, on both builds; far less for short rows such as scale tables ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma` |
+| Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 1.001, BF16 in a dense layout 0.998, BF16 with its banks apart 0.997, every other element format from FP32 and BF16 at 0.995 to 1.003, E2M1 0.501; BF16 to E2M1 with its outputs on the source's banks 0.434, missed | `make test-top` (`quant_rate_*`) |
+| Transposed DMA loads and stores of 1-, 2- and 4-byte elements at 80 cycles of latency (target half the AXI rate) | 0.566 to 0.704 of the AXI rate on 64 KiB jobs, 0.727 to 0.736 sustained, on both builds; at the top level 0.56 to 0.60 on 128-row jobs, but 32-row stores of 2- and 1-byte elements miss, and short rows such as scale tables are far slower ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma`, `make test-top` (`dma_transpose_*`) |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
 | Proofs: command unit ordering, job tags (four tags), prefetch with tails that move back, registers, scratchpad arbiter, vector unit scoreboard at its issue stage | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
@@ -80,13 +80,13 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 26 steps, passes; covers reach a finished load with bursts in step 24 and a store in step 25; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
 | Mutants, 30 one-line faults across the units | 28 killed, 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
-| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets; with the large build's parameters the grid meets by 272.4 ps, spm by 346.1 ps and vpu by 96.3 ps, and dma misses ([doc/results.rst](doc/results.rst)) | `make synth-<unit>` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -265.3 ps worst slack, missed, on RTL before the vector unit's registered requests, on paths from the vector unit's unregistered scratchpad request through the arbiter's ready into opf and the dma store, and inside qnt and vpu; every other unit meets inside and at its boundaries ([doc/results.rst](doc/results.rst)); 1,674,843 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -1,734.4 ps worst slack, missed, on RTL before the vector unit's registered requests, on paths from the vector unit's and the quantizer writers' unregistered scratchpad requests through the arbiter's same-cycle ready ([doc/results.rst](doc/results.rst)); 3,699,643 cells | `make synth-czn_npu_large_linked` |
-| Synthesized small-build netlist, RTL before this landing's timing changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
-| Idle power against busy MXFP8 power, synthesized small-build netlist (RTL before this landing) with activity from its own simulation (target at most 5%) | 4.25% | `make power` |
+| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -150.3 ps worst slack, missed, on 283 endpoints inside three units: the quantizer's write-queue pick, the command unit's dispatch decision and the vector unit's program memory address; every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,807,925 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -1,734.4 ps worst slack, missed, on the RTL of the previous landing; on this landing's RTL every unit meets with the large build's parameters, but the link was not completed ([doc/known_issues.rst](doc/known_issues.rst)) | `make synth-czn_npu_large_linked` |
+| Synthesized small-build netlist, RTL before the previous landing's timing changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass; not run on this landing's netlist | `make netlist-test`, `make netlist-reset` |
+| Idle power against busy MXFP8 power, synthesized small-build netlist (RTL before the previous landing) with activity from its own simulation (target at most 5%) | 4.25%; not run on this landing's netlist | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.79% | `make power` |
-| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | dma, qnt, pwr, opf and dpe pass with the current layout SDC, cmd and acc with the earlier one, all on RTL from before this landing's timing changes (opf, dma, acc, qnt and cmd must be laid out again); spm misses after five attempts, with 16 minimum-step faults on M8 and every other check met; vpu not run ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
+| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | cmd, opf and acc pass on this landing's RTL, pwr and dpe on RTL unchanged since; dma and qnt passed on their RTL before this landing and must be laid out again; spm misses after five attempts on its earlier RTL, with 16 minimum-step faults on M8 and every other check met; vpu not run ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
