@@ -318,6 +318,12 @@ Weaknesses found by review and analysis
        so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.
        ``make synth-vpu`` meets with the port's budget, but the whole build has not been run
        on it, and the net may need buffering that costs the arbiter's ready path there.
+   * - CI time
+     - The last whole run of ``.ci/run`` on a clean checkout, on 8 cores shared with other jobs,
+       took 63 minutes: formal 12, mutants 22 (15 of them a proof that the runner now no
+       longer runs, see the mutant document, row 37), coverage 20 and lint, test and elab 10.
+       Without that proof it is some 48 minutes, above the half hour that CI aims at, mostly
+       from the large-build cases under coverage and the longer scratchpad arbiter proofs.
    * - Quantizer write queue checker
      - The checker of the write queues does not assert that a block with a scale word is never
        picked while the previous scale word is still to leave, nor that a pick is the oldest

@@ -60,6 +60,7 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs e
 - `make synth`, synthesis of both builds at 400 MHz with their path reports: the small build flat (`make synth-czn_npu_small`), and the large build unit by unit, linked and timed whole (`make synth-czn_npu_large_linked`). The flat run of the large build (`make synth-czn_npu_large`) needs more memory than the 24 GiB of our machines, so it is not part of the release
 - `make netlist` and `make power` on the small build's netlist
 - `make perf-release`, both utilization figures of the full 512x512x512 GEMM, with their cases generated in `build/`
+- `make test-release`, the large-build top-level cases that do not fit in CI (`dv/top_large/cases_release`), with the model regenerating and comparing their committed cases
 
 Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
@@ -67,7 +68,8 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 
 | Result | Figure | Make target |
 |---|---|---|
-| Tests: the model's own tests, 14 unit benches over their seeds, 40 small-build and 4 large-build top-level cases (93 runs) | 89 pass; the three vector unit seeds (latency-inclusive rate checks) and `quant_rate_bf16` (dense BF16 quantizer rate) are known failures ([doc/known_issues.rst](doc/known_issues.rst)). Six small-build rate cases added since were run one by one: `quant_rate_fp6`, `quant_rate_int8` and `quant_rate_e2m1_fp32` pass, and `quant_rate_e2m1_shared`, `dma_transpose_load` and `dma_transpose_store` are known failures | `make test`, `make build/test/top/run_<case>.result` |
+| Tests: the model's own tests, 14 unit benches over their seeds, 46 small-build and 12 large-build top-level runs (107 runs) | 102 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
+| Large-build top-level cases run before a release (22 runs and the regeneration of their cases) | all pass on this landing's RTL | `make test-release` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.00% | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 99.85% at 512x512x512 and 99.36% at 256x256x512, but the DMA moves 0.678 and 0.681 beats per cycle each way meanwhile, so the target's condition is missed | `make perf-spm PERF_SIZE="512 512 512"` (in `make perf-release`), `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
