@@ -105,7 +105,8 @@ Results
 -------
 
 Every row below is one SymbiYosys task, as run by ``make formal`` or by probes of the same
-configuration where the row says so. The ``cmd_order`` tasks were timed one at a time. The time is the wall-clock time that SymbiYosys reports for
+configuration where the row says so. The ``cmd_order`` tasks were timed side by side in one run of
+``make formal-cmd_order SBY_JOBS=3`` on a loaded machine. The time is the wall-clock time that SymbiYosys reports for
 the task, with the CPU time of its processes in parentheses. The tasks of one configuration run
 side by side, and the machine was shared with other jobs, so the wall-clock times are upper
 bounds. A k-induction depth is the number of steps of the induction (``depth`` in the
@@ -134,20 +135,21 @@ lemma that was missing.
      - Result
    * - ``formal_hardware_in_range``, ``formal_host_in_range``, ``formal_dispatch_waits_met``,
        ``formal_one_dispatch``, ``formal_halted_ring_takes_nothing``,
-       ``formal_queue_no_overflow``, ``formal_one_completion``, ``formal_record_no_overflow``
+       ``formal_queue_no_overflow``, ``formal_one_completion``, ``formal_record_no_overflow``,
+       ``formal_seq_kept``, ``formal_next_head_kept``
      - cmd
      - ``cmd_order`` ``sem``
      - smtbmc yices
      - unbounded (k-induction, 2)
-     - 40 (33)
+     - 43 (46)
      - proved
-   * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``, with the
-       queue and record lemmas
+   * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``,
+       ``formal_seq_kept``, ``formal_next_head_kept``, with the queue and record lemmas
      - cmd
      - ``cmd_order`` ``stable``
      - smtbmc yices
      - unbounded (k-induction, 3)
-     - 79 (71)
+     - 85 (109)
      - proved
    * - Reachability of a wait, a signal and an accepted host delta on one semaphore in one
        cycle, and of a record response
@@ -155,7 +157,7 @@ lemma that was missing.
      - ``cmd_order`` ``cover``
      - smtbmc yices
      - cover, 12
-     - 94 (85)
+     - 50 (65)
      - both reached
    * - ``formal_prefetch_within_slots``, ``formal_prefetch_within_tail``,
        ``formal_prefetch_counts_agree``,
@@ -328,6 +330,12 @@ is first reused after 64 allocations. With four tags the cover task shows a tag 
 the free list and completing again in step 8. Both properties run at 64 tags in every
 simulation. Nothing is dispatched before its semaphores: that is
 ``formal_dispatch_waits_met`` of ``cmd_order``, proved with the 64 tags of the product.
+
+Each ring's sequence count is proved equal to a plain count of the ring's takes kept in the
+dispatch checker (``formal_seq_kept``, with ``formal_next_head_kept`` for the staged next head).
+The induction covers the wrap of the 16-bit head into the lap count, which no simulation
+reaches. On a copy whose lap count ignores the wrap, and on one that loads the next head with
+the head plus one, the ``sem`` task no longer passes (it ends undecided, naming the assertion).
 
 The command unit is proved in pieces. ``cmd_order`` takes ring heads and register state as free
 inputs, so its results hold for any prefetch and register behaviour. ``cmd_fetch`` and

@@ -30,7 +30,11 @@ bind czn_cmd_dispatch czn_cmd_dispatch_chk u_dispatch_chk (
     .cmd_engine_job(cmd_engine_job),
     .queue_live_q(queue_live_q),
     .queue_clock_enable(queue_clock_enable),
-    .queue_level(queue_level)
+    .queue_level(queue_level),
+    .taken(taken),
+    .head_q(head_q),
+    .head_next_q(head_next_q),
+    .seq(seq)
 );
 
 bind czn_cmd_cpl czn_cmd_cpl_chk u_cpl_chk (

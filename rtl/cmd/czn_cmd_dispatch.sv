@@ -47,8 +47,14 @@ module czn_cmd_dispatch
     output logic                                 dispatch_cmd_queues_empty
 );
 
-  logic [RINGS-1:0][SEQ_W-1:0] seq_q;
   ring_ptr_t [RINGS-1:0] head;
+  ring_ptr_t [RINGS-1:0] head_q;
+  ring_ptr_t [RINGS-1:0] head_next_q;
+  logic [RINGS-1:0] head_last;
+  logic [RINGS-1:0] wrap_q;
+  logic [RINGS-1:0][SEQ_W-RING_PTR_W-1:0] lap_q;
+  logic [RINGS-1:0][SEQ_W-RING_PTR_W-1:0] lap;
+  logic [RINGS-1:0][SEQ_W-1:0] seq;
   logic [RINGS-1:0] run;
   logic [RINGS-1:0] cq_room_q;
   logic [RINGS-1:0] room_now;
@@ -70,23 +76,19 @@ module czn_cmd_dispatch
   logic [ENGINES-1:0] queue_clock_enable;
   logic [ENGINES-1:0] queue_clk;
 
-  // Every semaphore is compared, and the wait's one-hot select, decoded when the head was
-  // loaded, picks the result
+  // The wait's one-hot select, decoded when the head was loaded, picks the count with AND-OR
+  // ahead of a single compare, so each wait count bit drives one comparator instead of sixteen.
   function automatic logic wait_met(logic enable, logic [SEM_W-1:0] amount, sem_select_t select,
                                     logic [SEMS-1:0][SEM_W-1:0] count);
-    logic met;
-    met = 1'b0;
+    logic [SEM_W-1:0] picked;
+    picked = '0;
     for (int s = 0; s < SEMS; s++) begin
-      met = met || (select[s] && (count[s] >= amount));
+      picked |= count[s] & {SEM_W{select[s]}};
     end
-    return !enable || met;
+    return !enable || (picked >= amount);
   endfunction
 
-  always_comb begin
-    for (int r = 0; r < RINGS; r++) begin
-      head[r] = seq_q[r][RING_PTR_W-1:0];
-    end
-  end
+  assign head = head_q;
 
   // Opcodes map only onto the five engines, and the padding keeps the lookup in range
   assign queue_room = $bits(queue_room)'(queue_push_ready);
@@ -178,13 +180,32 @@ module czn_cmd_dispatch
   end
 
   // Ring sequence counts
+  // A take only copies the staged next head, so no carry chain follows the decision (synthesis
+  // had folded the take into the increment's carry). The upper bits are a lap count, which
+  // catches up a cycle after the head wraps and is bypassed in that cycle.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      head_last[r] = (head_q[r] == '1);
+      lap[r] = wrap_q[r] ? lap_q[r] + 1'b1 : lap_q[r];
+      seq[r] = {lap[r], head_q[r]};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_q <= '0;
+      head_q <= '0;
+      head_next_q <= {RINGS{RING_PTR_W'(1)}};
+      wrap_q <= '0;
+      lap_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         if (taken[r]) begin
-          seq_q[r] <= seq_q[r] + 1'b1;
+          head_q[r] <= head_next_q[r];
+          head_next_q[r] <= head_q[r] + RING_PTR_W'(2);
+        end
+        wrap_q[r] <= taken[r] && head_last[r];
+        if (wrap_q[r]) begin
+          lap_q[r] <= lap[r];
         end
       end
     end
@@ -198,7 +219,7 @@ module czn_cmd_dispatch
   always_comb begin
     job_entry_t entry;
     entry.ring = winner;
-    entry.seq = seq_q[winner];
+    entry.seq = seq[winner];
     entry.irq = winner_desc.ctrl.irq;
     entry.signal0 = sem_op(winner_desc.sync.signal0);
     entry.signal1 = sem_op(winner_desc.sync.signal1);

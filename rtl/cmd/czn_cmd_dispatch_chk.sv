@@ -1,5 +1,5 @@
 // Dispatch checks: one take a cycle, no queue overflow, stable job outputs, queue clocks open
-// for every push and pop
+// for every push and pop, and the ring sequence counts against a plain count of takes
 module czn_cmd_dispatch_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -20,7 +20,11 @@ module czn_cmd_dispatch_chk
     input job_t      [ENGINES-1:0]              cmd_engine_job,
     input logic                                 queue_live_q,
     input logic      [ENGINES-1:0]              queue_clock_enable,
-    input logic      [ENGINES-1:0][LEVEL_W-1:0] queue_level
+    input logic      [ENGINES-1:0][LEVEL_W-1:0] queue_level,
+    input logic      [  RINGS-1:0]              taken,
+    input ring_ptr_t [  RINGS-1:0]              head_q,
+    input ring_ptr_t [  RINGS-1:0]              head_next_q,
+    input logic      [  RINGS-1:0][  SEQ_W-1:0] seq
 );
 
   logic one_push;
@@ -34,6 +38,9 @@ module czn_cmd_dispatch_chk
   logic jobs_stable;
   /* verilator lint_on UNUSEDSIGNAL */
   logic queues_clocked;
+  logic next_head_kept;
+  logic seq_kept;
+  logic [RINGS-1:0][SEQ_W-1:0] take_count_q;
 
   assign one_push = ((queue_push_valid & (queue_push_valid - 1'b1)) == '0);
   assign winner_allowed = !take_valid ||
@@ -43,6 +50,32 @@ module czn_cmd_dispatch_chk
   assign queues_clocked = ((({ENGINES{!queue_live_q}} | queue_push_valid |
                               (cmd_engine_job_valid & engine_cmd_job_ready)) &
                              ~queue_clock_enable) == '0);
+
+  // Reference count of takes per ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_count_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (taken[r]) begin
+          take_count_q[r] <= take_count_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    next_head_kept = 1'b1;
+    seq_kept = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      if (head_next_q[r] != ring_ptr_t'(head_q[r] + 1'b1)) begin
+        next_head_kept = 1'b0;
+      end
+      if (seq[r] != take_count_q[r]) begin
+        seq_kept = 1'b0;
+      end
+    end
+  end
 
   // A job offered and not taken must be offered again unchanged
   always_ff @(posedge clk or negedge rst_n) begin
@@ -109,6 +142,14 @@ module czn_cmd_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) queues_safe)
   else $error("an engine job queue was pushed while full");
 
+  next_head_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) next_head_kept)
+  else $error("a ring's staged next head is not its head plus one");
+
+  seq_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_kept)
+  else $error("a ring's sequence count differs from its number of takes");
+
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     job_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,6 +174,12 @@ module czn_cmd_dispatch_chk
 
   formal_jobs_stable :
   assert property (@(posedge clk) !rst_n || jobs_stable);
+
+  formal_next_head_kept :
+  assert property (@(posedge clk) !rst_n || next_head_kept);
+
+  formal_seq_kept :
+  assert property (@(posedge clk) !rst_n || seq_kept);
 `endif
 
 endmodule
