@@ -333,9 +333,10 @@ simulation. Nothing is dispatched before its semaphores: that is
 
 Each ring's sequence count is proved equal to a plain count of the ring's takes kept in the
 dispatch checker (``formal_seq_kept``, with ``formal_next_head_kept`` for the staged next head).
-The induction covers the wrap of the 16-bit head into the lap count, which no simulation
-reaches. On a copy whose lap count ignores the wrap, and on one that loads the next head with
-the head plus one, the ``sem`` task no longer passes (it ends undecided, naming the assertion).
+The induction covers the wrap of the 16-bit head into the lap count, which simulation reaches
+only in ``test_tail_wrap`` of the cmd bench (seed 1), where the same assertions run. On a copy
+whose lap count ignores the wrap, and on one that loads the next head with the head plus one,
+the ``sem`` task no longer passes (it ends undecided, naming the assertion).
 
 The command unit is proved in pieces. ``cmd_order`` takes ring heads and register state as free
 inputs, so its results hold for any prefetch and register behaviour. ``cmd_fetch`` and

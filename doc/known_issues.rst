@@ -74,7 +74,11 @@ Failing tests and missed targets
        (240 endpoints, -114.4 ps), the cmd fetch stage's head wait through the dispatch
        decision into the dispatch sequence register (38, -150.3 ps) and the vpu issue register
        into the program memory's address (5, -44.0 ps). Each of these meets in its unit's own
-       run, and none has been worked on. Every path through the scratchpad's same-cycle ready
+       run. The cmd path has since been changed so that a take only copies a staged head
+       (``make synth-cmd`` gives +1,202.8 ps into the ring heads), but the whole build has not
+       been run on it. In that unit run the take's fan-out into the semaphore update is now the
+       worst path (+190.5 ps), and it may fail in the whole build in its place. The qnt and vpu
+       paths have not been worked on. Every path through the scratchpad's same-cycle ready
        meets since every client drives its requests from registers, and the qnt row maximum
        and vpu special-value paths of the run before (-265.3 ps) meet too. Whole runs of the
        same RTL differ by up to some 190 ps on one path.

@@ -17,7 +17,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        206.6       62,136     16,649     9,957.3
+cmd    ``czn_cmd``       ``make synth-cmd``                        190.5       61,614     16,713     9,916.6
 dma    ``czn_dma``       ``make synth-dma``                        107.8       178,953    38,424     38,018.9
 spm    ``czn_spm``       ``make synth-spm``                        496.2       95,034     19,275     108,005.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
@@ -33,8 +33,8 @@ area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 ``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
 in the Makefile).
 The cmd row comes from the RTL of this landing, with the command unit's
-one-hot write and wait decodes, registered table allocation and staged
-semaphore increments (see timing cases below). The opf, dma and acc rows come from the RTL in which those
+one-hot write and wait decodes, registered table allocation, staged
+semaphore increments and staged ring heads (see timing cases below). The opf, dma and acc rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
 the accumulator's reworked normalization. The qnt row comes from the RTL with
 the write queues in front of its write ports and the registered group maxima
@@ -68,12 +68,14 @@ the RTL before it, which has not changed for those units. The vpu row comes
 from the same RTL as the vpu row above, the spm row from the arbiter with
 operand precedence, the dma row from the double-buffered transposer (four
 ``fakeram7_256x256`` macros to each engine) and the qnt row from the RTL with
-its write queues, all on two threads. The other runs used three threads.
+its write queues, all on two threads. The cmd row comes from the staged ring
+heads, on two threads, with its worst path from a semaphore count to a count
+and +1,149.6 ps into the ring heads. The other runs used three threads.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      127.7       61,723     16,476     9,866.8
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      130.2       61,680     16,713     9,917.4
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      124.6       514,199    100,438    95,079.7
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       179,144    32,281     388,708.2
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
@@ -238,10 +240,11 @@ store's request slices, and so are the qnt row maximum (-153.5 ps) and the vpu
 special-value flags (-151.3 ps). The three groups left are new in this run. The
 quantizer's write-queue pick met by 99.5 ps in the unit run and its margin
 moved between -207.8 and +364.4 ps over the runs of its changes. The cmd
-dispatch path met in the unit run (``make synth-cmd`` gives +206.6 ps on a
-ring's head wait into a count) and did not fail in the whole runs before. The
-vpu program memory address path also meets in the unit run. None of the three
-has been worked on yet.
+dispatch path met in the unit run (``make synth-cmd`` gave +206.6 ps on a
+ring's head wait into a count) and did not fail in the whole runs before. It
+has been changed since (see timing cases), and the whole build has not been
+run on that change. The vpu program memory address path also meets in the
+unit run. The qnt and vpu paths have not been worked on yet.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, so on the RTL of this landing. Linking and timing took 270 s of
@@ -750,6 +753,7 @@ cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                        
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_sem.count_q``                     -237.1      fixed in the second attempt, +23.3
 cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q``                      ``u_cpl.g_entry[61].entry_q``         -153.2      fixed
 cmd   ``make synth-czn_npu_small``  ``u_cpl.issue_q``                             ``u_sem.count_q``                     -78.5       +986.2 in the unit run, whole build not yet run on it
+cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q``                      ``u_dispatch.seq_q``                  -150.3      head staged, +1,202.8 in the unit run, whole build not yet run on it
 acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2``                             ``u_loop.rounding_l3``                -123.3      fixed in the second attempt
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready       -417.1      fixed
 vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf and dma store, through the ready  -265.3      requests from register slices since, whole build not yet run on it
@@ -868,6 +872,53 @@ differently in that report and in the later reading, and the grant path lost
 ``graph_random_1``, ``graph_random_1_reset``, ``faults_6`` and
 ``qch_doorbell_race`` pass on the change. The whole build has not been run on
 it.
+
+In the whole build above, the dispatch path failed by 150.3 ps over 38
+endpoints, from a ring's head wait (``u_fetch.head_wait1_q``) through the wait
+check and the ring pick into the ring's sequence count (``u_dispatch.seq_q``),
+where the unit run met by 679.7 ps. Two things made the difference. Synthesis
+had folded the take into the carry of the count's increment and built it as a
+ripple chain, so some 1,260 ps of the path came after the decision. And each
+bit of a head's wait count fed sixteen comparators, one per semaphore, which
+cost some 500 ps of wire at the start. The dispatch unit now keeps each ring's
+head and the head after it in two registers (``head_q`` and ``head_next_q``).
+A take copies the second into the first and loads the second with the head plus
+two, which is formed from flops, so only a select follows the decision. The
+upper 16 bits of the 32-bit sequence count are a lap count (``lap_q``) that
+steps in the cycle after the head wraps, and in that cycle the count handed to
+the completion unit adds the pending step. Every record therefore carries the
+same number, in the same cycle, as before. The wait check picks the waited
+semaphore's count with the one-hot select and makes one compare, so a wait
+count bit drives one comparator. Nothing changes at the ports or in the cycle
+timing.
+
+The dispatch checker keeps its own count of each ring's takes and asserts that
+the sequence count equals it and that the staged head is the head plus one
+(``seq_kept`` and ``next_head_kept``). ``make formal-cmd_order`` proves both by
+induction, the wrap included. The figures below come from ``make synth-cmd
+SYNTH_ENDPOINTS=...`` on the RTL before and after the change, with the worst
+path into each group of registers.
+
+===============================================  ===========  ==========
+Endpoints                                        Before (ps)  After (ps)
+===============================================  ===========  ==========
+``u_dispatch.seq_q``, after it ``head_q``        679.7        1,202.8
+``u_dispatch.head_next_q``                       (none)       1,186.1
+``u_dispatch.cq_room_q``                         825.8        770.1
+``u_sem.count_q``                                206.6        190.5
+``u_fetch.fetch_count_q``                        959.6        862.3
+``u_fetch.head_wait0_q``                         976.6        885.7
+===============================================  ===========  ==========
+
+The worst path of the unit now starts at a semaphore count and runs through
+the wait check, the ring pick and the take into the semaphore update. The take
+of each ring drives the pick of all sixteen counts, some 120 sinks, which the
+whole build leaves unbuffered, so that path is the one most likely to fail
+there next. It was not changed. ``make lint``, ``make elab``, the cmd bench
+(8 seeds), ``make formal-cmd_order``, ``formal-cmd_fetch``,
+``formal-cmd_regs`` and ``formal-cmd_tags``, the 46 top-level runs of the
+small build and the 12 of the large build pass on the change, except for the
+two known failures (``quant_rate_e2m1_shared`` and ``dma_transpose_store``).
 
 The accumulator's normalize stage counted the leading zeros of the 74-bit sum,
 compared the count with the exponent to stop at the smallest normal exponent,
