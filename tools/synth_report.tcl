@@ -163,8 +163,47 @@ proc synth_report {top out_dir overrides} {
     }
   }
 
+  # Worst path into each group of pins named by a pattern in SYNTH_REPORT_TO, for endpoints that
+  # are watched beyond the worst path. A pattern that matches no pin or no timed path fails the
+  # run.
+  set unmatched {}
+  if {[info exists ::env(SYNTH_REPORT_TO)] && [llength $::env(SYNTH_REPORT_TO)] > 0} {
+    set endpoints $out_dir/endpoints.txt
+    set handle [open $endpoints w]
+    close $handle
+    foreach pattern $::env(SYNTH_REPORT_TO) {
+      set pins [get_pins -quiet $pattern]
+      set handle [open $endpoints a]
+      puts $handle "pins $pattern [llength $pins]"
+      close $handle
+      if {[llength $pins] == 0} {
+        lappend unmatched $pattern
+        continue
+      }
+      set piece $out_dir/endpoints_group.txt
+      file delete -force $piece
+      report_checks -to $pins -path_count 1 > $piece
+      set text ""
+      if {[file exists $piece]} {
+        set handle [open $piece]
+        set text [read $handle]
+        close $handle
+        file delete -force $piece
+      }
+      set handle [open $endpoints a]
+      puts -nonewline $handle $text
+      close $handle
+      if {![regexp {slack -?[0-9.]+} $text]} {
+        lappend unmatched $pattern
+      }
+    }
+    if {[llength $unmatched] > 0} {
+      puts "$top: no timed path into $unmatched"
+    }
+  }
+
   puts "$top worst setup slack [format %.1f $slack] ps $verdict"
-  if {$slack < 0 || [llength $untimed] > 0 || [llength $cut] > 0} {
+  if {$slack < 0 || [llength $untimed] > 0 || [llength $cut] > 0 || [llength $unmatched] > 0} {
     exit 1
   }
 }
