@@ -259,6 +259,11 @@ synth_dir = $(BUILD_DIR)/synth/$(1)$(if $(filter large,$(SYNTH_BUILD)),_large)
 # pwr has no BUILD parameter, since it is the same in both builds.
 synth-pwr: SYNTH_PARAMS :=
 
+# Endpoints watched beyond the worst path, in <synthesis folder>/endpoints.txt: the vector
+# unit's program memory address and enable, and its loop registers
+VPU_REPORT_TO := *u_program_memory*/addr_in* *u_program_memory*/ce_in *u_issue.u_fetch.loop_q*/D
+synth-vpu: export SYNTH_REPORT_TO := $(VPU_REPORT_TO)
+
 synth-%: FORCE
 	@mkdir -p $(call synth_dir,$*)
 	@printf -- '-f %s\n' $(call unit_lists,$*) > $(call synth_dir,$*)/files.f
@@ -473,6 +478,7 @@ NETLIST_TIMEOUT ?= 7200
 # units meet (from:to), and every failing endpoint, in build/synth/<build>/paths.txt. They
 # write no inner stages, since only units are checked for equivalence.
 synth-czn_npu_%: export SYNTH_STAGES := no
+synth-czn_npu_%: export SYNTH_REPORT_TO := $(VPU_REPORT_TO)
 synth-czn_npu_%: export SYNTH_PATH_UNITS := cmd dma spm opf dpe acc qnt vpu pwr
 synth-czn_npu_%: export SYNTH_PATH_PAIRS := opf:dpe dpe:acc acc:spm spm:opf spm:acc spm:dma \
 	dma:spm cmd:dma cmd:opf cmd:acc cmd:qnt cmd:vpu dma:cmd opf:cmd acc:cmd
