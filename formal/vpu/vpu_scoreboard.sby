@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --no-synthesis-define czn_pkg.sv czn_vpu_pkg.sv czn_ram_sp_free.sv czn_vpu_adder.sv czn_vpu_issue.sv czn_vpu_chk.sv czn_vpu_scoreboard_formal.sv --top czn_vpu_scoreboard_formal
+read_slang -DFORMAL --no-synthesis-define czn_pkg.sv czn_vpu_pkg.sv czn_ram_sp_free.sv czn_vpu_adder.sv czn_vpu_fetch.sv czn_vpu_issue.sv czn_vpu_chk.sv czn_vpu_scoreboard_formal.sv --top czn_vpu_scoreboard_formal
 hierarchy -top czn_vpu_scoreboard_formal
 setundef -undriven -anyseq
 prep -top czn_vpu_scoreboard_formal
@@ -25,6 +25,7 @@ prove: chformal -cover -remove
 ../../rtl/vpu/czn_vpu_pkg.sv
 czn_ram_sp_free.sv
 ../../rtl/vpu/czn_vpu_adder.sv
+../../rtl/vpu/czn_vpu_fetch.sv
 ../../rtl/vpu/czn_vpu_issue.sv
 ../../rtl/vpu/czn_vpu_chk.sv
 czn_vpu_scoreboard_formal.sv

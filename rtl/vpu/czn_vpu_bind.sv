@@ -1,4 +1,4 @@
-// Checker bind for the vector unit
+// Checker binds for the vector unit and its fetch stage
 `ifndef SYNTHESIS
 bind czn_vpu czn_vpu_chk u_vpu_chk (
     .clk                   (clk),
@@ -54,5 +54,24 @@ bind czn_vpu czn_vpu_chk u_vpu_chk (
     .program_active        (u_lsu.program_active_q),
     .sreg_q                (u_issue.sreg_q),
     .sreg_zero_q           (u_issue.sreg_zero_q)
+);
+
+bind czn_vpu_fetch czn_vpu_fetch_chk u_fetch_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .run_start     (run_start),
+    .pm_write_valid(pm_write_valid),
+    .fetch_request (fetch_request),
+    .fetch_on_q    (fetch_on_q),
+    .read_valid_q  (read_valid_q),
+    .queue_count_q (queue_count_q),
+    .issue_valid_q (issue_valid_q),
+    .issue_fire    (issue_fire),
+    .issue_op      (instr_q.op),
+    .loop_issue    (loop_issue),
+    .loop_skip     (loop_skip),
+    .pm_enable     (pm_enable),
+    .body_held_q   (body_held_q),
+    .body_take     (body_take)
 );
 `endif

@@ -1,9 +1,7 @@
-// Program memory, loop control, scalar registers and in-order issue of the vector unit.
-// Fetch reads the program memory a cycle ahead of the issue register and takes a loop's back
-// edge when it fetches the loop's last instruction, so loops cost no cycle. Fetch waits
-// behind a LOOP until it issues, because the loop registers change then. A pending bit per
-// vector register holds an instruction that touches a register still to be written, scalar
-// results are written a cycle after issue, and faults stop issue.
+// Scalar registers and in-order issue of the vector unit, behind the fetch stage that holds the
+// program memory and the loop registers. A pending bit per vector register holds an
+// instruction that touches a register still to be written, scalar results are written a cycle
+// after issue, and faults stop issue.
 module czn_vpu_issue
   import czn_vpu_pkg::*;
 #(
@@ -60,72 +58,45 @@ module czn_vpu_issue
 
   localparam logic [31:0] LAST_VECTOR_ADDR = elem_store_bytes(BUILD) - 32'(VREG_BYTES);
   localparam logic [PC_W-1:0] PM_END = PC_W'(czn_pkg::VPU_PM_DEPTH);
-  localparam int unsigned LOOP_LEVELS = 2;
-
-  typedef struct packed {
-    logic [PC_W-1:0] start;
-    logic [PC_W-1:0] finish;
-    logic [31:0]     remaining;
-  } loop_t;
-
-  // Program memory
-  logic pm_enable;
-  logic pm_write;
-  logic [PM_WORD_ADDR_W-1:0] pm_addr;
-  czn_pkg::spm_word_t pm_rdata;
 
   logic running_q;
   logic fault_q;
-  logic fetch_valid_q;
-  logic [PC_W-1:0] fetch_pc_q;
-  logic [PC_W-1:0] next_pc;
-  logic fetch_read;
-  logic fetch_move;
-  logic restart;
-  logic [PC_W-1:0] restart_pc;
-  instr_t fetched_instr;
-  logic issue_valid_q;
-  instr_t instr_q;
-  logic [PC_W-1:0] pc_q;
+  logic issue_valid;
+  instr_t instr;
+  logic [PC_W-1:0] pc;
+  logic [PC_W-1:0] loop_finish;
+  logic [1:0] loop_depth;
+  logic [PC_W-1:0] outer_finish;
+  logic loop_issue;
+  logic loop_skip;
+  logic [31:0] scalar_a;
   logic at_instruction;
   logic fault;
   logic fire;
   logic hold;
 
-  czn_ram_sp #(
-      .WIDTH(czn_pkg::SPM_WORD_W),
-      .DEPTH(PM_WORDS)
-  ) u_program_memory (
-      .clk(clk),
-      .enable(pm_enable),
-      .write(pm_write),
-      .addr(pm_addr),
-      .wdata(pm_write_data),
-      .rdata(pm_rdata)
+  czn_vpu_fetch u_fetch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run_start        (run_start),
+      .run_pm_addr      (run_pm_addr),
+      .running          (running_q),
+      .pm_write_valid   (pm_write_valid),
+      .pm_write_addr    (pm_write_addr),
+      .pm_write_data    (pm_write_data),
+      .issue_valid      (issue_valid),
+      .issue_instr      (instr),
+      .issue_pc         (pc),
+      .issue_loop_finish(loop_finish),
+      .issue_fire       (fire),
+      .loop_issue       (loop_issue),
+      .loop_skip        (loop_skip),
+      .loop_count       (scalar_a),
+      .loop_depth       (loop_depth),
+      .loop_outer_finish(outer_finish)
   );
 
-  always_comb begin
-    pm_write  = pm_write_valid;
-    pm_enable = pm_write_valid || run_start || restart || fetch_read;
-    if (pm_write_valid) begin
-      pm_addr = pm_write_addr;
-    end else if (run_start) begin
-      pm_addr = run_pm_addr[czn_pkg::VPU_PM_ADDR_W-1:2];
-    end else if (restart) begin
-      pm_addr = restart_pc[czn_pkg::VPU_PM_ADDR_W-1:2];
-    end else begin
-      pm_addr = next_pc[czn_pkg::VPU_PM_ADDR_W-1:2];
-    end
-  end
-
-  // Fetch. The instruction on the memory output moves into the issue register when that is
-  // free, and the next one is read in the same cycle.
-  assign fetched_instr = pm_rdata[64*fetch_pc_q[1:0]+:64];
-  assign fetch_move = running_q && fetch_valid_q && (!issue_valid_q || fire);
-  assign fetch_read = fetch_move && !(opcode_e'(fetched_instr.op) inside {OP_LOOP, OP_END});
-
   // Decode
-  instr_t instr;
   opcode_e op;
   logic legal_op;
   logic bf16_allowed;
@@ -141,7 +112,6 @@ module czn_vpu_issue
   logic uses_sa;
   logic uses_sb;
 
-  assign instr = instr_q;
   assign op = opcode_e'(instr.op);
 
   always_comb begin
@@ -244,7 +214,6 @@ module czn_vpu_issue
 
   logic [SREGS-1:0][31:0] sreg_q;
   logic [SREGS-1:0] sreg_zero_q;
-  logic [31:0] scalar_a;
   logic [31:0] scalar_b;
   logic scalar_valid_q;
   scalar_stage_t scalar_q;
@@ -343,80 +312,18 @@ module czn_vpu_issue
   assign scalar_busy = scalar_valid_q;
 
   // Loops
-  loop_t [LOOP_LEVELS-1:0] loop_q;
-  logic [1:0] depth_q;
-  loop_t [LOOP_LEVELS-1:0] loop_next;
-  logic [1:0] depth_next;
-  logic [PC_W-1:0] loop_finish_q;
-  logic [PC_W-1:0] loop_finish;
   logic loop_illegal;
-  logic loop_skip;
-  logic [PC_W-1:0] advance_from;
 
-  // The end of a LOOP body is added up as the LOOP enters the issue register, which keeps the
-  // adder off the path through the loop checks to the loop registers
-  assign loop_finish = loop_finish_q;
-  assign loop_skip   = sreg_zero_q[instr.ra];
+  assign loop_skip = sreg_zero_q[instr.ra];
+
+  // A LOOP issues exactly when fire does for it. The loop registers take this narrow form
+  // because fire also waits on the address checks and unit readies of other instructions.
+  assign loop_issue = at_instruction && (op == OP_LOOP) && !pc[PC_W-1] && !instr.bf16 &&
+      !loop_illegal && !(scalar_valid_q && (instr.ra == scalar_q.index));
 
   always_comb begin
     loop_illegal = (instr.imm[LOOP_LEN_W-1:0] == '0) || (loop_finish >= PM_END) ||
-        (depth_q == 2'd2) || ((depth_q == 2'd1) && (loop_finish > loop_q[0].finish));
-  end
-
-  // Next fetch address and loop state. Fetch advances from the instruction it passes on, and a
-  // LOOP that issues advances from the end of its body when it skips it. A skipped loop body
-  // counts as executed for an enclosing loop that ends at the same instruction.
-  always_comb begin
-    loop_next = loop_q;
-    depth_next = depth_q;
-    advance_from = (fire && (op == OP_LOOP)) ? loop_finish : fetch_pc_q;
-    next_pc = advance_from + PC_W'(1);
-    if ((depth_q == 2'd2) && (advance_from == loop_q[1].finish)) begin
-      if (loop_q[1].remaining > 32'd1) begin
-        next_pc = loop_q[1].start;
-        loop_next[1].remaining = loop_q[1].remaining - 32'd1;
-      end else if (advance_from == loop_q[0].finish) begin
-        if (loop_q[0].remaining > 32'd1) begin
-          next_pc = loop_q[0].start;
-          loop_next[0].remaining = loop_q[0].remaining - 32'd1;
-          depth_next = 2'd1;
-        end else begin
-          depth_next = 2'd0;
-        end
-      end else begin
-        depth_next = 2'd1;
-      end
-    end else if ((depth_q == 2'd1) && (advance_from == loop_q[0].finish)) begin
-      if (loop_q[0].remaining > 32'd1) begin
-        next_pc = loop_q[0].start;
-        loop_next[0].remaining = loop_q[0].remaining - 32'd1;
-      end else begin
-        depth_next = 2'd0;
-      end
-    end
-    if (fire && (op == OP_LOOP) && !loop_skip) begin
-      loop_next = loop_q;
-      loop_next[depth_q[0]].start = pc_q + PC_W'(1);
-      loop_next[depth_q[0]].finish = loop_finish;
-      loop_next[depth_q[0]].remaining = scalar_a;
-      depth_next = depth_q + 2'd1;
-    end
-  end
-
-  // A LOOP restarts fetch after its body or at its first instruction
-  assign restart = fire && (op == OP_LOOP);
-  assign restart_pc = loop_skip ? next_pc : pc_q + PC_W'(1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      depth_q <= '0;
-      loop_q  <= '0;
-    end else if (run_start) begin
-      depth_q <= '0;
-    end else if (restart || fetch_move) begin
-      depth_q <= depth_next;
-      loop_q  <= loop_next;
-    end
+        (loop_depth == 2'd2) || ((loop_depth == 2'd1) && (loop_finish > outer_finish));
   end
 
   // Pending writes. A bit clears on the clock edge that writes the register, so a reader
@@ -467,10 +374,10 @@ module czn_vpu_issue
   // Faults
   logic address_fault;
 
-  assign at_instruction = running_q && issue_valid_q && !fault_q;
+  assign at_instruction = running_q && issue_valid && !fault_q;
   assign address_fault = (is_load || is_store) &&
       ((scalar_a[4:0] != '0) || (scalar_a > LAST_VECTOR_ADDR));
-  assign fault = at_instruction && (pc_q[PC_W-1] || !legal_op || (instr.bf16 && !bf16_allowed) ||
+  assign fault = at_instruction && (pc[PC_W-1] || !legal_op || (instr.bf16 && !bf16_allowed) ||
       ((op == OP_LOOP) && loop_illegal) || address_fault);
 
   // Issue
@@ -511,59 +418,19 @@ module czn_vpu_issue
   assign issue_reduce_rd = instr.rd;
   assign issue_reduce_count = scalar_b;
 
-  // Run state and the issue register
+  // Run state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b0;
-      fault_q <= 1'b0;
-      issue_valid_q <= 1'b0;
-    end else begin
-      if (run_start) begin
-        running_q <= 1'b1;
-        fault_q <= 1'b0;
-        issue_valid_q <= 1'b0;
-      end else begin
-        if (fault) begin
-          running_q <= 1'b0;
-          fault_q   <= 1'b1;
-        end else if (fire && (op == OP_END)) begin
-          running_q <= 1'b0;
-        end
-        if (fetch_move) begin
-          issue_valid_q <= 1'b1;
-        end else if (fire) begin
-          issue_valid_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_move) begin
-      instr_q <= fetched_instr;
-      loop_finish_q <= fetch_pc_q + PC_W'(fetched_instr.imm[LOOP_LEN_W-1:0]);
-      pc_q <= fetch_pc_q;
-    end
-  end
-
-  // Fetch state: the memory output holds the word of fetch_pc_q until the next read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_valid_q <= 1'b0;
-      fetch_pc_q <= '0;
-    end else if (pm_write) begin
-      fetch_valid_q <= 1'b0;
+      fault_q   <= 1'b0;
     end else if (run_start) begin
-      fetch_valid_q <= 1'b1;
-      fetch_pc_q <= PC_W'(run_pm_addr);
-    end else if (restart) begin
-      fetch_valid_q <= 1'b1;
-      fetch_pc_q <= restart_pc;
-    end else if (fetch_read) begin
-      fetch_valid_q <= 1'b1;
-      fetch_pc_q <= next_pc;
-    end else if (fetch_move) begin
-      fetch_valid_q <= 1'b0;
+      running_q <= 1'b1;
+      fault_q   <= 1'b0;
+    end else if (fault) begin
+      running_q <= 1'b0;
+      fault_q   <= 1'b1;
+    end else if (fire && (op == OP_END)) begin
+      running_q <= 1'b0;
     end
   end
 

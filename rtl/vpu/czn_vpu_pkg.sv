@@ -13,6 +13,8 @@ package czn_vpu_pkg;
   localparam int unsigned FMA_STAGES = 9;
   localparam int unsigned PM_WORDS = czn_pkg::VPU_PM_DEPTH / 4;
   localparam int unsigned PM_WORD_ADDR_W = $clog2(PM_WORDS);
+  localparam int unsigned FETCH_QUEUE_DEPTH = 2;
+  localparam int unsigned FETCH_COUNT_W = $clog2(FETCH_QUEUE_DEPTH + 1);
 
   typedef logic [VREG_W-1:0] vreg_t;
   typedef logic [LANES-1:0][31:0] lanes_t;

@@ -12,10 +12,12 @@ rtl/vpu/czn_vpu_fma_low.sv
 rtl/vpu/czn_vpu_fma.sv
 rtl/vpu/czn_vpu_lane.sv
 rtl/vpu/czn_vpu_exec.sv
+rtl/vpu/czn_vpu_fetch.sv
 rtl/vpu/czn_vpu_issue.sv
 rtl/vpu/czn_vpu_lsu.sv
 rtl/vpu/czn_vpu.sv
 rtl/vpu/czn_vpu_chk.sv
+rtl/vpu/czn_vpu_fetch_chk.sv
 rtl/vpu/czn_vpu_func_chk.sv
 rtl/vpu/czn_vpu_reduce_chk.sv
 rtl/vpu/czn_vpu_bind.sv
