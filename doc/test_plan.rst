@@ -211,6 +211,11 @@ and branch coverage. Every point is reached there.
      - ``top`` case ``vector_reset`` (run with ``reset_test``)
    * - Function and reduction streams at the target rate
      - ``vpu`` cases ``rate_*``
+   * - A loop entered with its first body instruction held behind the ``LOOP``, a body of one
+       instruction, a body that begins with ``LOOP`` or ``END``, a zero-trip loop, and a
+       ``LOOP`` that arrives while the fetch queue is full
+     - ``vpu`` cases ``loops`` and ``loop_entries``, with the assertions of
+       ``czn_vpu_fetch_chk``
 
 Training step
 -------------
