@@ -1274,3 +1274,84 @@ copies. No synthesis, layout or formal run was made for it.
      - low
      - The performance document gives the figures of the merged RTL.
      - ``make build/test/top/run_quant_rate_bf16.result``.
+
+Vector unit fetch queue
+-----------------------
+
+The vector unit's program memory address was formed in the cycle of the issue decision (the
+branch to a loop start, the loop count, the sequential step and the restart behind a ``LOOP``
+all hung on ``fire``), and in the whole small build that path missed the clock. The front end
+is now a stage of its own (``czn_vpu_fetch``). The macro address comes from a fetch address
+register, and each read is decided from registers: a read is made while the issue register, a
+two-entry fetch queue and the read in flight leave room for its instruction. Back edges are
+taken at the read, as before. The loop registers are loaded by a narrow form of the ``LOOP``
+issue, made of the same terms as ``fire`` for a ``LOOP``. The change moves cycles at the port
+only around a ``LOOP``: a body entered with two or more instructions now starts in the cycle
+after the ``LOOP`` (two cycles after it before), and the other entries start three cycles after
+it. Job starts, back edges and the rate figures are unchanged.
+
+The change has had no review by anyone outside it yet and needs one. The table lists the
+hazards worked through in its design, with the case that would fail without each fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A read is decided before the cycle's issue, so a stall at issue could leave an
+       arriving instruction with no place to go.
+     - high
+     - The room counts the issue register, the two queue entries and the read in flight as
+       they stand at the start of the cycle, three slots for one read a cycle.
+     - Assertions ``queue_bound`` and ``room_for_reads`` in ``czn_vpu_fetch_chk``, every
+       ``vpu`` case under random grants, ``loop_entries`` (functions holding issue).
+   * - F2
+     - The read made beside an arriving ``LOOP`` is of the next address. Had it advanced the
+       fetch state, a back edge at that address would take a loop count before the ``LOOP``
+       has issued.
+     - high
+     - A read beside an arriving ``LOOP`` or ``END`` changes neither the fetch address nor
+       the loop registers.
+     - ``vpu`` cases ``loops`` (shared ends, zero trips) and ``loop_entries``.
+   * - F3
+     - The word held on the macro output behind a ``LOOP`` is replaced by a later read, or is
+       left over from a run that faulted, and the next job's first ``LOOP`` takes it.
+     - high
+     - The held flag clears when the run stops, on a program write, a job start and the
+       ``LOOP``'s issue, and fetch makes no read while it is stopped.
+     - Assertion ``body_word_kept``, ``vpu`` cases ``fault_*`` followed by further jobs.
+   * - F4
+     - A body that begins with ``LOOP`` or ``END``, taken straight to issue, would restart fetch
+       behind an instruction that must stop it. A body of one instruction ends at its first
+       instruction, so the read after it depends on the new count.
+     - high
+     - Only a body of two or more instructions whose first one is neither ``LOOP`` nor ``END``
+       is taken from the held word. Every other entry reads again from the fetch address.
+     - ``vpu`` case ``loop_entries`` (body beginning with ``LOOP``, with ``END``), ``loops``
+       (bodies of one instruction), assertion ``loop_issue_alone``.
+   * - F5
+     - The narrow ``LOOP`` issue and ``fire`` disagree, so the loop registers change for a
+       ``LOOP`` that faults or waits on a scalar write.
+     - high
+     - Both are formed from the same terms for a ``LOOP`` (no fault, no scalar hazard on the
+       count register).
+     - Assertion ``loop_issue_is_fire``, ``vpu`` cases ``fault_*`` (loop rule violations) and
+       ``loops`` (a count written by the instruction before its ``LOOP``).
+   * - F6
+     - Fetch now runs up to three instructions ahead of issue, so it reads past entry 1,023 or
+       past an ``END`` before issue gets there.
+     - low
+     - Such reads have no effect. The program counter keeps its top bit, so an instruction
+       past entry 1,023 faults at issue as before, and an ``END`` stops fetch as it arrives.
+     - ``vpu`` case ``fault_*`` (running off the program memory).
+   * - F7
+     - A reset with the queue full or a word held behind a ``LOOP``.
+     - medium
+     - Every control register of the stage is reset, and a job start empties the queue.
+     - ``vpu`` cases ``reset_mid_run`` and ``reset_in_flight``, ``top`` case ``vector_reset``
+       (run with ``reset_test``).

@@ -84,8 +84,8 @@ because they name internal state of shared FIFOs that the checkers do not see.
        age limit is the scratchpad's 2.
    * - ``vpu_scoreboard``
      - ``czn_vpu_scoreboard_formal``
-     - The vector unit's issue stage (``czn_vpu_issue``) and its four register-file write
-       ports. The harness instantiates ``czn_vpu_chk`` itself, since its bind names the whole
+     - The vector unit's issue stage (``czn_vpu_issue``, with its fetch stage
+       ``czn_vpu_fetch``) and its four register-file write ports. The harness instantiates ``czn_vpu_chk`` itself, since its bind names the whole
        unit. The program memory is replaced by ``formal/vpu/czn_ram_sp_free.sv``, whose read
        data is free in every cycle, so any instruction stream is issued. Job starts, program
        loads, scalar parameters and every ready and waiting input of the load, store, function

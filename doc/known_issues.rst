@@ -58,15 +58,6 @@ Failing tests and missed targets
        (``make perf-spm PERF_SIZE="512 512 512"``, part of ``make perf-release``) gives 99.85%
        with the DMA at 0.678 beats per cycle each way (86.17% on the arbiter before operand
        precedence).
-   * - Synthesis at 400 MHz, ``make synth-vpu``
-     - -47.5 ps on one endpoint inside the function unit (``u_func.g_lane[1].u_lane``, from
-       ``reduce_q2`` to ``index_q3[43]``), with every other endpoint met (the next is at
-       +8.4 ps). The function unit alone meets by 210 ps, so the miss comes from how the whole
-       unit is mapped. Earlier runs of the redesigned unit stopped at -242.0 ps (an earlier
-       function unit), -60.6 ps (the LOOP count's zero test behind the scalar register read,
-       now a zero flag kept with each register), -108.5 ps and -69.3 ps (the scalar adder
-       mapped as a ripple chain, now a carry-select adder with its operands chosen at issue)
-       and -44.2 ps (the opcode decode in front of that adder).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
      - -150.3 ps worst setup slack at 400 MHz on the RTL of this landing, with 283 failing
        endpoints whose slacks add up to -20,798.8 ps, all inside three units and none across
@@ -74,7 +65,9 @@ Failing tests and missed targets
        (240 endpoints, -114.4 ps), the cmd fetch stage's head wait through the dispatch
        decision into the dispatch sequence register (38, -150.3 ps) and the vpu issue register
        into the program memory's address (5, -44.0 ps). Each of these meets in its unit's own
-       run, and none has been worked on. Every path through the scratchpad's same-cycle ready
+       run. The vpu address now comes from a register of the fetch stage (``make synth-vpu``
+       gives +1,584.7 ps into the macro's address pins), but the whole build has not been run
+       on that RTL. The other two have not been worked on. Every path through the scratchpad's same-cycle ready
        meets since every client drives its requests from registers, and the qnt row maximum
        and vpu special-value paths of the run before (-265.3 ps) meet too. Whole runs of the
        same RTL differ by up to some 190 ps on one path.
@@ -313,6 +306,13 @@ Weaknesses found by review and analysis
        dma load engine, the acc write-back, the qnt reader, the vector unit and the dma
        store's reads drive their requests from registers and take the ready only into the
        register's reload, and so do the qnt writers, through their write queues' slices.
+   * - Vector unit fetch stage
+     - The fetch queue and the body word held behind a ``LOOP`` (design review, "Vector unit
+       fetch queue") have had no review by anyone outside the change. Line and branch
+       coverage has not been measured on them (``make coverage`` was not run), and neither the
+       whole builds nor the layout have been run on them. A ``LOOP`` with a count of zero, a
+       body of one instruction, a body that begins with ``LOOP`` or ``END``, or one read while
+       the fetch queue is full now costs one cycle more than before the change.
    * - Vector unit write slice
      - The write port's slice holds two requests of 1,024 data bits and 128 mask bits each,
        so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.

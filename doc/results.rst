@@ -24,7 +24,7 @@ opf    ``czn_opf``       ``make synth-opf``                        178.0       1
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        99.5        277,880    74,226     41,200.9
-vpu    ``czn_vpu``       ``make synth-vpu``                        38.2        599,884    99,549     84,971.8
+vpu    ``czn_vpu``       ``make synth-vpu``                        66.9        601,506    99,700     85,166.6
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
@@ -41,11 +41,10 @@ the write queues in front of its write ports and the registered group maxima
 of the row maximum (two threads). Its worst path runs from the reader's
 registered bank pair through the row queue's pick and the column queue's pick
 into the column queue's request slice. The vpu row comes from the RTL in
-which the vector unit drives its scratchpad requests from register slices, the
-lanes pick their special and compare results in stage 2 and the function unit
-inverts a negative exp2 operand in stage 2 (see timing cases below), on two
-threads. Its worst path now runs from the issue register to the loop registers
-(``u_issue.instr_q`` to ``u_issue.loop_q``). The spm row comes from the arbiter
+which the vector unit's fetch stage drives the program memory address from a
+register (see timing cases below), on two threads. Its worst path now runs in
+the lower BF16 half of a lane's multiply-add (``u_low.s3_subtract`` to
+``u_low.s4_sum``). The spm row comes from the arbiter
 with operand precedence (two threads), whose worst path runs from
 ``dma_wr_spm_req_wmask[11]`` through the bank decode and the arbiter to
 ``spm_dma_wr_req_ready``. The dma row was measured with two threads on the
@@ -241,7 +240,9 @@ moved between -207.8 and +364.4 ps over the runs of its changes. The cmd
 dispatch path met in the unit run (``make synth-cmd`` gives +206.6 ps on a
 ring's head wait into a count) and did not fail in the whole runs before. The
 vpu program memory address path also meets in the unit run. None of the three
-has been worked on yet.
+had been worked on for this run. The vpu path has since been taken off the
+issue decision (see timing cases below), and the whole build has not been run
+on that RTL.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, so on the RTL of this landing. Linking and timing took 270 s of
@@ -755,6 +756,8 @@ opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``
 vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf and dma store, through the ready  -265.3      requests from register slices since, whole build not yet run on it
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``  -47.5       fixed in the sixth attempt, +38.2 in the unit run
 vpu   ``make synth-czn_npu_small``  ``u_exec.pipe_a_q``                           ``u_fma.s1_special_value``            -151.3      picked in stage 2 since, whole build not yet run on it
+vpu   ``make synth-czn_npu_small``  ``u_issue.instr_q``                           program memory macro ``addr_in``      -44.0       address from a register since, +1,584.7 in the unit run, whole build not yet run on it
+vpu   ``make synth-vpu``            ``u_issue.u_fetch.instr_q``                   ``u_issue.u_fetch.loop_q``            -35.7       first attempt at the above, fixed in the second, +412.8
 ====  ============================  ============================================  ====================================  ==========  ==========================================================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
@@ -948,6 +951,27 @@ lane's ten-cycle latency) and the function unit's stage-3 register (six steps)
 were equal, and a planted change in each failed it. The proofs are not kept in
 the repository. ``make synth-vpu`` then met by 38.2 ps, with no endpoint of the
 lanes, the function unit or the memory side among the five worst. The whole
+builds have not been run on this RTL.
+
+The program memory's address was formed in the cycle of the issue decision:
+the sequential step, a loop's back edge and the restart behind a ``LOOP`` all
+waited on ``fire``, which itself waits on the scalar register read, the
+address checks and the unit readies. That path met in the unit run and missed
+by 44.0 ps in the whole small build. The front end is now a stage of its own
+(``czn_vpu_fetch``, see the vector unit specification, "Microarchitecture").
+The address comes from a fetch address register, and a read is decided from
+the room in the issue register, a two-entry fetch queue and the read in
+flight, all registers. Only the choice between a program write, a job start
+and that register lies before the macro. In the first attempt the loop
+registers were loaded on ``fire``, whose net of some 60 loads put the issue
+register to the loop registers at -35.7 ps in the unit run. The second attempt
+loads them on a narrow form of the ``LOOP`` issue, made of the same terms as
+``fire`` for a ``LOOP``, and a bound assertion holds the two equal.
+``make synth-vpu`` then meets by 66.9 ps. Its ``endpoints.txt`` gives
++1,584.7 ps into the macro's address pins (from the job state register through
+the job start), +1,988.0 ps into its enable (from the fetch queue count) and
++412.8 ps into the loop registers (from the issue register through the
+``LOOP`` issue), against +38.2 ps for the loop registers before. The whole
 builds have not been run on this RTL.
 
 The dpe grid has no failing path. Its operands are decoded once per grid row

@@ -704,10 +704,27 @@ finally w = w - lr * m * that reciprocal.
 Microarchitecture
 -----------------
 
-The front end reads the program memory, one 256-bit word of four instructions in a 256 x 256
-macro, one cycle ahead of issue. It keeps the loop registers (start, end and remaining count
-for each of the two levels) beside the program counter, so a loop's back edge costs no cycle.
-``LOOP`` completes at issue.
+The front end (``czn_vpu_fetch``) reads the program memory, one 256-bit word of four
+instructions in a 256 x 256 macro, one instruction per cycle. The macro's address comes from a
+register, and whether to read is decided from registers alone: a read is made while the issue
+register, a fetch queue of two entries and the read in flight leave room for one more
+instruction. The queue holds what issue cannot take yet, so a stall at issue never reaches the
+macro, and a stream of instructions still issues one per cycle. The loop registers (start, end
+and remaining count for each of the two levels) sit beside the fetch address, and a loop's back
+edge is taken as its last instruction is read, so it costs no cycle.
+
+``LOOP`` completes at issue, because its count is read then. A ``LOOP`` or ``END`` therefore
+stops fetch as it arrives from the memory. The read made in that cycle is of the first
+instruction of the body, and its word stays on the macro output until the ``LOOP`` issues.
+When the ``LOOP`` enters a body of two or more instructions that does not begin with ``LOOP``
+or ``END``, that instruction goes to the issue register with the ``LOOP``'s issue and issues in
+the next cycle. Otherwise (a count of zero, a body of one instruction, a body that begins with
+``LOOP`` or ``END``, or a ``LOOP`` read while the queue was full) fetch reads again from its
+register, and the next instruction issues three cycles after the ``LOOP``.
+
+Example. In ``LOOP s3, 4`` followed by ``VADD v1, v2, v3``, the add issues in the cycle after
+the ``LOOP``. With s3 = 0, the instruction after the body issues three cycles after the
+``LOOP``.
 
 Scalar results are computed in a scalar stage one cycle behind issue, which writes the scalar
 register. This covers the scalar instructions and the address increment of ``VLD`` and
@@ -820,8 +837,8 @@ cycle of the write, is stated on its own.
    * - Target
      - Result
    * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
-     - 599,884 cells, 99,549 flops, worst setup slack 38.2 ps (issue to the loop registers),
-       met
+     - 601,506 cells, 99,700 flops, worst setup slack 66.9 ps (in a lane's BF16
+       multiply-add), met. Program memory address +1,584.7 ps, loop registers +412.8 ps
 
 A reset clears the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.
@@ -883,6 +900,10 @@ the model writes, reports any other word the unit writes, and checks each job's 
 The checker ``czn_vpu_chk`` asserts the handshakes, the shape and stability of scratchpad
 requests, the read response timing, the ordering of loads and stores (from the port valids and
 the queues as well as from the waiting flags that issue holds on), and the scoreboard.
+``czn_vpu_fetch_chk`` asserts that the fetch queue never overflows, that a fetch read never
+meets a program write or a job start, that a ``LOOP`` issues only once fetch has stopped behind
+it, that the word held behind a ``LOOP`` is not overwritten, and that the narrow ``LOOP`` issue
+signal of the fetch stage agrees with the issue decision.
 
 The bench measures the rates of section Rate at the ports, because the register-file writes are
 not visible there. Each rate case runs a stream of 64 and then of 128 independent instructions
@@ -932,6 +953,10 @@ of the job follows the last result. Two figures are checked against the target:
        source in the next cycle, and reductions feeding functions.
    * - ``loops``
      - Nested loops with a shared end, zero-trip loops and scalar arithmetic.
+   * - ``loop_entries``
+     - A loop body that begins with another ``LOOP``, one that begins with ``END``, and a
+       ``LOOP`` read behind functions that hold issue, so that the fetch queue is full when it
+       arrives.
    * - ``unaligned_tails``
      - Loads and stores at 32-byte steps with tail counts, FP32 and BF16.
    * - ``store_then_load``, ``load_then_store``
@@ -994,7 +1019,7 @@ registers the host reads.
    * - Target
      - Result
    * - ``make test-vpu`` (seeds 1, 2, 3)
-     - 36 cases, 20,950 checks per seed. Every case passes except the four rate checks that
+     - 37 cases, 21,022 checks per seed. Every case passes except the four rate checks that
        count the latency, listed in the known-issues list.
    * - Sustained rate of ``VEXP2``, ``VRCP`` and ``VRSQRT`` (``make test-vpu``)
      - 8.000 results per cycle (2,048 results over 256 cycles) each, target met
