@@ -55,3 +55,17 @@ export MAX_ROUTING_LAYER = M8
 export LAYER_PARASITICS_FILE = $(dir $(DESIGN_CONFIG))layer_rc.tcl
 export HOLD_SLACK_MARGIN = 20
 endif
+
+# DMA
+# Each engine's transposer has four fakeram7_64x256 macros. Stacked to the
+# core height they formed a column of five and one of three, so one store
+# macro sat among the load's and the wall of macros left a gap of 20 um at the
+# bottom. Global routing then ended some 12,700 tracks over, most of it in
+# the load channel at the macro pins and in that gap. dma therefore gets one
+# column per engine, with room above and below each, a core of 40% and a
+# placement density of 0.45 to spread the load engine's cells.
+ifeq ($(PNR_TOP),czn_dma)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.45
+export MACRO_COLUMN_LIMIT = 4
+endif

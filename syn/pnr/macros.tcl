@@ -32,6 +32,11 @@ if {[llength $macros] > 0} {
   set grid_y [expr {round(2.16 * $dbu)}]
 
   # Stacks, tallest macros first and banks in name order
+  # MACRO_COLUMN_LIMIT, where a unit sets it, caps the macros in one column.
+  set column_limit 0
+  if {[info exists ::env(MACRO_COLUMN_LIMIT)]} {
+    set column_limit $::env(MACRO_COLUMN_LIMIT)
+  }
   set columns {}
   set column {}
   set column_height 0
@@ -44,7 +49,8 @@ if {[llength $macros] > 0} {
     set inst [lindex $entry 2]
     set height [[$inst getMaster] getHeight]
     set needed [expr {$column_height == 0 ? $height : $column_height + $gap_y + $grid_y + $height}]
-    if {$needed > $core_height && [llength $column] > 0} {
+    set full [expr {$column_limit > 0 && [llength $column] >= $column_limit}]
+    if {($needed > $core_height || $full) && [llength $column] > 0} {
       lappend columns $column
       set column {}
       set needed $height
