@@ -124,12 +124,14 @@ Failing tests and missed targets
        the write port inside the bound would show a false difference. The miter was only
        elaborated on that change, not run.
    * - ``make pnr``
-     - cmd, opf and acc pass on the RTL of this landing (``make pnr-cmd``, ``make pnr-opf``,
-       ``make pnr-acc``), and pwr and dpe on RTL that has not changed since (``make
-       pnr-pwr``, ``make pnr-dpe``), all with the layout SDC that counts port delays from the
-       unit's own tree. dma and qnt passed on their RTL before this landing's changes (the
-       dma store's request slice and double-buffered transposer, the quantizer's write
-       queues) and must be laid out again. spm fails after five
+     - cmd, opf, acc and dma pass on the RTL of this landing (``make pnr-cmd``, ``make
+       pnr-opf``, ``make pnr-acc``, ``make pnr-dma``), and pwr and dpe on RTL that has not
+       changed since (``make pnr-pwr``, ``make pnr-dpe``), all with the layout SDC that counts
+       port delays from the unit's own tree. dma passed in its second run, with settings of its
+       own (a macro column per engine, a 40% core, a placement density of 0.45), after the
+       first, with the shared settings, failed global routing next to its macro columns. qnt
+       passed on its RTL before this landing's write queues and must be laid out again. spm
+       fails after five
        attempts. The first three stopped in global routing: at 45% core utilization (50 um
        channels between the macro columns) 874,005 tracks were over after 8 extra
        iterations, at 30% (98 um channels) 179,414 after 30, mostly on M6 over the macro
@@ -236,7 +238,10 @@ Weaknesses found by review and analysis
      - Each engine has its own transposer: two tile buffers in four RAM macros
        (``fakeram7_64x256`` on the small build, ``fakeram7_256x256`` on the large one) and a
        corner turn of BYTES x BYTES bytes in flops (8 kbit small, 32 kbit large) with two
-       gathers as wide as the AXI word. ``make pnr-dma`` has not been run on it.
+       gathers as wide as the AXI word. In the layout (``make pnr-dma``) the unit needs a core
+       of 95,774 um2 at 40% utilization, three times the 31,602 um2 of its layout before the
+       transposer. The first run, at the shared 45%, failed global routing, and 45% with a
+       column per engine was not tried.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops and its two write
        queues about 14,000 more (``make synth-qnt``, 74,226 registers against 60,255 before
@@ -354,18 +359,20 @@ Weaknesses found by review and analysis
        the unit by name does, at each corner. In the assembled block the trees of two units
        will differ by the skew of the top-level tree, and the 50 ps minimum delays are then
        the only hold margin for it. The reference flop is not chosen by its place in the
-       tree, so the skew inside the unit (49 ps in qnt at WC) moves every port check by up to
-       that much. The cmd and acc figures were measured with the earlier SDC, whose fixed
-       400 ps on ``clk_io`` padded their outputs for hold at BC.
+       tree, so the skew inside the unit (49 ps in qnt and 84.5 ps in dma at WC) moves every
+       port check by up to that much. The cmd and acc figures were measured with the earlier
+       SDC, whose fixed 400 ps on ``clk_io`` padded their outputs for hold at BC.
    * - Layout hold margin
      - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
        qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
-       transpose buffer, and in dma 18,281 of 124,517. The margin was raised from 20 ps for
+       transpose buffer, and in dma 36,905 of 240,337, although hold repair after its clock
+       tree started from a worst end of -1.9 ps. The margin was raised from 20 ps for
        output nets that lost hold in detailed routing under the earlier SDC. With 20 ps and
        the new SDC, qnt passes with 89 hold buffers and 27.0 ps of hold slack at BC
        (``make pnr-qnt HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was not laid out
-       with it, so the config was not changed. spm alone is repaired to 20 ps, because the
-       60 ps margin had put some 25,000 hold buffers into its routing channels.
+       with it, on its earlier RTL or on this landing's, so the config was not changed. spm
+       alone is repaired to 20 ps, because the 60 ps margin had put some 25,000 hold buffers
+       into its routing channels.
    * - Idle power margin
      - Idle power meets its target at 4.25% of busy MXFP8 power, measured on the synthesized
        netlist with an ideal clock and no wires. About 2,100 flops and 86 clock gates stay on

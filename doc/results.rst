@@ -18,7 +18,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        206.6       62,136     16,649     9,957.3
-dma    ``czn_dma``       ``make synth-dma``                        107.8       178,953    38,424     38,018.9
+dma    ``czn_dma``       ``make synth-dma``                        56.5        180,003    38,424     38,051.5
 spm    ``czn_spm``       ``make synth-spm``                        496.2       95,034     19,275     108,005.1
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
@@ -49,12 +49,13 @@ threads. Its worst path now runs from the issue register to the loop registers
 with operand precedence (two threads), whose worst path runs from
 ``dma_wr_spm_req_wmask[11]`` through the bank decode and the arbiter to
 ``spm_dma_wr_req_ready``. The dma row was measured with two threads on the
-double-buffered transposer, whose two tile buffers add four
-``fakeram7_64x256`` macros to each engine and whose corner turns add some
-16,000 flops, and with the registered queue heads described under the large
-build below. Its worst path still lies in the load engine's source walk
-(``walk_q`` to ``addr_q``). The other rows were measured earlier on RTL that
-has not changed since. opf's worst path runs from A's chunk queue through B's
+RTL of this landing, with the double-buffered transposer, whose two tile
+buffers add four ``fakeram7_64x256`` macros to each engine and whose corner
+turns add some 16,000 flops, the registered queue heads described under the
+large build below, the store's request slice and the splitter that makes a
+held burst synthetic after an error. Its worst path still lies in the load
+engine's source walk (``walk_q`` to ``addr_q``). The other rows were measured
+earlier on RTL that has not changed since. opf's worst path runs from A's chunk queue through B's
 stream choice into B's stream address.
 
 Units of the large build
@@ -351,19 +352,20 @@ the ideal clock.
 Slacks are in picoseconds. Cells count every cell but tap and fill cells, so
 they include the buffers that the router adds for hold.
 
-The cmd, opf and acc rows were laid out on the RTL of this landing with the
-current layout SDC, cmd with its staged semaphore increments, on two threads
+The cmd, opf, acc and dma rows were laid out on the RTL of this landing with
+the current layout SDC, cmd with its staged semaphore increments, on two threads
 (``make pnr-acc`` took about 20 minutes, ``make pnr-cmd`` 14 and ``make
-pnr-opf`` 33, most of it in the equivalence check). The dma, qnt and spm rows
-predate this landing's changes to those units (the dma store's request slice
-and double-buffered transposer, the quantizer's write queues, the arbiter with
-operand precedence), so those three must be laid out again before a release,
-and vpu has not been laid out. dpe and pwr have not changed since their runs.
+pnr-opf`` 33, most of it in the equivalence check, and ``make pnr-dma`` is
+described below). The qnt and spm rows predate this landing's changes to those
+units (the quantizer's write queues, the arbiter with operand precedence), so
+those two must be laid out again before a release, and vpu has not been laid
+out. dpe and pwr have not changed since their runs.
 
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
-dma   ``make pnr-dma``                          124,517  31,601.5    0          0    598.9     68.4     1,304.0   55.7       proved
+dma   ``make pnr-dma``                          --       85,093.5    --         --   --        --       --        --         not run
+dma   ``make pnr-dma``                          240,337  95,774.2    0          0    468.3     83.9     1,272.1   47.1       proved   
 qnt   ``make pnr-qnt``                          323,541  73,850.8    0          0    443.9     51.3     1,410.7   49.4       proved
 qnt   ``make pnr-qnt HOLD_SLACK_MARGIN=20``     245,264  73,850.8    0          0    444.8     40.7     1,415.4   27.0       proved
 pwr   ``make pnr-pwr``                          166      33.1        0          0    1,268.2   73.8     1,391.8   60.4       proved
@@ -501,16 +503,75 @@ The acc flow took 589 s from floorplan to the final report, with a peak of
 3.1 GB in detailed routing. Synthesis took about a minute and the equivalence
 check 3 minutes at 4.6 GB, so ``make pnr-acc`` took about 16 minutes in all.
 
-dma passes with the new SDC and the 60 ps margin. ``make pnr-dma`` took 6
-minutes for the layout and 1 for the equivalence check on three cores, at a
-peak of 2.9 GB. The tree reaches the flops in 192 to 232 ps at WC and 117 to
-144 ps at BC, and the ports count from ``u_load.beat_count_q[0]``. Of its
-124,517 cells, 18,281 are hold buffers, whose chains end at register data pins
-(12,133 of them in the load and store engines) and none at a port. With the
-earlier SDC and a 20 ps margin dma had 116,366 cells and passed by 0.8 ps at
-BC. Its tree was then built out to 385 to 406 ps at WC, and after the tree
-1,252 endpoints, nearly all outputs at BC, missed hold by up to 81.6 ps, for
-which the router added 9,635 hold buffers.
+The two dma rows are the first and second run on the RTL of this landing, in
+which each engine has a double-buffered transposer with four
+``fakeram7_64x256`` macros. Synthesis gives 180,003 cells, eight of them
+macros. The first run used the shared settings, and ``syn/pnr/macros.tcl``
+stacked the macros to the height of a 291 um core as it does for spm. That made
+a column of five and one of three, back to back in the middle, so one store
+buffer stood among the load's four, and the left column came within 20 um of
+the bottom of the core. Global routing failed. The first routes overflowed by
+373,929 tracks, and after the extra iterations 12,660 were still over. About
+80% of the congestion in the router's last report lay within 30 um of the pin
+edge of the left column's two lowest macros and in the gap below them. The
+router reported that 6,203 nets had to cross the edge
+of the area between the core's lower left corner and that macro, which had
+room for 6,284 tracks.
+
+The config now gives dma a block of its own. ``MACRO_COLUMN_LIMIT = 4`` makes
+``macros.tcl`` put each engine's four macros in a column of their own (the
+script reads it only where a unit sets it, so spm keeps its columns), and the
+core utilization of 40% and placement density of 0.45 spread the cells. The
+core is then 309 um square, the load's column faces the left channel and the
+store's the right, both channels are 119.5 um wide, and each column leaves
+about 54 um free above and below. The pin placer put the scratchpad write port
+on the left edge and the read port on the right, and the AXI read and write
+data on the bottom edge, each below its own engine's side. Global routing
+converged after 14 extra iterations, from 364,997 tracks over in the first
+routes to 12,555 gcell edges over the derated capacity of global routing, all
+of them with tracks left. Detailed routing reached no violation in its eighth
+iteration. The second run passes with the 60 ps hold margin, and its routed
+netlist is proved equal to the RTL, with the x of its reference taken as
+don't care and the eight macros compared at their pins.
+
+Of the 240,337 routed cells, 36,905 are hold buffers (35,483 after the clock
+tree and 1,422 after global routing). Hold repair after the clock tree started
+from a worst end of -1.9 ps by its own estimate, on a data pin of a transposer
+macro, so nearly all of these buffers pad paths that met, up to the margin. The worst setup path
+is the load's source walk (``walk_q`` to ``addr_q``), as in synthesis, with
+468.3 ps at WC, and the worst hold end is in the store's packer
+(``u_pack.buffer_q`` to ``out_data``) with 47.1 ps at BC. The tree reaches the
+registers in 323 to 408 ps at WC, with 84.5 ps of skew, and in 190 to 239 ps at
+BC, the latest at both corners being a register of the load's corner turn. The ports count
+from ``u_load.beat_count_q[0]``.
+
+``make synth-dma`` took 1 minute 8 seconds at 1.2 GB on two threads, and then
+``make pnr-dma NUM_CORES=2 PNR_RESYNTH=no`` took 29 minutes 42 seconds for the
+second run, at a peak of 5.7 GB in one process (the equivalence check). The
+first run took 29 minutes 33 seconds to its failure. The stages took these
+times, in minutes and seconds of wall clock on two threads, with the peak
+memory of each stage:
+
+================================  ========================  =============
+dma stage                         First run                 Second run
+================================  ========================  =============
+Floorplan, macros and power grid  1:32, 1.35 GB             1:20, 1.35 GB
+Global placement                  6:47, 1.83 GB             4:41, 1.89 GB
+Resizing and detailed placement   2:45, 1.34 GB             2:28, 1.36 GB
+Clock tree and repair             5:11, 2.29 GB             3:58, 2.37 GB
+Global routing                    failed at 12:30, 1.83 GB  4:13, 2.51 GB
+Detailed routing                  --                        4:56, 4.06 GB
+Fill, GDS and reports             --                        2:49, 2.55 GB
+Checks                            --                        0:32
+Equivalence                       --                        3:31, 5.7 GB
+================================  ========================  =============
+
+On the RTL before this landing, without the transposer macros, dma passed with
+124,517 cells on a core of 31,601.5 um2, 68.4 ps of hold at WC and 55.7 ps at
+BC, and 18,281 hold buffers. With the earlier SDC and a 20 ps margin dma had
+116,366 cells and passed by 0.8 ps at BC. Its tree was then built out to 385
+to 406 ps at WC, and after the tree 1,252 endpoints, nearly all outputs at BC,
+missed hold by up to 81.6 ps, for which the router added 9,635 hold buffers.
 
 pwr passes with 166 cells, 23 of them hold buffers, and ``make pnr-pwr``
 took 73 seconds at a peak of 0.4 GB. Its earlier miss of -67.7 ps at BC on the
@@ -541,7 +602,7 @@ detailed routing is 27.0 ps at BC. The layout took 11 minutes at a peak of
 where the earlier run lost hold in detailed routing, so the 60 ps margin now
 costs area without a clear gain. pwr passes with 20 ps too, with no hold
 buffer. The config keeps 60 ps because dma was measured with it and was not
-laid out again with 20 ps.
+laid out with 20 ps, on the earlier RTL or on this landing's.
 
 The earlier qnt layout, with the old SDC and a 20 ps margin, routed clean and
 was proved equal but missed hold at BC by 29.2 ps on the column write data
