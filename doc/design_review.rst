@@ -1161,8 +1161,10 @@ formal-dma_bursts_bmc``, ``make formal-dma_ports``, the top-level runs ``ring_dm
      - low
      - ``make synth-dma`` is run on both builds. The RAM output goes straight into a queue
        register on both sides (the turn queue on a LOAD, the output queue on a STORE), so no
-       gather follows the macro in the same cycle. ``make pnr-dma`` was not run.
-     - ``make synth-dma`` and ``make synth-dma SYNTH_BUILD=large`` (results document).
+       gather follows the macro in the same cycle. The small build's layout passes in its
+       second run, with a macro column per engine, after the first failed global routing.
+     - ``make synth-dma``, ``make synth-dma SYNTH_BUILD=large`` and ``make pnr-dma``
+       (results document).
 
 Quantizer write queues
 ----------------------
