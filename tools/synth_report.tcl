@@ -30,6 +30,45 @@ proc synth_report {top out_dir overrides} {
   puts $summary "top $top\nparameters $overrides\nslack_ps [format %.1f $slack]\ncells $figure(cells)\nregisters $figure(registers)\narea_um2 $figure(area)\nverdict $verdict"
   close $summary
 
+  # With SYNTH_ENDPOINTS, a list of register name patterns, the worst path into the registers of
+  # each pattern goes to endpoints.txt. A pattern that names no register, or whose report gives
+  # no slack, fails the run.
+  set unreported {}
+  if {[info exists ::env(SYNTH_ENDPOINTS)] && [llength $::env(SYNTH_ENDPOINTS)] > 0} {
+    set endpoints $out_dir/endpoints.txt
+    set piece $out_dir/endpoints_one.txt
+    set handle [open $endpoints w]
+    close $handle
+    foreach pattern $::env(SYNTH_ENDPOINTS) {
+      set cells [get_cells -quiet $pattern]
+      set handle [open $endpoints a]
+      puts $handle "endpoints $pattern registers [llength $cells]"
+      close $handle
+      if {[llength $cells] == 0} {
+        lappend unreported $pattern
+        continue
+      }
+      file delete -force $piece
+      report_checks -to $cells -path_count 1 > $piece
+      set text ""
+      if {[file exists $piece]} {
+        set handle [open $piece]
+        set text [read $handle]
+        close $handle
+      }
+      set handle [open $endpoints a]
+      puts -nonewline $handle $text
+      close $handle
+      if {![regexp {slack -?[0-9.]+} $text]} {
+        lappend unreported $pattern
+      }
+    }
+    file delete -force $piece
+    if {[llength $unreported] > 0} {
+      puts "$top: no endpoint report for $unreported"
+    }
+  }
+
   # Whole builds: worst path inside each unit, worst path between the units that meet at a
   # boundary, and every failing endpoint. Paths are asked for between the registers and macros
   # of each unit alone, not between all their cells, to keep the timer's memory down. A pair
@@ -164,7 +203,7 @@ proc synth_report {top out_dir overrides} {
   }
 
   puts "$top worst setup slack [format %.1f $slack] ps $verdict"
-  if {$slack < 0 || [llength $untimed] > 0 || [llength $cut] > 0} {
+  if {$slack < 0 || [llength $untimed] > 0 || [llength $cut] > 0 || [llength $unreported] > 0} {
     exit 1
   }
 }
