@@ -1274,3 +1274,52 @@ copies. No synthesis, layout or formal run was made for it.
      - low
      - The performance document gives the figures of the merged RTL.
      - ``make build/test/top/run_quant_rate_bf16.result``.
+
+Quantizer row queue stage
+-------------------------
+
+This change has not yet had a review of its own. It is written up here so that a reviewer who
+had no part in it can be given the diff of ``czn_qnt_wqueue``, ``czn_qnt_reader``, ``czn_qnt``
+and their checkers.
+
+Before the change, both write queues picked in the same cycle and the column queue kept off the
+row queue's pick, so the column queue's pick waited for the row queue's, and both waited for the
+reader's bank pair. That chain was the worst path of the unit and failed in the whole build. Now
+the row queue picks a cycle ahead of its port into a stage register (``g_stage.stage_q``) in
+front of its request slice, and keeps the banks of the staged block in a register of their own.
+Its pick keeps off the pair of the read that will be at the port when the staged block gets
+there, which is the walk's read after next (``after_pair_q`` in the reader). In the next cycle
+the column queue picks as before, keeping off the reader's next pair and the registered banks
+of the row queue's staged block, which enters the row port in the same cycle as the column pick
+enters the column port. Neither pick now waits on the other, and each depends on one register
+of the reader. The column queue's table of clashes between its slots and the row queue's slots
+is gone. A row block now reaches its port one cycle later than before, so a job whose last block
+is a row block completes a cycle later. Nothing else changes at the ports.
+
+The hazards we considered, and what covers each:
+
+* A staged block held while the row slice refuses it must not be lost or changed, and the row
+  queue must not pick into a full stage. The stage takes a pick only when it is empty or moves
+  on. ``assert_stage_hold`` checks that the staged block stays unchanged, and
+  ``assert_pick_when_ready`` that no pick fires into a full stage.
+* The column queue must keep off exactly the banks of the staged block, its scale bank
+  included. ``assert_stage_banks`` compares the registered banks with the banks worked out
+  from the staged block's addresses in every cycle, and ``assert_pick_banks`` checks every
+  column pick against them.
+* A scale word travels with its block. It is read at the pick, as before, and waits in the
+  stage beside its block, so the pop a cycle after the pick and the one-cycle-old order rules
+  are unchanged. The job-end count is still taken at the port's grant, and the stage keeps the
+  order of the picks.
+* The pair after next must be the walk's read after next. ``assert_after_pair`` in
+  ``czn_qnt_chk`` compares the register with the pair worked out from the walk registers in
+  every cycle of a job but the first, in which it is stale by design. No block of a new job can
+  be queued that early, and blocks of an older job do not steer around the reader.
+* The stage holds one more block beside the queue's slots, so the row queue's room, which counts
+  slots only, stays safe. A reset clears the stage's valid bit and its banks.
+
+``make test-qnt`` (both seeds, both builds), the top-level runs ``quant_rate_fp32``,
+``quant_rate_bf16``, ``quant_rate_e2m1``, ``quant_rate_e2m1_fp32``, ``quant_rate_e2m1_shared``
+(a known failure, with the same figures as before), ``quant_rate_fp6``, ``quant_rate_int8``,
+``quant_rate_dma``, ``gemm_edges_quant``, ``quant_source_align``, ``mlp_step`` and
+``mlp_step_reset``, ``make lint`` and ``make elab`` pass on the change. The rates it gives are
+in the performance document. No case on the large build and no layout was run.

@@ -28,8 +28,9 @@ Failing tests and missed targets
        window can reach the target, and they stay in as known failures.
    * - ``make test-top``, case ``quant_rate_e2m1_shared``
      - A BF16 source quantized to E2M1 on both axes, with the row and column lines written to
-       the banks that the source is read from (192 x 128), reaches 0.398 source pairs per cycle
-       over its span and 0.434 sustained, against 0.5. The same job with the source and the
+       the banks that the source is read from (192 x 128), reaches 0.415 source pairs per cycle
+       over its span and 0.445 sustained, against 0.5 (the same with the row queue's stage as
+       on the RTL before it). The same job with the source and the
        outputs on separate banks sustains 0.501 (``quant_rate_e2m1``). Each half-word block
        holds its bank for two cycles (interface specification, "Scratchpad arbitration"), and
        here those banks also hold the source. The specification's rate holds only while
@@ -74,7 +75,8 @@ Failing tests and missed targets
        (240 endpoints, -114.4 ps), the cmd fetch stage's head wait through the dispatch
        decision into the dispatch sequence register (38, -150.3 ps) and the vpu issue register
        into the program memory's address (5, -44.0 ps). Each of these meets in its unit's own
-       run, and none has been worked on. Every path through the scratchpad's same-cycle ready
+       run. The quantizer's picks have since been taken apart (design review, "Quantizer row
+       queue stage"), but the whole build has not been run on that RTL. Every path through the scratchpad's same-cycle ready
        meets since every client drives its requests from registers, and the qnt row maximum
        and vpu special-value paths of the run before (-265.3 ps) meet too. Whole runs of the
        same RTL differ by up to some 190 ps on one path.
@@ -272,19 +274,35 @@ Weaknesses found by review and analysis
        0.930 to 1.024 sustained over seeds 1 to 6, so these cases check the rate of an idle
        system with fixed DRAM latency only.
    * - Quantizer write queues beside other clients
-     - The write queues keep off the bank pair of the reader's next read on the guess that the
-       read at the port now is granted. When another client holds the reader back, a block can
-       meet the held read and the arbiter decides between them as before, which costs a cycle.
+     - The column queue keeps off the bank pair of the reader's next read on the guess that the
+       read at the port now is granted, and the row queue, which picks a cycle ahead, keeps off
+       the read after that on the guess that the next one is issued and granted too. When
+       another client holds the reader back, a block can meet the held read and the arbiter
+       decides between them as before, which costs a cycle.
        Beside a DMA load only ``quant_rate_dma`` measures the rate, and it is reported, not
        judged. The queues steer only around the quantizer's own reads, never around other
        clients.
    * - Quantizer write queue timing
-     - The column queue's pick waits for the row queue's pick in the same cycle and then drives
-       a mux of some 580 bits into its slice, so the worst path of the unit runs through both
-       picks. Unit runs of the steps on the way to the final RTL ranged from -207.8 to +364.4 ps
-       (``make synth-qnt``) and from -164.5 to +203.3 ps (``SYNTH_BUILD=large``) on small
-       changes, and whole runs add wire delay (see the whole-build synthesis rows above). The
-       write queues have not been through a whole-build synthesis or a layout.
+     - The row queue now picks a cycle ahead into a stage register, and the column queue keeps
+       off that stage's registered banks, so neither pick waits on the other (design review,
+       "Quantizer row queue stage"). The unit meets by 440.3 ps (``make synth-qnt``, against
+       99.5 ps before), but its worst
+       path still runs from a reader register through one pick, whose select fans out to some
+       580 flops. The change has not been through a whole-build synthesis, a layout or a
+       review of its own.
+   * - Quantizer rates with the row queue's stage
+     - A row block reaches its port a cycle later than before. Against the RTL just before the
+       stage, eleven spans of the ``quant_rate_*`` cases take one cycle more, and the dense
+       BF16, FP32 and FP32 to E3M2 and MXINT8 sustained rates fell by one cycle in their
+       spans (0.998 to 0.997, 1.001 to 1.000 and 1.000 to 0.999), while two separate-bank
+       rates rose by one cycle (performance document, "Quantizer"). Every span is within its
+       allowance and every sustained rate within 2% of its target, but the figures are not all
+       equal or better. A copy that sends a pick past the stage while the column queue is
+       empty gave back the old FP32 figures, but not the dense BF16 ones, lost a cycle in the
+       FP32 to E2M1 sustained rate and kept the separate BF16 rates at their old figures, so
+       it was not taken. In the ``qnt`` bench, whose back-to-back batches have no target, seed
+       1 gave four batch runs (of eight, over both builds) 3 to 13 cycles more, three the same
+       and one 10 fewer.
    * - Top-level bench start state
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low

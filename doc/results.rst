@@ -23,7 +23,7 @@ spm    ``czn_spm``       ``make synth-spm``                        496.2       9
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        99.5        277,880    74,226     41,200.9
+qnt    ``czn_qnt``       ``make synth-qnt``                        440.3       278,033    74,286     41,115.0
 vpu    ``czn_vpu``       ``make synth-vpu``                        38.2        599,884    99,549     84,971.8
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -36,11 +36,19 @@ The cmd row comes from the RTL of this landing, with the command unit's
 one-hot write and wait decodes, registered table allocation and staged
 semaphore increments (see timing cases below). The opf, dma and acc rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
-the accumulator's reworked normalization. The qnt row comes from the RTL with
-the write queues in front of its write ports and the registered group maxima
-of the row maximum (two threads). Its worst path runs from the reader's
-registered bank pair through the row queue's pick and the column queue's pick
-into the column queue's request slice. The vpu row comes from the RTL in
+the accumulator's reworked normalization. The qnt row comes from the RTL in
+which the row queue picks a cycle ahead into a stage register and the column
+queue keeps off that stage's registered banks (two threads). Its worst path
+runs from the reader's registered pair after next through the row queue's pick
+into the row queue's fill level (``u_reader.after_pair_q`` to
+``u_row_queue.level_q``). The run before, on the write queues whose column
+pick waited for the row pick, met by 99.5 ps on the path from
+``u_reader.next_pair_q`` through both picks into
+``u_col_queue.u_request.out_data_q``. With ``SYNTH_ENDPOINTS`` set, the same
+run gives the worst path into that column slice at 661.3 ps (from
+``u_reader.next_pair_q``), into the row queue's stage at 539.9 ps (from
+``u_reader.after_pair_q``), into ``after_pair_q`` at 453.5 ps and into
+``next_pair_q`` at 1,245.0 ps. The vpu row comes from the RTL in
 which the vector unit drives its scratchpad requests from register slices, the
 lanes pick their special and compare results in stage 2 and the function unit
 inverts a negative exp2 operand in stage 2 (see timing cases below), on two
@@ -237,11 +245,14 @@ from the vector unit's load queue into opf and the dma store (-265.3 ps and
 store's request slices, and so are the qnt row maximum (-153.5 ps) and the vpu
 special-value flags (-151.3 ps). The three groups left are new in this run. The
 quantizer's write-queue pick met by 99.5 ps in the unit run and its margin
-moved between -207.8 and +364.4 ps over the runs of its changes. The cmd
+moved between -207.8 and +364.4 ps over the runs of its changes. Its picks
+have since been taken apart, so that no pick waits on the other, and the unit
+run meets by 440.3 ps (see the qnt row above), but the whole build has not
+been run on that RTL. The cmd
 dispatch path met in the unit run (``make synth-cmd`` gives +206.6 ps on a
 ring's head wait into a count) and did not fail in the whole runs before. The
-vpu program memory address path also meets in the unit run. None of the three
-has been worked on yet.
+vpu program memory address path also meets in the unit run. Neither of these
+two has been worked on yet.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, so on the RTL of this landing. Linking and timing took 270 s of

@@ -81,7 +81,9 @@ Levels
      - Every format, FP32 and BF16, rows, columns and both, edge tiles, specials, throughput,
        jobs back to back under random grants with the write queues taking blocks out of order.
        ``czn_qnt_wqueue_chk`` checks every pick against the age order, the reader's banks, the
-       job-end barrier and the order of scale words. Both builds.
+       job-end barrier and the order of scale words, and the row queue's stage against the
+       banks it reports to the column queue. ``czn_qnt_chk`` checks the reader's registered
+       next pair and pair after next against its walk. Both builds.
    * - ``vpu``
      - Programs and results from the model
      - Every instruction on corner and random operands, BF16 forms, functions over every

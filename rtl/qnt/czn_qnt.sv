@@ -89,6 +89,7 @@ module czn_qnt
   logic reader_busy;
   logic read_stream;
   logic [PAIR_SEL_W-1:0] read_next_pair;
+  logic [PAIR_SEL_W-1:0] read_after_pair;
   logic read_job;
   logic pair_valid;
   logic pair_ready;
@@ -109,22 +110,16 @@ module czn_qnt
   qnt_scale_t rows_scale;
   logic [ROW_LEVEL_W-1:0] rows_level;
   logic [SCALE_LEVEL_W-1:0] rows_scale_level;
-  logic [ROW_QUEUE_DEPTH-1:0][BANKS-1:0] rows_slot_banks;
-  logic [ROW_QUEUE_DEPTH-1:0] rows_fill_slots;
-  logic [BANKS-1:0] rows_fill_banks;
-  logic [ROW_QUEUE_DEPTH-1:0] rows_taken_slots;
+  logic [BANKS-1:0] rows_stage_banks;
   logic xpose_ready;
   logic cols_push;
   qnt_block_t cols_block;
   qnt_scale_t cols_scale;
   logic [COL_LEVEL_W-1:0] cols_level;
   logic [SCALE_LEVEL_W-1:0] cols_scale_level;
-  // The column queue picks last, so nothing steers around its slots
+  // The column queue has no stage, so nothing steers around it
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [COL_QUEUE_DEPTH-1:0][BANKS-1:0] cols_slot_banks;
-  logic [COL_QUEUE_DEPTH-1:0] cols_fill_slots;
-  logic [BANKS-1:0] cols_fill_banks;
-  logic [COL_QUEUE_DEPTH-1:0] cols_taken_slots;
+  logic [BANKS-1:0] cols_stage_banks;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Job checks
@@ -208,6 +203,7 @@ module czn_qnt
       .busy                  (reader_busy),
       .read_stream           (read_stream),
       .read_next_pair        (read_next_pair),
+      .read_after_pair       (read_after_pair),
       .read_job              (read_job),
       .qnt_rd_spm_req_valid  (qnt_rd_spm_req_valid),
       .spm_qnt_rd_req_ready  (spm_qnt_rd_req_ready),
@@ -272,12 +268,14 @@ module czn_qnt
       .scale_level (cols_scale_level)
   );
 
-  // Write queues. The row queue picks first, and the column queue keeps off its pick too.
+  // Write queues. The row queue picks a cycle ahead of its port, so it keeps off the reader's
+  // pair after next. In the next cycle the column queue keeps off the block the row queue
+  // staged, which reaches its port beside the column pick.
   czn_qnt_wqueue #(
       .BUILD(BUILD),
       .DEPTH(ROW_QUEUE_DEPTH),
-      .OTHER(1'b0),
-      .OTHER_DEPTH(1)
+      .LEAD (1'b1),
+      .OTHER(1'b0)
   ) u_row_queue (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -287,16 +285,10 @@ module czn_qnt
       .level                 (rows_level),
       .scale_level           (rows_scale_level),
       .read_stream           (read_stream),
-      .read_next_pair        (read_next_pair),
+      .read_pair             (read_after_pair),
       .read_job              (read_job),
-      .slot_banks            (rows_slot_banks),
-      .fill_slots            (rows_fill_slots),
-      .fill_banks            (rows_fill_banks),
-      .taken_slots           (rows_taken_slots),
-      .other_slot_banks      ('0),
-      .other_fill_slots      ('0),
-      .other_fill_banks      ('0),
-      .other_taken_slots     ('0),
+      .stage_banks           (rows_stage_banks),
+      .other_banks           ('0),
       .wr_spm_req_valid      (qnt_row_wr_spm_req_valid),
       .spm_wr_req_ready      (spm_qnt_row_wr_req_ready),
       .wr_spm_req            (qnt_row_wr_spm_req),
@@ -312,8 +304,8 @@ module czn_qnt
   czn_qnt_wqueue #(
       .BUILD(BUILD),
       .DEPTH(COL_QUEUE_DEPTH),
-      .OTHER(1'b1),
-      .OTHER_DEPTH(ROW_QUEUE_DEPTH)
+      .LEAD (1'b0),
+      .OTHER(1'b1)
   ) u_col_queue (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -323,16 +315,10 @@ module czn_qnt
       .level                 (cols_level),
       .scale_level           (cols_scale_level),
       .read_stream           (read_stream),
-      .read_next_pair        (read_next_pair),
+      .read_pair             (read_next_pair),
       .read_job              (read_job),
-      .slot_banks            (cols_slot_banks),
-      .fill_slots            (cols_fill_slots),
-      .fill_banks            (cols_fill_banks),
-      .taken_slots           (cols_taken_slots),
-      .other_slot_banks      (rows_slot_banks),
-      .other_fill_slots      (rows_fill_slots),
-      .other_fill_banks      (rows_fill_banks),
-      .other_taken_slots     (rows_taken_slots),
+      .stage_banks           (cols_stage_banks),
+      .other_banks           (rows_stage_banks),
       .wr_spm_req_valid      (qnt_col_wr_spm_req_valid),
       .spm_wr_req_ready      (spm_qnt_col_wr_req_ready),
       .wr_spm_req            (qnt_col_wr_spm_req),

@@ -33,6 +33,8 @@ bind czn_qnt czn_qnt_chk u_qnt_chk (
     .tag_valid(u_reader.tag_valid),
     .read_active(u_reader.active_q),
     .next_pair_held(u_reader.next_pair_q == u_reader.next_pair),
+    .after_pair_held(u_reader.after_pair_q == u_reader.after_pair),
+    .read_start(start),
     .tag_room_held           ((u_reader.tag_room_q == u_reader.tag_push_ready) &&
         (u_reader.stream_q == (u_reader.active_q && u_reader.tag_room_q))),
     .pair_valid(u_reader.pair_valid),
@@ -53,8 +55,8 @@ bind czn_qnt czn_qnt_chk u_qnt_chk (
 bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .DEPTH(DEPTH),
     .BANKS(BANKS),
-    .OTHER_DEPTH(OTHER_DEPTH),
-    .PAIR_SEL_W(PAIR_SEL_W)
+    .PAIR_SEL_W(PAIR_SEL_W),
+    .LEAD(LEAD)
 ) u_wqueue_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -67,11 +69,15 @@ bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .pick                  (pick),
     .pick_fire             (pick_fire),
     .pick_ready            (pick_ready),
+    .slice_valid           (slice_valid),
+    .slice_ready           (slice_ready),
+    .slice_block           (slice_data.block),
+    .slice_scale_waddr     (slice_data.scale.waddr),
+    .stage_banks           (stage_banks),
     .read_pair_valid       (read_stream),
-    .read_pair             (read_next_pair),
+    .read_pair             (read_pair),
     .read_job              (read_job),
-    .other_slot_banks      (other_slot_banks),
-    .other_taken_slots     (other_taken_slots),
+    .other_banks           (other_banks),
     .level                 (level_q),
     .push_has_scale        (push_block.has_scale),
     .scale_push_ready      (scale_push_ready),

@@ -37,6 +37,8 @@ module czn_qnt_chk
     input logic                          read_active,
     input logic                          tag_room_held,
     input logic                          next_pair_held,
+    input logic                          after_pair_held,
+    input logic                          read_start,
     input logic                          pair_valid,
     input logic      [  ROW_LEVEL_W-1:0] rows_level,
     input logic      [  ROW_LEVEL_W-1:0] rows_inflight,
@@ -53,6 +55,7 @@ module czn_qnt_chk
 );
 
   logic settled_q;
+  logic read_started_q;
   logic checks_off;
 
   // Reset as seen at this clock
@@ -61,6 +64,15 @@ module czn_qnt_chk
       settled_q <= 1'b0;
     end else begin
       settled_q <= 1'b1;
+    end
+  end
+
+  // A start seen a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_started_q <= 1'b0;
+    end else begin
+      read_started_q <= read_start;
     end
   end
 
@@ -128,6 +140,10 @@ spm_cmd_t
   assert property (@(posedge clk) disable iff (!rst_n) tag_room_held);
   assert_next_pair :
   assert property (@(posedge clk) disable iff (!rst_n) read_active |-> next_pair_held);
+  // The pair after next is a cycle late after a start
+  assert_after_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) read_active && !read_started_q |->
+      after_pair_held);
   assert_tag_with_data :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid |-> tag_valid);
 

@@ -23,10 +23,11 @@ module czn_qnt_reader
     input  quant_body_t                    body,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                           busy,
-    // Bank pair of the read at the port next cycle while the reader streams, and the job bit
-    // of its reads
+    // Bank pairs of the reads at the port in one and in two cycles while the reader streams,
+    // and the job bit of its reads
     output logic                           read_stream,
     output logic        [  PAIR_SEL_W-1:0] read_next_pair,
+    output logic        [  PAIR_SEL_W-1:0] read_after_pair,
     output logic                           read_job,
     // Source reads
     output logic                           qnt_rd_spm_req_valid,
@@ -206,12 +207,51 @@ module czn_qnt_reader
 
   // While the reader may issue, the read at the port next cycle is the walk's next read, if the
   // scratchpad takes the one there now. The writers take that guess from flops, so that they need
-  // not wait for the issue or the grant. A wrong guess costs a cycle, never a block.
-  byte_addr_t line_after;
-  logic half_after;
-  // Of the next source pair only the bank bits are kept, and next_pair is for the bound checker
+  // not wait for the issue or the grant. A wrong guess costs a cycle, never a block. The row queue
+  // picks a cycle ahead of its port, so it gets the read after that one, also from a flop.
+  typedef struct packed {
+    byte_addr_t line;
+    byte_addr_t tile;
+    byte_addr_t tile_row;
+    logic       half;
+  } source_t;
+
+  // A step reads only the place bits it needs, and the pair only its bank bits
   /* verilator lint_off UNUSEDSIGNAL */
-  byte_addr_t pair_after;
+  function automatic source_t source_after(source_t here, place_t place, byte_addr_t stride,
+                                           byte_addr_t tile_bytes);
+    source_t after;
+    after = here;
+    after.half = 1'b0;
+    if (here.half != place.last_half) begin
+      after.half = 1'b1;
+    end else if (!place.last_row) begin
+      after.line = here.line + stride;
+    end else if (!place.last_col_tile) begin
+      after.tile = here.tile + tile_bytes;
+      after.line = after.tile;
+    end else begin
+      after.tile_row = here.tile_row + (stride << INDEX_W);
+      after.tile = after.tile_row;
+      after.line = after.tile_row;
+    end
+    return after;
+  endfunction
+
+  function automatic logic [PAIR_SEL_W-1:0] pair_of(source_t source);
+    byte_addr_t pair;
+    pair = source.line + (source.half ? PAIR_BYTES : '0);
+    return pair[WORD_SHIFT+BANK_SEL_W-1:WORD_SHIFT+1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  source_t source_now;
+  source_t source_next;
+  source_t source_later;
+  logic [PAIR_SEL_W-1:0] after_pair;
+  logic [PAIR_SEL_W-1:0] after_pair_q;
+  // next_pair is for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PAIR_SEL_W-1:0] next_pair;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -219,32 +259,35 @@ module czn_qnt_reader
 
   assign read_stream = stream_q;
   assign read_next_pair = next_pair_q;
+  assign read_after_pair = after_pair_q;
   assign read_job = job_q;
 
-  // Source pair of the read after this one
+  // Source pairs of the next two reads
   always_comb begin
-    line_after = src_line_q;
-    half_after = half_q;
-    if (!row_end) begin
-      half_after = 1'b1;
-    end else if (!tile_end) begin
-      half_after = 1'b0;
-      line_after = src_line_q + src_stride_q;
-    end else if (!tile_row_end) begin
-      half_after = 1'b0;
-      line_after = src_tile_q + src_tile_bytes;
-    end else begin
-      half_after = 1'b0;
-      line_after = src_tile_row_q + (src_stride_q << INDEX_W);
-    end
-    pair_after = line_after + (half_after ? PAIR_BYTES : '0);
+    source_now.line = src_line_q;
+    source_now.tile = src_tile_q;
+    source_now.tile_row = src_tile_row_q;
+    source_now.half = half_q;
+    source_next = source_after(source_now, place_q, src_stride_q, src_tile_bytes);
+    source_later = source_after(source_next, next_place, src_stride_q, src_tile_bytes);
   end
+
+  assign after_pair = pair_of(source_next);
 
   always_ff @(posedge clk) begin
     if (start) begin
       next_pair_q <= body.src_addr[WORD_SHIFT+BANK_SEL_W-1:WORD_SHIFT+1];
     end else if (issue) begin
-      next_pair_q <= pair_after[WORD_SHIFT+BANK_SEL_W-1:WORD_SHIFT+1];
+      next_pair_q <= after_pair;
+    end
+  end
+
+  // The pair after next is taken from the walk registers, so it is stale in the cycle after a
+  // start. That keeps the descriptor out of its path, and no block of a new job can be queued
+  // that early.
+  always_ff @(posedge clk) begin
+    if (active_q) begin
+      after_pair_q <= issue ? pair_of(source_later) : after_pair;
     end
   end
 

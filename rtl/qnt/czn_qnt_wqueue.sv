@@ -1,60 +1,53 @@
 // Write queue in front of one quantizer write port. Blocks wait in slots, and
 // each cycle we pick the oldest block whose banks the quantizer's own reader
-// (and, for the column queue, the row queue's pick) will not use in the next
-// cycle, so a block on a busy bank waits while younger ones go. The pick
-// enters a register slice that drives the port, and the grant only reloads
-// the slice. Scale words wait in order beside the slots and leave with the
-// block that carries them, so blocks with a scale leave in age order, and a
-// job's last block leaves only after every older block, ahead of any younger.
-// The queue that picks second keeps, for each pair of its slots and the other
-// queue's slots, whether their banks meet, so the other pick only has to be
-// looked up late in the cycle.
+// (and, for the column queue, the row queue's staged block) will not use when
+// the pick reaches the port, so a block on a busy bank waits while younger ones
+// go. The pick enters a register slice that drives the port, and the grant
+// only reloads the slice. Scale words wait in order beside the slots and leave
+// with the block that carries them, so blocks with a scale leave in age order,
+// and a job's last block leaves only after every older block, ahead of any
+// younger. The row queue picks a cycle ahead into a stage register, so the
+// column queue steers around a registered block rather than a pick.
 module czn_qnt_wqueue
   import czn_pkg::*;
   import czn_qnt_pkg::*;
 #(
     parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
     parameter int unsigned DEPTH = 16,
-    // Keep off the other queue's pick, which only the queue that picks second does
+    // Pick a cycle ahead of the port through a stage register
+    parameter bit LEAD = 1'b0,
+    // Keep off the banks of the other queue's staged block
     parameter bit OTHER = 1'b0,
-    parameter int unsigned OTHER_DEPTH = 1,
     localparam int unsigned BANKS = czn_qnt_pkg::bank_count(BUILD),
     localparam int unsigned PAIR_SEL_W = $clog2(czn_pkg::build_elem_banks(BUILD)) - 1,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Blocks from the output pipeline, never refused
-    input  logic                                      push_valid,
-    input  qnt_block_t                                push_block,
-    input  qnt_scale_t                                push_scale,
-    output logic       [      LEVEL_W-1:0]            level,
-    output logic       [SCALE_LEVEL_W-1:0]            scale_level,
-    // Banks to keep off: the reader's for blocks of its own job, the other queue's pick for all
-    input  logic                                      read_stream,
-    input  logic       [   PAIR_SEL_W-1:0]            read_next_pair,
-    input  logic                                      read_job,
-    // This queue's slots as the other queue sees them, and the other queue's
-    output logic       [        DEPTH-1:0][BANKS-1:0] slot_banks,
-    output logic       [        DEPTH-1:0]            fill_slots,
-    output logic       [        BANKS-1:0]            fill_banks,
-    output logic       [        DEPTH-1:0]            taken_slots,
-    input  logic       [  OTHER_DEPTH-1:0][BANKS-1:0] other_slot_banks,
-    input  logic       [  OTHER_DEPTH-1:0]            other_fill_slots,
-    input  logic       [        BANKS-1:0]            other_fill_banks,
-    input  logic       [  OTHER_DEPTH-1:0]            other_taken_slots,
+    input  logic                           push_valid,
+    input  qnt_block_t                     push_block,
+    input  qnt_scale_t                     push_scale,
+    output logic       [      LEVEL_W-1:0] level,
+    output logic       [SCALE_LEVEL_W-1:0] scale_level,
+    // Banks to keep off: the reader's for blocks of its own job, the other queue's stage for all
+    input  logic                           read_stream,
+    input  logic       [   PAIR_SEL_W-1:0] read_pair,
+    input  logic                           read_job,
+    output logic       [        BANKS-1:0] stage_banks,
+    input  logic       [        BANKS-1:0] other_banks,
     // Write port
-    output logic                                      wr_spm_req_valid,
-    input  logic                                      spm_wr_req_ready,
-    output spm_cmd_t                                  wr_spm_req,
-    output logic       [              0:0]            wr_spm_req_word_en,
-    output spm_word_t  [              0:0]            wr_spm_req_wdata,
-    output spm_mask_t  [              0:0]            wr_spm_req_wmask,
-    output logic                                      wr_spm_req_scale_en,
-    output spm_waddr_t                                wr_spm_req_scale_addr,
-    output spm_word_t                                 wr_spm_req_scale_wdata,
+    output logic                           wr_spm_req_valid,
+    input  logic                           spm_wr_req_ready,
+    output spm_cmd_t                       wr_spm_req,
+    output logic       [              0:0] wr_spm_req_word_en,
+    output spm_word_t  [              0:0] wr_spm_req_wdata,
+    output spm_mask_t  [              0:0] wr_spm_req_wmask,
+    output logic                           wr_spm_req_scale_en,
+    output spm_waddr_t                     wr_spm_req_scale_addr,
+    output spm_word_t                      wr_spm_req_scale_wdata,
     // Last block of a job granted
-    output logic                                      job_end
+    output logic                           job_end
 );
 
   localparam int unsigned ELEM_BANKS = build_elem_banks(BUILD);
@@ -91,6 +84,9 @@ module czn_qnt_wqueue
   logic pick_fire;
   qnt_block_t pick_block;
   request_t pick_request;
+  logic slice_valid;
+  logic slice_ready;
+  request_t slice_data;
 
   logic scale_valid;
   logic scale_pop_q;
@@ -120,38 +116,20 @@ module czn_qnt_wqueue
     fill = push_valid ? free : '0;
   end
 
-  // Slots that meet the other queue's pick
+  // Slots that meet the other queue's staged block
   if (OTHER) begin : g_other
-    // Bit r of clash_q[slot] is set when the slot's banks meet those of the other queue's slot
-    // r. Like the slot data it is read only under valid bits, so it is not reset.
-    logic [DEPTH-1:0][OTHER_DEPTH-1:0] clash_q;
-
-    always_ff @(posedge clk) begin
-      for (int slot = 0; slot < DEPTH; slot++) begin
-        for (int other = 0; other < OTHER_DEPTH; other++) begin
-          if (fill[slot]) begin
-            clash_q[slot][other] <= (push_banks & (other_fill_slots[other] ?
-                other_fill_banks : other_slot_banks[other])) != '0;
-          end else if (other_fill_slots[other]) begin
-            clash_q[slot][other] <= (slot_banks_q[slot] & other_fill_banks) != '0;
-          end
-        end
-      end
-    end
-
     always_comb begin
       for (int slot = 0; slot < DEPTH; slot++) begin
-        clash[slot] = (clash_q[slot] & other_taken_slots) != '0;
+        clash[slot] = (slot_banks_q[slot] & other_banks) != '0;
       end
     end
   end else begin : g_alone
-    // Only the queue that picks second looks at the other queue
+    // Only the column queue looks at the other queue
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_other;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_other = (|other_slot_banks) || (|other_fill_slots) || (|other_fill_banks) ||
-        (|other_taken_slots);
+    assign unused_other = |other_banks;
     assign clash = '0;
   end
 
@@ -188,7 +166,7 @@ module czn_qnt_wqueue
     for (int slot = 0; slot < DEPTH; slot++) begin
       logic read_free;
       read_free = (slot_q[slot].job != read_job) || !read_stream ||
-          (slot_q[slot].waddr[BANK_SEL_W-1:1] != read_next_pair);
+          (slot_q[slot].waddr[BANK_SEL_W-1:1] != read_pair);
       eligible[slot] = slot_valid_q[slot] && order_ok_q[slot] && !clash[slot] && read_free;
     end
     for (int slot = 0; slot < DEPTH; slot++) begin
@@ -241,10 +219,6 @@ module czn_qnt_wqueue
   end
 
   assign level = level_q;
-  assign slot_banks = slot_banks_q;
-  assign fill_slots = fill;
-  assign fill_banks = push_banks;
-  assign taken_slots = taken;
 
   // Scale words in order. A scale word leaves the queue a cycle after its block is picked, to
   // keep the pick out of the queue's pointers. The order rules are a cycle old, so the next
@@ -278,15 +252,62 @@ module czn_qnt_wqueue
     pick_request.scale = (pick_block.has_scale && scale_valid) ? scale_head : '0;
   end
 
+  // Stage in front of the slice. Its data loads whenever it can move, so the load enable does
+  // not wait for the pick, and a stage without a pick holds zeros.
+  if (LEAD) begin : g_stage
+    logic stage_valid_q;
+    request_t stage_q;
+    logic [BANKS-1:0] stage_banks_q;
+    logic [BANKS-1:0] pick_banks;
+    logic stage_ready;
+
+    always_comb begin
+      pick_banks = '0;
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if (pick[slot]) begin
+          pick_banks = pick_banks | slot_banks_q[slot];
+        end
+      end
+    end
+
+    assign stage_ready = !stage_valid_q || slice_ready;
+    assign pick_ready  = stage_ready;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_valid_q <= 1'b0;
+        stage_banks_q <= '0;
+      end else if (stage_ready) begin
+        stage_valid_q <= pick_valid;
+        stage_banks_q <= pick_banks;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_ready) begin
+        stage_q <= pick_request;
+      end
+    end
+
+    assign slice_valid = stage_valid_q;
+    assign slice_data  = stage_q;
+    assign stage_banks = stage_banks_q;
+  end else begin : g_direct
+    assign pick_ready  = slice_ready;
+    assign slice_valid = pick_valid;
+    assign slice_data  = pick_request;
+    assign stage_banks = '0;
+  end
+
   // Request slice
   czn_skid #(
       .WIDTH($bits(request_t))
   ) u_request (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pick_valid),
-      .in_ready (pick_ready),
-      .in_data  (pick_request),
+      .in_valid (slice_valid),
+      .in_ready (slice_ready),
+      .in_data  (slice_data),
       .out_valid(request_valid),
       .out_ready(spm_wr_req_ready),
       .out_data (request)

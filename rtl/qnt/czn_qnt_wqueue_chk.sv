@@ -5,8 +5,8 @@ module czn_qnt_wqueue_chk
 #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned BANKS = 20,
-    parameter int unsigned OTHER_DEPTH = 1,
     parameter int unsigned PAIR_SEL_W = 3,
+    parameter bit LEAD = 1'b0,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input logic                                      clk,
@@ -20,11 +20,18 @@ module czn_qnt_wqueue_chk
     input logic       [        DEPTH-1:0]            pick,
     input logic                                      pick_fire,
     input logic                                      pick_ready,
+    // Only a queue with a stage checks the slice side
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                      slice_valid,
+    input logic                                      slice_ready,
+    input qnt_block_t                                slice_block,
+    input spm_waddr_t                                slice_scale_waddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [        BANKS-1:0]            stage_banks,
     input logic                                      read_pair_valid,
     input logic       [   PAIR_SEL_W-1:0]            read_pair,
     input logic                                      read_job,
-    input logic       [  OTHER_DEPTH-1:0][BANKS-1:0] other_slot_banks,
-    input logic       [  OTHER_DEPTH-1:0]            other_taken_slots,
+    input logic       [        BANKS-1:0]            other_banks,
     input logic       [      LEVEL_W-1:0]            level,
     input logic                                      push_has_scale,
     input logic                                      scale_push_ready,
@@ -54,8 +61,10 @@ module czn_qnt_wqueue_chk
   logic [DEPTH-1:0] oldest;
   logic [BANKS-1:0] oldest_banks;
   logic oldest_job;
-  logic [BANKS-1:0] other_banks;
   logic [BANKS-1:0] read_banks;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BANKS-1:0] slice_banks;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,12 +84,15 @@ module czn_qnt_wqueue_chk
     end
   end
 
-  // Banks of the other queue's pick, which goes to its port beside ours
+  // Banks of the block offered to the slice, its element word and any scale word
   always_comb begin
-    other_banks = '0;
-    for (int other = 0; other < OTHER_DEPTH; other++) begin
-      if (other_taken_slots[other]) begin
-        other_banks = other_banks | other_slot_banks[other];
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (bank < (BANKS - SCALE_BANKS)) begin
+        slice_banks[bank] = slice_valid &&
+            (int'(slice_block.waddr) % (BANKS - SCALE_BANKS) == bank);
+      end else begin
+        slice_banks[bank] = slice_valid && slice_block.has_scale &&
+            (int'(slice_scale_waddr) % SCALE_BANKS == bank - (BANKS - SCALE_BANKS));
       end
     end
   end
@@ -167,6 +179,26 @@ module czn_qnt_wqueue_chk
       (pick != '0) && picked_has_scale |-> ((picked_elders & slot_has_scale) == '0));
   assert_pick_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> pick_ready && (pick != '0));
+
+  // Stage. The other queue keeps off the banks it reports, which must be those of the staged
+  // block. A pick enters only a stage that is empty or moves on, and a staged block waits
+  // unchanged for the slice.
+  if (LEAD) begin : g_stage
+    assert_stage_banks :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_banks == slice_banks);
+    assert_stage_room :
+    assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> !slice_valid || slice_ready);
+    assert_stage_hold :
+    assert property (@(posedge clk) disable iff (checks_off)
+        slice_valid && !slice_ready |=> slice_valid && $stable(
+        slice_block
+    ) && $stable(
+        slice_scale_waddr
+    ));
+  end else begin : g_direct
+    assert_no_stage :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_banks == '0);
+  end
 
   // Scale queue
   assert_scale_push :

@@ -73,7 +73,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.00% | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 99.85% at 512x512x512 and 99.36% at 256x256x512, but the DMA moves 0.678 and 0.681 beats per cycle each way meanwhile, so the target's condition is missed | `make perf-spm PERF_SIZE="512 512 512"` (in `make perf-release`), `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
-| Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 1.001, BF16 in a dense layout 0.998, BF16 with its banks apart 0.997, every other element format from FP32 and BF16 at 0.995 to 1.003, E2M1 0.501; BF16 to E2M1 with its outputs on the source's banks 0.434, missed | `make test-top` (`quant_rate_*`) |
+| Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 1.000, BF16 in a dense layout 0.997, BF16 with its banks apart 1.000, every other element format from FP32 and BF16 at 0.999 to 1.003, E2M1 0.501; BF16 to E2M1 with its outputs on the source's banks 0.445, missed | `make test-top` (`quant_rate_*`) |
 | Transposed DMA loads and stores of 1-, 2- and 4-byte elements at 80 cycles of latency (target half the AXI rate) | 0.566 to 0.704 of the AXI rate on 64 KiB jobs, 0.727 to 0.736 sustained, on both builds; at the top level 0.56 to 0.60 on 128-row jobs, but 32-row stores of 2- and 1-byte elements miss, and short rows such as scale tables are far slower ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma`, `make test-top` (`dma_transpose_*`) |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bound | 19 cycles, proved unbounded | `make formal-spm_arb` |
