@@ -1288,7 +1288,10 @@ reader's bank pair. That chain was the worst path of the unit and failed in the 
 the row queue picks a cycle ahead of its port into a stage register (``g_stage.stage_q``) in
 front of its request slice, and keeps the banks of the staged block in a register of their own.
 Its pick keeps off the pair of the read that will be at the port when the staged block gets
-there, which is the walk's read after next (``after_pair_q`` in the reader). In the next cycle
+there, which is the walk's read after next (``after_pair_q`` in the reader). The reader works
+that pair out for each of the four ways its next read can step (half, row, tile column and tile
+row), each from its registers alone, and picks by the step last, so the second step never waits
+for the decode of the first. In the next cycle
 the column queue picks as before, keeping off the reader's next pair and the registered banks
 of the row queue's staged block, which enters the row port in the same cycle as the column pick
 enters the column port. Neither pick now waits on the other, and each depends on one register
@@ -1301,7 +1304,7 @@ The hazards we considered, and what covers each:
 * A staged block held while the row slice refuses it must not be lost or changed, and the row
   queue must not pick into a full stage. The stage takes a pick only when it is empty or moves
   on. ``assert_stage_hold`` checks that the staged block stays unchanged, and
-  ``assert_pick_when_ready`` that no pick fires into a full stage.
+  ``assert_stage_room`` that no pick fires into a stage that holds a block the slice refuses.
 * The column queue must keep off exactly the banks of the staged block, its scale bank
   included. ``assert_stage_banks`` compares the registered banks with the banks worked out
   from the staged block's addresses in every cycle, and ``assert_pick_banks`` checks every
@@ -1321,5 +1324,6 @@ The hazards we considered, and what covers each:
 ``quant_rate_bf16``, ``quant_rate_e2m1``, ``quant_rate_e2m1_fp32``, ``quant_rate_e2m1_shared``
 (a known failure, with the same figures as before), ``quant_rate_fp6``, ``quant_rate_int8``,
 ``quant_rate_dma``, ``gemm_edges_quant``, ``quant_source_align``, ``mlp_step`` and
-``mlp_step_reset``, ``make lint`` and ``make elab`` pass on the change. The rates it gives are
-in the performance document. No case on the large build and no layout was run.
+``mlp_step_reset``, and on the large build ``quant_axes_large``, ``mlp_step_large`` and
+``mlp_step_large_reset``, ``make lint`` and ``make elab`` pass on the change. The rates it gives
+are in the performance document. No layout was run.

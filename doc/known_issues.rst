@@ -285,11 +285,13 @@ Weaknesses found by review and analysis
    * - Quantizer write queue timing
      - The row queue now picks a cycle ahead into a stage register, and the column queue keeps
        off that stage's registered banks, so neither pick waits on the other (design review,
-       "Quantizer row queue stage"). The unit meets by 440.3 ps (``make synth-qnt``, against
-       99.5 ps before), but its worst
-       path still runs from a reader register through one pick, whose select fans out to some
-       580 flops. The change has not been through a whole-build synthesis, a layout or a
-       review of its own.
+       "Quantizer row queue stage"). The unit meets by 463.8 ps (``make synth-qnt``, against
+       99.5 ps before) and by 350.6 ps with the large build's parameters (203.3 ps before),
+       and the column queue's slice by 590.8 ps. Each queue's path still runs from a reader
+       register through one pick whose select fans out to some 580 flops, and with the large
+       build's parameters the worst path of the unit is the row queue's, from the pair after
+       next into its fill level. The change has not been through a whole-build synthesis, a
+       layout or a review of its own.
    * - Quantizer rates with the row queue's stage
      - A row block reaches its port a cycle later than before. Against the RTL just before the
        stage, eleven spans of the ``quant_rate_*`` cases take one cycle more, and the dense

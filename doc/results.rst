@@ -23,7 +23,7 @@ spm    ``czn_spm``       ``make synth-spm``                        496.2       9
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        440.3       278,033    74,286     41,115.0
+qnt    ``czn_qnt``       ``make synth-qnt``                        463.8       278,301    74,286     41,137.7
 vpu    ``czn_vpu``       ``make synth-vpu``                        38.2        599,884    99,549     84,971.8
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -39,16 +39,15 @@ units drive their scratchpad requests from registers, the acc row also with
 the accumulator's reworked normalization. The qnt row comes from the RTL in
 which the row queue picks a cycle ahead into a stage register and the column
 queue keeps off that stage's registered banks (two threads). Its worst path
-runs from the reader's registered pair after next through the row queue's pick
-into the row queue's fill level (``u_reader.after_pair_q`` to
-``u_row_queue.level_q``). The run before, on the write queues whose column
-pick waited for the row pick, met by 99.5 ps on the path from
-``u_reader.next_pair_q`` through both picks into
+now runs from the reader's tag slice into the unpacker
+(``u_reader.u_tag_slice.out_data_q`` to ``u_unpack.elem_q``). The run before,
+on the write queues whose column pick waited for the row pick, met by 99.5 ps
+on the path from ``u_reader.next_pair_q`` through both picks into
 ``u_col_queue.u_request.out_data_q``. With ``SYNTH_ENDPOINTS`` set, the same
-run gives the worst path into that column slice at 661.3 ps (from
-``u_reader.next_pair_q``), into the row queue's stage at 539.9 ps (from
-``u_reader.after_pair_q``), into ``after_pair_q`` at 453.5 ps and into
-``next_pair_q`` at 1,245.0 ps. The vpu row comes from the RTL in
+run gives the worst path into that column slice at 590.8 ps (from
+``u_reader.next_pair_q``), into the row queue's stage at 575.8 ps (from the
+reader's pair after next, ``u_reader.after_pair_q``), into ``after_pair_q`` at
+1,266.4 ps and into ``next_pair_q`` at 1,121.2 ps. The vpu row comes from the RTL in
 which the vector unit drives its scratchpad requests from register slices, the
 lanes pick their special and compare results in stage 2 and the function unit
 inverts a negative exp2 operand in stage 2 (see timing cases below), on two
@@ -76,7 +75,14 @@ the RTL before it, which has not changed for those units. The vpu row comes
 from the same RTL as the vpu row above, the spm row from the arbiter with
 operand precedence, the dma row from the double-buffered transposer (four
 ``fakeram7_256x256`` macros to each engine) and the qnt row from the RTL with
-its write queues, all on two threads. The other runs used three threads.
+the row queue's stage, all on two threads. The other runs used three threads.
+The qnt run met by 203.3 ps before the stage. A first version of the stage,
+whose pair after next stepped the walk twice in one cycle, missed by -191.5 ps
+on that pair with the large build's 32 banks. The pair is now worked out for
+each way the next read can step and picked by the step last, and its worst
+path meets by 694.6 ps (``SYNTH_ENDPOINTS``, in the same run). The worst path
+of the unit runs from that pair through the row queue's pick into its fill
+level.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
@@ -87,7 +93,7 @@ spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       1
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      203.3       281,574    74,995     41,654.7
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      350.6       280,166    75,072     41,540.1
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      96.3        599,459    99,549     84,967.0
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -247,7 +253,7 @@ special-value flags (-151.3 ps). The three groups left are new in this run. The
 quantizer's write-queue pick met by 99.5 ps in the unit run and its margin
 moved between -207.8 and +364.4 ps over the runs of its changes. Its picks
 have since been taken apart, so that no pick waits on the other, and the unit
-run meets by 440.3 ps (see the qnt row above), but the whole build has not
+run meets by 463.8 ps (see the qnt row above), but the whole build has not
 been run on that RTL. The cmd
 dispatch path met in the unit run (``make synth-cmd`` gives +206.6 ps on a
 ring's head wait into a count) and did not fail in the whole runs before. The

@@ -247,7 +247,12 @@ module czn_qnt_reader
 
   source_t source_now;
   source_t source_next;
-  source_t source_later;
+  // The four ways the next read can step: half, row, tile column and tile row
+  localparam int unsigned STEPS = 4;
+  source_t [STEPS-1:0] step_source;
+  place_t [STEPS-1:0] step_place;
+  logic [STEPS-1:0][PAIR_SEL_W-1:0] step_later_pair;
+  logic [$clog2(STEPS)-1:0] step;
   logic [PAIR_SEL_W-1:0] after_pair;
   logic [PAIR_SEL_W-1:0] after_pair_q;
   // next_pair is for the bound checker
@@ -269,7 +274,60 @@ module czn_qnt_reader
     source_now.tile_row = src_tile_row_q;
     source_now.half = half_q;
     source_next = source_after(source_now, place_q, src_stride_q, src_tile_bytes);
-    source_later = source_after(source_next, next_place, src_stride_q, src_tile_bytes);
+  end
+
+  // The read after next is worked out for each way the next read can step, from registers, and
+  // the step is picked last, so that the second step does not wait for the first one's decode
+  always_comb begin
+    step = !row_end ? 2'd0 : !tile_end ? 2'd1 : !tile_row_end ? 2'd2 : 2'd3;
+    step_source[0] = source_now;
+    step_source[0].half = 1'b1;
+    step_place[0] = place_q;
+    step_source[1] = source_now;
+    step_source[1].half = 1'b0;
+    step_source[1].line = src_line_q + src_stride_q;
+    step_place[1] = place_of(
+      tile_row_q,
+      tile_col_q,
+      row_q + 1'b1,
+      last_tile_row_q,
+      last_tile_col_q,
+      last_rows_q,
+      last_cols_q,
+      mode_q.src_bf16
+    );
+    step_source[2] = source_now;
+    step_source[2].half = 1'b0;
+    step_source[2].tile = src_tile_q + src_tile_bytes;
+    step_source[2].line = step_source[2].tile;
+    step_place[2] = place_of(
+      tile_row_q,
+      tile_col_q + 1'b1,
+      '0,
+      last_tile_row_q,
+      last_tile_col_q,
+      last_rows_q,
+      last_cols_q,
+      mode_q.src_bf16
+    );
+    step_source[3].half = 1'b0;
+    step_source[3].tile_row = src_tile_row_q + (src_stride_q << INDEX_W);
+    step_source[3].tile = step_source[3].tile_row;
+    step_source[3].line = step_source[3].tile_row;
+    step_place[3] = place_of(
+      tile_row_q + 1'b1,
+      '0,
+      '0,
+      last_tile_row_q,
+      last_tile_col_q,
+      last_rows_q,
+      last_cols_q,
+      mode_q.src_bf16
+    );
+    for (int way = 0; way < STEPS; way++) begin
+      step_later_pair[way] =
+          pair_of(source_after(step_source[way], step_place[way], src_stride_q, src_tile_bytes));
+    end
   end
 
   assign after_pair = pair_of(source_next);
@@ -287,7 +345,7 @@ module czn_qnt_reader
   // that early.
   always_ff @(posedge clk) begin
     if (active_q) begin
-      after_pair_q <= issue ? pair_of(source_later) : after_pair;
+      after_pair_q <= issue ? step_later_pair[step] : after_pair;
     end
   end
 
