@@ -1238,9 +1238,12 @@ copies. No synthesis, layout or formal run was made for it.
        scale word, ``make test-qnt`` failed on data (512 and 448 errors), and no assertion
        fired.
      - low
-     - None yet. An assertion that no block with a scale word is picked while a scale pop is
-       pending would check the rule where it is made. Listed in the known issues.
-     - The data compare of the ``qnt`` bench and the top-level quantizer cases.
+     - ``assert_scale_apart`` in ``czn_qnt_wqueue_chk`` now checks that no block with a scale
+       word is picked while a scale pop is pending. On a copy with the order rules taken from
+       the same cycle it fired in both seeds of ``make test-qnt`` (and ``assert_stage_banks``
+       with it, since the staged block then carried the wrong scale word).
+     - ``assert_scale_apart`` in every run, the data compare of the ``qnt`` bench and the
+       top-level quantizer cases.
    * - Q4
      - ``assert_pick_oldest`` checks the pick only when the oldest slot is itself free to go.
        On a copy whose queue only ever takes its oldest valid slot (in order), every assertion
@@ -1255,7 +1258,8 @@ copies. No synthesis, layout or formal run was made for it.
      - ``assert_scale_beside`` and ``assert_pick_when_ready`` in ``czn_qnt_wqueue_chk``
        restate how their signals are built and can never fire.
      - low
-     - None yet. Listed in the known issues with Q3, whose assertion would replace the first.
+     - None yet. ``assert_scale_apart`` (Q3) checks the rule behind the first where it is
+       made. Listed in the known issues.
      - None needed.
    * - Q6
      - A wrong guess of the reader's next bank pair also comes from the quantizer's own E2M1

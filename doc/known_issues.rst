@@ -345,11 +345,11 @@ Weaknesses found by review and analysis
        Without that proof it is some 48 minutes, above the half hour that CI aims at, mostly
        from the large-build cases under coverage and the longer scratchpad arbiter proofs.
    * - Quantizer write queue checker
-     - The checker of the write queues does not assert that a block with a scale word is never
-       picked while the previous scale word is still to leave, nor that a pick is the oldest
-       free slot and that a free slot is always picked (review Q3 and Q4), and two of its
-       assertions restate how their signals are built (Q5). Faults of those kinds are caught
-       only by the data compare and the rate cases of the ``qnt`` bench.
+     - The checker of the write queues does not assert that a pick is the oldest free slot and
+       that a free slot is always picked (review Q4), and two of its assertions restate how
+       their signals are built (Q5). Faults of those kinds are caught only by the data compare
+       and the rate cases of the ``qnt`` bench. That a block with a scale word is never picked
+       while the previous scale word is still to leave (Q3) is now asserted.
    * - Scratchpad age limit
      - The rule that an aged port ranks ahead of the operand ports makes the ranking pairwise
        rather than a total order (an aged port ahead of A, A ahead of a nearer port, that port

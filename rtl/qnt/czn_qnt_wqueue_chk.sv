@@ -207,6 +207,10 @@ module czn_qnt_wqueue_chk
   assert_scale_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_fire && picked_has_scale |-> scale_valid);
+  // The scale word at the head leaves a cycle after its block is picked, so the next block
+  // with a scale word must not be picked in that cycle
+  assert_scale_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire && picked_has_scale |-> !scale_pop);
   assert_scale_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(scale_level) == ($countones(
       slot_has_scale
