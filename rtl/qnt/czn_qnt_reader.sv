@@ -247,12 +247,19 @@ module czn_qnt_reader
 
   source_t source_now;
   source_t source_next;
-  // The four ways the next read can step: half, row, tile column and tile row
+  // The ways the next read can step
+  typedef enum logic [1:0] {
+    STEP_HALF,
+    STEP_ROW,
+    STEP_TILE,
+    STEP_TILE_ROW
+  } step_e;
   localparam int unsigned STEPS = 4;
+
   source_t [STEPS-1:0] step_source;
   place_t [STEPS-1:0] step_place;
   logic [STEPS-1:0][PAIR_SEL_W-1:0] step_later_pair;
-  logic [$clog2(STEPS)-1:0] step;
+  step_e step;
   logic [PAIR_SEL_W-1:0] after_pair;
   logic [PAIR_SEL_W-1:0] after_pair_q;
   // next_pair is for the bound checker
@@ -279,14 +286,14 @@ module czn_qnt_reader
   // The read after next is worked out for each way the next read can step, from registers, and
   // the step is picked last, so that the second step does not wait for the first one's decode
   always_comb begin
-    step = !row_end ? 2'd0 : !tile_end ? 2'd1 : !tile_row_end ? 2'd2 : 2'd3;
-    step_source[0] = source_now;
-    step_source[0].half = 1'b1;
-    step_place[0] = place_q;
-    step_source[1] = source_now;
-    step_source[1].half = 1'b0;
-    step_source[1].line = src_line_q + src_stride_q;
-    step_place[1] = place_of(
+    step = !row_end ? STEP_HALF : !tile_end ? STEP_ROW : !tile_row_end ? STEP_TILE : STEP_TILE_ROW;
+    step_source[STEP_HALF] = source_now;
+    step_source[STEP_HALF].half = 1'b1;
+    step_place[STEP_HALF] = place_q;
+    step_source[STEP_ROW] = source_now;
+    step_source[STEP_ROW].half = 1'b0;
+    step_source[STEP_ROW].line = src_line_q + src_stride_q;
+    step_place[STEP_ROW] = place_of(
       tile_row_q,
       tile_col_q,
       row_q + 1'b1,
@@ -296,11 +303,11 @@ module czn_qnt_reader
       last_cols_q,
       mode_q.src_bf16
     );
-    step_source[2] = source_now;
-    step_source[2].half = 1'b0;
-    step_source[2].tile = src_tile_q + src_tile_bytes;
-    step_source[2].line = step_source[2].tile;
-    step_place[2] = place_of(
+    step_source[STEP_TILE] = source_now;
+    step_source[STEP_TILE].half = 1'b0;
+    step_source[STEP_TILE].tile = src_tile_q + src_tile_bytes;
+    step_source[STEP_TILE].line = step_source[STEP_TILE].tile;
+    step_place[STEP_TILE] = place_of(
       tile_row_q,
       tile_col_q + 1'b1,
       '0,
@@ -310,11 +317,11 @@ module czn_qnt_reader
       last_cols_q,
       mode_q.src_bf16
     );
-    step_source[3].half = 1'b0;
-    step_source[3].tile_row = src_tile_row_q + (src_stride_q << INDEX_W);
-    step_source[3].tile = step_source[3].tile_row;
-    step_source[3].line = step_source[3].tile_row;
-    step_place[3] = place_of(
+    step_source[STEP_TILE_ROW].half = 1'b0;
+    step_source[STEP_TILE_ROW].tile_row = src_tile_row_q + (src_stride_q << INDEX_W);
+    step_source[STEP_TILE_ROW].tile = step_source[STEP_TILE_ROW].tile_row;
+    step_source[STEP_TILE_ROW].line = step_source[STEP_TILE_ROW].tile_row;
+    step_place[STEP_TILE_ROW] = place_of(
       tile_row_q + 1'b1,
       '0,
       '0,
