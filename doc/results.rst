@@ -23,7 +23,7 @@ spm    ``czn_spm``       ``make synth-spm``                        496.2       9
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        99.5        277,880    74,226     41,200.9
+qnt    ``czn_qnt``       ``make synth-qnt``                        463.8       278,301    74,286     41,137.7
 vpu    ``czn_vpu``       ``make synth-vpu``                        66.9        601,506    99,700     85,166.6
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -36,11 +36,18 @@ The cmd row comes from the RTL of this landing, with the command unit's
 one-hot write and wait decodes, registered table allocation, staged
 semaphore increments and staged ring heads (see timing cases below). The opf, dma and acc rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
-the accumulator's reworked normalization. The qnt row comes from the RTL with
-the write queues in front of its write ports and the registered group maxima
-of the row maximum (two threads). Its worst path runs from the reader's
-registered bank pair through the row queue's pick and the column queue's pick
-into the column queue's request slice. The vpu row comes from the RTL in
+the accumulator's reworked normalization. The qnt row comes from the RTL in
+which the row queue picks a cycle ahead into a stage register and the column
+queue keeps off that stage's registered banks (two threads). Its worst path
+now runs from the reader's tag slice into the unpacker
+(``u_reader.u_tag_slice.out_data_q`` to ``u_unpack.elem_q``). The run before,
+on the write queues whose column pick waited for the row pick, met by 99.5 ps
+on the path from ``u_reader.next_pair_q`` through both picks into
+``u_col_queue.u_request.out_data_q``. With ``SYNTH_ENDPOINTS`` set, the same
+run gives the worst path into that column slice at 590.8 ps (from
+``u_reader.next_pair_q``), into the row queue's stage at 575.8 ps (from the
+reader's pair after next, ``u_reader.after_pair_q``), into ``after_pair_q`` at
+1,266.4 ps and into ``next_pair_q`` at 1,121.2 ps. The vpu row comes from the RTL in
 which the vector unit's fetch stage drives the program memory address from a
 register (see timing cases below), on two threads. Its worst path now runs in
 the lower BF16 half of a lane's multiply-add (``u_low.s3_subtract`` to
@@ -68,9 +75,16 @@ the RTL before it, which has not changed for those units. The vpu row comes
 from the same RTL as the vpu row above (with its fetch stage), the spm row from the arbiter with
 operand precedence, the dma row from the double-buffered transposer (four
 ``fakeram7_256x256`` macros to each engine) and the qnt row from the RTL with
-its write queues, all on two threads. The cmd row comes from the staged ring
+the row queue's stage, all on two threads. The cmd row comes from the staged ring
 heads, on two threads, with its worst path from a semaphore count to a count
 and +1,149.6 ps into the ring heads. The other runs used three threads.
+The qnt run met by 203.3 ps before the stage. A first version of the stage,
+whose pair after next stepped the walk twice in one cycle, missed by -191.5 ps
+on that pair with the large build's 32 banks. The pair is now worked out for
+each way the next read can step and picked by the step last, and its worst
+path meets by 694.6 ps (``SYNTH_ENDPOINTS``, in the same run). The worst path
+of the unit runs from that pair through the row queue's pick into its fill
+level.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
@@ -81,7 +95,7 @@ spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       1
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      203.3       281,574    74,995     41,654.7
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      350.6       280,166    75,072     41,540.1
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      70.3        602,379    99,700     85,142.3
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -244,9 +258,9 @@ quantizer's write-queue pick met by 99.5 ps in the unit run and its margin
 moved between -207.8 and +364.4 ps over the runs of its changes. The cmd
 dispatch path met in the unit run (``make synth-cmd`` gave +206.6 ps on a
 ring's head wait into a count) and did not fail in the whole runs before. The
-vpu program memory address path also meets in the unit run. Both have been
-changed since (see timing cases), and the whole build has not been run on
-those changes. The qnt path has not been worked on yet.
+vpu program memory address path also meets in the unit run. All three have
+been changed since (see timing cases), and the whole build has not been run on
+those changes.
 
 The linked large build was run on the netlists of the unit runs in the table
 above, so on the RTL of this landing. Linking and timing took 270 s of
