@@ -30,29 +30,6 @@ proc synth_report {top out_dir overrides} {
   puts $summary "top $top\nparameters $overrides\nslack_ps [format %.1f $slack]\ncells $figure(cells)\nregisters $figure(registers)\narea_um2 $figure(area)\nverdict $verdict"
   close $summary
 
-  # Worst path into each group of registers named in SYNTH_ENDPOINTS (instance patterns such
-  # as u_dispatch.head_q*), for a path that a whole build reported. A pattern that matches no
-  # register pin fails the run.
-  set unmatched {}
-  if {[info exists ::env(SYNTH_ENDPOINTS)] && [llength $::env(SYNTH_ENDPOINTS)] > 0} {
-    set handle [open $out_dir/endpoints.txt w]
-    close $handle
-    foreach pattern $::env(SYNTH_ENDPOINTS) {
-      set pins [get_pins -quiet "$pattern/D"]
-      set handle [open $out_dir/endpoints.txt a]
-      puts $handle "endpoints $pattern"
-      close $handle
-      if {[llength $pins] == 0} {
-        lappend unmatched $pattern
-        continue
-      }
-      report_checks -to $pins -path_count 1 >> $out_dir/endpoints.txt
-    }
-    if {[llength $unmatched] > 0} {
-      puts "$top: no register matches $unmatched"
-    }
-  }
-
   # Whole builds: worst path inside each unit, worst path between the units that meet at a
   # boundary, and every failing endpoint. Paths are asked for between the registers and macros
   # of each unit alone, not between all their cells, to keep the timer's memory down. A pair
