@@ -43,7 +43,7 @@ now runs from the reader's tag slice into the unpacker
 (``u_reader.u_tag_slice.out_data_q`` to ``u_unpack.elem_q``). The run before,
 on the write queues whose column pick waited for the row pick, met by 99.5 ps
 on the path from ``u_reader.next_pair_q`` through both picks into
-``u_col_queue.u_request.out_data_q``. With ``SYNTH_ENDPOINTS`` set, the same
+``u_col_queue.u_request.out_data_q``. With ``SYNTH_REPORT_TO`` set, the same
 run gives the worst path into that column slice at 590.8 ps (from
 ``u_reader.next_pair_q``), into the row queue's stage at 575.8 ps (from the
 reader's pair after next, ``u_reader.after_pair_q``), into ``after_pair_q`` at
@@ -82,7 +82,7 @@ The qnt run met by 203.3 ps before the stage. A first version of the stage,
 whose pair after next stepped the walk twice in one cycle, missed by -191.5 ps
 on that pair with the large build's 32 banks. The pair is now worked out for
 each way the next read can step and picked by the step last, and its worst
-path meets by 694.6 ps (``SYNTH_ENDPOINTS``, in the same run). The worst path
+path meets by 694.6 ps (``SYNTH_REPORT_TO``, in the same run). The worst path
 of the unit runs from that pair through the row queue's pick into its fill
 level.
 
@@ -974,7 +974,7 @@ The dispatch checker keeps its own count of each ring's takes and asserts that
 the sequence count equals it and that the staged head is the head plus one
 (``seq_kept`` and ``next_head_kept``). ``make formal-cmd_order`` proves both by
 induction, the wrap included. The figures below come from ``make synth-cmd
-SYNTH_ENDPOINTS=...`` on the RTL before and after the change, with the worst
+SYNTH_REPORT_TO=...`` on the RTL before and after the change, with the worst
 path into each group of registers.
 
 ===============================================  ===========  ==========
