@@ -46,7 +46,9 @@ export NUM_CORES ?= $(shell nproc)
 # usual placement density they crowded into the middle channel, where the
 # routes to the macro pins overflowed, so they are spread at a density of 0.2.
 # Hold is repaired to 20 ps here, because the 60 ps margin had put some 25,000
-# buffers into the channels.
+# buffers into the channels. The kit lets the router jog across M8, where the
+# via from M7 then leaves minimum step faults, so M8 is held to right-way wires
+# on its tracks before detailed routing, as M2 to M7 are in the kit.
 ifeq ($(PNR_TOP),czn_spm)
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 2
@@ -54,4 +56,5 @@ export PLACE_DENSITY = 0.20
 export MAX_ROUTING_LAYER = M8
 export LAYER_PARASITICS_FILE = $(dir $(DESIGN_CONFIG))layer_rc.tcl
 export HOLD_SLACK_MARGIN = 20
+export PRE_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))route_rules.tcl
 endif
