@@ -129,24 +129,15 @@ Failing tests and missed targets
        pnr-pwr``, ``make pnr-dpe``), all with the layout SDC that counts port delays from the
        unit's own tree. dma and qnt passed on their RTL before this landing's changes (the
        dma store's request slice and double-buffered transposer, the quantizer's write
-       queues) and must be laid out again. spm fails after five
-       attempts. The first three stopped in global routing: at 45% core utilization (50 um
-       channels between the macro columns) 874,005 tracks were over after 8 extra
-       iterations, at 30% (98 um channels) 179,414 after 30, mostly on M6 over the macro
-       columns, and with a core twice as tall as wide, four macro columns and signal routes
-       on M8 and M9, 28,569 after 37, at the pin edges of the macros next to the crowded
-       middle channel. The fourth run also spread the cells at a placement density of 0.2.
-       It routes every net, meets setup and hold at both corners (3.2 ps of hold at WC) and
-       is proved equal to the RTL, but detailed routing left 291 minimum step faults on M8,
-       each at a short wrong-way M8 jog, most of them under a via up to M9. The fifth run,
-       the config committed, keeps spm off M9. It passes every check but the router's DRC
-       (372.1 ps of setup and 45.8 ps of hold at WC, 559.9 ps and 19.2 ps at BC, proved
-       equal), with 16 minimum step faults left on M8 at one-track wrong-way jogs of 8 nets.
-       A run that keeps signals on M7 and below was not made. opf passes since the equivalence
+       queues) and must be laid out again. spm passes on the RTL of this landing
+       (``make pnr-spm``) in its seventh run. The first three runs stopped in global
+       routing, and the next three, with a core twice as tall as wide and routes on M8, left
+       minimum step faults on M8 at short wrong-way pieces of M8, which the kit's LEF allows
+       on M8 but not on M2 to M7. The config now gives M8 the rule of the lower layers
+       before detailed routing. opf passes since the equivalence
        check takes an x of its reference (a FIFO read past its last entry, a case with no
        matching item) as don't care, as it now does for every unit whose reference holds
-       one, acc included. vpu was not run, and spm was laid out before the arbiter of operand
-       precedence, so it must be laid out again too.
+       one, acc included. vpu was not run.
 
 Features and checks not yet done
 --------------------------------
@@ -308,8 +299,10 @@ Weaknesses found by review and analysis
        the arbiter and carries both port budgets. The arbiter no longer tests read-modify-writes
        against the next turn holder's banks, and synthesis meets the path by 496.2 ps on the
        small build and 346.1 ps on the large one (``make synth-spm``, with
-       ``SYNTH_BUILD=large``), from a write mask through the bank decode to a ready. It has not
-       been laid out again, and at the top level it meets long wires. The operand fetch, the
+       ``SYNTH_BUILD=large``), from a write mask through the bank decode to a ready. In the
+       routed spm the same path (``dma_wr_spm_req_wmask`` to ``spm_dma_wr_req_ready``) is the
+       worst one and meets by 547.3 ps at WC (``make pnr-spm``), but at the top level it
+       meets long wires. The operand fetch, the
        dma load engine, the acc write-back, the qnt reader, the vector unit and the dma
        store's reads drive their requests from registers and take the ready only into the
        register's reload, and so do the qnt writers, through their write queues' slices.
@@ -357,6 +350,13 @@ Weaknesses found by review and analysis
        tree, so the skew inside the unit (49 ps in qnt at WC) moves every port check by up to
        that much. The cmd and acc figures were measured with the earlier SDC, whose fixed
        400 ps on ``clk_io`` padded their outputs for hold at BC.
+   * - Scratchpad layout rule on M8
+     - The sign-off DRC report of spm comes from the router's own check, which runs with
+       the M8 rule that the config adds (right-way wires on the tracks, rectangles only).
+       The rule can only add findings, and a check of the final layout with it taken off
+       again found no violation, but that check was run by hand once and is not part of
+       ``make pnr-spm``. M9 lacks the rule in the kit as well, and routes up to M9 were not
+       tried with it.
    * - Layout hold margin
      - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
        qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the

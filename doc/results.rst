@@ -354,11 +354,12 @@ they include the buffers that the router adds for hold.
 The cmd, opf and acc rows were laid out on the RTL of this landing with the
 current layout SDC, cmd with its staged semaphore increments, on two threads
 (``make pnr-acc`` took about 20 minutes, ``make pnr-cmd`` 14 and ``make
-pnr-opf`` 33, most of it in the equivalence check). The dma, qnt and spm rows
+pnr-opf`` 33, most of it in the equivalence check). The dma and qnt rows
 predate this landing's changes to those units (the dma store's request slice
-and double-buffered transposer, the quantizer's write queues, the arbiter with
-operand precedence), so those three must be laid out again before a release,
-and vpu has not been laid out. dpe and pwr have not changed since their runs.
+and double-buffered transposer, the quantizer's write queues), so both must be
+laid out again before a release, and vpu has not been laid out. The last two
+spm rows come from the RTL of this landing, with the arbiter of operand
+precedence. dpe and pwr have not changed since their runs.
 
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
@@ -375,12 +376,16 @@ acc   ``make pnr-acc``                          246,468  58,839.2    0          
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 spm   ``make pnr-spm``                          149,921  364,735.7   0          291  429.3     3.2      886.5     19.6       proved
 spm   ``make pnr-spm``                          158,066  364,735.7   0          16   372.1     45.8     559.9     19.2       proved
+spm   ``make pnr-spm``                          152,933  364,735.7   0          6    545.6     45.1     788.9     22.6       proved
+spm   ``make pnr-spm``                          152,933  364,735.7   0          0    547.3     43.3     769.8     22.5       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
 The spm rows are the first run, at 45% core utilization, the fourth run, with
-its own floorplan and routes up to M9, and the fifth, which routes up to M8
-and is the config committed. The first three runs failed global routing, and
-the last two left minimum step faults on M8, as described below.
+its own floorplan and routes up to M9, and the fifth, which routes up to M8,
+all three on the earlier RTL. The sixth run repeats the fifth on the RTL of
+this landing, and the seventh adds a rule for M8 and is the config committed.
+The first three runs failed global routing, the next three left minimum step
+faults on M8, and the seventh passes, as described below.
 
 Before this landing, cmd was laid out on the RTL with the command unit's clock
 gates, with the 60 ps hold margin (``make pnr-cmd``), but with the earlier layout SDC, whose virtual
@@ -679,8 +684,48 @@ check passed. No net is open, setup and hold slack are 372.1 ps and 45.8 ps at
 WC and 559.9 ps and 19.2 ps at BC, and the routed netlist of 158,066 cells
 (1,841 of them hold buffers) was proved equal to the RTL in 51 s at 1.9 GB.
 The tree reaches the registers in 608 to 634 ps at WC with 25.5 ps of skew.
-This is the best spm layout so far, and its config is the one committed. A
-sixth run that keeps signals on M7 and below was queued but not run.
+
+The sixth run has the fifth run's config and the RTL of this landing, whose
+arbiter gives the operand fetch precedence. Synthesis gives 95,034 cells and
+19,275 registers with +496.2 ps of setup slack. Global routing converged
+(1,490,396 tracks over in the first routes, 4,073 after 14 extra iterations,
+all on edges with free tracks), and detailed routing left 6 minimum step
+faults on M8, two on each of three nets. Two of the three places lie some
+3 um outside the pin edge of a mirrored macro column (at x = 170.9 um and
+336.6 um), and one in the right channel. All three have the same shape. An M7
+wire ends one M8 track away from the M8 wire that it joins, and the router
+closes the gap with a wrong-way piece of M8, 120 nm long and 40 nm wide, with
+the via from M7 on its far end. The via's M8 enclosure is 54 nm wide, so it
+steps 7 nm past the piece on each side, and the minimum step of M8 is 40 nm.
+The router's passes saw these pieces as too short, mended them and drew them
+again at each new start, and only its last check reported them as steps. Every
+other check passed (545.6 ps and 45.1 ps of setup and hold at WC, 788.9 ps and
+22.6 ps at BC, proved equal).
+
+The kit's LEF marks M2 to M7 as layers of right-way wires on their tracks and
+of plain rectangles, but not M8 and M9, so M8 was the only layer of spm on
+which the router could draw a wrong-way piece. The spm block of the config
+therefore sets the same two rules on M8 before detailed routing
+(``PRE_DETAIL_ROUTE_TCL``, ``syn/pnr/route_rules.tcl``). The rules only take
+a freedom away from the router, and no other unit is affected, because only
+spm routes above M7. A detailed route alone, run by hand on the sixth run's
+global route with this rule, left no violation. The fourth run's faults, at short M8 pieces under
+M9 vias, may have the same cause, but routes up to M9 were not tried with the
+rule.
+
+The seventh run, with the rule, passes. It has the same placement, tree and
+cells as the sixth (152,933, of which 1,215 are hold buffers, 161 inserted
+after the clock tree and 1,054 after global routing), every net is routed and
+the router's DRC report is empty. Setup and hold slack are 547.3 ps and
+43.3 ps at WC and 769.8 ps and 22.5 ps at BC, and the routed netlist is proved
+equal to the RTL. The worst setup path runs from the input
+``dma_wr_spm_req_wmask[27]`` through the arbiter to the output
+``spm_dma_wr_req_ready``, and the worst hold end is a data pin of a scale bank
+macro at BC. The tree reaches the macros' clock pins from 506.7 ps and the
+registers by 616.4 ps at WC (109.7 ps of skew across both). We also checked
+the final layout, with its fill, by hand against the kit's own rules, with
+the M8 rules taken off again. The router's rule check found no violation
+there, while the same check found the 6 faults in the sixth run's route.
 
 In the first run the worst setup path after the clock tree ran from a port
 through the bank arbiter to ``spm_opf_b_req_ready``, at -130.7 ps at WC, and
@@ -713,24 +758,31 @@ the unit's own tree. The layout SDC now counts the ports from that tree. Both
 spm runs used the earlier model, a virtual clock ``clk_io`` with a fixed
 400 ps, and with it the worst spm hold end before repair was the -45.7 ps above.
 
-================================  ========================  ========================  ========================  =============  =============
-spm stage                         45%                       30%                       Third run                 Fourth run     Fifth run
-================================  ========================  ========================  ========================  =============  =============
-Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist              same netlist              same netlist   same netlist
-Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB             0:33, 0.77 GB             0:32, 0.77 GB  0:25, 0.77 GB
-Global placement                  9:17, 1.66 GB             4:46, 1.75 GB             7:21, 1.90 GB             4:40, 1.83 GB  4:12, 1.82 GB
-Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB             2:24, 1.05 GB             1:28, 1.11 GB  1:47, 1.09 GB
-Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB             4:25, 2.46 GB             3:19, 2.52 GB  3:12, 2.40 GB
-Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB  stopped at 13:30, 1.4 GB  3:04, 3.02 GB  4:50, 3.07 GB
-Detailed routing                  --                        --                        --                        5:48, 4.98 GB  5:20, 5.02 GB
-Fill, GDS and reports             --                        --                        --                        3:44, 2.82 GB  3:06, 2.97 GB
-Equivalence                       --                        --                        --                        1:38, 1.88 GB  0:51, 1.86 GB
-================================  ========================  ========================  ========================  =============  =============
+================================  ========================  ========================  ========================  =============  =============  =============  =============
+spm stage                         45%                       30%                       Third run                 Fourth run     Fifth run      Sixth run      Seventh run
+================================  ========================  ========================  ========================  =============  =============  =============  =============
+Synthesis (``make synth-spm``)    0:34, 0.62 GB             same netlist              same netlist              same netlist   same netlist   1:20, 0.55 GB  same netlist
+Floorplan, macros and power grid  0:41, 0.73 GB             0:18, 0.73 GB             0:33, 0.77 GB             0:32, 0.77 GB  0:25, 0.77 GB  0:31, 0.75 GB  0:32, 0.76 GB
+Global placement                  9:17, 1.66 GB             4:46, 1.75 GB             7:21, 1.90 GB             4:40, 1.83 GB  4:12, 1.82 GB  5:01, 1.80 GB  5:25, 1.77 GB
+Resizing and detailed placement   0:55, 0.99 GB             1:03, 1.04 GB             2:24, 1.05 GB             1:28, 1.11 GB  1:47, 1.09 GB  1:54, 1.09 GB  1:44, 1.13 GB
+Clock tree and repair             1:43, 1.93 GB             1:56, 2.42 GB             4:25, 2.46 GB             3:19, 2.52 GB  3:12, 2.40 GB  4:07, 2.20 GB  2:37, 2.21 GB
+Global routing                    stopped at 5:19, 1.29 GB  failed at 12:23, 2.22 GB  stopped at 13:30, 1.4 GB  3:04, 3.02 GB  4:50, 3.07 GB  5:38, 2.95 GB  3:56, 2.96 GB
+Detailed routing                  --                        --                        --                        5:48, 4.98 GB  5:20, 5.02 GB  9:09, 4.92 GB  5:02, 4.90 GB
+Fill, GDS and reports             --                        --                        --                        3:44, 2.82 GB  3:06, 2.97 GB  5:31, 2.86 GB  3:45, 2.85 GB
+Equivalence                       --                        --                        --                        1:38, 1.88 GB  0:51, 1.86 GB  1:32           1:03, 2.14 GB
+================================  ========================  ========================  ========================  =============  =============  =============  =============
 
 Times are minutes and seconds of wall clock, on three threads for the first
 two runs and on two for the others, and memory is the peak of each stage.
 Synthesis gives 94,692 cells, 19,258 registers and +82.4 ps of setup slack at
-the slow corner.
+the slow corner for the RTL of the first five runs. The last two runs were
+``make synth-spm`` followed by ``make pnr-spm NUM_CORES=2 PNR_RESYNTH=no``,
+on a machine shared with other jobs. ``make pnr-spm`` took 35:23 and 26:06 in
+all (layout, checks and equivalence), with a peak of 5.0 GB in detailed
+routing, and the layout checks took about a minute of that. The sixth run's detailed routing took
+longer because it started over several times on the M8 faults. The memory of
+its equivalence check was not measured, and that of the seventh was sampled
+every two seconds.
 
 Timing cases
 ------------
@@ -1050,9 +1102,6 @@ Not run
 
 These steps of the release check were not run, or did not finish:
 
-* A clean route of spm. Global routing overflowed in the first three runs, and
-  the fourth and fifth left 291 and 16 minimum step faults on M8, as described
-  above.
 * Layout of cmd and acc with the new layout SDC. They were laid out with the
   earlier one.
 * Layout of vpu, for lack of time.
