@@ -782,7 +782,9 @@ all (layout, checks and equivalence), with a peak of 5.0 GB in detailed
 routing, and the layout checks took about a minute of that. The sixth run's detailed routing took
 longer because it started over several times on the M8 faults. The memory of
 its equivalence check was not measured, and that of the seventh was sampled
-every two seconds.
+every two seconds. A second ``make pnr-spm NUM_CORES=2 PNR_RESYNTH=no`` on the
+committed config gave the seventh run's figures to the last digit, in 26:33 at
+the same peak.
 
 Timing cases
 ------------
