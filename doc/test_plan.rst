@@ -216,6 +216,9 @@ and branch coverage. Every point is reached there.
        ``LOOP`` that arrives while the fetch queue is full
      - ``vpu`` cases ``loops`` and ``loop_entries``, with the assertions of
        ``czn_vpu_fetch_chk``
+   * - A ``LOOP`` at the last instruction of an open body while fetch closes that loop behind
+       it
+     - ``vpu`` case ``loop_at_body_end``
 
 Training step
 -------------

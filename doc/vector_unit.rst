@@ -726,6 +726,11 @@ Example. In ``LOOP s3, 4`` followed by ``VADD v1, v2, v3``, the add issues in th
 the ``LOOP``. With s3 = 0, the instruction after the body issues three cycles after the
 ``LOOP``.
 
+Fetch takes a back edge, or closes a loop on its last trip, as it reads the body's last
+instruction, which may be a ``LOOP`` that breaks the loop rules. By the time that ``LOOP``
+issues, the loop registers no longer show the loop it ends. Each read therefore carries a bit
+that says it was made at the end of an open body, and a ``LOOP`` with that bit faults.
+
 Scalar results are computed in a scalar stage one cycle behind issue, which writes the scalar
 register. This covers the scalar instructions and the address increment of ``VLD`` and
 ``VST``. An instruction that reads a scalar register written by the instruction just before it
@@ -957,6 +962,10 @@ of the job follows the last result. Two figures are checked against the target:
      - A loop body that begins with another ``LOOP``, one that begins with ``END``, and a
        ``LOOP`` read behind functions that hold issue, so that the fetch queue is full when it
        arrives.
+   * - ``loop_at_body_end``
+     - A ``LOOP`` as the last instruction of an enclosing body, and a third ``LOOP`` at the end
+       of an inner body, each run once with the enclosing loops on their last trip (the
+       ``LOOP`` faults) and once on a trip that turns round.
    * - ``unaligned_tails``
      - Loads and stores at 32-byte steps with tail counts, FP32 and BF16.
    * - ``store_then_load``, ``load_then_store``

@@ -24,6 +24,7 @@ module czn_vpu_fetch
     output instr_t                                          issue_instr,
     output logic               [                  PC_W-1:0] issue_pc,
     output logic               [                  PC_W-1:0] issue_loop_finish,
+    output logic                                            issue_loop_at_end,
     input  logic                                            issue_fire,
     // LOOP at issue
     input  logic                                            loop_issue,
@@ -48,6 +49,7 @@ module czn_vpu_fetch
   typedef struct packed {
     instr_t          instr;
     logic [PC_W-1:0] pc;
+    logic            at_end;
   } fetched_t;
 
   // Program memory
@@ -59,6 +61,8 @@ module czn_vpu_fetch
   logic [PC_W-1:0] fetch_pc_q;
   logic read_valid_q;
   logic [PC_W-1:0] read_pc_q;
+  logic read_at_end_q;
+  logic advance_at_end;
   logic [COUNT_W-1:0] queue_count_q;
   logic issue_valid_q;
   instr_t instr_q;
@@ -105,6 +109,7 @@ module czn_vpu_fetch
 
   assign arrive.instr = pm_rdata[64*read_pc_q[1:0]+:64];
   assign arrive.pc = read_pc_q;
+  assign arrive.at_end = read_at_end_q;
   assign arrive_valid = read_valid_q || body_take;
   assign arrive_stop = read_valid_q && (opcode_e'(arrive.instr.op) inside {OP_LOOP, OP_END});
   assign fetch_take = fetch_request && !arrive_stop;
@@ -119,11 +124,15 @@ module czn_vpu_fetch
     end
   end
 
+  // A read at the last instruction of an open body is marked, because fetch may close that loop
+  // before the instruction issues, and a LOOP there breaks the loop rules even on the last trip
   always_ff @(posedge clk) begin
     if (run_start) begin
       read_pc_q <= PC_W'(run_pm_addr);
+      read_at_end_q <= 1'b0;
     end else if (fetch_request) begin
       read_pc_q <= fetch_pc_q;
+      read_at_end_q <= advance_at_end;
     end
   end
 
@@ -158,6 +167,7 @@ module czn_vpu_fetch
   logic [1:0] depth_next;
   loop_t [LOOP_LEVELS-1:0] loop_enter;
   logic [PC_W-1:0] loop_finish_q;
+  logic loop_at_end_q;
   logic [PC_W-1:0] pc_q;
   logic [PC_W-1:0] advance_from;
   logic [PC_W-1:0] advance_pc;
@@ -166,6 +176,8 @@ module czn_vpu_fetch
   // logic finds where a skipped body goes on, and a skipped body counts as executed for an
   // enclosing loop that ends at the same instruction.
   assign advance_from = fetch_on_q ? fetch_pc_q : loop_finish_q;
+  assign advance_at_end = ((depth_q == 2'd2) && (advance_from == loop_q[1].finish)) ||
+      ((depth_q != 2'd0) && (advance_from == loop_q[0].finish));
 
   always_comb begin
     loop_next  = loop_q;
@@ -301,6 +313,7 @@ module czn_vpu_fetch
     if (issue_load) begin
       instr_q <= issue_next.instr;
       pc_q <= issue_next.pc;
+      loop_at_end_q <= issue_next.at_end;
       loop_finish_q <= issue_next.pc + PC_W'(issue_next.instr.imm[LOOP_LEN_W-1:0]);
     end
   end
@@ -309,5 +322,6 @@ module czn_vpu_fetch
   assign issue_instr = instr_q;
   assign issue_pc = pc_q;
   assign issue_loop_finish = loop_finish_q;
+  assign issue_loop_at_end = loop_at_end_q;
 
 endmodule

@@ -65,6 +65,7 @@ module czn_vpu_issue
   instr_t instr;
   logic [PC_W-1:0] pc;
   logic [PC_W-1:0] loop_finish;
+  logic loop_at_end;
   logic [1:0] loop_depth;
   logic [PC_W-1:0] outer_finish;
   logic loop_issue;
@@ -88,6 +89,7 @@ module czn_vpu_issue
       .issue_instr      (instr),
       .issue_pc         (pc),
       .issue_loop_finish(loop_finish),
+      .issue_loop_at_end(loop_at_end),
       .issue_fire       (fire),
       .loop_issue       (loop_issue),
       .loop_skip        (loop_skip),
@@ -323,7 +325,8 @@ module czn_vpu_issue
 
   always_comb begin
     loop_illegal = (instr.imm[LOOP_LEN_W-1:0] == '0) || (loop_finish >= PM_END) ||
-        (loop_depth == 2'd2) || ((loop_depth == 2'd1) && (loop_finish > outer_finish));
+        (loop_depth == 2'd2) || ((loop_depth == 2'd1) && (loop_finish > outer_finish)) ||
+        loop_at_end;
   end
 
   // Pending writes. A bit clears on the clock edge that writes the register, so a reader
