@@ -217,8 +217,8 @@ and branch coverage. Every point is reached there.
      - ``vpu`` cases ``loops`` and ``loop_entries``, with the assertions of
        ``czn_vpu_fetch_chk``
    * - A ``LOOP`` at the last instruction of an open body while fetch closes that loop behind
-       it
-     - ``vpu`` case ``loop_at_body_end``
+       it, and random loop programs loaded over each other
+     - ``vpu`` cases ``loop_at_body_end`` and ``loops_random``
 
 Training step
 -------------

@@ -966,6 +966,11 @@ of the job follows the last result. Two figures are checked against the target:
      - A ``LOOP`` as the last instruction of an enclosing body, and a third ``LOOP`` at the end
        of an inner body, each run once with the enclosing loops on their last trip (the
        ``LOOP`` faults) and once on a trip that turns round.
+   * - ``loops_random``
+     - 24 random programs of loops nested up to two deep, with counts of 0 to 3, bodies of one
+       to three items that may begin with a ``LOOP``, counts written just before their
+       ``LOOP``, and functions and stores that hold issue. Successive programs are loaded over
+       the same program memory entries, and the write port is granted 35% of the time.
    * - ``unaligned_tails``
      - Loads and stores at 32-byte steps with tail counts, FP32 and BF16.
    * - ``store_then_load``, ``load_then_store``
