@@ -907,8 +907,10 @@ requests, the read response timing, the ordering of loads and stores (from the p
 the queues as well as from the waiting flags that issue holds on), and the scoreboard.
 ``czn_vpu_fetch_chk`` asserts that the fetch queue never overflows, that a fetch read never
 meets a program write or a job start, that a ``LOOP`` issues only once fetch has stopped behind
-it, that the word held behind a ``LOOP`` is not overwritten, and that the narrow ``LOOP`` issue
-signal of the fetch stage agrees with the issue decision.
+it, that the word held behind a ``LOOP`` is not overwritten and stays on the memory output, and
+that the narrow ``LOOP`` issue signal of the fetch stage agrees with the issue decision. The
+second half of the hold check tests the RAM model in use, because the fetch stage needs the
+macro to keep its read data while it is not enabled.
 
 The bench measures the rates of section Rate at the ports, because the register-file writes are
 not visible there. Each rate case runs a stream of 64 and then of 128 independent instructions

@@ -72,6 +72,7 @@ bind czn_vpu_fetch czn_vpu_fetch_chk u_fetch_chk (
     .loop_skip     (loop_skip),
     .pm_enable     (pm_enable),
     .body_held_q   (body_held_q),
-    .body_take     (body_take)
+    .body_take     (body_take),
+    .pm_rdata      (pm_rdata)
 );
 `endif

@@ -2,22 +2,23 @@
 module czn_vpu_fetch_chk
   import czn_vpu_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     run_start,
-    input logic                     pm_write_valid,
-    input logic                     fetch_request,
-    input logic                     fetch_on_q,
-    input logic                     read_valid_q,
-    input logic [FETCH_COUNT_W-1:0] queue_count_q,
-    input logic                     issue_valid_q,
-    input logic                     issue_fire,
-    input logic [              7:0] issue_op,
-    input logic                     loop_issue,
-    input logic                     loop_skip,
-    input logic                     pm_enable,
-    input logic                     body_held_q,
-    input logic                     body_take
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   run_start,
+    input logic                                   pm_write_valid,
+    input logic                                   fetch_request,
+    input logic                                   fetch_on_q,
+    input logic                                   read_valid_q,
+    input logic               [FETCH_COUNT_W-1:0] queue_count_q,
+    input logic                                   issue_valid_q,
+    input logic                                   issue_fire,
+    input logic               [              7:0] issue_op,
+    input logic                                   loop_issue,
+    input logic                                   loop_skip,
+    input logic                                   pm_enable,
+    input logic                                   body_held_q,
+    input logic                                   body_take,
+    input czn_pkg::spm_word_t                     pm_rdata
 );
 
   localparam int unsigned SLOTS = FETCH_QUEUE_DEPTH + 1;
@@ -62,6 +63,16 @@ module czn_vpu_fetch_chk
   body_word_kept :
   assert property (@(posedge clk) disable iff (!rst_n) body_held_q |-> !pm_enable)
   else $error("czn_vpu_fetch: memory read while a LOOP body word is held");
+
+  // The macro must hold its read data while it is not enabled, which the platform's own model
+  // of fakeram7 does not promise, so the hold is checked here against the model in use
+  body_word_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) body_held_q && $past(
+      body_held_q
+  ) |-> $stable(
+      pm_rdata
+  ))
+  else $error("czn_vpu_fetch: memory output changed while a LOOP body word is held");
 
   body_taken :
   cover property (@(posedge clk) disable iff (!rst_n) body_take);
