@@ -1290,8 +1290,8 @@ only around a ``LOOP``: a body entered with two or more instructions now starts 
 after the ``LOOP`` (two cycles after it before), and the other entries start three cycles after
 it. Job starts, back edges and the rate figures are unchanged.
 
-The change has had no review by anyone outside it yet and needs one. The table lists the
-hazards worked through in its design, with the case that would fail without each fix.
+The table lists the hazards worked through in its design, with the case that would fail
+without each fix. The change then had a review by a reviewer with no part in it (next section).
 
 .. list-table::
    :header-rows: 1
@@ -1355,3 +1355,135 @@ hazards worked through in its design, with the case that would fail without each
      - Every control register of the stage is reset, and a job start empties the queue.
      - ``vpu`` cases ``reset_mid_run`` and ``reset_in_flight``, ``top`` case ``vector_reset``
        (run with ``reset_test``).
+
+Vector unit fetch queue and staged ring heads, reviewed
+-------------------------------------------------------
+
+The fetch stage above and the staged ring heads of the command unit (each ring keeps its head
+and the head plus one, a take copies the second into the first, and the upper half of the
+sequence count is a lap count that steps a cycle after the head wraps, bypassed in that cycle)
+were reviewed by a reviewer who had no part in either. The review read the diffs of
+``rtl/vpu``, ``dv/vpu`` and ``rtl/cmd`` since the landing before them, ``czn_vpu_fetch`` and
+``czn_cmd_dispatch`` with their checkers, the RAM wrapper, the project's fakeram7 model and the
+platform's behavioural model of the same macro, the loop rules of the vector unit's
+specification and the model's sequencer, and the cmd bench's ``test_tail_wrap``. Cases were
+worked through by hand and, for the vector unit, written as bench cases. ``make lint``,
+``make test-vpu`` (seeds 1 to 3), ``make test-vpu_func``, ``make test-cmd`` (seeds 1 to 8),
+``make formal-vpu_scoreboard``, ``make formal-cmd_order`` and the top-level runs
+``vector_fp32``, ``vector_functions``, ``vector_bf16``, ``vector_reductions``,
+``vector_faults``, ``vector_reset`` (with ``reset_test``), ``ring_dma_faults``,
+``ring_sync_fence``, ``ring_tail_back`` and ``faults_6`` pass on the result. No synthesis,
+layout, coverage or mutant run was made for the review, apart from mutant row 31 alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - ``LOOP s0, 3``, ``SADDI s8, s8, 1``, ``VBCS v0, s8``, ``LOOP s1, 2``, two ``VST``,
+       ``END`` with s0 = 1 and s1 = 2. The second ``LOOP`` is the last instruction of the outer
+       body and its body reaches past it, so the model ends the job with a fault (status 07)
+       and no store. The unit completed with status 00 and wrote eight words. Fetch closes the
+       outer loop as it reads its last instruction, so at issue the ``LOOP`` saw no open loop.
+       A third ``LOOP`` at the end of an inner body with both loops on their last trip ran the
+       same way. On a trip that turns round both fault correctly. The RTL before the fetch
+       stage fails the same case, so the fault is older than the change.
+     - medium
+     - Each read carries a bit that marks it as made at the end of an open body, and a
+       ``LOOP`` with that bit faults.
+     - ``vpu`` case ``loop_at_body_end``, which failed on all three seeds before the fix, on
+       the RTL before the fetch stage too, and passes after it.
+   * - L2
+     - A ``LOOP`` waits at issue behind a stream of ``VEXP2`` with its body word on the macro
+       output and the macro not enabled. The project's fakeram7 model and the wrapper's flop
+       form keep ``rdata``, but the platform's behavioural model of ``fakeram7_256x256`` drives
+       ``rd_out`` to X in every cycle without ``ce_in``. The wrapper states no hold rule,
+       though its select among stacked macros assumes one.
+       With a model that changes its output in such cycles (a copy of the project's model),
+       ``loops_random`` stores wrong words. The unit relied on the hold before the change as
+       well, for the word that waited for a free issue register.
+     - medium
+     - None in the RTL. The hold is now asserted (``body_word_stable``), so a RAM model without
+       it fails the bench, and the known issues list the rule. A macro that does not hold its
+       output would need a capture register for the body word.
+     - Assertion ``body_word_stable`` in ``czn_vpu_fetch_chk``, which fired 92 times in
+       ``make test-vpu`` with the changed model on a copy.
+   * - L3
+     - A stall at issue of one, two or more cycles with the queue at every level, then a
+       stream. The room counts the three slots as they stand at the start of the cycle, a
+       stream keeps two in use and reads every cycle, and after a stall the queue drains
+       with no lost cycle. A back edge is taken only at a read, which waits for room.
+     - none
+     - No fault found.
+     - Assertions ``queue_bound`` and ``room_for_reads``, ``vpu`` cases ``loop_entries`` and
+       ``loops_random``, the rate cases of ``make test-vpu_func``. None of the fetch checker's
+       properties is in a proof.
+   * - L4
+     - The narrow ``LOOP`` issue against ``fire``, term by term. For a ``LOOP`` the fault terms
+       are the program counter's top bit, ``b`` set and the loop rules, and the only hold is a
+       scalar write of the count register, which is what the narrow signal uses.
+     - none
+     - No fault found.
+     - Assertion ``loop_issue_is_fire`` in every ``vpu`` case.
+   * - L5
+     - A fault with a read in flight, a program load or job start after it, and a reset with a
+       word held. The late arrival joins the queue, which the next job start empties before
+       anything issues. A program write clears the read in flight and the held flag, and the
+       flag also clears when the run stops. The unit has no job abort of its own, because a
+       halted ring lets its dispatched jobs finish.
+     - none
+     - No fault found.
+     - ``vpu`` cases ``fault_*`` followed by further jobs, ``reset_mid_run``,
+       ``reset_in_flight``, ``loops_random`` (programs loaded over the same entries after
+       each run).
+   * - L6
+     - A body of one, a count of zero, a nested ``LOOP`` or ``END`` as the first body word,
+       and a ``LOOP`` at entry 1,023, whose body always reaches past the memory and faults. The
+       read beside it wraps to word 0 and is dropped with the fault.
+     - none
+     - No fault found apart from L1.
+     - ``vpu`` cases ``loops``, ``loop_entries``, ``fault_address`` and ``loops_random`` (24
+       random programs with counts of 0 to 3, nested loops as first items and counts written
+       just before their ``LOOP``). On a copy that takes a body of one from the held word,
+       ``loops`` and ``loops_random`` fail.
+   * - H1
+     - Every ring size the registers allow, and a ring reconfigured, reset, resumed after an
+       error or aborted. The head is a 16-bit count of takes that wraps at 2^16 whatever the
+       size, and the size only masks the slot and the record room. Both head registers change
+       only on a take (an abort's takes included) and on ``rst_n``, as the single count did
+       before.
+     - none
+     - No fault found.
+     - ``make formal-cmd_order`` (``formal_seq_kept`` and ``formal_next_head_kept``, proved by
+       induction), ``make test-cmd``.
+   * - H2
+     - Takes at 0xFFFF and 0x10000 in consecutive cycles. The first loads head 0 and sets the
+       wrap flag, and the second reads the lap through the bypass and loads it. The sequence
+       count equals the number of takes in one induction step, given the staged head is the
+       head plus one.
+     - low
+     - None needed. Simulation, though, never takes a descriptor in the bypass cycle or
+       compares a record with a lap above 0, since ``test_tail_wrap`` withdraws 0x10000. Only
+       the proof covers it.
+     - ``make formal-cmd_order``, and ``test_tail_wrap`` up to 0xFFFF.
+   * - H3
+     - The wait check picks the count one-hot and compares once. This equals the old compare
+       per semaphore whenever the select is one-hot, or zero with the wait disabled. Both come
+       from the same slot entry.
+     - none
+     - No fault found.
+     - Assertion ``head_selects`` in ``czn_cmd_fetch_chk``, ``formal_dispatch_waits_met``,
+       ``make test-cmd``.
+   * - H4
+     - The ports and cycle timing. ``dispatch_ring_head`` is the head register, equal every
+       cycle to the low half of the old count, and the job's sequence number equals the count
+       of takes, so nothing changes at the ports or in cycle timing. The sequence number now
+       passes a 16-bit increment and a select from registers before the winner's select.
+     - none
+     - No fault found.
+     - ``make formal-cmd_order``, ``make test-cmd``.

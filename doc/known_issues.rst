@@ -311,11 +311,22 @@ Weaknesses found by review and analysis
        register's reload, and so do the qnt writers, through their write queues' slices.
    * - Vector unit fetch stage
      - The fetch queue and the body word held behind a ``LOOP`` (design review, "Vector unit
-       fetch queue") have had no review by anyone outside the change. Line and branch
+       fetch queue") have had one review from outside the change, which found the fault fixed
+       as L1. None of the properties of ``czn_vpu_fetch_chk`` is in a proof. Line and branch
        coverage has not been measured on them (``make coverage`` was not run), and neither the
        whole builds nor the layout have been run on them. A ``LOOP`` with a count of zero, a
        body of one instruction, a body that begins with ``LOOP`` or ``END``, or one read while
        the fetch queue is full now costs one cycle more than before the change.
+   * - RAM read data hold
+     - The vector unit's fetch stage keeps a loop body's first word on the program memory's
+       output for as long as the ``LOOP`` waits at issue, so the macro must hold its read data
+       in cycles without an access (design review L2). The project's fakeram7 model does, the
+       platform's behavioural model does not, and the RAM wrapper does not state the rule.
+       ``body_word_stable`` checks the hold against the model in use in simulation only.
+   * - Ring sequence wrap in simulation
+     - No simulation takes a descriptor in the cycle after a ring's head wraps, when the lap
+       count is bypassed, or compares a completion record whose sequence number is 0x10000 or
+       more (design review H2). Only ``make formal-cmd_order`` covers the lap count.
    * - Vector unit write slice
      - The write port's slice holds two requests of 1,024 data bits and 128 mask bits each,
        so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.
