@@ -1367,7 +1367,7 @@ were reviewed by a reviewer who had no part in either. The review read the diffs
 ``czn_cmd_dispatch`` with their checkers, the RAM wrapper, the project's fakeram7 model and the
 platform's behavioural model of the same macro, the loop rules of the vector unit's
 specification and the model's sequencer, and the cmd bench's ``test_tail_wrap``. Cases were
-worked through by hand and, for the vector unit, written as bench cases. ``make lint``,
+worked through by hand and written as bench cases where the existing ones missed them. ``make lint``,
 ``make test-vpu`` (seeds 1 to 3), ``make test-vpu_func``, ``make test-cmd`` (seeds 1 to 8),
 ``make formal-vpu_scoreboard``, ``make formal-cmd_order`` and the top-level runs
 ``vector_fp32``, ``vector_functions``, ``vector_bf16``, ``vector_reductions``,
@@ -1467,10 +1467,12 @@ layout, coverage or mutant run was made for the review, apart from mutant row 31
        count equals the number of takes in one induction step, given the staged head is the
        head plus one.
      - low
-     - None needed. Simulation, though, never takes a descriptor in the bypass cycle or
-       compares a record with a lap above 0, since ``test_tail_wrap`` withdraws 0x10000. Only
-       the proof covers it.
-     - ``make formal-cmd_order``, and ``test_tail_wrap`` up to 0xFFFF.
+     - None needed in the RTL. No simulation took a descriptor in the bypass cycle or compared
+       a record with a lap above 0, since ``test_tail_wrap`` withdraws 0x10000, so the cmd bench
+       gained a test of it.
+     - ``make formal-cmd_order``, ``cmd`` bench ``test_lap_bypass`` (seed 2), which fails on
+       a copy without the bypass on the record of 0x10000 alone, and on a copy whose lap count
+       ignores the wrap on the records of 0x10000 to 0x10002.
    * - H3
      - The wait check picks the count one-hot and compares once. This equals the old compare
        per semaphore whenever the select is one-hot, or zero with the wait disabled. Both come

@@ -334,7 +334,8 @@ simulation. Nothing is dispatched before its semaphores: that is
 Each ring's sequence count is proved equal to a plain count of the ring's takes kept in the
 dispatch checker (``formal_seq_kept``, with ``formal_next_head_kept`` for the staged next head).
 The induction covers the wrap of the 16-bit head into the lap count, which simulation reaches
-only in ``test_tail_wrap`` of the cmd bench (seed 1), where the same assertions run. On a copy
+in ``test_tail_wrap`` of the cmd bench (seed 1) and, with a take in the bypass cycle, in
+``test_lap_bypass`` (seed 2), where the same assertions run. On a copy
 whose lap count ignores the wrap, and on one that loads the next head with the head plus one,
 the ``sem`` task no longer passes (it ends undecided, naming the assertion).
 

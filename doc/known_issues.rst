@@ -323,10 +323,6 @@ Weaknesses found by review and analysis
        in cycles without an access (design review L2). The project's fakeram7 model does, the
        platform's behavioural model does not, and the RAM wrapper does not state the rule.
        ``body_word_stable`` checks the hold against the model in use in simulation only.
-   * - Ring sequence wrap in simulation
-     - No simulation takes a descriptor in the cycle after a ring's head wraps, when the lap
-       count is bypassed, or compares a completion record whose sequence number is 0x10000 or
-       more (design review H2). Only ``make formal-cmd_order`` covers the lap count.
    * - Vector unit write slice
      - The write port's slice holds two requests of 1,024 data bits and 128 mask bits each,
        so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.

@@ -150,6 +150,10 @@ and branch coverage. Every point is reached there.
        completion checker's ``c_completion_after_alloc`` counts them in coverage runs. A copy
        of the completion unit that always reads the table fails the test on its records and
        on the checker's ``table_entry_kept``.
+   * - A ring's takes at 0xFFFF and 0x10000 in consecutive cycles, the second in the cycle
+       in which the lap count of its sequence number is bypassed (review H2)
+     - ``cmd`` (``test_lap_bypass``, seed 2), whose record check sees the sequence numbers
+       0x10000 to 0x10002. A copy without the bypass fails it on the record of 0x10000 alone.
    * - Completion queue full, ring waiting on ``CQ_HEAD`` (case C1)
      - ``cmd``, ``top`` cases ``ring_sync_fence`` and ``faults_5``
    * - Second error before resume (case C2), fetch error behind a waiting descriptor (case C3)

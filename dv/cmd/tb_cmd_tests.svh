@@ -1348,6 +1348,42 @@ task automatic test_tail_wrap();
   error_tag = "";
 endtask
 
+// Takes at 0xFFFF and 0x10000 in consecutive cycles, so that the second one's sequence number
+// needs the lap count in the cycle it is bypassed. Ring 2 first takes 65,535 SYNC descriptors.
+task automatic test_lap_bypass();
+  localparam int unsigned SLOTS = 1 << 15;
+  logic [1:0] resp;
+  int unsigned taken;
+  $display("test_lap_bypass");
+  reset_all();
+  error_tag = "lap bypass: ";
+  ring_setup(2, 15);
+  taken = 0;
+  for (int round = 0; round < 2; round++) begin
+    int unsigned count;
+    count = (round == 0) ? SLOTS : SLOTS - 1;
+    for (int unsigned i = 0; i < count; i++) void'(post_desc(2, job(OP_SYNC, 0)));
+    taken += count;
+    doorbell(2);
+    wait_records(taken, 400000);
+    consume_all(2);
+  end
+  read_expect(reg_ring(2, R_HEAD), 32'hFFFF, "head one short of the wrap");
+
+  // 0xFFFF waits on S7 until 0x10000 is prefetched behind it
+  void'(post_desc(2, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(7, 1))));
+  for (int i = 0; i < 3; i++) void'(post_desc(2, job(OP_SYNC, 0)));
+  doorbell(2);
+  ticks(80);
+  axil_write(reg_sem(7), 32'd1, resp);
+  check(resp == AXI_RESP_OKAY, "semaphore write taken");
+  wait_records(taken + 4);
+  ticks(20);
+  check(seen_records == taken + 4, "the four descriptors across the wrap completed once each");
+  all_records_check();
+  error_tag = "";
+endtask
+
 task automatic run_tests();
   test_registers();
   test_basic();
@@ -1371,6 +1407,7 @@ task automatic run_tests();
   test_tail_back();
   test_tail_abort();
   if (seed == 1) test_tail_wrap();
+  if (seed == 2) test_lap_bypass();
   for (int round = 0; round < 4; round++) test_random(250, round, 0);
   for (int round = 0; round < 4; round++) test_random(250, round, 1);
 endtask
