@@ -24,7 +24,7 @@ opf    ``czn_opf``       ``make synth-opf``                        178.0       1
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        99.5        277,880    74,226     41,200.9
-vpu    ``czn_vpu``       ``make synth-vpu``                        66.9        601,506    99,700     85,166.6
+vpu    ``czn_vpu``       ``make synth-vpu``                        73.9        600,338    99,704     85,146.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
@@ -42,7 +42,8 @@ of the row maximum (two threads). Its worst path runs from the reader's
 registered bank pair through the row queue's pick and the column queue's pick
 into the column queue's request slice. The vpu row comes from the RTL in
 which the vector unit's fetch stage drives the program memory address from a
-register (see timing cases below), on two threads. Its worst path now runs in
+register (see timing cases below) and marks reads at the end of an open loop
+body (design review L1), on two threads. Its worst path now runs in
 the lower BF16 half of a lane's multiply-add (``u_low.s3_subtract`` to
 ``u_low.s4_sum``). The spm row comes from the arbiter
 with operand precedence (two threads), whose worst path runs from
@@ -64,7 +65,7 @@ top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. The cmd, opf and acc
 rows come from the RTL of this landing, and the dpe and pwr rows from runs on
 the RTL before it, which has not changed for those units. The vpu row comes
-from the same RTL as the vpu row above (with its fetch stage), the spm row from the arbiter with
+from the fetch stage before the loop-end mark of the vpu row above, the spm row from the arbiter with
 operand precedence, the dma row from the double-buffered transposer (four
 ``fakeram7_256x256`` macros to each engine) and the qnt row from the RTL with
 its write queues, all on two threads. The cmd row comes from the staged ring

@@ -842,8 +842,9 @@ cycle of the write, is stated on its own.
    * - Target
      - Result
    * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
-     - 601,506 cells, 99,700 flops, worst setup slack 66.9 ps (in a lane's BF16
-       multiply-add), met. Program memory address +1,584.7 ps, loop registers +412.8 ps
+     - 600,338 cells, 99,704 flops, worst setup slack 73.9 ps (in a lane's BF16
+       multiply-add), met. Program memory address +1,791.4 ps, its enable +1,987.5 ps, loop
+       registers +814.5 ps
 
 A reset clears the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.
