@@ -1367,13 +1367,14 @@ were reviewed by a reviewer who had no part in either. The review read the diffs
 ``czn_cmd_dispatch`` with their checkers, the RAM wrapper, the project's fakeram7 model and the
 platform's behavioural model of the same macro, the loop rules of the vector unit's
 specification and the model's sequencer, and the cmd bench's ``test_tail_wrap``. Cases were
-worked through by hand and written as bench cases where the existing ones missed them. ``make lint``,
-``make test-vpu`` (seeds 1 to 3), ``make test-vpu_func``, ``make test-cmd`` (seeds 1 to 8),
-``make formal-vpu_scoreboard``, ``make formal-cmd_order`` and the top-level runs
-``vector_fp32``, ``vector_functions``, ``vector_bf16``, ``vector_reductions``,
-``vector_faults``, ``vector_reset`` (with ``reset_test``), ``ring_dma_faults``,
-``ring_sync_fence``, ``ring_tail_back`` and ``faults_6`` pass on the result. No synthesis,
-layout, coverage or mutant run was made for the review, apart from mutant row 31 alone.
+worked through by hand and written as bench cases where the existing ones missed them.
+``make lint``, ``make elab``, ``make test-vpu`` (seeds 1 to 3), ``make test-vpu_func``,
+``make test-cmd`` (seeds 1 to 8), ``make formal-vpu_scoreboard``, ``make formal-cmd_order``
+and the top-level runs ``vector_fp32``, ``vector_functions``, ``vector_bf16``,
+``vector_reductions``, ``vector_faults``, ``vector_reset`` (with ``reset_test``),
+``ring_dma_faults``, ``ring_sync_fence``, ``ring_tail_back`` and ``faults_6`` pass on the
+result, and ``make synth-vpu`` meets 400 MHz on it. No layout or coverage run was made for the
+review, and of the mutants only row 31 was run.
 
 .. list-table::
    :header-rows: 1

@@ -65,7 +65,7 @@ top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. The cmd, opf and acc
 rows come from the RTL of this landing, and the dpe and pwr rows from runs on
 the RTL before it, which has not changed for those units. The vpu row comes
-from the fetch stage before the loop-end mark of the vpu row above, the spm row from the arbiter with
+from the same RTL as the vpu row above (with the loop-end mark), the spm row from the arbiter with
 operand precedence, the dma row from the double-buffered transposer (four
 ``fakeram7_256x256`` macros to each engine) and the qnt row from the RTL with
 its write queues, all on two threads. The cmd row comes from the staged ring
@@ -82,7 +82,7 @@ opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       5
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
 qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      203.3       281,574    74,995     41,654.7
-vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      70.3        602,379    99,700     85,142.3
+vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      96.1        600,221    99,704     85,111.7
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
@@ -117,7 +117,9 @@ at -35.6 ps. It met by 96.3 ps with the changes of the timing cases below, and
 by 70.3 ps with its fetch stage, its worst path now in a lane's multiply-add
 (``s4_sum`` to ``s5_magnitude_low``). Its ``endpoints.txt`` gives +1,790.1 ps
 into the program memory's address pins, +1,956.6 ps into its enable and
-+726.2 ps into the loop registers.
++726.2 ps into the loop registers. With the loop-end mark of design review L1 it meets by
+96.1 ps, with +1,806.0 ps into the address pins, +1,978.8 ps into the enable and +719.7 ps
+into the loop registers.
 
 pwr has no ``BUILD`` parameter, so it gives the same figures as in the small
 build. qnt uses its own only for the bank count that its write queues steer
