@@ -24,7 +24,7 @@ opf    ``czn_opf``       ``make synth-opf``                        178.0       1
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        463.8       278,301    74,286     41,137.7
-vpu    ``czn_vpu``       ``make synth-vpu``                        66.9        601,506    99,700     85,166.6
+vpu    ``czn_vpu``       ``make synth-vpu``                        73.9        600,338    99,704     85,146.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
@@ -49,7 +49,8 @@ run gives the worst path into that column slice at 590.8 ps (from
 reader's pair after next, ``u_reader.after_pair_q``), into ``after_pair_q`` at
 1,266.4 ps and into ``next_pair_q`` at 1,121.2 ps. The vpu row comes from the RTL in
 which the vector unit's fetch stage drives the program memory address from a
-register (see timing cases below), on two threads. Its worst path now runs in
+register (see timing cases below) and marks reads at the end of an open loop
+body (design review L1), on two threads. Its worst path now runs in
 the lower BF16 half of a lane's multiply-add (``u_low.s3_subtract`` to
 ``u_low.s4_sum``). The spm row comes from the arbiter
 with operand precedence (two threads), whose worst path runs from
@@ -72,7 +73,7 @@ top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. The cmd, opf and acc
 rows come from the RTL of this landing, and the dpe and pwr rows from runs on
 the RTL before it, which has not changed for those units. The vpu row comes
-from the same RTL as the vpu row above (with its fetch stage), the spm row from the arbiter with
+from the same RTL as the vpu row above (with the loop-end mark), the spm row from the arbiter with
 operand precedence, the dma row from the double-buffered transposer (four
 ``fakeram7_256x256`` macros to each engine) and the qnt row from the RTL with
 the row queue's stage, all on two threads. The cmd row comes from the staged ring
@@ -96,7 +97,7 @@ opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       5
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
 qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      350.6       280,166    75,072     41,540.1
-vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      70.3        602,379    99,700     85,142.3
+vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      96.1        600,221    99,704     85,111.7
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
@@ -131,7 +132,9 @@ at -35.6 ps. It met by 96.3 ps with the changes of the timing cases below, and
 by 70.3 ps with its fetch stage, its worst path now in a lane's multiply-add
 (``s4_sum`` to ``s5_magnitude_low``). Its ``endpoints.txt`` gives +1,790.1 ps
 into the program memory's address pins, +1,956.6 ps into its enable and
-+726.2 ps into the loop registers.
++726.2 ps into the loop registers. With the loop-end mark of design review L1 it meets by
+96.1 ps, with +1,806.0 ps into the address pins, +1,978.8 ps into the enable and +719.7 ps
+into the loop registers.
 
 pwr has no ``BUILD`` parameter, so it gives the same figures as in the small
 build. qnt uses its own only for the bank count that its write queues steer

@@ -152,6 +152,10 @@ and branch coverage. Every point is reached there.
        completion checker's ``c_completion_after_alloc`` counts them in coverage runs. A copy
        of the completion unit that always reads the table fails the test on its records and
        on the checker's ``table_entry_kept``.
+   * - A ring's takes at 0xFFFF and 0x10000 in consecutive cycles, the second in the cycle
+       in which the lap count of its sequence number is bypassed (review H2)
+     - ``cmd`` (``test_lap_bypass``, seed 2), whose record check sees the sequence numbers
+       0x10000 to 0x10002. A copy without the bypass fails it on the record of 0x10000 alone.
    * - Completion queue full, ring waiting on ``CQ_HEAD`` (case C1)
      - ``cmd``, ``top`` cases ``ring_sync_fence`` and ``faults_5``
    * - Second error before resume (case C2), fetch error behind a waiting descriptor (case C3)
@@ -218,6 +222,9 @@ and branch coverage. Every point is reached there.
        ``LOOP`` that arrives while the fetch queue is full
      - ``vpu`` cases ``loops`` and ``loop_entries``, with the assertions of
        ``czn_vpu_fetch_chk``
+   * - A ``LOOP`` at the last instruction of an open body while fetch closes that loop behind
+       it, and random loop programs loaded over each other
+     - ``vpu`` cases ``loop_at_body_end`` and ``loops_random``
 
 Training step
 -------------

@@ -726,6 +726,11 @@ Example. In ``LOOP s3, 4`` followed by ``VADD v1, v2, v3``, the add issues in th
 the ``LOOP``. With s3 = 0, the instruction after the body issues three cycles after the
 ``LOOP``.
 
+Fetch takes a back edge, or closes a loop on its last trip, as it reads the body's last
+instruction, which may be a ``LOOP`` that breaks the loop rules. By the time that ``LOOP``
+issues, the loop registers no longer show the loop it ends. Each read therefore carries a bit
+that says it was made at the end of an open body, and a ``LOOP`` with that bit faults.
+
 Scalar results are computed in a scalar stage one cycle behind issue, which writes the scalar
 register. This covers the scalar instructions and the address increment of ``VLD`` and
 ``VST``. An instruction that reads a scalar register written by the instruction just before it
@@ -837,8 +842,9 @@ cycle of the write, is stated on its own.
    * - Target
      - Result
    * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
-     - 601,506 cells, 99,700 flops, worst setup slack 66.9 ps (in a lane's BF16
-       multiply-add), met. Program memory address +1,584.7 ps, loop registers +412.8 ps
+     - 600,338 cells, 99,704 flops, worst setup slack 73.9 ps (in a lane's BF16
+       multiply-add), met. Program memory address +1,791.4 ps, its enable +1,987.5 ps, loop
+       registers +814.5 ps
 
 A reset clears the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.
@@ -902,8 +908,10 @@ requests, the read response timing, the ordering of loads and stores (from the p
 the queues as well as from the waiting flags that issue holds on), and the scoreboard.
 ``czn_vpu_fetch_chk`` asserts that the fetch queue never overflows, that a fetch read never
 meets a program write or a job start, that a ``LOOP`` issues only once fetch has stopped behind
-it, that the word held behind a ``LOOP`` is not overwritten, and that the narrow ``LOOP`` issue
-signal of the fetch stage agrees with the issue decision.
+it, that the word held behind a ``LOOP`` is not overwritten and stays on the memory output, and
+that the narrow ``LOOP`` issue signal of the fetch stage agrees with the issue decision. The
+second half of the hold check tests the RAM model in use, because the fetch stage needs the
+macro to keep its read data while it is not enabled.
 
 The bench measures the rates of section Rate at the ports, because the register-file writes are
 not visible there. Each rate case runs a stream of 64 and then of 128 independent instructions
@@ -957,6 +965,15 @@ of the job follows the last result. Two figures are checked against the target:
      - A loop body that begins with another ``LOOP``, one that begins with ``END``, and a
        ``LOOP`` read behind functions that hold issue, so that the fetch queue is full when it
        arrives.
+   * - ``loop_at_body_end``
+     - A ``LOOP`` as the last instruction of an enclosing body, and a third ``LOOP`` at the end
+       of an inner body, each run once with the enclosing loops on their last trip (the
+       ``LOOP`` faults) and once on a trip that turns round.
+   * - ``loops_random``
+     - 24 random programs of loops nested up to two deep, with counts of 0 to 3, bodies of one
+       to three items that may begin with a ``LOOP``, counts written just before their
+       ``LOOP``, and functions and stores that hold issue. Successive programs are loaded over
+       the same program memory entries, and the write port is granted 35% of the time.
    * - ``unaligned_tails``
      - Loads and stores at 32-byte steps with tail counts, FP32 and BF16.
    * - ``store_then_load``, ``load_then_store``
