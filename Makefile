@@ -358,36 +358,64 @@ mutants:
 # Formal proofs, one SymbiYosys configuration per folder under formal/, and the
 # equivalence proofs of mutants under dv/mutants/proof/. Every task of every
 # configuration must pass. SymbiYosys exits non-zero on a failed, undecided or
-# timed-out task, so any of them fails make formal. SBY_JOBS caps the tasks that one
-# configuration runs side by side (default: SymbiYosys decides).
+# timed-out task, so any of them fails make formal.
+# Each task is a make job of its own, so that make -j shares the cores among the
+# tasks of every configuration, and the longest tasks go first.
 FORMAL_CONFIGS := $(sort $(wildcard formal/*/*.sby dv/mutants/proof/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_CONFIGS)))
 FORMAL_RESULTS := $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
-SBY_JOBS ?=
+formal_config = $(firstword $(filter %/$(1).sby,$(FORMAL_CONFIGS)))
+formal_tasks = $(shell awk '/^\[/ { tasks = ($$1 == "[tasks]"); next } tasks && NF { print $$1 }' $(call formal_config,$(1)))
+# Job files are <name>.<task>.task, or <name>.task for a configuration without tasks.
+formal_jobs = $(or $(foreach t,$(call formal_tasks,$(1)),$(BUILD_DIR)/formal/$(1).$(t).task),$(BUILD_DIR)/formal/$(1).task)
+FORMAL_FIRST := dma_bursts_bmc.reads_cover dma_bursts_bmc.writes_cover dma_bursts_bmc.writes_bmc \
+	dma_bursts_bmc.reads_bmc dma_load_synthetic.bmc dma_load_synthetic.reach_offer \
+	dma_load_synthetic.reach_ok spm_arb_promoted.prove_small spm_arb.prove_large
+FORMAL_ALL_JOBS := $(foreach n,$(FORMAL_NAMES),$(call formal_jobs,$(n)))
+FORMAL_FIRST_JOBS := $(filter $(FORMAL_ALL_JOBS),$(foreach j,$(FORMAL_FIRST),$(BUILD_DIR)/formal/$(j).task))
+FORMAL_JOBS := $(FORMAL_FIRST_JOBS) $(filter-out $(FORMAL_FIRST_JOBS),$(FORMAL_ALL_JOBS))
 
-formal: $(FORMAL_RESULTS)
-	@passed=0; failed=0; \
-	for result in $^; do \
+define formal_summary
+	passed=0; failed=0; \
+	for result in $(1); do \
 		cat $$result; \
 		if grep -q '^PASS' $$result; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
-	if [ -z "$(strip $^)" ]; then echo "FAIL no proof configuration found"; failed=1; fi; \
+	if [ -z "$(strip $(1))" ]; then echo "FAIL no proof configuration found"; failed=1; fi; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+endef
+
+formal: $(FORMAL_JOBS) $(FORMAL_RESULTS)
+	@$(call formal_summary,$(FORMAL_RESULTS))
 
 $(foreach n,$(FORMAL_NAMES),$(eval formal-$(n): $(BUILD_DIR)/formal/$(n).result ; @cat $$<; grep -q '^PASS' $$<))
+$(foreach n,$(FORMAL_NAMES),$(eval $(BUILD_DIR)/formal/$(n).result: $(call formal_jobs,$(n))))
 
-$(BUILD_DIR)/formal/%.result: FORCE
+# A configuration passes when every task passed. Its result names each task.
+$(BUILD_DIR)/formal/%.result:
+	@failed=0; seconds=0; \
+	for job in $^; do \
+		grep -q '^PASS' $$job || failed=1; \
+		seconds=$$((seconds + $$(awk '{ print $$(NF - 2) }' $$job))); \
+	done; \
+	if [ $$failed -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	{ echo "$$verdict formal $* $$seconds s"; sed 's/^/    /' $^; } > $@
+
+# One task: the SymbiYosys folder is <name>_<task>, or <name> without tasks.
+$(BUILD_DIR)/formal/%.task: FORCE
 	@mkdir -p $(@D)
-	@config=$(firstword $(filter %/$*.sby,$(FORMAL_CONFIGS))); \
+	@name=$(firstword $(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	config=$(call formal_config,$(firstword $(subst ., ,$*))); \
+	run=$$name$${task:+_$$task}; \
 	start=$$(date +%s); \
-	cd $$(dirname $$config) && sby -f $(if $(SBY_JOBS),-j $(SBY_JOBS)) --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby \
-		> $(abspath $(BUILD_DIR))/formal/$*.log 2>&1; status=$$?; \
+	cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby $$task \
+		> $(abspath $(BUILD_DIR))/formal/$$run.log 2>&1; status=$$?; \
 	cd $(CURDIR); \
-	grep -E "summary: (engine|successful|reached|unreached)|DONE" $(BUILD_DIR)/formal/$*.log \
-		> $(BUILD_DIR)/formal/$*.summary; \
+	grep -E "summary: (engine|successful|reached|unreached)|DONE" $(BUILD_DIR)/formal/$$run.log \
+		> $(BUILD_DIR)/formal/$$run.summary; \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (exit $$status)"; fi; \
-	echo "$$verdict formal $* $$(( $$(date +%s) - start )) s  $(BUILD_DIR)/formal/$*.log" > $@
+	echo "$$verdict $$run $$(( $$(date +%s) - start )) s  $(BUILD_DIR)/formal/$$run.log" > $@
 
 # Line and branch coverage
 # Every bench is built in Verilator with the monitors of dv/coverage and runs its

@@ -106,12 +106,15 @@ Results
 
 Every row below is one SymbiYosys task, as run by ``make formal`` or by probes of the same
 configuration where the row says so. The ``cmd_order`` tasks were timed one at a time. The time is the wall-clock time that SymbiYosys reports for
-the task, with the CPU time of its processes in parentheses. The tasks of one configuration run
+the task, with the CPU time of its processes in parentheses. The tasks of one configuration ran
 side by side, and the machine was shared with other jobs, so the wall-clock times are upper
 bounds. A k-induction depth is the number of steps of the induction (``depth`` in the
 configuration), and such a proof is unbounded. ``make formal`` runs every configuration under
 ``formal/`` and the mutant proofs under ``dv/mutants/proof``, and fails when any task fails,
-is undecided or times out. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
+is undecided or times out. Each task is a make job of its own
+(``build/formal/<configuration>.<task>.task``), and the nine longest start first, so
+``make -j`` spreads the tasks of all configurations over the cores. The ``SBY_JOBS`` setting of
+the runs below capped the tasks of one configuration before tasks became make jobs. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
 which passed all eight configurations in 10 minutes of wall-clock time on the shared machine.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
 runs at once. The ``spm_arb`` rows come from one run of ``make formal-spm_arb SBY_JOBS=2`` on
