@@ -350,10 +350,21 @@ equiv-synth-%: FORCE
 	echo "equivalence of the synthesized $*: $$verdict"; \
 	[ $$status -eq 0 ]
 
-# Mutants, MUTANT_JOBS rows side by side (default half the cores)
-MUTANT_JOBS ?=
-mutants:
-	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+# Mutants, each row a make job of its own that runs its bench's seeds one at a time.
+# Rows of the benches with the longest seeds go first.
+MUTANT_ROWS := $(shell python3 dv/mutants/run.py --list --units "$(MUTANT_UNITS)")
+MUTANT_FIRST := dma cmd
+mutant_result = $(BUILD_DIR)/mutants/row$(firstword $(subst :, ,$(1))).result
+MUTANT_RESULTS := $(foreach r,$(MUTANT_ROWS),$(call mutant_result,$(r)))
+MUTANT_JOBS := $(foreach r,$(foreach b,$(MUTANT_FIRST),$(filter %:$(b),$(MUTANT_ROWS))) \
+	$(filter-out $(addprefix %:,$(MUTANT_FIRST)),$(MUTANT_ROWS)),$(call mutant_result,$(r)))
+
+mutants: $(MUTANT_JOBS)
+	@$(PYTHON) dv/mutants/run.py --report $(MUTANT_RESULTS)
+
+$(BUILD_DIR)/mutants/row%.result: FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/mutants/run.py --ids $* --result $@
 
 # Formal proofs, one SymbiYosys configuration per folder under formal/, and the
 # equivalence proofs of mutants under dv/mutants/proof/. Every task of every

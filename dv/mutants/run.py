@@ -83,9 +83,13 @@ def copy_tree(target):
 
 def make(tree, goal, timeout, *variables):
     command = ["make", "--no-print-directory", "-C", str(tree), goal, *variables]
+    # The copy is run as a make of its own, without the options of a make above us
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     # A session of its own, so that a time-out also ends the simulator below make
     process = subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True,
+                               env=environment)
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -106,7 +110,7 @@ def find_line(row):
     return mutant.find_line(source.read_text().split("\n"), row)
 
 
-def run_row(row, timeout):
+def run_row(row, timeout, jobs=2):
     try:
         number = find_line(row)
     except (OSError, ValueError) as error:
@@ -131,7 +135,7 @@ def run_row(row, timeout):
         return "not killed (build error)"
 
     # The bench's own time-out is set past ours, so that only ours ends a hung run.
-    status, output = make(tree, f"test-{bench}", timeout, "-j2", f"TEST_TIMEOUT={timeout + 60}")
+    status, output = make(tree, f"test-{bench}", timeout, f"-j{jobs}", f"TEST_TIMEOUT={timeout + 60}")
     (tree / "build" / "test.log").write_text(output)
     if status is None:
         return "not killed (time-out)"
@@ -142,31 +146,16 @@ def run_row(row, timeout):
     return "survived"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--units", default="", help="space-separated units whose rows run")
-    parser.add_argument("--ids", default="", help="comma-separated row ids instead of units")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
-                        help="rows run side by side, each bench with make -j2")
-    args = parser.parse_args()
-
+def read_rows():
     if not TABLE.exists():
         sys.exit(f"run.py: {TABLE.name} is missing")
     with open(TABLE, newline="") as handle:
-        rows = list(csv.DictReader(handle))
-    ids = {item for item in args.ids.split(",") if item}
-    units = set(args.units.split())
-    selected = [row for row in rows if row["id"] in ids or row["unit"] in units]
-    if not selected:
-        print("no mutant selected (set MUTANT_UNITS or --ids)")
-        print("0 killed, 0 not killed")
-        return 1
+        return list(csv.DictReader(handle))
 
+
+def report(selected, verdicts):
+    """Write results.csv, print the verdicts and the summary, and return the exit status."""
     WORK.mkdir(parents=True, exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_row(row, args.timeout), selected))
-
     with open(WORK / "results.csv", "w", newline="") as handle:
         writer = csv.writer(handle)
         writer.writerow(["id", "unit", "file", "line", "bench", "verdict"])
@@ -192,6 +181,72 @@ def main():
     print(f"{killed} killed, {len(proved)} proved equivalent, {len(waived)} waived, "
           f"{len(gone)} line gone, {missed} not killed")
     return 0 if missed == 0 and not gone else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", default="", help="space-separated units whose rows run")
+    parser.add_argument("--ids", default="", help="comma-separated row ids instead of units")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="rows run side by side, each bench with make -j2")
+    parser.add_argument("--list", action="store_true",
+                        help="print id:bench of each selected row and stop")
+    parser.add_argument("--result", help="run the one selected row and write its verdict here")
+    parser.add_argument("--report", nargs="*", metavar="RESULT",
+                        help="summarize the verdict files of single rows instead of running")
+    args = parser.parse_args()
+
+    rows = read_rows()
+    ids = {item for item in args.ids.split(",") if item}
+    units = set(args.units.split())
+    selected = [row for row in rows if row["id"] in ids or row["unit"] in units]
+
+    if args.list:
+        print(" ".join(f"{row['id']}:{row['bench']}" for row in selected))
+        return 0
+
+    if args.report is not None:
+        if not args.report:
+            print("no mutant selected (set MUTANT_UNITS or --ids)")
+            print("0 killed, 0 not killed")
+            return 1
+        by_id = {row["id"]: row for row in rows}
+        reported, verdicts = [], []
+        for path in args.report:
+            ident = Path(path).stem.removeprefix("row")
+            if ident not in by_id:
+                sys.exit(f"run.py: {path} names no row of {TABLE.name}")
+            try:
+                verdict = Path(path).read_text().strip()
+            except OSError:
+                verdict = ""
+            reported.append(by_id[ident])
+            verdicts.append(verdict or "not killed (no verdict)")
+        return report(reported, verdicts)
+
+    if not selected:
+        print("no mutant selected (set MUTANT_UNITS or --ids)")
+        print("0 killed, 0 not killed")
+        return 1
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    if args.result:
+        if len(selected) != 1:
+            sys.exit("run.py: --result takes exactly one row")
+        result = Path(args.result)
+        result.unlink(missing_ok=True)
+        try:
+            # A row run by make holds one of its job slots, so its seeds run one at a time.
+            verdict = run_row(selected[0], args.timeout, jobs=1)
+        except Exception as error:  # a runner fault is reported as a row not killed
+            verdict = f"not killed (runner error: {error})"
+        result.write_text(verdict + "\n")
+        return 0
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_row(row, args.timeout), selected))
+    return report(selected, verdicts)
 
 
 if __name__ == "__main__":
