@@ -452,7 +452,7 @@ COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage
 COVERAGE_LOOPS := --unroll-count 4 --unroll-stmts 200
 COVERAGE_UNROLLED ?= dpe
 # Benches with the longest builds and runs go first
-COVERAGE_FIRST := top top_large dpe opf vpu vpu_func spm qnt
+COVERAGE_FIRST := top_large top dma dpe opf vpu vpu_func spm qnt cmd acc
 COVERAGE_BENCHES := $(foreach b,$(COVERAGE_FIRST),$(filter $(b),$(BENCHES))) $(filter-out $(COVERAGE_FIRST),$(BENCHES))
 coverage_results = $(patsubst $(BUILD_DIR)/test/%,$(COVERAGE_DIR)/%,$(call bench_results,$(1)))
 COVERAGE_RESULTS := $(foreach b,$(COVERAGE_BENCHES),$(call coverage_results,$(b)))
@@ -475,7 +475,17 @@ $(COVERAGE_DIR)/%/verilated: FORCE
 		-f dv/$*/tb.f $(COVERAGE_MONITORS) > $(@D)/build.log 2>&1 \
 		&& touch $@ || echo "coverage build $*: Verilator failed, see $(@D)/build.log"
 
+# Verilator's run-time library is compiled with the same options for every bench, so
+# the objects of the quickest bench (verilated*.o) are copied into the others before
+# their sub-make, which then takes them as up to date. A bench whose copy fails
+# compiles its own.
+COVERAGE_RUNTIME_FROM := $(firstword $(filter fifo,$(BENCHES)) $(BENCHES))
+$(foreach b,$(filter-out $(COVERAGE_RUNTIME_FROM),$(BENCHES)),$(eval \
+	$(COVERAGE_DIR)/$(b)/build.done: $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/build.done))
+
 $(COVERAGE_DIR)/%/build.done: $(COVERAGE_DIR)/%/verilated
+	@$(if $(filter-out $*,$(COVERAGE_RUNTIME_FROM)),test -f $< && test -f $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/build.done \
+		&& cp $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/obj/verilated*.o $(@D)/obj/; ):
 	@test -f $< && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_$*.mk \
 		OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
 		&& touch $@ || echo "coverage build $*: failed, see $(@D)/build.log"

@@ -36,8 +36,12 @@ and a database beside it. The merged results are placed in ``build/coverage``:
      - Every source file with its counts in the margin (``verilator_coverage --annotate``)
 
 A build has two steps. Verilator writes the C++ of the bench, and a sub-make compiles it, so
-the compile jobs of all benches share the job slots of ``make -j``. Every run of a bench
-reuses its one build, and ``verilator_coverage --write`` merges the databases once at the end.
+the compile jobs of all benches share the job slots of ``make -j``. Verilator's run-time
+library (``verilated*.o``) is compiled with the same options for every bench, so it is compiled
+once, in the ``fifo`` bench, and copied into the other builds before their sub-make. A
+``ram`` bench linked with the copies was byte for byte the same program as one that compiled
+its own. Every run of a bench reuses its one build, and ``verilator_coverage --write`` merges
+the databases once at the end.
 
 The Verilator options are ``--cc --exe --main --timing --assert --coverage-line
 --coverage-user --x-initial unique``. The larger benches first gave far too much C++ to
