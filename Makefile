@@ -145,13 +145,18 @@ run_seed = $(word 2,$(call run_line,$(1),$(2)))
 run_args = $(wordlist 3,99,$(call run_line,$(1),$(2)))
 bench_results = $(if $(wildcard dv/$(1)/cases),$(foreach r,$(call runs_of,$(1)),$(BUILD_DIR)/test/$(1)/run_$(r).result),$(foreach s,$(call seeds_of,$(1)),$(BUILD_DIR)/test/$(1)/seed$(s).result))
 MODEL_RESULT := $(if $(wildcard dv/model),$(BUILD_DIR)/test/model.result)
+MODEL_JOBS := $(patsubst dv/model/tests/%.py,$(BUILD_DIR)/test/model/%.result,$(wildcard dv/model/tests/test_*.py))
 TEST_RESULTS := $(MODEL_RESULT) $(foreach b,$(BENCHES),$(call bench_results,$(b)))
+# The same runs with the longest benches first, so that make -j ends on short runs
+TEST_FIRST := top_large top dma
+TEST_JOBS := $(MODEL_JOBS) $(foreach b,$(TEST_FIRST),$(if $(filter $(b),$(BENCHES)),$(call bench_results,$(b)))) \
+	$(filter-out $(foreach b,$(TEST_FIRST),$(BUILD_DIR)/test/$(b)/%),$(TEST_RESULTS))
 RELEASE_BENCHES := $(patsubst dv/%/cases_release,%,$(wildcard dv/*/cases_release))
 RELEASE_RESULTS := $(if $(RELEASE_BENCHES),$(BUILD_DIR)/test/model_release.result) \
 	$(foreach b,$(RELEASE_BENCHES),$(foreach r,$(call release_runs_of,$(b)),$(BUILD_DIR)/test/$(b)/run_$(r).result))
 
 define summarize
-	@passed=0; failed=0; known=0; \
+	passed=0; failed=0; known=0; \
 	for result in $(1); do \
 		if [ -f $$result ] && grep -q '^PASS' $$result; then \
 			passed=$$((passed + 1)); cat $$result; \
@@ -170,25 +175,34 @@ endef
 
 # The summary waits for lint and elab when they are goals too, so that its
 # count is the last line printed.
-test: $(TEST_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
-	$(call summarize,$(TEST_RESULTS))
+test: $(TEST_JOBS) | $(filter lint elab,$(MAKECMDGOALS))
+	@$(call summarize,$(TEST_RESULTS))
 
 model-test: $(MODEL_RESULT)
-	$(call summarize,$(MODEL_RESULT))
+	@$(call summarize,$(MODEL_RESULT))
 
 # Cases too long for CI, run before a release
 test-release: $(RELEASE_RESULTS)
-	$(call summarize,$(RELEASE_RESULTS))
+	@$(call summarize,$(RELEASE_RESULTS))
 
-$(foreach b,$(BENCHES),$(eval test-$(b): $(call bench_results,$(b)) ; $$(call summarize,$(call bench_results,$(b)))))
+$(foreach b,$(BENCHES),$(eval test-$(b): $(call bench_results,$(b)) ; @$$(call summarize,$(call bench_results,$(b)))))
 
-# pytest exits 5 when it collects nothing, which counts as a failure here.
-$(BUILD_DIR)/test/model.result: FORCE
+# The model's tests run one file a job, because together they are the longest job of
+# make test. pytest exits 5 when it collects nothing, which counts as a failure here.
+$(BUILD_DIR)/test/model/%.result: FORCE
 	@mkdir -p $(@D)
-	@cd dv/model && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) -m pytest -q -p no:cacheprovider > $(abspath $(@D))/model.log 2>&1; \
+	@cd dv/model && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) -m pytest -q -p no:cacheprovider tests/$*.py \
+		> $(abspath $(@D))/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (pytest exit $$status)"; fi; \
-	echo "$$verdict model-test  $(@D)/model.log" > $(abspath $@)
+	echo "$$verdict $*  $(@D)/$*.log" > $(abspath $@)
+
+$(BUILD_DIR)/test/model.result: $(MODEL_JOBS)
+	@cat $(patsubst %.result,%.log,$^) > $(@D)/model.log 2>&1; \
+	failed=$$(grep -L '^PASS' $^ | xargs -r -n 1 basename | sed 's/\.result$$//' | tr '\n' ' '); \
+	if [ -z "$^" ]; then verdict="FAIL (no test file)"; \
+	elif [ -n "$$failed" ]; then verdict="FAIL ($${failed% })"; else verdict=PASS; fi; \
+	echo "$$verdict model-test  $(@D)/model.log" > $@
 
 # The release cases regenerated and compared with their committed copies
 $(BUILD_DIR)/test/model_release.result: FORCE
