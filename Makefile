@@ -43,11 +43,12 @@ ASAP7_MACRO_LIBS := \
 	$(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
 	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib
 
-.PHONY: help lint test test-release model-test elab formal mutants tool-versions check-tools FORCE
+.PHONY: help ci lint test test-release model-test elab formal mutants tool-versions check-tools FORCE
 FORCE:
 
 help:
-	@echo "make lint test elab    checks run by CI"
+	@echo "make ci                every check of CI in one run: formal, mutants, coverage, lint, test, elab"
+	@echo "make lint test elab    the checks of every change"
 	@echo "make test-<bench>      one bench, every seed"
 	@echo "make test-release      the cases of the dv/<bench>/cases_release lists"
 	@echo "make synth             synthesis of both builds: the small one flat, the large one linked"
@@ -84,42 +85,74 @@ LINT_TARGETS := $(addprefix lint-unit-,$(subst :,.,$(LINT_UNITS)))
 ELAB_TARGETS := $(addprefix elab-unit-,$(subst :,.,$(filter-out %:czn_clock_gate,$(LINT_UNITS))))
 endif
 
+# Each check writes a result file and never fails itself, so that one make run can
+# carry on past it. The targets lint and elab then read the results.
 define lint_recipe
 	@mkdir -p $(BUILD_DIR)/lint
 	@echo "lint $(3)"
-	@verilator -Wall --lint-only --timing $(LINT_CONFIG) $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) \
-		--top-module $(2) > $(BUILD_DIR)/lint/$(3).verilator.log 2>&1 \
-		|| { cat $(BUILD_DIR)/lint/$(3).verilator.log; echo "lint $(3): Verilator failed"; exit 1; }
-	@slang -Werror $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) --top $(2) \
-		> $(BUILD_DIR)/lint/$(3).slang.log 2>&1 \
-		|| { cat $(BUILD_DIR)/lint/$(3).slang.log; echo "lint $(3): slang failed"; exit 1; }
+	@if ! verilator -Wall --lint-only --timing $(LINT_CONFIG) $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) \
+		--top-module $(2) > $(BUILD_DIR)/lint/$(3).verilator.log 2>&1; then \
+		verdict="FAIL (Verilator)\n$(BUILD_DIR)/lint/$(3).verilator.log"; \
+	elif ! slang -Werror $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) --top $(2) \
+		> $(BUILD_DIR)/lint/$(3).slang.log 2>&1; then \
+		verdict="FAIL (slang)\n$(BUILD_DIR)/lint/$(3).slang.log"; \
+	else verdict=PASS; fi; \
+	printf "$$verdict\n" > $@
 endef
 
-lint: $(LINT_TARGETS)
-	@echo "lint passed: $(patsubst lint-%,%,$^)"
+# Results of lint or elab: step name, result files. The first line of a result is its
+# verdict, and the second names the log of a failed check, which is printed.
+define check_summary
+	failed=0; names=; \
+	for result in $(2); do \
+		name=$$(basename $$result .result); \
+		if [ -f $$result ] && grep -q '^PASS' $$result; then names="$$names $$name"; \
+		elif [ -f $$result ]; then \
+			failed=1; log=$$(sed -n 2p $$result); \
+			if [ -n "$$log" ]; then cat $$log; fi; \
+			echo "$(1) $$name: $$(head -n 1 $$result)"; \
+		else failed=1; echo "$(1) $$name: no result $$result"; fi; \
+	done; \
+	if [ -z "$(strip $(2))" ]; then echo "$(1): nothing to check"; failed=1; fi; \
+	if [ $$failed -eq 0 ]; then echo "$(1) passed:$$names"; fi; \
+	[ $$failed -eq 0 ]
+endef
 
-lint-build-%: FORCE
+LINT_RESULTS := $(patsubst lint-%,$(BUILD_DIR)/lint/%.result,$(LINT_TARGETS))
+ELAB_RESULTS := $(patsubst elab-%,$(BUILD_DIR)/elab/%.result,$(ELAB_TARGETS))
+
+lint: $(LINT_RESULTS)
+	@$(call check_summary,lint,$^)
+
+$(LINT_TARGETS): lint-%: $(BUILD_DIR)/lint/%.result
+	@$(call check_summary,lint,$<)
+
+$(BUILD_DIR)/lint/build-%.result: FORCE
 	$(call lint_recipe,rtl/czn_npu_$*.f,czn_npu_$*,build-$*)
 
-lint-unit-%: FORCE
-	$(call lint_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),$*)
+$(BUILD_DIR)/lint/unit-%.result: FORCE
+	$(call lint_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),unit-$*)
 
 # Elaboration check in synthesis
 define elab_recipe
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab $(3)"
-	@$(call ELAB_RUN,$(1),$(2),$(MACRO_MODELS)) > $(BUILD_DIR)/elab/$(3).log 2>&1 \
-		|| { cat $(BUILD_DIR)/elab/$(3).log; echo "elab $(3): failed"; exit 1; }
+	@if $(call ELAB_RUN,$(1),$(2),$(MACRO_MODELS)) > $(BUILD_DIR)/elab/$(3).log 2>&1; then verdict=PASS; \
+	else verdict="FAIL (synthesis lint)\n$(BUILD_DIR)/elab/$(3).log"; fi; \
+	printf "$$verdict\n" > $@
 endef
 
-elab: $(ELAB_TARGETS)
-	@echo "elab passed: $(patsubst elab-%,%,$^)"
+elab: $(ELAB_RESULTS)
+	@$(call check_summary,elab,$^)
 
-elab-build-%: FORCE
+$(ELAB_TARGETS): elab-%: $(BUILD_DIR)/elab/%.result
+	@$(call check_summary,elab,$<)
+
+$(BUILD_DIR)/elab/build-%.result: FORCE
 	$(call elab_recipe,rtl/czn_npu_$*.f,czn_npu_$*,build-$*)
 
-elab-unit-%: FORCE
-	$(call elab_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),$*)
+$(BUILD_DIR)/elab/unit-%.result: FORCE
+	$(call elab_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),unit-$*)
 
 # Tests
 # A bench is a folder dv/<bench>/ with tb.f and top module tb_<bench>. Its
@@ -472,9 +505,11 @@ coverage_results = $(patsubst $(BUILD_DIR)/test/%,$(COVERAGE_DIR)/%,$(call bench
 COVERAGE_RESULTS := $(foreach b,$(COVERAGE_BENCHES),$(call coverage_results,$(b)))
 
 .PHONY: coverage
+COVERAGE_REPORT = $(PYTHON) dv/coverage/coverage.py report --build $(COVERAGE_DIR) --target $(COVERAGE_TARGET) \
+	--exclusions dv/coverage/exclusions --points dv/coverage/cover_points $(COVERAGE_RESULTS)
+
 coverage: $(COVERAGE_RESULTS)
-	@$(PYTHON) dv/coverage/coverage.py report --build $(COVERAGE_DIR) --target $(COVERAGE_TARGET) \
-		--exclusions dv/coverage/exclusions --points dv/coverage/cover_points $(COVERAGE_RESULTS)
+	@$(COVERAGE_REPORT)
 
 $(foreach b,$(BENCHES),$(eval $(call coverage_results,$(b)): $(COVERAGE_DIR)/$(b)/build.done))
 
@@ -512,6 +547,24 @@ $(COVERAGE_DIR)/%.result: FORCE
 		--timeout $(TEST_TIMEOUT) --known-failures $(KNOWN_FAILURES) $(if $(call dut_of,$(*D)),--random-start) \
 		-- $(if $(filter run_%,$(*F)),$(call run_args,$(*D),$(patsubst run_%,%,$(*F))))
 	@cat $@
+
+# Every check of CI in one make run, so that the jobs of all steps share the cores, with
+# the longest coverage chains and proofs first and lint and elab last. Each job writes its
+# verdict and succeeds, so the summaries always run. They follow in the order of the
+# steps, the test count last.
+CI_JOBS := $(COVERAGE_RESULTS) $(FORMAL_FIRST_JOBS) $(TEST_JOBS) $(MUTANT_JOBS) \
+	$(FORMAL_JOBS) $(FORMAL_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS)
+
+ci: $(CI_JOBS)
+	@status=0; \
+	echo "=== formal"; { $(call formal_summary,$(FORMAL_RESULTS)); } || status=1; \
+	echo "=== mutants"; $(PYTHON) dv/mutants/run.py --report $(MUTANT_RESULTS) || status=1; \
+	echo "=== coverage"; $(COVERAGE_REPORT) || status=1; \
+	echo "=== lint test elab"; \
+	{ $(call check_summary,lint,$(LINT_RESULTS)); } || status=1; \
+	{ $(call check_summary,elab,$(ELAB_RESULTS)); } || status=1; \
+	{ $(call summarize,$(TEST_RESULTS)); } || status=1; \
+	exit $$status
 
 # Utilization runs, outside CI
 include dv/perf/perf.mk

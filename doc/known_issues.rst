@@ -319,11 +319,21 @@ Weaknesses found by review and analysis
        ``make synth-vpu`` meets with the port's budget, but the whole build has not been run
        on it, and the net may need buffering that costs the arbiter's ready path there.
    * - CI time
-     - The last whole run of ``.ci/run`` on a clean checkout, on 8 cores shared with other jobs,
-       took 63 minutes: formal 12, mutants 22 (15 of them a proof that the runner now no
-       longer runs, see the mutant document, row 37), coverage 20 and lint, test and elab 10.
-       Without that proof it is some 48 minutes, above the half hour that CI aims at, mostly
-       from the large-build cases under coverage and the longer scratchpad arbiter proofs.
+     - CI runs its six steps as one make run (``make ci``), so that their jobs share the
+       cores, the longest chains first. The jobs take 11,700 to 13,000 s of processor time:
+       coverage 6,218 s (``make -j3 coverage`` on this tree, on a loaded machine, with the
+       same figures as before), lint, test and elab 2,612 s (``make -j3 lint test elab``,
+       measured before the model's tests were split by file, which left their time at 381 s
+       against 387), formal 1,967 to 3,325 s (the last two runs of ``.ci/run``) and mutants
+       about 860 s (the first of those runs, with the 4-bank proof of row 37 added). Making
+       tasks and rows into make jobs leaves their work as it was. A list schedule of these job
+       times in the order of ``make ci``, with the higher formal figure, gives about 30 minutes
+       on 8 cores, against 41 to 63 measured before, and about 109 minutes on 2 cores, where
+       only the processor time counts. That is within the 120 minutes but with little margin,
+       and neither ``make ci`` nor ``.ci/run`` has been run whole since. The largest items left
+       are the coverage runs of builds compiled without optimization (the four ``dma`` seeds
+       take about 1,010 s there, against 240 s in the simulator), the C++ compile of the
+       coverage builds (2,850 s), and the four DMA burst tasks (about 1,500 s).
    * - Quantizer write queue checker
      - The checker of the write queues does not assert that a block with a scale word is never
        picked while the previous scale word is still to leave, nor that a pick is the oldest
