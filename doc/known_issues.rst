@@ -320,20 +320,21 @@ Weaknesses found by review and analysis
        on it, and the net may need buffering that costs the arbiter's ready path there.
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
-       cores, the longest chains first. The jobs take 11,700 to 13,000 s of processor time:
-       coverage 6,218 s (``make -j3 coverage`` on this tree, on a loaded machine, with the
-       same figures as before), lint, test and elab 2,612 s (``make -j3 lint test elab``,
-       measured before the model's tests were split by file, which left their time at 381 s
-       against 387), formal 1,967 to 3,325 s (the last two runs of ``.ci/run``) and mutants
-       about 860 s (the first of those runs, with the 4-bank proof of row 37 added). Making
-       tasks and rows into make jobs leaves their work as it was. A list schedule of these job
-       times in the order of ``make ci``, with the higher formal figure, gives about 30 minutes
-       on 8 cores, against 41 to 63 measured before, and about 109 minutes on 2 cores, where
-       only the processor time counts. That is within the 120 minutes but with little margin,
-       and neither ``make ci`` nor ``.ci/run`` has been run whole since. The largest items left
-       are the coverage runs of builds compiled without optimization (the four ``dma`` seeds
-       take about 1,010 s there, against 240 s in the simulator), the C++ compile of the
-       coverage builds (2,850 s), and the four DMA burst tasks (about 1,500 s).
+       cores, the longest chains first. The jobs take 13,600 to 14,900 s of processor time:
+       coverage 6,218 s (``make -j3 coverage`` on this tree, with the same figures as before),
+       mutants 2,810 s (``make -j2 mutants`` on this tree, with the same verdicts as before),
+       lint, test and elab 2,612 s (``make -j3 lint test elab``, measured before the model's
+       tests were split by file, which left their time at 381 s against 387) and formal 1,967
+       to 3,325 s (the last two runs of ``.ci/run``, since making each task a make job leaves
+       its work as it was). The machine was shared and loaded, so these times are upper
+       bounds. A list schedule of the job times in the order of ``make ci`` gives 31 to 33
+       minutes on 8 cores, against 41 to 63 measured before, but 114 to 125 minutes on 2 cores,
+       where only the processor time counts, so the 2-core case stays at or above the
+       120-minute limit. Neither ``make ci`` nor ``.ci/run`` has been run whole since. The
+       largest items left are the coverage runs of builds compiled without optimization (the
+       four ``dma`` seeds take about 1,010 s there, against 240 s in the simulator), the C++
+       compile of the coverage builds (2,850 s), the nine ``dma`` mutant rows (150 to 245 s
+       each) and the four DMA burst tasks (about 1,500 s).
    * - Quantizer write queue checker
      - The checker of the write queues does not assert that a block with a scale word is never
        picked while the previous scale word is still to leave, nor that a pick is the oldest
