@@ -43,11 +43,12 @@ ASAP7_MACRO_LIBS := \
 	$(ASAP7_LIB_DIR)/fakeram7_256x256.lib \
 	$(ASAP7_LIB_DIR)/fakeram7_64x256.lib
 
-.PHONY: help lint test test-release model-test elab formal mutants tool-versions check-tools FORCE
+.PHONY: help ci lint test test-release model-test elab formal mutants tool-versions check-tools FORCE
 FORCE:
 
 help:
-	@echo "make lint test elab    checks run by CI"
+	@echo "make ci                every check of CI in one run: formal, mutants, coverage, lint, test, elab"
+	@echo "make lint test elab    the checks of every change"
 	@echo "make test-<bench>      one bench, every seed"
 	@echo "make test-release      the cases of the dv/<bench>/cases_release lists"
 	@echo "make synth             synthesis of both builds: the small one flat, the large one linked"
@@ -84,42 +85,74 @@ LINT_TARGETS := $(addprefix lint-unit-,$(subst :,.,$(LINT_UNITS)))
 ELAB_TARGETS := $(addprefix elab-unit-,$(subst :,.,$(filter-out %:czn_clock_gate,$(LINT_UNITS))))
 endif
 
+# Each check writes a result file and never fails itself, so that one make run can
+# carry on past it. The targets lint and elab then read the results.
 define lint_recipe
 	@mkdir -p $(BUILD_DIR)/lint
 	@echo "lint $(3)"
-	@verilator -Wall --lint-only --timing $(LINT_CONFIG) $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) \
-		--top-module $(2) > $(BUILD_DIR)/lint/$(3).verilator.log 2>&1 \
-		|| { cat $(BUILD_DIR)/lint/$(3).verilator.log; echo "lint $(3): Verilator failed"; exit 1; }
-	@slang -Werror $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) --top $(2) \
-		> $(BUILD_DIR)/lint/$(3).slang.log 2>&1 \
-		|| { cat $(BUILD_DIR)/lint/$(3).slang.log; echo "lint $(3): slang failed"; exit 1; }
+	@if ! verilator -Wall --lint-only --timing $(LINT_CONFIG) $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) \
+		--top-module $(2) > $(BUILD_DIR)/lint/$(3).verilator.log 2>&1; then \
+		verdict="FAIL (Verilator)\n$(BUILD_DIR)/lint/$(3).verilator.log"; \
+	elif ! slang -Werror $(addprefix -f ,$(1) $(SIM_MODEL_LIST)) --top $(2) \
+		> $(BUILD_DIR)/lint/$(3).slang.log 2>&1; then \
+		verdict="FAIL (slang)\n$(BUILD_DIR)/lint/$(3).slang.log"; \
+	else verdict=PASS; fi; \
+	printf "$$verdict\n" > $@
 endef
 
-lint: $(LINT_TARGETS)
-	@echo "lint passed: $(patsubst lint-%,%,$^)"
+# Results of lint or elab: step name, result files. The first line of a result is its
+# verdict, and the second names the log of a failed check, which is printed.
+define check_summary
+	failed=0; names=; \
+	for result in $(2); do \
+		name=$$(basename $$result .result); \
+		if [ -f $$result ] && grep -q '^PASS' $$result; then names="$$names $$name"; \
+		elif [ -f $$result ]; then \
+			failed=1; log=$$(sed -n 2p $$result); \
+			if [ -n "$$log" ]; then cat $$log; fi; \
+			echo "$(1) $$name: $$(head -n 1 $$result)"; \
+		else failed=1; echo "$(1) $$name: no result $$result"; fi; \
+	done; \
+	if [ -z "$(strip $(2))" ]; then echo "$(1): nothing to check"; failed=1; fi; \
+	if [ $$failed -eq 0 ]; then echo "$(1) passed:$$names"; fi; \
+	[ $$failed -eq 0 ]
+endef
 
-lint-build-%: FORCE
+LINT_RESULTS := $(patsubst lint-%,$(BUILD_DIR)/lint/%.result,$(LINT_TARGETS))
+ELAB_RESULTS := $(patsubst elab-%,$(BUILD_DIR)/elab/%.result,$(ELAB_TARGETS))
+
+lint: $(LINT_RESULTS)
+	@$(call check_summary,lint,$^)
+
+$(LINT_TARGETS): lint-%: $(BUILD_DIR)/lint/%.result
+	@$(call check_summary,lint,$<)
+
+$(BUILD_DIR)/lint/build-%.result: FORCE
 	$(call lint_recipe,rtl/czn_npu_$*.f,czn_npu_$*,build-$*)
 
-lint-unit-%: FORCE
-	$(call lint_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),$*)
+$(BUILD_DIR)/lint/unit-%.result: FORCE
+	$(call lint_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),unit-$*)
 
 # Elaboration check in synthesis
 define elab_recipe
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab $(3)"
-	@$(call ELAB_RUN,$(1),$(2),$(MACRO_MODELS)) > $(BUILD_DIR)/elab/$(3).log 2>&1 \
-		|| { cat $(BUILD_DIR)/elab/$(3).log; echo "elab $(3): failed"; exit 1; }
+	@if $(call ELAB_RUN,$(1),$(2),$(MACRO_MODELS)) > $(BUILD_DIR)/elab/$(3).log 2>&1; then verdict=PASS; \
+	else verdict="FAIL (synthesis lint)\n$(BUILD_DIR)/elab/$(3).log"; fi; \
+	printf "$$verdict\n" > $@
 endef
 
-elab: $(ELAB_TARGETS)
-	@echo "elab passed: $(patsubst elab-%,%,$^)"
+elab: $(ELAB_RESULTS)
+	@$(call check_summary,elab,$^)
 
-elab-build-%: FORCE
+$(ELAB_TARGETS): elab-%: $(BUILD_DIR)/elab/%.result
+	@$(call check_summary,elab,$<)
+
+$(BUILD_DIR)/elab/build-%.result: FORCE
 	$(call elab_recipe,rtl/czn_npu_$*.f,czn_npu_$*,build-$*)
 
-elab-unit-%: FORCE
-	$(call elab_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),$*)
+$(BUILD_DIR)/elab/unit-%.result: FORCE
+	$(call elab_recipe,$(call unit_lists,$(call unit_of,$*)),$(call top_of,$*),unit-$*)
 
 # Tests
 # A bench is a folder dv/<bench>/ with tb.f and top module tb_<bench>. Its
@@ -145,13 +178,18 @@ run_seed = $(word 2,$(call run_line,$(1),$(2)))
 run_args = $(wordlist 3,99,$(call run_line,$(1),$(2)))
 bench_results = $(if $(wildcard dv/$(1)/cases),$(foreach r,$(call runs_of,$(1)),$(BUILD_DIR)/test/$(1)/run_$(r).result),$(foreach s,$(call seeds_of,$(1)),$(BUILD_DIR)/test/$(1)/seed$(s).result))
 MODEL_RESULT := $(if $(wildcard dv/model),$(BUILD_DIR)/test/model.result)
+MODEL_JOBS := $(patsubst dv/model/tests/%.py,$(BUILD_DIR)/test/model/%.result,$(wildcard dv/model/tests/test_*.py))
 TEST_RESULTS := $(MODEL_RESULT) $(foreach b,$(BENCHES),$(call bench_results,$(b)))
+# The same runs with the longest benches first, so that make -j ends on short runs
+TEST_FIRST := top_large top dma
+TEST_JOBS := $(MODEL_JOBS) $(foreach b,$(TEST_FIRST),$(if $(filter $(b),$(BENCHES)),$(call bench_results,$(b)))) \
+	$(filter-out $(foreach b,$(TEST_FIRST),$(BUILD_DIR)/test/$(b)/%),$(TEST_RESULTS))
 RELEASE_BENCHES := $(patsubst dv/%/cases_release,%,$(wildcard dv/*/cases_release))
 RELEASE_RESULTS := $(if $(RELEASE_BENCHES),$(BUILD_DIR)/test/model_release.result) \
 	$(foreach b,$(RELEASE_BENCHES),$(foreach r,$(call release_runs_of,$(b)),$(BUILD_DIR)/test/$(b)/run_$(r).result))
 
 define summarize
-	@passed=0; failed=0; known=0; \
+	passed=0; failed=0; known=0; \
 	for result in $(1); do \
 		if [ -f $$result ] && grep -q '^PASS' $$result; then \
 			passed=$$((passed + 1)); cat $$result; \
@@ -170,25 +208,34 @@ endef
 
 # The summary waits for lint and elab when they are goals too, so that its
 # count is the last line printed.
-test: $(TEST_RESULTS) | $(filter lint elab,$(MAKECMDGOALS))
-	$(call summarize,$(TEST_RESULTS))
+test: $(TEST_JOBS) | $(filter lint elab,$(MAKECMDGOALS))
+	@$(call summarize,$(TEST_RESULTS))
 
 model-test: $(MODEL_RESULT)
-	$(call summarize,$(MODEL_RESULT))
+	@$(call summarize,$(MODEL_RESULT))
 
 # Cases too long for CI, run before a release
 test-release: $(RELEASE_RESULTS)
-	$(call summarize,$(RELEASE_RESULTS))
+	@$(call summarize,$(RELEASE_RESULTS))
 
-$(foreach b,$(BENCHES),$(eval test-$(b): $(call bench_results,$(b)) ; $$(call summarize,$(call bench_results,$(b)))))
+$(foreach b,$(BENCHES),$(eval test-$(b): $(call bench_results,$(b)) ; @$$(call summarize,$(call bench_results,$(b)))))
 
-# pytest exits 5 when it collects nothing, which counts as a failure here.
-$(BUILD_DIR)/test/model.result: FORCE
+# The model's tests run one file a job, because together they are the longest job of
+# make test. pytest exits 5 when it collects nothing, which counts as a failure here.
+$(BUILD_DIR)/test/model/%.result: FORCE
 	@mkdir -p $(@D)
-	@cd dv/model && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) -m pytest -q -p no:cacheprovider > $(abspath $(@D))/model.log 2>&1; \
+	@cd dv/model && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) -m pytest -q -p no:cacheprovider tests/$*.py \
+		> $(abspath $(@D))/$*.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (pytest exit $$status)"; fi; \
-	echo "$$verdict model-test  $(@D)/model.log" > $(abspath $@)
+	echo "$$verdict $*  $(@D)/$*.log" > $(abspath $@)
+
+$(BUILD_DIR)/test/model.result: $(MODEL_JOBS)
+	@cat $(patsubst %.result,%.log,$^) > $(@D)/model.log 2>&1; \
+	failed=$$(grep -L '^PASS' $^ | xargs -r -n 1 basename | sed 's/\.result$$//' | tr '\n' ' '); \
+	if [ -z "$^" ]; then verdict="FAIL (no test file)"; \
+	elif [ -n "$$failed" ]; then verdict="FAIL ($${failed% })"; else verdict=PASS; fi; \
+	echo "$$verdict model-test  $(@D)/model.log" > $@
 
 # The release cases regenerated and compared with their committed copies
 $(BUILD_DIR)/test/model_release.result: FORCE
@@ -355,44 +402,83 @@ equiv-synth-%: FORCE
 	echo "equivalence of the synthesized $*: $$verdict"; \
 	[ $$status -eq 0 ]
 
-# Mutants, MUTANT_JOBS rows side by side (default half the cores)
-MUTANT_JOBS ?=
-mutants:
-	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+# Mutants, each row a make job of its own that runs its bench's seeds one at a time.
+# Rows of the benches with the longest seeds go first.
+MUTANT_ROWS := $(shell python3 dv/mutants/run.py --list --units "$(MUTANT_UNITS)")
+MUTANT_FIRST := dma cmd
+mutant_result = $(BUILD_DIR)/mutants/row$(firstword $(subst :, ,$(1))).result
+MUTANT_RESULTS := $(foreach r,$(MUTANT_ROWS),$(call mutant_result,$(r)))
+MUTANT_JOBS := $(foreach r,$(foreach b,$(MUTANT_FIRST),$(filter %:$(b),$(MUTANT_ROWS))) \
+	$(filter-out $(addprefix %:,$(MUTANT_FIRST)),$(MUTANT_ROWS)),$(call mutant_result,$(r)))
+
+mutants: $(MUTANT_JOBS)
+	@$(PYTHON) dv/mutants/run.py --report $(MUTANT_RESULTS)
+
+$(BUILD_DIR)/mutants/row%.result: FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/mutants/run.py --ids $* --result $@
 
 # Formal proofs, one SymbiYosys configuration per folder under formal/, and the
 # equivalence proofs of mutants under dv/mutants/proof/. Every task of every
 # configuration must pass. SymbiYosys exits non-zero on a failed, undecided or
-# timed-out task, so any of them fails make formal. SBY_JOBS caps the tasks that one
-# configuration runs side by side (default: SymbiYosys decides).
+# timed-out task, so any of them fails make formal.
+# Each task is a make job of its own, so that make -j shares the cores among the
+# tasks of every configuration, and the longest tasks go first.
 FORMAL_CONFIGS := $(sort $(wildcard formal/*/*.sby dv/mutants/proof/*.sby))
 FORMAL_NAMES := $(basename $(notdir $(FORMAL_CONFIGS)))
 FORMAL_RESULTS := $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .result,$(FORMAL_NAMES)))
-SBY_JOBS ?=
+formal_config = $(firstword $(filter %/$(1).sby,$(FORMAL_CONFIGS)))
+formal_tasks = $(shell awk '/^\[/ { tasks = ($$1 == "[tasks]"); next } tasks && NF { print $$1 }' $(call formal_config,$(1)))
+# Job files are <name>.<task>.task, or <name>.task for a configuration without tasks.
+formal_jobs = $(or $(foreach t,$(call formal_tasks,$(1)),$(BUILD_DIR)/formal/$(1).$(t).task),$(BUILD_DIR)/formal/$(1).task)
+FORMAL_FIRST := dma_bursts_bmc.reads_cover dma_bursts_bmc.writes_cover dma_bursts_bmc.writes_bmc \
+	dma_bursts_bmc.reads_bmc dma_load_synthetic.bmc dma_load_synthetic.reach_offer \
+	dma_load_synthetic.reach_ok spm_arb_promoted.prove_small spm_arb.prove_large
+FORMAL_ALL_JOBS := $(foreach n,$(FORMAL_NAMES),$(call formal_jobs,$(n)))
+FORMAL_FIRST_JOBS := $(filter $(FORMAL_ALL_JOBS),$(foreach j,$(FORMAL_FIRST),$(BUILD_DIR)/formal/$(j).task))
+FORMAL_JOBS := $(FORMAL_FIRST_JOBS) $(filter-out $(FORMAL_FIRST_JOBS),$(FORMAL_ALL_JOBS))
 
-formal: $(FORMAL_RESULTS)
-	@passed=0; failed=0; \
-	for result in $^; do \
+define formal_summary
+	passed=0; failed=0; \
+	for result in $(1); do \
 		cat $$result; \
 		if grep -q '^PASS' $$result; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
-	if [ -z "$(strip $^)" ]; then echo "FAIL no proof configuration found"; failed=1; fi; \
+	if [ -z "$(strip $(1))" ]; then echo "FAIL no proof configuration found"; failed=1; fi; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+endef
+
+formal: $(FORMAL_JOBS) $(FORMAL_RESULTS)
+	@$(call formal_summary,$(FORMAL_RESULTS))
 
 $(foreach n,$(FORMAL_NAMES),$(eval formal-$(n): $(BUILD_DIR)/formal/$(n).result ; @cat $$<; grep -q '^PASS' $$<))
+$(foreach n,$(FORMAL_NAMES),$(eval $(BUILD_DIR)/formal/$(n).result: $(call formal_jobs,$(n))))
 
-$(BUILD_DIR)/formal/%.result: FORCE
+# A configuration passes when every task passed. Its result names each task.
+$(BUILD_DIR)/formal/%.result:
+	@failed=0; seconds=0; \
+	for job in $^; do \
+		grep -q '^PASS' $$job || failed=1; \
+		seconds=$$((seconds + $$(awk '{ print $$(NF - 2) }' $$job))); \
+	done; \
+	if [ $$failed -eq 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+	{ echo "$$verdict formal $* $$seconds s"; sed 's/^/    /' $^; } > $@
+
+# One task: the SymbiYosys folder is <name>_<task>, or <name> without tasks.
+$(BUILD_DIR)/formal/%.task: FORCE
 	@mkdir -p $(@D)
-	@config=$(firstword $(filter %/$*.sby,$(FORMAL_CONFIGS))); \
+	@name=$(firstword $(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	config=$(call formal_config,$(firstword $(subst ., ,$*))); \
+	run=$$name$${task:+_$$task}; \
 	start=$$(date +%s); \
-	cd $$(dirname $$config) && sby -f $(if $(SBY_JOBS),-j $(SBY_JOBS)) --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby \
-		> $(abspath $(BUILD_DIR))/formal/$*.log 2>&1; status=$$?; \
+	cd $$(dirname $$config) && sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby $$task \
+		> $(abspath $(BUILD_DIR))/formal/$$run.log 2>&1; status=$$?; \
 	cd $(CURDIR); \
-	grep -E "summary: (engine|successful|reached|unreached)|DONE" $(BUILD_DIR)/formal/$*.log \
-		> $(BUILD_DIR)/formal/$*.summary; \
+	grep -E "summary: (engine|successful|reached|unreached)|DONE" $(BUILD_DIR)/formal/$$run.log \
+		> $(BUILD_DIR)/formal/$$run.summary; \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (exit $$status)"; fi; \
-	echo "$$verdict formal $* $$(( $$(date +%s) - start )) s  $(BUILD_DIR)/formal/$*.log" > $@
+	echo "$$verdict $$run $$(( $$(date +%s) - start )) s  $(BUILD_DIR)/formal/$$run.log" > $@
 
 # Line and branch coverage
 # Every bench is built in Verilator with the monitors of dv/coverage and runs its
@@ -418,15 +504,17 @@ COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage
 COVERAGE_LOOPS := --unroll-count 4 --unroll-stmts 200
 COVERAGE_UNROLLED ?= dpe
 # Benches with the longest builds and runs go first
-COVERAGE_FIRST := top top_large dpe opf vpu vpu_func spm qnt
+COVERAGE_FIRST := top_large top dma dpe opf vpu vpu_func spm qnt cmd acc
 COVERAGE_BENCHES := $(foreach b,$(COVERAGE_FIRST),$(filter $(b),$(BENCHES))) $(filter-out $(COVERAGE_FIRST),$(BENCHES))
 coverage_results = $(patsubst $(BUILD_DIR)/test/%,$(COVERAGE_DIR)/%,$(call bench_results,$(1)))
 COVERAGE_RESULTS := $(foreach b,$(COVERAGE_BENCHES),$(call coverage_results,$(b)))
 
 .PHONY: coverage
+COVERAGE_REPORT = $(PYTHON) dv/coverage/coverage.py report --build $(COVERAGE_DIR) --target $(COVERAGE_TARGET) \
+	--exclusions dv/coverage/exclusions --points dv/coverage/cover_points $(COVERAGE_RESULTS)
+
 coverage: $(COVERAGE_RESULTS)
-	@$(PYTHON) dv/coverage/coverage.py report --build $(COVERAGE_DIR) --target $(COVERAGE_TARGET) \
-		--exclusions dv/coverage/exclusions --points dv/coverage/cover_points $(COVERAGE_RESULTS)
+	@$(COVERAGE_REPORT)
 
 $(foreach b,$(BENCHES),$(eval $(call coverage_results,$(b)): $(COVERAGE_DIR)/$(b)/build.done))
 
@@ -441,7 +529,17 @@ $(COVERAGE_DIR)/%/verilated: FORCE
 		-f dv/$*/tb.f $(COVERAGE_MONITORS) > $(@D)/build.log 2>&1 \
 		&& touch $@ || echo "coverage build $*: Verilator failed, see $(@D)/build.log"
 
+# Verilator's run-time library is compiled with the same options for every bench, so
+# the objects of the quickest bench (verilated*.o) are copied into the others before
+# their sub-make, which then takes them as up to date. A bench whose copy fails
+# compiles its own.
+COVERAGE_RUNTIME_FROM := $(firstword $(filter fifo,$(BENCHES)) $(BENCHES))
+$(foreach b,$(filter-out $(COVERAGE_RUNTIME_FROM),$(BENCHES)),$(eval \
+	$(COVERAGE_DIR)/$(b)/build.done: $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/build.done))
+
 $(COVERAGE_DIR)/%/build.done: $(COVERAGE_DIR)/%/verilated
+	@$(if $(filter-out $*,$(COVERAGE_RUNTIME_FROM)),test -f $< && test -f $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/build.done \
+		&& cp $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/obj/verilated*.o $(@D)/obj/; ):
 	@test -f $< && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_$*.mk \
 		OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
 		&& touch $@ || echo "coverage build $*: failed, see $(@D)/build.log"
@@ -454,6 +552,24 @@ $(COVERAGE_DIR)/%.result: FORCE
 		--timeout $(TEST_TIMEOUT) --known-failures $(KNOWN_FAILURES) $(if $(call dut_of,$(*D)),--random-start) \
 		-- $(if $(filter run_%,$(*F)),$(call run_args,$(*D),$(patsubst run_%,%,$(*F))))
 	@cat $@
+
+# Every check of CI in one make run, so that the jobs of all steps share the cores, with
+# the longest coverage chains and proofs first and lint and elab last. Each job writes its
+# verdict and succeeds, so the summaries always run. They follow in the order of the
+# steps, the test count last.
+CI_JOBS := $(COVERAGE_RESULTS) $(FORMAL_FIRST_JOBS) $(TEST_JOBS) $(MUTANT_JOBS) \
+	$(FORMAL_JOBS) $(FORMAL_RESULTS) $(LINT_RESULTS) $(ELAB_RESULTS)
+
+ci: $(CI_JOBS)
+	@status=0; \
+	echo "=== formal"; { $(call formal_summary,$(FORMAL_RESULTS)); } || status=1; \
+	echo "=== mutants"; $(PYTHON) dv/mutants/run.py --report $(MUTANT_RESULTS) || status=1; \
+	echo "=== coverage"; $(COVERAGE_REPORT) || status=1; \
+	echo "=== lint test elab"; \
+	{ $(call check_summary,lint,$(LINT_RESULTS)); } || status=1; \
+	{ $(call check_summary,elab,$(ELAB_RESULTS)); } || status=1; \
+	{ $(call summarize,$(TEST_RESULTS)); } || status=1; \
+	exit $$status
 
 # Utilization runs, outside CI
 include dv/perf/perf.mk
