@@ -83,7 +83,10 @@ Levels
        ``czn_qnt_wqueue_chk`` checks every pick against the age order, the reader's banks, the
        job-end barrier and the order of scale words, and the row queue's stage against the
        banks it reports to the column queue. ``czn_qnt_chk`` checks the reader's registered
-       next pair and pair after next against its walk. Both builds.
+       next pair and pair after next against its walk, and that no row block of the reader's
+       job is queued in the cycle the pair after next is stale. In the rate cases, where every
+       request is granted at once, no two of the three ports may present requests on one bank
+       in the same cycle. Both builds.
    * - ``vpu``
      - Programs and results from the model
      - Every instruction on corner and random operands, BF16 forms, functions over every

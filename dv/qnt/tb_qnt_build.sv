@@ -103,6 +103,9 @@ module tb_qnt_build
   int unsigned writes;
   longint unsigned first_read;
   longint unsigned last_read;
+  int unsigned read_row_meets;
+  int unsigned read_col_meets;
+  int unsigned row_col_meets;
   string name;
 
   function automatic int unsigned canonical(spm_waddr_t waddr);
@@ -112,6 +115,15 @@ module tb_qnt_build
       return SCALE_FLAG | (word & (SCALE_WORDS - 1));
     end
     return word & (ELEM_WORDS - 1);
+  endfunction
+
+  function automatic int unsigned bank_of(spm_waddr_t waddr);
+    int unsigned word;
+    word = canonical(waddr);
+    if ((word & SCALE_FLAG) != 0) begin
+      return build_elem_banks(BUILD) + (word % SCALE_BANKS);
+    end
+    return word % build_elem_banks(BUILD);
   endfunction
 
   function automatic void fail(string message);
@@ -167,6 +179,12 @@ module tb_qnt_build
       rsp_valid_q <= '0;
     end else begin
       spm_word_t [QNT_RD_WORDS-1:0] pair;
+      int unsigned read_pair;
+      int unsigned row_bank;
+      int unsigned col_bank;
+      int unsigned row_scale_bank;
+      int unsigned col_scale_bank;
+      logic writes_meet;
       pair = 'x;
       if (qnt_rd_spm_req_valid && spm_qnt_rd_req_ready) begin
         check(
@@ -187,6 +205,23 @@ module tb_qnt_build
         end
         last_read = cycle;
         reads++;
+      end
+      // Bank meetings among the three ports in one cycle
+      read_pair = bank_of(qnt_rd_spm_req.addr) >> 1;
+      row_bank = bank_of(qnt_row_wr_spm_req.addr);
+      col_bank = bank_of(qnt_col_wr_spm_req.addr);
+      row_scale_bank = bank_of(qnt_row_wr_spm_req_scale_addr);
+      col_scale_bank = bank_of(qnt_col_wr_spm_req_scale_addr);
+      writes_meet = (row_bank == col_bank) || (qnt_row_wr_spm_req_scale_en &&
+          qnt_col_wr_spm_req_scale_en && (row_scale_bank == col_scale_bank));
+      if (qnt_rd_spm_req_valid && qnt_row_wr_spm_req_valid && (row_bank >> 1) == read_pair) begin
+        read_row_meets++;
+      end
+      if (qnt_rd_spm_req_valid && qnt_col_wr_spm_req_valid && (col_bank >> 1) == read_pair) begin
+        read_col_meets++;
+      end
+      if (qnt_row_wr_spm_req_valid && qnt_col_wr_spm_req_valid && writes_meet) begin
+        row_col_meets++;
       end
       rsp_valid_q <= {rsp_valid_q[LATENCY-2:0], qnt_rd_spm_req_valid && spm_qnt_rd_req_ready};
       rsp_data_q  <= {rsp_data_q[LATENCY-2:0], pair};
@@ -259,6 +294,9 @@ module tb_qnt_build
     read_delay = c.read_delay;
     reads = 0;
     writes = 0;
+    read_row_meets = 0;
+    read_col_meets = 0;
+    row_col_meets = 0;
   endtask
 
   // Presents the job until it is taken
@@ -476,6 +514,15 @@ module tb_qnt_build
                last_read - first_read + 1, rate);
       check(longint'(reads) == last_read - first_read + 1, $sformatf(
             "source rate %.4f pairs per cycle is below the target of 1", rate));
+      // Every port is granted at once here, so the queues' picks must keep all three apart
+      $display("tb_qnt %s: bank meetings read-row %0d, read-col %0d, row-col %0d", name,
+               read_row_meets, read_col_meets, row_col_meets);
+      check(read_row_meets == 0 && read_col_meets == 0 && row_col_meets == 0, $sformatf(
+            "ports met on a bank (read-row %0d, read-col %0d, row-col %0d)",
+            read_row_meets,
+            read_col_meets,
+            row_col_meets
+            ));
     end
   endtask
 
@@ -516,6 +563,8 @@ module tb_qnt_build
     compare(jobs);
     $display("tb_qnt %s: %0d jobs, %0d pairs in %0d cycles from the first read to the last", name,
              jobs.size(), reads, last_read - first_read + 1);
+    $display("tb_qnt %s: bank meetings read-row %0d, read-col %0d, row-col %0d", name,
+             read_row_meets, read_col_meets, row_col_meets);
   endtask
 
   initial begin

@@ -39,6 +39,7 @@ module czn_qnt_chk
     input logic                          next_pair_held,
     input logic                          after_pair_held,
     input logic                          read_start,
+    input logic                          row_blocks_of_read_job,
     input logic                          pair_valid,
     input logic      [  ROW_LEVEL_W-1:0] rows_level,
     input logic      [  ROW_LEVEL_W-1:0] rows_inflight,
@@ -144,6 +145,10 @@ spm_cmd_t
   assert_after_pair :
   assert property (@(posedge clk) disable iff (!rst_n) read_active && !read_started_q |->
       after_pair_held);
+  // That stale cycle is safe only while no row block of the reader's job is queued
+  assert_after_pair_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) read_active && read_started_q |->
+      !row_blocks_of_read_job);
   assert_tag_with_data :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid |-> tag_valid);
 

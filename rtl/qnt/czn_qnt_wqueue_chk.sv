@@ -184,10 +184,21 @@ module czn_qnt_wqueue_chk
   // block. A pick enters only a stage that is empty or moves on, and a staged block waits
   // unchanged for the slice.
   if (LEAD) begin : g_stage
+    // Picks not yet taken by the slice, counted from the handshakes alone
+    logic [1:0] staged_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        staged_q <= '0;
+      end else begin
+        staged_q <= staged_q + 2'(pick_fire) - 2'(slice_valid && slice_ready);
+      end
+    end
+
     assert_stage_banks :
     assert property (@(posedge clk) disable iff (!rst_n) stage_banks == slice_banks);
     assert_stage_room :
-    assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> !slice_valid || slice_ready);
+    assert property (@(posedge clk) disable iff (!rst_n) staged_q == 2'(slice_valid));
     assert_stage_hold :
     assert property (@(posedge clk) disable iff (checks_off)
         slice_valid && !slice_ready |=> slice_valid && $stable(
