@@ -1361,6 +1361,7 @@ hazards worked through in its design, with the case that would fail without each
      - Every control register of the stage is reset, and a job start empties the queue.
      - ``vpu`` cases ``reset_mid_run`` and ``reset_in_flight``, ``top`` case ``vector_reset``
        (run with ``reset_test``).
+
 Quantizer row queue stage
 -------------------------
 
@@ -1390,7 +1391,8 @@ The hazards we considered, and what covers each:
 * A staged block held while the row slice refuses it must not be lost or changed, and the row
   queue must not pick into a full stage. The stage takes a pick only when it is empty or moves
   on. ``assert_stage_hold`` checks that the staged block stays unchanged, and
-  ``assert_stage_room`` that no pick fires into a stage that holds a block the slice refuses.
+  ``assert_stage_room`` counts the picks that the slice has not yet taken from the handshakes
+  and checks that the stage holds exactly that many.
 * The column queue must keep off exactly the banks of the staged block, its scale bank
   included. ``assert_stage_banks`` compares the registered banks with the banks worked out
   from the staged block's addresses in every cycle, and ``assert_pick_banks`` checks every
@@ -1413,3 +1415,98 @@ The hazards we considered, and what covers each:
 ``mlp_step_reset``, and on the large build ``quant_axes_large``, ``mlp_step_large`` and
 ``mlp_step_large_reset``, ``make lint`` and ``make elab`` pass on the change. The rates it gives
 are in the performance document. No layout was run.
+
+The row queue stage then had a review of its own by a reviewer with no part in it. It read the
+diff of ``czn_qnt_wqueue``, ``czn_qnt_reader``, ``czn_qnt`` and their checkers with
+``czn_skid``, the write-up above and the quantizer figures of the performance document, and
+worked the stage through a refusal on either write port, a reader that is refused or out of tag
+room, a job ending with a new one started behind it, and a reset. It found no fault that loses,
+duplicates or reorders a block or its scale word. A block is copied into the stage with the scale
+word at the head in the cycle of its pick, the stage and the slice keep the picks in order, the
+job-end count is still taken at the port's grant, and the stage lies behind the slots that the
+room counts, so it needs no room of its own. A reset clears the stage, and the slice refuses
+everything in the cycle it is released. The large build's 32 banks change only the width of the
+pair, which the checkers and the new bench check take from the build. The probes and planted
+faults below were made on copies. With the checks below, ``make test-qnt``, ``make lint``,
+``make elab`` and the top-level runs ``quant_rate_fp32``, ``quant_rate_bf16``, ``quant_rate_e2m1``,
+``quant_rate_dma``, ``quant_rate_fp6``, ``quant_rate_int8``, ``quant_rate_e2m1_fp32``,
+``gemm_edges_quant``, ``quant_source_align``, ``mlp_step``, ``mlp_step_reset`` and, on the
+large build, ``quant_axes_large`` pass, and ``quant_rate_e2m1_shared`` remains a known failure
+with the figures of the performance document. ``quant_rate_fp32``, ``quant_rate_bf16``,
+``quant_rate_fp6`` and ``quant_rate_e2m1_fp32`` were also run on a copy with the quantizer as it
+was just before the stage. No synthesis, layout, formal or coverage run was made for this
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - Nothing checked that the staged row block, the column pick and the read really reach
+       their ports apart. The ``qnt`` bench grants every request whatever its bank, and the
+       checkers compare each pick with the pair it was given. On a copy whose row queue keeps
+       off the reader's next pair instead of the pair after next, every assertion held and
+       ``make test-qnt`` passed, with one pair per cycle in every rate case, while the row port
+       met the read on its bank in 30 to 130 cycles of each rate case. The copy also passed
+       ``quant_rate_bf16``, with the dense job 19 cycles longer (1,694) and a sustained rate
+       of 0.983, inside its 2%.
+     - low
+     - The ``qnt`` bench counts, for each case, the cycles in which two of its three ports
+       present requests on one bank (the read pair and a row or column word, or the row and
+       column words and scale words), and requires none in the rate cases, where every
+       request is granted at once. The RTL gives none in all six rate cases of both builds.
+       The copy above fails the eight of them that write rows, in each seed.
+     - ``make test-qnt`` rate cases, both builds. The counts of the other batches are printed.
+   * - W2
+     - A write meets the read when the guess behind a pick is wrong. After a write port is
+       refused, the blocks in its stage and slice reach the port later than the reads they were
+       picked against, after the reader is refused or out of tag room both pairs are a read
+       ahead, and blocks of a job whose reads have all issued do not steer around the next
+       job's reads. In the bench's batches two ports met on a bank in 0 to 29 cycles per batch
+       and kind of meeting over both seeds and builds (0 to 32 on a copy with the quantizer as
+       it was just before the stage), and in 0 to 9 in the batch of four FP32 jobs back to
+       back at full grant (1 to 16 on that copy). The arbiter orders such requests, so a
+       meeting costs a cycle and never a block.
+     - low
+     - None. The slice already held picks made a cycle or two early before the stage, which
+       adds one block to them. The known issue on the write queues beside other clients now
+       names a refused write port as well.
+     - Data compare of every ``qnt`` batch and the top-level quantizer cases. No target covers
+       the rate under refusals.
+   * - W3
+     - The pair after next is stale in the first cycle of a job. That is safe only if no row
+       block of the reader's job is queued then. It holds because the job queue keeps two
+       jobs, so every block of the job two back has been granted before a start, and the new
+       job's first block is many cycles behind its first read. Nothing checked it.
+     - low
+     - ``assert_after_pair_unused`` in ``czn_qnt_chk`` checks that in that cycle no row slot
+       holds a block with the reader's job bit. On a copy whose reader keeps its job bit
+       across jobs it fired in both seeds.
+     - ``make test-qnt`` (back-to-back batches) and every top-level quantizer case.
+   * - W4
+     - ``assert_stage_room`` restated how the pick's ready is made (the stage's ready) and
+       could never fire.
+     - low
+     - It now counts the picks the slice has not taken from the handshakes and checks that
+       the stage's valid bit equals the count, so a pick lost or made up in the stage fires
+       it. On a copy whose row queue picks while its stage is held it fired in both seeds, as
+       the old form would have too.
+       ``assert_stage_hold`` still checks the staged block and scale address only, so a
+       changed scale word in a held stage is caught by the data compare alone.
+     - ``make test-qnt``, every top-level quantizer case.
+   * - W5
+     - In the performance document the sustained row of the separate BF16 to E2M3 and MXINT8
+       jobs gave 768 pairs in 769 cycles (0.999), the figures of the dense FP32 row below it.
+       ``quant_rate_fp6`` and ``quant_rate_int8`` give 384 pairs in 383 cycles (1.003), as the
+       text says. The text's other claims against the RTL just before the stage held where
+       they were run again (FP32 both axes 2,177 to 2,178 cycles and rows 2,144 to 2,145, dense
+       BF16 1,674 to 1,675, FP32 to E3M2 1,153 to 1,154, FP32 to E2M1 927 to 928 and 288 to 289,
+       separate BF16 to E2M3 sustained 384 to 383).
+     - low
+     - The row is corrected.
+     - ``make build/test/top/run_quant_rate_fp6.result`` and ``run_quant_rate_int8``.

@@ -279,7 +279,9 @@ Weaknesses found by review and analysis
        read at the port now is granted, and the row queue, which picks a cycle ahead, keeps off
        the read after that on the guess that the next one is issued and granted too. When
        another client holds the reader back, a block can meet the held read and the arbiter
-       decides between them as before, which costs a cycle.
+       decides between them as before, which costs a cycle. The same happens when a write
+       port is refused, because the blocks in its stage and slice then reach the port later
+       than the reads they were picked against (design review, W2).
        Beside a DMA load only ``quant_rate_dma`` measures the rate, and it is reported, not
        judged. The queues steer only around the quantizer's own reads, never around other
        clients.
@@ -291,8 +293,8 @@ Weaknesses found by review and analysis
        and the column queue's slice by 590.8 ps. Each queue's path still runs from a reader
        register through one pick whose select fans out to some 580 flops, and with the large
        build's parameters the worst path of the unit is the row queue's, from the pair after
-       next into its fill level. The change has not been through a whole-build synthesis, a
-       layout or a review of its own.
+       next into its fill level. The change has had a review of its own (design review, W1 to
+       W5), but not a whole-build synthesis or a layout.
    * - Quantizer rates with the row queue's stage
      - A row block reaches its port a cycle later than before. Against the RTL just before the
        stage, eleven spans of the ``quant_rate_*`` cases take one cycle more, and the dense

@@ -407,9 +407,9 @@ The results below are from the small build with the write queues, each case run 
      - 1, within 188 cycles, met
    * - ``quant_rate_fp6``, ``quant_rate_int8``
      - the same, 128 rows less 32 rows (sustained)
-     - 768
-     - 769
-     - 0.999
+     - 384
+     - 383
+     - 1.003
      - 1, within 2%, met
    * - ``quant_rate_fp6``, ``quant_rate_int8``
      - FP32 to E3M2, and to MXINT8, both axes, 128 x 128, dense
