@@ -1499,9 +1499,8 @@ review, and of the mutants only row 31 was run.
 Quantizer row queue stage
 -------------------------
 
-This change has not yet had a review of its own. It is written up here so that a reviewer who
-had no part in it can be given the diff of ``czn_qnt_wqueue``, ``czn_qnt_reader``, ``czn_qnt``
-and their checkers.
+The designers' write-up comes first, and the review of the change by a reviewer with no part in
+it follows, with its rows W1 to W5.
 
 Before the change, both write queues picked in the same cycle and the column queue kept off the
 row queue's pick, so the column queue's pick waited for the row queue's, and both waited for the
