@@ -614,6 +614,9 @@ link_netlist = $(BUILD_DIR)/synth/$(1)_large/$(call unit_top,$(1)).v
 
 .PHONY: synth-czn_npu_large_linked
 synth-czn_npu_large_linked: export SYNTH_PATH_CROSSING := yes
+# The top-level run holds the units as black boxes, so the watched vpu pins are
+# timed in the unit runs alone.
+synth-czn_npu_large_linked: export SYNTH_REPORT_TO :=
 synth-czn_npu_large_linked: FORCE
 	@mkdir -p $(LINK_DIR)/top
 	@for unit in $(LINK_SYNTH_UNITS); do \
