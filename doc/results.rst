@@ -170,22 +170,21 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -150.3      1,807,925  334,056    362,521.3
+small      ``make synth-czn_npu_small``         -206.0      1,805,350  334,444    362,379.3
 large      ``make synth-czn_npu_large_linked``  -1,734.4    3,699,643  598,852    867,882.7
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build was synthesized on the RTL of this landing, with every
-scratchpad client driving its requests from registers (the vector unit and the
-dma store engine now too), the quantizer's write queues, the double-buffered
-dma transposer, the arbiter with operand precedence and the command unit's
-staged semaphore increments. Synthesis and the path report took 996 s of
-processor time on three threads, with a peak of 5.6 GB. The total negative
-slack is -20,798.8 ps over 283 failing endpoints (-70,374.1 ps over 624 in the
-run before these changes, at -265.3 ps). The large build's row is still the
-run on the RTL of the previous landing. A linked run on this landing's units
-was started, but its link step was stopped by the machine running out of
-memory while the small build was synthesized beside it, and it was not run
-again (see the known issues).
+The small build was synthesized on the RTL of this landing with the command
+unit's staged ring heads, the quantizer's row queue stage and the vector unit's
+fetch stage, before the loop-end mark that the fetch stage's review added
+(which changes one bit per read of the program memory). Synthesis and the path
+report took 1,408 s of processor time on three threads and 20 minutes 53
+seconds on a shared machine, with a peak of 5.9 GB. The total negative slack
+is -25,083.0 ps over 243 failing endpoints. The run before, at -150.3 ps, had
+-20,798.8 ps over 283. The large build's row is still the run on the RTL of
+the landing before the previous one. A linked run on this landing's unit
+netlists was started alone with the layout of vpu beside it, and the machine
+stopped its link step at 16.9 GB (see the known issues).
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
@@ -198,78 +197,80 @@ a path inside a unit needs a few hundred picoseconds of unit slack to meet in
 the whole build, and a smaller fan-out helps more than fewer gates. Whole runs
 of identical RTL can also differ by up to some 190 ps on one path (the dma unit
 gave +112.2 ps in one run and -79.2 ps in another), so a single run's figure
-for a path near zero says little.
+for a path near zero says little. Where synthesis sees slack by its own
+estimate it also maps adders as ripple chains of full adders, which is how the
+qnt path below went from more than 460 ps in the unit run to -206.0 ps here.
 
 The worst path inside each unit of the small build, from ``paths.txt``:
 
-====  =============================================  ==============================================================  ==========
-Unit  Start point                                    End point                                                       Slack (ps)
-====  =============================================  ==============================================================  ==========
-cmd   ``u_fetch.head_wait1_q[28]``                   ``u_dispatch.seq_q[127]``                                       -150.3
-qnt   ``u_reader.next_pair_q[2]``                    ``u_col_queue.u_request.out_data_q[65]``                        -114.4
-vpu   ``u_issue.instr_q[22]``                        program memory macro ``addr_in[5]``                             -44.0
-dma   ``u_store.u_dst_walk.walk_q[152]``             ``u_store.u_dst_walk.base2_q[39]``                              81.7
-acc   ``u_norm.magnitude_n1[75]`` (row 0, column 0)  ``u_norm.operand_n2[127]``                                      108.7
-opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``   ``u_fetch_b.stream_row_q[1]``                                   253.2
-dpe   ``g_row[0].g_col[2].u_engine.sum_s2[48]``      ``g_row[0].g_col[2].u_engine.sum_s3[69]``                       427.7
-spm   ``u_arb.held_q[15]``                           ``u_arb.top_q[3]``                                              1,166.2
-pwr   ``state_q[1]``                                 ``qaccept_n_q``                                                 1,874.9
-====  =============================================  ==============================================================  ==========
+====  ===========================================================  ==================================================================  ==========
+Unit  Start point                                                  End point                                                           Slack (ps)
+====  ===========================================================  ==================================================================  ==========
+qnt   ``u_rows.r1_fmt_q[2]``                                       ``u_rows.u_block.a_elem_q[48]``                                     -206.0
+cmd   ``u_sem.count_q[1]``                                         ``u_sem.count_q[2]``                                                -105.3
+opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``                 ``u_fetch_b.stream_row_q[2]``                                       -33.8
+acc   ``u_norm.magnitude_n1[78]`` (row 2, column 3)                ``u_norm.operand_n2[128]``                                          30.2
+dma   ``u_load.u_burst.burst_slot_q``                              ``u_load.u_src_walk.u_row_skid.out_data_q[36]``                     40.3
+vpu   ``u_low.s3_subtract`` (lane 0)                               ``u_low.s4_sum[38]``                                                69.8
+dpe   ``g_row[1].g_col[2].u_engine.sum_s2[48]``                    ``g_row[1].g_col[2].u_engine.sum_s3[68]``                           382.0
+spm   ``u_arb.held_q[11]``                                         ``u_arb.top_q[2]``                                                  1,191.5
+pwr   ``state_q[1]``                                               ``qdeny_q``                                                         1,907.4
+====  ===========================================================  ==================================================================  ==========
 
 The worst path across each boundary where units meet, between the registers
 of the two units alone. The scratchpad arbiter to its banks lies inside spm,
 and cmd hands acc no signal.
 
-==================================  ===================================================  ==========
-Boundary                            Worst endpoint                                       Slack (ps)
-==================================  ===================================================  ==========
-grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_row_decode.row_engine_a_d``    644.7
-dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                  692.7
-accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[3]``                             882.8
-spm to opf                          ``u_opf.u_fetch_b.stream_addr_q[25]``                766.1
-spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[314]``      534.1
-spm to dma                          ``u_dma.u_load.u_spm_wr.u_request.out_data_q[42]``   1,116.4
-dma to spm                          ``u_spm.u_arb.top_q[3]``                             822.9
-cmd to dma                          ``u_dma.u_store.u_aw_skid.out_data_q[38]``           724.6
-cmd to opf                          ``u_opf.u_walk.tag_q[2]``                            1,790.7
-cmd to qnt                          ``u_qnt.u_reader.col_tile_q[20]``                    829.6
-cmd to vpu                          ``u_vpu.body_q[336]``                                1,140.5
-dma to cmd                          ``u_cmd.u_fetch.fetch_count_q[19]``                  444.9
-opf to cmd                          ``u_cmd.u_regs.r_data_q[9]``                         1,632.4
-acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                         1,732.4
-==================================  ===================================================  ==========
+==================================  ==================================================================  ==========
+Boundary                            Worst endpoint                                                      Slack (ps)
+==================================  ==================================================================  ==========
+grid broadcast, opf to dpe          ``u_dpe.g_decode[0].u_row_decode.row_engine_a_d[227]``              622.9
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                                 667.8
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[2]``                                            962.3
+spm to opf                          ``u_opf.u_fetch_a.stream_addr_q[25]``                               690.5
+spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[314]``                     524.4
+spm to dma                          ``u_dma.u_load.u_spm_wr.u_request.out_data_q[2]``                   967.4
+dma to spm                          ``u_spm.u_arb.top_q[3]``                                            974.4
+cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.skid_data_q[0]``                         976.6
+cmd to opf                          ``u_opf.u_walk.body_q[297]``                                        1,811.6
+cmd to qnt                          ``u_qnt.u_reader.col_scale_q[9]``                                   820.6
+cmd to vpu                          ``u_vpu.state_q[0]``                                                1,235.3
+dma to cmd                          ``u_cmd.u_cpl.granted_q[19]``                                       371.9
+opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                                       1,628.2
+acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                                        1,783.9
+==================================  ==================================================================  ==========
 
 Every boundary between two units' registers meets, and no failing path crosses
-one. The failing endpoints, grouped by the units of their start and end points:
+one. The failing endpoints, grouped by their start and end points:
 
 ==========  =========  ==========  ==================================================================
 From, to    Endpoints  Worst (ps)  Path
 ==========  =========  ==========  ==================================================================
-qnt, qnt    240        -114.4      reader's registered bank pair through the row queue's and the
-                                   column queue's picks into the column queue's request slice
-cmd, cmd    38         -150.3      fetch stage's head wait through the dispatch decision into the
-                                   dispatch sequence register
-vpu, vpu    5          -44.0       issue register to the program memory macro's address
+qnt, qnt    128        -206.0      block format register through the block scale and each lane's
+                                   shift into the block's first stage
+cmd, cmd    14         -105.3      semaphore count through the wait check and the take into the
+                                   update of the counts
+cmd, cmd    12         -72.2       the unit's live flag into the fetch stage's request
+cmd, cmd    66         -45.1       semaphore count into the completion unit's immediate records
+opf, opf    23         -33.8       A's chunk queue read pointer through B's stream choice into B's
+                                   stream row and address
 ==========  =========  ==========  ==================================================================
 
-Every path through the scratchpad's same-cycle ready now meets: the paths
-from the vector unit's load queue into opf and the dma store (-265.3 ps and
--200.2 ps in the run before) are gone with the vector unit's and the dma
-store's request slices, and so are the qnt row maximum (-153.5 ps) and the vpu
-special-value flags (-151.3 ps). The three groups left are new in this run. The
-quantizer's write-queue pick met by 99.5 ps in the unit run and its margin
-moved between -207.8 and +364.4 ps over the runs of its changes. The cmd
-dispatch path met in the unit run (``make synth-cmd`` gave +206.6 ps on a
-ring's head wait into a count) and did not fail in the whole runs before. The
-vpu program memory address path also meets in the unit run. All three have
-been changed since (see timing cases), and the whole build has not been run on
-those changes.
+The three groups of the run before all meet now: the cmd dispatch path
+(-150.3 ps before, now no longer among the failing endpoints), the quantizer's
+write-queue pick (-114.4 ps) and the vector unit's program memory address
+(-44.0 ps, now +1,677.0 ps into the macro's address pins and +338.0 ps into the
+loop registers, from ``endpoints.txt``). The groups above are new in this run.
+The cmd semaphore update was named as the next risk by the unit run of the
+staged ring heads. The qnt, cmd and opf groups have had one attempt each since
+(see timing cases).
 
-The linked large build was run on the netlists of the unit runs in the table
-above, so on the RTL of this landing. Linking and timing took 270 s of
+The linked large build in the table was run on the unit netlists of the
+landing before the previous one, before the quantizer's write queues and the
+vector unit's and the dma store's request slices. Linking and timing took 270 s of
 processor time on three threads with a peak of 15.8 GB, most of it to flatten
 the 3.7 million cells. The worst slack is -1,734.4 ps and the total negative
-slack -4,356,536.0 ps, over 5,810 failing endpoints. On the RTL before this
+slack -4,356,536.0 ps, over 5,810 failing endpoints. On the RTL before that
 landing the same target gave -2,605.3 ps and -33,750,082.7 ps, on the path from
 opf's chunk FIFO through the scratchpad ready into the dma load engine that the
 registered requests have removed.
