@@ -60,36 +60,30 @@ Failing tests and missed targets
        with the DMA at 0.678 beats per cycle each way (86.17% on the arbiter before operand
        precedence).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -150.3 ps worst setup slack at 400 MHz on the RTL of this landing, with 283 failing
-       endpoints whose slacks add up to -20,798.8 ps, all inside three units and none across
-       a unit boundary: the quantizer's write-queue pick into the column queue's request slice
-       (240 endpoints, -114.4 ps), the cmd fetch stage's head wait through the dispatch
-       decision into the dispatch sequence register (38, -150.3 ps) and the vpu issue register
-       into the program memory's address (5, -44.0 ps). Each of these meets in its unit's own
-       run. The cmd path has since been changed so that a take only copies a staged head
-       (``make synth-cmd`` gives +1,202.8 ps into the ring heads), the vpu address now
-       comes from a register of the fetch stage (``make synth-vpu`` gives +1,584.7 ps into the
-       macro's address pins) and the quantizer's picks have been taken apart (design review,
-       "Quantizer row queue stage"), but the whole build has not been run on these. In the cmd unit
-       run the take's fan-out into the semaphore update is now the worst path (+190.5 ps), and
-       it may fail in the whole build in its place. Every path through the scratchpad's same-cycle ready
-       meets since every client drives its requests from registers, and the qnt row maximum
-       and vpu special-value paths of the run before (-265.3 ps) meet too. Whole runs of the
-       same RTL differ by up to some 190 ps on one path.
+     - -206.0 ps worst setup slack at 400 MHz on the RTL of this landing (before the vector
+       unit's loop-end mark), with 243 failing endpoints whose slacks add up to -25,083.0 ps,
+       all inside three units and none across a unit boundary: the quantizer block's scale
+       and shift stage (128 endpoints, -206.0 ps), the cmd semaphore update, live flag and
+       immediate records (92, -105.3 ps) and opf's chunk queue into B's stream (23, -33.8 ps).
+       The three groups of the run before (-150.3 ps: cmd dispatch, quantizer write-queue pick,
+       vpu program memory address) were changed in the RTL and now meet. Each group left meets
+       in its unit's own run, by several hundred picoseconds for the qnt path, which synthesis
+       mapped as a ripple of full adders in the whole build. These groups have had one attempt
+       each at most (see the results page), so they are not yet listed as misses after two.
+       Whole runs of the same RTL differ by up to some 190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the RTL of the
-       previous landing, on paths from the vector unit's and the quantizer writers'
-       unregistered scratchpad requests through the arbiter's same-cycle ready, which this
-       landing registers. On this landing's RTL, before the quantizer's write queues, every unit
-       was synthesized with the large build's parameters and met (acc by 14.0 ps at the least,
-       qnt with its queues by 203.3 ps in its own run), but the link step was stopped when the
-       machine ran out of
-       memory (it needs some 16 GB, and the small build was synthesized beside it), and it was
-       not run again. This build links units synthesized on their own and optimizes nothing
-       across a unit boundary, so it is not the flat run of the full-size design that a
-       release asks for. The flat run (``make synth-czn_npu_large``) was killed when the
-       machine ran out of memory. Recovery checks are left out because the reset net from the
-       top to the units is unbuffered until layout.
+     - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the unit
+       netlists of the landing before the previous one, on paths from the vector unit's and
+       the quantizer writers' unregistered scratchpad requests through the arbiter's
+       same-cycle ready, which are registered now. On this landing's RTL every unit was
+       synthesized with the large build's parameters and meets (acc by 14.0 ps at the least),
+       but the link step needs some 17 GB and was stopped by the machine at 16.9 GB with the
+       layout of vpu beside it. It must run alone on a machine of 24 GB. This build links
+       units synthesized on their own and optimizes nothing across a unit boundary, so it is
+       not the flat run of the full-size design that a release asks for. The flat run
+       (``make synth-czn_npu_large``) was killed when the machine ran out of memory. Recovery
+       checks are left out because the reset net from the top to the units is unbuffered
+       until layout.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles
