@@ -1548,3 +1548,45 @@ The hazards we considered, and what covers each:
 ``mlp_step_reset``, and on the large build ``quant_axes_large``, ``mlp_step_large`` and
 ``mlp_step_large_reset``, ``make lint`` and ``make elab`` pass on the change. The rates it gives
 are in the performance document. No layout was run.
+
+Quantizer block scale stage
+---------------------------
+
+This change has not yet had a review of its own. It is written up here so that a reviewer who
+had no part in it can be given the diff of ``czn_qnt_block``.
+
+The first stage of the block used to work out the block's scale from the row maximum and the
+format, and then, for each of the 32 lanes, how far the element lies below the format's
+smallest normal, its rounding shift with the clamp and its exponent field, all in one cycle.
+That is three or four adds in series with the scale fanned out to every lane, and it failed by
+-206.0 ps in ``make synth-czn_npu_small`` (``u_rows.r1_fmt_q`` to ``u_rows.u_block.a_elem_q``). We
+now register the scale, the scale plus the format's emin (``s_limit_q``) and the format's shift
+constant once per block in a new first stage, beside the row's elements. The next stage has a
+single subtract per lane from those registers, and its shift add is five bits wide because a
+shift past ``SHIFT_MAX`` is clamped anyway. Every block now leaves the block one cycle later,
+on both the row path and the column path (``czn_qnt_xpose`` uses the same block). The block
+takes one input a cycle as before, and nothing changes at the unit's ports but that cycle.
+
+The hazards we considered, and what covers each:
+
+* The callers' room counts must cover the extra block in flight. Both ``czn_qnt_rows`` and
+  ``czn_qnt_xpose`` count a block from the cycle it enters until the block's valid output, so
+  the count grows to the new depth by itself and the queues cannot overflow.
+* Every field of the new stage must load with the same valid as its elements, and the next
+  stage must load on the new stage's valid. All of them load on ``in_valid`` and the following
+  stage on ``s_valid_q``, and the valid chain is reset.
+* The narrow shift add must give the old result. The old shift was the constant (1 to 6) plus
+  the distance below the smallest normal when positive, clamped to 9. A distance over 9 now
+  enters the add as 9, which still clamps, and the exponent field comes from the distance above
+  the limit, which is at most 29 and fits its five bits as before.
+* A rate case must not lose its sustained rate. The rate cases of ``make test-qnt`` keep one
+  pair a cycle, no sustained rate of the ``quant_rate_*`` cases moves, and their spans take one
+  or two cycles more, or 11 beside a LOAD (see the performance document).
+
+``make test-qnt`` (both seeds), the top-level runs ``quant_rate_fp32``, ``quant_rate_bf16``,
+``quant_rate_e2m1``, ``quant_rate_e2m1_fp32``, ``quant_rate_e2m1_shared`` (a known failure,
+with its whole span one cycle longer), ``quant_rate_fp6``, ``quant_rate_int8``,
+``quant_rate_dma``, ``gemm_edges_quant``, ``quant_source_align``, ``mlp_step`` and
+``mlp_step_reset``, and on the large build ``quant_axes_large``, ``mlp_step_large`` and
+``mlp_step_large_reset``, ``make lint`` and ``make elab`` pass on the change, and the mutants of
+the block are still killed. The whole build was not synthesized on it.

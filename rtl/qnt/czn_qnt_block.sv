@@ -1,8 +1,9 @@
 // Quantizes one block of 32 normalized values with the scale of its largest
-// exponent. The first stage derives the scale and, per element, the rounding
-// shift and exponent field, the second rounds to nearest even and saturates,
-// and the third signs the codes and packs them into a scratchpad word. The
-// pipeline never stalls, so callers reserve room for its output first.
+// exponent. The first stage derives the scale and its lower limit, the second
+// gives each element its rounding shift and exponent field, the third rounds
+// to nearest even and saturates, and the fourth signs the codes and packs them
+// into a scratchpad word. The pipeline never stalls, so callers reserve room
+// for its output first.
 module czn_qnt_block
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -39,6 +40,18 @@ module czn_qnt_block
   } code_in_t;
 
   localparam int unsigned WIDE_W = 2 * SIG_W + 1;
+  localparam int unsigned LIMIT_W = EXP_W + 1;
+
+  logic s_valid_q;
+  elem_fmt_e s_fmt_q;
+  scale_t s_scale_q;
+  logic signed [LIMIT_W-1:0] s_limit_q;
+  logic [SHIFT_W-1:0] s_shift_q;
+  logic s_upper_q;
+  logic [META_W-1:0] s_meta_q;
+  qnt_elem_t [LANES-1:0] s_elem_q;
+  scale_t s_scale;
+  logic signed [LIMIT_W-1:0] s_limit;
 
   logic a_valid_q;
   elem_fmt_e a_fmt_q;
@@ -47,7 +60,6 @@ module czn_qnt_block
   logic [META_W-1:0] a_meta_q;
   round_in_t [LANES-1:0] a_elem_q;
   round_in_t [LANES-1:0] a_elem;
-  scale_t a_scale;
 
   logic b_valid_q;
   elem_fmt_e b_fmt_q;
@@ -66,43 +78,21 @@ module czn_qnt_block
   spm_word_t c_data;
   spm_mask_t c_mask;
 
-  // Scale and per-element shift
-  assign a_scale = scale_of(in_max, in_fmt);
-
-  always_comb begin
-    logic signed [EXP_W:0] scale_wide;
-    logic signed [EXP_W:0] emin_wide;
-    logic signed [EXP_W:0] exp_wide;
-    logic signed [EXP_W:0] below;
-    logic [EXP_W:0] shift_wide;
-    logic signed [EXP_W-1:0] emin;
-    emin = fmt_emin(in_fmt);
-    scale_wide = {3'b000, a_scale};
-    emin_wide = {emin[EXP_W-1], emin};
-    for (int lane = 0; lane < LANES; lane++) begin
-      // below > 0 counts binades under the smallest normal of the format
-      exp_wide = {in_elem[lane].exp[EXP_W-1], in_elem[lane].exp};
-      below = scale_wide + emin_wide - exp_wide;
-      shift_wide = (EXP_W + 1)'(SIG_W - 1 - fmt_mant_bits(in_fmt));
-      if (below > 0) begin
-        shift_wide = shift_wide + below;
-      end
-      a_elem[lane].sign = in_elem[lane].sign;
-      a_elem[lane].zero = !in_elem[lane].sig[SIG_W-1];
-      a_elem[lane].sig = in_elem[lane].sig;
-      a_elem[lane].sticky = in_elem[lane].sticky;
-      a_elem[lane].shift = (shift_wide > (EXP_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX : SHIFT_W'(shift_wide);
-      a_elem[lane].base = (below < 0) ? BASE_W'(-below) : '0;
-    end
-  end
+  // Block scale
+  // The scale plus emin is registered once here, so the per-lane step below
+  // has a single subtract and never sees the scale's compare or the format.
+  assign s_scale = scale_of(in_max, in_fmt);
+  assign s_limit = LIMIT_W'(s_scale) + LIMIT_W'(fmt_emin(in_fmt));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s_valid_q <= 1'b0;
       a_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
     end else begin
-      a_valid_q <= in_valid;
+      s_valid_q <= in_valid;
+      a_valid_q <= s_valid_q;
       b_valid_q <= a_valid_q;
       c_valid_q <= b_valid_q;
     end
@@ -110,10 +100,49 @@ module czn_qnt_block
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      a_fmt_q   <= in_fmt;
-      a_scale_q <= a_scale;
-      a_upper_q <= in_upper;
-      a_meta_q  <= in_meta;
+      s_fmt_q   <= in_fmt;
+      s_scale_q <= s_scale;
+      s_limit_q <= s_limit;
+      s_shift_q <= SHIFT_W'(SIG_W - 1 - fmt_mant_bits(in_fmt));
+      s_upper_q <= in_upper;
+      s_meta_q  <= in_meta;
+      s_elem_q  <= in_elem;
+    end
+  end
+
+  // Per-element shift
+  always_comb begin
+    logic signed [LIMIT_W-1:0] exp_wide;
+    logic signed [LIMIT_W-1:0] below;
+    logic signed [LIMIT_W-1:0] above;
+    logic [SHIFT_W:0] shift_wide;
+    for (int lane = 0; lane < LANES; lane++) begin
+      // below > 0 counts binades under the smallest normal of the format
+      exp_wide = {s_elem_q[lane].exp[EXP_W-1], s_elem_q[lane].exp};
+      below = s_limit_q - exp_wide;
+      above = exp_wide - s_limit_q;
+      shift_wide = {1'b0, s_shift_q};
+      if (below > 0) begin
+        // Only a shift up to SHIFT_MAX matters, so a narrow add is enough
+        shift_wide = (below > LIMIT_W'(SHIFT_MAX)) ? (SHIFT_W + 1)'(SHIFT_MAX) + shift_wide :
+            (SHIFT_W + 1)'(below) + shift_wide;
+      end
+      a_elem[lane].sign = s_elem_q[lane].sign;
+      a_elem[lane].zero = !s_elem_q[lane].sig[SIG_W-1];
+      a_elem[lane].sig = s_elem_q[lane].sig;
+      a_elem[lane].sticky = s_elem_q[lane].sticky;
+      a_elem[lane].shift = (shift_wide > (SHIFT_W + 1)'(SHIFT_MAX)) ? SHIFT_MAX :
+          SHIFT_W'(shift_wide);
+      a_elem[lane].base = (above > 0) ? BASE_W'(above) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_valid_q) begin
+      a_fmt_q   <= s_fmt_q;
+      a_scale_q <= s_scale_q;
+      a_upper_q <= s_upper_q;
+      a_meta_q  <= s_meta_q;
       a_elem_q  <= a_elem;
     end
   end
