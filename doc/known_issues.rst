@@ -75,7 +75,11 @@ Failing tests and missed targets
        it may fail in the whole build in its place. Every path through the scratchpad's same-cycle ready
        meets since every client drives its requests from registers, and the qnt row maximum
        and vpu special-value paths of the run before (-265.3 ps) meet too. Whole runs of the
-       same RTL differ by up to some 190 ps on one path.
+       same RTL differ by up to some 190 ps on one path. A later run, with those changes, missed
+       by -206.0 ps over 243 endpoints inside qnt, cmd and opf, the worst inside the quantizer
+       block, from the row register through the block's scale into every lane's shift. That
+       path now has a stage of its own (design review, "Quantizer block scale stage"), and the
+       whole build has not been run on it.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the RTL of the
        previous landing, on paths from the vector unit's and the quantizer writers'

@@ -291,7 +291,8 @@ so the source sits on banks 0 to 7, and the row and column lines sit in the uppe
 turns from banks 8 and 12. Each tile then writes all its row blocks to one bank and all its
 column blocks to another, and neither is read.
 
-The results below are from the small build with the write queues, each case run on its own as
+The results below are from the small build with the write queues and the quantizer block's
+scale stage, each case run on its own as
 ``make build/test/top/run_<case>.result`` with the seed that ``make test-top`` gives it.
 
 .. list-table::
@@ -306,20 +307,20 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_fp32``
      - FP32 to E4M3, both axes, 128 x 256, dense
      - 2,048
-     - 2,178
+     - 2,179
      - 0.940
      - 1, within 252 cycles, met
    * - ``quant_rate_fp32``
      - the same, rows only
      - 2,048
-     - 2,145
-     - 0.955
+     - 2,146
+     - 0.954
      - met
    * - ``quant_rate_fp32``
      - the same, columns only
      - 2,048
-     - 2,177
-     - 0.941
+     - 2,178
+     - 0.940
      - met
    * - ``quant_rate_fp32``
      - both axes, 128 rows less 32 rows (sustained)
@@ -330,20 +331,20 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_bf16``
      - BF16 to E5M2, both axes, 192 x 256, dense
      - 1,536
-     - 1,675
-     - 0.917
+     - 1,676
+     - 0.916
      - 1, within 188 cycles, met
    * - ``quant_rate_bf16``
      - the same, rows only
      - 1,536
-     - 1,650
-     - 0.931
+     - 1,652
+     - 0.930
      - met
    * - ``quant_rate_bf16``
      - the same, columns only
      - 1,536
-     - 1,669
-     - 0.920
+     - 1,671
+     - 0.919
      - met
    * - ``quant_rate_bf16``
      - both axes, 192 rows less 32 rows (sustained)
@@ -354,8 +355,8 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_bf16``
      - BF16 to E5M2, both axes, 128 x 128, separate banks
      - 512
-     - 642
-     - 0.797
+     - 643
+     - 0.796
      - 1, within 188 cycles, met
    * - ``quant_rate_bf16``
      - the same, 128 rows less 32 rows (sustained)
@@ -366,7 +367,7 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_e2m1``
      - BF16 to E2M1, both axes, 192 x 128, separate banks
      - 768
-     - 1,661
+     - 1,662
      - 0.462
      - 0.5, within 252 cycles, met
    * - ``quant_rate_e2m1``
@@ -378,8 +379,8 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_e2m1_fp32``
      - FP32 to E2M1, both axes, 192 x 64, separate banks
      - 768
-     - 928
-     - 0.828
+     - 929
+     - 0.827
      - 1, within 252 cycles, met
    * - ``quant_rate_e2m1_fp32``
      - the same, 192 rows less 32 rows (sustained)
@@ -390,8 +391,8 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_e2m1_shared``
      - BF16 to E2M1, both axes, 192 x 128, outputs on the source's banks
      - 768
-     - 1,853
-     - 0.415
+     - 1,854
+     - 0.414
      - 0.5, within 252 cycles, missed
    * - ``quant_rate_e2m1_shared``
      - the same, 192 rows less 32 rows (sustained)
@@ -402,8 +403,8 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_fp6``, ``quant_rate_int8``
      - BF16 to E2M3, and to MXINT8, both axes, 128 x 128, separate banks
      - 512
-     - 642
-     - 0.797
+     - 643
+     - 0.796
      - 1, within 188 cycles, met
    * - ``quant_rate_fp6``, ``quant_rate_int8``
      - the same, 128 rows less 32 rows (sustained)
@@ -414,7 +415,7 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_fp6``, ``quant_rate_int8``
      - FP32 to E3M2, and to MXINT8, both axes, 128 x 128, dense
      - 1,024
-     - 1,154
+     - 1,155
      - 0.887
      - 1, within 252 cycles, met
    * - ``quant_rate_fp6``, ``quant_rate_int8``
@@ -426,14 +427,14 @@ The results below are from the small build with the write queues, each case run 
    * - ``quant_rate_dma``
      - FP32 to E4M3, both axes, 128 x 256, dense, alone
      - 2,048
-     - 2,179
-     - 0.940
+     - 2,180
+     - 0.939
      - 1, within 252 cycles, met
    * - ``quant_rate_dma``
      - the same job beside a 64 KiB LOAD
      - 2,048
-     - 2,337
-     - 0.876
+     - 2,348
+     - 0.872
      - none
 
 FP32 kept its rate in the dense layout even before the queues, because its reads take 64 cycles a
@@ -461,8 +462,14 @@ did not change. This table gave 1,931 and 1,475 cycles for ``quant_rate_e2m1_sha
 figures that had not been measured again since the write queues. The RTL just before the stage
 gives 1,853 and 1,437, as it does now.
 
+The quantizer block's scale stage (design review) adds one more cycle to every block, on both
+axes. We ran every rate case above on the RTL just before it as well. Every span now takes one
+cycle more, except the dense BF16 rows-only and columns-only jobs, which take two more, and the
+job beside a LOAD, which takes 11 more. No sustained rate moved, and the six rate cases of
+``make test-qnt`` still give 1.0000.
+
 A 64 KiB LOAD started with the FP32 job, into the last quarter of the element store, stretches
-the job by 158 cycles (7%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
+the job by 168 cycles (8%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
 the DMA write port. The specification sets no rate for a quantizer that shares its banks, so this
 figure is only reported.
 

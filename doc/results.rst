@@ -23,7 +23,7 @@ spm    ``czn_spm``       ``make synth-spm``                        496.2       9
 opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        463.8       278,301    74,286     41,137.7
+qnt    ``czn_qnt``       ``make synth-qnt``                        391.6       282,907    75,884     41,918.5
 vpu    ``czn_vpu``       ``make synth-vpu``                        73.9        600,338    99,704     85,146.3
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -36,18 +36,24 @@ The cmd row comes from the RTL of this landing, with the command unit's
 one-hot write and wait decodes, registered table allocation, staged
 semaphore increments and staged ring heads (see timing cases below). The opf, dma and acc rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
-the accumulator's reworked normalization. The qnt row comes from the RTL in
-which the row queue picks a cycle ahead into a stage register and the column
-queue keeps off that stage's registered banks (two threads). Its worst path
-now runs from the reader's tag slice into the unpacker
-(``u_reader.u_tag_slice.out_data_q`` to ``u_unpack.elem_q``). The run before,
-on the write queues whose column pick waited for the row pick, met by 99.5 ps
-on the path from ``u_reader.next_pair_q`` through both picks into
-``u_col_queue.u_request.out_data_q``. With ``SYNTH_REPORT_TO`` set, the same
-run gives the worst path into that column slice at 590.8 ps (from
-``u_reader.next_pair_q``), into the row queue's stage at 575.8 ps (from the
-reader's pair after next, ``u_reader.after_pair_q``), into ``after_pair_q`` at
-1,266.4 ps and into ``next_pair_q`` at 1,121.2 ps. The vpu row comes from the RTL in
+the accumulator's reworked normalization. The qnt row comes from the RTL with the quantizer block's scale
+stage (design review), on two threads. The block now registers each block's
+scale and the scale plus emin before the per-lane shifts, so the path from the
+row register into the first rounding stage has one subtract per lane. With
+``SYNTH_REPORT_TO='*u_rows.u_block.a_elem_q*/D'`` the worst path into
+``u_rows.u_block.a_elem_q`` meets by 943.5 ps (from ``u_block.s_scale_q``,
+arrival 1,526.6 ps), where the same run on the RTL just before the stage gave
+519.3 ps (from ``u_rows.r1_fmt_q``, arrival 1,950.7 ps). That path failed by
+-206.0 ps in ``make synth-czn_npu_small`` on the RTL before the stage, and the
+whole build has not been run on the stage. It
+still starts at a register of 66 loads and passes an 11-bit ripple adder.
+The new stage's own worst path meets by 1,143.5 ps (``u_rows.r1_fmt_q`` to
+``u_block.s_limit_q``). The worst path of the unit now runs from the reader's
+pair after next into the row queue's fill level (``u_reader.after_pair_q`` to
+``u_row_queue.level_q``, 391.6 ps), logic the change does not touch. The run
+before it met by 463.8 ps, from the reader's tag slice into the unpacker
+(``u_reader.u_tag_slice.out_data_q`` to ``u_unpack.elem_q``), and the stage
+adds 4,606 cells and 1,598 registers. The vpu row comes from the RTL in
 which the vector unit's fetch stage drives the program memory address from a
 register (see timing cases below) and marks reads at the end of an open loop
 body (design review L1), on two threads. Its worst path now runs in
