@@ -42,7 +42,8 @@ scale and the scale plus emin before the per-lane shifts, so the path from the
 row register into the first rounding stage has one subtract per lane. With
 ``SYNTH_REPORT_TO='*u_rows.u_block.a_elem_q*/D'`` the worst path into
 ``u_rows.u_block.a_elem_q`` meets by 943.5 ps (from ``u_block.s_scale_q``,
-arrival 1,526.6 ps), where the same run on the RTL just before the stage gave
+arrival 1,526.6 ps. The netlist keeps one flop for the low bit of the scale
+and of the limit, which are equal because every emin is even), where the same run on the RTL just before the stage gave
 519.3 ps (from ``u_rows.r1_fmt_q``, arrival 1,950.7 ps). That path failed by
 -206.0 ps in ``make synth-czn_npu_small`` on the RTL before the stage, and the
 whole build has not been run on the stage. It
@@ -82,7 +83,7 @@ the RTL before it, which has not changed for those units. The vpu row comes
 from the same RTL as the vpu row above (with the loop-end mark), the spm row from the arbiter with
 operand precedence, the dma row from the double-buffered transposer (four
 ``fakeram7_256x256`` macros to each engine) and the qnt row from the RTL with
-the row queue's stage, all on two threads. The cmd row comes from the staged ring
+the row queue's stage and the block's scale stage, all on two threads. The cmd row comes from the staged ring
 heads, on two threads, with its worst path from a semaphore count to a count
 and +1,149.6 ps into the ring heads. The other runs used three threads.
 The qnt run met by 203.3 ps before the stage. A first version of the stage,
@@ -91,7 +92,9 @@ on that pair with the large build's 32 banks. The pair is now worked out for
 each way the next read can step and picked by the step last, and its worst
 path meets by 694.6 ps (``SYNTH_REPORT_TO``, in the same run). The worst path
 of the unit runs from that pair through the row queue's pick into its fill
-level.
+level. That run met by 350.6 ps before the block's scale stage. With the stage
+the worst path into ``u_rows.u_block.a_elem_q`` meets by 926.9 ps and into the
+stage itself by 1,213.1 ps (``SYNTH_REPORT_TO``, in the same run).
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
@@ -102,7 +105,7 @@ spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       1
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      350.6       280,166    75,072     41,540.1
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      470.8       284,984    76,670     42,292.0
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      96.1        600,221    99,704     85,111.7
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
