@@ -68,9 +68,11 @@ Failing tests and missed targets
        The three groups of the run before (-150.3 ps: cmd dispatch, quantizer write-queue pick,
        vpu program memory address) were changed in the RTL and now meet. Each group left meets
        in its unit's own run, by several hundred picoseconds for the qnt path, which synthesis
-       mapped as a ripple of full adders in the whole build. These groups have had one attempt
-       each at most (see the results page), so they are not yet listed as misses after two.
-       Whole runs of the same RTL differ by up to some 190 ps on one path.
+       mapped as a ripple of full adders in the whole build. That path now has a stage of its
+       own (design review, "Quantizer block scale stage"), and the whole build has not been run
+       on it. These groups have had one attempt each at most (see the results page), so they
+       are not yet listed as misses after two. Whole runs of the same RTL differ by up to some
+       190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the unit
        netlists of the landing before the previous one, on paths from the vector unit's and
