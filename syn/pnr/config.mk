@@ -69,3 +69,15 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.45
 export MACRO_COLUMN_LIMIT = 4
 endif
+
+# Vector unit
+# The program memory is the one macro, so the macro script puts it alone in the
+# middle of the core and no column limit is needed. Its 256 read and 256 write
+# data pins all sit on its left edge, and the unit holds about twice the cells
+# of dpe, so vpu is spread like dma, with a core of 40% and a placement density
+# of 0.45, to keep room for the routes into that edge. The shared settings were
+# not tried on vpu.
+ifeq ($(PNR_TOP),czn_vpu)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.45
+endif
