@@ -120,31 +120,31 @@ Failing tests and missed targets
        the write port inside the bound would show a false difference. The miter was only
        elaborated on that change, not run.
    * - ``make pnr``
-     - cmd, opf, acc and dma pass on the RTL of this landing (``make pnr-cmd``, ``make
-       pnr-opf``, ``make pnr-acc``, ``make pnr-dma``), and pwr and dpe on RTL that has not
-       changed since (``make pnr-pwr``, ``make pnr-dpe``), all with the layout SDC that counts
-       port delays from the unit's own tree. dma passed in its second run, with settings of its
-       own (a macro column per engine, a 40% core, a placement density of 0.45), after the
-       first, with the shared settings, failed global routing next to its macro columns. qnt
+     - cmd, opf, acc, dma and vpu pass on the RTL of this landing (``make pnr-cmd``, ``make
+       pnr-opf``, ``make pnr-acc``, ``make pnr-dma``, ``make pnr-vpu``), and pwr and dpe on RTL
+       that has not changed since (``make pnr-pwr``, ``make pnr-dpe``), all with the layout SDC
+       that counts port delays from the unit's own tree. dma passed in its second run, with
+       settings of its own (a macro column per engine, a 40% core, a placement density of
+       0.45), after the first, with the shared settings, failed global routing next to its
+       macro columns. vpu passed in its first run with a 40% core and a placement density of
+       0.45, which were set before that run, so the shared settings were not tried on it. qnt
        passed on its RTL before this landing's write queues and must be laid out again. spm
-       fails after five
-       attempts. The first three stopped in global routing: at 45% core utilization (50 um
-       channels between the macro columns) 874,005 tracks were over after 8 extra
-       iterations, at 30% (98 um channels) 179,414 after 30, mostly on M6 over the macro
-       columns, and with a core twice as tall as wide, four macro columns and signal routes
-       on M8 and M9, 28,569 after 37, at the pin edges of the macros next to the crowded
-       middle channel. The fourth run also spread the cells at a placement density of 0.2.
-       It routes every net, meets setup and hold at both corners (3.2 ps of hold at WC) and
-       is proved equal to the RTL, but detailed routing left 291 minimum step faults on M8,
-       each at a short wrong-way M8 jog, most of them under a via up to M9. The fifth run,
-       the config committed, keeps spm off M9. It passes every check but the router's DRC
-       (372.1 ps of setup and 45.8 ps of hold at WC, 559.9 ps and 19.2 ps at BC, proved
-       equal), with 16 minimum step faults left on M8 at one-track wrong-way jogs of 8 nets.
-       A run that keeps signals on M7 and below was not made. opf passes since the equivalence
-       check takes an x of its reference (a FIFO read past its last entry, a case with no
-       matching item) as don't care, as it now does for every unit whose reference holds
-       one, acc included. vpu was not run, and spm was laid out before the arbiter of operand
-       precedence, so it must be laid out again too.
+       fails after five attempts. The first three stopped in global routing: at 45% core
+       utilization (50 um channels between the macro columns) 874,005 tracks were over after 8
+       extra iterations, at 30% (98 um channels) 179,414 after 30, mostly on M6 over the macro
+       columns, and with a core twice as tall as wide, four macro columns and signal routes on
+       M8 and M9, 28,569 after 37, at the pin edges of the macros next to the crowded middle
+       channel. The fourth run also spread the cells at a placement density of 0.2. It routes
+       every net, meets setup and hold at both corners (3.2 ps of hold at WC) and is proved
+       equal to the RTL, but detailed routing left 291 minimum step faults on M8, each at a
+       short wrong-way M8 jog, most of them under a via up to M9. The fifth run, the config
+       committed, keeps spm off M9. It passes every check but the router's DRC (372.1 ps of
+       setup and 45.8 ps of hold at WC, 559.9 ps and 19.2 ps at BC, proved equal), with 16
+       minimum step faults left on M8 at one-track wrong-way jogs of 8 nets. A run that keeps
+       signals on M7 and below was not made. opf passes since the equivalence check takes an x
+       of its reference (a FIFO read past its last entry, a case with no matching item) as
+       don't care, as it now does for every unit whose reference holds one, acc included. spm
+       was laid out before the arbiter of operand precedence, so it must be laid out again too.
 
 Features and checks not yet done
 --------------------------------
@@ -366,16 +366,21 @@ Weaknesses found by review and analysis
        port check by up to that much. The cmd and acc figures were measured with the earlier
        SDC, whose fixed 400 ps on ``clk_io`` padded their outputs for hold at BC.
    * - Layout hold margin
-     - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
-       qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
-       transpose buffer, and in dma 36,905 of 240,337, although hold repair after its clock
-       tree started from a worst end of -1.9 ps. The margin was raised from 20 ps for
-       output nets that lost hold in detailed routing under the earlier SDC. With 20 ps and
-       the new SDC, qnt passes with 89 hold buffers and 27.0 ps of hold slack at BC
-       (``make pnr-qnt HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was not laid out
-       with it, on its earlier RTL or on this landing's, so the config was not changed. spm
-       alone is repaired to 20 ps, because the 60 ps margin had put some 25,000 hold buffers
-       into its routing channels.
+     - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In qnt
+       78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
+       transpose buffer, in dma 36,905 of 240,337, although hold repair after its clock tree
+       started from a worst end of -1.9 ps, and in vpu 100,288 of 768,492, although no end of
+       vpu failed hold before repair (11.1 ps clear at worst after its clock tree). The margin
+       was raised from 20 ps for output nets that lost hold in detailed routing under the
+       earlier SDC. With 20 ps and the new SDC, qnt passes with 89 hold buffers and 27.0 ps of
+       hold slack at BC (``make pnr-qnt HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was
+       not laid out with it, on its earlier RTL or on this landing's, so the config was not
+       changed. spm alone is repaired to 20 ps, because the 60 ps margin had put some 25,000
+       hold buffers into its routing channels.
+   * - Layout memory of vpu
+     - The equivalence check of vpu (``make equiv-vpu``) peaks at 13.5 GB in one process, and
+       its detailed routing at 8.7 GB, so ``make pnr`` should not share a machine of 24 GiB
+       with another large job while it checks vpu.
    * - Idle power margin
      - Idle power meets its target at 4.25% of busy MXFP8 power, measured on the synthesized
        netlist with an ideal clock and no wires. About 2,100 flops and 86 clock gates stay on

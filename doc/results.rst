@@ -360,10 +360,12 @@ The cmd, opf, acc and dma rows were laid out on the RTL of this landing with
 the current layout SDC, cmd with its staged semaphore increments, on two threads
 (``make pnr-acc`` took about 20 minutes, ``make pnr-cmd`` 14 and ``make
 pnr-opf`` 33, most of it in the equivalence check, and ``make pnr-dma`` is
-described below). The qnt and spm rows predate this landing's changes to those
-units (the quantizer's write queues, the arbiter with operand precedence), so
-those two must be laid out again before a release, and vpu has not been laid
-out. dpe and pwr have not changed since their runs.
+described below). The vpu row was laid out on the RTL of this landing, with
+the vector unit's fetch stage, on three threads, and is described below. The
+qnt and spm rows predate this landing's changes to those units (the
+quantizer's write queues, the arbiter with operand precedence), so those two
+must be laid out again before a release. dpe and pwr have not changed since
+their runs.
 
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
@@ -378,6 +380,7 @@ cmd   ``make pnr-cmd``                          90,547   22,076.3    0          
 dpe   ``make pnr-dpe``                          340,038  81,339.6    0          0    612.4     80.6     1,185.6   54.7       proved
 opf   ``make pnr-opf``                          214,749  48,232.1    0          0    1,007.8   82.9     1,540.9   52.9       proved
 acc   ``make pnr-acc``                          246,468  58,839.2    0          0    852.0     67.1     1,450.6   56.1       proved
+vpu   ``make pnr-vpu``                          768,492  212,818.0   0          0    386.7     80.9     1,339.4   50.5       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 spm   ``make pnr-spm``                          149,921  364,735.7   0          291  429.3     3.2      886.5     19.6       proved
 spm   ``make pnr-spm``                          158,066  364,735.7   0          16   372.1     45.8     559.9     19.2       proved
@@ -643,10 +646,67 @@ margin (the worst at -58.4 ps on ``dpe_acc_result[2409]``), and repair added
 buffer. The worst setup path at WC was the final add inside an engine
 (``sum_s2`` to ``sum_s3``), with 629.2 ps.
 
-vpu has not been laid out. It holds about twice the cells of dpe (596,276
-against 289,613), so scaled from the dpe stages ``make pnr-vpu`` should take
-some 75 minutes on three cores and about 10 GB. That run could not be started
-early enough to end in the time available.
+vpu passes in its first run, on the RTL of this landing with the fetch stage.
+Synthesis gives 601,506 cells and 99,700 registers (``make synth-vpu``, as in
+the synthesis table), and the one macro is the program memory, a
+``fakeram7_256x256`` in ``u_issue.u_fetch``. The register file and every other
+store of the unit are flops. The config gives vpu a block of its own, set
+before this run: a core of 40% and a placement density of 0.45, as for dma.
+With one macro no column limit is needed, and ``macros.tcl`` puts it alone in
+the middle of the core, with its 523 signal pins on its left edge.
+The shared settings (45% and 0.60) were not tried on vpu, so we do not know
+whether the unit needs its block.
+
+The core is 461 um square (212,818 um2), with channels of 214.1 um on either
+side of the macro. Global routing converged after six extra iterations, from
+24,867 tracks over in the first routes to 65 on edges that are over the
+derated capacity but still have tracks left. Its final report has 29.3% of
+the tracks in use and the tightest gcell at 103% of what detailed routing can
+fill. Detailed routing went from 56,521 violations after its first iteration
+to none after its sixth. A last pass found one M2 spacing fault and cleared
+it, and the report of the final rule check is empty.
+
+No end failed hold after the clock tree, where the worst was 11.1 ps clear,
+but 72,502 ends lay inside the 60 ps margin. Hold repair inserted 98,104
+buffers to reach it, 8.6% more cell area. After global routing the worst end
+was 21.1 ps clear, and repair added 2,184 more, so 100,288 of the 768,492 routed cells are hold buffers and every
+one of them pads a path that met. The worst setup path is the one of
+synthesis, in the lower BF16 half of a lane's multiply-add (``u_low.s3_subtract``
+to ``u_low.s4_sum[38]`` in lane 31), with 386.7 ps at WC. The worst hold end is
+in the multiply-add of lane 4 (``u_fma.s6_magnitude[73]`` to
+``s7_magnitude[73]``), with 50.5 ps at BC. The tree has 5,203 buffers in up
+to ten levels. It reaches the latest register at 519.6 ps at WC and 305.6 ps
+at BC, but the program memory's clock pin at 174.8 ps and 105.7 ps, so the
+paths into the macro are timed against an edge up to 345 ps earlier than the
+latest register. They meet all the same, with at least the 386.7 ps of
+the worst path. The ports count from ``body_q[0]``.
+
+The equivalence check proves the routed netlist equal to the RTL, with the x
+of its reference taken as don't care and the macro compared at its pins.
+
+``make layout-vpu PNR_RESYNTH=no NUM_CORES=3`` took 39 minutes 46 seconds on
+three threads, at a peak of 8.7 GB in detailed routing. ``EQUIV_THREADS=3 make
+equiv-vpu EQUIV_BUDGET=4200`` then took 16 minutes 29 seconds, at a peak of
+13.5 GB in one process. We raised
+the budget from the default of 1,800 s before the run, because a check that
+runs out of it gives no answer, but the check answered within the default.
+``make synth-vpu`` took 5 minutes 41 seconds at 3.8 GB on two threads, so
+``make pnr-vpu`` takes about an hour in all. The stages took these times, in
+minutes and seconds of wall clock, with the peak memory of each:
+
+================================  =============
+vpu stage                         First run
+================================  =============
+Netlist read, floorplan, macros   2:04, 3.68 GB
+Global placement                  5:35, 4.97 GB
+Resizing and detailed placement   3:50, 3.62 GB
+Clock tree and repair             11:02, 6.36 GB
+Global routing                    4:21, 6.76 GB
+Detailed routing                  4:26, 8.73 GB
+Fill, GDS and reports             5:10, 6.50 GB
+Checks                            1:25, 3.48 GB
+Equivalence                       16:29, 13.5 GB
+================================  =============
 
 The 36 spm macros (32 ``fakeram7_256x256`` for the element banks, 4
 ``fakeram7_64x256`` for the scale banks) are placed by ``syn/pnr/macros.tcl``
@@ -1191,7 +1251,6 @@ These steps of the release check were not run, or did not finish:
   above.
 * Layout of cmd and acc with the new layout SDC. They were laid out with the
   earlier one.
-* Layout of vpu, for lack of time.
 * A flat synthesis of the large build. The flat run
   (``make synth-czn_npu_large``) ran out of memory earlier. The linked build
   (``make synth-czn_npu_large_linked``) was run and misses by 2,605.3 ps, and it

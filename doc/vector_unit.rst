@@ -831,7 +831,7 @@ instructions, 32 x 63 results (or 63 reductions) over the cycles between the two
 that the latency of one instruction is not counted against it. The latency, from issue to the
 cycle of the write, is stated on its own.
 
-.. list-table:: Synthesis
+.. list-table:: Synthesis and layout
    :header-rows: 1
 
    * - Target
@@ -839,6 +839,10 @@ cycle of the write, is stated on its own.
    * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
      - 601,506 cells, 99,700 flops, worst setup slack 66.9 ps (in a lane's BF16
        multiply-add), met. Program memory address +1,584.7 ps, loop registers +412.8 ps
+   * - ``make pnr-vpu`` (400 MHz, WC and BC corners)
+     - Passes. 768,492 cells (100,288 of them hold buffers) on a core of 212,818 um2, every
+       net routed, no DRC violation, worst setup slack 386.7 ps at WC and worst hold slack
+       50.5 ps at BC, routed netlist proved equal to the RTL
 
 A reset clears the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.

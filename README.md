@@ -88,7 +88,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Synthesized small-build netlist, RTL before the previous landing's timing changes: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass; not run on this landing's netlist | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist (RTL before the previous landing) with activity from its own simulation (target at most 5%) | 4.25%; not run on this landing's netlist | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.79% | `make power` |
-| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | cmd, opf, acc and dma pass on this landing's RTL, pwr and dpe on RTL unchanged since; qnt passed on its RTL before this landing and must be laid out again; spm misses after five attempts on its earlier RTL, with 16 minimum-step faults on M8 and every other check met; vpu not run ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
+| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | cmd, opf, acc, dma and vpu pass on this landing's RTL, pwr and dpe on RTL unchanged since; qnt passed on its RTL before this landing and must be laid out again; spm misses after five attempts on its earlier RTL, with 16 minimum-step faults on M8 and every other check met ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
