@@ -118,21 +118,25 @@ Failing tests and missed targets
        the write port inside the bound would show a false difference. The miter was only
        elaborated on that change, not run.
    * - ``make pnr``
-     - cmd, opf, acc, dma and spm pass on the RTL of this landing (``make pnr-cmd``, ``make
-       pnr-opf``, ``make pnr-acc``, ``make pnr-dma``, ``make pnr-spm``), and pwr and dpe on
-       RTL that has not changed since (``make pnr-pwr``, ``make pnr-dpe``), all with the
-       layout SDC that counts port delays from the unit's own tree. dma passed in its second
-       run, with settings of its own (a macro column per engine, a 40% core, a placement
-       density of 0.45), after the first, with the shared settings, failed global routing
-       next to its macro columns. qnt passed on its RTL before this landing's write queues
-       and must be laid out again. spm passes in its seventh run. The first three runs
-       stopped in global routing, and the next three, with a core twice as tall as wide and
-       routes on M8, left minimum step faults on M8 at short wrong-way pieces of M8, which
-       the kit's LEF allows on M8 but not on M2 to M7. The config now gives M8 the rule of
-       the lower layers before detailed routing. opf passes since the equivalence
-       check takes an x of its reference (a FIFO read past its last entry, a case with no
-       matching item) as don't care, as it now does for every unit whose reference holds
-       one, acc included. vpu was not run.
+     - cmd, acc, dma and spm pass on the RTL of this landing (``make pnr-cmd``, ``make
+       pnr-acc``, ``make pnr-dma``, ``make pnr-spm``), opf on this landing's RTL before its
+       stream choice from registers (``make pnr-opf``), and pwr and dpe on RTL that has not
+       changed since (``make pnr-pwr``, ``make pnr-dpe``), all with the layout SDC that counts
+       port delays from the unit's own tree. vpu passes in its first run (``make pnr-vpu``),
+       on the RTL with its fetch stage but before the loop-end mark that the fetch stage's
+       review added, with a 40% core and a placement density of 0.45 set before that run, so
+       the shared settings were not tried on it. dma passed in its second run, with settings
+       of its own (a macro column per engine, a 40% core, a placement density of 0.45), after
+       the first, with the shared settings, failed global routing next to its macro columns.
+       qnt passed on its RTL before this landing's write queues and must be laid out again.
+       spm passes in its seventh run. The first three runs stopped in global routing, and the
+       next three, with a core twice as tall as wide and routes on M8, left minimum step
+       faults on M8 at short wrong-way pieces of M8, which the kit's LEF allows on M8 but not
+       on M2 to M7. The config now gives M8 the rule of the lower layers before detailed
+       routing. opf passes since the equivalence check takes an x of its reference (a FIFO
+       read past its last entry, a case with no matching item) as don't care, as it now does
+       for every unit whose reference holds one, acc included. opf, qnt and vpu must be laid
+       out again on their final RTL before a release.
 
 Features and checks not yet done
 --------------------------------
@@ -401,16 +405,21 @@ Weaknesses found by review and analysis
        ``make pnr-spm``. M9 lacks the rule in the kit as well, and routes up to M9 were not
        tried with it.
    * - Layout hold margin
-     - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In
-       qnt 78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
-       transpose buffer, and in dma 36,905 of 240,337, although hold repair after its clock
-       tree started from a worst end of -1.9 ps. The margin was raised from 20 ps for
-       output nets that lost hold in detailed routing under the earlier SDC. With 20 ps and
-       the new SDC, qnt passes with 89 hold buffers and 27.0 ps of hold slack at BC
-       (``make pnr-qnt HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was not laid out
-       with it, on its earlier RTL or on this landing's, so the config was not changed. spm
-       alone is repaired to 20 ps, because the 60 ps margin had put some 25,000 hold buffers
-       into its routing channels.
+     - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In qnt
+       78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
+       transpose buffer, in dma 36,905 of 240,337, although hold repair after its clock tree
+       started from a worst end of -1.9 ps, and in vpu 100,288 of 768,492, although no end of
+       vpu failed hold before repair (11.1 ps clear at worst after its clock tree). The margin
+       was raised from 20 ps for output nets that lost hold in detailed routing under the
+       earlier SDC. With 20 ps and the new SDC, qnt passes with 89 hold buffers and 27.0 ps of
+       hold slack at BC (``make pnr-qnt HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was
+       not laid out with it, on its earlier RTL or on this landing's, so the config was not
+       changed. spm alone is repaired to 20 ps, because the 60 ps margin had put some 25,000
+       hold buffers into its routing channels.
+   * - Layout memory of vpu
+     - The equivalence check of vpu (``make equiv-vpu``) peaks at 13.5 GB in one process, and
+       its detailed routing at 8.7 GB, so ``make pnr`` should not share a machine of 24 GiB
+       with another large job while it checks vpu.
    * - Idle power margin
      - Idle power meets its target at 4.25% of busy MXFP8 power, measured on the synthesized
        netlist with an ideal clock and no wires. About 2,100 flops and 86 clock gates stay on
