@@ -678,7 +678,9 @@ margin (the worst at -58.4 ps on ``dpe_acc_result[2409]``), and repair added
 buffer. The worst setup path at WC was the final add inside an engine
 (``sum_s2`` to ``sum_s3``), with 629.2 ps.
 
-vpu passes in its first run, on the RTL of this landing with the fetch stage.
+vpu passes in its first run, on the RTL of this landing with the fetch stage
+but before the loop-end mark that the review of the fetch stage added, so it
+must be laid out again on the final RTL.
 Synthesis gives 601,506 cells and 99,700 registers (``make synth-vpu``, as in
 the synthesis table), and the one macro is the program memory, a
 ``fakeram7_256x256`` in ``u_issue.u_fetch``. The register file and every other
