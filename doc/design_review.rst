@@ -1548,3 +1548,50 @@ The hazards we considered, and what covers each:
 ``mlp_step_reset``, and on the large build ``quant_axes_large``, ``mlp_step_large`` and
 ``mlp_step_large_reset``, ``make lint`` and ``make elab`` pass on the change. The rates it gives
 are in the performance document. No layout was run.
+
+Operand fetch stream choice from registers
+------------------------------------------
+
+This change has not yet had a review of its own. It is written up here so that a reviewer who
+had no part in it can be given the diff of ``czn_opf_fetch``.
+
+B picks the stream of its next row request so that it keeps off the bank group that A will
+show in the next cycle. Before the change, A worked that group out from its request
+candidates, which on a chunk's first request come from the head of A's chunk queue, and both
+sides decided whether a stream was done by comparing its row with the row count at the queue
+head. So the read pointer of A's chunk queue, through the queue's read multiplexer, reached
+B's stream registers and B's chunk queue level in one cycle. Now the stream choice of each side
+looks at registers only. A flag per stream (``stream_done_q``) holds whether the stream has
+passed the chunk's last row, and is loaded with every request from the same compare that
+advances the row. The bank groups compared against the other side come from the stream
+address registers, and the group that A gives B (``fetch_next_group``) is the group of the
+chosen stream's address register, one group on for the second part of a straddling row. A's
+next group is now given only after a chunk's first request. That loses nothing, because A
+starts every chunk with its scales, so its first request was never a row request. The ports
+see the same requests in the same cycles as before.
+
+The hazards we considered, and what covers each:
+
+* A done flag that lags its row would send a request past the chunk's last row or end a stream
+  early. The flag is loaded in every request cycle in which the row is, from the same row and
+  the same chunk, and the chunk at the queue head changes only when the chunk's last request
+  is taken. On a chunk's first request, where the flags still belong to the previous chunk,
+  the stream is fixed to stream 0 and the flags are not read. Wrong rows show as wrong data or
+  a hang in the ``opf`` bench and the top-level GEMM runs.
+* On the first request the hit compares now see the previous chunk's addresses. They do not
+  matter there, since the first request always takes stream 0.
+* The group A gives B must equal the group of the request A would load. Both are taken from
+  the same stream address register, and the second part of a row lies in the next word group,
+  whose group field is one higher (modulo the number of groups). A wrong group only costs a
+  bank conflict and shows in the rates, not in the data.
+* A reset clears the done flags with the other stream state. They are not read before the
+  first request of a chunk has loaded them.
+
+``make test-opf`` (both seeds, both builds, whose logs match the previous RTL line for line,
+grid busy counts included), the top-level runs ``gemm_mxfp8_basic``, the six ``gemm_pairs``
+cases, ``gemm_edges``, ``gemm_edges_quant``, ``mlp_step``, ``mlp_step_reset``,
+``graph_random_1`` to ``graph_random_3``, ``graph_random_1_reset``, ``faults_1`` to
+``faults_6`` and ``qch_gemm_deny``, on the large build ``large_gemm``,
+``gemm_pairs_e2m1_large``, ``gemm_edges_large`` and ``mlp_step_large``, ``make lint`` and
+``make elab`` pass on the change. No checker assertion ties ``stream_done_q`` to the row
+compare yet, and no layout was run.

@@ -74,8 +74,14 @@ Failing tests and missed targets
        run the take's fan-out into the semaphore update is now the worst path (+190.5 ps), and
        it may fail in the whole build in its place. Every path through the scratchpad's same-cycle ready
        meets since every client drives its requests from registers, and the qnt row maximum
-       and vpu special-value paths of the run before (-265.3 ps) meet too. Whole runs of the
-       same RTL differ by up to some 190 ps on one path.
+       and vpu special-value paths of the run before (-265.3 ps) meet too. A later whole run
+       also failed in the operand fetch, from the read pointer of A's chunk queue through B's
+       stream choice into B's stream registers (23 endpoints, -33.8 ps). That path is gone
+       since the stream choice reads registers alone, but the whole build has not been run on
+       it. B's own chunk queue into its stream address through the adder of the row two on is
+       now the worst path into those registers (+441.9 ps in ``make synth-opf``) and may fail in
+       the whole build in its place. Whole runs of the same RTL differ by up to some 190 ps on
+       one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the RTL of the
        previous landing, on paths from the vector unit's and the quantizer writers'

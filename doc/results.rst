@@ -20,7 +20,7 @@ Unit   Top               Make target                               Slack (ps)  C
 cmd    ``czn_cmd``       ``make synth-cmd``                        190.5       61,614     16,713     9,916.6
 dma    ``czn_dma``       ``make synth-dma``                        56.5        180,003    38,424     38,051.5
 spm    ``czn_spm``       ``make synth-spm``                        496.2       95,034     19,275     108,005.1
-opf    ``czn_opf``       ``make synth-opf``                        178.0       144,308    39,078     21,742.8
+opf    ``czn_opf``       ``make synth-opf``                        391.2       144,460    39,082     21,729.2
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
 acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        463.8       278,301    74,286     41,137.7
@@ -62,8 +62,15 @@ turns add some 16,000 flops, the registered queue heads described under the
 large build below, the store's request slice and the splitter that makes a
 held burst synthetic after an error. Its worst path still lies in the load
 engine's source walk (``walk_q`` to ``addr_q``). The other rows were measured
-earlier on RTL that has not changed since. opf's worst path runs from A's chunk queue through B's
-stream choice into B's stream address.
+earlier on RTL that has not changed since. The opf rows come from the RTL in which each
+fetch side picks its row stream from registers alone. Before that change the unit met by
+178.0 ps, and its worst path ran from the read pointer of A's chunk queue through B's stream
+choice into B's stream address. In the same ``make synth-opf`` run with ``SYNTH_REPORT_TO``,
+the worst paths into B's stream rows, B's stream addresses and the chunk queue levels now meet
+by 637.9, 441.9 and 864.0 ps (196.4, 178.0 and 384.4 ps before). Each starts at B's own chunk
+queue, and the one into the stream address runs through the adder of the row two on. The
+unit's worst path now runs in the walker, from ``u_walk.body_q`` to ``u_walk.c_row_q``. With
+the large parameters the same three paths meet by 823.2, 664.2 and 753.8 ps.
 
 Units of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -93,7 +100,7 @@ Unit   Top               Make target                               Slack (ps)  C
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      130.2       61,680     16,713     9,917.4
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      124.6       514,199    100,438    95,079.7
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       179,144    32,281     388,708.2
-opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      415.4       535,721    144,740    79,679.8
+opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      495.1       537,601    144,744    79,764.2
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
 qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      350.6       280,166    75,072     41,540.1

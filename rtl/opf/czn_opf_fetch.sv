@@ -92,6 +92,7 @@ module czn_opf_fetch #(
   logic                                    buffer_q;
   fetch_phase_e                            phase_q;
   logic          [               1:0][6:0] stream_row_q;
+  logic          [               1:0]      stream_done_q;
   addr_t         [               1:0]      stream_addr_q;
   logic                                    stream_q;
   logic                                    part_q;
@@ -154,10 +155,13 @@ module czn_opf_fetch #(
   // Row streams
   // The second part of a row that straddles two word groups keeps its stream. Otherwise we
   // alternate, unless the other side sits on the bank group of the preferred stream and the
-  // other stream would miss it.
+  // other stream would miss it. The choice looks at registered stream state only. A chunk's
+  // first request always takes stream 0, so the chunk queue never feeds the choice, and B's
+  // choice does not wait on A's chunk queue.
   logic  [1:0][        6:0] stream_row;
   addr_t [1:0]              stream_addr;
   logic  [1:0]              stream_done;
+  logic  [1:0]              stream_advance_done;
   logic  [1:0][GROUP_W-1:0] stream_group;
   addr_t [1:0]              stream_next;
   logic  [1:0]              next_hit;
@@ -176,8 +180,9 @@ module czn_opf_fetch #(
       if (first_request) begin
         stream_addr[t] = (t == 0) ? first_addr : first_addr + stride;
       end
-      stream_done[t]  = stream_row[t] >= rows;
-      stream_group[t] = stream_addr[t][5+WORD_LOG2+:GROUP_W];
+      stream_done[t] = stream_row[t] >= rows;
+      stream_advance_done[t] = stream_row[t] + 7'd2 >= rows;
+      stream_group[t] = stream_addr_q[t][5+WORD_LOG2+:GROUP_W];
     end
 
     // Address two rows on, one adder deep (the first request always takes stream 0)
@@ -192,10 +197,10 @@ module czn_opf_fetch #(
     if (first_request) begin
       fixed = 1'b1;
       fixed_stream = 1'b0;
-    end else if (part_q || stream_done[!stream_q]) begin
+    end else if (part_q || stream_done_q[!stream_q]) begin
       fixed = 1'b1;
       fixed_stream = stream_q;
-    end else if (stream_done[stream_q]) begin
+    end else if (stream_done_q[stream_q]) begin
       fixed = 1'b1;
       fixed_stream = !stream_q;
     end else begin
@@ -256,7 +261,7 @@ module czn_opf_fetch #(
     logic group_done;
     request_t request;
 
-    assign candidate_stream_last[c] = stream_row[c] + 7'd2 >= rows && stream_done[1-c];
+    assign candidate_stream_last[c] = stream_advance_done[c] && stream_done[1-c];
 
     // Word range of the request group
     // A second part never belongs to a chunk's first request, so its group comes from the
@@ -364,13 +369,16 @@ module czn_opf_fetch #(
 
   // Bank groups of the row requests, for the other side. The next group is the one this side
   // takes if the other side reloads, which is the only case in which the other side uses it.
+  // It comes from the stream registers alone, so it is given only after a chunk's first
+  // request. That costs nothing on A, whose chunks start with their scales. A second part sits
+  // in the word group after its first part.
   logic               next_rows;
   logic               port_rows;
   logic [GROUP_W-1:0] next_group;
   logic [GROUP_W-1:0] port_group;
 
-  assign next_rows = next_valid && phase == FETCH_ROWS;
-  assign next_group = candidate_request[reload_stream].cmd.addr[WORD_LOG2+:GROUP_W];
+  assign next_rows = started_q && phase_q == FETCH_ROWS;
+  assign next_group = part_q ? stream_group[reload_stream] + 1'b1 : stream_group[reload_stream];
   assign port_rows = request_valid && request.meta.kind == KIND_DATA;
   assign port_group = request.cmd.addr[WORD_LOG2+:GROUP_W];
   assign fetch_next_valid = next_rows;
@@ -395,12 +403,14 @@ module czn_opf_fetch #(
       buffer_q <= 1'b0;
       phase_q <= FETCH_ROWS;
       stream_row_q <= '0;
+      stream_done_q <= '0;
       part_q <= 1'b0;
       block_q <= '0;
     end else if (next_fire) begin
       started_q <= !request_last;
       phase_q <= phase;
       stream_row_q <= stream_row;
+      stream_done_q <= stream_done;
       part_q <= part;
       block_q <= block;
       unique case (phase)
@@ -410,6 +420,7 @@ module czn_opf_fetch #(
           end else begin
             part_q <= 1'b0;
             stream_row_q[stream] <= stream_row[stream] + 7'd2;
+            stream_done_q[stream] <= stream_advance_done[stream];
             if (stream_last) begin
               phase_q <= FETCH_SCALES;
             end
