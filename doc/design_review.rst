@@ -1593,5 +1593,9 @@ cases, ``gemm_edges``, ``gemm_edges_quant``, ``mlp_step``, ``mlp_step_reset``,
 ``graph_random_1`` to ``graph_random_3``, ``graph_random_1_reset``, ``faults_1`` to
 ``faults_6`` and ``qch_gemm_deny``, on the large build ``large_gemm``,
 ``gemm_pairs_e2m1_large``, ``gemm_edges_large`` and ``mlp_step_large``, ``make lint`` and
-``make elab`` pass on the change. No checker assertion ties ``stream_done_q`` to the row
-compare yet, and no layout was run.
+``make elab`` pass on the change. The bound checker ``czn_opf_fetch_chk`` asserts in every
+cycle of a chunk that each done flag matches its row compare (``assert_stream_done``) and that
+the next group given to the other side is the group of the request this side would load
+(``assert_next_group``). With the flag's load on an advanced row left out and the second
+part's group step left out, in a copy outside the repository, both fire in ``make test-opf``.
+No layout was run.

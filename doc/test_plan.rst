@@ -76,6 +76,8 @@ Levels
    * - ``opf``
      - Operand streams from the bench's model of the GEMM layout
      - Tile walk, K chunks, masking past K, M and N, the dual mode and the credit rule.
+       ``czn_opf_fetch_chk`` checks each side's registered stream-done flags against its rows
+       and the bank group it gives the other side against its request candidates.
    * - ``qnt``
      - Quantized blocks from the model
      - Every format, FP32 and BF16, rows, columns and both, edge tiles, specials, throughput,

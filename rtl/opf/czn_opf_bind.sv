@@ -27,4 +27,18 @@ bind czn_opf czn_opf_chk #(
     .opf_acc_tile_bias    (opf_acc_tile_bias),
     .acc_opf_credit       (acc_opf_credit)
 );
+
+bind czn_opf_fetch czn_opf_fetch_chk #(
+    .GROUP_W(GROUP_W)
+) u_fetch_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .started_q       (started_q),
+    .stream_row_q    (stream_row_q),
+    .stream_done_q   (stream_done_q),
+    .rows            (rows),
+    .fetch_next_valid(fetch_next_valid),
+    .fetch_next_group(fetch_next_group),
+    .reload_group    (candidate_request[reload_stream].cmd.addr[WORD_LOG2+:GROUP_W])
+);
 `endif

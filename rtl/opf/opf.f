@@ -4,4 +4,5 @@ rtl/opf/czn_opf_fetch.sv
 rtl/opf/czn_opf_issue.sv
 rtl/opf/czn_opf.sv
 rtl/opf/czn_opf_chk.sv
+rtl/opf/czn_opf_fetch_chk.sv
 rtl/opf/czn_opf_bind.sv
