@@ -1598,4 +1598,7 @@ cycle of a chunk that each done flag matches its row compare (``assert_stream_do
 the next group given to the other side is the group of the request this side would load
 (``assert_next_group``). With the flag's load on an advanced row left out and the second
 part's group step left out, in a copy outside the repository, both fire in ``make test-opf``.
-No layout was run.
+``make perf-dram PERF_SIZE="256 256 256"`` counts 11,802 cycles with the grid busy for 8,192
+(69.41%) both on the change and on the RTL before it. That shape falls short of the 80% target
+on both, which is set for the 512 x 512 x 512 GEMM, and the 512 run was not repeated. No layout
+was run.
