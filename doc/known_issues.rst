@@ -69,10 +69,14 @@ Failing tests and missed targets
        vpu program memory address) were changed in the RTL and now meet. Each group left meets
        in its unit's own run, by several hundred picoseconds for the qnt path, which synthesis
        mapped as a ripple of full adders in the whole build. That path now has a stage of its
-       own (design review, "Quantizer block scale stage"), and the whole build has not been run
-       on it. These groups have had one attempt each at most (see the results page), so they
-       are not yet listed as misses after two. Whole runs of the same RTL differ by up to some
-       190 ps on one path.
+       own (design review, "Quantizer block scale stage"), and opf's stream choice reads
+       registers alone (``make synth-opf`` +391.2 ps, was +178.0), but the whole build has not
+       been run on either. In opf, B's own chunk queue into its stream address through the
+       adder of the row two on is now the worst path into those registers (+441.9 ps) and may
+       fail in the whole build in its place. The cmd group had one attempt that was not taken
+       (see the results page). These groups have had one attempt each, so they are not yet
+       listed as misses after two. Whole runs of the same RTL differ by up to some 190 ps on
+       one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the unit
        netlists of the landing before the previous one, on paths from the vector unit's and
