@@ -187,7 +187,7 @@ stays the flat run for a machine with more memory.
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         -206.0      1,805,350  334,444    362,379.3
-large      ``make synth-czn_npu_large_linked``  -1,734.4    3,699,643  598,852    867,882.7
+large      ``make synth-czn_npu_large_linked``  -731.6      4,067,484  674,051    943,100.6
 =========  ===================================  ==========  =========  =========  ===========
 
 The small build was synthesized on the RTL of this landing with the command
@@ -197,10 +197,9 @@ fetch stage, before the loop-end mark that the fetch stage's review added
 report took 1,408 s of processor time on three threads and 20 minutes 53
 seconds on a shared machine, with a peak of 5.9 GB. The total negative slack
 is -25,083.0 ps over 243 failing endpoints. The run before, at -150.3 ps, had
--20,798.8 ps over 283. The large build's row is still the run on the RTL of
-the landing before the previous one. A linked run on this landing's unit
-netlists was started alone with the layout of vpu beside it, and the machine
-stopped its link step at 16.9 GB (see the known issues).
+-20,798.8 ps over 283. The large build was linked from unit netlists of this
+landing's RTL with the quantizer block's scale stage, before opf's stream
+choice from registers, as described below.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
@@ -281,15 +280,16 @@ The cmd semaphore update was named as the next risk by the unit run of the
 staged ring heads. The qnt, cmd and opf groups have had one attempt each since
 (see timing cases).
 
-The linked large build in the table was run on the unit netlists of the
-landing before the previous one, before the quantizer's write queues and the
-vector unit's and the dma store's request slices. Linking and timing took 270 s of
-processor time on three threads with a peak of 15.8 GB, most of it to flatten
-the 3.7 million cells. The worst slack is -1,734.4 ps and the total negative
-slack -4,356,536.0 ps, over 5,810 failing endpoints. On the RTL before that
-landing the same target gave -2,605.3 ps and -33,750,082.7 ps, on the path from
-opf's chunk FIFO through the scratchpad ready into the dma load engine that the
-registered requests have removed.
+The linked large build was made from the unit runs of the large build's
+table on this landing's RTL: cmd with its staged ring heads, qnt with the block
+scale stage, vpu with the loop-end mark, and opf before its stream choice from
+registers. Linking and timing took 1,559 s of processor time and 19 minutes of
+wall time on three threads, with a peak of 18.4 GB, so this step must run
+alone on a machine of 24 GB. A first try with the layout of vpu beside it was
+stopped by the machine at 16.9 GB. The worst slack is -731.6 ps, and the
+failing endpoint list stops at its 2,000 entries, whose slacks add up to
+-703,918.3 ps. On the unit netlists of the landing before the previous one
+the same target gave -1,734.4 ps.
 
 A first link run showed a recovery miss of about -41,000 ps at the reset pins.
 The top's reset synchronizer drives the reset ports of all units through one
@@ -297,40 +297,44 @@ The top's reset synchronizer drives the reset ports of all units through one
 link step therefore leaves recovery checks out and times data pins only, as is
 usual before placement.
 
-Nearly every failing path now starts at a scratchpad client whose request is
-not registered and runs through the arbiter's same-cycle ready into another
-client's request register: from the vector unit's store queue read pointer
-into the acc write-back (1,824 endpoints, -1,734.4 ps), the dma load engine
-(3,455, -1,630.1 ps), opf (367, -968.2 ps), the arbiter itself (56) and the qnt
-reader (67), and from the quantizer's transpose queue, whose column writes are
-not registered either, into the vector unit (67, -494.2 ps). The quantizer's
-writers have since been given write queues whose picks pass through register
-slices, so their requests now come from flops, but the linked build has not
-been made on that RTL. Each unit was
-mapped against its own 500 ps port budgets and nothing was rebuilt across the
-boundaries, so these paths miss by far more than in the flat small build.
+Most failing paths run from one scratchpad client's registered request
+through the arbiter's same-cycle ready into another client's request register.
+The valid of the vector unit's write slice reaches the dma load engine's
+request slice (596 endpoints, -731.6 ps) and the acc write-back's (603,
+-624.5 ps), after some 1,100 ps in the arbiter and a ready that fans out to
+some 540 flops in the client. In the flat small build the same paths meet by
+some 500 to 970 ps. Each unit here was mapped on its own against 500 ps port
+budgets, which assume a ready that arrives 500 ps into the cycle, and a path
+that passes through spm from one unit to a third meets none of these budgets.
+The dma unit also misses inside, from its write mux's order FIFO into the store
+engine's realigner (469, -183.6 ps) and in the load's realigner (36, -88.7 ps),
+paths that meet in its unit run (+40.9 ps for the unit) but not with the wires
+of a design of four million cells.
 
 ``build/synth/czn_npu_large_linked/paths.txt`` gives the worst path inside each
-unit. For dma, acc, qnt and vpu the worst pair of a unit's own registers is a
-round trip through the arbiter (a request register out, the ready back), which
-the report lists under the unit itself.
+unit. For dma and acc the worst pair of a unit's own registers is a round trip
+through the arbiter (a request register out, the ready back), which the report
+lists under the unit itself.
 
-====  =========================================  ===========================================  ==========
-Unit  Start point                                End point                                    Slack (ps)
-====  =========================================  ===========================================  ==========
-dma   ``u_store.error_q[0][1]``                  ``u_load.u_spm_wr.u_request.out_data_q[1]``  -716.4
-vpu   ``u_lsu.u_store_queue.read_ptr_q``         ``u_lsu.tag_q[8]``                           -669.1
-acc   ``u_writeback.u_request.out_data_q[21]``   ``u_writeback.u_request.out_data_q[16]``     -474.4
-qnt   ``u_xpose.u_queue.read_ptr_q[1]``          ``u_reader.u_request.out_data_q[0]``         -451.6
-cmd   ``u_fetch.head_wait1_q[29]``               ``u_sem.count_q[76]``                        -34.0
-opf   ``u_fetch_b.request_valid``                ``u_fetch_b.stream_addr_q[25]``              2.7
-dpe   ``g_row[5].g_col[2].u_engine.sum_s2[48]``  ``g_row[5].g_col[2].u_engine.sum_s3[69]``    272.4
-spm   ``active_q``                               ``u_arb.top_q[6]``                           591.9
-pwr   ``state_q[1]``                             ``qdeny_q``                                  1,965.6
-====  =========================================  ===========================================  ==========
+====  ===========================================  ===================================================  ==========
+Unit  Start point                                  End point                                            Slack (ps)
+====  ===========================================  ===================================================  ==========
+dma   ``u_load.u_spm_wr.u_request.out_valid_q``    ``u_load.u_spm_wr.u_request.out_data_q[75]``         -556.1
+acc   ``u_writeback.u_request.out_valid_q``        ``u_writeback.u_request.out_data_q[16]``             -353.1
+cmd   ``u_fetch.head_wait0_select_q[2]``           ``u_sem.count_q[27]``                                -45.7
+vpu   ``u_fma.s4_sum[0]`` (lane 12)                ``u_fma.s5_magnitude_low[50]``                       76.8
+qnt   ``u_reader.after_pair_q[2]``                 ``u_row_queue.g_stage.stage_q[9]``                   197.4
+dpe   ``g_row[5].g_col[2].u_engine.sum_s2[48]``    ``g_row[5].g_col[2].u_engine.sum_s3[69]``            272.4
+opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_addr_q[25]``                      387.2
+spm   ``valid_s1[6]``                              ``g_bank[33].u_bank.wdata_s2[161]``                  670.7
+pwr   ``state_q[1]``                               ``qdeny_q``                                          1,965.5
+====  ===========================================  ===================================================  ==========
 
-The grid broadcast from opf to dpe meets by 657.6 ps and dpe to acc by
-488.9 ps. No failing path ends in cmd, dpe or pwr.
+Between two units' registers alone, the grid broadcast from opf to dpe meets by
+657.6 ps, dpe to acc by 488.9 ps, acc and dma to spm by 673.6 and 669.1 ps, and
+spm to opf by 771.4 ps. spm to acc (-72.1 ps) and spm to dma (-277.0 ps) miss,
+on the arbiter's ready into the clients' request slices, and cmd to qnt meets by
+84.6 ps only.
 
 
 Layout
