@@ -84,9 +84,11 @@ Levels
        job-end barrier and the order of scale words, and the row queue's stage against the
        banks it reports to the column queue. ``czn_qnt_chk`` checks the reader's registered
        next pair and pair after next against its walk, and that no row block of the reader's
-       job is queued in the cycle the pair after next is stale. In the rate cases, where every
-       request is granted at once, no two of the three ports may present requests on one bank
-       in the same cycle. Both builds.
+       job is queued in the cycle the pair after next is stale. ``czn_qnt_block_chk`` works out
+       every lane's rounding shift and exponent field again from the block's format, scale and
+       exponent in integer arithmetic and compares them with the block's. In the rate cases,
+       where every request is granted at once, no two of the three ports may present requests
+       on one bank in the same cycle. Both builds.
    * - ``vpu``
      - Programs and results from the model
      - Every instruction on corner and random operands, BF16 forms, functions over every

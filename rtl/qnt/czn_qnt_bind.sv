@@ -94,4 +94,16 @@ bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .wr_spm_req_scale_wdata(wr_spm_req_scale_wdata),
     .spm_wr_req_ready      (spm_wr_req_ready)
 );
+
+bind czn_qnt_block czn_qnt_block_chk #(
+    .ROUND_W($bits(a_elem[0]))
+) u_block_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .stage_valid(s_valid_q),
+    .stage_fmt  (s_fmt_q),
+    .stage_scale(s_scale_q),
+    .stage_elem (s_elem_q),
+    .lane_round (a_elem)
+);
 `endif
