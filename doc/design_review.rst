@@ -1646,8 +1646,8 @@ review.
 Quantizer block scale stage
 ---------------------------
 
-This change has not yet had a review of its own. It is written up here so that a reviewer who
-had no part in it can be given the diff of ``czn_qnt_block``.
+The designers' write-up comes first, and the review of the change by a reviewer with no part in
+it follows, with its rows B1 to B5.
 
 The first stage of the block used to work out the block's scale from the row maximum and the
 format, and then, for each of the 32 lanes, how far the element lies below the format's
@@ -1684,3 +1684,84 @@ with its whole span one cycle longer), ``quant_rate_fp6``, ``quant_rate_int8``,
 ``mlp_step_reset``, and on the large build ``quant_axes_large``, ``mlp_step_large`` and
 ``mlp_step_large_reset``, ``make lint`` and ``make elab`` pass on the change, and the mutants of
 the block are still killed. The whole build was not synthesized on it.
+
+The scale stage then had a review of its own by a reviewer with no part in it. It read the diff of
+``czn_qnt_block``, the block's callers ``czn_qnt_rows`` and ``czn_qnt_xpose`` with their room
+counts, the credit assertions of ``czn_qnt_chk``, the package functions ``scale_of``, ``fmt_emin``,
+``fmt_mant_bits`` and ``normalize``, the write-up above and the quantizer figures of the performance
+document. It found no fault. To check the narrowed shift arithmetic we drove the block as it was
+just before the stage and the block with the stage side by side in one bench, outside the
+repository, with every element format code (the six formats and the two unused codes), every row
+maximum from 0 to 255 (the NaN scale and the scales clamped at zero among them) and every one of the
+1,024 exponent codes with each, which covers zero elements, subnormals down to -22 and the clamp at
+``SHIFT_MAX``. The lane stage registers (``a_elem_q``) and the outputs of the two blocks were equal,
+one cycle apart, for all 65,536 blocks, sent with random idle cycles between them. On a copy of the
+new block whose exponent field starts one binade late the bench reported 3,312 differences, and on a
+copy that clamps the distance at 31 instead of 9 it reported 4,048. The two mutant rows of the block
+name their lines as moved. The review added a checker of the lane stage (B5). With the stage and the
+checker, ``make lint``, ``make test-qnt`` and the top-level runs ``quant_rate_bf16``,
+``quant_rate_e2m1``, ``gemm_edges_quant`` and ``mlp_step`` pass, and the spans and sustained rates
+of the first two equal those of the performance document. The small build has no ``quant_axes``
+case, and ``quant_axes_large`` was not run. No synthesis, layout, formal, coverage or mutant run was
+made for this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - The narrow shift add for every format. The limit lies between -14 and 255 and the
+       exponent between -23 (a zero) and 255, so the 11-bit distance never wraps. A distance
+       over 9 enters the add as 9 and clamps, a distance up to 9 plus the constant (1 to 6)
+       fits five bits, and the exponent field is the same difference negated. MXINT8, whose
+       emin is 0 and constant 1, clamps at a distance of 8 as before. A block of zeros gives shift
+       values that the zero flag later overrides, as before.
+     - none
+     - No fault found.
+     - The side-by-side bench above (not in the repository), ``make test-qnt`` (zero, NaN,
+       infinity, subnormal and clamp batches against the model), ``czn_qnt_block_chk``.
+   * - B2
+     - The room counts with the extra cycle. ``czn_qnt_rows`` counts a row from ``emit`` and
+       ``czn_qnt_xpose`` a column from ``read_issue``, each until ``block_valid``, and the
+       block turns every input into exactly one output whatever its depth. The counts can
+       reach the queue depth (32 and 16) and their widths hold it, so one more block in
+       flight only means the room check refuses one cycle earlier. No output can find a full
+       queue, and the block never needs to stall.
+     - none
+     - No fault found.
+     - ``assert_rows_credit``, ``assert_cols_credit`` and both scale credit assertions in
+       ``czn_qnt_chk``, in ``make test-qnt`` and the four top-level runs.
+   * - B3
+     - Enables, valid and reset. Every field of the new stage loads on ``in_valid``, the lane
+       stage loads on ``s_valid_q``, and ``s_valid_q`` is reset with the rest of the valid
+       chain. A reset in mid-block drops the blocks in flight, and the callers' counts are
+       reset in the same cycle, so no count is left holding a block that will never arrive.
+     - none
+     - No fault found.
+     - ``make test-qnt``, ``make lint``.
+   * - B4
+     - The stage registers all 32 elements again (640 flops in each of the two blocks), though
+       each caller already holds them in its own register (``r1_elem_q`` and ``c0_elem_q``).
+       The unit grew by 1,598 registers in ``make synth-qnt``.
+     - low
+     - None. Keeping the callers' registers for a second cycle would need them to hold off
+       their next block, which costs the rate, and moving the scale into the callers would
+       lengthen the row maximum path that met only recently.
+     - ``make synth-qnt`` figures in the results page.
+   * - B5
+     - Nothing checked the lane stage's shift and exponent field on their own. They were
+       checked only through the rounded codes that the benches compare with the model, and
+       the side-by-side bench of this review is not kept.
+     - low
+     - ``czn_qnt_block_chk``, bound to the block, works out both fields of every lane in
+       integer arithmetic from the stage's format, scale and exponent (not from
+       ``s_limit_q`` or ``s_shift_q``) and asserts them on every ``s_valid_q``. It held over
+       the whole side-by-side sweep, and on the two copies of that sweep it fired in ``make
+       test-qnt`` in both seeds.
+     - ``assert_lane_shift`` and ``assert_lane_base``, in ``make test-qnt`` and the four
+       top-level runs above.
