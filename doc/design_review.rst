@@ -1496,6 +1496,7 @@ review, and of the mutants only row 31 was run.
      - none
      - No fault found.
      - ``make formal-cmd_order``, ``make test-cmd``.
+
 Quantizer row queue stage
 -------------------------
 
@@ -1643,6 +1644,7 @@ review.
      - low
      - The row is corrected.
      - ``make build/test/top/run_quant_rate_fp6.result`` and ``run_quant_rate_int8``.
+
 Quantizer block scale stage
 ---------------------------
 
@@ -1765,11 +1767,12 @@ made for this review.
        test-qnt`` in both seeds.
      - ``assert_lane_shift`` and ``assert_lane_base``, in ``make test-qnt`` and the four
        top-level runs above.
+
 Operand fetch stream choice from registers
 ------------------------------------------
 
-This change has not yet had a review of its own. It is written up here so that a reviewer who
-had no part in it can be given the diff of ``czn_opf_fetch``.
+The designers' write-up comes first, and a short review by a reader with no part in the change
+follows it.
 
 B picks the stream of its next row request so that it keeps off the bank group that A will
 show in the next cycle. Before the change, A worked that group out from its request
@@ -1818,3 +1821,16 @@ part's group step left out, in a copy outside the repository, both fire in ``mak
 (69.41%) both on the change and on the RTL before it. That shape falls short of the 80% target
 on both, which is set for the 512 x 512 x 512 GEMM, and the 512 run was not repeated. No layout
 was run.
+
+The review read the diff of ``czn_opf_fetch`` and its new checker ``czn_opf_fetch_chk``, and
+worked the choice through a chunk's first request, the second part of a row that straddles two
+word groups, a stream that finishes before the other and the group handed to the other side. A
+chunk's first request fixes stream 0 and never reads the registered flags, and every later
+choice reads flags that were loaded from the same row compare as the row registers, which
+``assert_stream_done`` checks in every cycle of a chunk. The group handed to the other side now
+comes from the stream address registers, with one group more for a second part, and
+``assert_next_group`` compares it with the group this side loads on a reload. The valid of that
+group now rises only after a chunk's first request, which on A changes nothing because A starts
+every chunk with its scales, and on B only withholds a hint that A uses when it reloads. The
+review found no fault. It ran nothing of its own and relies on the runs listed above, in which
+``make test-opf`` gave the same logs as the RTL before, grid busy counts included.

@@ -316,19 +316,19 @@ unit. For dma and acc the worst pair of a unit's own registers is a round trip
 through the arbiter (a request register out, the ready back), which the report
 lists under the unit itself.
 
-====  ===========================================  ===================================================  ==========
-Unit  Start point                                  End point                                            Slack (ps)
-====  ===========================================  ===================================================  ==========
-dma   ``u_load.u_spm_wr.u_request.out_valid_q``    ``u_load.u_spm_wr.u_request.out_data_q[75]``         -556.1
-acc   ``u_writeback.u_request.out_valid_q``        ``u_writeback.u_request.out_data_q[16]``             -353.1
-cmd   ``u_fetch.head_wait0_select_q[2]``           ``u_sem.count_q[27]``                                -45.7
-vpu   ``u_fma.s4_sum[0]`` (lane 12)                ``u_fma.s5_magnitude_low[50]``                       76.8
-qnt   ``u_reader.after_pair_q[2]``                 ``u_row_queue.g_stage.stage_q[9]``                   197.4
-dpe   ``g_row[5].g_col[2].u_engine.sum_s2[48]``    ``g_row[5].g_col[2].u_engine.sum_s3[69]``            272.4
+====  ============================================  ===================================================  ==========
+Unit  Start point                                   End point                                            Slack (ps)
+====  ============================================  ===================================================  ==========
+dma   ``u_load.u_spm_wr.u_request.out_valid_q``     ``u_load.u_spm_wr.u_request.out_data_q[75]``         -556.1
+acc   ``u_writeback.u_request.out_valid_q``         ``u_writeback.u_request.out_data_q[16]``             -353.1
+cmd   ``u_fetch.head_wait0_select_q[2]``            ``u_sem.count_q[27]``                                -45.7
+vpu   ``u_fma.s4_sum[0]`` (lane 12)                 ``u_fma.s5_magnitude_low[50]``                       76.8
+qnt   ``u_reader.after_pair_q[2]``                  ``u_row_queue.g_stage.stage_q[9]``                   197.4
+dpe   ``g_row[5].g_col[2].u_engine.sum_s2[48]``     ``g_row[5].g_col[2].u_engine.sum_s3[69]``            272.4
 opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_addr_q[25]``                      387.2
-spm   ``valid_s1[6]``                              ``g_bank[33].u_bank.wdata_s2[161]``                  670.7
-pwr   ``state_q[1]``                               ``qdeny_q``                                          1,965.5
-====  ===========================================  ===================================================  ==========
+spm   ``valid_s1[6]``                               ``g_bank[33].u_bank.wdata_s2[161]``                  670.7
+pwr   ``state_q[1]``                                ``qdeny_q``                                          1,965.5
+====  ============================================  ===================================================  ==========
 
 Between two units' registers alone, the grid broadcast from opf to dpe meets by
 657.6 ps, dpe to acc by 488.9 ps, acc and dma to spm by 673.6 and 669.1 ps, and
@@ -960,24 +960,30 @@ is used. The slack column gives the figure of the run that first reported the
 path, and the state column its figure in the whole run above, made on the RTL
 of this landing.
 
-====  ============================  ============================================  ====================================  ==========  ==========================================================================
+====  ============================  ============================================  ====================================  ==========  ===================================================================================
 Unit  Make target                   Start point                                   End point                             Slack (ps)  State
-====  ============================  ============================================  ====================================  ==========  ==========================================================================
-qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q``                         ``u_rows.r1_max_q``                   -230.7      -153.5 after the first change; second change made, whole build not rerun
+====  ============================  ============================================  ====================================  ==========  ===================================================================================
+qnt   ``make synth-czn_npu_small``  ``u_unpack.biased_q``                         ``u_rows.r1_max_q``                   -230.7      fixed in the second attempt
 qnt   ``make synth-czn_npu_small``  ``u_reader.u_tags.read_ptr_q``                ``u_unpack.elem_q``                   -47.8       fixed, the head tag comes from a register
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_fetch.request_q``                 -166.2      fixed
 cmd   ``make synth-czn_npu_small``  ``u_regs.aw_addr_q``                          ``u_sem.count_q``                     -237.1      fixed in the second attempt, +23.3
 cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q``                      ``u_cpl.g_entry[61].entry_q``         -153.2      fixed
-cmd   ``make synth-czn_npu_small``  ``u_cpl.issue_q``                             ``u_sem.count_q``                     -78.5       +986.2 in the unit run, whole build not yet run on it
-cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q``                      ``u_dispatch.seq_q``                  -150.3      head staged, +1,202.8 in the unit run, whole build not yet run on it
+cmd   ``make synth-czn_npu_small``  ``u_cpl.issue_q``                             ``u_sem.count_q``                     -78.5       fixed
+cmd   ``make synth-czn_npu_small``  ``u_fetch.head_wait1_q``                      ``u_dispatch.seq_q``                  -150.3      fixed, head staged
 acc   ``make synth-czn_npu_small``  ``u_loop.sum_l2``                             ``u_loop.rounding_l3``                -123.3      fixed in the second attempt
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  clients of the scratchpad ready       -417.1      fixed
-vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf and dma store, through the ready  -265.3      requests from register slices since, whole build not yet run on it
+vpu   ``make synth-czn_npu_small``  ``u_lsu.u_load_queue.read_ptr_q``             opf and dma store, through the ready  -265.3      fixed, requests from register slices
 vpu   ``make synth-vpu``            ``u_func.g_lane[1].u_lane.reduce_q2``         ``u_func.g_lane[1].u_lane.index_q3``  -47.5       fixed in the sixth attempt, +38.2 in the unit run
-vpu   ``make synth-czn_npu_small``  ``u_exec.pipe_a_q``                           ``u_fma.s1_special_value``            -151.3      picked in stage 2 since, whole build not yet run on it
-vpu   ``make synth-czn_npu_small``  ``u_issue.instr_q``                           program memory macro ``addr_in``      -44.0       address from a register since, +1,584.7 in the unit run, whole build not yet run on it
+vpu   ``make synth-czn_npu_small``  ``u_exec.pipe_a_q``                           ``u_fma.s1_special_value``            -151.3      fixed, picked in stage 2
+vpu   ``make synth-czn_npu_small``  ``u_issue.instr_q``                           program memory macro ``addr_in``      -44.0       fixed, address from a register, +1,677.0
 vpu   ``make synth-vpu``            ``u_issue.u_fetch.instr_q``                   ``u_issue.u_fetch.loop_q``            -35.7       first attempt at the above, fixed in the second, +412.8
-====  ============================  ============================================  ====================================  ==========  ==========================================================================
+qnt   ``make synth-czn_npu_small``  ``u_reader.next_pair_q``                      ``u_col_queue.u_request.out_data_q``      -114.4  fixed, the row queue picks a cycle ahead
+qnt   ``make synth-czn_npu_small``  ``u_rows.r1_fmt_q``                           ``u_rows.u_block.a_elem_q``               -206.0  scale stage since, +943.5 in the unit run, whole build not yet run on it
+cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_sem.count_q``                         -105.3  one attempt, not taken (see below)
+cmd   ``make synth-czn_npu_small``  ``cmd_live_q``                                ``u_fetch.request_q``                      -72.2  one attempt, not taken (see below)
+cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_cpl.u_imm.storage_q``                  -45.1  one attempt, not taken (see below)
+opf   ``make synth-czn_npu_small``  ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_row_q``                 -33.8  choice from registers since, +637.9 in the unit run, whole build not yet run on it
+====  ============================  ============================================  ====================================  ==========  ===================================================================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
 compare and select per lane, so 32 of them stood in series between
@@ -991,6 +997,18 @@ three compare levels from those registers. On that change alone ``make
 synth-qnt`` met by 451.4 ps, with the worst path in the unpacker's
 normalization and no row maximum endpoint among the five worst. The whole
 build has not been synthesized on it.
+
+The semaphore paths of the command unit that the second whole run reported
+had one attempt. Each ring's wait check was made a cycle ahead into a register,
+dropped when a take, a flush or a host write touched the semaphores the head
+waits on, and the fetch pick got a live flag of its own. It passed the cmd
+bench, the cmd proofs and every top-level case, but ``make synth-cmd`` then met
+by 99.0 ps (190.5 ps before), with the worst path moved to the overflow check of
+a host write into the counts, and the take still drove the update of all 16
+counts on the large build (+77.4 ps). It also delayed the dispatch of every head
+with a wait by a cycle. The change was therefore not taken, and the next
+attempt must cut the take's fan-out into the counts, for example with
+registered ready terms per ring.
 
 The command unit held the descriptor fetch of a ring while a tail write to it
 was pending, and decoded that from the registered write address in the same
