@@ -60,23 +60,16 @@ Failing tests and missed targets
        with the DMA at 0.678 beats per cycle each way (86.17% on the arbiter before operand
        precedence).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -206.0 ps worst setup slack at 400 MHz on the RTL of this landing (before the vector
-       unit's loop-end mark), with 243 failing endpoints whose slacks add up to -25,083.0 ps,
-       all inside three units and none across a unit boundary: the quantizer block's scale
-       and shift stage (128 endpoints, -206.0 ps), the cmd semaphore update, live flag and
-       immediate records (92, -105.3 ps) and opf's chunk queue into B's stream (23, -33.8 ps).
-       The three groups of the run before (-150.3 ps: cmd dispatch, quantizer write-queue pick,
-       vpu program memory address) were changed in the RTL and now meet. Each group left meets
-       in its unit's own run, by several hundred picoseconds for the qnt path, which synthesis
-       mapped as a ripple of full adders in the whole build. That path now has a stage of its
-       own (design review, "Quantizer block scale stage"), and opf's stream choice reads
-       registers alone (``make synth-opf`` +391.2 ps, was +178.0), but the whole build has not
-       been run on either. In opf, B's own chunk queue into its stream address through the
-       adder of the row two on is now the worst path into those registers (+441.9 ps) and may
-       fail in the whole build in its place. The cmd group had one attempt that was not taken
-       (see the results page). These groups have had one attempt each, so they are not yet
-       listed as misses after two. Whole runs of the same RTL differ by up to some 190 ps on
-       one path.
+     - -142.2 ps worst setup slack at 400 MHz on the final RTL of this landing, with 128
+       failing endpoints whose slacks add up to -10,235.6 ps, all in one group inside cmd: a
+       semaphore count through the wait check of a ring's head and the take into the update
+       of the counts, where the take reaches the counts over unbuffered nets of 108 to 153
+       loads. Every path across a unit boundary meets, and so does every other unit. The
+       group had one attempt (a registered wait check), which lowered the unit's own slack
+       and was not taken. The next attempt must cut the take's fan-out into the counts. The
+       first run of this landing (-206.0 ps) also failed in qnt, opf and two more cmd groups,
+       and the run of the previous landing (-150.3 ps) in three other groups, all fixed in
+       the RTL since. Whole runs of the same RTL differ by up to some 190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the unit
        netlists of the landing before the previous one, on paths from the vector unit's and

@@ -186,20 +186,22 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -206.0      1,805,350  334,444    362,379.3
+small      ``make synth-czn_npu_small``         -142.2      1,809,985  336,025    363,284.3
 large      ``make synth-czn_npu_large_linked``  -731.6      4,067,484  674,051    943,100.6
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build was synthesized on the RTL of this landing with the command
-unit's staged ring heads, the quantizer's row queue stage and the vector unit's
-fetch stage, before the loop-end mark that the fetch stage's review added
-(which changes one bit per read of the program memory). Synthesis and the path
-report took 1,408 s of processor time on three threads and 20 minutes 53
-seconds on a shared machine, with a peak of 5.9 GB. The total negative slack
-is -25,083.0 ps over 243 failing endpoints. The run before, at -150.3 ps, had
--20,798.8 ps over 283. The large build was linked from unit netlists of this
-landing's RTL with the quantizer block's scale stage, before opf's stream
-choice from registers, as described below.
+The small build was synthesized twice on the RTL of this landing. The row
+gives the second run, on the final RTL. It took 1,465 s of processor time on
+four threads and 28 minutes on a shared machine, with a peak of 5.9 GB, and its
+only failing group is the command unit's semaphore update (128 endpoints,
+-10,235.6 ps in all). The first run, on the RTL with the command unit's staged
+ring heads, the quantizer's row queue stage and the vector unit's fetch stage,
+but before the quantizer's block scale stage, opf's stream choice from
+registers and the loop-end mark, missed by -206.0 ps over 243 endpoints
+(-25,083.0 ps), and the run of the previous landing by -150.3 ps over 283
+(-20,798.8 ps). The large build was linked from unit netlists of this landing's
+RTL with the quantizer block's scale stage, before opf's stream choice from
+registers, as described below.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
@@ -216,20 +218,21 @@ for a path near zero says little. Where synthesis sees slack by its own
 estimate it also maps adders as ripple chains of full adders, which is how the
 qnt path below went from more than 460 ps in the unit run to -206.0 ps here.
 
-The worst path inside each unit of the small build, from ``paths.txt``:
+The worst path inside each unit of the small build in the second run, from
+``paths.txt``:
 
 ====  ===========================================================  ==================================================================  ==========
 Unit  Start point                                                  End point                                                           Slack (ps)
 ====  ===========================================================  ==================================================================  ==========
-qnt   ``u_rows.r1_fmt_q[2]``                                       ``u_rows.u_block.a_elem_q[48]``                                     -206.0
-cmd   ``u_sem.count_q[1]``                                         ``u_sem.count_q[2]``                                                -105.3
-opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``                 ``u_fetch_b.stream_row_q[2]``                                       -33.8
-acc   ``u_norm.magnitude_n1[78]`` (row 2, column 3)                ``u_norm.operand_n2[128]``                                          30.2
-dma   ``u_load.u_burst.burst_slot_q``                              ``u_load.u_src_walk.u_row_skid.out_data_q[36]``                     40.3
-vpu   ``u_low.s3_subtract`` (lane 0)                               ``u_low.s4_sum[38]``                                                69.8
-dpe   ``g_row[1].g_col[2].u_engine.sum_s2[48]``                    ``g_row[1].g_col[2].u_engine.sum_s3[68]``                           382.0
-spm   ``u_arb.held_q[11]``                                         ``u_arb.top_q[2]``                                                  1,191.5
-pwr   ``state_q[1]``                                               ``qdeny_q``                                                         1,907.4
+cmd   ``u_sem.count_q[5]``                                         ``u_sem.count_q[54]``                                               -142.2
+dma   ``u_load.u_src_walk.walk_q[152]``                            ``u_load.u_src_walk.base2_q[39]``                                   71.9
+vpu   ``u_low.s3_subtract`` (lane 9)                               ``u_low.s4_sum[38]``                                                75.6
+acc   ``u_norm.operand_n2[36]`` (row 3, column 3)                  ``u_loop.aligned_l1[20]``                                           98.4
+opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``                 ``u_fetch_b.request[37]``                                           291.2
+qnt   ``u_reader.next_pair_q[1]``                                  ``u_col_queue.u_request.out_data_q[19]``                            324.4
+dpe   ``g_row[3].g_col[1].u_engine.sum_s2[48]``                    ``g_row[3].g_col[1].u_engine.sum_s3[69]``                           363.9
+spm   ``valid_s1[7]``                                              ``g_bank[16].u_bank.wdata_s2[105]``                                 1,081.0
+pwr   ``state_q[1]``                                               ``qaccept_n_q``                                                     1,817.6
 ====  ===========================================================  ==================================================================  ==========
 
 The worst path across each boundary where units meet, between the registers
@@ -239,46 +242,34 @@ and cmd hands acc no signal.
 ==================================  ==================================================================  ==========
 Boundary                            Worst endpoint                                                      Slack (ps)
 ==================================  ==================================================================  ==========
-grid broadcast, opf to dpe          ``u_dpe.g_decode[0].u_row_decode.row_engine_a_d[227]``              622.9
-dpe to acc                          ``u_acc...u_norm.magnitude_n1[80]``                                 667.8
-accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[2]``                                            962.3
-spm to opf                          ``u_opf.u_fetch_a.stream_addr_q[25]``                               690.5
-spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[314]``                     524.4
-spm to dma                          ``u_dma.u_load.u_spm_wr.u_request.out_data_q[2]``                   967.4
-dma to spm                          ``u_spm.u_arb.top_q[3]``                                            974.4
-cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.skid_data_q[0]``                         976.6
-cmd to opf                          ``u_opf.u_walk.body_q[297]``                                        1,811.6
-cmd to qnt                          ``u_qnt.u_reader.col_scale_q[9]``                                   820.6
-cmd to vpu                          ``u_vpu.state_q[0]``                                                1,235.3
-dma to cmd                          ``u_cmd.u_cpl.granted_q[19]``                                       371.9
-opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                                       1,628.2
-acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                                        1,783.9
+grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_col_decode.col_engine_b_d[174]``              751.3
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[79]``                                 775.0
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[3]``                                            908.4
+spm to opf                          ``u_opf.u_fetch_b.stream_row_q[1]``                                 743.2
+spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[314]``                     748.7
+spm to dma                          ``u_dma.u_load.u_spm_wr.u_request.out_data_q[42]``                  1,001.1
+dma to spm                          ``u_spm.u_arb.top_q[3]``                                            977.0
+cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.out_data_q[13]``                         1,030.5
+cmd to opf                          ``u_opf.u_walk.body_q[246]``                                        1,510.0
+cmd to qnt                          ``u_qnt.u_reader.row_tile_q[4]``                                    999.0
+cmd to vpu                          ``u_vpu.state_q[2]``                                                1,489.0
+dma to cmd                          ``u_cmd.u_cpl.granted_q[44]``                                       466.9
+opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                                       1,681.3
 ==================================  ==================================================================  ==========
 
 Every boundary between two units' registers meets, and no failing path crosses
-one. The failing endpoints, grouped by their start and end points:
-
-==========  =========  ==========  ==================================================================
-From, to    Endpoints  Worst (ps)  Path
-==========  =========  ==========  ==================================================================
-qnt, qnt    128        -206.0      block format register through the block scale and each lane's
-                                   shift into the block's first stage
-cmd, cmd    14         -105.3      semaphore count through the wait check and the take into the
-                                   update of the counts
-cmd, cmd    12         -72.2       the unit's live flag into the fetch stage's request
-cmd, cmd    66         -45.1       semaphore count into the completion unit's immediate records
-opf, opf    23         -33.8       A's chunk queue read pointer through B's stream choice into B's
-                                   stream row and address
-==========  =========  ==========  ==================================================================
-
-The three groups of the run before all meet now: the cmd dispatch path
-(-150.3 ps before, now no longer among the failing endpoints), the quantizer's
-write-queue pick (-114.4 ps) and the vector unit's program memory address
-(-44.0 ps, now +1,677.0 ps into the macro's address pins and +338.0 ps into the
-loop registers, from ``endpoints.txt``). The groups above are new in this run.
-The cmd semaphore update was named as the next risk by the unit run of the
-staged ring heads. The qnt, cmd and opf groups have had one attempt each since
-(see timing cases).
+one. The only failing group runs from a semaphore count through the wait
+check of a ring's head and the take into the update of the counts. The take
+reaches the counts over nets of 127, 108, 113 and 153 loads, which the timer
+leaves unbuffered, and those four nets cost some 970 ps of the path. In the
+first run this group failed by -105.3 ps, with the command unit's live flag
+into the fetch request (-72.2 ps) and the counts into the immediate records
+(-45.1 ps), which meet in the second run. The groups of the first run in qnt
+(-206.0 ps, block format register through the block scale and each lane's
+shift) and opf (-33.8 ps, A's chunk queue through B's stream choice) meet in
+the second run with the changes of the timing cases below. The vpu program
+memory address meets by 1,432.2 ps and the loop registers by 134.8 ps
+(``endpoints.txt``).
 
 The linked large build was made from the unit runs of the large build's
 table on this landing's RTL: cmd with its staged ring heads, qnt with the block
@@ -978,11 +969,11 @@ vpu   ``make synth-czn_npu_small``  ``u_exec.pipe_a_q``                         
 vpu   ``make synth-czn_npu_small``  ``u_issue.instr_q``                           program memory macro ``addr_in``      -44.0       fixed, address from a register, +1,677.0
 vpu   ``make synth-vpu``            ``u_issue.u_fetch.instr_q``                   ``u_issue.u_fetch.loop_q``            -35.7       first attempt at the above, fixed in the second, +412.8
 qnt   ``make synth-czn_npu_small``  ``u_reader.next_pair_q``                      ``u_col_queue.u_request.out_data_q``      -114.4  fixed, the row queue picks a cycle ahead
-qnt   ``make synth-czn_npu_small``  ``u_rows.r1_fmt_q``                           ``u_rows.u_block.a_elem_q``               -206.0  scale stage since, +943.5 in the unit run, whole build not yet run on it
+qnt   ``make synth-czn_npu_small``  ``u_rows.r1_fmt_q``                           ``u_rows.u_block.a_elem_q``               -206.0  fixed, scale stage a cycle ahead
 cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_sem.count_q``                         -105.3  one attempt, not taken (see below)
 cmd   ``make synth-czn_npu_small``  ``cmd_live_q``                                ``u_fetch.request_q``                      -72.2  one attempt, not taken (see below)
 cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_cpl.u_imm.storage_q``                  -45.1  one attempt, not taken (see below)
-opf   ``make synth-czn_npu_small``  ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_row_q``                 -33.8  choice from registers since, +637.9 in the unit run, whole build not yet run on it
+opf   ``make synth-czn_npu_small``  ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_row_q``                 -33.8  fixed, choice from registers
 ====  ============================  ============================================  ====================================  ==========  ===================================================================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
@@ -998,8 +989,8 @@ synth-qnt`` met by 451.4 ps, with the worst path in the unpacker's
 normalization and no row maximum endpoint among the five worst. The whole
 build has not been synthesized on it.
 
-The semaphore paths of the command unit that the second whole run reported
-had one attempt. Each ring's wait check was made a cycle ahead into a register,
+The semaphore paths of the command unit that the first whole run of this
+landing reported had one attempt. Each ring's wait check was made a cycle ahead into a register,
 dropped when a take, a flush or a host write touched the semaphores the head
 waits on, and the fetch pick got a live flag of its own. It passed the cmd
 bench, the cmd proofs and every top-level case, but ``make synth-cmd`` then met

@@ -83,7 +83,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Mutants, 31 one-line faults across the units (row 27 no longer builds and was replaced by two drawn rows) | 28 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -150.3 ps worst slack, missed, on 283 endpoints inside three units: the quantizer's write-queue pick (since restructured, and not yet run whole), the command unit's dispatch decision and the vector unit's program memory address; every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,807,925 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -142.2 ps worst slack, missed, on 128 endpoints of one group inside the command unit (the take of a ring's head into the semaphore counts, one attempt so far); every other unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,809,985 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -731.6 ps worst slack, missed, on this landing's unit netlists (opf before its stream choice from registers), mostly on paths from one scratchpad client through the arbiter's same-cycle ready into another, which meet in the flat small build; every unit meets alone ([doc/results.rst](doc/results.rst)); the link step needs 18.4 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist of this landing's RTL before its last timing changes and reviews: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist (RTL before the previous landing) with activity from its own simulation (target at most 5%) | 4.25%; not run on this landing's netlists | `make power` |
