@@ -176,9 +176,7 @@ Features and checks not yet done
        is only reported, because the specification gives none.
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
-       small build, without timing, on this landing's RTL before its last timing changes and
-       reviews (the quantizer's block scale stage, opf's stream choice, the vector unit's
-       loop-end mark). ``make power`` was not run on this landing's netlists, since it needs
+       small build, without timing, on this landing's final RTL. ``make power`` was not run on this landing's netlists, since it needs
        11 GB and 19 minutes on an otherwise idle machine. The routed netlist of a whole build
        and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI

@@ -1264,10 +1264,9 @@ The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
-were run on the netlist that ``make synth-czn_npu_small`` wrote from this
-landing's RTL before the quantizer's block scale stage, opf's stream choice
-from registers and the vector unit's loop-end mark (1,805,350 cells), although
-that run misses 400 MHz. ``make power`` was last run on the netlist of the RTL
+were run on the netlist that ``make synth-czn_npu_small`` wrote from the final
+RTL of this landing (1,809,985 cells), although that run misses 400 MHz, and
+passed on the netlist of its first run as well. ``make power`` was last run on the netlist of the RTL
 before the previous landing (1,666,802 cells) and not again since.
 
 ======================  ===================================================================  ======
