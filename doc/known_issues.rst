@@ -356,7 +356,9 @@ Weaknesses found by review and analysis
        bounds. A list schedule of the job times in the order of ``make ci`` gives 31 to 33
        minutes on 8 cores, against 41 to 63 measured before, but 114 to 125 minutes on 2 cores,
        where only the processor time counts, so the 2-core case stays at or above the
-       120-minute limit. Neither ``make ci`` nor ``.ci/run`` has been run whole since. The
+       120-minute limit. A whole ``.ci/run`` on a clean checkout of this landing passed in
+       2,570 s of wall time with 15,730 s of processor time, on 8 cores that also ran a
+       whole-build synthesis, ``make test-release`` and ``make power`` beside it. The
        largest items left are the coverage runs of builds compiled without optimization (the
        four ``dma`` seeds take about 1,010 s there, against 240 s in the simulator), the C++
        compile of the coverage builds (2,850 s), the nine ``dma`` mutant rows (150 to 245 s

@@ -54,7 +54,7 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make -k ci`, which holds every proof (`make formal`), all mutants (`make mutants`), line and branch coverage (`make coverage`) and these three in one make run, so that the jobs of all six steps share the cores, the longest first. The summaries follow in that order, and the test summary is the last line. The jobs take 13,600 to 14,900 s of processor time, which a schedule of the measured job times puts at 31 to 33 minutes on 8 cores but 114 to 125 on 2, at the limit of two hours ("CI time" in [doc/known_issues.rst](doc/known_issues.rst), with the make target of each figure). `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
+CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make -k ci`, which holds every proof (`make formal`), all mutants (`make mutants`), line and branch coverage (`make coverage`) and these three in one make run, so that the jobs of all six steps share the cores, the longest first. The summaries follow in that order, and the test summary is the last line. The jobs take 13,600 to 14,900 s of processor time, which a schedule of the measured job times puts at 31 to 33 minutes on 8 cores but 114 to 125 on 2, at the limit of two hours; a whole run on a clean checkout took 43 minutes on 8 cores shared with other jobs ("CI time" in [doc/known_issues.rst](doc/known_issues.rst), with the make target of each figure). `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
 
 - `make pnr`, the layout of each unit with its checks and equivalence proof
 - `make synth`, synthesis of both builds at 400 MHz with their path reports: the small build flat (`make synth-czn_npu_small`), and the large build unit by unit, linked and timed whole (`make synth-czn_npu_large_linked`). The flat run of the large build (`make synth-czn_npu_large`) needs more memory than the 24 GiB of our machines, so it is not part of the release
