@@ -1266,8 +1266,7 @@ the RTL, with the ASAP7 cell models of the platform, the macro models of
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
 were run on the netlist that ``make synth-czn_npu_small`` wrote from the final
 RTL of this landing (1,809,985 cells), although that run misses 400 MHz, and
-passed on the netlist of its first run as well. ``make power`` was last run on the netlist of the RTL
-before the previous landing (1,666,802 cells) and not again since.
+passed on the netlist of its first run as well. ``make power`` ran on the same netlist.
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
@@ -1312,23 +1311,26 @@ The netlist runs then record activity over those windows, and every pin of the
 netlist is annotated (``syn/saif_pins.py`` moves the simulator's net activity
 onto the cell pins).
 
-============  ======  ===========  ============  ==========  ===========  ============
-Window        Cycles  Grid issue   MACs          Power (mW)  Leakage      fJ per MAC
-============  ======  ===========  ============  ==========  ===========  ============
-busy MXFP8    128     128          65,536        142.71      4.96         696.8
-busy MXFP4    157     128 (dual)   131,072       136.80      4.96         409.7
-idle          608     0            0             6.07        4.98
-============  ======  ===========  ============  ==========  ===========  ============
+============  ======  ===========  ============  ==========  ============
+Window        Cycles  Grid issue   MACs          Power (mW)  fJ per MAC
+============  ======  ===========  ============  ==========  ============
+busy MXFP8    128     128          65,536        148.94      727.3
+busy MXFP4    157     128 (dual)   131,072       140.89      421.9
+idle          608     0            0             7.34
+============  ======  ===========  ============  ==========  ============
 
 =============================================  ===========  ======  =======
 Figure (``make power``)                        Target       Result  Verdict
 =============================================  ===========  ======  =======
-idle power / busy MXFP8 power                  at most 5%   4.25%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  58.79%  met
+idle power / busy MXFP8 power                  at most 5%   4.93%   met
+MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  58.01%  met
 =============================================  ===========  ======  =======
 
-These figures come from one run of ``make power`` from start to end, which
-took 19 minutes and 11.2 GB at its peak.
+These figures come from one run of ``make power`` on the final RTL of this
+landing, which took 22 minutes 48 seconds and 12.4 GB at its peak on a shared
+machine. The run on the RTL before the previous landing gave 4.25% and 58.79%,
+with 142.71 mW busy and 6.07 mW idle. The breakdown below is from that run and
+was not measured again. Idle power is now within 0.07 points of its target.
 
 In the busy MXFP8 window the flops take 57.3 mW, the SRAM macros 41.6 mW
 (mostly internal power of their reads), other cells 33.5 mW and the clock net

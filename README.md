@@ -86,8 +86,8 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -142.2 ps worst slack, missed, on 128 endpoints of one group inside the command unit (the take of a ring's head into the semaphore counts, one attempt so far); every other unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,809,985 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -731.6 ps worst slack, missed, on this landing's unit netlists (opf before its stream choice from registers), mostly on paths from one scratchpad client through the arbiter's same-cycle ready into another, which meet in the flat small build; every unit meets alone ([doc/results.rst](doc/results.rst)); the link step needs 18.4 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist of this landing's RTL: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
-| Idle power against busy MXFP8 power, synthesized small-build netlist (RTL before the previous landing) with activity from its own simulation (target at most 5%) | 4.25%; not run on this landing's netlists | `make power` |
-| MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.79% | `make power` |
+| Idle power against busy MXFP8 power, synthesized small-build netlist of this landing with activity from its own simulation (target at most 5%) | 4.93% | `make power` |
+| MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.01% | `make power` |
 | Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | cmd, opf, acc, dma and spm pass on this landing's RTL, pwr and dpe on RTL unchanged since; vpu passes on its first layout, on the RTL with its fetch stage but before the review's loop-end mark; qnt passed on its RTL before this landing and must be laid out again; opf, qnt and vpu changed after their layouts ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
