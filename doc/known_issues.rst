@@ -71,18 +71,27 @@ Failing tests and missed targets
        and the run of the previous landing (-150.3 ps) in three other groups, all fixed in
        the RTL since. Whole runs of the same RTL differ by up to some 190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -1,734.4 ps worst setup slack and -4,356,536.0 ps total at 400 MHz on the unit
-       netlists of the landing before the previous one, on paths from the vector unit's and
-       the quantizer writers' unregistered scratchpad requests through the arbiter's
-       same-cycle ready, which are registered now. On this landing's RTL every unit was
-       synthesized with the large build's parameters and meets (acc by 14.0 ps at the least),
-       but the link step needs some 17 GB and was stopped by the machine at 16.9 GB with the
-       layout of vpu beside it. It must run alone on a machine of 24 GB. This build links
-       units synthesized on their own and optimizes nothing across a unit boundary, so it is
-       not the flat run of the full-size design that a release asks for. The flat run
-       (``make synth-czn_npu_large``) was killed when the machine ran out of memory. Recovery
-       checks are left out because the reset net from the top to the units is unbuffered
-       until layout.
+     - -731.6 ps worst setup slack at 400 MHz, listed as a miss after two attempts. Most failing
+       paths run from one scratchpad client's request register through the arbiter's same-cycle
+       ready into another client's request slice, where the ready fans out to some 540 flops
+       (the vector unit's write slice into the dma load's request slice, -731.6 ps, and into
+       the acc write-back's, -624.5 ps). The same paths meet by some 500 to 970 ps in the flat
+       small build. The first attempt took the next turn holder's bank test off the arbiter's
+       ready (``make synth-spm SYNTH_BUILD=large`` from -117.3 to +346.1 ps), and the second
+       drove the vector unit's and the quantizer writers' requests from registers (the link
+       from -1,734.4 to -731.6 ps). Each unit of this build is mapped alone against 500 ps port
+       budgets, and a path from one client through spm into another meets none of them. A
+       third attempt would give each client's request slice a second entry, so that the ready
+       drives only a read pointer, or register the arbiter's ready at the cost of a cycle per
+       grant. Neither was built. The dma unit also misses inside, from its write mux's order
+       FIFO into the store's realigner (-183.6 ps), a path that meets in its unit run. The
+       figure comes from unit netlists made before opf's stream choice from registers and
+       before the command unit's semaphore change, which this release holds, and the link was
+       not run again, because it needs some 18.4 GB alone. The build links units synthesized
+       on their own and optimizes nothing across a unit boundary, so it is not the flat run of
+       the full-size design, which was killed when the machine ran out of memory
+       (``make synth-czn_npu_large``). Recovery checks are left out because the reset net
+       from the top to the units is unbuffered until layout.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, before the changes below,
        gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles

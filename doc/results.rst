@@ -117,9 +117,8 @@ vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      96.1        6
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Two units miss 400 MHz with the large parameters:
-
-Every unit meets 400 MHz with the large parameters.
+Every unit meets 400 MHz with the large parameters. Earlier runs of four of them
+missed:
 
 dma missed by 9.6 ps in the store engine, from the burst FIFO's level
 (``u_store.u_burst_fifo.level_q[2]``) through the burst splitter's reload to
@@ -974,6 +973,8 @@ cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                           
 cmd   ``make synth-czn_npu_small``  ``cmd_live_q``                                ``u_fetch.request_q``                      -72.2  one attempt, not taken (see below)
 cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_cpl.u_imm.storage_q``                  -45.1  one attempt, not taken (see below)
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_row_q``                 -33.8  fixed, choice from registers
+spm   ``make synth-spm``            ``qnt_row_wr_spm_req_wmask[11]``              ``spm_dma_wr_req_ready``              -117.3      fixed, next holder's banks off the ready (large build's parameters)
+dma   large linked build            vector unit write slice valid                 dma load request slice                -731.6      listed after two attempts at the same-cycle ready (known issues)
 ====  ============================  ============================================  ====================================  ==========  ===================================================================================
 
 The quantizer found the largest exponent of a row with a running maximum, one
