@@ -1454,6 +1454,235 @@ def faults_semaphores(rng):
     return case, {}
 
 
+# Semaphore races
+
+# Host writes of SEM[s] land at a cycle that the model cannot place, so every host write of
+# these cases has the same answer in every order of events. Before each one, the model runs up
+# to RACE_DRIFT events of its own, and each case is played under RACE_SCHEDULES orders.
+RACE_DRIFT = 12
+RACE_SCHEDULES = 48
+RACE_JOBS = 40
+RACE_MOVE = 32
+RACE_GAP = 30
+RACE_TOKENS = 6
+
+
+def drift(case):
+    """Let a random number of events happen before the next host operation."""
+    def run(model):
+        if model.rng is not None:
+            for _ in range(model.rng.randrange(RACE_DRIFT + 1)):
+                if not model.step():
+                    break
+        return []
+    case.ops.append(("call", run))
+
+
+def race_write(case, sem, delta, gap=RACE_GAP):
+    """A host write of SEM[s], spread over the traffic by an idle gap."""
+    if gap:
+        case.wait(gap)
+    drift(case)
+    case.write(sem_reg(sem), delta & 0xFFFFFFFF)
+
+
+class ShortJobs:
+    """32-byte LOADs into fresh scratchpad words and STOREs of a staged block into fresh DRAM
+    words, so that no two jobs of the race touch the same bytes."""
+
+    def __init__(self, case, rng, build, jobs):
+        self.rng = rng
+        dram, spm, _ = build_arenas(build)
+        self.source = dram.take(4096)
+        case.load(self.source, bytes(rng.getrandbits(8) for _ in range(4096)))
+        self.copies = dram.take(RACE_MOVE * jobs)
+        case.load(self.copies, bytes(rng.getrandbits(8) for _ in range(RACE_MOVE * jobs)))
+        self.echo = dram.take(RACE_MOVE * jobs)
+        case.load(self.echo, bytes(rng.getrandbits(8) for _ in range(RACE_MOVE * jobs)))
+        self.staged = spm.take(4096)
+        self.landing = spm.take(RACE_MOVE * jobs)
+        self.loads = 0
+        self.stores = 0
+
+    def stage(self):
+        return dma_body(dram_addr=self.source, spm_addr=self.staged, row_len=4096)
+
+    def pick(self, sync_weight=2):
+        """Opcode and body of one short job."""
+        kind = self.rng.choices(["sync", "load", "store"], [sync_weight, 1, 1])[0]
+        offset = RACE_MOVE * self.rng.randrange(4096 // RACE_MOVE)
+        if kind == "load":
+            body = dma_body(dram_addr=self.source + offset, spm_addr=self.landing + RACE_MOVE * self.loads,
+                            row_len=RACE_MOVE)
+            self.loads += 1
+            return desc.OP_LOAD, body
+        if kind == "store":
+            body = dma_body(dram_addr=self.copies + RACE_MOVE * self.stores, spm_addr=self.staged + offset,
+                            row_len=RACE_MOVE)
+            self.stores += 1
+            return desc.OP_STORE, body
+        return desc.OP_SYNC, None
+
+    def echo_body(self):
+        """A STORE of every loaded word, which shows the loads in the DRAM image."""
+        return dma_body(dram_addr=self.echo, spm_addr=self.landing, row_len=RACE_MOVE * max(self.loads, 1))
+
+
+def start_race(case, rings):
+    """Descriptors in DRAM and rings configured, with every tail still at 0."""
+    for ring in rings.used():
+        post(case, rings.base(ring), rings.size_log2(ring), 0, rings.queues[ring])
+    case.write(REG_IRQ_ENABLE, 0xFF)
+    for ring in rings.used():
+        configure_ring(case, ring, rings.base(ring), rings.size_log2(ring), rings.cq_base(ring))
+
+
+RACE_TOKEN, RACE_COUNT, RACE_TOP, RACE_FULL, RACE_GATE = 0, 1, 2, 3, 4
+RACE_OVERFLOW_INDEX = 20
+
+
+def sem_race_tokens(rng, build="small"):
+    """Short jobs on all four rings pass six tokens on S0 while the host adds and takes counts.
+    Ring 0 also holds a pool at the top of S2, ring 1 produces counts of S1 that rings 2 and 3
+    consume, and a SYNC on ring 3 fails with SEM_OVERFLOW on S3 and loses its S0 token."""
+    case = Case(case_name("sem_race_tokens", build), build=build, latency=20, backpressure=10)
+    case.schedules = RACE_SCHEDULES
+    jobs = ShortJobs(case, rng, build, 4 * RACE_JOBS)
+    token = (RACE_TOKEN, 1)
+    rings = Rings()
+    rings.add(0, desc.OP_LOAD, jobs.stage())
+    for _ in range(RACE_JOBS):
+        rings.add(0, *jobs.pick(), waits=[token, (RACE_TOP, 1)], signals=[token, (RACE_TOP, 1)])
+        rings.add(1, *jobs.pick(), waits=[token], signals=[token, (RACE_COUNT, 2)])
+        rings.add(2, *jobs.pick(), waits=[token, (RACE_COUNT, 1)], signals=[token])
+    for index in range(RACE_JOBS):
+        if index == RACE_OVERFLOW_INDEX:
+            rings.add(3, desc.OP_SYNC, waits=[token], signals=[token, (RACE_FULL, 1)])
+        elif index == RACE_OVERFLOW_INDEX + 1:
+            rings.add(3, *jobs.pick(), waits=[(RACE_GATE, 1), token], signals=[token])
+        else:
+            rings.add(3, *jobs.pick(), waits=[token, (RACE_COUNT, 1)], signals=[token])
+    rings.add(1, desc.OP_STORE, jobs.echo_body(), irq=True)
+    start_race(case, rings)
+
+    # Quiet setup: the staged block, the full S3 and the top pool of S2
+    case.write(sem_reg(RACE_TOP), 255)
+    case.write(sem_reg(RACE_FULL), 255)
+    case.write(ring_reg(0, RING_TAIL), 1)
+    case.poll(ring_reg(0, CQ_TAIL), 0xFFFF, 1)
+    for ring in (3, 2, 1, 0):
+        case.write(ring_reg(ring, RING_TAIL), RACE_JOBS + (1 if ring == 0 else 0))
+
+    # Tokens arrive while the heads wait on S0
+    race_write(case, RACE_TOKEN, 1, gap=0)
+    race_write(case, RACE_TOKEN, 1, gap=0)
+    race_write(case, RACE_TOKEN, -3, gap=0)
+    for _ in range(RACE_TOKENS - 2):
+        race_write(case, RACE_TOKEN, 1, gap=0)
+
+    # Ring 0 holds at most one S2 count per token, so S2 stays within RACE_TOKENS of 255
+    low = 255 - RACE_TOKENS
+    race_write(case, RACE_TOP, RACE_TOKENS + 1)
+    race_write(case, RACE_COUNT, 100)
+    race_write(case, RACE_TOP, -low)
+    race_write(case, RACE_TOP, -(RACE_TOKENS + 1))
+    race_write(case, RACE_TOKEN, -(RACE_TOKENS + 1))
+    race_write(case, RACE_TOP, low)
+    race_write(case, RACE_TOP, RACE_TOKENS + 1)
+    race_write(case, RACE_FULL, 1)
+    race_write(case, RACE_COUNT, -22)
+    race_write(case, RACE_COUNT, 0x100)
+    race_write(case, RACE_TOKEN, 0x7FFFFFFF)
+
+    # The overflow halts ring 3 in front of its gated descriptor
+    case.poll(ring_reg(3, RING_STATUS), 0xFF01, 0x0101)
+    case.read(ring_reg(3, RING_ERROR))
+    case.read(sem_reg(RACE_FULL))
+    case.write(ring_reg(3, RING_CTRL), 0x0102)
+    case.write(sem_reg(RACE_GATE), 1)
+    race_write(case, RACE_TOKEN, -RACE_TOKENS, gap=0)
+    race_write(case, RACE_TOP, RACE_TOKENS + 1, gap=0)
+
+    # Loads shown through one last STORE
+    case.wait_idle()
+    case.write(ring_reg(1, RING_TAIL), RACE_JOBS + 1)
+    check_out(case, rings, sems=range(5))
+    case.notes = [
+        "Every host write of SEM[s] is timed only by the host's order, so its answer and every",
+        "final count hold for every interleaving with dispatches and completions. S0 stays in",
+        f"0..{RACE_TOKENS} and S2 in {low}..255 (0..{RACE_TOKENS} after its -{low}) while the writes land.",
+    ]
+    return case, {}
+
+
+RACE_LIMIT, RACE_SHARED = 8, 9
+
+
+def sem_race_limits(rng, build="small"):
+    """Every descriptor of the four rings takes a token of S8 and 0 to 3 counts of S9 and gives both
+    back, so S9 sits within a few counts of 255 or of 0 while the host writes it."""
+    case = Case(case_name("sem_race_limits", build), build=build, latency=20, backpressure=10)
+    case.schedules = RACE_SCHEDULES
+    jobs = ShortJobs(case, rng, build, 4 * RACE_JOBS)
+    rings = Rings()
+    rings.add(0, desc.OP_LOAD, jobs.stage())
+    for _ in range(RACE_JOBS):
+        for ring in range(4):
+            count = rng.choice([0, 1, 2, 3, 3])
+            refs = [(RACE_LIMIT, 1), (RACE_SHARED, count)]
+            rings.add(ring, *jobs.pick(sync_weight=4), waits=refs, signals=refs)
+    for ring in range(4):
+        rings.add(ring, desc.OP_SYNC, irq=True)
+    rings.add(1, desc.OP_STORE, jobs.echo_body())
+    start_race(case, rings)
+    case.write(ring_reg(0, RING_TAIL), 1)
+    case.poll(ring_reg(0, CQ_TAIL), 0xFFFF, 1)
+    for ring in (0, 1, 2, 3):
+        case.write(ring_reg(ring, RING_TAIL), len(rings.queues[ring]) - (1 if ring == 1 else 0))
+
+    # One token: S9 moves only by waits of zero
+    race_write(case, RACE_LIMIT, 1, gap=0)
+    race_write(case, RACE_SHARED, 255, gap=0)
+    race_write(case, RACE_LIMIT, 1, gap=0)
+
+    # Two tokens of at most 3 counts each keep S9 in 249..255
+    race_write(case, RACE_SHARED, 7)
+    race_write(case, RACE_LIMIT, -3)
+    race_write(case, RACE_SHARED, -249)
+    race_write(case, RACE_SHARED, -7)
+    race_write(case, RACE_SHARED, 249)
+    race_write(case, RACE_SHARED, 7)
+    race_write(case, RACE_SHARED, -256)
+    race_write(case, RACE_SHARED, 0x100)
+    race_write(case, RACE_SHARED, 0x101)
+    race_write(case, RACE_SHARED, 0x80000000)
+
+    # Three tokens keep S9 in 246..255, and 0..9 after its -246
+    race_write(case, RACE_LIMIT, 1)
+    race_write(case, RACE_SHARED, 10)
+    race_write(case, RACE_SHARED, -246)
+    race_write(case, RACE_SHARED, -10)
+    race_write(case, RACE_LIMIT, -4)
+    race_write(case, RACE_SHARED, 246)
+    race_write(case, RACE_SHARED, 10)
+
+    # Many tokens, so heads also wait on S9 with every engine busy
+    race_write(case, RACE_LIMIT, 100)
+    race_write(case, RACE_SHARED, -256)
+    race_write(case, RACE_SHARED, 0x100)
+
+    # Loads shown through one last STORE
+    case.wait_idle()
+    case.write(ring_reg(1, RING_TAIL), len(rings.queues[1]))
+    check_out(case, rings, sems=(RACE_LIMIT, RACE_SHARED))
+    case.notes = [
+        "Every host write of SEM[s] is timed only by the host's order, so its answer and every",
+        "final count hold for every interleaving with dispatches and completions. With k tokens",
+        "on S8, S9 stays within 3k counts of its level while the writes land.",
+    ]
+    return case, {}
+
+
 # Case 5: large build
 
 
@@ -1658,7 +1887,7 @@ def write_case(case, outcome, root):
         for offset, value in enumerate(payload):
             initial[addr + offset] = value
 
-    write_file(os.path.join(folder, "meta.txt"), [
+    write_file(os.path.join(folder, "meta.txt"), [f"# {note}" for note in getattr(case, "notes", ())] + [
         f"build {case.build}",
         f"latency {case.latency}",
         f"backpressure {case.backpressure}",
@@ -1722,6 +1951,9 @@ def builders(perf_size):
             for seed, backpressure in GRAPH_SEEDS]
     faults = [faults_job_errors, faults_stranded, faults_two_rings, faults_fetch, faults_cq_full, faults_semaphores]
     out += [(f"faults_{number}", make) for number, make in enumerate(faults, 1)]
+    for build in ("small", "large"):
+        out += [(case_name(make.__name__, build), functools.partial(make, build=build))
+                for make in (sem_race_tokens, sem_race_limits)]
     out += cases_vector.builders()
     out += [("large_gemm", large_gemm), ("large_dma", large_dma)]
     out += [(name, functools.partial(mlp.training_case, name, build)) for name, build in mlp.CASES]
