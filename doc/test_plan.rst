@@ -152,7 +152,18 @@ and branch coverage. Every point is reached there.
    * - Semaphore at 0, 1, 254 and 255 with same-cycle host delta (review R5)
      - ``cmd`` (``test_sem_dispatch_race``, ``test_sem_completion_race`` and
        ``test_sem_race_limits``, which sweeps a host delta across a completion at 0 and a
-       dispatch at 255), ``top`` cases ``faults_*``
+       dispatch at 255), ``top`` cases ``faults_*`` and the two below.
+       ``sem_race_tokens``: 160 short jobs (SYNCs and 32-byte moves) on the four rings pass six
+       tokens of S0, ring 0 also keeps S2 within six of 255, ring 1 signals S1 for rings 2 and 3,
+       and a SYNC on ring 3 overflows S3, loses its S0 token and halts the ring until a resume.
+       ``sem_race_limits``: every job takes and returns a token of S8 and 0 to 3 counts of S9,
+       so S9 stays within nine counts of 255 or 0 while the host writes it, and the last 103
+       tokens lift the limit.
+       In both, about 20 host writes of ``SEM[s]`` land during the traffic, accepted and refused
+       ones, at the range limits and with deltas of 256 and beyond that must not be truncated.
+       Their answers, the final counts and the records hold for every interleaving, because the
+       cycle of a host write is not known to the model. A write refused only because of a
+       same-cycle dispatch or completion has no such answer, so it is left to the ``cmd`` bench.
    * - Completion granted in the cycle after its dispatch, before its table entry is written
      - ``cmd`` (``test_alloc_bypass``, whose engines answer a job in the cycle it is offered).
        The bench counts such completions and fails without one (16 to 19 per seed), and the
@@ -357,6 +368,9 @@ measured.
      - release
      - The small build's other Q-Channel cases and ring tails moved back, with their scratchpad
        buffers placed as above
+   * - ``sem_race_tokens_large``, ``sem_race_limits_large``
+     - release
+     - The small build's semaphore race cases, unchanged but for the build
    * - ``ring_dma_faults_large``, ``faults_<n>_large``
      - release
      - The small build's directed fault cases, unchanged but for the build. ``faults_3`` is not

@@ -1666,7 +1666,7 @@ def sem_race_limits(rng, build="small"):
     race_write(case, RACE_SHARED, 246)
     race_write(case, RACE_SHARED, 10)
 
-    # Many tokens, so heads also wait on S9 with every engine busy
+    # Many tokens, so only the engines limit the traffic
     race_write(case, RACE_LIMIT, 100)
     race_write(case, RACE_SHARED, -256)
     race_write(case, RACE_SHARED, 0x100)
