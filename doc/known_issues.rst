@@ -430,3 +430,17 @@ Weaknesses found by review and analysis
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.
+   * - Semaphore races at the top level
+     - The cases ``sem_race_tokens`` and ``sem_race_limits`` only use host writes of ``SEM[s]``
+       whose answer is the same in every order of events, because the model cannot tell the
+       cycle in which a write lands. Such a write is also judged the same by a check that
+       leaves out the dispatch wait and completion signal of its own cycle, so these cases
+       catch a lost, doubled or truncated update and a wrong overflow status, but not that
+       omission, which is left to the ``cmd`` bench (``test_sem_race_limits`` in the test plan).
+       The cases also cannot show which writes met a dispatch or completion in the same cycle.
+       Seen at the ports in one run of each (seed 3), 32 of their 43 writes during the traffic
+       came within 10 cycles of a completion record's address.
+   * - Model of the scratchpad before its first write
+     - The model reads a scratchpad byte that no job has written as zero and does not mark it
+       undefined, while the design returns whatever its RAM holds. A case that stores such
+       bytes expects zeros and fails, so every case must write a buffer before it stores it.
