@@ -438,7 +438,7 @@ Weaknesses found by review and analysis
        catch a lost, doubled or truncated update and a wrong overflow status, but not that
        omission, which is left to the ``cmd`` bench (``test_sem_race_limits`` in the test plan).
        The cases also cannot show which writes met a dispatch or completion in the same cycle.
-       Seen at the ports in one run of each (seed 3), 32 of their 43 writes during the traffic
+       Seen at the ports in one run of each (seed 3), 38 of their 44 writes during the traffic
        came within 10 cycles of a completion record's address.
    * - Model of the scratchpad before its first write
      - The model reads a scratchpad byte that no job has written as zero and does not mark it

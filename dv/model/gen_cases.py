@@ -1621,7 +1621,7 @@ RACE_LIMIT, RACE_SHARED = 8, 9
 def sem_race_limits(rng, build="small"):
     """Every descriptor of the four rings takes a token of S8 and 0 to 3 counts of S9 and gives both
     back, so S9 sits within a few counts of 255 or of 0 while the host writes it."""
-    case = Case(case_name("sem_race_limits", build), build=build, latency=20, backpressure=10)
+    case = Case(case_name("sem_race_limits", build), build=build, latency=4, backpressure=10)
     case.schedules = RACE_SCHEDULES
     jobs = ShortJobs(case, rng, build, 4 * RACE_JOBS)
     rings = Rings()
