@@ -48,7 +48,10 @@ module czn_cmd_sem
   logic [SEMS-1:0][SEM_W-1:0] increment_q;
   logic [SEMS-1:0] over;
   logic signal_applied;
-  logic any_take;
+  logic [SEMS-1:0][RINGS-1:0] waiting;
+  logic [SEMS-1:0][RINGS-1:0] sem_take;
+  logic [RINGS-1:0] host_waiting;
+  logic [RINGS-1:0] host_take;
   sum_t hardware[SEMS];
   logic delta_fits;
   sum_t host_total;
@@ -106,12 +109,36 @@ module czn_cmd_sem
 
   assign sem_cpl_overflow = cpl_sem_valid && (|over);
   assign signal_applied = cpl_sem_valid && !(|over);
-  assign any_take = |dispatch_sem_take;
+
+  // Per-semaphore take selects
+  // The take bits used to pick among every count's per-ring results, so each drove all 128 count
+  // bits and a whole build charged wire on each sink. We AND the take with the rings known from
+  // the head's registered selects to wait on each semaphore, so a take bit drives one gate per
+  // semaphore and each select drives only its own count. A ring that does not wait on a
+  // semaphore leaves it unchanged, so the result is the same for the one-hot take.
+  always_comb begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      for (int r = 0; r < RINGS; r++) begin
+        waiting[s][r] = fetch_ring_wait0_select[r][s] || fetch_ring_wait1_select[r][s];
+      end
+    end
+  end
+
+  assign sem_take = waiting & {SEMS{dispatch_sem_take}};
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      host_waiting[r] = |((fetch_ring_wait0_select[r] | fetch_ring_wait1_select[r]) &
+                          regs_sem_write_select);
+    end
+  end
+
+  assign host_take = host_waiting & dispatch_sem_take;
 
   // Hardware update
   // The dispatch winner and the overflow settle last, so every ring's wait is subtracted in
-  // parallel, with and without the signal, and the one-hot take and the overflow pick a result
-  // at the end.
+  // parallel, with and without the signal, and the semaphore's own take select and the overflow
+  // pick a result at the end.
   function automatic sum_t pick_taken(logic [RINGS-1:0] take, sum_t idle,
                                       sum_t [RINGS-1:0] by_ring);
     sum_t result;
@@ -143,8 +170,8 @@ module czn_cmd_sem
         plain_by_ring[r] = plain - amount;
         signalled_by_ring[r] = signalled - amount;
       end
-      hardware[s] = signal_applied ? pick_taken(dispatch_sem_take, signalled, signalled_by_ring) :
-          pick_taken(dispatch_sem_take, plain, plain_by_ring);
+      hardware[s] = signal_applied ? pick_taken(sem_take[s], signalled, signalled_by_ring) :
+          pick_taken(sem_take[s], plain, plain_by_ring);
     end
   end
 
@@ -188,11 +215,11 @@ module czn_cmd_sem
       signalled_ok[r] = in_range(signalled_by_ring[r]);
     end
     if (signal_applied) begin
-      host_total = pick_taken(dispatch_sem_take, signalled, signalled_by_ring);
-      host_ok = (any_take ? 1'b0 : in_range(signalled)) || (|(dispatch_sem_take & signalled_ok));
+      host_total = pick_taken(host_take, signalled, signalled_by_ring);
+      host_ok = (|host_take ? 1'b0 : in_range(signalled)) || (|(host_take & signalled_ok));
     end else begin
-      host_total = pick_taken(dispatch_sem_take, plain, plain_by_ring);
-      host_ok = (any_take ? 1'b0 : in_range(plain)) || (|(dispatch_sem_take & plain_ok));
+      host_total = pick_taken(host_take, plain, plain_by_ring);
+      host_ok = (|host_take ? 1'b0 : in_range(plain)) || (|(host_take & plain_ok));
     end
   end
 
