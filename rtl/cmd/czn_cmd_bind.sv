@@ -7,6 +7,8 @@ bind czn_cmd_sem czn_cmd_sem_chk u_sem_chk (
     .fetch_ring_wait0(fetch_ring_wait0),
     .fetch_ring_wait1(fetch_ring_wait1),
     .sem_regs_write_accept(sem_regs_write_accept),
+    .cpl_sem_valid(cpl_sem_valid),
+    .sem_cpl_overflow(sem_cpl_overflow),
     .cpl_sem_signal0(cpl_sem_signal0),
     .cpl_sem_signal1(cpl_sem_signal1),
     .increment_q(increment_q),

@@ -1,4 +1,4 @@
-// Semaphore checks: no wrap, waits met at dispatch, staged increments
+// Semaphore checks: no wrap, waits met at dispatch, staged increments, hardware update
 module czn_cmd_sem_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -11,6 +11,8 @@ module czn_cmd_sem_chk
     input sem_op_t     [RINGS-1:0]            fetch_ring_wait0,
     input sem_op_t     [RINGS-1:0]            fetch_ring_wait1,
     input logic                               sem_regs_write_accept,
+    input logic                               cpl_sem_valid,
+    input logic                               sem_cpl_overflow,
     input sem_op_t                            cpl_sem_signal0,
     input sem_op_t                            cpl_sem_signal1,
     input logic        [ SEMS-1:0][SEM_W-1:0] increment_q,
@@ -25,6 +27,7 @@ module czn_cmd_sem_chk
   logic host_ok;
   logic [SEMS-1:0] in_range;
   logic staged_match;
+  logic update_match;
 
   function automatic logic wait_met(sem_op_t op, logic [SEMS-1:0][SEM_W-1:0] count);
     return !op.enable || (count[op.sem] >= op.count);
@@ -64,6 +67,30 @@ module czn_cmd_sem_chk
     end
   end
 
+  // Hardware update from the waits' indices, independent of the one-hot selects
+  always_comb begin
+    update_match = 1'b1;
+    for (int s = 0; s < SEMS; s++) begin
+      logic signed [SUM_W-1:0] expected;
+      expected = SUM_W'(count_q[s]);
+      if (cpl_sem_valid && !sem_cpl_overflow) begin
+        expected += SUM_W'(increment_q[s]);
+      end
+      for (int r = 0; r < RINGS; r++) begin
+        if (dispatch_sem_take[r] && fetch_ring_wait0[r].enable &&
+            (fetch_ring_wait0[r].sem == SEM_IDX_W'(s))) begin
+          expected -= SUM_W'(fetch_ring_wait0[r].count);
+        end else if (dispatch_sem_take[r] && fetch_ring_wait1[r].enable &&
+            (fetch_ring_wait1[r].sem == SEM_IDX_W'(s))) begin
+          expected -= SUM_W'(fetch_ring_wait1[r].count);
+        end
+      end
+      if (hardware[s] != expected) begin
+        update_match = 1'b0;
+      end
+    end
+  end
+
   assign host_ok = !sem_regs_write_accept || ((host_total >= 0) && (host_total <= SUM_MAX));
 
 `ifndef FORMAL
@@ -82,6 +109,10 @@ module czn_cmd_sem_chk
   staged_increments :
   assert property (@(posedge clk) disable iff (!rst_n) staged_match)
   else $error("staged semaphore increments differ from the issued signals");
+
+  hardware_update :
+  assert property (@(posedge clk) disable iff (!rst_n) update_match)
+  else $error("semaphore hardware update differs from old - taken waits + applied signals");
 `else
   formal_hardware_in_range :
   assert property (@(posedge clk) !rst_n || (in_range == '1));
@@ -94,6 +125,9 @@ module czn_cmd_sem_chk
 
   formal_increments_held :
   assert property (@(posedge clk) !rst_n || staged_match);
+
+  formal_hardware_update :
+  assert property (@(posedge clk) !rst_n || update_match);
 `endif
 
 endmodule
