@@ -50,8 +50,7 @@ module czn_cmd_sem
   logic signal_applied;
   logic [SEMS-1:0][RINGS-1:0] waiting;
   logic [SEMS-1:0][RINGS-1:0] sem_take;
-  logic [RINGS-1:0] host_waiting;
-  logic [RINGS-1:0] host_take;
+  logic any_take;
   sum_t hardware[SEMS];
   logic delta_fits;
   sum_t host_total;
@@ -115,7 +114,8 @@ module czn_cmd_sem
   // bits and a whole build charged wire on each sink. We AND the take with the rings known from
   // the head's registered selects to wait on each semaphore, so a take bit drives one gate per
   // semaphore and each select drives only its own count. A ring that does not wait on a
-  // semaphore leaves it unchanged, so the result is the same for the one-hot take.
+  // semaphore leaves it unchanged, so the result is the same for the one-hot take. The host's
+  // pick keeps the plain take, since it adds only a few loads for the one written semaphore.
   always_comb begin
     for (int unsigned s = 0; s < SEMS; s++) begin
       for (int r = 0; r < RINGS; r++) begin
@@ -125,15 +125,7 @@ module czn_cmd_sem
   end
 
   assign sem_take = waiting & {SEMS{dispatch_sem_take}};
-
-  always_comb begin
-    for (int r = 0; r < RINGS; r++) begin
-      host_waiting[r] = |((fetch_ring_wait0_select[r] | fetch_ring_wait1_select[r]) &
-                          regs_sem_write_select);
-    end
-  end
-
-  assign host_take = host_waiting & dispatch_sem_take;
+  assign any_take = |dispatch_sem_take;
 
   // Hardware update
   // The dispatch winner and the overflow settle last, so every ring's wait is subtracted in
@@ -215,11 +207,11 @@ module czn_cmd_sem
       signalled_ok[r] = in_range(signalled_by_ring[r]);
     end
     if (signal_applied) begin
-      host_total = pick_taken(host_take, signalled, signalled_by_ring);
-      host_ok = (|host_take ? 1'b0 : in_range(signalled)) || (|(host_take & signalled_ok));
+      host_total = pick_taken(dispatch_sem_take, signalled, signalled_by_ring);
+      host_ok = (any_take ? 1'b0 : in_range(signalled)) || (|(dispatch_sem_take & signalled_ok));
     end else begin
-      host_total = pick_taken(host_take, plain, plain_by_ring);
-      host_ok = (|host_take ? 1'b0 : in_range(plain)) || (|(host_take & plain_ok));
+      host_total = pick_taken(dispatch_sem_take, plain, plain_by_ring);
+      host_ok = (any_take ? 1'b0 : in_range(plain)) || (|(dispatch_sem_take & plain_ok));
     end
   end
 
