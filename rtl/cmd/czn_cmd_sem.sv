@@ -48,6 +48,7 @@ module czn_cmd_sem
   logic [SEMS-1:0][SEM_W-1:0] increment_q;
   logic [SEMS-1:0] over;
   logic signal_applied;
+  logic [SEMS-1:0] signal_lands;
   logic [SEMS-1:0][RINGS-1:0] waiting;
   logic [SEMS-1:0][RINGS-1:0] sem_take;
   logic any_take;
@@ -109,6 +110,16 @@ module czn_cmd_sem
   assign sem_cpl_overflow = cpl_sem_valid && (|over);
   assign signal_applied = cpl_sem_valid && !(|over);
 
+  // Per-semaphore signal selects
+  // The overflow decision settles last and used to reach every count bit. A semaphore whose
+  // staged increment is zero ends the same with or without the signal, so only the counts of
+  // signalled semaphores wait for the decision.
+  always_comb begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      signal_lands[s] = signal_applied && (increment_q[s] != '0);
+    end
+  end
+
   // Per-semaphore take selects
   // The take bits used to pick among every count's per-ring results, so each drove all 128 count
   // bits and a whole build charged wire on each sink. We AND the take with the rings known from
@@ -162,7 +173,7 @@ module czn_cmd_sem
         plain_by_ring[r] = plain - amount;
         signalled_by_ring[r] = signalled - amount;
       end
-      hardware[s] = signal_applied ? pick_taken(sem_take[s], signalled, signalled_by_ring) :
+      hardware[s] = signal_lands[s] ? pick_taken(sem_take[s], signalled, signalled_by_ring) :
           pick_taken(sem_take[s], plain, plain_by_ring);
     end
   end
