@@ -24,6 +24,7 @@ sem: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*l
 stable: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*range*
 stable: chformal -assert -remove czn_cmd_order_formal/*waits_met* czn_cmd_order_formal/*formal_one_*
 stable: chformal -assert -remove czn_cmd_order_formal/*halted* czn_cmd_order_formal/*overflow*
+stable: chformal -assert -remove czn_cmd_order_formal/*hardware_update*
 
 [files]
 ../../rtl/common/czn_pkg.sv
