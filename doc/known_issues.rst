@@ -66,7 +66,9 @@ Failing tests and missed targets
        of the counts, where the take reaches the counts over unbuffered nets of 108 to 153
        loads. Every path across a unit boundary meets, and so does every other unit. The
        group had one attempt (a registered wait check), which lowered the unit's own slack
-       and was not taken. The next attempt must cut the take's fan-out into the counts. The
+       and was not taken. A second attempt gives each count its own take and signal selects,
+       so a take bit drives 17 to 19 loads in the unit netlist (Implementation results, section
+       "Timing cases"). The whole build has not been run on it. The
        first run of this landing (-206.0 ps) also failed in qnt, opf and two more cmd groups,
        and the run of the previous landing (-150.3 ps) in three other groups, all fixed in
        the RTL since. Whole runs of the same RTL differ by up to some 190 ps on one path.

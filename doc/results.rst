@@ -17,7 +17,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        190.5       61,614     16,713     9,916.6
+cmd    ``czn_cmd``       ``make synth-cmd``                        195.9       61,991     16,713     9,940.6
 dma    ``czn_dma``       ``make synth-dma``                        56.5        180,003    38,424     38,051.5
 spm    ``czn_spm``       ``make synth-spm``                        496.2       95,034     19,275     108,005.1
 opf    ``czn_opf``       ``make synth-opf``                        391.2       144,460    39,082     21,729.2
@@ -34,7 +34,8 @@ area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
 in the Makefile).
 The cmd row comes from the RTL of this landing, with the command unit's
 one-hot write and wait decodes, registered table allocation, staged
-semaphore increments and staged ring heads (see timing cases below). The opf, dma and acc rows come from the RTL in which those
+semaphore increments, staged ring heads and per-semaphore take and signal
+selects (see timing cases below). The opf, dma and acc rows come from the RTL in which those
 units drive their scratchpad requests from registers, the acc row also with
 the accumulator's reworked normalization. The qnt row comes from the RTL with the quantizer block's scale
 stage (design review), on two threads. The block now registers each block's
@@ -106,7 +107,7 @@ stage itself by 1,213.1 ps (``SYNTH_REPORT_TO``, in the same run).
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      130.2       61,680     16,713     9,917.4
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      263.3       61,993     16,713     9,938.9
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      124.6       514,199    100,438    95,079.7
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       179,144    32,281     388,708.2
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      495.1       537,601    144,744    79,764.2
@@ -970,7 +971,7 @@ vpu   ``make synth-czn_npu_small``  ``u_issue.instr_q``                         
 vpu   ``make synth-vpu``            ``u_issue.u_fetch.instr_q``                   ``u_issue.u_fetch.loop_q``            -35.7       first attempt at the above, fixed in the second, +412.8
 qnt   ``make synth-czn_npu_small``  ``u_reader.next_pair_q``                      ``u_col_queue.u_request.out_data_q``      -114.4  fixed, the row queue picks a cycle ahead
 qnt   ``make synth-czn_npu_small``  ``u_rows.r1_fmt_q``                           ``u_rows.u_block.a_elem_q``               -206.0  fixed, scale stage a cycle ahead
-cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_sem.count_q``                         -105.3  one attempt, not taken (see below)
+cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_sem.count_q``                         -105.3  second attempt, take fan-out cut, whole build not run (see below)
 cmd   ``make synth-czn_npu_small``  ``cmd_live_q``                                ``u_fetch.request_q``                      -72.2  one attempt, not taken (see below)
 cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_cpl.u_imm.storage_q``                  -45.1  one attempt, not taken (see below)
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_row_q``                 -33.8  fixed, choice from registers
@@ -1000,6 +1001,64 @@ counts on the large build (+77.4 ps). It also delayed the dispatch of every head
 with a wait by a cycle. The change was therefore not taken, and the next
 attempt must cut the take's fan-out into the counts, for example with
 registered ready terms per ring.
+
+In the second whole run the same group of 128 count endpoints failed by
+142.2 ps, with the four take nets at 127, 108, 113 and 153 loads. The second
+attempt leaves the dispatch decision where it was and cuts what the take
+drives. Each count used to pick its next value among the four rings' results
+by the one-hot take itself, so every take bit reached all 128 count bits, and
+synthesis merged it with the overflow decision into nets of 43 to 78 loads
+that feed only the counts. ``czn_cmd_sem`` now ANDs the take with the rings
+whose registered head selects wait on each semaphore, and each count picks by
+its own four-bit take select. A ring that does not wait on a semaphore leaves
+it unchanged, so the result is the same. The host's sum, which covers one
+semaphore, still picks by the take. The same cut was then made for the
+overflow decision, the other late signal in front of every count. A count
+whose staged increment is zero ends the same with or without the signal, so
+each count takes the decision ANDed with its own nonzero increment. Nothing
+changes at the ports or in the cycle timing, and no state was added.
+
+The checker assertion ``hardware_update`` recomputes every count's hardware
+update from the old value, the applied increments and the waits of the taken
+ring, named by index rather than by the selects, and ``make formal-cmd_order``
+proves it in the ``sem`` task. A copy of the semaphore unit whose take selects
+leave out the second wait fails it in cmd seed 1. The cmd bench (8 seeds),
+``make formal-cmd_order``, ``formal-cmd_tags``, ``formal-cmd_fetch``,
+``formal-cmd_regs`` and ``formal-cmd_cpl_response``, and the top-level cases
+``graph_random_1`` to ``graph_random_3``, ``faults_1`` to ``faults_6``,
+``ring_sync_fence``, ``ring_tail_back``, ``qch_doorbell_race`` and
+``mlp_step`` pass on it.
+
+The figures below come from ``make synth-cmd SYNTH_REPORT_TO='*u_sem.count_q*/D'``
+and the same with ``SYNTH_BUILD=large``, before the change, with the take
+selects alone, and with both cuts. The loads were counted in the unit's
+netlist with a short script that is not kept in the repository, which finds
+each take net as the input that the gates joining a ring's two wait selects
+for a semaphore share.
+
+============================================================  ==========  ===========  ==========
+Figure                                                        Before      Take only    Both cuts
+============================================================  ==========  ===========  ==========
+Unit worst slack (ps)                                         190.5       202.5        195.9
+Worst path into ``u_sem.count_q`` (ps)                        190.5       224.1        195.9
+Large build, unit worst slack (ps)                            130.2       214.4        263.3
+Large build, worst path into ``u_sem.count_q`` (ps)           130.2       317.6        276.0
+Loads of each take net                                        (merged)    16 to 17     17 to 19
+Largest gate output that feeds only the counts (loads)        78          89           20
+============================================================  ==========  ===========  ==========
+
+Before the change the worst path into the counts ran from a count through the
+wait check and the take, with two of the merged nets at 51 and 69 loads on it. With
+the take selects alone it ran through the overflow decision, whose net and its
+inverse had 89 and 87 loads. With both cuts it is the host's path from the
+written semaphore's select (26 loads) through the host's sum and range check,
+and each per-semaphore take select drives 2 to 5 gates. A version that also gave the
+host's pick a take select of its own failed ``make synth-cmd`` by 54.5 ps on a
+path that none of these versions touch, from an engine's done input through
+the completion grant into ``u_cpl.granted_q``, which the others meet by at
+least 190 ps, so that input path moves by some 250 ps between equivalent RTL.
+The dispatch's own winner select, which drives the descriptor mux of the
+engine queues, still lies on the path into the counts with 70 loads.
 
 The command unit held the descriptor fetch of a ring while a tail write to it
 was pending, and decoded that from the registered write address in the same
