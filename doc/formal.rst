@@ -105,7 +105,7 @@ Results
 -------
 
 Every row below is one SymbiYosys task, as run by ``make formal`` or by probes of the same
-configuration where the row says so. The ``cmd_order`` tasks were timed side by side in one run on a loaded machine. The time is the wall-clock time that SymbiYosys reports for
+configuration where the row says so. The ``cmd_order`` tasks were timed side by side in one run on a loaded machine, and the ``sem`` task again in a later run, once it held the semaphore update check. The time is the wall-clock time that SymbiYosys reports for
 the task, with the CPU time of its processes in parentheses. The tasks of one configuration ran
 side by side, and the machine was shared with other jobs, so the wall-clock times are upper
 bounds. A k-induction depth is the number of steps of the induction (``depth`` in the
@@ -135,15 +135,15 @@ lemma that was missing.
      - Depth
      - Time (s)
      - Result
-   * - ``formal_hardware_in_range``, ``formal_host_in_range``, ``formal_dispatch_waits_met``,
-       ``formal_one_dispatch``, ``formal_halted_ring_takes_nothing``,
+   * - ``formal_hardware_in_range``, ``formal_hardware_update``, ``formal_host_in_range``,
+       ``formal_dispatch_waits_met``, ``formal_one_dispatch``, ``formal_halted_ring_takes_nothing``,
        ``formal_queue_no_overflow``, ``formal_one_completion``, ``formal_record_no_overflow``,
        ``formal_seq_kept``, ``formal_next_head_kept``
      - cmd
      - ``cmd_order`` ``sem``
      - smtbmc yices
      - unbounded (k-induction, 2)
-     - 43 (46)
+     - 228 (230)
      - proved
    * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``,
        ``formal_seq_kept``, ``formal_next_head_kept``, with the queue and record lemmas
@@ -332,6 +332,11 @@ is first reused after 64 allocations. With four tags the cover task shows a tag 
 the free list and completing again in step 8. Both properties run at 64 tags in every
 simulation. Nothing is dispatched before its semaphores: that is
 ``formal_dispatch_waits_met`` of ``cmd_order``, proved with the 64 tags of the product.
+Every count's hardware update is recomputed in the semaphore checker from the waits of the
+taken ring, named by index, and the applied increments (``formal_hardware_update``). The
+``sem`` task proves it. The ``stable`` task leaves it out, because with it that task's
+induction was stopped after some ten minutes of solver time without an answer, against 45
+seconds without it.
 
 Each ring's sequence count is proved equal to a plain count of the ring's takes kept in the
 dispatch checker (``formal_seq_kept``, with ``formal_next_head_kept`` for the staged next head).
