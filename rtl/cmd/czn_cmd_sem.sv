@@ -108,7 +108,7 @@ module czn_cmd_sem
   end
 
   assign sem_cpl_overflow = cpl_sem_valid && (|over);
-  assign signal_applied = cpl_sem_valid && !(|over);
+  assign signal_applied   = cpl_sem_valid && !(|over);
 
   // Per-semaphore signal selects
   // The overflow decision settles last and used to reach every count bit. A semaphore whose
