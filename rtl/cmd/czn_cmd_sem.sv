@@ -48,6 +48,9 @@ module czn_cmd_sem
   logic [SEMS-1:0][SEM_W-1:0] increment_q;
   logic [SEMS-1:0] over;
   logic signal_applied;
+  logic [SEMS-1:0] signal_lands;
+  logic [SEMS-1:0][RINGS-1:0] waiting;
+  logic [SEMS-1:0][RINGS-1:0] sem_take;
   logic any_take;
   sum_t hardware[SEMS];
   logic delta_fits;
@@ -105,13 +108,40 @@ module czn_cmd_sem
   end
 
   assign sem_cpl_overflow = cpl_sem_valid && (|over);
-  assign signal_applied = cpl_sem_valid && !(|over);
+  assign signal_applied   = cpl_sem_valid && !(|over);
+
+  // Per-semaphore signal selects
+  // The overflow decision settles last and used to reach every count bit. A semaphore whose
+  // staged increment is zero ends the same with or without the signal, so only the counts of
+  // signalled semaphores wait for the decision.
+  always_comb begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      signal_lands[s] = signal_applied && (increment_q[s] != '0);
+    end
+  end
+
+  // Per-semaphore take selects
+  // The take bits used to pick among every count's per-ring results, so each drove all 128 count
+  // bits and a whole build charged wire on each sink. We AND the take with the rings known from
+  // the head's registered selects to wait on each semaphore, so a take bit drives one gate per
+  // semaphore and each select drives only its own count. A ring that does not wait on a
+  // semaphore leaves it unchanged, so the result is the same for the one-hot take. The host's
+  // pick keeps the plain take, since it adds only a few loads for the one written semaphore.
+  always_comb begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      for (int r = 0; r < RINGS; r++) begin
+        waiting[s][r] = fetch_ring_wait0_select[r][s] || fetch_ring_wait1_select[r][s];
+      end
+    end
+  end
+
+  assign sem_take = waiting & {SEMS{dispatch_sem_take}};
   assign any_take = |dispatch_sem_take;
 
   // Hardware update
   // The dispatch winner and the overflow settle last, so every ring's wait is subtracted in
-  // parallel, with and without the signal, and the one-hot take and the overflow pick a result
-  // at the end.
+  // parallel, with and without the signal, and the semaphore's own take select and the overflow
+  // pick a result at the end.
   function automatic sum_t pick_taken(logic [RINGS-1:0] take, sum_t idle,
                                       sum_t [RINGS-1:0] by_ring);
     sum_t result;
@@ -143,8 +173,8 @@ module czn_cmd_sem
         plain_by_ring[r] = plain - amount;
         signalled_by_ring[r] = signalled - amount;
       end
-      hardware[s] = signal_applied ? pick_taken(dispatch_sem_take, signalled, signalled_by_ring) :
-          pick_taken(dispatch_sem_take, plain, plain_by_ring);
+      hardware[s] = signal_lands[s] ? pick_taken(sem_take[s], signalled, signalled_by_ring) :
+          pick_taken(sem_take[s], plain, plain_by_ring);
     end
   end
 
