@@ -360,7 +360,7 @@ the tree of pwr reaches its flops in 14 to 17 ps at BC, so an output launched
 there is checked for hold against a capture at about 15 ps less the 50 ps
 minimum delay.
 
-The cmd rows below were measured with the earlier SDC, which timed
+The cmd clock gate run described below was measured with the earlier SDC, which timed
 the ports against a virtual clock (``clk_io``) with a fixed source latency of
 400 ps at both corners and gave ``clk`` the same 400 ps as an ideal latency
 before the tree. The router builds the tree to wait for such a latency, so
@@ -385,30 +385,39 @@ the ideal clock.
 Slacks are in picoseconds. Cells count every cell but tap and fill cells, so
 they include the buffers that the router adds for hold.
 
-The cmd, opf, acc and dma rows were laid out on the RTL of this landing with
-the current layout SDC, cmd with its staged semaphore increments, on two threads
-(``make pnr-acc`` took about 20 minutes, ``make pnr-cmd`` 14 and ``make
-pnr-opf`` 33, most of it in the equivalence check, and ``make pnr-dma`` is
-described below). The qnt rows predate this landing's changes to that unit
-(the quantizer's write queues and block scale stage), so qnt must be laid out
-again before a release. The vpu row was laid out on three threads on the RTL
-with the vector unit's fetch stage, before the loop-end mark that its review
-added (one bit carried with each read), and is described below. The last two
-spm rows come from the RTL of this landing, with the arbiter of operand
-precedence. dpe and pwr have not changed since their runs.
+The qnt and opf rows come from the final RTL of this release, qnt with its
+write queues, row queue stage and block scale stage, opf with its stream
+choice from registers, both on two threads with the shared settings, each in
+its first run. ``make synth-qnt`` took 1 minute 49 seconds at 1.5 GB, the
+layout (``make layout-qnt NUM_CORES=2 PNR_RESYNTH=no``) 23 minutes 48 seconds
+at a peak of 5.0 GB in detailed routing and ``make equiv-qnt`` 4 minutes 47
+seconds at 7.7 GB. For opf the three steps took 31 seconds at 0.9 GB, 12
+minutes 39 seconds at 2.8 GB and 3 minutes 7 seconds at 4.6 GB. Before these
+changes qnt was laid out with 323,541 cells in a core of 73,850.8 um2 (443.9
+and 1,410.7 ps of setup, 51.3 and 49.4 ps of hold at WC and BC), and with a
+20 ps hold margin with 245,264 cells. Of the 407,712 cells of qnt now, 97,790
+are hold buffers, and of the 216,043 of opf 54,983. In both units hold repair
+after the clock tree stopped at its buffer limit, and the pass after global
+routing closed hold. The acc and dma rows were laid out on RTL that has not
+changed for those units since, with the current layout SDC on two threads (``make pnr-acc`` took about 20 minutes,
+and ``make pnr-dma`` is described below). The cmd row comes from the final RTL with the
+per-semaphore take selects, in its first run on two threads (``make pnr-cmd
+NUM_CORES=2 PNR_RESYNTH=no`` took 8 minutes 14 seconds at a peak of 1.8 GB,
+20,426 of its cells hold buffers). The vpu row is described below. The last two spm rows come from the RTL with the arbiter of
+operand precedence, which has not changed since. dpe and pwr have not changed
+since their runs.
 
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 Unit  Make target                               Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC    Equivalence
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 dma   ``make pnr-dma``                          --       85,093.5    --         --   --        --       --        --         not run
 dma   ``make pnr-dma``                          240,337  95,774.2    0          0    468.3     83.9     1,272.1   47.1       proved   
-qnt   ``make pnr-qnt``                          323,541  73,850.8    0          0    443.9     51.3     1,410.7   49.4       proved
-qnt   ``make pnr-qnt HOLD_SLACK_MARGIN=20``     245,264  73,850.8    0          0    444.8     40.7     1,415.4   27.0       proved
+qnt   ``make pnr-qnt``                          407,712  93,020.1    0          0    1,042.8   82.5     1,551.7   49.2       proved
 pwr   ``make pnr-pwr``                          166      33.1        0          0    1,268.2   73.8     1,391.8   60.4       proved
 pwr   ``make pnr-pwr HOLD_SLACK_MARGIN=20``     143      33.1        0          0    1,268.2   47.6     1,391.7   30.3       proved
-cmd   ``make pnr-cmd``                          90,547   22,076.3    0          0    741.5     79.2     1,144.1   56.6       proved
+cmd   ``make pnr-cmd``                          90,545   22,020.2    0          0    752.3     73.9     1,166.0   56.7       proved
 dpe   ``make pnr-dpe``                          340,038  81,339.6    0          0    612.4     80.6     1,185.6   54.7       proved
-opf   ``make pnr-opf``                          214,749  48,232.1    0          0    1,007.8   82.9     1,540.9   52.9       proved
+opf   ``make pnr-opf``                          216,043  48,220.2    0          0    907.1     82.8     1,477.4   53.4       proved
 acc   ``make pnr-acc``                          246,468  58,839.2    0          0    852.0     67.1     1,450.6   56.1       proved
 vpu   ``make pnr-vpu``                          768,492  212,818.0   0          0    386.7     80.9     1,339.4   50.5       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
@@ -425,7 +434,7 @@ this landing, and the seventh adds a rule for M8 and is the config committed.
 The first three runs failed global routing, the next three left minimum step
 faults on M8, and the seventh passes, as described below.
 
-Before this landing, cmd was laid out on the RTL with the command unit's clock
+An earlier run laid cmd out on the RTL with the command unit's clock
 gates, with the 60 ps hold margin (``make pnr-cmd``), but with the earlier layout SDC, whose virtual
 clock ``clk_io`` has a fixed 400 ps at both corners. Synthesis maps its 81 gates onto the ASAP7
 integrated clock gate (``ICGx1_ASAP7_75t_R``), and 14,227 of its 16,287 flops
