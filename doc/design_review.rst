@@ -1834,3 +1834,125 @@ group now rises only after a chunk's first request, which on A changes nothing b
 every chunk with its scales, and on B only withholds a hint that A uses when it reloads. The
 review found no fault. It ran nothing of its own and relies on the runs listed above, in which
 ``make test-opf`` gave the same logs as the RTL before, grid busy counts included.
+
+Per-semaphore take selects
+--------------------------
+
+Each semaphore count now picks its next value by its own four-bit take select, the dispatch
+take ANDed with the rings whose registered head selects wait on that semaphore, and takes the
+overflow decision only where its staged increment is nonzero. A reviewer who had no part in
+the change read the diff of ``czn_cmd_sem``, its checker, the bind file and the order proof's
+configuration, the head registers of ``czn_cmd_fetch``, the take of ``czn_cmd_dispatch`` and
+the Dispatch, Semaphores and Errors sections of the interface specification, and worked the
+cases below through the RTL. On the merged tree ``make test-cmd`` (8 seeds), the ``sem``,
+``stable`` and ``cover`` jobs of ``make formal-cmd_order`` (run one at a time),
+``make formal-cmd_fetch`` and the top-level cases ``sem_race_tokens``, ``sem_race_limits`` and
+``graph_random_1_reset`` were run and passed. Outside the repository the review built a miter
+of the semaphore unit before and after the change, with the staged increments brought out to a
+port and every input free, the head
+selects included and unrelated to the waits, both units started from reset, and equal counts,
+staged increments, overflow report and host accept asserted in every cycle. The miter is not
+kept in the repository. Planted faults
+were run on copies of the tree. Synthesis, lint, the other formal configurations and the
+other top-level cases were not run for the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A take from a ring that waits on semaphore s by wait0 only, by wait1 only, on other
+       semaphores only, or with both waits disabled, and a ring whose two waits name two
+       different semaphores. Where the ring does not wait on s, the old pick chose that ring's
+       result, which subtracted a wait amount of zero, and the new select is zero and picks
+       the count as it was. Both give the old value. Where it waits, both pick the same
+       result. The wait amount still comes from the selects, as before.
+     - none
+     - No fault found.
+     - The review's miter, proved by k-induction (depth 2) with a take that is one-hot or
+       zero. ``formal_hardware_update`` in the ``sem`` task, ``make test-cmd``.
+   * - S2
+     - A completion whose staged increment for s is zero, with the overflow decision set by
+       another semaphore or clear, an overflowing completion, and no completion. With a zero
+       increment the signalled and plain results are equal, so the missing decision changes
+       nothing. On an overflow every semaphore keeps the plain result, as before. The
+       overflow compare itself is unchanged.
+     - none
+     - No fault found.
+     - The review's miter. A copy whose counts take the signal without the overflow decision
+       fails induction of the ``sem`` task at ``formal_hardware_update`` and
+       ``formal_hardware_in_range``.
+   * - S3
+     - A take, a completion signal and a host write on the same semaphore in one cycle. The
+       host's sum, its range check and its pick still use the plain take and the plain
+       applied signal, and a refused write falls back to the written semaphore's hardware
+       result, which equals the old one by S1 and S2.
+     - none
+     - No fault found.
+     - The review's miter (host accept and counts), ``sem_race_tokens`` and
+       ``sem_race_limits``.
+   * - S4
+     - The head selects against the wait fields after a head load, a take, a flush, a ring
+       reconfigured or aborted, and a reset. A ring's waits and their selects are loaded in
+       every cycle, without an enable, from the same slot entry (picked by ``head_slot_d``),
+       and reset together to zero, which is the select of a disabled wait. A take, a flush
+       or an abort's take only moves ``head_slot_d``, which picks the entry for both. So they
+       agree in every cycle, the reset state included. The order proof
+       derives its selects from its free waits, so it relies on this agreement, which the
+       fetch proof shows.
+     - none
+     - No fault found. Note that the result does not depend on the agreement either,
+       because the miter leaves the selects free.
+     - ``formal_head_selects`` (``make formal-cmd_fetch``, k-induction), assertion
+       ``head_selects`` in every ``cmd`` seed, ``graph_random_1_reset``.
+   * - S5
+     - Halt, abort, an INVALID descriptor (one semaphore in both waits, or a bad opcode) and a
+       fetch error. The semaphore take needs a runnable ring and a kind other than a head
+       failure, and a ring aborts only while halted, so none of these reach the counts. If a
+       descriptor with one semaphore in both waits were taken, the RTL before and after and
+       the checker would all subtract wait0 only.
+     - none
+     - No fault found.
+     - ``formal_halted_ring_takes_nothing``, the review's miter (free takes and waits).
+   * - S6
+     - Two take bits in one cycle. The new select drops the rings that do not wait on s,
+       while the old pick ORed in their results, so the two differ. The take comes from a
+       priority pick and is one-hot or zero, which the ``sem`` task proves as part of
+       ``formal_dispatch_waits_met``.
+     - none
+     - No fault found.
+     - The review's miter without the one-hot assumption fails a bounded check in step 3, and
+       passes with it.
+   * - S7
+     - Whether ``hardware_update`` can fail and is more than a restatement. It names the
+       taken ring's waits by enable and index, not by the selects, and uses the plain take.
+       A copy whose take selects leave out wait1 fails induction of the ``sem`` task at this
+       assertion alone, and in ``cmd`` seed 1 the simulation assertion fires 440 times
+       (first in ``test_sem_edges``) beside the bench's semaphore errors. A copy that takes
+       each ring's selects from the next ring fails the ``sem`` task at this assertion alone.
+       The checker takes whether the signals were applied from the unit's own overflow
+       report, so it cannot see a wrong overflow decision.
+     - low
+     - None in this change. A copy that reports an overflow when a signal brings a count to
+       exactly 255 still passes the ``sem`` task, because no property of the order proof
+       recomputes the overflow decision. The ``cmd`` bench catches it in seed 1
+       (``test_sem_edges`` sees status SEM_OVERFLOW where OK is expected). A checker
+       property that recomputes the decision from the count and the staged increment would
+       close the gap in the proof.
+     - ``make formal-cmd_order`` (``sem`` task), ``make test-cmd``. The overflow decision
+       is covered by the ``cmd`` bench only.
+   * - S8
+     - The order proof's assertion lists, taken after each task's removals on the
+       configuration before and after the change. The ``sem`` task gains
+       ``formal_hardware_update`` and loses nothing. The ``stable`` task keeps the same 14
+       named assertions, since ``*hardware_update*`` matches nothing else, and the ``cover``
+       task removes every assertion as before. The ``sem`` task passes by k-induction in
+       235 s and ``stable`` in 49 s.
+     - none
+     - No fault found.
+     - ``make formal-cmd_order``.
