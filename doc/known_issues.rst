@@ -60,18 +60,17 @@ Failing tests and missed targets
        with the DMA at 0.678 beats per cycle each way (86.17% on the arbiter before operand
        precedence).
    * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -142.2 ps worst setup slack at 400 MHz on the final RTL of this landing, with 128
-       failing endpoints whose slacks add up to -10,235.6 ps, all in one group inside cmd: a
-       semaphore count through the wait check of a ring's head and the take into the update
-       of the counts, where the take reaches the counts over unbuffered nets of 108 to 153
-       loads. Every path across a unit boundary meets, and so does every other unit. The
-       group had one attempt (a registered wait check), which lowered the unit's own slack
-       and was not taken. A second attempt gives each count its own take and signal selects,
-       so a take bit drives 17 to 19 loads in the unit netlist (Implementation results, section
-       "Timing cases"). The whole build has not been run on it. The
-       first run of this landing (-206.0 ps) also failed in qnt, opf and two more cmd groups,
-       and the run of the previous landing (-150.3 ps) in three other groups, all fixed in
-       the RTL since. Whole runs of the same RTL differ by up to some 190 ps on one path.
+     - -50.0 ps worst setup slack at 400 MHz on the final RTL, listed as a miss after two
+       attempts. The 16 failing endpoints (-733.2 ps in all) are the top bits of the 16
+       semaphore counts inside cmd, on a path from a count through a ring's wait check, the
+       dispatch take, the host write's sum and range check, and the pick of the written count.
+       Every other unit and every path across a unit boundary meets. The first attempt (a
+       registered wait check) lowered the unit's own slack and added a cycle to every
+       dispatch, and was not taken. The second gives each count its own take and signal
+       selects, so a take bit drives 17 to 19 loads, and took the miss from -142.2 ps over
+       128 endpoints to this figure (Implementation results, section "Timing cases"). What
+       is left is the host write, whose result still picks by the take. Whole runs of the
+       same RTL differ by up to some 190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -731.6 ps worst setup slack at 400 MHz, listed as a miss after two attempts. Most failing
        paths run from one scratchpad client's request register through the arbiter's same-cycle

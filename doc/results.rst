@@ -186,22 +186,21 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -142.2      1,809,985  336,025    363,284.3
+small      ``make synth-czn_npu_small``         -50.0       1,814,677  336,025    363,397.5
 large      ``make synth-czn_npu_large_linked``  -731.6      4,067,484  674,051    943,100.6
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build was synthesized twice on the RTL of this landing. The row
-gives the second run, on the final RTL. It took 1,465 s of processor time on
-four threads and 28 minutes on a shared machine, with a peak of 5.9 GB, and its
-only failing group is the command unit's semaphore update (128 endpoints,
--10,235.6 ps in all). The first run, on the RTL with the command unit's staged
-ring heads, the quantizer's row queue stage and the vector unit's fetch stage,
-but before the quantizer's block scale stage, opf's stream choice from
-registers and the loop-end mark, missed by -206.0 ps over 243 endpoints
-(-25,083.0 ps), and the run of the previous landing by -150.3 ps over 283
-(-20,798.8 ps). The large build was linked from unit netlists of this landing's
-RTL with the quantizer block's scale stage, before opf's stream choice from
-registers, as described below.
+The row of the small build comes from its run on the final RTL, with the
+command unit's per-semaphore take selects. It took 959 s of processor time on
+four threads and 13 minutes 44 seconds on a shared machine, with a peak of
+5.9 GB. Its only failing group is the command unit's semaphore update (16
+endpoints, -733.2 ps in all). The run before, on the same RTL without the take
+selects, missed by -142.2 ps over 128 endpoints (-10,235.6 ps), and the first
+run on that RTL, before the quantizer's block scale stage, opf's stream choice
+from registers and the vector unit's loop-end mark, by -206.0 ps over 243
+(-25,083.0 ps). The large build was linked from unit netlists of that earlier
+RTL, with the quantizer block's scale stage but before opf's stream choice
+from registers and the take selects, as described below.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
@@ -218,21 +217,21 @@ for a path near zero says little. Where synthesis sees slack by its own
 estimate it also maps adders as ripple chains of full adders, which is how the
 qnt path below went from more than 460 ps in the unit run to -206.0 ps here.
 
-The worst path inside each unit of the small build in the second run, from
+The worst path inside each unit of the small build in the run on the final RTL, from
 ``paths.txt``:
 
 ====  ===========================================================  ==================================================================  ==========
 Unit  Start point                                                  End point                                                           Slack (ps)
 ====  ===========================================================  ==================================================================  ==========
-cmd   ``u_sem.count_q[5]``                                         ``u_sem.count_q[54]``                                               -142.2
-dma   ``u_load.u_src_walk.walk_q[152]``                            ``u_load.u_src_walk.base2_q[39]``                                   71.9
-vpu   ``u_low.s3_subtract`` (lane 9)                               ``u_low.s4_sum[38]``                                                75.6
-acc   ``u_norm.operand_n2[36]`` (row 3, column 3)                  ``u_loop.aligned_l1[20]``                                           98.4
-opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``                 ``u_fetch_b.request[37]``                                           291.2
-qnt   ``u_reader.next_pair_q[1]``                                  ``u_col_queue.u_request.out_data_q[19]``                            324.4
-dpe   ``g_row[3].g_col[1].u_engine.sum_s2[48]``                    ``g_row[3].g_col[1].u_engine.sum_s3[69]``                           363.9
-spm   ``valid_s1[7]``                                              ``g_bank[16].u_bank.wdata_s2[105]``                                 1,081.0
-pwr   ``state_q[1]``                                               ``qaccept_n_q``                                                     1,817.6
+cmd   ``u_sem.count_q[56]``                                        ``u_sem.count_q[47]``                                               -50.0
+vpu   ``u_fma.s7_shift[10]`` (lane 5)                              ``u_fma.s8_exponent[0]``                                            14.7
+acc   ``u_norm.magnitude_n1[82]`` (row 1, column 1)                ``u_norm.operand_n2[130]``                                          51.0
+dma   ``u_store.u_dst_walk.walk_q[152]``                           ``u_store.u_dst_walk.addr_q[39]``                                   148.6
+qnt   ``u_rows.u_block.a_fmt_q[2]``                                ``u_rows.u_block.b_code_q[116]``                                    162.6
+opf   ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``                 ``u_fetch_a.request[37]``                                           332.2
+dpe   ``g_row[0].g_col[1].u_engine.sum_s2[48]``                    ``g_row[0].g_col[1].u_engine.sum_s3[69]``                           427.8
+spm   ``u_arb.held_q[4]``                                          ``u_arb.top_q[3]``                                                  1,218.0
+pwr   ``state_q[1]``                                               ``qaccept_n_q``                                                     1,890.1
 ====  ===========================================================  ==================================================================  ==========
 
 The worst path across each boundary where units meet, between the registers
@@ -242,34 +241,33 @@ and cmd hands acc no signal.
 ==================================  ==================================================================  ==========
 Boundary                            Worst endpoint                                                      Slack (ps)
 ==================================  ==================================================================  ==========
-grid broadcast, opf to dpe          ``u_dpe.g_decode[2].u_col_decode.col_engine_b_d[174]``              751.3
-dpe to acc                          ``u_acc...u_norm.magnitude_n1[79]``                                 775.0
-accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[3]``                                            908.4
-spm to opf                          ``u_opf.u_fetch_b.stream_row_q[1]``                                 743.2
-spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[314]``                     748.7
-spm to dma                          ``u_dma.u_load.u_spm_wr.u_request.out_data_q[42]``                  1,001.1
-dma to spm                          ``u_spm.u_arb.top_q[3]``                                            977.0
-cmd to dma                          ``u_dma.u_wr_mux.u_aw_skid.out_data_q[13]``                         1,030.5
-cmd to opf                          ``u_opf.u_walk.body_q[246]``                                        1,510.0
-cmd to qnt                          ``u_qnt.u_reader.row_tile_q[4]``                                    999.0
-cmd to vpu                          ``u_vpu.state_q[2]``                                                1,489.0
-dma to cmd                          ``u_cmd.u_cpl.granted_q[44]``                                       466.9
-opf to cmd                          ``u_cmd.u_regs.r_data_q[10]``                                       1,681.3
+grid broadcast, opf to dpe          ``u_dpe.g_decode[1].u_col_decode.col_engine_b_d[184]``              860.2
+dpe to acc                          ``u_acc...u_norm.magnitude_n1[82]``                                 830.0
+accumulator write-back, acc to spm  ``u_spm.u_arb.top_q[2]``                                            1,022.1
+spm to opf                          ``u_opf.u_fetch_b.block_q[0]``                                      741.6
+spm to acc                          ``u_acc.u_writeback.u_request.out_data_q[264]``                     948.6
+spm to dma                          ``u_dma.u_store.u_spm_rd.u_request.out_data_q[6]``                  1,336.5
+dma to spm                          ``u_spm.u_arb.top_q[3]``                                            1,007.3
+cmd to dma                          ``u_dma.u_store.u_aw_skid.out_data_q[4]``                           717.8
+cmd to opf                          ``u_opf.u_walk.body_q[256]``                                        1,459.1
+cmd to qnt                          ``u_qnt.u_reader.col_tile_row_q[4]``                                639.4
+cmd to vpu                          ``u_vpu.state_q[2]``                                                1,239.1
+dma to cmd                          ``u_cmd.u_cpl.granted_q[9]``                                        577.3
+opf to cmd                          ``u_cmd.u_dispatch.g_queue[2].u_queue.read_ptr_q``                  1,615.4
+acc to cmd                          ``u_cmd.u_regs.r_data_q[9]``                                        1,816.7
 ==================================  ==================================================================  ==========
 
 Every boundary between two units' registers meets, and no failing path crosses
-one. The only failing group runs from a semaphore count through the wait
-check of a ring's head and the take into the update of the counts. The take
-reaches the counts over nets of 127, 108, 113 and 153 loads, which the timer
-leaves unbuffered, and those four nets cost some 970 ps of the path. In the
-first run this group failed by -105.3 ps, with the command unit's live flag
-into the fetch request (-72.2 ps) and the counts into the immediate records
-(-45.1 ps), which meet in the second run. The groups of the first run in qnt
-(-206.0 ps, block format register through the block scale and each lane's
-shift) and opf (-33.8 ps, A's chunk queue through B's stream choice) meet in
-the second run with the changes of the timing cases below. The vpu program
-memory address meets by 1,432.2 ps and the loop registers by 134.8 ps
-(``endpoints.txt``).
+one. The only failing group runs from a semaphore count through the wait check
+of a ring's head and the take into the host write's sum, its range check and
+the pick of the written semaphore's count, whose select reaches the top bit of
+all 16 counts. In the run before the take selects the take itself reached all
+128 count bits over nets of 127, 108, 113 and 153 loads, which the timer
+leaves unbuffered and which cost some 970 ps of the path. The tightest other
+paths are in vpu (+14.7 ps, a lane's multiply-add from its shift stage into its
+exponent) and acc (+51.0 ps, in the normalization), where the unit runs meet by
+73.9 and 241.2 ps. The vpu program memory address meets by 1,583.0 ps, its
+enable by 1,885.3 ps and the loop registers by 383.4 ps (``endpoints.txt``).
 
 The linked large build was made from the unit runs of the large build's
 table on this landing's RTL: cmd with its staged ring heads, qnt with the block
@@ -979,7 +977,7 @@ vpu   ``make synth-czn_npu_small``  ``u_issue.instr_q``                         
 vpu   ``make synth-vpu``            ``u_issue.u_fetch.instr_q``                   ``u_issue.u_fetch.loop_q``            -35.7       first attempt at the above, fixed in the second, +412.8
 qnt   ``make synth-czn_npu_small``  ``u_reader.next_pair_q``                      ``u_col_queue.u_request.out_data_q``      -114.4  fixed, the row queue picks a cycle ahead
 qnt   ``make synth-czn_npu_small``  ``u_rows.r1_fmt_q``                           ``u_rows.u_block.a_elem_q``               -206.0  fixed, scale stage a cycle ahead
-cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_sem.count_q``                         -105.3  second attempt, take fan-out cut, whole build not run (see below)
+cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_sem.count_q``                         -105.3  -50.0 after the second attempt, listed (see below)
 cmd   ``make synth-czn_npu_small``  ``cmd_live_q``                                ``u_fetch.request_q``                      -72.2  one attempt, not taken (see below)
 cmd   ``make synth-czn_npu_small``  ``u_sem.count_q``                             ``u_cpl.u_imm.storage_q``                  -45.1  one attempt, not taken (see below)
 opf   ``make synth-czn_npu_small``  ``g_chunk_queue[0].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_row_q``                 -33.8  fixed, choice from registers
@@ -1037,7 +1035,10 @@ leave out the second wait fails it in cmd seed 1. The cmd bench (8 seeds),
 ``formal-cmd_regs`` and ``formal-cmd_cpl_response``, and the top-level cases
 ``graph_random_1`` to ``graph_random_3``, ``faults_1`` to ``faults_6``,
 ``ring_sync_fence``, ``ring_tail_back``, ``qch_doorbell_race`` and
-``mlp_step`` pass on it.
+``mlp_step`` pass on it. In ``make synth-czn_npu_small`` the group now fails
+by -50.0 ps over 16 endpoints (-142.2 ps over 128 before), on the host write's
+path, which still picks by the take, and it is listed as a miss after these two
+attempts.
 
 The figures below come from ``make synth-cmd SYNTH_REPORT_TO='*u_sem.count_q*/D'``
 and the same with ``SYNTH_BUILD=large``, before the change, with the take

@@ -69,7 +69,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Result | Figure | Make target |
 |---|---|---|
 | Tests: the model's own tests, 14 unit benches over their seeds, 46 small-build and 12 large-build top-level runs (107 runs) | 102 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
-| Large-build top-level cases run before a release (22 runs and the regeneration of their cases) | all pass on this landing's RTL | `make test-release` |
+| Large-build top-level cases run before a release (24 runs and the regeneration of their cases) | all pass on the final RTL | `make test-release` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.00% | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | GEMM utilization with operands in the scratchpad while the DMA loads and stores at full rate (target 95%) | 99.85% at 512x512x512 and 99.36% at 256x256x512, but the DMA moves 0.678 and 0.681 beats per cycle each way meanwhile, so the target's condition is missed | `make perf-spm PERF_SIZE="512 512 512"` (in `make perf-release`), `make perf-spm` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
@@ -83,8 +83,8 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Mutants, 31 one-line faults across the units (row 27 no longer builds and was replaced by two drawn rows) | 28 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -142.2 ps worst slack, missed, on 128 endpoints of one group inside the command unit (the take of a ring's head into the semaphore counts, one attempt so far); every other unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,809,985 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -731.6 ps worst slack, missed, on this landing's unit netlists (opf before its stream choice from registers), mostly on paths from one scratchpad client through the arbiter's same-cycle ready into another, which meet in the flat small build; every unit meets alone ([doc/results.rst](doc/results.rst)); the link step needs 18.4 GB and must run alone | `make synth-czn_npu_large_linked` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -50.0 ps worst slack, missed and listed after two attempts, on 16 endpoints inside the command unit (a semaphore count through a ring's wait check and the dispatch take into the host write's range check and the counts); every other unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,814,677 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -731.6 ps worst slack, missed and listed after two attempts, on unit netlists made before the last changes to opf and cmd, mostly on paths from one scratchpad client through the arbiter's same-cycle ready into another, which meet in the flat small build; every unit meets alone ([doc/results.rst](doc/results.rst)); the link step needs 18.4 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist of this landing's RTL: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist of this landing with activity from its own simulation (target at most 5%) | 4.93% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.01% | `make power` |
