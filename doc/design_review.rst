@@ -1865,7 +1865,7 @@ other top-level cases were not run for the review.
      - Severity
      - Fix
      - Covered by
-   * - S1
+   * - D1
      - A take from a ring that waits on semaphore s by wait0 only, by wait1 only, on other
        semaphores only, or with both waits disabled, and a ring whose two waits name two
        different semaphores. Where the ring does not wait on s, the old pick chose that ring's
@@ -1876,7 +1876,7 @@ other top-level cases were not run for the review.
      - No fault found.
      - The review's miter, proved by k-induction (depth 2) with a take that is one-hot or
        zero. ``formal_hardware_update`` in the ``sem`` task, ``make test-cmd``.
-   * - S2
+   * - D2
      - A completion whose staged increment for s is zero, with the overflow decision set by
        another semaphore or clear, an overflowing completion, and no completion. With a zero
        increment the signalled and plain results are equal, so the missing decision changes
@@ -1887,16 +1887,16 @@ other top-level cases were not run for the review.
      - The review's miter. A copy whose counts take the signal without the overflow decision
        fails induction of the ``sem`` task at ``formal_hardware_update`` and
        ``formal_hardware_in_range``.
-   * - S3
+   * - D3
      - A take, a completion signal and a host write on the same semaphore in one cycle. The
        host's sum, its range check and its pick still use the plain take and the plain
        applied signal, and a refused write falls back to the written semaphore's hardware
-       result, which equals the old one by S1 and S2.
+       result, which equals the old one by D1 and D2.
      - none
      - No fault found.
      - The review's miter (host accept and counts), ``sem_race_tokens`` and
        ``sem_race_limits``.
-   * - S4
+   * - D4
      - The head selects against the wait fields after a head load, a take, a flush, a ring
        reconfigured or aborted, and a reset. A ring's waits and their selects are loaded in
        every cycle, without an enable, from the same slot entry (picked by ``head_slot_d``),
@@ -1910,7 +1910,7 @@ other top-level cases were not run for the review.
        because the miter leaves the selects free.
      - ``formal_head_selects`` (``make formal-cmd_fetch``, k-induction), assertion
        ``head_selects`` in every ``cmd`` seed, ``graph_random_1_reset``.
-   * - S5
+   * - D5
      - Halt, abort, an INVALID descriptor (one semaphore in both waits, or a bad opcode) and a
        fetch error. The semaphore take needs a runnable ring and a kind other than a head
        failure, and a ring aborts only while halted, so none of these reach the counts. If a
@@ -1919,7 +1919,7 @@ other top-level cases were not run for the review.
      - none
      - No fault found.
      - ``formal_halted_ring_takes_nothing``, the review's miter (free takes and waits).
-   * - S6
+   * - D6
      - Two take bits in one cycle. The new select drops the rings that do not wait on s,
        while the old pick ORed in their results, so the two differ. The take comes from a
        priority pick and is one-hot or zero, which the ``sem`` task proves as part of
@@ -1928,7 +1928,7 @@ other top-level cases were not run for the review.
      - No fault found.
      - The review's miter without the one-hot assumption fails a bounded check in step 3, and
        passes with it.
-   * - S7
+   * - D7
      - Whether ``hardware_update`` can fail and is more than a restatement. It names the
        taken ring's waits by enable and index, not by the selects, and uses the plain take.
        A copy whose take selects leave out wait1 fails induction of the ``sem`` task at this
@@ -1946,7 +1946,7 @@ other top-level cases were not run for the review.
        close the gap in the proof.
      - ``make formal-cmd_order`` (``sem`` task), ``make test-cmd``. The overflow decision
        is covered by the ``cmd`` bench only.
-   * - S8
+   * - D8
      - The order proof's assertion lists, taken after each task's removals on the
        configuration before and after the change. The ``sem`` task gains
        ``formal_hardware_update`` and loses nothing. The ``stable`` task keeps the same 14
