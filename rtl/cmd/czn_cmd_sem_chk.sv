@@ -1,4 +1,4 @@
-// Semaphore checks: no wrap, waits met at dispatch, staged increments, hardware update
+// Semaphore checks: no wrap, waits met at dispatch, staged increments, overflow, hardware update
 module czn_cmd_sem_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -28,6 +28,7 @@ module czn_cmd_sem_chk
   logic [SEMS-1:0] in_range;
   logic staged_match;
   logic update_match;
+  logic overflow_match;
 
   function automatic logic wait_met(sem_op_t op, logic [SEMS-1:0][SEM_W-1:0] count);
     return !op.enable || (count[op.sem] >= op.count);
@@ -91,6 +92,18 @@ module czn_cmd_sem_chk
     end
   end
 
+  // Overflow from the count at the start of the cycle and the staged increment
+  always_comb begin
+    logic any_over;
+    any_over = 1'b0;
+    for (int s = 0; s < SEMS; s++) begin
+      if ((32'(count_q[s]) + 32'(increment_q[s])) > 32'(SEM_MAX)) begin
+        any_over = 1'b1;
+      end
+    end
+    overflow_match = (sem_cpl_overflow == (cpl_sem_valid && any_over));
+  end
+
   assign host_ok = !sem_regs_write_accept || ((host_total >= 0) && (host_total <= SUM_MAX));
 
 `ifndef FORMAL
@@ -113,6 +126,10 @@ module czn_cmd_sem_chk
   hardware_update :
   assert property (@(posedge clk) disable iff (!rst_n) update_match)
   else $error("semaphore hardware update differs from old - taken waits + applied signals");
+
+  completion_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_match)
+  else $error("completion overflow differs from count + signal > %0d", SEM_MAX);
 `else
   formal_hardware_in_range :
   assert property (@(posedge clk) !rst_n || (in_range == '1));
@@ -128,6 +145,9 @@ module czn_cmd_sem_chk
 
   formal_hardware_update :
   assert property (@(posedge clk) !rst_n || update_match);
+
+  formal_completion_overflow :
+  assert property (@(posedge clk) !rst_n || overflow_match);
 `endif
 
 endmodule
