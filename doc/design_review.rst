@@ -1938,14 +1938,13 @@ other top-level cases were not run for the review.
        The checker takes whether the signals were applied from the unit's own overflow
        report, so it cannot see a wrong overflow decision.
      - low
-     - None in this change. A copy that reports an overflow when a signal brings a count to
-       exactly 255 still passes the ``sem`` task, because no property of the order proof
-       recomputes the overflow decision. The ``cmd`` bench catches it in seed 1
-       (``test_sem_edges`` sees status SEM_OVERFLOW where OK is expected). A checker
-       property that recomputes the decision from the count and the staged increment would
-       close the gap in the proof.
-     - ``make formal-cmd_order`` (``sem`` task), ``make test-cmd``. The overflow decision
-       is covered by the ``cmd`` bench only.
+     - The checker now recomputes the decision from the count at the start of the cycle and
+       the staged increment (``completion_overflow``, and ``formal_completion_overflow`` in
+       the ``sem`` task). On the copy that reports an overflow when a signal brings a count
+       to exactly 255, the ``sem`` task fails induction at that assertion alone, and the
+       ``cmd`` bench also catches it in seed 1 (``test_sem_edges`` sees status SEM_OVERFLOW
+       where OK is expected).
+     - ``make formal-cmd_order`` (``sem`` task), ``make test-cmd``.
    * - D8
      - The order proof's assertion lists, taken after each task's removals on the
        configuration before and after the change. The ``sem`` task gains

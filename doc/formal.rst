@@ -135,15 +135,15 @@ lemma that was missing.
      - Depth
      - Time (s)
      - Result
-   * - ``formal_hardware_in_range``, ``formal_hardware_update``, ``formal_host_in_range``,
-       ``formal_dispatch_waits_met``, ``formal_one_dispatch``, ``formal_halted_ring_takes_nothing``,
+   * - ``formal_hardware_in_range``, ``formal_hardware_update``, ``formal_completion_overflow``,
+       ``formal_host_in_range``, ``formal_dispatch_waits_met``, ``formal_one_dispatch``, ``formal_halted_ring_takes_nothing``,
        ``formal_queue_no_overflow``, ``formal_one_completion``, ``formal_record_no_overflow``,
        ``formal_seq_kept``, ``formal_next_head_kept``
      - cmd
      - ``cmd_order`` ``sem``
      - smtbmc yices
      - unbounded (k-induction, 2)
-     - 228 (230)
+     - 141
      - proved
    * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``,
        ``formal_seq_kept``, ``formal_next_head_kept``, with the queue and record lemmas
@@ -333,8 +333,9 @@ the free list and completing again in step 8. Both properties run at 64 tags in 
 simulation. Nothing is dispatched before its semaphores: that is
 ``formal_dispatch_waits_met`` of ``cmd_order``, proved with the 64 tags of the product.
 Every count's hardware update is recomputed in the semaphore checker from the waits of the
-taken ring, named by index, and the applied increments (``formal_hardware_update``). The
-``sem`` task proves it. The ``stable`` task leaves it out, because with it that task's
+taken ring, named by index, and the applied increments (``formal_hardware_update``), and a
+completion's overflow from the count at the start of the cycle and the staged increment
+(``formal_completion_overflow``). The ``sem`` task proves both. The ``stable`` task leaves it out, because with it that task's
 induction was stopped after some ten minutes of solver time without an answer, against 45
 seconds without it.
 
