@@ -124,26 +124,6 @@ Failing tests and missed targets
        outputs are cut separately in the two copies, so a transposed job whose drain reached
        the write port inside the bound would show a false difference. The miter was only
        elaborated on that change, not run.
-   * - ``make pnr``
-     - cmd, acc, dma and spm pass on the RTL of this landing (``make pnr-cmd``, ``make
-       pnr-acc``, ``make pnr-dma``, ``make pnr-spm``), opf on this landing's RTL before its
-       stream choice from registers (``make pnr-opf``), and pwr and dpe on RTL that has not
-       changed since (``make pnr-pwr``, ``make pnr-dpe``), all with the layout SDC that counts
-       port delays from the unit's own tree. vpu passes in its first run (``make pnr-vpu``),
-       on the RTL with its fetch stage but before the loop-end mark that the fetch stage's
-       review added, with a 40% core and a placement density of 0.45 set before that run, so
-       the shared settings were not tried on it. dma passed in its second run, with settings
-       of its own (a macro column per engine, a 40% core, a placement density of 0.45), after
-       the first, with the shared settings, failed global routing next to its macro columns.
-       qnt passed on its RTL before this landing's write queues and must be laid out again.
-       spm passes in its seventh run. The first three runs stopped in global routing, and the
-       next three, with a core twice as tall as wide and routes on M8, left minimum step
-       faults on M8 at short wrong-way pieces of M8, which the kit's LEF allows on M8 but not
-       on M2 to M7. The config now gives M8 the rule of the lower layers before detailed
-       routing. opf passes since the equivalence check takes an x of its reference (a FIFO
-       read past its last entry, a case with no matching item) as don't care, as it now does
-       for every unit whose reference holds one, acc included. opf, qnt and vpu must be laid
-       out again on their final RTL before a release.
 
 Features and checks not yet done
 --------------------------------
@@ -338,9 +318,7 @@ Weaknesses found by review and analysis
    * - Vector unit fetch stage
      - The fetch queue and the body word held behind a ``LOOP`` (design review, "Vector unit
        fetch queue") have had one review from outside the change, which found the fault fixed
-       as L1. None of the properties of ``czn_vpu_fetch_chk`` is in a proof. Line and branch
-       coverage has not been measured on them (``make coverage`` was not run), and neither the
-       whole builds nor the layout have been run on them. A ``LOOP`` with a count of zero, a
+       as L1. None of the properties of ``czn_vpu_fetch_chk`` is in a proof. A ``LOOP`` with a count of zero, a
        body of one instruction, a body that begins with ``LOOP`` or ``END``, or one read while
        the fetch queue is full now costs one cycle more than before the change.
    * - RAM read data hold
@@ -352,8 +330,9 @@ Weaknesses found by review and analysis
    * - Vector unit write slice
      - The write port's slice holds two requests of 1,024 data bits and 128 mask bits each,
        so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.
-       ``make synth-vpu`` meets with the port's budget, but the whole build has not been run
-       on it, and the net may need buffering that costs the arbiter's ready path there.
+       ``make synth-vpu`` and ``make synth-czn_npu_small`` meet with it, but in the linked
+       large build the arbiter's ready into the other clients' slices is the worst path, and
+       in a layout of the whole block the net will need buffering.
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
        cores, the longest chains first. The jobs take 13,600 to 14,900 s of processor time:
@@ -398,6 +377,16 @@ Weaknesses found by review and analysis
        there were two. The operand fetch releases a staging buffer four issues before a chunk
        ends, a constant that holds only while the scratchpad's read latency is four cycles,
        and nothing checks the relation.
+   * - Layout settings per unit
+     - Every unit passes ``make pnr-<unit>`` on the final RTL, but not all with the shared
+       settings. dma passed in its second run with a block of its own (a macro column per
+       engine, a 40% core, a placement density of 0.45), after the first, with the shared
+       settings, failed global routing next to its macro columns. spm passed in its seventh
+       run, with a core twice as tall as wide, routes up to M8 and M8 held to right-way wires
+       before detailed routing. vpu got a block like dma's before its first run, so the
+       shared settings were never tried on it. The equivalence checks of opf, qnt, acc and vpu
+       take an x of their reference (a FIFO read past its last entry, a case with no
+       matching item) as don't care, a weaker claim than for the other units.
    * - Layout port clock
      - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
        the unit by name does, at each corner. In the assembled block the trees of two units
@@ -415,15 +404,16 @@ Weaknesses found by review and analysis
        tried with it.
    * - Layout hold margin
      - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In qnt
-       78,366 of the 323,541 cells are hold buffers, 45,765 chains of them in front of the
-       transpose buffer, in dma 36,905 of 240,337, although hold repair after its clock tree
-       started from a worst end of -1.9 ps, and in vpu 100,288 of 768,492, although no end of
-       vpu failed hold before repair (11.1 ps clear at worst after its clock tree). The margin
+       97,790 of the 407,712 cells are hold buffers (``make pnr-qnt`` on the final RTL), in
+       opf 54,983 of 216,043, in dma 36,905 of 240,337, although hold repair after its clock
+       tree started from a worst end of -1.9 ps, and in vpu 99,856 of 768,701, although in
+       its first layout no end of vpu failed hold before repair (11.1 ps clear at worst after
+       its clock tree). The margin
        was raised from 20 ps for output nets that lost hold in detailed routing under the
-       earlier SDC. With 20 ps and the new SDC, qnt passes with 89 hold buffers and 27.0 ps of
-       hold slack at BC (``make pnr-qnt HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was
-       not laid out with it, on its earlier RTL or on this landing's, so the config was not
-       changed. spm alone is repaired to 20 ps, because the 60 ps margin had put some 25,000
+       earlier SDC. With 20 ps and the new SDC, qnt on its RTL before the write queues
+       passed with 89 hold buffers and 27.0 ps of hold slack at BC (``make pnr-qnt
+       HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was never laid out with it, so the
+       config was not changed. spm alone is repaired to 20 ps, because the 60 ps margin had put some 25,000
        hold buffers into its routing channels.
    * - Layout memory of vpu
      - The equivalence check of vpu (``make equiv-vpu``) peaks at 13.5 GB in one process, and

@@ -401,7 +401,8 @@ changed for those units since, with the current layout SDC on two threads (``mak
 and ``make pnr-dma`` is described below). The cmd row comes from the final RTL with the
 per-semaphore take selects, in its first run on two threads (``make pnr-cmd
 NUM_CORES=2 PNR_RESYNTH=no`` took 8 minutes 14 seconds at a peak of 1.8 GB,
-20,426 of its cells hold buffers). The vpu row is described below. The last two spm rows come from the RTL with the arbiter of
+20,426 of its cells hold buffers). The vpu row comes from the final RTL and is
+described below. The last two spm rows come from the RTL with the arbiter of
 operand precedence, which has not changed since. dpe and pwr have not changed
 since their runs.
 
@@ -417,7 +418,7 @@ cmd   ``make pnr-cmd``                          90,545   22,020.2    0          
 dpe   ``make pnr-dpe``                          340,038  81,339.6    0          0    612.4     80.6     1,185.6   54.7       proved
 opf   ``make pnr-opf``                          216,043  48,220.2    0          0    907.1     82.8     1,477.4   53.4       proved
 acc   ``make pnr-acc``                          246,468  58,839.2    0          0    852.0     67.1     1,450.6   56.1       proved
-vpu   ``make pnr-vpu``                          768,492  212,818.0   0          0    386.7     80.9     1,339.4   50.5       proved
+vpu   ``make pnr-vpu``                          768,701  212,793.1   0          0    387.0     79.2     1,432.2   42.1       proved
 spm   ``make pnr-spm``                          --       243,148.6   --         --   --        --       --        --         not run
 spm   ``make pnr-spm``                          149,921  364,735.7   0          291  429.3     3.2      886.5     19.6       proved
 spm   ``make pnr-spm``                          158,066  364,735.7   0          16   372.1     45.8     559.9     19.2       proved
@@ -687,10 +688,12 @@ margin (the worst at -58.4 ps on ``dpe_acc_result[2409]``), and repair added
 buffer. The worst setup path at WC was the final add inside an engine
 (``sum_s2`` to ``sum_s3``), with 629.2 ps.
 
-vpu passes in its first run, on the RTL of this landing with the fetch stage
-but before the loop-end mark that the review of the fetch stage added, so it
-must be laid out again on the final RTL.
-Synthesis gives 601,506 cells and 99,700 registers (``make synth-vpu``, as in
+vpu passes on its final RTL, with the fetch stage and the loop-end mark that
+the review of the fetch stage added. Its first layout, on the RTL before the
+mark, passed as well, and most figures below are from that run, with the
+final run's figures in the table and the last paragraph of this part.
+Synthesis gave 601,506 cells and 99,700 registers then, and gives 600,338 and
+99,704 on the final RTL (``make synth-vpu``, as in
 the synthesis table), and the one macro is the program memory, a
 ``fakeram7_256x256`` in ``u_issue.u_fetch``. The register file and every other
 store of the unit are flops. The config gives vpu a block of its own, set
@@ -734,8 +737,23 @@ equiv-vpu EQUIV_BUDGET=4200`` then took 16 minutes 29 seconds, at a peak of
 the budget from the default of 1,800 s before the run, because a check that
 runs out of it gives no answer, but the check answered within the default.
 ``make synth-vpu`` took 5 minutes 41 seconds at 3.8 GB on two threads, so
-``make pnr-vpu`` takes about an hour in all. The stages took these times, in
-minutes and seconds of wall clock, with the peak memory of each:
+``make pnr-vpu`` takes about an hour in all.
+
+On the final RTL ``make synth-vpu`` took 7 minutes 11 seconds at 3.7 GB on two
+threads, ``make layout-vpu NUM_CORES=3 PNR_RESYNTH=no`` 36 minutes 9 seconds at
+8.8 GB in detailed routing, and ``EQUIV_THREADS=3 make equiv-vpu`` with the
+default budget 9 minutes 58 seconds at 13.6 GB, and it proved the routed
+netlist equal with the x of its reference taken as don't care. Global routing
+ended 6 tracks over on 6 gcell edges, and detailed routing went from 58,867
+violations after its first pass to none. 99,856 of the 768,701 cells are hold
+buffers. The worst setup path is again the lower half of a lane's
+multiply-add (lane 20, 387.0 ps at WC), and the worst hold end is at BC in the
+function unit (``u_func.g_lane[6].u_lane.shift_q9[56]`` to ``result_q10``,
+42.1 ps). The tree reaches the latest register at 557.5 ps at WC and 334.2 ps
+at BC, and the program memory's clock pin at 231.4 ps and 149.9 ps. The stages
+of the first run took these times, in minutes and seconds of wall clock, with
+the peak memory of each, and those of the final run were within a few minutes
+of them (clock tree 6:50, detailed routing 4:07 at 8.8 GB):
 
 ================================  =============
 vpu stage                         First run

@@ -88,7 +88,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 | Synthesized small-build netlist of this landing's RTL: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist of this landing with activity from its own simulation (target at most 5%) | 4.93% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 58.01% | `make power` |
-| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | cmd, opf, acc, dma and spm pass on this landing's RTL, pwr and dpe on RTL unchanged since; vpu passes on its first layout, on the RTL with its fetch stage but before the review's loop-end mark; qnt passed on its RTL before this landing and must be laid out again; opf, qnt and vpu changed after their layouts ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
+| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | all nine units pass on the final RTL; dma, spm and vpu with layout settings of their own ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
