@@ -166,9 +166,9 @@ Features and checks not yet done
        is only reported, because the specification gives none.
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
-       small build, without timing, on this landing's final RTL, and ``make power`` meets both
-       targets on it (idle at 4.93% of busy, 0.07 points under its limit). The routed netlist of a whole build
-       and the large build's netlist have not run, since neither exists.
+       small build, without timing, on the final RTL, and ``make power`` meets both targets on
+       it (idle at 4.93% of busy, 0.07 points under its limit). The routed netlist of a whole
+       build and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-release`` generates both 512-cube cases first. On a machine shared with
        other jobs the model took 59 s for the DRAM case and 563 s for the scratchpad case,
@@ -420,13 +420,11 @@ Weaknesses found by review and analysis
        its detailed routing at 8.7 GB, so ``make pnr`` should not share a machine of 24 GiB
        with another large job while it checks vpu.
    * - Idle power margin
-     - Idle power meets its target at 4.25% of busy MXFP8 power, measured on the synthesized
-       netlist with an ideal clock and no wires. About 2,100 flops and 86 clock gates stay on
-       the free-running clock, and the clock tree that will drive them in a layout is not in
-       the figure, so the margin of 0.75 points may shrink. Macro leakage alone is 3.3%.
-       The figure was measured before this landing, whose command unit keeps about 68 more
-       flops on the free-running clock (the registered table allocation) and whose request
-       stages add registers in opf, dma, acc and qnt. ``make power`` was not run again.
+     - Idle power meets its target at 4.93% of busy MXFP8 power (``make power`` on the final
+       RTL), measured on the synthesized netlist with an ideal clock and no wires. Some 2,100
+       flops and 86 clock gates stay on the free-running clock, and the clock tree that will
+       drive them in a layout is not in the figure, so the margin of 0.07 points may well be
+       lost in a layout of the whole block. Macro leakage alone is 3.3%.
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.

@@ -1403,7 +1403,7 @@ onto the cell pins).
 Window        Cycles  Grid issue   MACs          Power (mW)  fJ per MAC
 ============  ======  ===========  ============  ==========  ============
 busy MXFP8    128     128          65,536        148.94      727.3
-busy MXFP4    157     128 (dual)   131,072       140.89      421.9
+busy MXFP4    157     128 (dual)   131,072       140.81      421.7
 idle          608     0            0             7.34
 ============  ======  ===========  ============  ==========  ============
 
@@ -1411,12 +1411,15 @@ idle          608     0            0             7.34
 Figure (``make power``)                        Target       Result  Verdict
 =============================================  ===========  ======  =======
 idle power / busy MXFP8 power                  at most 5%   4.93%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  58.01%  met
+MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  57.98%  met
 =============================================  ===========  ======  =======
 
-These figures come from one run of ``make power`` on the final RTL of this
-landing, which took 22 minutes 48 seconds and 12.4 GB at its peak on a shared
-machine. The run on the RTL before the previous landing gave 4.25% and 58.79%,
+These figures come from one run of ``make power`` on the final RTL, with the
+command unit's per-semaphore take selects, which took 21 minutes 25 seconds
+with one job at a time (``make -j1 power``) and 12.5 GB at its peak on a shared
+machine. Each netlist run holds some 7.6 GB, so three of them side by side
+(``make -j3``) do not fit in 24 GB. The run before the take selects gave 4.93%
+and 58.01%, with 140.89 mW busy in MXFP4. The run on an earlier RTL gave 4.25% and 58.79%,
 with 142.71 mW busy and 6.07 mW idle. The breakdown below is from that run and
 was not measured again. Idle power is now within 0.07 points of its target.
 
