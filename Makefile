@@ -495,9 +495,14 @@ COVERAGE_MONITORS := $(sort $(wildcard dv/coverage/*.sv))
 # The benches in COVERAGE_UNROLLED keep Verilator's own unrolling, because with
 # the loops kept the large grid of the dpe bench computed wrong sums.
 # Small files are concatenated, because each one loads a 100 MB precompiled
-# header, and the generated code is compiled without optimization.
+# header, and the generated code is compiled without optimization. The benches in
+# COVERAGE_OPTIMIZED compile their per-cycle code at COVERAGE_OPT_RUN instead, because
+# their runs take far longer than the compile it adds.
 COVERAGE_GROUPS ?= 60
 COVERAGE_OPT ?= -O0
+COVERAGE_OPTIMIZED ?= dma
+COVERAGE_OPT_RUN ?= -O1
+coverage_opt_fast = $(if $(filter $(1),$(COVERAGE_OPTIMIZED)),$(COVERAGE_OPT_RUN),$(COVERAGE_OPT))
 COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	--x-initial unique -fno-inline -fno-gate -fno-dfg --output-groups $(COVERAGE_GROUPS) \
 	-Wno-fatal -Wno-lint -Wno-style
@@ -541,7 +546,7 @@ $(COVERAGE_DIR)/%/build.done: $(COVERAGE_DIR)/%/verilated
 	@$(if $(filter-out $*,$(COVERAGE_RUNTIME_FROM)),test -f $< && test -f $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/build.done \
 		&& cp $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/obj/verilated*.o $(@D)/obj/; ):
 	@test -f $< && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_$*.mk \
-		OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
+		OPT_FAST=$(call coverage_opt_fast,$*) OPT_SLOW=$(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
 		&& touch $@ || echo "coverage build $*: failed, see $(@D)/build.log"
 
 $(COVERAGE_DIR)/%.result: FORCE

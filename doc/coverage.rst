@@ -76,8 +76,13 @@ add these options. None of them changes the design or what is counted.
      - The generated code is compiled without optimization. A file of 750 KB took 8 s at
        ``-O0`` and 10 s at ``-Os``, and one of 2.4 MB 13 s against 24 s. Runs are slower for
        it (a dma run took 20 s against 4 s at ``-Os``).
+   * - ``OPT_FAST=-O1`` for the dma bench
+     - The dma bench's runs are long, so its per-cycle code is compiled at ``-O1``. Its
+       start-up code stays at ``-O0``. See the timings below.
 
-``COVERAGE_GROUPS`` and ``COVERAGE_OPT`` override the last two. With these options the C++ of
+``COVERAGE_GROUPS`` and ``COVERAGE_OPT`` override the first of the last three, and
+``COVERAGE_OPTIMIZED`` and ``COVERAGE_OPT_RUN`` name the benches built with optimization
+and their level. With these options the C++ of
 the benches is: top_large 71 MB, top 42 MB, dpe 26 MB, dma 21 MB, acc 16 MB, cmd 14 MB, spm
 13 MB, vpu 11 MB, opf 4.2 MB, qnt 3.3 MB and under 3 MB for each of the others. Verilator
 itself takes up to 1.8 GB (top_large), and no compile job took more than about 1 GB.
@@ -306,6 +311,42 @@ whole target should take about 35 minutes on 2 cores. On 8 cores it should take 
 minutes, bounded by the top_large bench: its Verilator step takes about 1.5 minutes, then its
 71 MB of C++, then its longest run. A timed run of the whole target on 8 free cores has not
 been made.
+
+Optimized benches
+~~~~~~~~~~~~~~~~~
+
+Most benches run for a few seconds, so their coverage time is the compile, and ``-O0`` keeps
+it short. The dma bench is the exception. Its four seeds ran for about 20 minutes of CPU time
+at ``-O0``, so we compile its per-cycle code (Verilator's ``OPT_FAST``) at ``-O1``. The
+compile then takes twice as long, but each run takes a fifth of the time. Both builds were
+timed on the same shared machine with ``/usr/bin/time`` (user plus system time), the build as
+``make build/coverage/dma/build.done`` and each seed as the run of ``make coverage``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - dma bench
+     - ``-O0``
+     - ``-O1``
+     - Coverage
+   * - Build (Verilator and C++)
+     - 526 s
+     - 1,019 s
+     -
+   * - Seeds 1 to 4
+     - 292, 355, 333 and 262 s
+     - 59, 60, 62 and 62 s
+     -
+   * - Total
+     - 1,768 s
+     - 1,263 s
+     - The four databases are byte for byte the same, and so is the report (829 of 829
+       lines and 442 of 442 branches of the dma unit)
+
+Any bench can be moved
+into ``COVERAGE_OPTIMIZED`` when its runs outweigh its compile. The top-level benches have
+not been measured this way.
 
 Cover points
 ------------
