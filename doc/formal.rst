@@ -124,6 +124,15 @@ proofs, with the machine more loaded, took 12 minutes for ``prove_large`` alone.
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
 
+The two cover tasks of ``dma_bursts_bmc`` run on btormc rather than smtbmc with bitwuzla,
+because they took twice the CPU time there for the same answer. In one run of each task
+beside the other on the shared machine (``sby -f dma_bursts_bmc.sby <task>``, timed with
+``/usr/bin/time``), ``reads_cover`` took 397 s on smtbmc and 179 s on btormc, and
+``writes_cover`` 297 s against 143 s. Both engines reached the cover statement in the same
+step (24 and 25) at the same depth of 26. About 70 s of each btormc run is Yosys reading the
+design. We kept ``abc bmc3`` for the bounded tasks. On ``writes_bmc`` btormc had spent more
+than 500 s of CPU time by bound 22, against the 611 s that ``abc bmc3`` takes for all 26.
+
 .. list-table:: Proofs
    :header-rows: 1
    :widths: 30 8 17 11 12 10 12
@@ -232,16 +241,16 @@ lemma that was missing.
    * - A load job that issued a read burst reports done
      - dma
      - ``dma_bursts_bmc`` ``reads_cover``
-     - smtbmc bitwuzla
+     - btor btormc
      - cover, 26
-     - 427 (443)
+     - 170 (177)
      - reached in step 24
    * - A store job that issued a write burst reports done
      - dma
      - ``dma_bursts_bmc`` ``writes_cover``
-     - smtbmc bitwuzla
+     - btor btormc
      - cover, 26
-     - 572 (751)
+     - 150 (141)
      - reached in step 25 since the store's burst and row slices (24 before)
    * - Bank arbiter checks (no overlap, no grant without request or on a held bank, one top
        port, wait bound of 19 cycles, operand ports refused only by a promoted turn holder or
