@@ -63,7 +63,7 @@ help:
 	@echo "make perf              utilization runs on the large build (outside CI)"
 	@echo "make perf-release      both utilization runs at 512 x 512 x 512"
 
-OPEN_TOOLS := verilator verilator_coverage slang sby yosys yices-smt2 bitwuzla btormc
+OPEN_TOOLS := verilator verilator_coverage slang sby yosys yices-smt2 boolector btormc
 
 tool-versions:
 	@$(TOOL_VERSIONS)

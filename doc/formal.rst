@@ -117,9 +117,8 @@ is undecided or times out. Each task is a make job of its own
 the runs below capped the tasks of one configuration before tasks became make jobs. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
 which passed all eight configurations in 10 minutes of wall-clock time on the shared machine.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
-runs at once. The ``spm_arb`` rows come from one run of ``make formal-spm_arb SBY_JOBS=2`` on
-the arbiter with operand precedence, which took 289 seconds. An earlier run of the same
-proofs, with the machine more loaded, took 12 minutes for ``prove_large`` alone.
+runs at once. The ``spm_arb`` rows come from one run of ``make -j2 formal-spm_arb`` on the
+arbiter with operand precedence, which took 98 seconds (140 s of CPU time).
 
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
@@ -129,9 +128,18 @@ because they took twice the CPU time there for the same answer. In one run of ea
 beside the other on the shared machine (``sby -f dma_bursts_bmc.sby <task>``, timed with
 ``/usr/bin/time``), ``reads_cover`` took 397 s on smtbmc and 179 s on btormc, and
 ``writes_cover`` 297 s against 143 s. Both engines reached the cover statement in the same
-step (24 and 25) at the same depth of 26. About 70 s of each btormc run is Yosys reading the
+step (24 and 25) at the same depth of 26, and a copy of ``reads_cover`` cut to a depth of 20
+failed on btormc with the cover statement unreached, as it must. About 70 s of each btormc run is Yosys reading the
 design. We kept ``abc bmc3`` for the bounded tasks. On ``writes_bmc`` btormc had spent more
 than 500 s of CPU time by bound 22, against the 611 s that ``abc bmc3`` takes for all 26.
+
+The arbiter's three proofs run at a depth of 4 on boolector, where they ran at 8 on yices.
+At depth 8 the induction of every one of them closed when smtbmc tried step 5, that is on a
+window of four steps, so the four extra steps only lengthened the base case. At depth 4 each closes on the same window (step 1), and the proof is the
+same unbounded k-induction. Timed one at a time with ``/usr/bin/time``, ``prove_large`` took
+252 s of CPU time on yices at depth 8, 176 s on yices at depth 4, 166 s on boolector at
+depth 8 and 80 s on boolector at depth 4. ``prove_small`` went from 47 s to 32 s. The cover
+task keeps yices, since it takes only a few seconds.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -257,23 +265,23 @@ than 500 s of CPU time by bound 22, against the 611 s that ``abc bmc3`` takes fo
        an aged port), 4 banks
      - spm
      - ``spm_arb`` ``prove``
-     - smtbmc yices
-     - unbounded (k-induction, 8)
-     - 9 (13)
+     - smtbmc boolector
+     - unbounded (k-induction, 4)
+     - 6 (6)
      - proved
    * - The same checks, 20 banks (the small build)
      - spm
      - ``spm_arb`` ``prove_small``
-     - smtbmc yices
-     - unbounded (k-induction, 8)
-     - 67 (85)
+     - smtbmc boolector
+     - unbounded (k-induction, 4)
+     - 33 (33)
      - proved
    * - The same checks, 36 banks (the large build)
      - spm
      - ``spm_arb`` ``prove_large``
-     - smtbmc yices
-     - unbounded (k-induction, 8)
-     - 288 (344)
+     - smtbmc boolector
+     - unbounded (k-induction, 4)
+     - 88 (87)
      - proved
    * - A port granted exactly at the wait bound, an operand port refused by a promoted turn
        holder and by an aged port, and a new turn holder refused on a bank that a port off

@@ -6,16 +6,17 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 4
 prove_small: mode prove
-prove_small: depth 8
+prove_small: depth 4
 prove_large: mode prove
-prove_large: depth 8
+prove_large: depth 4
 cover: mode cover
 cover: depth 30
 
 [engines]
-smtbmc yices
+~cover: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 prove: read_slang -DFORMAL czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
