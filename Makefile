@@ -251,6 +251,8 @@ $(BUILD_DIR)/test/model_release.result: FORCE
 # listed in dv/known_failures (bench, tab, pattern) whose run ended with its
 # own FAIL line and whose every error matches the pattern is reported as a
 # known failure instead, so that one missed target does not hide the others.
+# With TEST_STOP_ON_FAIL set, a failed run also fails its make job, so that a make
+# without -k starts no further run (mutant rows need only the first failure).
 KNOWN_FAILURES := dv/known_failures
 $(BUILD_DIR)/test/%.result: FORCE
 	@mkdir -p $(@D)
@@ -273,7 +275,8 @@ $(BUILD_DIR)/test/%.result: FORCE
 	elif [ "$$verdict" != PASS ] && [ -n "$$known" ] && [ $$status -ne 124 ] \
 		&& grep -Eq "^FAIL $$bench seed=$$seed checks=[1-9]" $$log \
 		&& grep -Eq '^(ERROR|%Error)' $$log; then verdict="KNOWN (doc/known_issues.rst)"; fi; \
-	echo "$$verdict $$bench seed=$$seed  $$log" > $@
+	echo "$$verdict $$bench seed=$$seed  $$log" > $@; \
+	if [ -n "$(TEST_STOP_ON_FAIL)" ] && [ "$$verdict" != PASS ] && [ "$${verdict%% *}" != KNOWN ]; then exit 1; fi
 
 # Compile a bench without running it (mutant runs use this to tell a build error)
 sim-check-%: FORCE

@@ -134,8 +134,10 @@ def run_row(row, timeout, jobs=2):
     if status != 0:
         return "not killed (build error)"
 
-    # The bench's own time-out is set past ours, so that only ours ends a hung run.
-    status, output = make(tree, f"test-{bench}", timeout, f"-j{jobs}", f"TEST_TIMEOUT={timeout + 60}")
+    # The bench's own time-out is set past ours, so that only ours ends a hung run. The
+    # first failed seed kills the row, so make starts no seed after it.
+    status, output = make(tree, f"test-{bench}", timeout, f"-j{jobs}", f"TEST_TIMEOUT={timeout + 60}",
+                          "TEST_STOP_ON_FAIL=yes")
     (tree / "build" / "test.log").write_text(output)
     if status is None:
         return "not killed (time-out)"
