@@ -115,7 +115,8 @@ is undecided or times out. Each task is a make job of its own
 (``build/formal/<configuration>.<task>.task``), and the nine longest start first, so
 ``make -j`` spreads the tasks of all configurations over the cores. The ``SBY_JOBS`` setting of
 the runs below capped the tasks of one configuration before tasks became make jobs. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
-which passed all eight configurations in 10 minutes of wall-clock time on the shared machine.
+which passed all eight configurations in 10 minutes of wall-clock time on the shared machine,
+except the two cover rows, which come from the btormc runs described below.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
 runs at once. The ``spm_arb`` rows come from one run of ``make -j2 formal-spm_arb`` on the
 arbiter with operand precedence, which took 98 seconds (140 s of CPU time).
