@@ -142,6 +142,11 @@ same unbounded k-induction. Timed one at a time with ``/usr/bin/time``, ``prove_
 depth 8 and 80 s on boolector at depth 4. ``prove_small`` went from 47 s to 32 s. The cover
 task keeps yices, since it takes only a few seconds.
 
+Two more inductions moved to boolector at their own depths, ``cmd_order`` ``stable`` (56 s
+of CPU time on yices, 36 s on boolector) and ``dma_ports`` ``prove`` (45 s against 25 s),
+both proved as before. ``cmd_order`` ``sem`` stays on yices, where it took 21 s against 33 s
+on boolector.
+
 .. list-table:: Proofs
    :header-rows: 1
    :widths: 30 8 17 11 12 10 12
@@ -167,9 +172,9 @@ task keeps yices, since it takes only a few seconds.
        ``formal_seq_kept``, ``formal_next_head_kept``, with the queue and record lemmas
      - cmd
      - ``cmd_order`` ``stable``
-     - smtbmc yices
+     - smtbmc boolector
      - unbounded (k-induction, 3)
-     - 85 (109)
+     - 30 (35)
      - proved
    * - Reachability of a wait, a signal and an accepted host delta on one semaphore in one
        cycle, and of a record response
@@ -217,9 +222,9 @@ task keeps yices, since it takes only a few seconds.
        count, ID and W order lemmas
      - dma
      - ``dma_ports`` ``prove``
-     - smtbmc yices
+     - smtbmc boolector
      - unbounded (k-induction, 3)
-     - 70 (52)
+     - 23 (24)
      - proved
    * - 16 read bursts and 16 write bursts outstanding
      - dma

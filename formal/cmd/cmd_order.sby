@@ -12,7 +12,7 @@ stable: depth 3
 
 [engines]
 sem: smtbmc yices
-stable: smtbmc yices
+stable: smtbmc boolector
 cover: smtbmc yices
 
 [script]

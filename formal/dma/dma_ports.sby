@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc boolector
 cover: smtbmc yices
 
 [script]
