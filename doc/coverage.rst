@@ -80,9 +80,9 @@ add these options. None of them changes the design or what is counted.
      - The dma bench's runs are long, so its per-cycle code is compiled at ``-O1``. Its
        start-up code stays at ``-O0``. See the timings below.
 
-``COVERAGE_GROUPS`` and ``COVERAGE_OPT`` override the first of the last three, and
-``COVERAGE_OPTIMIZED`` and ``COVERAGE_OPT_RUN`` name the benches built with optimization
-and their level. With these options the C++ of
+``COVERAGE_GROUPS`` sets the group count and ``COVERAGE_OPT`` the level of the other
+benches. ``COVERAGE_OPTIMIZED`` names the benches built with optimization, and
+``COVERAGE_OPT_RUN`` their level. With these options the C++ of
 the benches is: top_large 71 MB, top 42 MB, dpe 26 MB, dma 21 MB, acc 16 MB, cmd 14 MB, spm
 13 MB, vpu 11 MB, opf 4.2 MB, qnt 3.3 MB and under 3 MB for each of the others. Verilator
 itself takes up to 1.8 GB (top_large), and no compile job took more than about 1 GB.
@@ -315,10 +315,10 @@ been made.
 Optimized benches
 ~~~~~~~~~~~~~~~~~
 
-Most benches run for a few seconds, so their coverage time is the compile, and ``-O0`` keeps
-it short. The dma bench is the exception. Its four seeds ran for about 20 minutes of CPU time
-at ``-O0``, so we compile its per-cycle code (Verilator's ``OPT_FAST``) at ``-O1``. The
-compile then takes twice as long, but each run takes a fifth of the time. Both builds were
+The coverage builds are compiled at ``-O0`` to keep the compile short. The dma bench is the
+exception. Its four seeds ran for about 20 minutes of CPU time at ``-O0``, so we compile its
+per-cycle code (Verilator's ``OPT_FAST``) at ``-O1``. The compile then takes twice as long,
+but each run takes a fifth of the time. Both builds were
 timed on the same shared machine with ``/usr/bin/time`` (user plus system time), the build as
 ``make build/coverage/dma/build.done`` and each seed as the run of ``make coverage``:
 
