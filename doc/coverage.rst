@@ -76,8 +76,8 @@ add these options. None of them changes the design or what is counted.
      - The generated code is compiled without optimization. A file of 750 KB took 8 s at
        ``-O0`` and 10 s at ``-Os``, and one of 2.4 MB 13 s against 24 s. Runs are slower for
        it (a dma run took 20 s against 4 s at ``-Os``).
-   * - ``OPT_FAST=-O1`` for the dma bench
-     - The dma bench's runs are long, so its per-cycle code is compiled at ``-O1``. Its
+   * - ``OPT_FAST=-O1`` for the dma, cmd and vpu benches
+     - These benches' runs are long, so their per-cycle code is compiled at ``-O1``. Their
        start-up code stays at ``-O0``. See the timings below.
 
 ``COVERAGE_GROUPS`` sets the group count and ``COVERAGE_OPT`` the level of the other
@@ -315,38 +315,61 @@ been made.
 Optimized benches
 ~~~~~~~~~~~~~~~~~
 
-The coverage builds are compiled at ``-O0`` to keep the compile short. The dma bench is the
-exception. Its four seeds ran for about 20 minutes of CPU time at ``-O0``, so we compile its
-per-cycle code (Verilator's ``OPT_FAST``) at ``-O1``. The compile then takes twice as long,
-but each run takes a fifth of the time. Both builds were
-timed on the same shared machine with ``/usr/bin/time`` (user plus system time), the build as
-``make build/coverage/dma/build.done`` and each seed as the run of ``make coverage``:
+The coverage builds are compiled at ``-O0`` to keep the compile short. The dma, cmd and vpu
+benches are the exception (``COVERAGE_OPTIMIZED``). Their runs are long enough that we compile
+their per-cycle code (Verilator's ``OPT_FAST``) at ``-O1``, which takes about twice as long
+but makes each run three to five times faster. Their start-up code stays at ``-O0``. Each
+build and each seed was timed at both levels on the same shared machine with
+``/usr/bin/time`` (user plus system time), the build as
+``make build/coverage/<bench>/build.done`` and each seed as the run of ``make coverage``.
+The table gives the CPU seconds:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 36
+   :widths: 14 14 14 14 14 14 16
 
-   * - dma bench
-     - ``-O0``
-     - ``-O1``
-     - Coverage
-   * - Build (Verilator and C++)
-     - 526 s
-     - 1,019 s
-     -
-   * - Seeds 1 to 4
-     - 292, 355, 333 and 262 s
-     - 59, 60, 62 and 62 s
-     -
-   * - Total
-     - 1,768 s
-     - 1,263 s
-     - The four databases are byte for byte the same, and so is the report (829 of 829
-       lines and 442 of 442 branches of the dma unit)
+   * - Bench
+     - Build ``-O0``
+     - Build ``-O1``
+     - Runs ``-O0``
+     - Runs ``-O1``
+     - Total ``-O0``
+     - Total ``-O1``
+   * - dma (4 seeds)
+     - 526
+     - 1,019
+     - 1,242
+     - 244
+     - 1,768
+     - 1,263
+   * - cmd (8 seeds)
+     - 227
+     - 419
+     - 329
+     - 72
+     - 557
+     - 491
+   * - vpu (3 seeds)
+     - 149
+     - 169
+     - 140
+     - 39
+     - 289
+     - 208
+   * - vpu_func (3 seeds)
+     - 64
+     - 70
+     - 2
+     - 1
+     - 66
+     - 71
 
-Any bench can be moved
-into ``COVERAGE_OPTIMIZED`` when its runs outweigh its compile. The top-level benches have
-not been measured this way.
+Every seed's database was byte for byte the same at both levels, and so was the report of
+each bench (for dma, 829 of 829 lines and 442 of 442 branches of the unit, for cmd 732 of
+732 lines and 184 of 186 branches, for vpu 1,866 of 1,876 lines and 373 of 374 branches).
+The vpu_func bench stays at ``-O0``, because its runs take under a second. Any bench can be
+moved into ``COVERAGE_OPTIMIZED`` when its runs outweigh its compile. The top-level benches
+have not been measured this way.
 
 Cover points
 ------------
