@@ -503,7 +503,7 @@ COVERAGE_MONITORS := $(sort $(wildcard dv/coverage/*.sv))
 # their runs take far longer than the compile it adds.
 COVERAGE_GROUPS ?= 60
 COVERAGE_OPT ?= -O0
-COVERAGE_OPTIMIZED ?= dma cmd vpu spm
+COVERAGE_OPTIMIZED ?= dma cmd vpu spm acc
 COVERAGE_OPT_RUN ?= -O1
 coverage_opt_fast = $(if $(filter $(1),$(COVERAGE_OPTIMIZED)),$(COVERAGE_OPT_RUN),$(COVERAGE_OPT))
 COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \

@@ -76,7 +76,7 @@ add these options. None of them changes the design or what is counted.
      - The generated code is compiled without optimization. A file of 750 KB took 8 s at
        ``-O0`` and 10 s at ``-Os``, and one of 2.4 MB 13 s against 24 s. Runs are slower for
        it (a dma run took 20 s against 4 s at ``-Os``).
-   * - ``OPT_FAST=-O1`` for the dma, cmd, vpu and spm benches
+   * - ``OPT_FAST=-O1`` for the dma, cmd, vpu, spm and acc benches
      - These benches' runs are long, so their per-cycle code is compiled at ``-O1``. Their
        start-up code stays at ``-O0``. See the timings below.
 
@@ -315,11 +315,11 @@ been made.
 Optimized benches
 ~~~~~~~~~~~~~~~~~
 
-The coverage builds are compiled at ``-O0`` to keep the compile short. The dma, cmd, vpu and
-spm benches are the exception (``COVERAGE_OPTIMIZED``). Their runs are long enough that we
-compile their per-cycle code (Verilator's ``OPT_FAST``) at ``-O1``, which takes up to twice
-as long but makes each run three to six times faster. Their start-up code stays at ``-O0``.
-Each build and each seed was timed at both levels on the same shared machine with
+The coverage builds are compiled at ``-O0`` to keep the compile short. The dma, cmd, vpu,
+spm and acc benches are the exception (``COVERAGE_OPTIMIZED``). Their runs are long enough
+that we compile their per-cycle code (Verilator's ``OPT_FAST``) at ``-O1``, which takes up
+to twice as long but makes each run three to six times faster. Their start-up code stays at
+``-O0``. Each build and each seed was timed at both levels on the same shared machine with
 ``/usr/bin/time`` (user plus system time), the build as
 ``make build/coverage/<bench>/build.done`` and each seed as the run of ``make coverage``.
 The table gives the CPU seconds:
@@ -363,6 +363,13 @@ The table gives the CPU seconds:
      - 16
      - 264
      - 198
+   * - acc (3 seeds)
+     - 167
+     - 196
+     - 162
+     - 35
+     - 329
+     - 231
    * - vpu_func (3 seeds)
      - 64
      - 70
@@ -374,9 +381,10 @@ The table gives the CPU seconds:
 Every seed's database was byte for byte the same at both levels, and so was the report of
 each bench (for dma, 829 of 829 lines and 442 of 442 branches of the unit, for cmd 732 of
 732 lines and 184 of 186 branches, for vpu 1,866 of 1,876 lines and 373 of 374 branches, for
-spm 140 of 140 lines and 54 of 54 branches). The vpu_func bench stays at ``-O0``, because
-its runs take under a second. Any bench can be moved into ``COVERAGE_OPTIMIZED`` when its
-runs outweigh its compile. The top-level benches have not been measured this way.
+spm 140 of 140 lines and 54 of 54 branches, for acc 265 of 269 lines and 111 of 112
+branches). The vpu_func bench stays at ``-O0``, because its runs take under a second. Any
+bench can be moved into ``COVERAGE_OPTIMIZED`` when its runs outweigh its compile. The
+top-level benches have not been measured this way.
 
 Cover points
 ------------

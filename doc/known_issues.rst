@@ -362,14 +362,14 @@ Weaknesses found by review and analysis
        largest items left are the coverage runs of builds compiled without optimization (the
        four ``dma`` seeds take about 1,010 s there, against 240 s in the simulator), the C++
        compile of the coverage builds (2,850 s), the nine ``dma`` mutant rows (150 to 245 s
-       each) and the four DMA burst tasks (about 1,500 s). Since then the dma, cmd, vpu and spm
-       coverage benches are compiled at ``-O1`` (2,878 s to 2,159 s, under "Optimized benches" in
-       the coverage notes), the DMA cover tasks run on btormc, and the arbiter proofs (at depth 4),
-       ``cmd_order`` ``stable`` and ``dma_ports`` ``prove`` on boolector (together 1,102 s to 502
-       s, under "Results" in the formal notes), and a mutant row stops at its first failing seed
-       (rows 1, 3 and 13 went from 369 s to 106 s). Those are the only targets timed before and
-       after. The saving on the other mutant rows depends on the seed that kills each one and was
-       not measured, and neither ``make ci`` nor ``.ci/run`` has been run whole since, so the
+       each) and the four DMA burst tasks (about 1,500 s). Since then the dma, cmd, vpu, spm and
+       acc coverage benches are compiled at ``-O1`` (3,206 s to 2,390 s, under "Optimized benches"
+       in the coverage notes), the DMA cover tasks run on btormc, and the arbiter proofs (at depth
+       4), ``cmd_order`` ``stable`` and ``dma_ports`` ``prove`` on boolector (together 1,102 s to
+       502 s, under "Results" in the formal notes), and a mutant row stops at its first failing
+       seed (rows 1, 3 and 13 went from 369 s to 106 s). Those are the only targets timed before
+       and after. The saving on the other mutant rows depends on the seed that kills each one and
+       was not measured, and neither ``make ci`` nor ``.ci/run`` has been run whole since, so the
        2-core figure above has not been measured again.
    * - Quantizer write queue checker
      - The checker of the write queues does not assert that a pick is the oldest free slot and
