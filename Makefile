@@ -63,7 +63,7 @@ help:
 	@echo "make perf              utilization runs on the large build (outside CI)"
 	@echo "make perf-release      both utilization runs at 512 x 512 x 512"
 
-OPEN_TOOLS := verilator verilator_coverage slang sby yosys yices-smt2 bitwuzla btormc
+OPEN_TOOLS := verilator verilator_coverage slang sby yosys yices-smt2 boolector btormc
 
 tool-versions:
 	@$(TOOL_VERSIONS)
@@ -251,6 +251,8 @@ $(BUILD_DIR)/test/model_release.result: FORCE
 # listed in dv/known_failures (bench, tab, pattern) whose run ended with its
 # own FAIL line and whose every error matches the pattern is reported as a
 # known failure instead, so that one missed target does not hide the others.
+# With TEST_STOP_ON_FAIL set, a failed run also fails its make job, so that a make
+# without -k starts no further run (mutant rows need only the first failure).
 KNOWN_FAILURES := dv/known_failures
 $(BUILD_DIR)/test/%.result: FORCE
 	@mkdir -p $(@D)
@@ -273,7 +275,8 @@ $(BUILD_DIR)/test/%.result: FORCE
 	elif [ "$$verdict" != PASS ] && [ -n "$$known" ] && [ $$status -ne 124 ] \
 		&& grep -Eq "^FAIL $$bench seed=$$seed checks=[1-9]" $$log \
 		&& grep -Eq '^(ERROR|%Error)' $$log; then verdict="KNOWN (doc/known_issues.rst)"; fi; \
-	echo "$$verdict $$bench seed=$$seed  $$log" > $@
+	echo "$$verdict $$bench seed=$$seed  $$log" > $@; \
+	if [ -n "$(TEST_STOP_ON_FAIL)" ] && [ "$$verdict" != PASS ] && [ "$${verdict%% *}" != KNOWN ]; then exit 1; fi
 
 # Compile a bench without running it (mutant runs use this to tell a build error)
 sim-check-%: FORCE
@@ -495,9 +498,14 @@ COVERAGE_MONITORS := $(sort $(wildcard dv/coverage/*.sv))
 # The benches in COVERAGE_UNROLLED keep Verilator's own unrolling, because with
 # the loops kept the large grid of the dpe bench computed wrong sums.
 # Small files are concatenated, because each one loads a 100 MB precompiled
-# header, and the generated code is compiled without optimization.
+# header, and the generated code is compiled without optimization. The benches in
+# COVERAGE_OPTIMIZED compile their per-cycle code at COVERAGE_OPT_RUN instead, because
+# their runs take far longer than the compile it adds.
 COVERAGE_GROUPS ?= 60
 COVERAGE_OPT ?= -O0
+COVERAGE_OPTIMIZED ?= dma cmd vpu spm acc
+COVERAGE_OPT_RUN ?= -O1
+coverage_opt_fast = $(if $(filter $(1),$(COVERAGE_OPTIMIZED)),$(COVERAGE_OPT_RUN),$(COVERAGE_OPT))
 COVERAGE_FLAGS := --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	--x-initial unique -fno-inline -fno-gate -fno-dfg --output-groups $(COVERAGE_GROUPS) \
 	-Wno-fatal -Wno-lint -Wno-style
@@ -541,7 +549,7 @@ $(COVERAGE_DIR)/%/build.done: $(COVERAGE_DIR)/%/verilated
 	@$(if $(filter-out $*,$(COVERAGE_RUNTIME_FROM)),test -f $< && test -f $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/build.done \
 		&& cp $(COVERAGE_DIR)/$(COVERAGE_RUNTIME_FROM)/obj/verilated*.o $(@D)/obj/; ):
 	@test -f $< && $(MAKE) --no-print-directory -C $(@D)/obj -f Vtb_$*.mk \
-		OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
+		OPT_FAST=$(call coverage_opt_fast,$*) OPT_SLOW=$(COVERAGE_OPT) >> $(@D)/build.log 2>&1 \
 		&& touch $@ || echo "coverage build $*: failed, see $(@D)/build.log"
 
 $(COVERAGE_DIR)/%.result: FORCE

@@ -76,8 +76,13 @@ add these options. None of them changes the design or what is counted.
      - The generated code is compiled without optimization. A file of 750 KB took 8 s at
        ``-O0`` and 10 s at ``-Os``, and one of 2.4 MB 13 s against 24 s. Runs are slower for
        it (a dma run took 20 s against 4 s at ``-Os``).
+   * - ``OPT_FAST=-O1`` for the dma, cmd, vpu, spm and acc benches
+     - These benches' runs are long, so their per-cycle code is compiled at ``-O1``. Their
+       start-up code stays at ``-O0``. See the timings below.
 
-``COVERAGE_GROUPS`` and ``COVERAGE_OPT`` override the last two. With these options the C++ of
+``COVERAGE_GROUPS`` sets the group count and ``COVERAGE_OPT`` the level of the other
+benches. ``COVERAGE_OPTIMIZED`` names the benches built with optimization, and
+``COVERAGE_OPT_RUN`` their level. With these options the C++ of
 the benches is: top_large 71 MB, top 42 MB, dpe 26 MB, dma 21 MB, acc 16 MB, cmd 14 MB, spm
 13 MB, vpu 11 MB, opf 4.2 MB, qnt 3.3 MB and under 3 MB for each of the others. Verilator
 itself takes up to 1.8 GB (top_large), and no compile job took more than about 1 GB.
@@ -306,6 +311,80 @@ whole target should take about 35 minutes on 2 cores. On 8 cores it should take 
 minutes, bounded by the top_large bench: its Verilator step takes about 1.5 minutes, then its
 71 MB of C++, then its longest run. A timed run of the whole target on 8 free cores has not
 been made.
+
+Optimized benches
+~~~~~~~~~~~~~~~~~
+
+The coverage builds are compiled at ``-O0`` to keep the compile short. The dma, cmd, vpu,
+spm and acc benches are the exception (``COVERAGE_OPTIMIZED``). Their runs are long enough
+that we compile their per-cycle code (Verilator's ``OPT_FAST``) at ``-O1``, which takes up
+to twice as long but makes each run three to six times faster. Their start-up code stays at
+``-O0``. Each build and each seed was timed at both levels on the same shared machine with
+``/usr/bin/time`` (user plus system time), the build as
+``make build/coverage/<bench>/build.done`` and each seed as the run of ``make coverage``.
+The table gives the CPU seconds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 14 14 14 16
+
+   * - Bench
+     - Build ``-O0``
+     - Build ``-O1``
+     - Runs ``-O0``
+     - Runs ``-O1``
+     - Total ``-O0``
+     - Total ``-O1``
+   * - dma (4 seeds)
+     - 526
+     - 1,019
+     - 1,242
+     - 244
+     - 1,768
+     - 1,263
+   * - cmd (8 seeds)
+     - 227
+     - 419
+     - 329
+     - 72
+     - 557
+     - 491
+   * - vpu (3 seeds)
+     - 149
+     - 169
+     - 140
+     - 39
+     - 289
+     - 208
+   * - spm (3 seeds)
+     - 164
+     - 182
+     - 101
+     - 16
+     - 264
+     - 198
+   * - acc (3 seeds)
+     - 167
+     - 196
+     - 162
+     - 35
+     - 329
+     - 231
+   * - vpu_func (3 seeds)
+     - 64
+     - 70
+     - 2
+     - 1
+     - 66
+     - 71
+
+Every seed's database was byte for byte the same at both levels, and so was the report of
+each bench (for dma, 829 of 829 lines and 442 of 442 branches of the unit, for cmd 732 of
+732 lines and 184 of 186 branches, for vpu 1,866 of 1,876 lines and 373 of 374 branches, for
+spm 140 of 140 lines and 54 of 54 branches, for acc 265 of 269 lines and 111 of 112
+branches). The vpu_func bench stays at ``-O0``, because its runs take under a second. Any
+bench can be moved into ``COVERAGE_OPTIMIZED`` when its runs outweigh its compile. The
+top-level benches have not been measured this way.
 
 Cover points
 ------------

@@ -115,14 +115,37 @@ is undecided or times out. Each task is a make job of its own
 (``build/formal/<configuration>.<task>.task``), and the nine longest start first, so
 ``make -j`` spreads the tasks of all configurations over the cores. The ``SBY_JOBS`` setting of
 the runs below capped the tasks of one configuration before tasks became make jobs. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
-which passed all eight configurations in 10 minutes of wall-clock time on the shared machine.
+which passed all eight configurations in 10 minutes of wall-clock time on the shared machine,
+except the two cover rows, which come from the btormc runs described below.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
-runs at once. The ``spm_arb`` rows come from one run of ``make formal-spm_arb SBY_JOBS=2`` on
-the arbiter with operand precedence, which took 289 seconds. An earlier run of the same
-proofs, with the machine more loaded, took 12 minutes for ``prove_large`` alone.
+runs at once. The ``spm_arb`` rows come from one run of ``make -j2 formal-spm_arb`` on the
+arbiter with operand precedence, which took 98 seconds (140 s of CPU time).
 
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
+
+The two cover tasks of ``dma_bursts_bmc`` run on btormc rather than smtbmc with bitwuzla,
+because they took twice the CPU time there for the same answer. In one run of each task
+beside the other on the shared machine (``sby -f dma_bursts_bmc.sby <task>``, timed with
+``/usr/bin/time``), ``reads_cover`` took 397 s on smtbmc and 179 s on btormc, and
+``writes_cover`` 297 s against 143 s. Both engines reached the cover statement in the same
+step (24 and 25) at the same depth of 26, and a copy of ``reads_cover`` cut to a depth of 20
+failed on btormc with the cover statement unreached, as it must. About 70 s of each btormc run is Yosys reading the
+design. We kept ``abc bmc3`` for the bounded tasks. On ``writes_bmc`` btormc had spent more
+than 500 s of CPU time by bound 22, against the 611 s that ``abc bmc3`` takes for all 26.
+
+The arbiter's three proofs run at a depth of 4 on boolector, where they ran at 8 on yices.
+At depth 8 the induction of every one of them closed when smtbmc tried step 5, that is on a
+window of four steps, so the four extra steps only lengthened the base case. At depth 4 each closes on the same window (step 1), and the proof is the
+same unbounded k-induction. Timed one at a time with ``/usr/bin/time``, ``prove_large`` took
+252 s of CPU time on yices at depth 8, 176 s on yices at depth 4, 166 s on boolector at
+depth 8 and 80 s on boolector at depth 4. ``prove_small`` went from 47 s to 32 s. The cover
+task keeps yices, since it takes only a few seconds.
+
+Two more inductions moved to boolector at their own depths, ``cmd_order`` ``stable`` (56 s
+of CPU time on yices, 36 s on boolector) and ``dma_ports`` ``prove`` (45 s against 25 s),
+both proved as before. ``cmd_order`` ``sem`` stays on yices, where it took 21 s against 33 s
+on boolector.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -149,9 +172,9 @@ lemma that was missing.
        ``formal_seq_kept``, ``formal_next_head_kept``, with the queue and record lemmas
      - cmd
      - ``cmd_order`` ``stable``
-     - smtbmc yices
+     - smtbmc boolector
      - unbounded (k-induction, 3)
-     - 85 (109)
+     - 30 (35)
      - proved
    * - Reachability of a wait, a signal and an accepted host delta on one semaphore in one
        cycle, and of a record response
@@ -199,9 +222,9 @@ lemma that was missing.
        count, ID and W order lemmas
      - dma
      - ``dma_ports`` ``prove``
-     - smtbmc yices
+     - smtbmc boolector
      - unbounded (k-induction, 3)
-     - 70 (52)
+     - 23 (24)
      - proved
    * - 16 read bursts and 16 write bursts outstanding
      - dma
@@ -232,39 +255,39 @@ lemma that was missing.
    * - A load job that issued a read burst reports done
      - dma
      - ``dma_bursts_bmc`` ``reads_cover``
-     - smtbmc bitwuzla
+     - btor btormc
      - cover, 26
-     - 427 (443)
+     - 170 (177)
      - reached in step 24
    * - A store job that issued a write burst reports done
      - dma
      - ``dma_bursts_bmc`` ``writes_cover``
-     - smtbmc bitwuzla
+     - btor btormc
      - cover, 26
-     - 572 (751)
+     - 150 (141)
      - reached in step 25 since the store's burst and row slices (24 before)
    * - Bank arbiter checks (no overlap, no grant without request or on a held bank, one top
        port, wait bound of 19 cycles, operand ports refused only by a promoted turn holder or
        an aged port), 4 banks
      - spm
      - ``spm_arb`` ``prove``
-     - smtbmc yices
-     - unbounded (k-induction, 8)
-     - 9 (13)
+     - smtbmc boolector
+     - unbounded (k-induction, 4)
+     - 6 (6)
      - proved
    * - The same checks, 20 banks (the small build)
      - spm
      - ``spm_arb`` ``prove_small``
-     - smtbmc yices
-     - unbounded (k-induction, 8)
-     - 67 (85)
+     - smtbmc boolector
+     - unbounded (k-induction, 4)
+     - 33 (33)
      - proved
    * - The same checks, 36 banks (the large build)
      - spm
      - ``spm_arb`` ``prove_large``
-     - smtbmc yices
-     - unbounded (k-induction, 8)
-     - 288 (344)
+     - smtbmc boolector
+     - unbounded (k-induction, 4)
+     - 88 (87)
      - proved
    * - A port granted exactly at the wait bound, an operand port refused by a promoted turn
        holder and by an aged port, and a new turn holder refused on a bank that a port off
