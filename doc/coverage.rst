@@ -198,14 +198,13 @@ simulator.
 Results
 -------
 
-The figures below come from one run of ``make coverage`` on the RTL of this landing, from a
-clean checkout with the CI script. Of the 92 runs of 16 benches, 88 pass, and four are known
-failures of ``make test`` (the vector unit's three rate seeds and the top-level case
-``quant_rate_bf16``). The figures are per module with all instances merged. The run reached
-every cover point of the test plan. Its first report failed because the command unit's
-semaphore exclusion still named lines from before that file changed, and the figures were
-taken again by the report step alone, from the same runs, with the exclusion moved to the
-new lines.
+The figures below come from the coverage step of one CI run on the final RTL, from a clean
+checkout with the CI script. Of the 108 runs of 16 benches, 103 pass, and five are known
+failures of ``make test`` (the vector unit's three rate seeds and the top-level cases
+``quant_rate_e2m1_shared`` and ``dma_transpose_store``). The figures are per module with all
+instances merged. The run reached every cover point of the test plan. The files with missed
+lines and branches are listed in the report (``build/coverage/report.txt``), and the misses
+of this run were not looked at line by line.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -221,19 +220,19 @@ new lines.
      - 111 of 112
      - 99.1%
    * - cmd
-     - 710 of 710
-     - 100%
-     - 174 of 176
-     - 98.9%
+     - 738 of 740
+     - 99.7%
+     - 186 of 190
+     - 97.9%
    * - common
      - 57 of 57
      - 100%
      - 40 of 40
      - 100%
    * - dma
-     - 717 of 717
+     - 829 of 829
      - 100%
-     - 374 of 374
+     - 442 of 442
      - 100%
    * - dpe
      - 243 of 243
@@ -241,9 +240,9 @@ new lines.
      - 76 of 76
      - 100%
    * - opf
-     - 424 of 425
+     - 429 of 430
      - 99.8%
-     - 180 of 180
+     - 182 of 182
      - 100%
    * - pwr
      - 58 of 58
@@ -251,14 +250,14 @@ new lines.
      - 18 of 18
      - 100%
    * - qnt
-     - 413 of 413
+     - 603 of 603
      - 100%
-     - 122 of 122
+     - 172 of 172
      - 100%
    * - spm
-     - 133 of 133
+     - 140 of 140
      - 100%
-     - 52 of 52
+     - 54 of 54
      - 100%
    * - top
      - 1 of 1
@@ -266,15 +265,15 @@ new lines.
      - 2 of 2
      - 100%
    * - vpu
-     - 1,812 of 1,816
+     - 1,872 of 1,876
      - 99.8%
-     - 380 of 380
+     - 374 of 374
      - 100%
    * - Total
-     - 4,833 of 4,842
+     - 5,235 of 5,246
      - 99.8%
-     - 1,529 of 1,532
-     - 99.8%
+     - 1,657 of 1,662
+     - 99.7%
 
 Note that 100% here is per module with all instances merged. The DMA's decoder, for example,
 rejects an unknown packing code only in its STORE instance, and the merged figure does not

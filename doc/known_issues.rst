@@ -94,8 +94,8 @@ Failing tests and missed targets
        (``make synth-czn_npu_large``). Recovery checks are left out because the reset net
        from the top to the units is unbuffered until layout.
    * - ``make coverage``
-     - Passes with every cover point reached. The last full run, before the changes below,
-       gave 99.8% of lines and 99.8% of branches. The scratchpad's full wait of 19 cycles
+     - Passes with every cover point reached. The last full run, in CI on the final RTL,
+       gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 19 cycles
        behind a read-modify-write (review R4) is now reached by a directed phase of the spm
        bench. The top-level runs with a reset in mid-traffic and seed 2 of the acc bench,
        which failed in Verilator only, pass: the checkers judged multi-cycle properties
@@ -335,31 +335,21 @@ Weaknesses found by review and analysis
        in a layout of the whole block the net will need buffering.
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
-       cores, the longest chains first. The jobs take 13,600 to 14,900 s of processor time:
-       coverage 6,218 s (``make -j3 coverage`` on this tree, with the same figures as before),
-       mutants 2,810 s (``make -j2 mutants`` on this tree, with the same verdicts as before),
-       lint, test and elab 2,612 s (``make -j3 lint test elab``, measured before the model's
-       tests were split by file, which left their time at 381 s against 387) and formal 1,967
-       to 3,325 s (the last two runs of ``.ci/run``, since making each task a make job leaves
-       its work as it was). The machine was shared and loaded, so these times are upper
-       bounds. A list schedule of the job times in the order of ``make ci`` gives 31 to 33
-       minutes on 8 cores, against 41 to 63 measured before, but 114 to 125 minutes on 2 cores,
-       where only the processor time counts, so the 2-core case stays at or above the
-       120-minute limit. A whole ``.ci/run`` on a clean checkout of this landing passed in
-       2,570 s of wall time with 15,730 s of processor time, on 8 cores that also ran a
-       whole-build synthesis, ``make test-release`` and ``make power`` beside it. The
-       largest items left are the coverage runs of builds compiled without optimization (the
-       four ``dma`` seeds take about 1,010 s there, against 240 s in the simulator), the C++
-       compile of the coverage builds (2,850 s), the nine ``dma`` mutant rows (150 to 245 s
-       each) and the four DMA burst tasks (about 1,500 s). Since then the dma, cmd, vpu, spm and
-       acc coverage benches are compiled at ``-O1`` (3,206 s to 2,390 s, under "Optimized benches"
-       in the coverage notes), the DMA cover tasks run on btormc, and the arbiter proofs (at depth
-       4), ``cmd_order`` ``stable`` and ``dma_ports`` ``prove`` on boolector (together 1,102 s to
-       502 s, under "Results" in the formal notes), and a mutant row stops at its first failing
-       seed (rows 1, 3 and 13 went from 369 s to 106 s). Those are the only targets timed before
-       and after. The saving on the other mutant rows depends on the seed that kills each one and
-       was not measured, and neither ``make ci`` nor ``.ci/run`` has been run whole since, so the
-       2-core figure above has not been measured again.
+       cores, the longest chains first. A whole ``.ci/run`` on a clean checkout of the final
+       RTL passed in 1,843 s of wall time for the checks (31 minutes with the installs), with
+       13,001 s of processor time, on 8 cores with no other large job beside it. On 2 cores
+       only the processor time counts, which puts the same run at about 110 minutes, under
+       the 120-minute limit by a small margin. Before the changes below the jobs took 13,600
+       to 14,900 s, estimated at 114 to 125 minutes on 2 cores. The dma, cmd, vpu, spm and
+       acc coverage benches are now compiled at ``-O1`` (3,206 s to 2,390 s, under
+       "Optimized benches" in the coverage notes, with the same coverage databases), the DMA
+       cover tasks run on btormc, and the arbiter proofs (at depth 4), ``cmd_order``
+       ``stable`` and ``dma_ports`` ``prove`` on boolector (together 1,102 s to 502 s, under
+       "Results" in the formal notes), and a mutant row stops at its first failing seed.
+       The largest items left are the C++ compile of the coverage builds, the coverage
+       runs of the top-level benches, which are still compiled without optimization, the
+       ``dma`` mutant rows and the DMA burst tasks (``dma_bursts_bmc`` took 1,143 s in the
+       run above).
    * - Quantizer write queue checker
      - The checker of the write queues does not assert that a pick is the oldest free slot and
        that a free slot is always picked (review Q4), and two of its assertions restate how
