@@ -86,12 +86,10 @@ Failing tests and missed targets
        drives only a read pointer, or register the arbiter's ready at the cost of a cycle per
        grant. Neither was built. The dma unit also misses inside, from its write mux's order
        FIFO into the store's realigner (-183.6 ps), a path that meets in its unit run. The
-       figure comes from unit netlists made before opf's stream choice from registers and
-       before the command unit's semaphore change, which this release holds, and the link was
-       not run again, because it needs some 18.4 GB alone. The build links units synthesized
-       on their own and optimizes nothing across a unit boundary, so it is not the flat run of
-       the full-size design, which was killed when the machine ran out of memory
-       (``make synth-czn_npu_large``). Recovery checks are left out because the reset net
+       figure comes from unit netlists of the final RTL, and the link step needs some 18.5 GB
+       alone. The build links units synthesized on their own and optimizes nothing across a
+       unit boundary, so it is not the flat run of the full-size design, which was killed when
+       the machine ran out of memory (``make synth-czn_npu_large``). Recovery checks are left out because the reset net
        from the top to the units is unbuffered until layout.
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, in CI on the final RTL,

@@ -85,15 +85,14 @@ Units of the large build
 
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
-netlists that the linked large build below is made of. The cmd, opf and acc
-rows come from the RTL of this landing, and the dpe and pwr rows from runs on
-the RTL before it, which has not changed for those units. The vpu row comes
-from the same RTL as the vpu row above (with the loop-end mark), the spm row from the arbiter with
-operand precedence, the dma row from the double-buffered transposer (four
-``fakeram7_256x256`` macros to each engine) and the qnt row from the RTL with
-the row queue's stage and the block's scale stage, all on two threads. The cmd row comes from the staged ring
-heads, on two threads, with its worst path from a semaphore count to a count
-and +1,149.6 ps into the ring heads. The other runs used three threads.
+netlists that the linked large build below is made of. Every row comes from
+the final RTL, in one set of runs on two threads, four units at a time
+(``make synth-<unit> SYNTH_BUILD=large``). dpe took the longest, 8 minutes 30
+seconds at 6.0 GB, and the others 3 seconds (pwr) to 5 minutes 31 seconds
+(vpu) at up to 3.6 GB. The figures of every unit but dma repeat those of its
+run before, and dma now meets by 40.9 ps (124.6 ps in the earlier run
+described below), with its worst path in the store engine's burst
+splitter (``u_store.u_burst.burst_slot_q`` to ``beat_addr_q``).
 The qnt run met by 203.3 ps before the stage. A first version of the stage,
 whose pair after next stepped the walk twice in one cycle, missed by -191.5 ps
 on that pair with the large build's 32 banks. The pair is now worked out for
@@ -108,7 +107,7 @@ stage itself by 1,213.1 ps (``SYNTH_REPORT_TO``, in the same run).
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      263.3       61,993     16,713     9,938.9
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      124.6       514,199    100,438    95,079.7
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      40.9        514,373    100,438    95,122.6
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       179,144    32,281     388,708.2
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      495.1       537,601    144,744    79,764.2
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
@@ -187,7 +186,7 @@ stays the flat run for a machine with more memory.
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         -50.0       1,814,677  336,025    363,397.5
-large      ``make synth-czn_npu_large_linked``  -731.6      4,067,484  674,051    943,100.6
+large      ``make synth-czn_npu_large_linked``  -731.6      4,069,677  674,055    943,206.5
 =========  ===================================  ==========  =========  =========  ===========
 
 The row of the small build comes from its run on the final RTL, with the
@@ -198,9 +197,8 @@ endpoints, -733.2 ps in all). The run before, on the same RTL without the take
 selects, missed by -142.2 ps over 128 endpoints (-10,235.6 ps), and the first
 run on that RTL, before the quantizer's block scale stage, opf's stream choice
 from registers and the vector unit's loop-end mark, by -206.0 ps over 243
-(-25,083.0 ps). The large build was linked from unit netlists of that earlier
-RTL, with the quantizer block's scale stage but before opf's stream choice
-from registers and the take selects, as described below.
+(-25,083.0 ps). The large build was linked from unit netlists of the final
+RTL, as described below.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
@@ -270,15 +268,17 @@ exponent) and acc (+51.0 ps, in the normalization), where the unit runs meet by
 enable by 1,885.3 ps and the loop registers by 383.4 ps (``endpoints.txt``).
 
 The linked large build was made from the unit runs of the large build's
-table on this landing's RTL: cmd with its staged ring heads, qnt with the block
-scale stage, vpu with the loop-end mark, and opf before its stream choice from
-registers. Linking and timing took 1,559 s of processor time and 19 minutes of
-wall time on three threads, with a peak of 18.4 GB, so this step must run
-alone on a machine of 24 GB. A first try with the layout of vpu beside it was
-stopped by the machine at 16.9 GB. The worst slack is -731.6 ps, and the
-failing endpoint list stops at its 2,000 entries, whose slacks add up to
--703,918.3 ps. On the unit netlists of the landing before the previous one
-the same target gave -1,734.4 ps.
+table above, all on the final RTL. Linking and timing
+(``make synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=3``) took
+291 s of processor time in the timer and 15 minutes 44 seconds of wall time,
+with a peak of 18.5 GB, so this step must run alone on a machine of 24 GB. A
+first try with the layout of vpu beside it was stopped by the machine at
+16.9 GB. The build has 4,069,677 cells, 674,055 registers and 943,206.5 um2.
+The worst slack is -731.6 ps and the total -704,126.2 ps, and the failing
+endpoint list stops at its 2,000 entries. The run before, on unit netlists
+made before opf's stream choice from registers and the command unit's take
+selects, gave the same worst slack, and the unit netlists of an earlier RTL
+gave -1,734.4 ps.
 
 A first link run showed a recovery miss of about -41,000 ps at the reset pins.
 The top's reset synchronizer drives the reset ports of all units through one
@@ -289,16 +289,16 @@ usual before placement.
 Most failing paths run from one scratchpad client's registered request
 through the arbiter's same-cycle ready into another client's request register.
 The valid of the vector unit's write slice reaches the dma load engine's
-request slice (596 endpoints, -731.6 ps) and the acc write-back's (603,
--624.5 ps), after some 1,100 ps in the arbiter and a ready that fans out to
+request slice (892 of the 2,000 endpoints listed, -731.6 ps) and the acc
+write-back's (603, -624.5 ps), after some 1,100 ps in the arbiter and a ready that fans out to
 some 540 flops in the client. In the flat small build the same paths meet by
 some 500 to 970 ps. Each unit here was mapped on its own against 500 ps port
 budgets, which assume a ready that arrives 500 ps into the cycle, and a path
 that passes through spm from one unit to a third meets none of these budgets.
-The dma unit also misses inside, from its write mux's order FIFO into the store
-engine's realigner (469, -183.6 ps) and in the load's realigner (36, -88.7 ps),
-paths that meet in its unit run (+40.9 ps for the unit) but not with the wires
-of a design of four million cells.
+The dma unit also misses inside (505 endpoints, -183.6 ps at worst), from its
+write mux's order FIFO into the store engine's realigner, paths that meet in
+its unit run (+40.9 ps for the unit) but not with the wires of a design of four
+million cells.
 
 ``build/synth/czn_npu_large_linked/paths.txt`` gives the worst path inside each
 unit. For dma and acc the worst pair of a unit's own registers is a round trip
@@ -310,20 +310,20 @@ Unit  Start point                                   End point                   
 ====  ============================================  ===================================================  ==========
 dma   ``u_load.u_spm_wr.u_request.out_valid_q``     ``u_load.u_spm_wr.u_request.out_data_q[75]``         -556.1
 acc   ``u_writeback.u_request.out_valid_q``         ``u_writeback.u_request.out_data_q[16]``             -353.1
-cmd   ``u_fetch.head_wait0_select_q[2]``            ``u_sem.count_q[27]``                                -45.7
+cmd   ``u_dispatch.head_q[9]``                      ``u_dispatch.g_queue[3].u_queue.storage_q[0][8]``    76.7
 vpu   ``u_fma.s4_sum[0]`` (lane 12)                 ``u_fma.s5_magnitude_low[50]``                       76.8
 qnt   ``u_reader.after_pair_q[2]``                  ``u_row_queue.g_stage.stage_q[9]``                   197.4
 dpe   ``g_row[5].g_col[2].u_engine.sum_s2[48]``     ``g_row[5].g_col[2].u_engine.sum_s3[69]``            272.4
-opf   ``g_chunk_queue[1].u_chunk_fifo.read_ptr_q``  ``u_fetch_b.stream_addr_q[25]``                      387.2
+opf   ``u_fetch_a.request_valid``                   ``g_chunk_queue[0].u_chunk_fifo.level_q[1]``         330.8
 spm   ``valid_s1[6]``                               ``g_bank[33].u_bank.wdata_s2[161]``                  670.7
 pwr   ``state_q[1]``                                ``qdeny_q``                                          1,965.5
 ====  ============================================  ===================================================  ==========
 
 Between two units' registers alone, the grid broadcast from opf to dpe meets by
 657.6 ps, dpe to acc by 488.9 ps, acc and dma to spm by 673.6 and 669.1 ps, and
-spm to opf by 771.4 ps. spm to acc (-72.1 ps) and spm to dma (-277.0 ps) miss,
-on the arbiter's ready into the clients' request slices, and cmd to qnt meets by
-84.6 ps only.
+spm to opf by 638.6 ps, and cmd to qnt by 297.1 ps. spm to acc (-72.1 ps) and
+spm to dma (-277.0 ps) miss, on the arbiter's ready into the clients' request
+slices.
 
 
 Layout

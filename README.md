@@ -69,7 +69,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 This is release 1.0 of the block. Every feature above is built, and no data corruption or hang is known. Every release check below was run on the final RTL, with these outcomes:
 
 - `make pnr`: all nine units are laid out at 400 MHz with every net routed, no DRC violation, setup and hold met at WC and BC, and the routed netlist proved equal to the RTL.
-- `make synth`: every unit meets alone with both builds' parameters. The whole small build misses by 50.0 ps on 16 endpoints in the command unit's semaphore update, and the linked large build by 731.6 ps on paths through the scratchpad arbiter's same-cycle ready. Both are listed after two attempts in [doc/known_issues.rst](doc/known_issues.rst), and the linked figure comes from unit netlists made before the last changes to opf and cmd.
+- `make synth`: every unit meets alone with both builds' parameters. The whole small build misses by 50.0 ps on 16 endpoints in the command unit's semaphore update, and the linked large build by 731.6 ps on paths through the scratchpad arbiter's same-cycle ready. Both are listed after two attempts in [doc/known_issues.rst](doc/known_issues.rst).
 - `make netlist` and `make power` pass on the small build's netlist, and both energy targets are met.
 - CI's coverage, formal and mutant steps pass as shown below.
 - Use-case targets: GEMM utilization from DRAM, bit-exact GEMMs and the training step, quantization, vector math and the fault runs meet theirs. Missed and listed: utilization with the DMA at full rate beside the grid (`make perf-spm`), the latency-inclusive vector unit rate checks, BF16 to E2M1 with its outputs on the source's banks, and 32-row transposed stores of narrow elements.
@@ -94,7 +94,7 @@ This is release 1.0 of the block. Every feature above is built, and no data corr
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -50.0 ps worst slack, missed and listed after two attempts, on 16 endpoints inside the command unit (a semaphore count through a ring's wait check and the dispatch take into the host write's range check and the counts); every other unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,814,677 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -731.6 ps worst slack, missed and listed after two attempts, on unit netlists made before the last changes to opf and cmd, mostly on paths from one scratchpad client through the arbiter's same-cycle ready into another, which meet in the flat small build; every unit meets alone ([doc/results.rst](doc/results.rst)); the link step needs 18.4 GB and must run alone | `make synth-czn_npu_large_linked` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -731.6 ps worst slack on the final RTL, missed and listed after two attempts, mostly on paths from one scratchpad client through the arbiter's same-cycle ready into another, which meet in the flat small build; every unit meets alone ([doc/results.rst](doc/results.rst)); the link step needs 18.5 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist of the final RTL: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist of the final RTL with activity from its own simulation (target at most 5%) | 4.93% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 57.98% | `make power` |
