@@ -755,45 +755,77 @@ that software keeps row-major in DRAM are loaded with a 1-byte transposed LOAD.
 Scratchpad arbitration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Ten client ports reach both stores: DMA write and read, operand fetch A and B, accumulator
-write, quantizer read, quantizer row write, quantizer column write, vector unit read and vector
-unit write. Each cycle one arbiter grants a set of ports whose banks do not overlap. A rotating
-pointer gives each port a turn in the order above. The pointer moves on when the turn holder is
-granted or has no request, and otherwise stays, so a turn can last more than one cycle.
+Eleven client ports reach the stores, in this order: DMA write and read, operand fetch A and
+B, accumulator write, quantizer read, quantizer row write, quantizer column write, vector unit
+read, vector unit write and operand fetch S. The S port reads one word of the scale store and
+carries every A and B scale of a GEMM, so the A and B ports read only element words (and B's
+bias row).
 
-The operand fetch ports take precedence over the other eight, because a grid cycle that is lost
-cannot be made up. Two rules keep the other ports moving. A port that is refused in the first
-cycle of its own turn is promoted for the rest of that turn and then ranks ahead of every port.
-A port that has waited two cycles (the age limit, counted while its request is valid and
-refused) ranks ahead of the operand ports until it is granted. In every cycle a port is granted when none of its banks is held by the second cycle of a
-read-modify-write and no port ranked ahead of it claims one of its banks. Ranks are decided
-pairwise:
+Every port enters the scratchpad through a two-entry request queue. A request is pushed in a
+cycle in which the client's ``*_req_valid`` and the queue's ``*_req_ready`` are both high. The
+ready is a register that is high while the queue has room, so it falls only in the cycle after
+a push fills the queue, and a client can push one request every cycle as long as its requests
+are granted one per cycle. The arbiter sees only the request at the head of each queue. A
+request is therefore never granted in the cycle of its push, and the requests of one port are
+granted in the order of their pushes.
+
+In the cycle after a request is granted, its port's ``*_grant`` pulse is high for one cycle.
+Clients count their outstanding accesses with it: a job that writes completes once its last
+write has been granted, and the vector unit keeps the order of its own loads and stores with
+it. Read data returns on ``*_rsp_valid`` exactly four cycles after the grant, three after the
+pulse, in push order, and is never refused. For example, a request pushed in cycle 10 into an
+empty queue with nothing else running is granted in cycle 11, pulses in cycle 12 and returns
+its data in cycle 15.
+
+Each cycle one arbiter grants a set of head requests whose banks do not overlap. A rotating
+pointer gives each port a turn in the order above. The pointer moves on when the turn holder is
+granted or has no head request, and otherwise stays, so a turn can last more than one cycle. A
+turn holder that is refused in the first cycle of its turn is promoted for the rest of the turn.
+
+The operand fetch drives an urgency level for each of its three ports. It raises a port's level
+while the staging buffer of that port's oldest outstanding request will be needed by the grid
+within a fixed number of cycles (``URGENT_CYCLES`` of the operand fetch), and lowers it
+otherwise. The scratchpad registers each level, so a change takes effect one cycle later, and
+applies it to whatever request of that port is at the head of its queue. An urgent operand
+port takes precedence on a shared bank, because a grid cycle that is lost cannot be made up.
+While the operand fetch is ahead of the grid its ports rank like any other, so the DMA keeps its
+rate.
+
+In every cycle the ports are ranked in a strict total order: first by class, then by distance
+from the pointer, the turn holder nearest and then the ports after it in the order above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 10 90
 
-   * - Pair
-     - Ranked ahead
-   * - The turn holder, if it is an operand port or promoted, and any other port
-     - The turn holder
-   * - Two operand ports
-     - The one nearer the pointer
-   * - An operand port and another port
-     - The operand port, unless the other port has waited two cycles or more
-   * - Two other ports
-     - The one nearer the pointer, the turn holder first, whatever their waits
+   * - Class
+     - Ports
+   * - 0
+     - The turn holder, once promoted
+   * - 1
+     - Urgent operand fetch ports
+   * - 2
+     - The turn holder, not yet promoted
+   * - 3
+     - Ports whose head request has waited two cycles or more (the age limit)
+   * - 4
+     - Every other port
 
-The turn holder claims its banks whenever it has a request, so its banks are reserved for it even
-while it waits. Any other port claims its banks only when none of them is held. Read data
-returns exactly four cycles after the grant.
+The turn holder claims its banks whenever it has a head request, so its banks are reserved for
+it even while it waits. Any other port claims its banks only when none of them is held. A head
+request is granted when none of its banks is held by the second cycle of a read-modify-write
+and no port ranked ahead of it claims one of its banks. Because the order is total, a bank with
+a waiting head request stays idle only when that bank is held, when another bank of the same
+request is held, or when a port ranked ahead of the request claims one of its banks. So in every
+cycle in which some head request has no held bank and none of its banks is claimed by a port
+ranked ahead of it, at least one request is granted.
 
 For example, let operand port A ask for banks 0 to 7 in every cycle and the DMA write port for
-bank 0, both with whole byte masks and nothing else running. Once the DMA write port has been
-granted, A is granted in the next two cycles and the DMA write port in the third, because it
-has then waited two cycles, unless A holds the turn in that cycle. When the pointer reaches the
-DMA write port before it has aged, the port is refused in that cycle, promoted, and granted in
-the next.
+bank 0, both with whole byte masks and nothing else running. While A is urgent, A is granted in
+every cycle in which the DMA write port is neither promoted nor the turn holder; when the
+pointer reaches the DMA write port, it is refused in the first cycle of its turn, promoted, and
+granted in the next. While A is not urgent, the two rank by class and distance, and a port that
+has waited two cycles ranks ahead of the other.
 
 A read-modify-write (a write with a partial byte mask) holds its bank for a second cycle, in
 which nothing else is granted on it. A read-modify-write may be granted on a bank that the next
@@ -809,16 +841,16 @@ on its banks. E2M1 blocks are half words, so each is a read-modify-write that ho
 second cycle, and a tile whose blocks share one bank (dense outputs with a power-of-two row
 stride) runs at one block every two cycles.
 
-A port therefore waits at most 19 cycles (with its request valid and not granted) and is
-granted at the latest in the 20th cycle of its request. The bound is 2 x 10 - 1, because a turn
-lasts at most two cycles. In its first cycle the turn holder's banks are reserved against every
-port ranked after it, and the operand ports, which may rank ahead of an unpromoted holder, only
-read and never hold a bank. In its second cycle the holder ranks first and none of its banks is held,
-since a read-modify-write holds a bank one extra cycle only. Aged ports do not change this, because
-an unpromoted turn holder still ranks ahead of every port that can merge. A request that just
-misses its turn waits at most two cycles for each of the nine other ports and one cycle of its
-own turn. ``make formal`` proves the bound with 4, 20 and 36 banks by k-induction, and the same
-property, together with the precedence of the operand ports, is asserted in every simulation.
+A head request waits at most 21 cycles and is granted at the latest in the 22nd cycle at the
+head. The bound is 2 x 11 - 1, because a turn lasts at most two cycles. In its first cycle the
+turn holder's banks are reserved against every port ranked after it, and the ports that may
+rank ahead of an unpromoted holder are urgent operand ports, which only read and never hold a
+bank. In its second cycle the holder ranks first and none of its banks is held, since a
+read-modify-write holds a bank one extra cycle only. A request that just misses its turn waits
+at most two cycles for each of the ten other ports and one cycle of its own turn. A request
+pushed behind another waits for that one first, so from its push a request is granted within
+43 cycles. ``make formal-spm_arb`` proves both bounds, the total order and the rule for idle
+banks by k-induction, and the same properties are asserted in every simulation.
 
 Ordering
 --------
@@ -862,6 +894,8 @@ The table lists every place where two requests can meet on one resource.
        bank), and bytes that one output writes twice are undefined.
    * - A vector unit load after its own store to the same word
      - The load waits until every earlier store of the vector unit is granted.
+   * - A vector unit store after its own load of the same word
+     - The store waits until every earlier load of the vector unit is granted.
    * - Two jobs on the same bytes without a semaphore
      - Undefined at those bytes.
 
