@@ -242,6 +242,25 @@ module czn_npu
   logic        [VPU_PORT_WORDS-1:0]                vpu_wr_spm_req_word_en;
   spm_word_t   [VPU_PORT_WORDS-1:0]                vpu_wr_spm_req_wdata;
   spm_mask_t   [VPU_PORT_WORDS-1:0]                vpu_wr_spm_req_wmask;
+  logic                                            opf_s_spm_req_valid;
+  logic                                            spm_opf_s_req_ready;
+  spm_cmd_t                                        opf_s_spm_req;
+  logic                                            spm_opf_s_rsp_valid;
+  spm_word_t                                       spm_opf_s_rsp_rdata;
+  logic                                            opf_a_spm_urgent;
+  logic                                            opf_b_spm_urgent;
+  logic                                            opf_s_spm_urgent;
+  logic                                            spm_dma_wr_grant;
+  logic                                            spm_dma_rd_grant;
+  logic                                            spm_opf_a_grant;
+  logic                                            spm_opf_b_grant;
+  logic                                            spm_opf_s_grant;
+  logic                                            spm_acc_wr_grant;
+  logic                                            spm_qnt_rd_grant;
+  logic                                            spm_qnt_row_wr_grant;
+  logic                                            spm_qnt_col_wr_grant;
+  logic                                            spm_vpu_rd_grant;
+  logic                                            spm_vpu_wr_grant;
 
   // Matrix path buses
   opnd_bus_t   [          GRID-1:0]                opf_dpe_a_bus;
@@ -272,20 +291,25 @@ module czn_npu
       cmd_load_job_valid || cmd_store_job_valid || load_cmd_done_valid ||
       store_cmd_done_valid || dma_cmd_rd_rsp_valid || dma_cmd_wr_rsp_valid ||
       m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_rvalid || m_axi_bvalid ||
-      dma_wr_spm_req_valid || dma_rd_spm_req_valid;
+      dma_wr_spm_req_valid || dma_rd_spm_req_valid || spm_dma_wr_grant || spm_dma_rd_grant;
   assign spm_pwr_pending = dma_wr_spm_req_valid || dma_rd_spm_req_valid ||
-      opf_a_spm_req_valid || opf_b_spm_req_valid || acc_wr_spm_req_valid ||
-      qnt_rd_spm_req_valid || qnt_row_wr_spm_req_valid || qnt_col_wr_spm_req_valid ||
-      vpu_rd_spm_req_valid || vpu_wr_spm_req_valid || spm_dma_rd_rsp_valid ||
-      spm_opf_a_rsp_valid || spm_opf_b_rsp_valid || spm_qnt_rd_rsp_valid || spm_vpu_rd_rsp_valid;
+      opf_a_spm_req_valid || opf_b_spm_req_valid || opf_s_spm_req_valid ||
+      acc_wr_spm_req_valid || qnt_rd_spm_req_valid || qnt_row_wr_spm_req_valid ||
+      qnt_col_wr_spm_req_valid || vpu_rd_spm_req_valid || vpu_wr_spm_req_valid ||
+      spm_dma_rd_rsp_valid || spm_opf_a_rsp_valid || spm_opf_b_rsp_valid ||
+      spm_opf_s_rsp_valid || spm_qnt_rd_rsp_valid || spm_vpu_rd_rsp_valid;
   assign cmd_pwr_matrix_pending = cmd_gemm_job_valid || opf_cmd_done_valid ||
       acc_cmd_done_valid || opf_a_spm_req_valid || opf_b_spm_req_valid ||
-      acc_wr_spm_req_valid || spm_opf_a_rsp_valid || spm_opf_b_rsp_valid;
+      opf_s_spm_req_valid || acc_wr_spm_req_valid || spm_opf_a_rsp_valid ||
+      spm_opf_b_rsp_valid || spm_opf_s_rsp_valid || spm_opf_a_grant || spm_opf_b_grant ||
+      spm_opf_s_grant || spm_acc_wr_grant;
   assign cmd_pwr_qnt_pending = cmd_quant_job_valid || quant_cmd_done_valid ||
       qnt_rd_spm_req_valid || qnt_row_wr_spm_req_valid || qnt_col_wr_spm_req_valid ||
-      spm_qnt_rd_rsp_valid;
+      spm_qnt_rd_rsp_valid || spm_qnt_rd_grant || spm_qnt_row_wr_grant ||
+      spm_qnt_col_wr_grant;
   assign cmd_pwr_vpu_pending = cmd_vector_job_valid || vector_cmd_done_valid ||
-      vpu_rd_spm_req_valid || vpu_wr_spm_req_valid || spm_vpu_rd_rsp_valid;
+      vpu_rd_spm_req_valid || vpu_wr_spm_req_valid || spm_vpu_rd_rsp_valid ||
+      spm_vpu_rd_grant || spm_vpu_wr_grant;
 
   // Power control
   czn_pwr u_pwr (
@@ -504,12 +528,14 @@ module czn_npu
       .store_cmd_done        (store_cmd_done),
       .dma_wr_spm_req_valid  (dma_wr_spm_req_valid),
       .spm_dma_wr_req_ready  (spm_dma_wr_req_ready),
+      .spm_dma_wr_grant (spm_dma_wr_grant),
       .dma_wr_spm_req        (dma_wr_spm_req),
       .dma_wr_spm_req_word_en(dma_wr_spm_req_word_en),
       .dma_wr_spm_req_wdata  (dma_wr_spm_req_wdata),
       .dma_wr_spm_req_wmask  (dma_wr_spm_req_wmask),
       .dma_rd_spm_req_valid  (dma_rd_spm_req_valid),
       .spm_dma_rd_req_ready  (spm_dma_rd_req_ready),
+      .spm_dma_rd_grant (spm_dma_rd_grant),
       .dma_rd_spm_req        (dma_rd_spm_req),
       .dma_rd_spm_req_word_en(dma_rd_spm_req_word_en),
       .spm_dma_rd_rsp_valid  (spm_dma_rd_rsp_valid),
@@ -526,42 +552,58 @@ module czn_npu
       .rst_n                     (rst_n_sync),
       .dma_wr_spm_req_valid      (dma_wr_spm_req_valid),
       .spm_dma_wr_req_ready      (spm_dma_wr_req_ready),
+      .spm_dma_wr_grant (spm_dma_wr_grant),
       .dma_wr_spm_req            (dma_wr_spm_req),
       .dma_wr_spm_req_word_en    (dma_wr_spm_req_word_en),
       .dma_wr_spm_req_wdata      (dma_wr_spm_req_wdata),
       .dma_wr_spm_req_wmask      (dma_wr_spm_req_wmask),
       .dma_rd_spm_req_valid      (dma_rd_spm_req_valid),
       .spm_dma_rd_req_ready      (spm_dma_rd_req_ready),
+      .spm_dma_rd_grant (spm_dma_rd_grant),
       .dma_rd_spm_req            (dma_rd_spm_req),
       .dma_rd_spm_req_word_en    (dma_rd_spm_req_word_en),
       .spm_dma_rd_rsp_valid      (spm_dma_rd_rsp_valid),
       .spm_dma_rd_rsp_rdata      (spm_dma_rd_rsp_rdata),
       .opf_a_spm_req_valid       (opf_a_spm_req_valid),
       .spm_opf_a_req_ready       (spm_opf_a_req_ready),
+      .spm_opf_a_grant (spm_opf_a_grant),
       .opf_a_spm_req             (opf_a_spm_req),
       .opf_a_spm_req_word_en     (opf_a_spm_req_word_en),
       .spm_opf_a_rsp_valid       (spm_opf_a_rsp_valid),
       .spm_opf_a_rsp_rdata       (spm_opf_a_rsp_rdata),
       .opf_b_spm_req_valid       (opf_b_spm_req_valid),
       .spm_opf_b_req_ready       (spm_opf_b_req_ready),
+      .spm_opf_b_grant (spm_opf_b_grant),
       .opf_b_spm_req             (opf_b_spm_req),
       .opf_b_spm_req_word_en     (opf_b_spm_req_word_en),
       .spm_opf_b_rsp_valid       (spm_opf_b_rsp_valid),
       .spm_opf_b_rsp_rdata       (spm_opf_b_rsp_rdata),
+      .opf_s_spm_req_valid (opf_s_spm_req_valid),
+      .spm_opf_s_req_ready (spm_opf_s_req_ready),
+      .opf_s_spm_req (opf_s_spm_req),
+      .spm_opf_s_grant (spm_opf_s_grant),
+      .spm_opf_s_rsp_valid (spm_opf_s_rsp_valid),
+      .spm_opf_s_rsp_rdata (spm_opf_s_rsp_rdata),
+      .opf_a_spm_urgent (opf_a_spm_urgent),
+      .opf_b_spm_urgent (opf_b_spm_urgent),
+      .opf_s_spm_urgent (opf_s_spm_urgent),
       .acc_wr_spm_req_valid      (acc_wr_spm_req_valid),
       .spm_acc_wr_req_ready      (spm_acc_wr_req_ready),
+      .spm_acc_wr_grant (spm_acc_wr_grant),
       .acc_wr_spm_req            (acc_wr_spm_req),
       .acc_wr_spm_req_word_en    (acc_wr_spm_req_word_en),
       .acc_wr_spm_req_wdata      (acc_wr_spm_req_wdata),
       .acc_wr_spm_req_wmask      (acc_wr_spm_req_wmask),
       .qnt_rd_spm_req_valid      (qnt_rd_spm_req_valid),
       .spm_qnt_rd_req_ready      (spm_qnt_rd_req_ready),
+      .spm_qnt_rd_grant (spm_qnt_rd_grant),
       .qnt_rd_spm_req            (qnt_rd_spm_req),
       .qnt_rd_spm_req_word_en    (qnt_rd_spm_req_word_en),
       .spm_qnt_rd_rsp_valid      (spm_qnt_rd_rsp_valid),
       .spm_qnt_rd_rsp_rdata      (spm_qnt_rd_rsp_rdata),
       .qnt_row_wr_spm_req_valid  (qnt_row_wr_spm_req_valid),
       .spm_qnt_row_wr_req_ready  (spm_qnt_row_wr_req_ready),
+      .spm_qnt_row_wr_grant (spm_qnt_row_wr_grant),
       .qnt_row_wr_spm_req        (qnt_row_wr_spm_req),
       .qnt_row_wr_spm_req_word_en(qnt_row_wr_spm_req_word_en),
       .qnt_row_wr_spm_req_wdata  (qnt_row_wr_spm_req_wdata),
@@ -571,6 +613,7 @@ module czn_npu
       .qnt_row_wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
       .qnt_col_wr_spm_req_valid  (qnt_col_wr_spm_req_valid),
       .spm_qnt_col_wr_req_ready  (spm_qnt_col_wr_req_ready),
+      .spm_qnt_col_wr_grant (spm_qnt_col_wr_grant),
       .qnt_col_wr_spm_req        (qnt_col_wr_spm_req),
       .qnt_col_wr_spm_req_word_en(qnt_col_wr_spm_req_word_en),
       .qnt_col_wr_spm_req_wdata  (qnt_col_wr_spm_req_wdata),
@@ -580,12 +623,14 @@ module czn_npu
       .qnt_col_wr_spm_req_scale_wdata(qnt_col_wr_spm_req_scale_wdata),
       .vpu_rd_spm_req_valid      (vpu_rd_spm_req_valid),
       .spm_vpu_rd_req_ready      (spm_vpu_rd_req_ready),
+      .spm_vpu_rd_grant (spm_vpu_rd_grant),
       .vpu_rd_spm_req            (vpu_rd_spm_req),
       .vpu_rd_spm_req_word_en    (vpu_rd_spm_req_word_en),
       .spm_vpu_rd_rsp_valid      (spm_vpu_rd_rsp_valid),
       .spm_vpu_rd_rsp_rdata      (spm_vpu_rd_rsp_rdata),
       .vpu_wr_spm_req_valid      (vpu_wr_spm_req_valid),
       .spm_vpu_wr_req_ready      (spm_vpu_wr_req_ready),
+      .spm_vpu_wr_grant (spm_vpu_wr_grant),
       .vpu_wr_spm_req            (vpu_wr_spm_req),
       .vpu_wr_spm_req_word_en    (vpu_wr_spm_req_word_en),
       .vpu_wr_spm_req_wdata      (vpu_wr_spm_req_wdata),
@@ -609,16 +654,27 @@ module czn_npu
       .opf_cmd_macs         (opf_cmd_macs),
       .opf_a_spm_req_valid  (opf_a_spm_req_valid),
       .spm_opf_a_req_ready  (spm_opf_a_req_ready),
+      .spm_opf_a_grant (spm_opf_a_grant),
       .opf_a_spm_req        (opf_a_spm_req),
       .opf_a_spm_req_word_en(opf_a_spm_req_word_en),
       .spm_opf_a_rsp_valid  (spm_opf_a_rsp_valid),
       .spm_opf_a_rsp_rdata  (spm_opf_a_rsp_rdata),
       .opf_b_spm_req_valid  (opf_b_spm_req_valid),
       .spm_opf_b_req_ready  (spm_opf_b_req_ready),
+      .spm_opf_b_grant (spm_opf_b_grant),
       .opf_b_spm_req        (opf_b_spm_req),
       .opf_b_spm_req_word_en(opf_b_spm_req_word_en),
       .spm_opf_b_rsp_valid  (spm_opf_b_rsp_valid),
       .spm_opf_b_rsp_rdata  (spm_opf_b_rsp_rdata),
+      .opf_s_spm_req_valid (opf_s_spm_req_valid),
+      .spm_opf_s_req_ready (spm_opf_s_req_ready),
+      .opf_s_spm_req (opf_s_spm_req),
+      .spm_opf_s_grant (spm_opf_s_grant),
+      .spm_opf_s_rsp_valid (spm_opf_s_rsp_valid),
+      .spm_opf_s_rsp_rdata (spm_opf_s_rsp_rdata),
+      .opf_a_spm_urgent (opf_a_spm_urgent),
+      .opf_b_spm_urgent (opf_b_spm_urgent),
+      .opf_s_spm_urgent (opf_s_spm_urgent),
       .opf_dpe_a_bus        (opf_dpe_a_bus),
       .opf_dpe_b_bus        (opf_dpe_b_bus),
       .opf_dpe_ctrl         (opf_dpe_ctrl),
@@ -656,6 +712,7 @@ module czn_npu
       .acc_opf_credit        (acc_opf_credit),
       .acc_wr_spm_req_valid  (acc_wr_spm_req_valid),
       .spm_acc_wr_req_ready  (spm_acc_wr_req_ready),
+      .spm_acc_wr_grant (spm_acc_wr_grant),
       .acc_wr_spm_req        (acc_wr_spm_req),
       .acc_wr_spm_req_word_en(acc_wr_spm_req_word_en),
       .acc_wr_spm_req_wdata  (acc_wr_spm_req_wdata),
@@ -695,12 +752,14 @@ module czn_npu
       .quant_cmd_done            (quant_cmd_done),
       .qnt_rd_spm_req_valid      (qnt_rd_spm_req_valid),
       .spm_qnt_rd_req_ready      (spm_qnt_rd_req_ready),
+      .spm_qnt_rd_grant (spm_qnt_rd_grant),
       .qnt_rd_spm_req            (qnt_rd_spm_req),
       .qnt_rd_spm_req_word_en    (qnt_rd_spm_req_word_en),
       .spm_qnt_rd_rsp_valid      (spm_qnt_rd_rsp_valid),
       .spm_qnt_rd_rsp_rdata      (spm_qnt_rd_rsp_rdata),
       .qnt_row_wr_spm_req_valid  (qnt_row_wr_spm_req_valid),
       .spm_qnt_row_wr_req_ready  (spm_qnt_row_wr_req_ready),
+      .spm_qnt_row_wr_grant (spm_qnt_row_wr_grant),
       .qnt_row_wr_spm_req        (qnt_row_wr_spm_req),
       .qnt_row_wr_spm_req_word_en(qnt_row_wr_spm_req_word_en),
       .qnt_row_wr_spm_req_wdata  (qnt_row_wr_spm_req_wdata),
@@ -710,6 +769,7 @@ module czn_npu
       .qnt_row_wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
       .qnt_col_wr_spm_req_valid  (qnt_col_wr_spm_req_valid),
       .spm_qnt_col_wr_req_ready  (spm_qnt_col_wr_req_ready),
+      .spm_qnt_col_wr_grant (spm_qnt_col_wr_grant),
       .qnt_col_wr_spm_req        (qnt_col_wr_spm_req),
       .qnt_col_wr_spm_req_word_en(qnt_col_wr_spm_req_word_en),
       .qnt_col_wr_spm_req_wdata  (qnt_col_wr_spm_req_wdata),
@@ -734,12 +794,14 @@ module czn_npu
       .vector_cmd_done       (vector_cmd_done),
       .vpu_rd_spm_req_valid  (vpu_rd_spm_req_valid),
       .spm_vpu_rd_req_ready  (spm_vpu_rd_req_ready),
+      .spm_vpu_rd_grant (spm_vpu_rd_grant),
       .vpu_rd_spm_req        (vpu_rd_spm_req),
       .vpu_rd_spm_req_word_en(vpu_rd_spm_req_word_en),
       .spm_vpu_rd_rsp_valid  (spm_vpu_rd_rsp_valid),
       .spm_vpu_rd_rsp_rdata  (spm_vpu_rd_rsp_rdata),
       .vpu_wr_spm_req_valid  (vpu_wr_spm_req_valid),
       .spm_vpu_wr_req_ready  (spm_vpu_wr_req_ready),
+      .spm_vpu_wr_grant (spm_vpu_wr_grant),
       .vpu_wr_spm_req        (vpu_wr_spm_req),
       .vpu_wr_spm_req_word_en(vpu_wr_spm_req_word_en),
       .vpu_wr_spm_req_wdata  (vpu_wr_spm_req_wdata),
