@@ -755,11 +755,94 @@ that software keeps row-major in DRAM are loaded with a 1-byte transposed LOAD.
 Scratchpad arbitration
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Eleven client ports reach the stores, in this order: DMA write and read, operand fetch A and
-B, accumulator write, quantizer read, quantizer row write, quantizer column write, vector unit
-read, vector unit write and operand fetch S. The S port reads one word of the scale store and
-carries every A and B scale of a GEMM, so the A and B ports read only element words (and B's
-bias row).
+Eleven client ports reach the stores. A request names its first word and covers consecutive
+words from there, one word per bank, and it is aligned to its port's width, so the banks it
+uses follow from its address and word enables. Element words go to bank ``w mod banks`` and
+scale words to scale bank ``w mod 4`` (Scratchpad address map). The order of the table is the
+order of turns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 10 12 12 38
+
+   * - Turn
+     - Port (signal prefix)
+     - Access
+     - Words, large
+     - Words, small
+     - Store
+   * - 0
+     - DMA write (``dma_wr``)
+     - write
+     - 2
+     - 1
+     - either
+   * - 1
+     - DMA read (``dma_rd``)
+     - read
+     - 2
+     - 1
+     - either
+   * - 2
+     - Operand fetch A (``opf_a``)
+     - read
+     - 8
+     - 4
+     - elements
+   * - 3
+     - Operand fetch B (``opf_b``)
+     - read
+     - 8
+     - 4
+     - elements (rows and the bias row)
+   * - 4
+     - Accumulator write (``acc_wr``)
+     - write
+     - 2
+     - 1
+     - elements
+   * - 5
+     - Quantizer read (``qnt_rd``)
+     - read
+     - 2
+     - 2
+     - elements
+   * - 6
+     - Quantizer row write (``qnt_row_wr``)
+     - write
+     - 1, and a scale word
+     - 1, and a scale word
+     - elements, scale word in the scale store
+   * - 7
+     - Quantizer column write (``qnt_col_wr``)
+     - write
+     - 1, and a scale word
+     - 1, and a scale word
+     - elements, scale word in the scale store
+   * - 8
+     - Vector unit read (``vpu_rd``)
+     - read
+     - 4
+     - 4
+     - either
+   * - 9
+     - Vector unit write (``vpu_wr``)
+     - write
+     - 4
+     - 4
+     - either
+   * - 10
+     - Operand fetch S (``opf_s``)
+     - read
+     - 1
+     - 1
+     - scales
+
+The S port carries every A and B scale of a GEMM, so the A and B ports read only element words.
+Each port has the signals ``<prefix>_spm_req_valid``, ``spm_<prefix>_req_ready``,
+``<prefix>_spm_req`` (write flag and word address), ``<prefix>_spm_req_word_en`` (not on the S
+port), write data and byte masks on write ports, ``spm_<prefix>_grant``, and on read ports
+``spm_<prefix>_rsp_valid`` and ``spm_<prefix>_rsp_rdata``.
 
 Every port enters the scratchpad through a two-entry request queue. A request is pushed in a
 cycle in which the client's ``*_req_valid`` and the queue's ``*_req_ready`` are both high. The
@@ -773,7 +856,8 @@ In the cycle after a request is granted, its port's ``*_grant`` pulse is high fo
 Clients count their outstanding accesses with it: a job that writes completes once its last
 write has been granted, and the vector unit keeps the order of its own loads and stores with
 it. Read data returns on ``*_rsp_valid`` exactly four cycles after the grant, three after the
-pulse, in push order, and is never refused. For example, a request pushed in cycle 10 into an
+pulse, in push order, and is never refused. It holds the word as it stood when the read was
+granted, with every write granted in an earlier cycle included. For example, a request pushed in cycle 10 into an
 empty queue with nothing else running is granted in cycle 11, pulses in cycle 12 and returns
 its data in cycle 15.
 
@@ -792,7 +876,9 @@ While the operand fetch is ahead of the grid its ports rank like any other, so t
 rate.
 
 In every cycle the ports are ranked in a strict total order: first by class, then by distance
-from the pointer, the turn holder nearest and then the ports after it in the order above.
+from the pointer, the turn holder nearest and then the ports after it in the order of turns. A
+port takes the first class of this table that applies to it, so an urgent operand port that
+holds the turn, or has aged, is in class 1.
 
 .. list-table::
    :header-rows: 1
@@ -807,18 +893,22 @@ from the pointer, the turn holder nearest and then the ports after it in the ord
    * - 2
      - The turn holder, not yet promoted
    * - 3
-     - Ports whose head request has waited two cycles or more (the age limit)
+     - Ports whose head request has been refused for two cycles or more (the age limit)
    * - 4
      - Every other port
 
-The turn holder claims its banks whenever it has a head request, so its banks are reserved for
-it even while it waits. Any other port claims its banks only when none of them is held. A head
-request is granted when none of its banks is held by the second cycle of a read-modify-write
-and no port ranked ahead of it claims one of its banks. Because the order is total, a bank with
-a waiting head request stays idle only when that bank is held, when another bank of the same
-request is held, or when a port ranked ahead of the request claims one of its banks. So in every
-cycle in which some head request has no held bank and none of its banks is claimed by a port
-ranked ahead of it, at least one request is granted.
+A port's age counts the cycles in which its head request is refused. It clears when the head is
+granted, so a request refused in its first two cycles at the head joins class 3 in its third.
+Cycles spent behind another request in the queue do not count.
+
+The turn holder and the urgent operand ports claim their banks whenever they have a head request,
+so their banks are reserved for them even while they wait. Any other port claims its banks only
+when none of them is held. A head request is granted when none of its banks is held by the
+second cycle of a read-modify-write and no port ranked ahead of it claims one of its banks.
+Because the order is total, a bank with a waiting head request stays idle only when that bank is
+held, when another bank of the same request is held, or when a port ranked ahead of the request
+claims one of its banks. So in every cycle in which some head request has no held bank and none
+of its banks is claimed by a port ranked ahead of it, at least one request is granted.
 
 For example, let operand port A ask for banks 0 to 7 in every cycle and the DMA write port for
 bank 0, both with whole byte masks and nothing else running. While A is urgent, A is granted in
@@ -828,7 +918,10 @@ granted in the next. While A is not urgent, the two rank by class and distance, 
 has waited two cycles ranks ahead of the other.
 
 A read-modify-write (a write with a partial byte mask) holds its bank for a second cycle, in
-which nothing else is granted on it. A read-modify-write may be granted on a bank that the next
+which nothing else is granted on it. Only the banks whose words have a partial mask are held,
+never a quantizer writer's scale bank, whose word is always whole. Because urgent operand ports
+claim their banks even while one is held, a chain of read-modify-writes on alternate banks
+cannot keep an urgent port out. A read-modify-write may be granted on a bank that the next
 turn holder needs, whether it comes from the turn holder or from a port ranked after it. The
 next turn holder then waits in the first cycle of its turn.
 
@@ -849,7 +942,8 @@ bank. In its second cycle the holder ranks first and none of its banks is held, 
 read-modify-write holds a bank one extra cycle only. A request that just misses its turn waits
 at most two cycles for each of the ten other ports and one cycle of its own turn. A request
 pushed behind another waits for that one first, so from its push a request is granted within
-43 cycles. ``make formal-spm_arb`` proves both bounds, the total order and the rule for idle
+43 cycles. After a reset the pointer is at the DMA write port, and no port is promoted, aged or
+urgent. ``make formal-spm_arb`` proves both bounds, the total order and the rule for idle
 banks by k-induction, and the same properties are asserted in every simulation.
 
 Ordering
