@@ -866,14 +866,17 @@ pointer gives each port a turn in the order above. The pointer moves on when the
 granted or has no head request, and otherwise stays, so a turn can last more than one cycle. A
 turn holder that is refused in the first cycle of its turn is promoted for the rest of the turn.
 
-The operand fetch drives an urgency level for each of its three ports. It raises a port's level
-while the staging buffer of that port's oldest outstanding request will be needed by the grid
-within a fixed number of cycles (``URGENT_CYCLES`` of the operand fetch), and lowers it
-otherwise. The scratchpad registers each level, so a change takes effect one cycle later, and
-applies it to whatever request of that port is at the head of its queue. An urgent operand
-port takes precedence on a shared bank, because a grid cycle that is lost cannot be made up.
-While the operand fetch is ahead of the grid its ports rank like any other, so the DMA keeps its
-rate.
+The operand fetch drives an urgency level for each of its three ports. A port is urgent while
+its oldest request that has been pushed but not yet granted fills the staging buffer that the
+grid starts on next, and the grid either stands idle or has fewer than ``URGENT_CYCLES`` issues
+left in its current chunk. ``URGENT_CYCLES`` is 19 on the large build and 11 on the small one,
+the largest distance at which a fill that is granted at once is never urgent. The level comes
+from a register of the operand fetch, and the scratchpad registers it again, so a change takes
+effect two cycles after the cycle that caused it and can outlast the grant of the request that
+raised it by as much. The scratchpad applies it to whatever request of that port is at the
+head of its queue. An urgent operand port takes precedence on a shared bank, because a grid
+cycle that is lost cannot be made up. While the operand fetch is ahead of the grid its ports
+rank like any other, so the DMA keeps its rate.
 
 In every cycle the ports are ranked in a strict total order: first by class, then by distance
 from the pointer, the turn holder nearest and then the ports after it in the order of turns. A
