@@ -13,6 +13,10 @@ module tb_opf_env #(
   localparam int unsigned SCALE_BASE_WORD = SPM_SCALE_BASE / SPM_WORD_BYTES;
   localparam int unsigned UTIL_K = 512;
   localparam int unsigned UTIL_TARGET_PERCENT = 95;
+  // A queue head waits at most this long for its grant, the arbiter's bound with 11 ports
+  localparam int unsigned GRANT_WAIT_MAX = 21;
+  localparam int unsigned PORTS = 3;
+  localparam int unsigned CONTENDED_GRANT_PERCENT = 30;
 
   typedef struct {
     grid_ctrl_t ctrl;
@@ -52,14 +56,25 @@ module tb_opf_env #(
   logic                                  spm_opf_a_req_ready;
   spm_cmd_t                              opf_a_spm_req;
   logic        [        WORDS-1:0]       opf_a_spm_req_word_en;
+  logic                                  spm_opf_a_grant;
   logic                                  spm_opf_a_rsp_valid;
   spm_word_t   [        WORDS-1:0]       spm_opf_a_rsp_rdata;
+  logic                                  opf_a_spm_urgent;
   logic                                  opf_b_spm_req_valid;
   logic                                  spm_opf_b_req_ready;
   spm_cmd_t                              opf_b_spm_req;
   logic        [        WORDS-1:0]       opf_b_spm_req_word_en;
+  logic                                  spm_opf_b_grant;
   logic                                  spm_opf_b_rsp_valid;
   spm_word_t   [        WORDS-1:0]       spm_opf_b_rsp_rdata;
+  logic                                  opf_b_spm_urgent;
+  logic                                  opf_s_spm_req_valid;
+  logic                                  spm_opf_s_req_ready;
+  spm_cmd_t                              opf_s_spm_req;
+  logic                                  spm_opf_s_grant;
+  logic                                  spm_opf_s_rsp_valid;
+  spm_word_t                             spm_opf_s_rsp_rdata;
+  logic                                  opf_s_spm_urgent;
   opnd_bus_t   [         GRID-1:0]       opf_dpe_a_bus;
   opnd_bus_t   [         GRID-1:0]       opf_dpe_b_bus;
   grid_ctrl_t                            opf_dpe_ctrl;
@@ -86,14 +101,25 @@ module tb_opf_env #(
       .spm_opf_a_req_ready  (spm_opf_a_req_ready),
       .opf_a_spm_req        (opf_a_spm_req),
       .opf_a_spm_req_word_en(opf_a_spm_req_word_en),
+      .spm_opf_a_grant      (spm_opf_a_grant),
       .spm_opf_a_rsp_valid  (spm_opf_a_rsp_valid),
       .spm_opf_a_rsp_rdata  (spm_opf_a_rsp_rdata),
+      .opf_a_spm_urgent     (opf_a_spm_urgent),
       .opf_b_spm_req_valid  (opf_b_spm_req_valid),
       .spm_opf_b_req_ready  (spm_opf_b_req_ready),
       .opf_b_spm_req        (opf_b_spm_req),
       .opf_b_spm_req_word_en(opf_b_spm_req_word_en),
+      .spm_opf_b_grant      (spm_opf_b_grant),
       .spm_opf_b_rsp_valid  (spm_opf_b_rsp_valid),
       .spm_opf_b_rsp_rdata  (spm_opf_b_rsp_rdata),
+      .opf_b_spm_urgent     (opf_b_spm_urgent),
+      .opf_s_spm_req_valid  (opf_s_spm_req_valid),
+      .spm_opf_s_req_ready  (spm_opf_s_req_ready),
+      .opf_s_spm_req        (opf_s_spm_req),
+      .spm_opf_s_grant      (spm_opf_s_grant),
+      .spm_opf_s_rsp_valid  (spm_opf_s_rsp_valid),
+      .spm_opf_s_rsp_rdata  (spm_opf_s_rsp_rdata),
+      .opf_s_spm_urgent     (opf_s_spm_urgent),
       .opf_dpe_a_bus        (opf_dpe_a_bus),
       .opf_dpe_b_bus        (opf_dpe_b_bus),
       .opf_dpe_ctrl         (opf_dpe_ctrl),
@@ -132,61 +158,139 @@ module tb_opf_env #(
     return word[8*(byte_addr%32)+:8];
   endfunction
 
+  // Each port enters a two-entry queue with a registered ready. A queue head is granted at
+  // random, within GRANT_WAIT_MAX cycles, and at once while the port's urgency (registered
+  // once more, as in the scratchpad) is high. The grant pulse follows in the next cycle and
+  // the data SPM_RD_LATENCY cycles after the grant.
   int unsigned port_grant_percent;
+  bit          urgency_honoured;
+  int unsigned urgent_cycles      [PORTS];
 
-  for (genvar p = 0; p < 2; p++) begin : g_port
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    typedef struct {
+      spm_cmd_t         cmd;
+      logic [WORDS-1:0] word_en;
+    } entry_t;
+
     logic                           req_valid;
     spm_cmd_t                       req;
     logic        [       WORDS-1:0] word_en;
+    logic                           urgent;
     logic                           ready;
+    logic                           grant_pulse;
+    logic                           urgent_seen;
     logic        [SPM_RD_LATENCY:0] pending_valid;
     spm_word_t   [       WORDS-1:0] pending_data  [SPM_RD_LATENCY+1];
+    entry_t                         queue         [               $];
+    int unsigned                    head_wait;
     int unsigned                    requests;
+    logic                           held_valid;
+    spm_cmd_t                       held_req;
+    logic        [       WORDS-1:0] held_word_en;
 
     if (p == 0) begin : g_a
       assign req_valid = opf_a_spm_req_valid;
       assign req = opf_a_spm_req;
       assign word_en = opf_a_spm_req_word_en;
+      assign urgent = opf_a_spm_urgent;
       assign spm_opf_a_req_ready = ready;
+      assign spm_opf_a_grant = grant_pulse;
       assign spm_opf_a_rsp_valid = pending_valid[SPM_RD_LATENCY-1];
       assign spm_opf_a_rsp_rdata = pending_data[SPM_RD_LATENCY-1];
-    end else begin : g_b
+    end else if (p == 1) begin : g_b
       assign req_valid = opf_b_spm_req_valid;
       assign req = opf_b_spm_req;
       assign word_en = opf_b_spm_req_word_en;
+      assign urgent = opf_b_spm_urgent;
       assign spm_opf_b_req_ready = ready;
+      assign spm_opf_b_grant = grant_pulse;
       assign spm_opf_b_rsp_valid = pending_valid[SPM_RD_LATENCY-1];
       assign spm_opf_b_rsp_rdata = pending_data[SPM_RD_LATENCY-1];
+    end else begin : g_s
+      assign req_valid = opf_s_spm_req_valid;
+      assign req = opf_s_spm_req;
+      assign word_en = WORDS'(1);
+      assign urgent = opf_s_spm_urgent;
+      assign spm_opf_s_req_ready = ready;
+      assign spm_opf_s_grant = grant_pulse;
+      assign spm_opf_s_rsp_valid = pending_valid[SPM_RD_LATENCY-1];
+      assign spm_opf_s_rsp_rdata = pending_data[SPM_RD_LATENCY-1][0];
     end
 
-    // Grants at random, data SPM_RD_LATENCY cycles after the grant
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ready <= 1'b0;
+        grant_pulse <= 1'b0;
+        urgent_seen <= 1'b0;
         pending_valid <= '0;
-        requests <= 0;
+        queue.delete();
+        head_wait  <= 0;
+        requests   <= 0;
+        held_valid <= 1'b0;
       end else begin
         spm_word_t [WORDS-1:0] data;
-        ready <= $urandom_range(99) < port_grant_percent;
-        data = '0;
-        if (req_valid && ready) begin
+        logic grant;
+        int unsigned left;
+        data  = '0;
+        grant = 1'b0;
+        left  = queue.size();
+
+        // Grant of the queue head, which was pushed in an earlier cycle
+        if (queue.size() != 0 && (head_wait >= GRANT_WAIT_MAX || $urandom_range(
+                99
+            ) < port_grant_percent || (urgency_honoured && urgent_seen))) begin
+          entry_t head;
+          head  = queue.pop_front();
+          grant = 1'b1;
+          left--;
           for (int w = 0; w < WORDS; w++) begin
-            data[w] = word_en[w] ? word_at(32'(req.addr) + w) : {SPM_WORD_W / 32{$urandom}};
+            data[w] = head.word_en[w] ?
+                word_at(32'(head.cmd.addr) + w) : {SPM_WORD_W / 32{$urandom}};
           end
+        end
+        head_wait <= (grant || queue.size() == 0) ? 0 : head_wait + 1;
+
+        // Push, checked against the port's rules
+        if (req_valid && ready) begin
+          entry_t entry;
           checks++;
           requests <= requests + 1;
+          entry.cmd = req;
+          entry.word_en = word_en;
+          queue.push_back(entry);
+          left++;
           if (req.write) begin
             fail($sformatf("port %0d: write request", p));
           end
-          if (req.addr[15]) begin
-            if (word_en != WORDS'(1)) begin
-              fail($sformatf("port %0d: scale request with words %b", p, word_en));
+          if (p == 2) begin
+            if (!req.addr[SPM_WADDR_W-1]) begin
+              fail($sformatf("port S: request at %h outside the scale store", req.addr));
             end
+          end else if (req.addr[SPM_WADDR_W-1]) begin
+            fail($sformatf("port %0d: request at %h in the scale store", p, req.addr));
           end else if (req.addr % WORDS != 0 || word_en == '0) begin
             fail($sformatf("port %0d: element request at %h words %b", p, req.addr, word_en));
           end
         end
-        pending_valid   <= {pending_valid[SPM_RD_LATENCY-1:0], req_valid && ready};
+
+        // An offer stays until it is pushed
+        if (held_valid) begin
+          checks++;
+          if (!req_valid || req !== held_req || (p != 2 && word_en !== held_word_en)) begin
+            fail($sformatf("port %0d: offer changed before its push", p));
+          end
+        end
+        held_valid <= req_valid && !ready;
+        held_req <= req;
+        held_word_en <= word_en;
+
+        ready <= left < 2;
+        grant_pulse <= grant;
+        urgent_seen <= urgent;
+        if (urgent) begin
+          urgent_cycles[p]++;
+        end
+        pending_valid   <= {pending_valid[SPM_RD_LATENCY-1:0], grant};
         pending_data[0] <= data;
         for (int s = 1; s <= SPM_RD_LATENCY; s++) begin
           pending_data[s] <= pending_data[s-1];
@@ -603,58 +707,15 @@ module tb_opf_env #(
     end
   endtask
 
-  initial begin
-    int unsigned util_start_blocks;
-    int unsigned util_start_cycle;
-    int unsigned util_blocks;
-    int unsigned util_cycles;
+  // One long-K MXFP8 job, timed from its first block to its last
+  task automatic measure_util(int unsigned index, output int unsigned blocks,
+                              output int unsigned cycles, output int unsigned urgent[PORTS]);
     job_t        job;
     gemm_body_t  body;
-
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    process::self().srandom(seed * 2 + int'(BUILD));
-    done = 1'b0;
-    cycle = 0;
-    checks = 0;
-    errors = 0;
-    issued_blocks = 0;
-    busy_cycles = 0;
-    tiles_seen = 0;
-    model_tile_tag = '0;
-    expected_macs = 0;
-    counted_macs = 0;
-    resets = 0;
-    port_grant_percent = 70;
-    tile_ready_percent = 60;
-    cmd_gemm_job_valid = 1'b0;
-    cmd_gemm_job = '0;
-
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-
-    // Random jobs back to back under random grants
-    for (int unsigned j = 0; j < RANDOM_JOBS; j++) begin
-      if (j == RANDOM_JOBS / 3) begin
-        repeat ($urandom_range(1, 60)) @(posedge clk);
-        reset_in_traffic();
-      end
-      if (j == RANDOM_JOBS / 2) begin
-        port_grant_percent = 100;
-        tile_ready_percent = 100;
-      end
-      send_job(random_job(j));
-    end
-    wait_idle();
-
-    // Utilization on a long-K MXFP8 job with prompt grants
-    port_grant_percent = 100;
-    tile_ready_percent = 100;
-    job = random_job(RANDOM_JOBS);
+    int unsigned start_blocks;
+    int unsigned start_cycle;
+    int unsigned start_urgent [PORTS];
+    job = random_job(index);
     body = '0;
     body.fmt_a = 3'(FMT_E4M3);
     body.fmt_b = 3'(FMT_E5M2);
@@ -674,15 +735,85 @@ module tb_opf_env #(
     body.bias_en = 1'b1;
     body.bias_addr = 24'h30000;
     job.desc.body = body;
-    util_start_blocks = issued_blocks;
+    start_blocks = issued_blocks;
     send_job(job);
-    while (issued_blocks == util_start_blocks) @(posedge clk);
-    util_start_cycle  = cycle;
-    util_start_blocks = issued_blocks;
+    while (issued_blocks == start_blocks) @(posedge clk);
+    start_cycle  = cycle;
+    start_blocks = issued_blocks;
+    start_urgent = urgent_cycles;
     while (expected_issue.size() != 0) @(posedge clk);
-    util_blocks = issued_blocks - util_start_blocks;
-    util_cycles = cycle - util_start_cycle;
+    blocks = issued_blocks - start_blocks;
+    cycles = cycle - start_cycle;
+    for (int p = 0; p < PORTS; p++) begin
+      urgent[p] = urgent_cycles[p] - start_urgent[p];
+    end
     wait_idle();
+  endtask
+
+  initial begin
+    int unsigned util_blocks;
+    int unsigned util_cycles;
+    int unsigned util_urgent [PORTS];
+    int unsigned slow_blocks;
+    int unsigned slow_cycles;
+    int unsigned slow_urgent [PORTS];
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    process::self().srandom(seed * 2 + int'(BUILD));
+    done = 1'b0;
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    issued_blocks = 0;
+    busy_cycles = 0;
+    tiles_seen = 0;
+    model_tile_tag = '0;
+    expected_macs = 0;
+    counted_macs = 0;
+    resets = 0;
+    urgent_cycles = '{default: 0};
+    port_grant_percent = 70;
+    urgency_honoured = 1'b1;
+    tile_ready_percent = 60;
+    cmd_gemm_job_valid = 1'b0;
+    cmd_gemm_job = '0;
+
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Random jobs back to back under random grants, slow ones without urgency in the middle
+    for (int unsigned j = 0; j < RANDOM_JOBS; j++) begin
+      if (j == RANDOM_JOBS / 4) begin
+        port_grant_percent = 20;
+        urgency_honoured   = 1'b0;
+      end
+      if (j == RANDOM_JOBS / 3) begin
+        repeat ($urandom_range(1, 60)) @(posedge clk);
+        reset_in_traffic();
+      end
+      if (j == RANDOM_JOBS / 2) begin
+        port_grant_percent = 100;
+        urgency_honoured   = 1'b1;
+        tile_ready_percent = 100;
+      end
+      send_job(random_job(j));
+    end
+    wait_idle();
+
+    // Utilization on a long-K MXFP8 job with prompt grants, checked
+    port_grant_percent = 100;
+    tile_ready_percent = 100;
+    measure_util(RANDOM_JOBS, util_blocks, util_cycles, util_urgent);
+
+    // The same job with slow grants that urgency overrides, reported only
+    port_grant_percent = CONTENDED_GRANT_PERCENT;
+    urgency_honoured   = 1'b1;
+    measure_util(RANDOM_JOBS + 1, slow_blocks, slow_cycles, slow_urgent);
 
     checks++;
     if (util_blocks * 100 < util_cycles * UTIL_TARGET_PERCENT) begin
@@ -709,8 +840,13 @@ module tb_opf_env #(
            ));
     end
 
-    $display("tb_opf %s: %0d blocks, %0d tiles, grid busy %0d of %0d cycles on K = %0d",
-             BUILD.name(), issued_blocks, tiles_seen, util_blocks, util_cycles, UTIL_K);
+    $display(
+        "tb_opf %s: %0d blocks, %0d tiles, grid busy %0d of %0d cycles on K = %0d, urgent A %0d B %0d S %0d",
+        BUILD.name(), issued_blocks, tiles_seen, util_blocks, util_cycles, UTIL_K, util_urgent[0],
+        util_urgent[1], util_urgent[2]);
+    $display("tb_opf %s: with %0d%% grants, grid busy %0d of %0d cycles, urgent A %0d B %0d S %0d",
+             BUILD.name(), CONTENDED_GRANT_PERCENT, slow_blocks, slow_cycles, slow_urgent[0],
+             slow_urgent[1], slow_urgent[2]);
     done = 1'b1;
   end
 

@@ -1,12 +1,15 @@
-// Operand fetch unit. A walker cuts each GEMM job into tiles and K chunks, two fetch stages
-// (A on its own scratchpad port, B and the bias row on the other) fill double-buffered
-// staging, and the issue stage streams the staged blocks to the grid slot by slot. Chunk
-// commands reach the three stages through small FIFOs, so the next chunk, tile or job is
-// fetched while the grid consumes the current one.
+// Operand fetch unit. A walker cuts each GEMM job into tiles and K chunks, three fetch stages
+// (A rows on one scratchpad port, B rows and the bias row on another, the scales of both on a
+// third) fill double-buffered staging, and the issue stage streams the staged blocks to the grid
+// slot by slot. Chunk commands reach the four stages through small FIFOs, so the next chunk,
+// tile or job is fetched while the grid consumes the current one.
 module czn_opf #(
-    parameter  czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
-    localparam int unsigned         GRID  = czn_pkg::build_grid(BUILD),
-    localparam int unsigned         WORDS = czn_pkg::build_opf_port_words(BUILD)
+    parameter  czn_pkg::czn_build_e BUILD         = czn_pkg::CZN_BUILD_SMALL,
+    localparam int unsigned         GRID          = czn_pkg::build_grid(BUILD),
+    localparam int unsigned         WORDS         = czn_pkg::build_opf_port_words(BUILD),
+    // An MXFP8 chunk's grid cycles less its row requests, so a fetch that is not held up by
+    // other ports is never urgent (16 on the large build, 8 on the small one)
+    parameter  int unsigned         URGENT_CYCLES = 4 * WORDS - 2 * GRID
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
@@ -24,14 +27,25 @@ module czn_opf #(
     input  logic                                                   spm_opf_a_req_ready,
     output czn_pkg::spm_cmd_t                                      opf_a_spm_req,
     output logic                [                 WORDS-1:0]       opf_a_spm_req_word_en,
+    input  logic                                                   spm_opf_a_grant,
     input  logic                                                   spm_opf_a_rsp_valid,
     input  czn_pkg::spm_word_t  [                 WORDS-1:0]       spm_opf_a_rsp_rdata,
+    output logic                                                   opf_a_spm_urgent,
     output logic                                                   opf_b_spm_req_valid,
     input  logic                                                   spm_opf_b_req_ready,
     output czn_pkg::spm_cmd_t                                      opf_b_spm_req,
     output logic                [                 WORDS-1:0]       opf_b_spm_req_word_en,
+    input  logic                                                   spm_opf_b_grant,
     input  logic                                                   spm_opf_b_rsp_valid,
     input  czn_pkg::spm_word_t  [                 WORDS-1:0]       spm_opf_b_rsp_rdata,
+    output logic                                                   opf_b_spm_urgent,
+    output logic                                                   opf_s_spm_req_valid,
+    input  logic                                                   spm_opf_s_req_ready,
+    output czn_pkg::spm_cmd_t                                      opf_s_spm_req,
+    input  logic                                                   spm_opf_s_grant,
+    input  logic                                                   spm_opf_s_rsp_valid,
+    input  czn_pkg::spm_word_t                                     spm_opf_s_rsp_rdata,
+    output logic                                                   opf_s_spm_urgent,
     // Grid
     output czn_pkg::opnd_bus_t  [                  GRID-1:0]       opf_dpe_a_bus,
     output czn_pkg::opnd_bus_t  [                  GRID-1:0]       opf_dpe_b_bus,
@@ -78,21 +92,25 @@ module czn_opf #(
       .opf_cmd_done      (opf_cmd_done)
   );
 
-  // Chunk commands to the three stages, pushed together
-  logic [2:0]                            chunk_push_ready;
-  logic [2:0]                            chunk_pop_valid;
-  logic [2:0]                            chunk_pop_ready;
-  logic [2:0][              CHUNK_W-1:0] chunk_pop_data;
+  // Chunk commands to the four stages, pushed together
+  localparam int unsigned QUEUES = 4;
+  localparam int unsigned ISSUE_QUEUE = 2;
+  localparam int unsigned SCALE_QUEUE = 3;
+
+  logic [QUEUES-1:0]                            chunk_push_ready;
+  logic [QUEUES-1:0]                            chunk_pop_valid;
+  logic [QUEUES-1:0]                            chunk_pop_ready;
+  logic [QUEUES-1:0][              CHUNK_W-1:0] chunk_pop_data;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0][$clog2(ISSUE_DEPTH+1)-1:0] chunk_level;
+  logic [QUEUES-1:0][$clog2(ISSUE_DEPTH+1)-1:0] chunk_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign walk_chunk_ready = &chunk_push_ready;
 
-  for (genvar q = 0; q < 3; q++) begin : g_chunk_queue
+  for (genvar q = 0; q < QUEUES; q++) begin : g_chunk_queue
     czn_fifo #(
         .WIDTH(CHUNK_W),
-        .DEPTH(q == 2 ? ISSUE_DEPTH : FETCH_DEPTH)
+        .DEPTH(q == ISSUE_QUEUE ? ISSUE_DEPTH : FETCH_DEPTH)
     ) u_chunk_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -108,35 +126,28 @@ module czn_opf #(
 
   // Fetch stages
   logic                                                             stage_release;
+  logic                                                             need_buffer;
+  logic                                                             need_soon;
   logic      [        1:0]                                          a_stage_full;
   spm_word_t [        1:0][     ENTRIES-1:0][CHUNK_BLOCKS-1:0]      a_stage_data;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale0;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale1;
-  // A has no bias row and B no second scale
+  // A has no bias row
   /* verilator lint_off UNUSEDSIGNAL */
   spm_word_t [        1:0][  BIAS_WORDS-1:0]                        a_stage_bias;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale1;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [        1:0]                                          b_stage_full;
   spm_word_t [        1:0][     ENTRIES-1:0][CHUNK_BLOCKS-1:0]      b_stage_data;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale0;
   spm_word_t [        1:0][  BIAS_WORDS-1:0]                        b_stage_bias;
+  logic      [        1:0]                                          s_stage_full;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale0;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale1;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale0;
 
-  // Bank groups of the row requests. A steers clear of the group at B's port. B steers clear of
-  // the group A will show in the next cycle, which is A's next request if A reloads now and its
-  // port request otherwise, so no path loops between the two.
-  logic                                                             a_next_valid;
-  logic      [GROUP_W-1:0]                                          a_next_group;
-  logic                                                             a_reload;
-  logic                                                             b_port_valid;
-  logic      [GROUP_W-1:0]                                          b_port_group;
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Bank groups of the row requests at the two ports. Each side steers clear of the other's
+  // registered request, so no path runs from one port's ready into the other's choice.
   logic                                                             a_port_valid;
   logic      [GROUP_W-1:0]                                          a_port_group;
-  logic                                                             b_next_valid;
-  logic      [GROUP_W-1:0]                                          b_next_group;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                             b_reload;
+  logic                                                             b_port_valid;
+  logic      [GROUP_W-1:0]                                          b_port_group;
 
   czn_opf_fetch #(
       .GRID        (GRID),
@@ -154,23 +165,19 @@ module czn_opf #(
       .spm_opf_req_ready  (spm_opf_a_req_ready),
       .opf_spm_req        (opf_a_spm_req),
       .opf_spm_req_word_en(opf_a_spm_req_word_en),
+      .spm_opf_grant      (spm_opf_a_grant),
       .spm_opf_rsp_valid  (spm_opf_a_rsp_valid),
       .spm_opf_rsp_rdata  (spm_opf_a_rsp_rdata),
-      .fetch_next_valid   (a_next_valid),
-      .fetch_next_group   (a_next_group),
+      .opf_spm_urgent     (opf_a_spm_urgent),
       .fetch_port_valid   (a_port_valid),
       .fetch_port_group   (a_port_group),
-      .fetch_reload       (a_reload),
       .other_port_valid   (b_port_valid),
       .other_port_group   (b_port_group),
-      .other_next_valid   (1'b0),
-      .other_next_group   ('0),
-      .other_reload       (b_reload),
+      .need_buffer        (need_buffer),
+      .need_soon          (need_soon),
       .stage_release      (stage_release),
       .stage_full         (a_stage_full),
       .stage_data         (a_stage_data),
-      .stage_scale0       (a_stage_scale0),
-      .stage_scale1       (a_stage_scale1),
       .stage_bias         (a_stage_bias)
   );
 
@@ -190,37 +197,59 @@ module czn_opf #(
       .spm_opf_req_ready  (spm_opf_b_req_ready),
       .opf_spm_req        (opf_b_spm_req),
       .opf_spm_req_word_en(opf_b_spm_req_word_en),
+      .spm_opf_grant      (spm_opf_b_grant),
       .spm_opf_rsp_valid  (spm_opf_b_rsp_valid),
       .spm_opf_rsp_rdata  (spm_opf_b_rsp_rdata),
-      .fetch_next_valid   (b_next_valid),
-      .fetch_next_group   (b_next_group),
+      .opf_spm_urgent     (opf_b_spm_urgent),
       .fetch_port_valid   (b_port_valid),
       .fetch_port_group   (b_port_group),
-      .fetch_reload       (b_reload),
       .other_port_valid   (a_port_valid),
       .other_port_group   (a_port_group),
-      .other_next_valid   (a_next_valid),
-      .other_next_group   (a_next_group),
-      .other_reload       (a_reload),
+      .need_buffer        (need_buffer),
+      .need_soon          (need_soon),
       .stage_release      (stage_release),
       .stage_full         (b_stage_full),
       .stage_data         (b_stage_data),
-      .stage_scale0       (b_stage_scale0),
-      .stage_scale1       (b_stage_scale1),
       .stage_bias         (b_stage_bias)
+  );
+
+  czn_opf_scale #(
+      .GRID        (GRID),
+      .CHUNK_BLOCKS(CHUNK_BLOCKS)
+  ) u_scale (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .chunk_valid        (chunk_pop_valid[SCALE_QUEUE]),
+      .chunk_ready        (chunk_pop_ready[SCALE_QUEUE]),
+      .chunk              (chunk_t'(chunk_pop_data[SCALE_QUEUE])),
+      .opf_s_spm_req_valid(opf_s_spm_req_valid),
+      .spm_opf_s_req_ready(spm_opf_s_req_ready),
+      .opf_s_spm_req      (opf_s_spm_req),
+      .spm_opf_s_grant    (spm_opf_s_grant),
+      .spm_opf_s_rsp_valid(spm_opf_s_rsp_valid),
+      .spm_opf_s_rsp_rdata(spm_opf_s_rsp_rdata),
+      .opf_s_spm_urgent   (opf_s_spm_urgent),
+      .need_buffer        (need_buffer),
+      .need_soon          (need_soon),
+      .stage_release      (stage_release),
+      .stage_full         (s_stage_full),
+      .a_stage_scale0     (a_stage_scale0),
+      .a_stage_scale1     (a_stage_scale1),
+      .b_stage_scale0     (b_stage_scale0)
   );
 
   // Issue stage
 
   czn_opf_issue #(
-      .GRID        (GRID),
-      .CHUNK_BLOCKS(CHUNK_BLOCKS)
+      .GRID         (GRID),
+      .CHUNK_BLOCKS (CHUNK_BLOCKS),
+      .URGENT_CYCLES(URGENT_CYCLES)
   ) u_issue (
       .clk               (clk),
       .rst_n             (rst_n),
-      .chunk_valid       (chunk_pop_valid[2]),
-      .chunk_ready       (chunk_pop_ready[2]),
-      .chunk             (chunk_t'(chunk_pop_data[2])),
+      .chunk_valid       (chunk_pop_valid[ISSUE_QUEUE]),
+      .chunk_ready       (chunk_pop_ready[ISSUE_QUEUE]),
+      .chunk             (chunk_t'(chunk_pop_data[ISSUE_QUEUE])),
       .a_stage_full      (a_stage_full),
       .a_stage_data      (a_stage_data),
       .a_stage_scale0    (a_stage_scale0),
@@ -229,7 +258,10 @@ module czn_opf #(
       .b_stage_data      (b_stage_data),
       .b_stage_scale0    (b_stage_scale0),
       .b_stage_bias      (b_stage_bias),
+      .s_stage_full      (s_stage_full),
       .stage_release     (stage_release),
+      .need_buffer       (need_buffer),
+      .need_soon         (need_soon),
       .opf_dpe_a_bus     (opf_dpe_a_bus),
       .opf_dpe_b_bus     (opf_dpe_b_bus),
       .opf_dpe_ctrl      (opf_dpe_ctrl),

@@ -13,12 +13,15 @@ module czn_opf_chk #(
     input logic                                                   spm_opf_a_req_ready,
     input czn_pkg::spm_cmd_t                                      opf_a_spm_req,
     input logic                [                 WORDS-1:0]       opf_a_spm_req_word_en,
-    input logic                                                   spm_opf_a_rsp_valid,
+    input logic                                                   opf_a_spm_urgent,
     input logic                                                   opf_b_spm_req_valid,
     input logic                                                   spm_opf_b_req_ready,
     input czn_pkg::spm_cmd_t                                      opf_b_spm_req,
     input logic                [                 WORDS-1:0]       opf_b_spm_req_word_en,
-    input logic                                                   spm_opf_b_rsp_valid,
+    input logic                                                   opf_b_spm_urgent,
+    input logic                                                   opf_s_spm_req_valid,
+    input czn_pkg::spm_cmd_t                                      opf_s_spm_req,
+    input logic                                                   opf_s_spm_urgent,
     input czn_pkg::grid_ctrl_t                                    opf_dpe_ctrl,
     input logic                                                   opf_acc_tile_valid,
     input logic                                                   acc_opf_tile_ready,
@@ -30,15 +33,13 @@ module czn_opf_chk #(
 
   localparam int unsigned CREDITS = 2;
 
-  logic [SPM_RD_LATENCY-1:0] a_grant_q;
-  logic [SPM_RD_LATENCY-1:0] b_grant_q;
-  logic                      out_of_reset_q;
-  logic                      checks_off;
-  int                        credits_q;
-  logic                      tile_start;
-  logic                      tile_end;
-  logic                      tile_ended_q;
-  logic [    TILE_TAG_W-1:0] tile_q;
+  logic                  out_of_reset_q;
+  logic                  checks_off;
+  int                    credits_q;
+  logic                  tile_start;
+  logic                  tile_end;
+  logic                  tile_ended_q;
+  logic [TILE_TAG_W-1:0] tile_q;
 
   assign tile_start = opf_dpe_ctrl.valid && opf_dpe_ctrl.first && opf_dpe_ctrl.slot == 2'd0
       && opf_dpe_ctrl.phase == 2'd0;
@@ -58,13 +59,9 @@ module czn_opf_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_grant_q <= '0;
-      b_grant_q <= '0;
       out_of_reset_q <= 1'b0;
       credits_q <= CREDITS;
     end else begin
-      a_grant_q <= {a_grant_q[SPM_RD_LATENCY-2:0], opf_a_spm_req_valid && spm_opf_a_req_ready};
-      b_grant_q <= {b_grant_q[SPM_RD_LATENCY-2:0], opf_b_spm_req_valid && spm_opf_b_req_ready};
       out_of_reset_q <= 1'b1;
       credits_q <= credits_q - int'(tile_start) + int'(acc_opf_credit);
     end
@@ -78,7 +75,8 @@ module czn_opf_chk #(
   a_first_cycle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       !out_of_reset_q |-> !gemm_cmd_job_ready && !opf_cmd_done_valid && !opf_a_spm_req_valid
-          && !opf_b_spm_req_valid && !opf_acc_tile_valid && !opf_dpe_ctrl.valid);
+          && !opf_b_spm_req_valid && !opf_s_spm_req_valid && !opf_acc_tile_valid
+          && !opf_dpe_ctrl.valid);
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -87,27 +85,25 @@ module czn_opf_chk #(
         opf_cmd_done_valid,
         opf_a_spm_req_valid,
         opf_b_spm_req_valid,
+        opf_s_spm_req_valid,
+        opf_a_spm_urgent,
+        opf_b_spm_urgent,
+        opf_s_spm_urgent,
         opf_acc_tile_valid,
         opf_dpe_ctrl.valid
       }
   ));
 
-  // Offers are held until taken
-  a_a_request_held :
+  // Offers are held until taken (the commands are checked per port)
+  a_a_word_en_held :
   assert property (@(posedge clk) disable iff (checks_off)
-      opf_a_spm_req_valid && !spm_opf_a_req_ready
-      |=> opf_a_spm_req_valid && $stable(
-      opf_a_spm_req
-  ) && $stable(
+      opf_a_spm_req_valid && !spm_opf_a_req_ready |=> $stable(
       opf_a_spm_req_word_en
   ));
 
-  a_b_request_held :
+  a_b_word_en_held :
   assert property (@(posedge clk) disable iff (checks_off)
-      opf_b_spm_req_valid && !spm_opf_b_req_ready
-      |=> opf_b_spm_req_valid && $stable(
-      opf_b_spm_req
-  ) && $stable(
+      opf_b_spm_req_valid && !spm_opf_b_req_ready |=> $stable(
       opf_b_spm_req_word_en
   ));
 
@@ -126,7 +122,7 @@ module czn_opf_chk #(
       opf_cmd_done
   ));
 
-  // Request shape: element requests are aligned to the port width, scale requests one word
+  // Request shape: A and B read aligned element groups, S one scale word
   for (genvar p = 0; p < 2; p++) begin : g_port
     logic                 valid;
     spm_cmd_t             request;
@@ -138,21 +134,15 @@ module czn_opf_chk #(
 
     a_request_shape :
     assert property (@(posedge clk) disable iff (!rst_n)
-        valid |-> !request.write && word_en != '0
-            && (request.addr[SPM_WADDR_W-1] ? word_en == WORDS'(1)
-                                            : request.addr[$clog2(
+        valid |-> !request.write && word_en != '0 && !request.addr[SPM_WADDR_W-1]
+            && request.addr[$clog2(
         WORDS
-    )-1:0] == '0));
+    )-1:0] == '0);
   end
 
-  // Read data comes back exactly SPM_RD_LATENCY cycles after each grant
-  a_a_response_timing :
+  a_scale_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spm_opf_a_rsp_valid == a_grant_q[SPM_RD_LATENCY-1]);
-
-  a_b_response_timing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      spm_opf_b_rsp_valid == b_grant_q[SPM_RD_LATENCY-1]);
+      opf_s_spm_req_valid |-> !opf_s_spm_req.write && opf_s_spm_req.addr[SPM_WADDR_W-1]);
 
   // A tile starts only against a credit, and acc never returns more than it got
   a_tile_credit :

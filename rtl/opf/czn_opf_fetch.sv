@@ -1,11 +1,11 @@
-// Operand fetch for one side of the grid (A rows or B columns). For each chunk command we read
-// the blocks of every valid row, one scratchpad request per aligned group of words, and one
-// scale word per K block, and on B the bias row at the start of a tile. Rows are taken from
-// two streams (even and odd rows), and we pick the stream that keeps off the bank group of the
-// other side's request. The request at the port sits in a register, worked out a cycle ahead,
-// so the scratchpad sees it straight from flops and its grant only reloads the register. Data
-// lands in one of two staging buffers while the issue stage reads the other, and a buffer
-// counts as full once its last response is in.
+// Element fetch for one side of the grid (A rows or B columns). For each chunk command we read
+// the blocks of every valid row, one scratchpad request per aligned group of words, and on B
+// the bias row at the start of a tile. Rows are taken from two streams (even and odd rows), and
+// we pick the stream that keeps off the bank group of the other side's request. The port is
+// driven from a request register, and the facts of each pushed request wait in a small FIFO
+// until the grant pulse moves them into a shift register timed to the read data. Data lands in
+// one of two staging buffers while the issue stage reads the other, and a buffer counts as full
+// once its last response is in.
 module czn_opf_fetch #(
     parameter  int unsigned GRID         = 4,
     parameter  int unsigned WORDS        = 4,
@@ -27,25 +27,22 @@ module czn_opf_fetch #(
     input logic spm_opf_req_ready,
     output czn_pkg::spm_cmd_t opf_spm_req,
     output logic [WORDS-1:0] opf_spm_req_word_en,
+    input logic spm_opf_grant,
     input logic spm_opf_rsp_valid,
     input czn_pkg::spm_word_t [WORDS-1:0] spm_opf_rsp_rdata,
-    // Bank group of this side's row request, next and at the port
-    output logic fetch_next_valid,
-    output logic [GROUP_W-1:0] fetch_next_group,
+    output logic opf_spm_urgent,
+    // Bank group of this side's row request at the port
     output logic fetch_port_valid,
     output logic [GROUP_W-1:0] fetch_port_group,
-    output logic fetch_reload,
     // Bank group the other side is using
     input logic other_port_valid,
     input logic [GROUP_W-1:0] other_port_group,
-    input logic other_next_valid,
-    input logic [GROUP_W-1:0] other_next_group,
-    input logic other_reload,
+    // Buffer the issue stage starts on next, and whether that is close
+    input logic need_buffer,
+    input logic need_soon,
     input logic stage_release,
     output logic [1:0] stage_full,
     output czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] stage_data,
-    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] stage_scale0,
-    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] stage_scale1,
     output czn_pkg::spm_word_t [1:0][BIAS_WORDS-1:0] stage_bias
 );
   import czn_pkg::*;
@@ -56,16 +53,15 @@ module czn_opf_fetch #(
   localparam int unsigned REL_W = WORD_LOG2 + 2;
   localparam int unsigned ROW_W = ENTRY_LOG2 + 1;
   localparam int unsigned BLOCK_W = $clog2(CHUNK_BLOCKS);
+  localparam int unsigned SHIFT_STAGES = SPM_RD_LATENCY - 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     FETCH_ROWS,
-    FETCH_SCALES,
     FETCH_BIAS
   } fetch_phase_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     KIND_DATA,
-    KIND_SCALE,
     KIND_BIAS
   } fetch_kind_e;
 
@@ -73,7 +69,6 @@ module czn_opf_fetch #(
     fetch_kind_e             kind;
     logic                    buffer;
     logic [ROW_W-1:0]        row;
-    logic [BLOCK_W-1:0]      block;
     logic signed [REL_W-1:0] rel;
     logic [WORDS-1:0]        word_en;
     logic                    last;
@@ -85,33 +80,29 @@ module czn_opf_fetch #(
     logic               tail_valid;
     logic [BLOCK_W-1:0] tail_block;
     logic [4:0]         k_tail;
-    logic [4:0]         scale_offset;
   } buffer_info_t;
 
-  logic                                    started_q;
-  logic                                    buffer_q;
-  fetch_phase_e                            phase_q;
-  logic          [               1:0][6:0] stream_row_q;
-  logic          [               1:0]      stream_done_q;
-  addr_t         [               1:0]      stream_addr_q;
-  logic                                    stream_q;
-  logic                                    part_q;
-  logic          [       BLOCK_W-1:0]      block_q;
-  addr_t                                   scale_addr_q;
-  logic          [               1:0]      full_q;
-  logic          [               1:0]      taken_q;
-  logic                                    release_buffer_q;
-  buffer_info_t  [               1:0]      info_q;
-  request_meta_t [SPM_RD_LATENCY-1:0]      meta_q;
+  logic                                  started_q;
+  logic                                  buffer_q;
+  fetch_phase_e                          phase_q;
+  logic          [             1:0][6:0] stream_row_q;
+  logic          [             1:0]      stream_done_q;
+  addr_t         [             1:0]      stream_addr_q;
+  logic                                  stream_q;
+  logic                                  part_q;
+  logic          [             1:0]      full_q;
+  logic          [             1:0]      taken_q;
+  logic                                  release_buffer_q;
+  buffer_info_t  [             1:0]      info_q;
+  request_meta_t [SHIFT_STAGES-1:0]      meta_q;
+  logic                                  urgent_q;
 
   // Chunk facts on this side
-  logic                                    half_blocks;
-  logic          [               6:0]      rows;
-  addr_t                                   first_addr;
-  addr_t                                   stride;
-  addr_t                                   scale_first_addr;
-  addr_t                                   scale_stride;
-  logic                                    bias_needed;
+  logic                                  half_blocks;
+  logic          [             6:0]      rows;
+  addr_t                                 first_addr;
+  addr_t                                 stride;
+  logic                                  bias_needed;
 
   always_comb begin
     if (SIDE_A) begin
@@ -119,56 +110,40 @@ module czn_opf_fetch #(
       rows = 7'(chunk.rows);
       first_addr = chunk.a_addr;
       stride = chunk.a_stride;
-      scale_first_addr = chunk.a_scale_addr;
-      scale_stride = chunk.a_scale_stride;
       bias_needed = 1'b0;
     end else begin
       half_blocks = chunk.fmt_b == FMT_E2M1;
       rows = 7'(chunk.cols);
       first_addr = chunk.b_addr;
       stride = chunk.b_stride;
-      scale_first_addr = chunk.b_scale_addr;
-      scale_stride = chunk.b_scale_stride;
       bias_needed = chunk.tile_first && chunk.bias_en;
     end
   end
 
-  // A reads its scales before its rows and B after them. Both sides start a chunk together, and
-  // all K blocks of one side's scales usually sit in one scale bank, so fetching them at the
-  // same time would make one side wait out the other's whole scale phase.
-  localparam fetch_phase_e FIRST_PHASE = SIDE_A ? FETCH_SCALES : FETCH_ROWS;
-
   // The first request of a chunk is worked out in the cycle the chunk is taken, so the state
   // registers only take over from the second request on.
-  logic                       first_request;
-  fetch_phase_e               phase;
-  logic                       part;
-  logic         [BLOCK_W-1:0] block;
-  addr_t                      scale_addr;
+  logic         first_request;
+  fetch_phase_e phase;
+  logic         part;
 
   assign first_request = !started_q;
-  assign phase = first_request ? FIRST_PHASE : phase_q;
+  assign phase = first_request ? FETCH_ROWS : phase_q;
   assign part = first_request ? 1'b0 : part_q;
-  assign block = first_request ? '0 : block_q;
-  assign scale_addr = first_request ? scale_first_addr : scale_addr_q;
 
   // Row streams
   // The second part of a row that straddles two word groups keeps its stream. Otherwise we
-  // alternate, unless the other side sits on the bank group of the preferred stream and the
-  // other stream would miss it. The choice looks at registered stream state only. A chunk's
-  // first request always takes stream 0, so the chunk queue never feeds the choice, and B's
-  // choice does not wait on A's chunk queue.
+  // alternate, unless the other side's port request sits on the bank group of the preferred
+  // stream and the other stream would miss it. The choice looks at registered state only, and
+  // a chunk's first request always takes stream 0, so the chunk queue never feeds it.
   logic  [1:0][        6:0] stream_row;
   addr_t [1:0]              stream_addr;
   logic  [1:0]              stream_done;
   logic  [1:0]              stream_advance_done;
   logic  [1:0][GROUP_W-1:0] stream_group;
   addr_t [1:0]              stream_next;
-  logic  [1:0]              next_hit;
   logic  [1:0]              port_hit;
   logic                     fixed;
   logic                     fixed_stream;
-  logic                     preferred_next;
   logic                     preferred_port;
   logic                     stream;
   logic                     stream_last;
@@ -190,7 +165,6 @@ module czn_opf_fetch #(
     stream_next[1] = stream_addr_q[1] + (stride << 1);
 
     for (int t = 0; t < 2; t++) begin
-      next_hit[t] = other_next_valid && stream_group[t] == other_next_group;
       port_hit[t] = other_port_valid && stream_group[t] == other_port_group;
     end
 
@@ -208,23 +182,13 @@ module czn_opf_fetch #(
       fixed_stream = stream_q;
     end
 
-    preferred_next = !stream_q;
-    if (next_hit[preferred_next] && !next_hit[!preferred_next]) begin
-      preferred_next = !preferred_next;
-    end
     preferred_port = !stream_q;
     if (port_hit[preferred_port] && !port_hit[!preferred_port]) begin
       preferred_port = !preferred_port;
     end
   end
 
-  // The other side's request in the next cycle is its next one if it reloads now, and its port
-  // request if not. Its reload only picks between the two choices, which are worked out
-  // beforehand, as are the request candidates of both streams.
-  logic reload_stream;
-
-  assign reload_stream = fixed ? fixed_stream : preferred_next;
-  assign stream = (fixed || other_reload) ? reload_stream : preferred_port;
+  assign stream = fixed ? fixed_stream : preferred_port;
 
   // Next request
   typedef struct packed {
@@ -288,34 +252,21 @@ module czn_opf_fetch #(
       request.cmd.write = 1'b0;
       request.meta.buffer = buffer_q;
       request.meta.row = stream_row[c][ROW_W-1:0];
-      request.meta.block = block;
       group_done = !range_split || part;
-
-      unique case (phase)
-        FETCH_ROWS, FETCH_BIAS: begin
-          request.cmd.addr = part ? second_group : group_first;
-          for (int w = 0; w < WORDS; w++) begin
-            request.word_en[w] = w >= int'(low_word) && w <= int'(high_word);
-          end
-          request.meta.kind = (phase == FETCH_BIAS) ? KIND_BIAS : KIND_DATA;
-          request.meta.rel = part ? REL_W'(WORDS) - REL_W'(range_first[WORD_LOG2-1:0])
-                                  : -REL_W'(range_first[WORD_LOG2-1:0]);
-        end
-        default: begin
-          request.cmd.addr = scale_addr[SPM_ADDR_W-1:5];
-          request.word_en[0] = 1'b1;
-          request.meta.kind = KIND_SCALE;
-          group_done = 1'b1;
-        end
-      endcase
+      request.cmd.addr = part ? second_group : group_first;
+      for (int w = 0; w < WORDS; w++) begin
+        request.word_en[w] = w >= int'(low_word) && w <= int'(high_word);
+      end
+      request.meta.kind = (phase == FETCH_BIAS) ? KIND_BIAS : KIND_DATA;
+      request.meta.rel = part ? REL_W'(WORDS) - REL_W'(range_first[WORD_LOG2-1:0])
+                              : -REL_W'(range_first[WORD_LOG2-1:0]);
       request.meta.word_en = request.word_en;
 
-      unique case (phase)
-        FETCH_ROWS: candidate_last[c] = SIDE_A && group_done && candidate_stream_last[c];
-        FETCH_SCALES:
-        candidate_last[c] = !SIDE_A && (block == BLOCK_W'(chunk.blocks - 1'b1)) && !bias_needed;
-        default: candidate_last[c] = group_done;
-      endcase
+      if (phase == FETCH_ROWS) begin
+        candidate_last[c] = group_done && candidate_stream_last[c] && !bias_needed;
+      end else begin
+        candidate_last[c] = group_done;
+      end
       request.meta.last = candidate_last[c];
     end
 
@@ -340,19 +291,27 @@ module czn_opf_fetch #(
   assign chunk_ready = next_fire && request_last;
 
   // Request register
-  // The port is driven from this register, and the grant only reloads it and advances the
-  // sequencer, so no path runs from the chunk queue or the sequencer through the arbiter.
-  logic     request_valid;
-  logic     request_fire;
-  request_t request;
+  // The port is driven from this register, and ready only reloads it. A request is loaded only
+  // while its facts have a FIFO slot, counting the one in the register, so a push always finds
+  // room.
+  localparam int unsigned FACT_LEVEL_W = $clog2(FACT_DEPTH + 1);
 
-  assign next_ready = !request_valid || spm_opf_req_ready;
+  logic                        request_valid;
+  logic                        request_fire;
+  request_t                    request;
+  logic                        fact_room;
+  logic     [FACT_LEVEL_W-1:0] fact_level;
+
+  assign fact_room  = 32'(fact_level) + 32'(request_valid) < FACT_DEPTH;
+  assign next_ready = (!request_valid || spm_opf_req_ready) && fact_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_valid <= 1'b0;
     end else if (next_ready) begin
       request_valid <= next_valid;
+    end else if (spm_opf_req_ready) begin
+      request_valid <= 1'b0;
     end
   end
 
@@ -367,25 +326,9 @@ module czn_opf_fetch #(
   assign opf_spm_req_word_en = request.word_en;
   assign request_fire = request_valid && spm_opf_req_ready;
 
-  // Bank groups of the row requests, for the other side. The next group is the one this side
-  // takes if the other side reloads, which is the only case in which the other side uses it.
-  // It comes from the stream registers alone, so it is given only after a chunk's first
-  // request. That costs nothing on A, whose chunks start with their scales. A second part sits
-  // in the word group after its first part.
-  logic               next_rows;
-  logic               port_rows;
-  logic [GROUP_W-1:0] next_group;
-  logic [GROUP_W-1:0] port_group;
-
-  assign next_rows = started_q && phase_q == FETCH_ROWS;
-  assign next_group = part_q ? stream_group[reload_stream] + 1'b1 : stream_group[reload_stream];
-  assign port_rows = request_valid && request.meta.kind == KIND_DATA;
-  assign port_group = request.cmd.addr[WORD_LOG2+:GROUP_W];
-  assign fetch_next_valid = next_rows;
-  assign fetch_next_group = next_group;
-  assign fetch_port_valid = port_rows;
-  assign fetch_port_group = port_group;
-  assign fetch_reload = next_ready;
+  // Bank group of the row request at the port, for the other side
+  assign fetch_port_valid = request_valid && request.meta.kind == KIND_DATA;
+  assign fetch_port_group = request.cmd.addr[WORD_LOG2+:GROUP_W];
 
   // The next request alternates from the stream of the last one taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,38 +348,26 @@ module czn_opf_fetch #(
       stream_row_q <= '0;
       stream_done_q <= '0;
       part_q <= 1'b0;
-      block_q <= '0;
     end else if (next_fire) begin
       started_q <= !request_last;
       phase_q <= phase;
       stream_row_q <= stream_row;
       stream_done_q <= stream_done;
       part_q <= part;
-      block_q <= block;
-      unique case (phase)
-        FETCH_ROWS: begin
-          if (!group_done) begin
-            part_q <= 1'b1;
-          end else begin
-            part_q <= 1'b0;
-            stream_row_q[stream] <= stream_row[stream] + 7'd2;
-            stream_done_q[stream] <= stream_advance_done[stream];
-            if (stream_last) begin
-              phase_q <= FETCH_SCALES;
-            end
-          end
-        end
-        FETCH_SCALES: begin
-          block_q <= block + 1'b1;
-          if (block == BLOCK_W'(chunk.blocks - 1'b1)) begin
-            phase_q <= SIDE_A ? FETCH_ROWS : FETCH_BIAS;
-            part_q  <= 1'b0;
-          end
-        end
-        default: begin
+      if (phase == FETCH_ROWS) begin
+        if (!group_done) begin
           part_q <= 1'b1;
+        end else begin
+          part_q <= 1'b0;
+          stream_row_q[stream] <= stream_row[stream] + 7'd2;
+          stream_done_q[stream] <= stream_advance_done[stream];
+          if (stream_last) begin
+            phase_q <= FETCH_BIAS;
+          end
         end
-      endcase
+      end else begin
+        part_q <= 1'b1;
+      end
       if (request_last) begin
         buffer_q <= !buffer_q;
       end
@@ -449,10 +380,6 @@ module czn_opf_fetch #(
         stream_addr_q[t] <= (phase == FETCH_ROWS && group_done && stream == 1'(t)) ? stream_next[t]
                                                                                   : stream_addr[t];
       end
-      scale_addr_q <= scale_addr;
-      if (phase == FETCH_SCALES) begin
-        scale_addr_q <= scale_addr + scale_stride;
-      end
     end
   end
 
@@ -463,31 +390,64 @@ module czn_opf_fetch #(
       info_q[buffer_q].tail_valid <= chunk.tile_last && chunk.k_tail != '0;
       info_q[buffer_q].tail_block <= BLOCK_W'(chunk.blocks - 1'b1);
       info_q[buffer_q].k_tail <= chunk.k_tail;
-      info_q[buffer_q].scale_offset <= scale_first_addr[4:0];
     end
   end
 
-  // Requests in flight, one stage per cycle of read latency
-  logic [SPM_RD_LATENCY-1:0] meta_valid_q;
+  // Facts of requests pushed and not yet granted
+  logic          fact_push_ready;
+  logic          fact_valid;
+  request_meta_t fact_head;
+
+  czn_fifo #(
+      .WIDTH($bits(request_meta_t)),
+      .DEPTH(FACT_DEPTH)
+  ) u_fact_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(request_fire),
+      .push_ready(fact_push_ready),
+      .push_data (request.meta),
+      .pop_valid (fact_valid),
+      .pop_ready (spm_opf_grant),
+      .pop_data  (fact_head),
+      .level     (fact_level)
+  );
+
+  // Granted requests, one stage per cycle from the grant pulse to the read data
+  logic [SHIFT_STAGES-1:0] meta_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_valid_q <= '0;
     end else begin
-      meta_valid_q <= {meta_valid_q[SPM_RD_LATENCY-2:0], request_fire};
+      meta_valid_q <= {meta_valid_q[SHIFT_STAGES-2:0], spm_opf_grant};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (request_fire) begin
-      meta_q[0] <= request.meta;
+    if (spm_opf_grant) begin
+      meta_q[0] <= fact_head;
     end
-    for (int s = 1; s < SPM_RD_LATENCY; s++) begin
+    for (int s = 1; s < SHIFT_STAGES; s++) begin
       if (meta_valid_q[s-1]) begin
         meta_q[s] <= meta_q[s-1];
       end
     end
   end
+
+  // Urgency
+  // The level follows the oldest request still waiting for its grant, which is the one at the
+  // head of this port's queue in the scratchpad. Granted requests return data in a fixed time,
+  // so urgency would not speed them up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_q <= 1'b0;
+    end else begin
+      urgent_q <= fact_valid && fact_head.buffer == need_buffer && need_soon;
+    end
+  end
+
+  assign opf_spm_urgent = urgent_q;
 
   // Responses
   request_meta_t                  response;
@@ -496,8 +456,8 @@ module czn_opf_fetch #(
   logic          [ENTRY_LOG2-1:0] response_entry;
   logic                           response_upper;
 
-  assign response = meta_q[SPM_RD_LATENCY-1];
-  assign response_valid = spm_opf_rsp_valid && meta_valid_q[SPM_RD_LATENCY-1];
+  assign response = meta_q[SHIFT_STAGES-1];
+  assign response_valid = spm_opf_rsp_valid && meta_valid_q[SHIFT_STAGES-1];
   assign response_info = info_q[response.buffer];
   assign response_entry = response.row[ENTRY_LOG2-1:0];
   assign response_upper = SIDE_A && response.row[ENTRY_LOG2];
@@ -549,17 +509,6 @@ module czn_opf_fetch #(
             stage_data[response.buffer][response_entry][j][127:0] <= block_word[j][127:0];
           end
         end
-      end
-    end
-
-    if (response_valid && response.kind == KIND_SCALE) begin
-      for (int r = 0; r < ENTRIES; r++) begin
-        logic [4:0] low_byte;
-        logic [4:0] high_byte;
-        low_byte  = response_info.scale_offset + 5'(r);
-        high_byte = response_info.scale_offset + 5'(r + ENTRIES);
-        stage_scale0[response.buffer][response.block][r] <= spm_opf_rsp_rdata[0][8*low_byte+:8];
-        stage_scale1[response.buffer][response.block][r] <= spm_opf_rsp_rdata[0][8*high_byte+:8];
       end
     end
 

@@ -1,11 +1,13 @@
-// Grid issue. Once both staging buffers of the head chunk are full it drives, for each K block,
-// the four slots on consecutive cycles (each held four phases in MXINT8 pairs), with rows and
-// columns past M and N forced to zero. A tile's descriptor goes to acc first, and the tile's
-// first block waits for a credit. A chunk never stalls once started, so we hand its buffers
-// back to the fetch stages three cycles before its last issue.
+// Grid issue. Once the A, B and scale staging buffers of the head chunk are full it drives, for
+// each K block, the four slots on consecutive cycles (each held four phases in MXINT8 pairs),
+// with rows and columns past M and N forced to zero. A tile's descriptor goes to acc first, and
+// the tile's first block waits for a credit. A chunk never stalls once started, so we hand its
+// buffers back to the fetch stages RELEASE_AHEAD issues before its last one, and we tell them
+// which buffer we start on next and whether that is within URGENT_CYCLES cycles.
 module czn_opf_issue #(
     parameter int unsigned GRID = 4,
     parameter int unsigned CHUNK_BLOCKS = 4,
+    parameter int unsigned URGENT_CYCLES = 8,
     localparam int unsigned ENTRIES = 2 * GRID,
     localparam int unsigned BIAS_WORDS = ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1
 ) (
@@ -25,7 +27,10 @@ module czn_opf_issue #(
     input czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] b_stage_data,
     input logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale0,
     input czn_pkg::spm_word_t [1:0][BIAS_WORDS-1:0] b_stage_bias,
+    input logic [1:0] s_stage_full,
     output logic stage_release,
+    output logic need_buffer,
+    output logic need_soon,
     output czn_pkg::opnd_bus_t [GRID-1:0] opf_dpe_a_bus,
     output czn_pkg::opnd_bus_t [GRID-1:0] opf_dpe_b_bus,
     output czn_pkg::grid_ctrl_t opf_dpe_ctrl,
@@ -68,7 +73,8 @@ module czn_opf_issue #(
   logic                  tn;
 
   assign int8_pair = chunk.fmt_a == FMT_INT8 || chunk.fmt_b == FMT_INT8;
-  assign head_ready = chunk_valid && (running_q || (a_stage_full[buffer_q] && b_stage_full[buffer_q]));
+  assign head_ready = chunk_valid
+      && (running_q || (a_stage_full[buffer_q] && b_stage_full[buffer_q] && s_stage_full[buffer_q]));
   assign need_tile = chunk.tile_first && !pushed_q;
   assign tile_fire = opf_acc_tile_valid && acc_opf_tile_ready;
   assign tile_first_block = chunk.tile_first && block_q == '0 && slot_q == '0 && phase_q == '0;
@@ -80,10 +86,6 @@ module czn_opf_issue #(
   assign chunk_ready = issue && last_phase && last_slot && last_block;
 
   // Early release
-  // A fetch request taken the cycle after the release reaches the port a cycle later, and its data
-  // is written four cycles after its grant (the scratchpad read latency), so it can't land before
-  // the last read of this chunk as long as at most RELEASE_AHEAD issues follow the release.
-  localparam int unsigned RELEASE_AHEAD = 4;
   localparam int unsigned LEFT_W = BLOCK_W + 4;
 
   logic [LEFT_W-1:0] issues_left;
@@ -93,6 +95,11 @@ module czn_opf_issue #(
   assign release_point = issues_left == LEFT_W'(RELEASE_AHEAD)
       || (!running_q && issues_left < LEFT_W'(RELEASE_AHEAD));
   assign stage_release = issue && release_point;
+
+  // Next buffer wanted. While a chunk runs, the other buffer is wanted after its last issue.
+  // Otherwise the head chunk's buffer is wanted now.
+  assign need_buffer = running_q ? !buffer_q : buffer_q;
+  assign need_soon = !running_q || 32'(issues_left) < URGENT_CYCLES;
   assign tm = slot_q[1];
   assign tn = slot_q[0];
 

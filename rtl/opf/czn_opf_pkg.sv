@@ -4,6 +4,27 @@ package czn_opf_pkg;
   localparam int unsigned ADDR_W = czn_pkg::SPM_FIELD_W;
   localparam int unsigned BLOCK_COUNT_W = 4;
 
+  // Request path from a staging release to the first write into the released buffer. The
+  // fetch sequencer takes the next chunk in the cycle after the release and its request
+  // register reaches the port a cycle later. The scratchpad holds every request at least one
+  // cycle in its queue and returns data SPM_RD_LATENCY cycles after the grant.
+  localparam int unsigned FETCH_TO_PORT = 2;
+  localparam int unsigned SPM_QUEUE_MIN = 1;
+  localparam int unsigned REFILL_MIN = FETCH_TO_PORT + SPM_QUEUE_MIN + czn_pkg::SPM_RD_LATENCY;
+
+  // The issue stage hands a buffer back this many issues before its chunk ends. A write into
+  // the buffer lands no earlier than REFILL_MIN cycles after the release, so it can only follow
+  // the chunk's last read.
+  localparam int unsigned RELEASE_AHEAD = REFILL_MIN;
+
+  // Request facts waiting for their grant. The scratchpad queue holds two requests and the
+  // grant pulse comes a cycle after the grant, so three are in flight at most, and one more
+  // slot is kept for the request register.
+  localparam int unsigned FACT_DEPTH = 4;
+
+  // Request facts of any fetch stage, zero-extended, as the checkers compare them
+  typedef logic [63:0] fact_t;
+
   typedef logic [ADDR_W-1:0] addr_t;
 
   // One K chunk of one output tile. Addresses are byte addresses of tile row or column 0 at
