@@ -825,6 +825,16 @@ module tb_opf_env #(
            UTIL_TARGET_PERCENT
            ));
     end
+    // With prompt grants the fetch keeps ahead, so no port may turn urgent
+    checks++;
+    if (util_urgent[0] != 0 || util_urgent[1] != 0 || util_urgent[2] != 0) begin
+      fail($sformatf(
+           "urgent A %0d B %0d S %0d cycles with prompt grants",
+           util_urgent[0],
+           util_urgent[1],
+           util_urgent[2]
+           ));
+    end
     checks++;
     if (counted_macs != expected_macs || resets != 1) begin
       fail($sformatf(

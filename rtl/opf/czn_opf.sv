@@ -4,12 +4,13 @@
 // slot by slot. Chunk commands reach the four stages through small FIFOs, so the next chunk,
 // tile or job is fetched while the grid consumes the current one.
 module czn_opf #(
-    parameter  czn_pkg::czn_build_e BUILD         = czn_pkg::CZN_BUILD_SMALL,
-    localparam int unsigned         GRID          = czn_pkg::build_grid(BUILD),
-    localparam int unsigned         WORDS         = czn_pkg::build_opf_port_words(BUILD),
-    // An MXFP8 chunk's grid cycles less its row requests, so a fetch that is not held up by
-    // other ports is never urgent (16 on the large build, 8 on the small one)
-    parameter  int unsigned         URGENT_CYCLES = 4 * WORDS - 2 * GRID
+    parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
+    localparam int unsigned GRID = czn_pkg::build_grid(BUILD),
+    localparam int unsigned WORDS = czn_pkg::build_opf_port_words(BUILD),
+    // The last grant of an MXFP8 fill that no other port holds up comes this many grid cycles
+    // before the issue stage wants its buffer (19 on the large build, 11 on the small one).
+    // Such a fill is never urgent, and one that falls behind becomes urgent.
+    parameter int unsigned URGENT_CYCLES = 4 * WORDS - 2 * GRID + czn_pkg::SPM_RD_LATENCY - 1
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
