@@ -100,6 +100,7 @@ module czn_opf_issue #(
   // Otherwise the head chunk's buffer is wanted now.
   assign need_buffer = running_q ? !buffer_q : buffer_q;
   assign need_soon = !running_q || 32'(issues_left) < URGENT_CYCLES;
+
   assign tm = slot_q[1];
   assign tn = slot_q[0];
 
