@@ -25,6 +25,7 @@ module tb_acc_bench
   logic                                                             acc_opf_credit;
   logic                                                             acc_wr_spm_req_valid;
   logic                                                             spm_acc_wr_req_ready;
+  logic                                                             spm_acc_wr_grant;
   czn_pkg::spm_cmd_t                                                acc_wr_spm_req;
   logic                 [                 WORDS-1:0]                acc_wr_spm_req_word_en;
   czn_pkg::spm_word_t   [                 WORDS-1:0]                acc_wr_spm_req_wdata;
@@ -47,6 +48,7 @@ module tb_acc_bench
       .acc_opf_credit        (acc_opf_credit),
       .acc_wr_spm_req_valid  (acc_wr_spm_req_valid),
       .spm_acc_wr_req_ready  (spm_acc_wr_req_ready),
+      .spm_acc_wr_grant      (spm_acc_wr_grant),
       .acc_wr_spm_req        (acc_wr_spm_req),
       .acc_wr_spm_req_word_en(acc_wr_spm_req_word_en),
       .acc_wr_spm_req_wdata  (acc_wr_spm_req_wdata),
@@ -274,13 +276,29 @@ module tb_acc_bench
     end
   end
 
-  // Scratchpad write port with random grants, checking every written byte
-  task automatic record_write();
+  // Scratchpad write port: a two-entry request queue with a registered ready, a random wait
+  // at its head, the grant pulse in the cycle after the grant. Every written byte is checked
+  // at its grant.
+  typedef struct {
+    czn_pkg::spm_cmd_t              cmd;
+    logic [WORDS-1:0]               word_en;
+    czn_pkg::spm_word_t [WORDS-1:0] wdata;
+    czn_pkg::spm_mask_t [WORDS-1:0] wmask;
+  } write_t;
+
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  write_t      write_queue       [$];
+  bit          granted_last;
+  int unsigned done_due_cycles;
+  int unsigned queue_full_cycles;
+
+  task automatic record_write(write_t write);
     for (int unsigned word = 0; word < WORDS; word++) begin
       for (int unsigned byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
         int unsigned address;
-        if (!acc_wr_spm_req_word_en[word] || !acc_wr_spm_req_wmask[word][byte_index]) continue;
-        address = ((int'(acc_wr_spm_req.addr) + word) * WORD_BYTES + byte_index) & ADDR_MASK;
+        if (!write.word_en[word] || !write.wmask[word][byte_index]) continue;
+        address = ((int'(write.cmd.addr) + word) * WORD_BYTES + byte_index) & ADDR_MASK;
         checks++;
         if (!expected_byte.exists(address)) begin
           fail($sformatf("byte %0h written outside every tile", address));
@@ -298,12 +316,12 @@ module tb_acc_bench
           fail($sformatf("byte %0h written twice", address));
           continue;
         end
-        if (acc_wr_spm_req_wdata[word][8*byte_index+:8] !== expected_byte[address]) begin
+        if (write.wdata[word][8*byte_index+:8] !== expected_byte[address]) begin
           fail($sformatf(
                "byte %0h of tile %0d is %02h, expected %02h",
                address,
                byte_owner[address],
-               acc_wr_spm_req_wdata[word][8*byte_index+:8],
+               write.wdata[word][8*byte_index+:8],
                expected_byte[address]
                ));
         end
@@ -319,26 +337,58 @@ module tb_acc_bench
 
   initial begin
     spm_acc_wr_req_ready = 1'b0;
+    spm_acc_wr_grant     = 1'b0;
     cmd_acc_done_ready   = 1'b0;
+    granted_last         = 1'b0;
+    done_due_cycles      = 0;
+    queue_full_cycles    = 0;
     wait (loaded);
     spm_random = new(seed * 7 + 3);
     cmd_random = new(seed * 11 + 4);
   end
 
-  // Ready for the coming edge is drawn first, then the transfers that edge
-  // will make are recorded
+  // Each falling edge sets the queue's outputs for this cycle from its state at the cycle's
+  // start, then records the grant and the push that the coming edge makes.
   always @(negedge clk) begin
-    if (loaded && reset_done) begin
-      spm_acc_wr_req_ready = spm_random.chance(grant_percent);
-      cmd_acc_done_ready   = cmd_random.chance(done_percent);
+    if (!rst_n) begin
+      write_queue.delete();
+      granted_last = 1'b0;
+      spm_acc_wr_req_ready = 1'b0;
+      spm_acc_wr_grant = 1'b0;
+    end else if (loaded && reset_done) begin
+      spm_acc_wr_grant = granted_last;
+      spm_acc_wr_req_ready = (write_queue.size() < QUEUE_DEPTH);
+      cmd_acc_done_ready = cmd_random.chance(done_percent);
+      if (!spm_acc_wr_req_ready) queue_full_cycles++;
 
-      // The done follows the grant of the job's last write by one cycle
-      if (done_due) begin
-        check(acc_cmd_done_valid, "no done in the cycle after the job's last write");
-        done_due = 1'b0;
+      // The done follows the grant pulse of the job's last write by one cycle
+      if (done_due_cycles != 0) begin
+        done_due_cycles--;
+        if (done_due_cycles == 0) begin
+          check(acc_cmd_done_valid, "no done in the cycle after the job's last grant pulse");
+        end else begin
+          check(!acc_cmd_done_valid, "done before the grant pulse of the job's last write");
+        end
       end
-      if (rst_n && acc_wr_spm_req_valid && spm_acc_wr_req_ready) record_write();
-      if (rst_n && acc_cmd_done_valid && cmd_acc_done_ready) begin
+
+      // Only a request that was queued at the cycle's start can be granted
+      granted_last = 1'b0;
+      if (write_queue.size() != 0 && spm_random.chance(grant_percent)) begin
+        done_due = 1'b0;
+        record_write(write_queue.pop_front());
+        granted_last = 1'b1;
+        if (done_due) done_due_cycles = 2;
+      end
+
+      if (acc_wr_spm_req_valid && spm_acc_wr_req_ready) begin
+        write_t write;
+        write.cmd = acc_wr_spm_req;
+        write.word_en = acc_wr_spm_req_word_en;
+        write.wdata = acc_wr_spm_req_wdata;
+        write.wmask = acc_wr_spm_req_wmask;
+        write_queue.push_back(write);
+      end
+      if (acc_cmd_done_valid && cmd_acc_done_ready) begin
         if (dones_seen >= job_end.size()) begin
           fail("done with no job left");
         end else begin
@@ -364,10 +414,12 @@ module tb_acc_bench
     foreach (expected_byte[address]) begin
       check(byte_written.exists(address), $sformatf("byte %0h never written", address));
     end
+    check(write_queue.size() == 0 && !spm_acc_wr_grant, "writes left in the request queue");
     check(credit_stall_cycles > 0, "one-block tiles never waited for a credit");
+    check(queue_full_cycles > 0, "the request queue was never full");
     $display(
-        "tb_acc %s: %0d checks, %0d errors, %0d cycles of one-block tiles waiting for a credit",
-        NAME, checks, errors, credit_stall_cycles);
+        "tb_acc %s: %0d checks, %0d errors, %0d cycles of one-block tiles waiting for a credit, %0d with the request queue full",
+        NAME, checks, errors, credit_stall_cycles, queue_full_cycles);
     finished = 1'b1;
   end
 

@@ -26,6 +26,7 @@ module czn_acc
     // Scratchpad write port
     output logic                                                             acc_wr_spm_req_valid,
     input  logic                                                             spm_acc_wr_req_ready,
+    input  logic                                                             spm_acc_wr_grant,
     output czn_pkg::spm_cmd_t                                                acc_wr_spm_req,
     output logic                 [                 WORDS-1:0]                acc_wr_spm_req_word_en,
     output czn_pkg::spm_word_t   [                 WORDS-1:0]                acc_wr_spm_req_wdata,
@@ -150,6 +151,7 @@ module czn_acc
 
   // Tile buffers and write-back
   tile_tag_t                  writeback_buffer_tag;
+  logic                       writeback_pending;
   tile_row_t                  writeback_buffer_row;
   logic      [COLS-1:0][31:0] buffer_writeback_row;
 
@@ -180,18 +182,20 @@ module czn_acc
       .buffer_writeback_row      (buffer_writeback_row),
       .acc_wr_spm_req_valid      (acc_wr_spm_req_valid),
       .spm_acc_wr_req_ready      (spm_acc_wr_req_ready),
+      .spm_acc_wr_grant          (spm_acc_wr_grant),
       .acc_wr_spm_req            (acc_wr_spm_req),
       .acc_wr_spm_req_word_en    (acc_wr_spm_req_word_en),
       .acc_wr_spm_req_wdata      (acc_wr_spm_req_wdata),
       .acc_wr_spm_req_wmask      (acc_wr_spm_req_wmask),
+      .writeback_pending         (writeback_pending),
       .acc_cmd_done_valid        (acc_cmd_done_valid),
       .cmd_acc_done_ready        (cmd_acc_done_ready),
       .acc_cmd_done              (acc_cmd_done)
   );
 
-  // Busy while a tile, its credit or a done is outstanding
+  // Busy while a tile, its credit, a write's grant pulse or a done is outstanding
   always_comb begin
-    acc_busy = acc_cmd_done_valid || acc_opf_credit;
+    acc_busy = acc_cmd_done_valid || acc_opf_credit || writeback_pending;
     for (int tag = 0; tag < TILE_BUFFERS; tag++) begin
       acc_busy |= (tile_state_q[tag] != TILE_FREE);
     end

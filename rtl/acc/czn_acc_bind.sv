@@ -13,6 +13,7 @@ bind czn_acc czn_acc_chk #(
     .acc_opf_credit         (acc_opf_credit),
     .acc_wr_spm_req_valid   (acc_wr_spm_req_valid),
     .spm_acc_wr_req_ready   (spm_acc_wr_req_ready),
+    .spm_acc_wr_grant       (spm_acc_wr_grant),
     .acc_wr_spm_req         (acc_wr_spm_req),
     .acc_wr_spm_req_word_en (acc_wr_spm_req_word_en),
     .acc_wr_spm_req_wdata   (acc_wr_spm_req_wdata),
@@ -23,8 +24,10 @@ bind czn_acc czn_acc_chk #(
     .acc_busy               (acc_busy),
     .tile_state_q           (tile_state_q),
     .tile_desc_q            (tile_desc_q),
-    .writeback_row_done     (u_writeback.w3_finish),
-    .writeback_tile_last_row(u_writeback.w3_info.last_row),
-    .writeback_tile_tag     (u_writeback.w3_info.tag)
+    .writeback_push         (u_writeback.request_push),
+    .writeback_job_end      (u_writeback.request_job_end),
+    .writeback_row_done     (u_writeback.request_row_done),
+    .writeback_tile_last_row(u_writeback.request_q.info.last_row),
+    .writeback_tile_tag     (u_writeback.request_q.info.tag)
 );
 `endif

@@ -16,6 +16,7 @@ module czn_acc_chk
     input logic acc_opf_credit,
     input logic acc_wr_spm_req_valid,
     input logic spm_acc_wr_req_ready,
+    input logic spm_acc_wr_grant,
     input czn_pkg::spm_cmd_t acc_wr_spm_req,
     input logic [WORDS-1:0] acc_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [WORDS-1:0] acc_wr_spm_req_wdata,
@@ -27,6 +28,8 @@ module czn_acc_chk
     // Internal state
     input czn_acc_pkg::tile_state_e [TILE_BUFFERS-1:0] tile_state_q,
     input czn_pkg::acc_tile_t [TILE_BUFFERS-1:0] tile_desc_q,
+    input logic writeback_push,
+    input logic writeback_job_end,
     input logic writeback_row_done,
     input logic writeback_tile_last_row,
     input czn_acc_pkg::tile_tag_t writeback_tile_tag
@@ -230,6 +233,69 @@ module czn_acc_chk
   assert property (@(posedge clk) disable iff (!rst_n) writeback_row_done
       |-> writeback_tile_last_row == (32'(row_q) + 1 == 32'(write_desc.rows)))
   else $error("czn_acc: tile ended after %0d rows, expected %0d", row_q + 1, write_desc.rows);
+
+  // Pushes and grant pulses. A push is counted only in a cycle with valid and ready high.
+  logic       push;
+  logic [2:0] ungranted_q;
+  logic [2:0] end_owed_q;
+  logic       end_pushed_q;
+  logic       done_seen_q;
+  logic       done_rise;
+
+  assign push = acc_wr_spm_req_valid && spm_acc_wr_req_ready;
+  assign done_rise = acc_cmd_done_valid && !done_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ungranted_q  <= '0;
+      end_owed_q   <= '0;
+      end_pushed_q <= 1'b0;
+      done_seen_q  <= 1'b0;
+    end else begin
+      ungranted_q <= ungranted_q + 3'(push) - 3'(spm_acc_wr_grant);
+      if (writeback_job_end) begin
+        end_owed_q <= ungranted_q + 3'd1 - 3'(spm_acc_wr_grant);
+      end else if (spm_acc_wr_grant && end_owed_q != '0) begin
+        end_owed_q <= end_owed_q - 3'd1;
+      end
+      if (writeback_job_end) begin
+        end_pushed_q <= 1'b1;
+      end else if (done_rise) begin
+        end_pushed_q <= 1'b0;
+      end
+      done_seen_q <= acc_cmd_done_valid && !cmd_acc_done_ready;
+    end
+  end
+
+  a_push_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) writeback_push == push)
+  else $error("czn_acc: push counted without valid and ready, or a push not counted");
+
+  a_job_end_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n) writeback_job_end |-> writeback_push)
+  else $error("czn_acc: job's last write marked without a push");
+
+  a_grant_has_push :
+  assert property (@(posedge clk) disable iff (!rst_n) spm_acc_wr_grant |-> ungranted_q != '0)
+  else $error("czn_acc: grant pulse with no write waiting for it");
+
+  a_ungranted_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ungranted_q <= 3'd3)
+  else
+    $error(
+        "czn_acc: %0d writes without a grant pulse, more than the queue and pulse hold", ungranted_q
+    );
+
+  a_done_after_last_grant :
+  assert property (@(posedge clk) disable iff (checks_off) done_rise
+      |-> end_pushed_q && end_owed_q == '0 && $past(
+      spm_acc_wr_grant
+  ))
+  else $error("czn_acc: done before the grant pulse of the job's last write");
+
+  a_busy_ungranted :
+  assert property (@(posedge clk) disable iff (!rst_n) (ungranted_q != '0) |-> acc_busy)
+  else $error("czn_acc: idle while a write waits for its grant pulse");
 
   // Done
   a_done_held :

@@ -1,9 +1,9 @@
 // Tile write-back to the scratchpad, one row at a time. A sequencer walks the
 // rows of each finished tile, the next stage reads the row, converts it to
 // BF16 if asked and shifts it to its byte offset inside a two-request window,
-// and the issue stage passes one or two requests of the port's width to a
-// register slice that drives the port. The tile buffer is freed, and the job
-// reported done, when its last request is granted.
+// and the request register that drives the port takes one or two requests of
+// the port's width from each row. A tile buffer is freed when its last request
+// is pushed, and a job is reported done after the grant pulse of its last one.
 module czn_acc_writeback
   import czn_acc_pkg::*;
 #(
@@ -26,10 +26,12 @@ module czn_acc_writeback
     // Scratchpad write port
     output logic                                              acc_wr_spm_req_valid,
     input  logic                                              spm_acc_wr_req_ready,
+    input  logic                                              spm_acc_wr_grant,
     output czn_pkg::spm_cmd_t                                 acc_wr_spm_req,
     output logic                     [       WORDS-1:0]       acc_wr_spm_req_word_en,
     output czn_pkg::spm_word_t       [       WORDS-1:0]       acc_wr_spm_req_wdata,
     output czn_pkg::spm_mask_t       [       WORDS-1:0]       acc_wr_spm_req_wmask,
+    output logic                                              writeback_pending,
     // Job done
     output logic                                              acc_cmd_done_valid,
     input  logic                                              cmd_acc_done_ready,
@@ -112,9 +114,6 @@ module czn_acc_writeback
   logic      [       4:0]       w1_cols_q;
   logic      [ADDR_W-1:0]       w1_addr_q;
   logic      [  COLS-1:0][31:0] w1_row_q;
-  logic                         w2_ready;
-
-  assign w1_ready = !w1_valid_q || w2_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +172,7 @@ module czn_acc_writeback
     w1_addr_q[ADDR_W-1:GROUP_SHIFT], {(GROUP_SHIFT - WORD_SHIFT) {1'b0}}
   });
 
-  // Stage w2: issue one or two requests
+  // Requests of the row, the first window and the one after it
   typedef struct packed {
     czn_pkg::spm_cmd_t              cmd;
     logic [WORDS-1:0]               word_en;
@@ -183,120 +182,139 @@ module czn_acc_writeback
     row_info_t                      info;
   } request_t;
 
-  logic                                        w2_valid_q;
-  logic                                        w2_second_q;
-  logic                                        w2_need_second_q;
-  row_info_t                                   w2_info_q;
-  logic                [WINDOW_BYTES-1:0][7:0] w2_bytes_q;
-  logic                [WINDOW_BYTES-1:0]      w2_mask_q;
-  czn_pkg::spm_waddr_t                         w2_word_addr_q;
-  czn_pkg::spm_waddr_t                         w2_second_addr_q;
-  logic                                        w2_load;
-  logic                                        w2_hold;
-  logic                                        w2_take;
-  logic                                        w2_final;
-  logic                                        w2_finish;
-  logic                                        next_ready;
-  request_t                                    w2_request;
-  logic                                        last_pending_q;
-  logic                                        done_valid_q;
-  czn_pkg::job_tag_t                           done_tag_q;
+  logic     row_need_second;
+  request_t row_first;
+  request_t row_second;
+
+  assign row_need_second = (window_mask[WINDOW_BYTES-1:GROUP_BYTES] != '0);
+
+  always_comb begin
+    row_first.cmd.write  = 1'b1;
+    row_first.cmd.addr   = row_word_addr;
+    row_second.cmd.write = 1'b1;
+    row_second.cmd.addr  = row_word_addr + czn_pkg::spm_waddr_t'(WORDS);
+    for (int word = 0; word < WORDS; word++) begin
+      row_first.wdata[word] = window_bytes[word*WORD_BYTES+:WORD_BYTES];
+      row_first.wmask[word] = window_mask[word*WORD_BYTES+:WORD_BYTES];
+      row_first.word_en[word] = (row_first.wmask[word] != '0);
+      row_second.wdata[word] = window_bytes[GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES];
+      row_second.wmask[word] = window_mask[GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES];
+      row_second.word_en[word] = (row_second.wmask[word] != '0);
+    end
+    row_first.row_end = !row_need_second;
+    row_first.info = w1_info_q;
+    row_second.row_end = 1'b1;
+    row_second.info = w1_info_q;
+  end
+
+  // Stage w2: request register and the second request of a row
+  // The register drives the port, and ready only reloads it. A row's second request waits in
+  // its own register and goes out next.
+  logic              request_valid_q;
+  request_t          request_q;
+  logic              second_valid_q;
+  request_t          second_q;
+  logic              request_load;
+  logic              request_fill;
+  logic              request_push;
+  logic              w1_hold;
+  logic              w1_take;
+  logic              last_pending_q;
+  logic              done_valid_q;
+  czn_pkg::job_tag_t done_tag_q;
 
   // A job's last row waits until the previous job's done has been taken, so at most one
   // done is ever owed.
-  assign w2_hold   = w2_info_q.last_row && w2_info_q.job_last && last_pending_q;
-  assign w2_take   = w2_valid_q && !w2_hold && next_ready;
-  assign w2_final  = w2_second_q || !w2_need_second_q;
-  assign w2_finish = w2_take && w2_final;
-  assign w2_ready  = !w2_valid_q || w2_finish;
-  assign w2_load   = w1_valid_q && w2_ready;
+  assign w1_hold = w1_info_q.last_row && w1_info_q.job_last && last_pending_q;
+  assign request_load = !request_valid_q || spm_acc_wr_req_ready;
+  assign w1_take = w1_valid_q && !w1_hold && !second_valid_q && request_load;
+  assign w1_ready = !w1_valid_q || w1_take;
+  assign request_fill = request_load && (second_valid_q || (w1_valid_q && !w1_hold));
+  assign request_push = request_valid_q && spm_acc_wr_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w2_valid_q  <= 1'b0;
-      w2_second_q <= 1'b0;
+      request_valid_q <= 1'b0;
+      second_valid_q  <= 1'b0;
     end else begin
-      if (w2_ready) begin
-        w2_valid_q <= w1_valid_q;
+      if (request_load) begin
+        request_valid_q <= request_fill;
       end
-      if (w2_load || w2_finish) begin
-        w2_second_q <= 1'b0;
-      end else if (w2_take) begin
-        w2_second_q <= 1'b1;
+      if (w1_take) begin
+        second_valid_q <= row_need_second;
+      end else if (request_load) begin
+        second_valid_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (w2_load) begin
-      w2_info_q <= w1_info_q;
-      w2_bytes_q <= window_bytes;
-      w2_mask_q <= window_mask;
-      w2_need_second_q <= (window_mask[WINDOW_BYTES-1:GROUP_BYTES] != '0);
-      w2_word_addr_q <= row_word_addr;
-      w2_second_addr_q <= row_word_addr + czn_pkg::spm_waddr_t'(WORDS);
+    if (request_fill) begin
+      request_q <= second_valid_q ? second_q : row_first;
+    end
+    if (w1_take) begin
+      second_q <= row_second;
     end
   end
+
+  assign acc_wr_spm_req_valid = request_valid_q;
+  assign acc_wr_spm_req = request_q.cmd;
+  assign acc_wr_spm_req_word_en = request_q.word_en;
+  assign acc_wr_spm_req_wdata = request_q.wdata;
+  assign acc_wr_spm_req_wmask = request_q.wmask;
+
+  // Tile freed once its last request is pushed
+  logic request_row_done;
+  logic request_job_end;
+
+  assign request_row_done = request_push && request_q.row_end;
+  assign request_job_end = request_row_done && request_q.info.last_row && request_q.info.job_last;
+  assign writeback_tile_free_valid = request_row_done && request_q.info.last_row;
+  assign writeback_tile_free_tag = request_q.info.tag;
+
+  // Pushed writes waiting for their grant pulse, oldest at bit 0, each marked when it ends a
+  // job. The request queue holds two and the pulse comes a cycle after the grant, so no more
+  // than three wait.
+  localparam int unsigned PENDING = 4;
+  localparam int unsigned PENDING_W = $clog2(PENDING + 1);
+
+  logic [  PENDING-1:0] pending_end_q;
+  logic [PENDING_W-1:0] pending_q;
+  logic [  PENDING-1:0] pending_end_next;
+  logic [PENDING_W-1:0] pending_after_grant;
 
   always_comb begin
-    w2_request.cmd.write = 1'b1;
-    w2_request.cmd.addr  = w2_second_q ? w2_second_addr_q : w2_word_addr_q;
-    for (int word = 0; word < WORDS; word++) begin
-      w2_request.wdata[word] = w2_second_q ? w2_bytes_q[GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES]
-                                           : w2_bytes_q[word*WORD_BYTES+:WORD_BYTES];
-      w2_request.wmask[word] = w2_second_q ? w2_mask_q[GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES]
-                                           : w2_mask_q[word*WORD_BYTES+:WORD_BYTES];
-      w2_request.word_en[word] = (w2_request.wmask[word] != '0);
+    pending_end_next = spm_acc_wr_grant ? (pending_end_q >> 1) : pending_end_q;
+    pending_after_grant = pending_q - PENDING_W'(spm_acc_wr_grant);
+    if (request_push) begin
+      pending_end_next[pending_after_grant[$clog2(PENDING)-1:0]] = request_job_end;
     end
-    w2_request.row_end = w2_final;
-    w2_request.info = w2_info_q;
   end
 
-  // Stage w3: request slice
-  // The port is driven from the slice's output register, and the grant only reloads the slice.
-  logic      w3_valid;
-  logic      w3_grant;
-  logic      w3_finish;
-  request_t  w3_request;
-  row_info_t w3_info;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_end_q <= '0;
+      pending_q <= '0;
+    end else if (request_push || spm_acc_wr_grant) begin
+      pending_end_q <= pending_end_next;
+      pending_q <= pending_after_grant + PENDING_W'(request_push);
+    end
+  end
 
-  czn_skid #(
-      .WIDTH($bits(request_t))
-  ) u_request (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (w2_valid_q && !w2_hold),
-      .in_ready (next_ready),
-      .in_data  (w2_request),
-      .out_valid(w3_valid),
-      .out_ready(spm_acc_wr_req_ready),
-      .out_data (w3_request)
-  );
+  assign writeback_pending = (pending_q != '0);
 
-  assign acc_wr_spm_req_valid = w3_valid;
-  assign acc_wr_spm_req = w3_request.cmd;
-  assign acc_wr_spm_req_word_en = w3_request.word_en;
-  assign acc_wr_spm_req_wdata = w3_request.wdata;
-  assign acc_wr_spm_req_wmask = w3_request.wmask;
-  assign w3_grant = w3_valid && spm_acc_wr_req_ready;
-  assign w3_finish = w3_grant && w3_request.row_end;
-  assign w3_info = w3_request.info;
-
-  // Tile freed and job done on the last grant
-  assign writeback_tile_free_valid = w3_finish && w3_info.last_row;
-  assign writeback_tile_free_tag = w3_info.tag;
-
+  // Job done after the grant pulse of its last write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_pending_q <= 1'b0;
       done_valid_q   <= 1'b0;
     end else begin
-      if (w2_finish && w2_info_q.last_row && w2_info_q.job_last) begin
+      if (w1_take && w1_info_q.last_row && w1_info_q.job_last) begin
         last_pending_q <= 1'b1;
       end else if (done_valid_q && cmd_acc_done_ready) begin
         last_pending_q <= 1'b0;
       end
-      if (w3_finish && w3_info.last_row && w3_info.job_last) begin
+      if (spm_acc_wr_grant && pending_end_q[0]) begin
         done_valid_q <= 1'b1;
       end else if (cmd_acc_done_ready) begin
         done_valid_q <= 1'b0;
@@ -305,8 +323,8 @@ module czn_acc_writeback
   end
 
   always_ff @(posedge clk) begin
-    if (w3_finish && w3_info.last_row && w3_info.job_last) begin
-      done_tag_q <= w3_info.job_tag;
+    if (request_job_end) begin
+      done_tag_q <= request_q.info.job_tag;
     end
   end
 
