@@ -29,12 +29,14 @@ module tb_qnt_build
   job_done_t quant_cmd_done;
   logic qnt_rd_spm_req_valid;
   logic spm_qnt_rd_req_ready;
+  logic spm_qnt_rd_grant;
   spm_cmd_t qnt_rd_spm_req;
   logic [QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en;
   logic spm_qnt_rd_rsp_valid;
   spm_word_t [QNT_RD_WORDS-1:0] spm_qnt_rd_rsp_rdata;
   logic qnt_row_wr_spm_req_valid;
   logic spm_qnt_row_wr_req_ready;
+  logic spm_qnt_row_wr_grant;
   spm_cmd_t qnt_row_wr_spm_req;
   logic [0:0] qnt_row_wr_spm_req_word_en;
   spm_word_t [0:0] qnt_row_wr_spm_req_wdata;
@@ -44,6 +46,7 @@ module tb_qnt_build
   spm_word_t qnt_row_wr_spm_req_scale_wdata;
   logic qnt_col_wr_spm_req_valid;
   logic spm_qnt_col_wr_req_ready;
+  logic spm_qnt_col_wr_grant;
   spm_cmd_t qnt_col_wr_spm_req;
   logic [0:0] qnt_col_wr_spm_req_word_en;
   spm_word_t [0:0] qnt_col_wr_spm_req_wdata;
@@ -66,12 +69,14 @@ module tb_qnt_build
       .quant_cmd_done                (quant_cmd_done),
       .qnt_rd_spm_req_valid          (qnt_rd_spm_req_valid),
       .spm_qnt_rd_req_ready          (spm_qnt_rd_req_ready),
+      .spm_qnt_rd_grant              (spm_qnt_rd_grant),
       .qnt_rd_spm_req                (qnt_rd_spm_req),
       .qnt_rd_spm_req_word_en        (qnt_rd_spm_req_word_en),
       .spm_qnt_rd_rsp_valid          (spm_qnt_rd_rsp_valid),
       .spm_qnt_rd_rsp_rdata          (spm_qnt_rd_rsp_rdata),
       .qnt_row_wr_spm_req_valid      (qnt_row_wr_spm_req_valid),
       .spm_qnt_row_wr_req_ready      (spm_qnt_row_wr_req_ready),
+      .spm_qnt_row_wr_grant          (spm_qnt_row_wr_grant),
       .qnt_row_wr_spm_req            (qnt_row_wr_spm_req),
       .qnt_row_wr_spm_req_word_en    (qnt_row_wr_spm_req_word_en),
       .qnt_row_wr_spm_req_wdata      (qnt_row_wr_spm_req_wdata),
@@ -81,6 +86,7 @@ module tb_qnt_build
       .qnt_row_wr_spm_req_scale_wdata(qnt_row_wr_spm_req_scale_wdata),
       .qnt_col_wr_spm_req_valid      (qnt_col_wr_spm_req_valid),
       .spm_qnt_col_wr_req_ready      (spm_qnt_col_wr_req_ready),
+      .spm_qnt_col_wr_grant          (spm_qnt_col_wr_grant),
       .qnt_col_wr_spm_req            (qnt_col_wr_spm_req),
       .qnt_col_wr_spm_req_word_en    (qnt_col_wr_spm_req_word_en),
       .qnt_col_wr_spm_req_wdata      (qnt_col_wr_spm_req_wdata),
@@ -161,24 +167,78 @@ module tb_qnt_build
     writes++;
   endfunction
 
-  // Grants: each port is refused with the probability of the case
+  // Scratchpad ports. Each port pushes into a two-entry request queue whose ready is a
+  // register. A head request is granted with the probability of the case in each cycle, its
+  // grant pulse follows in the next cycle, and read data comes exactly four cycles after the
+  // grant. Writes take effect at their grant.
+  localparam int unsigned QUEUE_DEPTH = 2;
+
+  typedef struct {
+    spm_cmd_t   cmd;
+    logic [0:0] word_en;
+    spm_word_t  data;
+    spm_mask_t  mask;
+    logic       scale_en;
+    spm_waddr_t scale_addr;
+    spm_word_t  scale_data;
+  } write_t;
+
+  spm_cmd_t read_queue[$];
+  write_t row_queue[$];
+  write_t col_queue[$];
+  int unsigned queue_full_cycles;
+
   always @(negedge clk) begin
     cycle++;
-    spm_qnt_rd_req_ready <= ($urandom_range(99) >= read_delay);
-    spm_qnt_row_wr_req_ready <= ($urandom_range(99) >= delay);
-    spm_qnt_col_wr_req_ready <= ($urandom_range(99) >= delay);
     cmd_quant_done_ready <= ($urandom_range(99) >= delay);
   end
 
-  // Scratchpad: reads answer a fixed number of cycles after the grant
   assign spm_qnt_rd_rsp_valid = rsp_valid_q[LATENCY-1];
   assign spm_qnt_rd_rsp_rdata = rsp_data_q[LATENCY-1];
+
+  function automatic void grant_write(string port, write_t write);
+    apply_write(port, write.cmd, write.word_en, write.data, write.mask);
+    check((canonical(write.cmd.addr) & SCALE_FLAG) == 0, $sformatf(
+          "%s port: element word addressed in the scale store", port));
+    if (write.scale_en) begin
+      check((canonical(write.scale_addr) & SCALE_FLAG) != 0, $sformatf(
+            "%s port: scale word addressed in the element store", port));
+      apply_write($sformatf("%s scale", port), '{write: 1'b1, addr: write.scale_addr}, 1'b1,
+                  write.scale_data, '1);
+    end
+  endfunction
+
+  function automatic write_t write_of(spm_cmd_t cmd, logic [0:0] word_en, spm_word_t data,
+                                      spm_mask_t mask, logic scale_en, spm_waddr_t scale_addr,
+                                      spm_word_t scale_data);
+    write_t write;
+    write.cmd = cmd;
+    write.word_en = word_en;
+    write.data = data;
+    write.mask = mask;
+    write.scale_en = scale_en;
+    write.scale_addr = scale_addr;
+    write.scale_data = scale_data;
+    return write;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= '0;
+      spm_qnt_rd_req_ready <= 1'b0;
+      spm_qnt_row_wr_req_ready <= 1'b0;
+      spm_qnt_col_wr_req_ready <= 1'b0;
+      spm_qnt_rd_grant <= 1'b0;
+      spm_qnt_row_wr_grant <= 1'b0;
+      spm_qnt_col_wr_grant <= 1'b0;
+      read_queue.delete();
+      row_queue.delete();
+      col_queue.delete();
     end else begin
       spm_word_t [QNT_RD_WORDS-1:0] pair;
+      logic read_grant;
+      logic row_grant;
+      logic col_grant;
       int unsigned read_pair;
       int unsigned row_bank;
       int unsigned col_bank;
@@ -186,14 +246,36 @@ module tb_qnt_build
       int unsigned col_scale_bank;
       logic writes_meet;
       pair = 'x;
-      if (qnt_rd_spm_req_valid && spm_qnt_rd_req_ready) begin
-        check(
-            !qnt_rd_spm_req.write && qnt_rd_spm_req_word_en == '1 &&
-                  qnt_rd_spm_req.addr[0] == 1'b0 && (canonical(
-            qnt_rd_spm_req.addr) & SCALE_FLAG) == 0, "read is not an aligned element-store pair");
+
+      // Grants of this cycle, among the requests queued at its start
+      read_grant = (read_queue.size() != 0) && ($urandom_range(99) >= read_delay);
+      row_grant = (row_queue.size() != 0) && ($urandom_range(99) >= delay);
+      col_grant = (col_queue.size() != 0) && ($urandom_range(99) >= delay);
+
+      // Bank meetings among the heads granted together
+      if (read_grant) read_pair = bank_of(read_queue[0].addr) >> 1;
+      if (row_grant) begin
+        row_bank = bank_of(row_queue[0].cmd.addr);
+        row_scale_bank = bank_of(row_queue[0].scale_addr);
+      end
+      if (col_grant) begin
+        col_bank = bank_of(col_queue[0].cmd.addr);
+        col_scale_bank = bank_of(col_queue[0].scale_addr);
+      end
+      if (read_grant && row_grant && (row_bank >> 1) == read_pair) read_row_meets++;
+      if (read_grant && col_grant && (col_bank >> 1) == read_pair) read_col_meets++;
+      if (row_grant && col_grant) begin
+        writes_meet = (row_bank == col_bank) || (row_queue[0].scale_en && col_queue[0].scale_en &&
+            (row_scale_bank == col_scale_bank));
+        if (writes_meet) row_col_meets++;
+      end
+
+      if (read_grant) begin
+        spm_cmd_t read;
+        read = read_queue.pop_front();
         for (int word = 0; word < QNT_RD_WORDS; word++) begin
           int unsigned key;
-          key = canonical(qnt_rd_spm_req.addr + spm_waddr_t'(word));
+          key = canonical(read.addr + spm_waddr_t'(word));
           if (mem.exists(key)) begin
             pair[word] = mem[key];
           end else begin
@@ -206,49 +288,52 @@ module tb_qnt_build
         last_read = cycle;
         reads++;
       end
-      // Bank meetings among the three ports in one cycle
-      read_pair = bank_of(qnt_rd_spm_req.addr) >> 1;
-      row_bank = bank_of(qnt_row_wr_spm_req.addr);
-      col_bank = bank_of(qnt_col_wr_spm_req.addr);
-      row_scale_bank = bank_of(qnt_row_wr_spm_req_scale_addr);
-      col_scale_bank = bank_of(qnt_col_wr_spm_req_scale_addr);
-      writes_meet = (row_bank == col_bank) || (qnt_row_wr_spm_req_scale_en &&
-          qnt_col_wr_spm_req_scale_en && (row_scale_bank == col_scale_bank));
-      if (qnt_rd_spm_req_valid && qnt_row_wr_spm_req_valid && (row_bank >> 1) == read_pair) begin
-        read_row_meets++;
-      end
-      if (qnt_rd_spm_req_valid && qnt_col_wr_spm_req_valid && (col_bank >> 1) == read_pair) begin
-        read_col_meets++;
-      end
-      if (qnt_row_wr_spm_req_valid && qnt_col_wr_spm_req_valid && writes_meet) begin
-        row_col_meets++;
-      end
-      rsp_valid_q <= {rsp_valid_q[LATENCY-2:0], qnt_rd_spm_req_valid && spm_qnt_rd_req_ready};
+      rsp_valid_q <= {rsp_valid_q[LATENCY-2:0], read_grant};
       rsp_data_q  <= {rsp_data_q[LATENCY-2:0], pair};
+      if (row_grant) grant_write("row", row_queue.pop_front());
+      if (col_grant) grant_write("col", col_queue.pop_front());
+      spm_qnt_rd_grant <= read_grant;
+      spm_qnt_row_wr_grant <= row_grant;
+      spm_qnt_col_wr_grant <= col_grant;
 
+      // Pushes of this cycle
+      if (qnt_rd_spm_req_valid && spm_qnt_rd_req_ready) begin
+        check(
+            !qnt_rd_spm_req.write && qnt_rd_spm_req_word_en == '1 &&
+                  qnt_rd_spm_req.addr[0] == 1'b0 && (canonical(
+            qnt_rd_spm_req.addr) & SCALE_FLAG) == 0, "read is not an aligned element-store pair");
+        read_queue.push_back(qnt_rd_spm_req);
+      end
       if (qnt_row_wr_spm_req_valid && spm_qnt_row_wr_req_ready) begin
-        apply_write("row", qnt_row_wr_spm_req, qnt_row_wr_spm_req_word_en,
-                    qnt_row_wr_spm_req_wdata[0], qnt_row_wr_spm_req_wmask[0]);
-        check((canonical(qnt_row_wr_spm_req.addr) & SCALE_FLAG) == 0,
-              "row port: element word addressed in the scale store");
-        if (qnt_row_wr_spm_req_scale_en) begin
-          check((canonical(qnt_row_wr_spm_req_scale_addr) & SCALE_FLAG) != 0,
-                "row port: scale word addressed in the element store");
-          apply_write("row scale", '{write: 1'b1, addr: qnt_row_wr_spm_req_scale_addr}, 1'b1,
-                      qnt_row_wr_spm_req_scale_wdata, '1);
-        end
+        row_queue.push_back(write_of(
+                            qnt_row_wr_spm_req,
+                            qnt_row_wr_spm_req_word_en,
+                            qnt_row_wr_spm_req_wdata[0],
+                            qnt_row_wr_spm_req_wmask[0],
+                            qnt_row_wr_spm_req_scale_en,
+                            qnt_row_wr_spm_req_scale_addr,
+                            qnt_row_wr_spm_req_scale_wdata
+                            ));
       end
       if (qnt_col_wr_spm_req_valid && spm_qnt_col_wr_req_ready) begin
-        apply_write("col", qnt_col_wr_spm_req, qnt_col_wr_spm_req_word_en,
-                    qnt_col_wr_spm_req_wdata[0], qnt_col_wr_spm_req_wmask[0]);
-        check((canonical(qnt_col_wr_spm_req.addr) & SCALE_FLAG) == 0,
-              "col port: element word addressed in the scale store");
-        if (qnt_col_wr_spm_req_scale_en) begin
-          check((canonical(qnt_col_wr_spm_req_scale_addr) & SCALE_FLAG) != 0,
-                "col port: scale word addressed in the element store");
-          apply_write("col scale", '{write: 1'b1, addr: qnt_col_wr_spm_req_scale_addr}, 1'b1,
-                      qnt_col_wr_spm_req_scale_wdata, '1);
-        end
+        col_queue.push_back(write_of(
+                            qnt_col_wr_spm_req,
+                            qnt_col_wr_spm_req_word_en,
+                            qnt_col_wr_spm_req_wdata[0],
+                            qnt_col_wr_spm_req_wmask[0],
+                            qnt_col_wr_spm_req_scale_en,
+                            qnt_col_wr_spm_req_scale_addr,
+                            qnt_col_wr_spm_req_scale_wdata
+                            ));
+      end
+
+      // Ready for the next cycle: the queue has room
+      spm_qnt_rd_req_ready <= (read_queue.size() < QUEUE_DEPTH);
+      spm_qnt_row_wr_req_ready <= (row_queue.size() < QUEUE_DEPTH);
+      spm_qnt_col_wr_req_ready <= (col_queue.size() < QUEUE_DEPTH);
+      if (read_queue.size() == QUEUE_DEPTH || row_queue.size() == QUEUE_DEPTH ||
+          col_queue.size() == QUEUE_DEPTH) begin
+        queue_full_cycles++;
       end
     end
   end
@@ -453,6 +538,8 @@ module tb_qnt_build
     await_done(tag, c.status);
     check(!qnt_rd_spm_req_valid && !qnt_row_wr_spm_req_valid && !qnt_col_wr_spm_req_valid,
           "a request is pending at completion");
+    check(read_queue.size() == 0 && row_queue.size() == 0 && col_queue.size() == 0,
+          "a request waits in a scratchpad queue at completion");
     #1;
     jobs.push_back(c);
     compare(jobs);
@@ -514,7 +601,7 @@ module tb_qnt_build
                last_read - first_read + 1, rate);
       check(longint'(reads) == last_read - first_read + 1, $sformatf(
             "source rate %.4f pairs per cycle is below the target of 1", rate));
-      // Every port is granted at once here, so the queues' picks must keep all three apart
+      // Every head is granted at once here, so the queues' picks must keep all three apart
       $display("tb_qnt %s: bank meetings read-row %0d, read-col %0d, row-col %0d", name,
                read_row_meets, read_col_meets, row_col_meets);
       check(read_row_meets == 0 && read_col_meets == 0 && row_col_meets == 0, $sformatf(
@@ -578,6 +665,7 @@ module tb_qnt_build
     cycle = 0;
     delay = 0;
     read_delay = 0;
+    queue_full_cycles = 0;
     name = "setup";
     cmd_quant_job_valid = 1'b0;
     cmd_quant_job = 'x;
@@ -614,8 +702,10 @@ module tb_qnt_build
     end
     reset_in_traffic(cases[longest], 50 + seed % 400);
 
-    $display("tb_qnt %s build: %0d cases, %0d checks, %0d errors", BUILD.name(), cases.size(),
-             checks, errors);
+    check(queue_full_cycles > 0, "no request queue was ever full");
+    $display(
+        "tb_qnt %s build: %0d cases, %0d checks, %0d errors, %0d cycles with a full request queue",
+        BUILD.name(), cases.size(), checks, errors, queue_full_cycles);
     finished = 1'b1;
   end
 

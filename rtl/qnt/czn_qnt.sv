@@ -3,7 +3,7 @@
 // in one pass. Rows are quantized as they arrive, and columns come out of a
 // double-buffered tile buffer while the next tile loads. The next job starts
 // reading as soon as the last read of the previous one is issued, and jobs
-// complete in order, each once its last write has been granted. The build
+// complete in order, each after the grant pulse of its last write. The build
 // only sets the bank count that the write queues steer around.
 module czn_qnt
   import czn_pkg::*;
@@ -23,6 +23,7 @@ module czn_qnt
     // Source reads
     output logic                          qnt_rd_spm_req_valid,
     input  logic                          spm_qnt_rd_req_ready,
+    input  logic                          spm_qnt_rd_grant,
     output spm_cmd_t                      qnt_rd_spm_req,
     output logic       [QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
     input  logic                          spm_qnt_rd_rsp_valid,
@@ -30,6 +31,7 @@ module czn_qnt
     // Row output
     output logic                          qnt_row_wr_spm_req_valid,
     input  logic                          spm_qnt_row_wr_req_ready,
+    input  logic                          spm_qnt_row_wr_grant,
     output spm_cmd_t                      qnt_row_wr_spm_req,
     output logic       [             0:0] qnt_row_wr_spm_req_word_en,
     output spm_word_t  [             0:0] qnt_row_wr_spm_req_wdata,
@@ -40,6 +42,7 @@ module czn_qnt
     // Column output
     output logic                          qnt_col_wr_spm_req_valid,
     input  logic                          spm_qnt_col_wr_req_ready,
+    input  logic                          spm_qnt_col_wr_grant,
     output spm_cmd_t                      qnt_col_wr_spm_req,
     output logic       [             0:0] qnt_col_wr_spm_req_word_en,
     output spm_word_t  [             0:0] qnt_col_wr_spm_req_wdata,
@@ -207,6 +210,7 @@ module czn_qnt
       .read_job              (read_job),
       .qnt_rd_spm_req_valid  (qnt_rd_spm_req_valid),
       .spm_qnt_rd_req_ready  (spm_qnt_rd_req_ready),
+      .spm_qnt_rd_grant      (spm_qnt_rd_grant),
       .qnt_rd_spm_req        (qnt_rd_spm_req),
       .qnt_rd_spm_req_word_en(qnt_rd_spm_req_word_en),
       .spm_qnt_rd_rsp_valid  (spm_qnt_rd_rsp_valid),
@@ -291,6 +295,7 @@ module czn_qnt
       .other_banks           ('0),
       .wr_spm_req_valid      (qnt_row_wr_spm_req_valid),
       .spm_wr_req_ready      (spm_qnt_row_wr_req_ready),
+      .spm_wr_grant          (spm_qnt_row_wr_grant),
       .wr_spm_req            (qnt_row_wr_spm_req),
       .wr_spm_req_word_en    (qnt_row_wr_spm_req_word_en),
       .wr_spm_req_wdata      (qnt_row_wr_spm_req_wdata),
@@ -321,6 +326,7 @@ module czn_qnt
       .other_banks           (rows_stage_banks),
       .wr_spm_req_valid      (qnt_col_wr_spm_req_valid),
       .spm_wr_req_ready      (spm_qnt_col_wr_req_ready),
+      .spm_wr_grant          (spm_qnt_col_wr_grant),
       .wr_spm_req            (qnt_col_wr_spm_req),
       .wr_spm_req_word_en    (qnt_col_wr_spm_req_word_en),
       .wr_spm_req_wdata      (qnt_col_wr_spm_req_wdata),

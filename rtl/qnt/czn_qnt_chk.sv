@@ -11,16 +11,19 @@ module czn_qnt_chk
     input job_done_t                     quant_cmd_done,
     input logic                          qnt_rd_spm_req_valid,
     input logic                          spm_qnt_rd_req_ready,
+    input logic                          spm_qnt_rd_grant,
     input spm_cmd_t                      qnt_rd_spm_req,
     input logic      [ QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
     input logic                          spm_qnt_rd_rsp_valid,
     input logic                          qnt_row_wr_spm_req_valid,
     input logic                          spm_qnt_row_wr_req_ready,
+    input logic                          spm_qnt_row_wr_grant,
     input spm_cmd_t                      qnt_row_wr_spm_req,
     input spm_word_t                     qnt_row_wr_spm_req_wdata,
     input spm_mask_t                     qnt_row_wr_spm_req_wmask,
     input logic                          qnt_col_wr_spm_req_valid,
     input logic                          spm_qnt_col_wr_req_ready,
+    input logic                          spm_qnt_col_wr_grant,
     input spm_cmd_t                      qnt_col_wr_spm_req,
     input spm_word_t                     qnt_col_wr_spm_req_wdata,
     input spm_mask_t                     qnt_col_wr_spm_req_wmask,
@@ -39,6 +42,7 @@ module czn_qnt_chk
     input logic                          next_pair_held,
     input logic                          after_pair_held,
     input logic                          read_start,
+    input logic                          read_issue,
     input logic                          row_blocks_of_read_job,
     input logic                          pair_valid,
     input logic      [  ROW_LEVEL_W-1:0] rows_level,
@@ -152,6 +156,69 @@ spm_cmd_t
   assert_tag_with_data :
   assert property (@(posedge clk) disable iff (!rst_n) pair_valid |-> tag_valid);
 
+  // Reads at the scratchpad, counted at the port. A read enters the request register only
+  // when the one there is pushed, so tags are queued in push order, and data comes exactly
+  // three cycles after each grant pulse, so every response pairs with the oldest tag.
+  localparam int unsigned PULSE_TO_DATA = SPM_RD_LATENCY - 1;
+
+  logic rd_push;
+  logic row_push;
+  logic col_push;
+  logic [7:0] rd_issues_q;
+  logic [7:0] rd_pushes_q;
+  logic [7:0] rd_pulses_q;
+  logic [7:0] rd_responses_q;
+  logic [7:0] row_ungranted_q;
+  logic [7:0] col_ungranted_q;
+  logic [PULSE_TO_DATA-1:0] rd_pulse_q;
+
+  assign rd_push  = qnt_rd_spm_req_valid && spm_qnt_rd_req_ready;
+  assign row_push = qnt_row_wr_spm_req_valid && spm_qnt_row_wr_req_ready;
+  assign col_push = qnt_col_wr_spm_req_valid && spm_qnt_col_wr_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_issues_q <= '0;
+      rd_pushes_q <= '0;
+      rd_pulses_q <= '0;
+      rd_responses_q <= '0;
+      row_ungranted_q <= '0;
+      col_ungranted_q <= '0;
+      rd_pulse_q <= '0;
+    end else begin
+      rd_issues_q <= rd_issues_q + 8'(read_issue);
+      rd_pushes_q <= rd_pushes_q + 8'(rd_push);
+      rd_pulses_q <= rd_pulses_q + 8'(spm_qnt_rd_grant);
+      rd_responses_q <= rd_responses_q + 8'(spm_qnt_rd_rsp_valid);
+      row_ungranted_q <= row_ungranted_q + 8'(row_push) - 8'(spm_qnt_row_wr_grant);
+      col_ungranted_q <= col_ungranted_q + 8'(col_push) - 8'(spm_qnt_col_wr_grant);
+      rd_pulse_q <= {rd_pulse_q[PULSE_TO_DATA-2:0], spm_qnt_rd_grant};
+    end
+  end
+
+  assert_rd_issue_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue |-> !qnt_rd_spm_req_valid || spm_qnt_rd_req_ready);
+  assert_rd_push_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_issues_q - rd_pushes_q) == 8'(qnt_rd_spm_req_valid));
+  assert_rd_grant_has_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spm_qnt_rd_grant |-> (rd_pushes_q != rd_pulses_q));
+  assert_rd_data_after_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spm_qnt_rd_rsp_valid == rd_pulse_q[PULSE_TO_DATA-1]);
+  // Two in the request queue and four between grant and data
+  assert_rd_at_spm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_pushes_q - rd_responses_q) <= 8'(2 + SPM_RD_LATENCY));
+  assert_row_grant_has_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spm_qnt_row_wr_grant |-> (row_ungranted_q != '0));
+  assert_col_grant_has_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spm_qnt_col_wr_grant |-> (col_ungranted_q != '0));
+
   // Credits: the blocks and scale words in the pipelines always have room in their queues
   assert_rows_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,6 +257,11 @@ spm_cmd_t
   assert property (@(posedge clk) disable iff (!rst_n)
       quant_cmd_done_valid && (jobs == 2'd1) |-> !qnt_rd_spm_req_valid &&
       !qnt_row_wr_spm_req_valid && !qnt_col_wr_spm_req_valid);
+  // With one job left, done waits for the grant pulse of every write and the data of every read
+  assert_done_after_grants :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quant_cmd_done_valid && (jobs == 2'd1) |-> (row_ungranted_q == '0) &&
+      (col_ungranted_q == '0) && (rd_pushes_q == rd_responses_q));
   assert_job_ends :
   assert property (@(posedge clk) disable iff (!rst_n) (row_ends <= jobs) && (col_ends <= jobs));
   assert_known :

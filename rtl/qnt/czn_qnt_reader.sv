@@ -1,12 +1,11 @@
 // Walks the source of a job in 32x32 tiles, row by row, and reads one word
 // pair per cycle. Every read queues a tag with its place in the tile and the
 // output addresses of its row and tile, and its data joins the tag when it
-// returns. Read data can't be refused, so a read is issued only while the tag
-// queue has room, and the data queue is as deep as the tag queue. Reads pass
-// through a register slice, so the port is driven from flops and the grant only
-// reloads the slice. The tag is queued when the read enters the slice. The
-// bank pair of the walk's next read goes to the write queues, which keep
-// their blocks off it while the reader streams.
+// returns, in push order. Read data can't be refused, so a read is issued only
+// while the tag queue has room, and the data queue is as deep as the tag queue.
+// The request register drives the port, and the bank pair of the walk's next
+// read goes to the write queues, which keep their blocks off it while the
+// reader streams.
 module czn_qnt_reader
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -32,6 +31,7 @@ module czn_qnt_reader
     // Source reads
     output logic                           qnt_rd_spm_req_valid,
     input  logic                           spm_qnt_rd_req_ready,
+    input  logic                           spm_qnt_rd_grant,
     output spm_cmd_t                       qnt_rd_spm_req,
     output logic        [QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
     input  logic                           spm_qnt_rd_rsp_valid,
@@ -43,10 +43,11 @@ module czn_qnt_reader
     output qnt_tag_t                       pair_tag
 );
 
-  localparam int unsigned LATENCY = SPM_RD_LATENCY;
+  // Data comes a fixed time after the grant pulse
+  localparam int unsigned PULSE_TO_DATA = SPM_RD_LATENCY - 1;
   localparam int unsigned OUTSTANDING_W = $clog2(RSP_DEPTH + 1);
-  // Two tags wait in the output slice, so the queue holds two fewer and the reads in flight
-  // still fit the data queue
+  // Two tags wait in the output slice, so the queue holds two fewer and every read with a tag
+  // still fits the data queue
   localparam int unsigned TAG_DEPTH = RSP_DEPTH - 2;
   localparam byte_addr_t PAIR_BYTES = byte_addr_t'(QNT_RD_WORDS * SPM_WORD_BYTES);
   localparam int unsigned ELEM_BANKS = build_elem_banks(BUILD);
@@ -92,16 +93,15 @@ module czn_qnt_reader
   logic stream_q;
   logic active_next;
   logic next_valid;
-  logic next_ready;
   spm_waddr_t next_addr;
-  logic request_valid;
-  spm_waddr_t request_addr;
+  logic request_valid_q;
+  spm_waddr_t request_addr_q;
+  logic request_load;
   logic [PAIR_SEL_W-1:0] next_pair_q;
-  logic grant;
   // Reads due per cycle and the queue states are only for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic tag_push_ready;
-  logic [LATENCY-1:0] flight_valid_q;
+  logic [PULSE_TO_DATA-1:0] flight_valid_q;
   logic rsp_push_ready;
   logic tag_valid;
   logic [OUTSTANDING_W-1:0] outstanding;
@@ -179,36 +179,39 @@ module czn_qnt_reader
     issue_tag.col_scale_waddr = spm_waddr_t'(col_scale_q >> WORD_SHIFT);
   end
 
-  // Read requests
+  // Read requests. The register drives the port, and ready only reloads it.
   assign next_valid = active_q && tag_room_q;
   assign next_addr = spm_waddr_t'(src_pair >> WORD_SHIFT);
-  assign issue = next_valid && next_ready;
+  assign request_load = !request_valid_q || spm_qnt_rd_req_ready;
+  assign issue = next_valid && request_load;
 
-  czn_skid #(
-      .WIDTH(SPM_WADDR_W)
-  ) u_request (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (next_valid),
-      .in_ready (next_ready),
-      .in_data  (next_addr),
-      .out_valid(request_valid),
-      .out_ready(spm_qnt_rd_req_ready),
-      .out_data (request_addr)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else if (request_load) begin
+      request_valid_q <= next_valid;
+    end
+  end
 
-  assign qnt_rd_spm_req_valid = request_valid;
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      request_addr_q <= next_addr;
+    end
+  end
+
+  assign qnt_rd_spm_req_valid = request_valid_q;
   assign qnt_rd_spm_req.write = 1'b0;
-  assign qnt_rd_spm_req.addr = request_addr;
+  assign qnt_rd_spm_req.addr = request_addr_q;
   assign qnt_rd_spm_req_word_en = '1;
-  assign grant = request_valid && spm_qnt_rd_req_ready;
   assign pop = pair_valid && pair_ready;
   assign busy = active_q;
 
   // While the reader may issue, the read at the port next cycle is the walk's next read, if the
-  // scratchpad takes the one there now. The writers take that guess from flops, so that they need
-  // not wait for the issue or the grant. A wrong guess costs a cycle, never a block. The row queue
-  // picks a cycle ahead of its port, so it gets the read after that one, also from a flop.
+  // one there now is pushed. Reads and writes pushed in the same cycle reach the heads of their
+  // request queues together, so a write at its port beside a read on other banks is granted
+  // beside it. The writers take the guess from flops, so that they need not wait for the issue
+  // or for ready. A wrong guess costs a cycle, never a block. The row queue picks a cycle ahead
+  // of its port, so it gets the read after that one, also from a flop.
   typedef struct packed {
     byte_addr_t line;
     byte_addr_t tile;
@@ -368,7 +371,7 @@ module czn_qnt_reader
       end else if (issue && job_end) begin
         active_q <= 1'b0;
       end
-      flight_valid_q <= {flight_valid_q[LATENCY-2:0], grant};
+      flight_valid_q <= {flight_valid_q[PULSE_TO_DATA-2:0], spm_qnt_rd_grant};
     end
   end
 
@@ -498,7 +501,7 @@ module czn_qnt_reader
     end
   end
 
-  // Tags from the issue, data from the scratchpad, in the same order
+  // Tags from the issue, data from the scratchpad, both in push order
   logic                               tag_queue_valid;
   logic                               tag_queue_ready;
   qnt_tag_t                           tag_queue_data;
@@ -522,7 +525,7 @@ module czn_qnt_reader
 
   // The head tag comes from a register, not through the queue's read multiplexer, because the
   // unpacker's column compare and normalization follow it in the same cycle. A tag is queued
-  // at least five cycles before its data returns, so it always waits there first.
+  // at least six cycles before its data returns, so it always waits there first.
   czn_skid #(
       .WIDTH($bits(qnt_tag_t))
   ) u_tag_slice (

@@ -2,12 +2,12 @@
 // each cycle we pick the oldest block whose banks the quantizer's own reader
 // (and, for the column queue, the row queue's staged block) will not use when
 // the pick reaches the port, so a block on a busy bank waits while younger ones
-// go. The pick enters a register slice that drives the port, and the grant
-// only reloads the slice. Scale words wait in order beside the slots and leave
-// with the block that carries them, so blocks with a scale leave in age order,
-// and a job's last block leaves only after every older block, ahead of any
-// younger. The row queue picks a cycle ahead into a stage register, so the
-// column queue steers around a registered block rather than a pick.
+// go. The pick loads the request register that drives the port. Scale words
+// wait in order beside the slots and leave with the block that carries them, so
+// blocks with a scale leave in age order, and a job's last block leaves only
+// after every older block, ahead of any younger. The row queue picks a cycle
+// ahead into a stage register, so the column queue steers around a registered
+// block rather than a pick.
 module czn_qnt_wqueue
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -39,6 +39,7 @@ module czn_qnt_wqueue
     // Write port
     output logic                           wr_spm_req_valid,
     input  logic                           spm_wr_req_ready,
+    input  logic                           spm_wr_grant,
     output spm_cmd_t                       wr_spm_req,
     output logic       [              0:0] wr_spm_req_word_en,
     output spm_word_t  [              0:0] wr_spm_req_wdata,
@@ -46,7 +47,7 @@ module czn_qnt_wqueue
     output logic                           wr_spm_req_scale_en,
     output spm_waddr_t                     wr_spm_req_scale_addr,
     output spm_word_t                      wr_spm_req_scale_wdata,
-    // Last block of a job granted
+    // Grant pulse of the last block of a job
     output logic                           job_end
 );
 
@@ -84,9 +85,9 @@ module czn_qnt_wqueue
   logic pick_fire;
   qnt_block_t pick_block;
   request_t pick_request;
-  logic slice_valid;
-  logic slice_ready;
-  request_t slice_data;
+  logic offer_valid;
+  logic offer_ready;
+  request_t offer_data;
 
   logic scale_valid;
   logic scale_pop_q;
@@ -96,8 +97,9 @@ module czn_qnt_wqueue
   logic scale_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic request_valid;
-  request_t request;
+  logic request_valid_q;
+  request_t request_q;
+  logic request_push;
 
   // Banks of an incoming block: its element word and, with a scale, its scale word
   always_comb begin
@@ -252,7 +254,7 @@ module czn_qnt_wqueue
     pick_request.scale = (pick_block.has_scale && scale_valid) ? scale_head : '0;
   end
 
-  // Stage in front of the slice. Its data loads whenever it can move, so the load enable does
+  // Stage in front of the request register. Its data loads whenever it can move, so the load enable does
   // not wait for the pick, and a stage without a pick holds zeros.
   if (LEAD) begin : g_stage
     logic stage_valid_q;
@@ -270,7 +272,7 @@ module czn_qnt_wqueue
       end
     end
 
-    assign stage_ready = !stage_valid_q || slice_ready;
+    assign stage_ready = !stage_valid_q || offer_ready;
     assign pick_ready  = stage_ready;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -289,39 +291,73 @@ module czn_qnt_wqueue
       end
     end
 
-    assign slice_valid = stage_valid_q;
-    assign slice_data  = stage_q;
+    assign offer_valid = stage_valid_q;
+    assign offer_data  = stage_q;
     assign stage_banks = stage_banks_q;
   end else begin : g_direct
-    assign pick_ready  = slice_ready;
-    assign slice_valid = pick_valid;
-    assign slice_data  = pick_request;
+    assign pick_ready  = offer_ready;
+    assign offer_valid = pick_valid;
+    assign offer_data  = pick_request;
     assign stage_banks = '0;
   end
 
-  // Request slice
-  czn_skid #(
-      .WIDTH($bits(request_t))
-  ) u_request (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (slice_valid),
-      .in_ready (slice_ready),
-      .in_data  (slice_data),
-      .out_valid(request_valid),
-      .out_ready(spm_wr_req_ready),
-      .out_data (request)
-  );
+  // Request register. It drives the port, and ready only reloads it.
+  assign offer_ready  = !request_valid_q || spm_wr_req_ready;
+  assign request_push = request_valid_q && spm_wr_req_ready;
 
-  assign wr_spm_req_valid = request_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else if (offer_ready) begin
+      request_valid_q <= offer_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_ready && offer_valid) begin
+      request_q <= offer_data;
+    end
+  end
+
+  assign wr_spm_req_valid = request_valid_q;
   assign wr_spm_req.write = 1'b1;
-  assign wr_spm_req.addr = request.block.waddr;
+  assign wr_spm_req.addr = request_q.block.waddr;
   assign wr_spm_req_word_en = 1'b1;
-  assign wr_spm_req_wdata[0] = request.block.data;
-  assign wr_spm_req_wmask[0] = request.block.mask;
-  assign wr_spm_req_scale_en = request.block.has_scale;
-  assign wr_spm_req_scale_addr = request.scale.waddr;
-  assign wr_spm_req_scale_wdata = request.scale.data;
-  assign job_end = request_valid && spm_wr_req_ready && request.block.job_end;
+  assign wr_spm_req_wdata[0] = request_q.block.data;
+  assign wr_spm_req_wmask[0] = request_q.block.mask;
+  assign wr_spm_req_scale_en = request_q.block.has_scale;
+  assign wr_spm_req_scale_addr = request_q.scale.waddr;
+  assign wr_spm_req_scale_wdata = request_q.scale.data;
+
+  // Pushed blocks waiting for their grant pulse, oldest at bit 0, each marked when it ends a
+  // job. The request queue holds two and the pulse comes a cycle after the grant, so no more
+  // than three wait.
+  localparam int unsigned PENDING = 4;
+  localparam int unsigned PENDING_W = $clog2(PENDING + 1);
+
+  logic [  PENDING-1:0] pending_end_q;
+  logic [PENDING_W-1:0] pending_q;
+  logic [  PENDING-1:0] pending_end_next;
+  logic [PENDING_W-1:0] pending_after_grant;
+
+  always_comb begin
+    pending_end_next = spm_wr_grant ? (pending_end_q >> 1) : pending_end_q;
+    pending_after_grant = pending_q - PENDING_W'(spm_wr_grant);
+    if (request_push) begin
+      pending_end_next[pending_after_grant[$clog2(PENDING)-1:0]] = request_q.block.job_end;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_end_q <= '0;
+      pending_q <= '0;
+    end else if (request_push || spm_wr_grant) begin
+      pending_end_q <= pending_end_next;
+      pending_q <= pending_after_grant + PENDING_W'(request_push);
+    end
+  end
+
+  assign job_end = spm_wr_grant && pending_end_q[0];
 
 endmodule

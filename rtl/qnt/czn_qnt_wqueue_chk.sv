@@ -20,12 +20,12 @@ module czn_qnt_wqueue_chk
     input logic       [        DEPTH-1:0]            pick,
     input logic                                      pick_fire,
     input logic                                      pick_ready,
-    // Only a queue with a stage checks the slice side
+    // Only a queue with a stage checks the offer side
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                                      slice_valid,
-    input logic                                      slice_ready,
-    input qnt_block_t                                slice_block,
-    input spm_waddr_t                                slice_scale_waddr,
+    input logic                                      offer_valid,
+    input logic                                      offer_ready,
+    input qnt_block_t                                offer_block,
+    input spm_waddr_t                                offer_scale_waddr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [        BANKS-1:0]            stage_banks,
     input logic                                      read_pair_valid,
@@ -44,7 +44,10 @@ module czn_qnt_wqueue_chk
     input logic                                      wr_spm_req_scale_en,
     input spm_waddr_t                                wr_spm_req_scale_addr,
     input spm_word_t                                 wr_spm_req_scale_wdata,
-    input logic                                      spm_wr_req_ready
+    input logic                                      spm_wr_req_ready,
+    input logic                                      spm_wr_grant,
+    input logic                                      request_push,
+    input logic                                      job_end
 );
 
   logic settled_q;
@@ -63,7 +66,7 @@ module czn_qnt_wqueue_chk
   logic oldest_job;
   logic [BANKS-1:0] read_banks;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [BANKS-1:0] slice_banks;
+  logic [BANKS-1:0] offer_banks;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -84,15 +87,15 @@ module czn_qnt_wqueue_chk
     end
   end
 
-  // Banks of the block offered to the slice, its element word and any scale word
+  // Banks of the block offered to the request register, its element word and any scale word
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       if (bank < (BANKS - SCALE_BANKS)) begin
-        slice_banks[bank] = slice_valid &&
-            (int'(slice_block.waddr) % (BANKS - SCALE_BANKS) == bank);
+        offer_banks[bank] = offer_valid &&
+            (int'(offer_block.waddr) % (BANKS - SCALE_BANKS) == bank);
       end else begin
-        slice_banks[bank] = slice_valid && slice_block.has_scale &&
-            (int'(slice_scale_waddr) % SCALE_BANKS == bank - (BANKS - SCALE_BANKS));
+        offer_banks[bank] = offer_valid && offer_block.has_scale &&
+            (int'(offer_scale_waddr) % SCALE_BANKS == bank - (BANKS - SCALE_BANKS));
       end
     end
   end
@@ -182,29 +185,29 @@ module czn_qnt_wqueue_chk
 
   // Stage. The other queue keeps off the banks it reports, which must be those of the staged
   // block. A pick enters only a stage that is empty or moves on, and a staged block waits
-  // unchanged for the slice.
+  // unchanged for the request register.
   if (LEAD) begin : g_stage
-    // Picks not yet taken by the slice, counted from the handshakes alone
+    // Picks not yet taken by the request register, counted from the handshakes alone
     logic [1:0] staged_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         staged_q <= '0;
       end else begin
-        staged_q <= staged_q + 2'(pick_fire) - 2'(slice_valid && slice_ready);
+        staged_q <= staged_q + 2'(pick_fire) - 2'(offer_valid && offer_ready);
       end
     end
 
     assert_stage_banks :
-    assert property (@(posedge clk) disable iff (!rst_n) stage_banks == slice_banks);
+    assert property (@(posedge clk) disable iff (!rst_n) stage_banks == offer_banks);
     assert_stage_room :
-    assert property (@(posedge clk) disable iff (!rst_n) staged_q == 2'(slice_valid));
+    assert property (@(posedge clk) disable iff (!rst_n) staged_q == 2'(offer_valid));
     assert_stage_hold :
     assert property (@(posedge clk) disable iff (checks_off)
-        slice_valid && !slice_ready |=> slice_valid && $stable(
-        slice_block
+        offer_valid && !offer_ready |=> offer_valid && $stable(
+        offer_block
     ) && $stable(
-        slice_scale_waddr
+        offer_scale_waddr
     ));
   end else begin : g_direct
     assert_no_stage :
@@ -243,5 +246,61 @@ module czn_qnt_wqueue_chk
   ) && $stable(
       request_job_end
   ));
+
+  // Pushes and grant pulses. Pulse k answers push k, so the job's end is reported on the pulse
+  // whose number is that of the push of its last block.
+  localparam int unsigned ENDS = 4;
+
+  logic push;
+  logic [7:0] pushes_q;
+  logic [7:0] pulses_q;
+  logic [ENDS-1:0][7:0] end_number_q;
+  logic [1:0] end_head_q;
+  logic [1:0] end_tail_q;
+  logic [2:0] ends_q;
+  logic [7:0] ungranted;
+  logic end_due;
+
+  assign push = request_valid && spm_wr_req_ready;
+  assign ungranted = pushes_q - pulses_q;
+  assign end_due = spm_wr_grant && (ends_q != '0) && (end_number_q[end_head_q] == pulses_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushes_q <= '0;
+      pulses_q <= '0;
+      end_head_q <= '0;
+      end_tail_q <= '0;
+      ends_q <= '0;
+    end else begin
+      pushes_q <= pushes_q + 8'(push);
+      pulses_q <= pulses_q + 8'(spm_wr_grant);
+      if (push && request_job_end) begin
+        end_tail_q <= end_tail_q + 1'b1;
+      end
+      if (end_due) begin
+        end_head_q <= end_head_q + 1'b1;
+      end
+      ends_q <= ends_q + 3'(push && request_job_end) - 3'(end_due);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && request_job_end) begin
+      end_number_q[end_tail_q] <= pushes_q;
+    end
+  end
+
+  assert_push_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) request_push == push);
+  assert_load_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_valid && offer_ready |-> !request_valid || spm_wr_req_ready);
+  assert_grant_has_push :
+  assert property (@(posedge clk) disable iff (!rst_n) spm_wr_grant |-> (ungranted != '0));
+  assert_ungranted_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ungranted <= 8'd3);
+  assert_end_on_last_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) job_end == end_due);
 
 endmodule
