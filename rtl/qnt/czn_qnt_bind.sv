@@ -41,7 +41,7 @@ bind czn_qnt czn_qnt_chk u_qnt_chk (
     .read_issue(u_reader.issue),
     .row_blocks_of_read_job(((u_row_queue.u_wqueue_chk.slot_job ~^
         {czn_qnt_pkg::ROW_QUEUE_DEPTH{u_reader.job_q}}) & u_row_queue.slot_valid_q) != '0),
-    .tag_room_held           ((u_reader.tag_room_q == u_reader.tag_push_ready) &&
+    .tag_room_held           ((!u_reader.tag_room_q || u_reader.tag_push_ready) &&
         (u_reader.stream_q == (u_reader.active_q && u_reader.tag_room_q))),
     .pair_valid(u_reader.pair_valid),
     .rows_level(rows_level),

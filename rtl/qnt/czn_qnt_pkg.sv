@@ -20,9 +20,7 @@ package czn_qnt_pkg;
   // Lanes per group maximum that the unpacker registers for the row path
   localparam int unsigned GROUP_LANES = 4;
   localparam int unsigned GROUPS = LANES / GROUP_LANES;
-  // A read holds its tag for nine cycles from its issue to its pair's pop at full rate, one in
-  // the request register and one in the scratchpad's request queue included
-  localparam int unsigned RSP_DEPTH = 9;
+  localparam int unsigned RSP_DEPTH = 8;
   // Write queues. A row queue holds about half a tile of blocks that wait for the reader to
   // leave their bank, besides the rows in the pipeline, and a column queue about four.
   localparam int unsigned ROW_QUEUE_DEPTH = 32;

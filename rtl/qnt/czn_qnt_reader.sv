@@ -46,9 +46,9 @@ module czn_qnt_reader
   // Data comes a fixed time after the grant pulse
   localparam int unsigned PULSE_TO_DATA = SPM_RD_LATENCY - 1;
   localparam int unsigned OUTSTANDING_W = $clog2(RSP_DEPTH + 1);
-  // Two tags wait in the output slice, so the queue holds two fewer and every read with a tag
-  // still fits the data queue
-  localparam int unsigned TAG_DEPTH = RSP_DEPTH - 2;
+  // Reads are issued against a count of the tags in the queue and the output slice, so the queue
+  // is as deep as the data queue
+  localparam int unsigned TAG_DEPTH = RSP_DEPTH;
   localparam byte_addr_t PAIR_BYTES = byte_addr_t'(QNT_RD_WORDS * SPM_WORD_BYTES);
   localparam int unsigned ELEM_BANKS = build_elem_banks(BUILD);
   localparam int unsigned BANK_SEL_W = $clog2(ELEM_BANKS);
@@ -90,6 +90,8 @@ module czn_qnt_reader
 
   logic tag_room_q;
   logic tag_room;
+  logic [OUTSTANDING_W-1:0] tags_q;
+  logic [OUTSTANDING_W-1:0] tags_next;
   logic stream_q;
   logic active_next;
   logic next_valid;
@@ -541,18 +543,22 @@ module czn_qnt_reader
 
   assign tag_queue_ready = tag_slice_ready;
 
-  // Room in the tag queue next cycle, kept in a register so that a read issues from flops. Like
-  // the queue's own ready it is low in the cycle reset is released.
+  // Tags from the issue to the pop of their pair, and room for one more next cycle, kept in a
+  // register so that a read issues from flops. Like the queue's own ready it is low in the cycle
+  // reset is released. A tag is freed in the cycle its pair leaves, not when it moves into the
+  // output slice, so every read with a tag fits the data queue.
   // The writers' guess that the reader streams is a copy of active_q && tag_room_q.
-  assign tag_room = ((4'(tag_queue_level) + 4'(issue)) - 4'(tag_queue_valid && tag_queue_ready)) <
-      4'(TAG_DEPTH);
+  assign tags_next = tags_q + OUTSTANDING_W'(issue) - OUTSTANDING_W'(pop);
+  assign tag_room = (tags_next < OUTSTANDING_W'(RSP_DEPTH));
   assign active_next = start || (active_q && !(issue && job_end));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tags_q     <= '0;
       tag_room_q <= 1'b0;
       stream_q   <= 1'b0;
     end else begin
+      tags_q     <= tags_next;
       tag_room_q <= tag_room;
       stream_q   <= active_next && tag_room;
     end
