@@ -18,6 +18,8 @@ module tb_vpu;
   int unsigned errors;
   int unsigned read_grant_percent;
   int unsigned write_grant_percent;
+  int unsigned read_hold;
+  int unsigned write_hold;
 
   logic cmd_vector_job_valid;
   logic vector_cmd_job_ready;
@@ -29,6 +31,7 @@ module tb_vpu;
   logic spm_vpu_rd_req_ready;
   czn_pkg::spm_cmd_t vpu_rd_spm_req;
   logic [WORDS-1:0] vpu_rd_spm_req_word_en;
+  logic spm_vpu_rd_grant;
   logic spm_vpu_rd_rsp_valid;
   czn_pkg::spm_word_t [WORDS-1:0] spm_vpu_rd_rsp_rdata;
   logic vpu_wr_spm_req_valid;
@@ -37,6 +40,7 @@ module tb_vpu;
   logic [WORDS-1:0] vpu_wr_spm_req_word_en;
   czn_pkg::spm_word_t [WORDS-1:0] vpu_wr_spm_req_wdata;
   czn_pkg::spm_mask_t [WORDS-1:0] vpu_wr_spm_req_wmask;
+  logic spm_vpu_wr_grant;
   logic vpu_busy;
 
   czn_vpu #(
@@ -54,6 +58,7 @@ module tb_vpu;
       .spm_vpu_rd_req_ready  (spm_vpu_rd_req_ready),
       .vpu_rd_spm_req        (vpu_rd_spm_req),
       .vpu_rd_spm_req_word_en(vpu_rd_spm_req_word_en),
+      .spm_vpu_rd_grant      (spm_vpu_rd_grant),
       .spm_vpu_rd_rsp_valid  (spm_vpu_rd_rsp_valid),
       .spm_vpu_rd_rsp_rdata  (spm_vpu_rd_rsp_rdata),
       .vpu_wr_spm_req_valid  (vpu_wr_spm_req_valid),
@@ -62,6 +67,7 @@ module tb_vpu;
       .vpu_wr_spm_req_word_en(vpu_wr_spm_req_word_en),
       .vpu_wr_spm_req_wdata  (vpu_wr_spm_req_wdata),
       .vpu_wr_spm_req_wmask  (vpu_wr_spm_req_wmask),
+      .spm_vpu_wr_grant      (spm_vpu_wr_grant),
       .vpu_busy              (vpu_busy)
   );
 
@@ -72,11 +78,14 @@ module tb_vpu;
       .rst_n                 (rst_n),
       .read_grant_percent    (read_grant_percent),
       .write_grant_percent   (write_grant_percent),
+      .read_hold             (read_hold),
+      .write_hold            (write_hold),
       .seed                  (seed),
       .vpu_rd_spm_req_valid  (vpu_rd_spm_req_valid),
       .spm_vpu_rd_req_ready  (spm_vpu_rd_req_ready),
       .vpu_rd_spm_req        (vpu_rd_spm_req),
       .vpu_rd_spm_req_word_en(vpu_rd_spm_req_word_en),
+      .spm_vpu_rd_grant      (spm_vpu_rd_grant),
       .spm_vpu_rd_rsp_valid  (spm_vpu_rd_rsp_valid),
       .spm_vpu_rd_rsp_rdata  (spm_vpu_rd_rsp_rdata),
       .vpu_wr_spm_req_valid  (vpu_wr_spm_req_valid),
@@ -84,7 +93,8 @@ module tb_vpu;
       .vpu_wr_spm_req        (vpu_wr_spm_req),
       .vpu_wr_spm_req_word_en(vpu_wr_spm_req_word_en),
       .vpu_wr_spm_req_wdata  (vpu_wr_spm_req_wdata),
-      .vpu_wr_spm_req_wmask  (vpu_wr_spm_req_wmask)
+      .vpu_wr_spm_req_wmask  (vpu_wr_spm_req_wmask),
+      .spm_vpu_wr_grant      (spm_vpu_wr_grant)
   );
 
   initial begin
@@ -292,6 +302,8 @@ module tb_vpu;
     cases = 0;
     read_grant_percent = 70;
     write_grant_percent = 70;
+    read_hold = 0;
+    write_hold = 0;
     cmd_vector_job_valid = 1'b0;
     cmd_vector_done_ready = 1'b0;
     cmd_vector_job = '0;
@@ -315,8 +327,18 @@ module tb_vpu;
       code = $sscanf(line, "%s", kind);
       case (kind)
         "C": begin
-          code = $sscanf(line, "C %s %d %d", case_name, read_grant_percent, write_grant_percent);
-          if (code != 3) $fatal(1, "tb_vpu: bad case line: %s", line);
+          read_hold = 0;
+          write_hold = 0;
+          code = $sscanf(
+              line,
+              "C %s %d %d %d %d",
+              case_name,
+              read_grant_percent,
+              write_grant_percent,
+              read_hold,
+              write_hold
+          );
+          if (code != 3 && code != 5) $fatal(1, "tb_vpu: bad case line: %s", line);
           u_spm.clear();
           expected.delete();
           ignored.delete();
@@ -444,6 +466,8 @@ module tb_vpu;
     if (checks == 0) $fatal(1, "tb_vpu: no checks");
     $display("tb_vpu: %0d cases, %0d read grants, %0d write grants, %0d cycles", cases,
              u_spm.read_grants, u_spm.write_grants, $time / 10);
+    $display("tb_vpu: %0d read grants and %0d write grants after a hold at the head",
+             u_spm.read_held_grants, u_spm.write_held_grants);
     if (errors != 0) begin
       $display("FAIL vpu seed=%0d checks=%0d errors=%0d", seed, checks, errors);
     end else begin

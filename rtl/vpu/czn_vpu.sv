@@ -22,6 +22,7 @@ module czn_vpu
     input  logic                                             spm_vpu_rd_req_ready,
     output czn_pkg::spm_cmd_t                                vpu_rd_spm_req,
     output logic               [czn_pkg::VPU_PORT_WORDS-1:0] vpu_rd_spm_req_word_en,
+    input  logic                                             spm_vpu_rd_grant,
     input  logic                                             spm_vpu_rd_rsp_valid,
     input  czn_pkg::spm_word_t [czn_pkg::VPU_PORT_WORDS-1:0] spm_vpu_rd_rsp_rdata,
     // Scratchpad write port
@@ -31,6 +32,7 @@ module czn_vpu
     output logic               [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_word_en,
     output czn_pkg::spm_word_t [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wdata,
     output czn_pkg::spm_mask_t [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wmask,
+    input  logic                                             spm_vpu_wr_grant,
     output logic                                             vpu_busy
 );
 
@@ -315,6 +317,7 @@ module czn_vpu
       .spm_vpu_rd_req_ready  (spm_vpu_rd_req_ready),
       .vpu_rd_spm_req        (vpu_rd_spm_req),
       .vpu_rd_spm_req_word_en(vpu_rd_spm_req_word_en),
+      .spm_vpu_rd_grant      (spm_vpu_rd_grant),
       .spm_vpu_rd_rsp_valid  (spm_vpu_rd_rsp_valid),
       .spm_vpu_rd_rsp_rdata  (spm_vpu_rd_rsp_rdata),
       .vpu_wr_spm_req_valid  (vpu_wr_spm_req_valid),
@@ -322,7 +325,8 @@ module czn_vpu
       .vpu_wr_spm_req        (vpu_wr_spm_req),
       .vpu_wr_spm_req_word_en(vpu_wr_spm_req_word_en),
       .vpu_wr_spm_req_wdata  (vpu_wr_spm_req_wdata),
-      .vpu_wr_spm_req_wmask  (vpu_wr_spm_req_wmask)
+      .vpu_wr_spm_req_wmask  (vpu_wr_spm_req_wmask),
+      .spm_vpu_wr_grant      (spm_vpu_wr_grant)
   );
 
 endmodule

@@ -15,6 +15,7 @@ module czn_vpu_chk
     input logic spm_vpu_rd_req_ready,
     input czn_pkg::spm_cmd_t vpu_rd_spm_req,
     input logic [czn_pkg::VPU_PORT_WORDS-1:0] vpu_rd_spm_req_word_en,
+    input logic spm_vpu_rd_grant,
     input logic spm_vpu_rd_rsp_valid,
     input logic vpu_wr_spm_req_valid,
     input logic spm_vpu_wr_req_ready,
@@ -22,9 +23,14 @@ module czn_vpu_chk
     input logic [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wdata,
     input czn_pkg::spm_mask_t [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wmask,
+    input logic spm_vpu_wr_grant,
     input logic vpu_busy,
     // Internal state
     input logic response_expected,
+    input logic read_load,
+    input logic write_load,
+    input logic [READ_TAG_COUNT_W-1:0] read_tags,
+    input logic [WRITE_COUNT_W-1:0] writes_ungranted,
     input logic loads_waiting,
     input logic stores_waiting,
     input logic load_queued,
@@ -60,6 +66,7 @@ module czn_vpu_chk
 );
 
   localparam int unsigned WORDS = czn_pkg::VPU_PORT_WORDS;
+  localparam int unsigned COUNT_W = 4;
 
   logic settled_q;
   logic checks_off;
@@ -141,6 +148,25 @@ module czn_vpu_chk
   assert property (@(posedge clk) disable iff (!rst_n) vector_cmd_job_ready |-> !vpu_busy)
   else $error("czn_vpu: job ready while a job is running");
 
+  // Accesses pushed and not yet granted, counted from the ports alone
+  logic read_push;
+  logic write_push;
+  logic [COUNT_W-1:0] reads_ungranted_q;
+  logic [COUNT_W-1:0] writes_ungranted_q;
+
+  assign read_push  = vpu_rd_spm_req_valid && spm_vpu_rd_req_ready;
+  assign write_push = vpu_wr_spm_req_valid && spm_vpu_wr_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_ungranted_q  <= '0;
+      writes_ungranted_q <= '0;
+    end else begin
+      reads_ungranted_q  <= reads_ungranted_q + COUNT_W'(read_push) - COUNT_W'(spm_vpu_rd_grant);
+      writes_ungranted_q <= writes_ungranted_q + COUNT_W'(write_push) - COUNT_W'(spm_vpu_wr_grant);
+    end
+  end
+
   // Scratchpad requests
   a_read_held :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -165,6 +191,48 @@ module czn_vpu_chk
       vpu_wr_spm_req_wmask
   ))
   else $error("czn_vpu: write request changed before its grant");
+
+  // A request register is replaced only in the cycle its request is pushed
+  a_read_no_push_unready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_load && vpu_rd_spm_req_valid |-> spm_vpu_rd_req_ready)
+  else $error("czn_vpu: read request register reloaded while the port was not ready");
+
+  a_write_no_push_unready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_load && vpu_wr_spm_req_valid |-> spm_vpu_wr_req_ready)
+  else $error("czn_vpu: write request register reloaded while the port was not ready");
+
+  // The unit's own counts agree with the ports: a tag for every read in the register or not
+  // yet granted, and the count of ungranted writes
+  a_read_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      COUNT_W'(read_tags) == COUNT_W'(vpu_rd_spm_req_valid) + reads_ungranted_q)
+  else
+    $error(
+        "czn_vpu: %0d read tags queued for %0d reads not yet granted",
+        read_tags,
+        COUNT_W'(vpu_rd_spm_req_valid) + reads_ungranted_q
+    );
+
+  a_write_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      COUNT_W'(writes_ungranted) == writes_ungranted_q)
+  else
+    $error(
+        "czn_vpu: %0d writes counted as ungranted, %0d pushed and not granted",
+        writes_ungranted,
+        writes_ungranted_q
+    );
+
+  a_read_grant_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) spm_vpu_rd_grant |-> reads_ungranted_q != '0)
+  else $error("czn_vpu: read grant pulse with no read pushed and not granted");
+
+  a_write_grant_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spm_vpu_wr_grant |-> writes_ungranted_q != '0)
+  else $error("czn_vpu: write grant pulse with no write pushed and not granted");
 
   a_read_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,30 +263,43 @@ module czn_vpu_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(loads_waiting && stores_waiting))
   else $error("czn_vpu: a load and a store wait for grants at the same time");
 
-  // Order at the ports, read from the port valids and the queues rather than from the
-  // waiting flags that issue holds on
+  // Order at the ports, read from the port valids, the queues and the counts of the grant
+  // pulses rather than from the waiting flags that issue holds on. A request at a port is
+  // always the younger access, so neither may wait while the other kind is ungranted.
   a_read_after_stores :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vpu_rd_spm_req_valid |-> !vpu_wr_spm_req_valid && !store_queued)
+      vpu_rd_spm_req_valid |-> !vpu_wr_spm_req_valid && !store_queued &&
+      (writes_ungranted_q == '0))
   else $error("czn_vpu: load request at the port while a store awaits its grant");
 
   a_write_after_loads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vpu_wr_spm_req_valid |-> !vpu_rd_spm_req_valid && !load_queued)
+      vpu_wr_spm_req_valid |-> !vpu_rd_spm_req_valid && !load_queued &&
+      (reads_ungranted_q == '0))
   else $error("czn_vpu: store request at the port while a load awaits its grant");
 
   a_read_seen_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) vpu_rd_spm_req_valid |-> loads_waiting)
-  else $error("czn_vpu: read request at the port that issue does not see as waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vpu_rd_spm_req_valid || (reads_ungranted_q != '0) |-> loads_waiting)
+  else $error("czn_vpu: read at the port or ungranted that issue does not see as waiting");
 
   a_write_seen_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) vpu_wr_spm_req_valid |-> stores_waiting)
-  else $error("czn_vpu: write request at the port that issue does not see as waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vpu_wr_spm_req_valid || (writes_ungranted_q != '0) |-> stores_waiting)
+  else $error("czn_vpu: write at the port or ungranted that issue does not see as waiting");
 
   a_idle_ports :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_idle |-> !vpu_rd_spm_req_valid && !vpu_wr_spm_req_valid)
-  else $error("czn_vpu: memory side idle with a request at a port");
+      lsu_idle |-> !vpu_rd_spm_req_valid && !vpu_wr_spm_req_valid &&
+      (reads_ungranted_q == '0) && (writes_ungranted_q == '0))
+  else $error("czn_vpu: memory side idle with a request at a port or not yet granted");
+
+  // A job ends only after the grant pulse of its last access
+  a_done_after_grants :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_cmd_done_valid |-> !vpu_rd_spm_req_valid && !vpu_wr_spm_req_valid &&
+      (reads_ungranted_q == '0) && (writes_ungranted_q == '0))
+  else $error("czn_vpu: job completed before the grant of its last access");
 
   // Scoreboard
   for (genvar p = 0; p < 4; p++) begin : g_port

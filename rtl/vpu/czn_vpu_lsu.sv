@@ -1,10 +1,9 @@
 // Scratchpad side of the vector unit: load and store queues and program loads.
 // A vector request must be aligned to its four words, so a vector at an address that is not a
-// multiple of 128 bytes takes two requests with word enables. Read data comes back a fixed
-// four cycles after each grant, and a delay line of tags says where it goes, so the unit never
-// refuses it. Program loads read one scratchpad word per request into the program memory. Both
-// ports are driven from register slices, so the grant only reloads a slice and the queues see
-// the slice's registered ready.
+// multiple of 128 bytes takes two requests with word enables. Each port is driven straight
+// from a request register that the scratchpad's registered ready only reloads. Read data
+// comes back four cycles after each grant, three after its grant pulse, so the tag of every
+// read waits in a small queue until its pulse and then rides a delay line to its data.
 module czn_vpu_lsu
   import czn_vpu_pkg::*;
 (
@@ -38,7 +37,9 @@ module czn_vpu_lsu
     input  logic                                              spm_vpu_rd_req_ready,
     output czn_pkg::spm_cmd_t                                 vpu_rd_spm_req,
     output logic                [czn_pkg::VPU_PORT_WORDS-1:0] vpu_rd_spm_req_word_en,
-    // Responses are timed by the tag line, and the checker compares it with this valid
+    input  logic                                              spm_vpu_rd_grant,
+    // Responses are timed by the tag line off the grant pulse, and the checker compares it
+    // with this valid
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                              spm_vpu_rd_rsp_valid,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -49,12 +50,14 @@ module czn_vpu_lsu
     output czn_pkg::spm_cmd_t                                 vpu_wr_spm_req,
     output logic                [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_word_en,
     output czn_pkg::spm_word_t  [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wdata,
-    output czn_pkg::spm_mask_t  [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wmask
+    output czn_pkg::spm_mask_t  [czn_pkg::VPU_PORT_WORDS-1:0] vpu_wr_spm_req_wmask,
+    input  logic                                              spm_vpu_wr_grant
 );
 
   localparam int unsigned WORDS = czn_pkg::VPU_PORT_WORDS;
   localparam int unsigned LATENCY = czn_pkg::SPM_RD_LATENCY;
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned TAG_STAGES = LATENCY - 1;
   localparam int unsigned WORD_BYTES = czn_pkg::SPM_WORD_BYTES;
 
   // Load queue
@@ -96,69 +99,73 @@ module czn_vpu_lsu
   typedef struct packed {
     czn_pkg::spm_cmd_t cmd;
     logic [WORDS-1:0]  word_en;
-    load_tag_t         tag;
   } read_request_t;
 
   logic read_next_valid;
-  logic read_next_ready;
-  logic read_accept;
   read_request_t read_next;
-  logic read_valid;
-  read_request_t read_request;
-  logic read_grant;
+  load_tag_t read_next_tag;
+  logic read_valid_q;
+  read_request_t read_request_q;
+  logic read_push;
+  logic read_load;
+  logic tag_room;
 
   always_comb begin
     read_next = '0;
+    read_next_tag = '0;
     if (program_active_q) begin
       read_next_valid = program_issued_q != program_words_q;
       read_next.cmd.addr = {program_next_word[czn_pkg::SPM_WADDR_W-1:2], 2'b00};
       read_next.word_en = WORDS'(1) << program_next_word[1:0];
-      read_next.tag.part = PART_PROGRAM;
-      read_next.tag.offset = program_next_word[1:0];
-      read_next.tag.pm_word = program_pm_word_q + PM_WORD_ADDR_W'(program_issued_q);
+      read_next_tag.part = PART_PROGRAM;
+      read_next_tag.offset = program_next_word[1:0];
+      read_next_tag.pm_word = program_pm_word_q + PM_WORD_ADDR_W'(program_issued_q);
     end else begin
       read_next_valid = load_head_valid;
-      read_next.tag.offset = load_head.offset;
-      read_next.tag.rd = load_head.rd;
-      read_next.tag.count = load_head.count;
-      read_next.tag.bf16 = load_head.bf16;
+      read_next_tag.offset = load_head.offset;
+      read_next_tag.rd = load_head.rd;
+      read_next_tag.count = load_head.count;
+      read_next_tag.bf16 = load_head.bf16;
       if (!load_split) begin
         read_next.cmd.addr = load_head.base;
         read_next.word_en  = '1;
-        read_next.tag.part = PART_WHOLE;
+        read_next_tag.part = PART_WHOLE;
       end else if (!load_part_q) begin
         read_next.cmd.addr = load_head.base;
         read_next.word_en  = WORDS'(4'b1111 << load_head.offset);
-        read_next.tag.part = PART_FIRST;
+        read_next_tag.part = PART_FIRST;
       end else begin
         read_next.cmd.addr = load_head.base + czn_pkg::spm_waddr_t'(WORDS);
         read_next.word_en  = WORDS'((4'b0001 << load_head.offset) - 4'b0001);
-        read_next.tag.part = PART_SECOND;
+        read_next_tag.part = PART_SECOND;
       end
     end
   end
 
-  // The queue and the program counters advance when the slice takes a request
-  assign read_accept   = read_next_valid && read_next_ready;
-  assign load_head_pop = read_accept && !program_active_q && (!load_split || load_part_q);
+  // The register takes the next request when it is empty or pushes this cycle, and only when
+  // the tag queue has room, which reserves the response's slot before the push. The load
+  // queue and the program counters move with it.
+  assign read_push     = read_valid_q && spm_vpu_rd_req_ready;
+  assign read_load     = read_next_valid && (!read_valid_q || read_push) && tag_room;
+  assign load_head_pop = read_load && !program_active_q && (!load_split || load_part_q);
 
-  czn_skid #(
-      .WIDTH($bits(read_request_t))
-  ) u_read_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_next_valid),
-      .in_ready (read_next_ready),
-      .in_data  (read_next),
-      .out_valid(read_valid),
-      .out_ready(spm_vpu_rd_req_ready),
-      .out_data (read_request)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else if (read_load || read_push) begin
+      read_valid_q <= read_load;
+    end
+  end
 
-  assign vpu_rd_spm_req_valid = read_valid;
-  assign vpu_rd_spm_req = read_request.cmd;
-  assign vpu_rd_spm_req_word_en = read_request.word_en;
-  assign read_grant = read_valid && spm_vpu_rd_req_ready;
+  always_ff @(posedge clk) begin
+    if (read_load) begin
+      read_request_q <= read_next;
+    end
+  end
+
+  assign vpu_rd_spm_req_valid = read_valid_q;
+  assign vpu_rd_spm_req = read_request_q.cmd;
+  assign vpu_rd_spm_req_word_en = read_request_q.word_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,7 +175,7 @@ module czn_vpu_lsu
       program_written_q <= '0;
       program_words_q <= '0;
     end else begin
-      if (read_accept && !program_active_q && load_split) begin
+      if (read_load && !program_active_q && load_split) begin
         load_part_q <= !load_part_q;
       end
       if (program_start) begin
@@ -180,7 +187,7 @@ module czn_vpu_lsu
         if (program_done) begin
           program_active_q <= 1'b0;
         end
-        if (read_accept && program_active_q) begin
+        if (read_load && program_active_q) begin
           program_issued_q <= program_issued_q + 1'b1;
         end
         if (pm_write_valid) begin
@@ -199,9 +206,29 @@ module czn_vpu_lsu
 
   assign program_done = program_active_q && (program_written_q == program_words_q);
 
-  // Tags of granted reads, one stage per cycle of read latency
-  logic [LATENCY-1:0] tag_valid_q;
-  load_tag_t [LATENCY-1:0] tag_q;
+  // Tags of reads not yet granted, from the register load to the grant pulse. Reads are
+  // granted in push order, so each pulse belongs to the oldest tag.
+  logic tags_pending;
+  load_tag_t granted_tag;
+
+  czn_fifo #(
+      .WIDTH($bits(load_tag_t)),
+      .DEPTH(READ_TAG_DEPTH)
+  ) u_tag_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(read_load),
+      .push_ready(tag_room),
+      .push_data (read_next_tag),
+      .pop_valid (tags_pending),
+      .pop_ready (spm_vpu_rd_grant),
+      .pop_data  (granted_tag),
+      .level     ()
+  );
+
+  // Tags of granted reads, one stage per cycle from the grant pulse to the data
+  logic [TAG_STAGES-1:0] tag_valid_q;
+  load_tag_t [TAG_STAGES-1:0] tag_q;
   load_tag_t response_tag;
   logic response_valid;
 
@@ -209,23 +236,23 @@ module czn_vpu_lsu
     if (!rst_n) begin
       tag_valid_q <= '0;
     end else begin
-      tag_valid_q <= {tag_valid_q[LATENCY-2:0], read_grant};
+      tag_valid_q <= {tag_valid_q[TAG_STAGES-2:0], spm_vpu_rd_grant};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_grant) begin
-      tag_q[0] <= read_request.tag;
+    if (spm_vpu_rd_grant) begin
+      tag_q[0] <= granted_tag;
     end
-    for (int unsigned s = 1; s < LATENCY; s++) begin
+    for (int unsigned s = 1; s < TAG_STAGES; s++) begin
       if (tag_valid_q[s-1]) begin
         tag_q[s] <= tag_q[s-1];
       end
     end
   end
 
-  assign response_valid = tag_valid_q[LATENCY-1];
-  assign response_tag   = tag_q[LATENCY-1];
+  assign response_valid = tag_valid_q[TAG_STAGES-1];
+  assign response_tag   = tag_q[TAG_STAGES-1];
 
   // Response assembly
   czn_pkg::spm_word_t [WORDS-1:0] first_part_q;
@@ -300,11 +327,11 @@ module czn_vpu_lsu
   } write_request_t;
 
   logic write_next_valid;
-  logic write_next_ready;
-  logic write_accept;
   write_request_t write_next;
-  logic write_valid;
-  write_request_t write_request;
+  logic write_valid_q;
+  write_request_t write_request_q;
+  logic write_push;
+  logic write_load;
 
   // Word k of the vector goes to request word k + offset, or to word k + offset - 4 of the
   // second request.
@@ -330,10 +357,11 @@ module czn_vpu_lsu
     end
   end
 
-  // A request with no byte to write is dropped at once and never enters the slice
+  // A request with no byte to write is dropped at once and never enters the register
   assign write_next_valid = store_head_valid && (write_next.word_en != '0);
-  assign write_accept = write_next_valid && write_next_ready;
-  assign store_advance = store_head_valid && (write_accept || (write_next.word_en == '0));
+  assign write_push = write_valid_q && spm_vpu_wr_req_ready;
+  assign write_load = write_next_valid && (!write_valid_q || write_push);
+  assign store_advance = store_head_valid && (write_load || (write_next.word_en == '0));
   assign store_head_pop = store_advance && (!store_split || store_part_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -344,30 +372,43 @@ module czn_vpu_lsu
     end
   end
 
-  czn_skid #(
-      .WIDTH($bits(write_request_t))
-  ) u_write_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (write_next_valid),
-      .in_ready (write_next_ready),
-      .in_data  (write_next),
-      .out_valid(write_valid),
-      .out_ready(spm_vpu_wr_req_ready),
-      .out_data (write_request)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else if (write_load || write_push) begin
+      write_valid_q <= write_load;
+    end
+  end
 
-  assign vpu_wr_spm_req_valid = write_valid;
-  assign vpu_wr_spm_req = write_request.cmd;
-  assign vpu_wr_spm_req_word_en = write_request.word_en;
-  assign vpu_wr_spm_req_wdata = write_request.wdata;
-  assign vpu_wr_spm_req_wmask = write_request.wmask;
+  always_ff @(posedge clk) begin
+    if (write_load) begin
+      write_request_q <= write_next;
+    end
+  end
 
-  // Status. A slice holds a request only while its output is valid, so an access awaits its
-  // grant while its queue or its slice holds it.
-  assign loads_waiting = load_head_valid || read_valid;
-  assign stores_waiting = store_head_valid || write_valid;
-  assign idle = !load_head_valid && !read_valid && !store_head_valid && !write_valid &&
-      (tag_valid_q == '0) && !program_active_q;
+  assign vpu_wr_spm_req_valid = write_valid_q;
+  assign vpu_wr_spm_req = write_request_q.cmd;
+  assign vpu_wr_spm_req_word_en = write_request_q.word_en;
+  assign vpu_wr_spm_req_wdata = write_request_q.wdata;
+  assign vpu_wr_spm_req_wmask = write_request_q.wmask;
+
+  // Writes pushed and not yet granted. At most two wait in the scratchpad's queue and one
+  // more awaits its pulse.
+  logic [WRITE_COUNT_W-1:0] writes_ungranted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_ungranted_q <= '0;
+    end else if (write_push != spm_vpu_wr_grant) begin
+      writes_ungranted_q <= write_push ? writes_ungranted_q + 1'b1 : writes_ungranted_q - 1'b1;
+    end
+  end
+
+  // Status. A load awaits its grant from its queue to its pulse, which the tag queue covers
+  // once the load has left the load queue, and a store likewise through its register and
+  // the count of ungranted writes.
+  assign loads_waiting = load_head_valid || tags_pending;
+  assign stores_waiting = store_head_valid || write_valid_q || (writes_ungranted_q != '0);
+  assign idle = !loads_waiting && !stores_waiting && (tag_valid_q == '0) && !program_active_q;
 
 endmodule

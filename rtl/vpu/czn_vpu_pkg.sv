@@ -15,6 +15,11 @@ package czn_vpu_pkg;
   localparam int unsigned PM_WORD_ADDR_W = $clog2(PM_WORDS);
   localparam int unsigned FETCH_QUEUE_DEPTH = 2;
   localparam int unsigned FETCH_COUNT_W = $clog2(FETCH_QUEUE_DEPTH + 1);
+  // Read tags held from the request register to the grant pulse, and the count of writes
+  // pushed and not yet granted (at most two queued in the scratchpad and one awaiting its pulse)
+  localparam int unsigned READ_TAG_DEPTH = 4;
+  localparam int unsigned READ_TAG_COUNT_W = $clog2(READ_TAG_DEPTH + 1);
+  localparam int unsigned WRITE_COUNT_W = 3;
 
   typedef logic [VREG_W-1:0] vreg_t;
   typedef logic [LANES-1:0][31:0] lanes_t;
