@@ -1,5 +1,4 @@
-// Behavioural scratchpad for the vector unit bench: a two-entry request queue per port,
-// random grants at the queue heads, grant pulses and read data four cycles after the grant
+// Behavioural scratchpad for the vector unit bench: queued ports with random grants at the heads
 module tb_vpu_spm #(
     parameter int unsigned ELEM_WORDS = 8192
 ) (
