@@ -1,13 +1,12 @@
-// Scratchpad bench for one build: drivers, memory model and wait measurement
+// Scratchpad bench for one build: drivers, queue and memory model, directed rounds
 module tb_spm_build #(
     parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL
 ) (
     input  logic              clk,
     input  logic              rst_n,
     input  logic              release_next,
-    input  logic        [2:0] phase,
+    input  logic        [3:0] phase,
     output logic              fill_done,
-    output logic              worst_done,
     output int unsigned       checks,
     output int unsigned       errors
 );
@@ -15,30 +14,41 @@ module tb_spm_build #(
   import czn_pkg::*;
 
   // Phases driven by tb_spm
-  localparam logic [2:0] PHASE_IDLE = 3'd0;
-  localparam logic [2:0] PHASE_FILL = 3'd1;
-  localparam logic [2:0] PHASE_RANDOM = 3'd2;
-  localparam logic [2:0] PHASE_HOT = 3'd3;
-  localparam logic [2:0] PHASE_MERGE = 3'd4;
-  localparam logic [2:0] PHASE_WORST = 3'd5;
-  localparam logic [2:0] PHASE_PRECEDENCE = 3'd6;
+  localparam logic [3:0] PHASE_IDLE = 4'd0;
+  localparam logic [3:0] PHASE_FILL = 4'd1;
+  localparam logic [3:0] PHASE_RANDOM = 4'd2;
+  localparam logic [3:0] PHASE_HOT = 4'd3;
+  localparam logic [3:0] PHASE_MERGE = 4'd4;
+  localparam logic [3:0] PHASE_SCRIPT = 4'd5;
+  localparam logic [3:0] PHASE_FLOOD = 4'd6;
+
+  // Ports in arbiter order
+  localparam int unsigned PORTS = 11;
+  localparam int unsigned DMA_WR = 0;
+  localparam int unsigned DMA_RD = 1;
+  localparam int unsigned OPF_A = 2;
+  localparam int unsigned OPF_B = 3;
+  localparam int unsigned ACC_WR = 4;
+  localparam int unsigned QNT_RD = 5;
+  localparam int unsigned QNT_ROW_WR = 6;
+  localparam int unsigned QNT_COL_WR = 7;
+  localparam int unsigned VPU_RD = 8;
+  localparam int unsigned VPU_WR = 9;
+  localparam int unsigned OPF_S = 10;
 
   // Geometry and port shapes
   localparam bit LARGE = (BUILD == CZN_BUILD_LARGE);
-  localparam int unsigned PORTS = 10;
   localparam int unsigned MAX_WORDS = 8;
   localparam int unsigned BANKS = LARGE ? 32 : 16;
   localparam int unsigned BANK_WORDS = LARGE ? 1024 : 512;
   localparam int unsigned SCALE_BANK_WORDS = LARGE ? 256 : 64;
   localparam int unsigned ELEM_WORDS = BANKS * BANK_WORDS;
-  localparam int unsigned SCALE_WORDS = 4 * SCALE_BANK_WORDS;
+  localparam int unsigned SCALE_WORDS = SCALE_BANKS * SCALE_BANK_WORDS;
   localparam int unsigned WIDE = LARGE ? 2 : 1;
   localparam int unsigned OPF = LARGE ? 8 : 4;
-  localparam int unsigned LATENCY = 4;
-  localparam int unsigned WAIT_BOUND = 19;
-  localparam int unsigned AGE_LIMIT = 2;
-  localparam int unsigned WORDS[PORTS] = '{WIDE, WIDE, OPF, OPF, WIDE, 2, 1, 1, 4, 4};
-  localparam bit IS_WRITE[PORTS] = '{1, 0, 0, 0, 1, 0, 1, 1, 0, 1};
+  localparam int unsigned LATENCY = SPM_RD_LATENCY;
+  localparam int unsigned WORDS[PORTS] = '{WIDE, WIDE, OPF, OPF, WIDE, 2, 1, 1, 4, 4, 1};
+  localparam bit IS_WRITE[PORTS] = '{1, 0, 0, 0, 1, 0, 1, 1, 0, 1, 0};
   localparam string NAMES[PORTS] = '{
       "dma_wr",
       "dma_rd",
@@ -49,30 +59,36 @@ module tb_spm_build #(
       "qnt_row_wr",
       "qnt_col_wr",
       "vpu_rd",
-      "vpu_wr"
+      "vpu_wr",
+      "opf_s"
   };
 
+  // Wait bounds of the arbitration rules, at the head of a queue and from the push
+  localparam int unsigned HEAD_WAIT_BOUND = 2 * PORTS - 1;
+  localparam int unsigned PUSH_WAIT_BOUND = 4 * PORTS - 1;
+  localparam int unsigned QUEUE_DEPTH = 2;
+
   // Ports of the directed merge test
-  localparam int unsigned MERGE_TOP = 2;
-  localparam int unsigned MERGE_ROW_WR = 6;
-  localparam int unsigned MERGE_COL_WR = 7;
+  localparam int unsigned MERGE_TOP = OPF_A;
   localparam int unsigned MERGE_BANK = 2;
 
-  // Operand port A against the DMA write port on bank 0
-  localparam int unsigned PRECEDENCE_HIGH = 2;
-  localparam int unsigned PRECEDENCE_LOW = 0;
-  localparam int unsigned PRECEDENCE_MIN_GRANTS = 3;
+  // Directed rounds
+  localparam int unsigned SYNC_ATTEMPTS = 40;
+  localparam int unsigned RATE_CYCLES = 160;
+  localparam int unsigned RATE_WARMUP = 8;
+  localparam int unsigned URGENCY_PORTS[3] = '{OPF_A, OPF_B, OPF_S};
 
-  // Worst-case wait of the vector read port behind read-modify-writes
-  localparam int unsigned WORST_PORT = 8;
-  localparam int unsigned WORST_SYNC_WRITER = 7;
-  localparam int unsigned WORST_SYNC_BANK = 4;
-  localparam int unsigned WORST_ROUNDS = 4;
-  localparam int unsigned WORST_LAST = 20;
-  localparam int unsigned WORST_SYNC_LIMIT = 200;
-  localparam logic [1:0] WORST_SYNC = 2'd0;
-  localparam logic [1:0] WORST_RUN = 2'd1;
-  localparam logic [1:0] WORST_DONE = 2'd2;
+  typedef struct {
+    int unsigned pushed;
+    spm_cmd_t cmd;
+    logic [MAX_WORDS-1:0] word_en;
+    spm_word_t [MAX_WORDS-1:0] wdata;
+    spm_mask_t [MAX_WORDS-1:0] wmask;
+    logic scale_en;
+    logic [15:0] scale_addr;
+    spm_word_t scale_wdata;
+    bit after_reset;
+  } request_t;
 
   typedef struct {
     int unsigned due;
@@ -90,8 +106,19 @@ module tb_spm_build #(
     logic [31:0] mask;
   } write_record_t;
 
+  // One scripted request, or a stream of them on the same banks
+  typedef struct {
+    bit stream;
+    int unsigned at;
+    logic [15:0] addr;
+    bit partial;
+    bit side;
+    logic [15:0] side_addr;
+  } plan_t;
+
   logic [PORTS-1:0] valid;
   logic [PORTS-1:0] ready;
+  logic [PORTS-1:0] grant;
   spm_cmd_t [PORTS-1:0] req;
   logic [PORTS-1:0][MAX_WORDS-1:0] word_en;
   spm_word_t [PORTS-1:0][MAX_WORDS-1:0] wdata;
@@ -101,23 +128,32 @@ module tb_spm_build #(
   spm_word_t [PORTS-1:0] scale_wdata;
   logic [PORTS-1:0] rsp_valid;
   spm_word_t [PORTS-1:0][MAX_WORDS-1:0] rsp_rdata;
+  logic [2:0] urgent;
   logic busy;
 
   logic [255:0] elem_mem[ELEM_WORDS];
   logic [31:0] elem_known[ELEM_WORDS];
   logic [255:0] scale_mem[SCALE_WORDS];
   logic [31:0] scale_known[SCALE_WORDS];
+  request_t queue[PORTS][$];
   expect_t expected[PORTS][$];
   write_record_t recent[$];
+  plan_t plan[PORTS];
 
   int unsigned seed;
-  int unsigned cycle;
+  int unsigned now;
   int unsigned rng[PORTS+1];
-  int unsigned wait_count[PORTS];
-  int unsigned wait_max[PORTS];
+  int unsigned head_wait_max[PORTS];
+  int unsigned push_wait_max[PORTS];
   int unsigned grants[PORTS];
+  int unsigned pushes[PORTS];
+  int unsigned last_push[PORTS];
+  int unsigned last_grant[PORTS];
+  bit overdue[PORTS];
+  bit in_reset_last;
+  int unsigned first_pushes;
+  int unsigned first_grants;
   int unsigned merge_top_grants;
-  int unsigned merge_top_wait_max;
   int unsigned merge_partials;
   int unsigned merge_cycle;
   int unsigned free_order;
@@ -125,23 +161,19 @@ module tb_spm_build #(
   int unsigned fill_scale;
   int unsigned idle_percent[PORTS];
   int unsigned scale_percent;
+  int unsigned urgent_percent;
   int unsigned hot_rows;
   int unsigned scale_side_writes;
-  logic [1:0] worst_state;
-  int worst_at;
-  int unsigned worst_round;
-  int unsigned worst_row;
-  int unsigned worst_sync_cycles;
-  int unsigned worst_full_waits;
-  int unsigned worst_wait;
-  logic [PORTS-1:0] worst_expected[WORST_LAST+1];
-  bit precedence_synced;
-  int unsigned precedence_wait;
-  int unsigned precedence_turn_grants;
-  int unsigned precedence_age_grants;
-  int unsigned model_pointer;
-  bit model_promoted;
-  int unsigned model_age;
+  int unsigned rmw_writes;
+  int unsigned urgent_grants;
+  int unsigned rate_grants[PORTS];
+  int unsigned rate_window[PORTS];
+  int unsigned urgency_rounds;
+  int unsigned worst_push_wait;
+  int unsigned worst_head_wait;
+  logic [2:0] urgent_plan_from_valid;
+  int unsigned urgent_from[3];
+  int unsigned urgent_until[3];
 
   // Device under test
   czn_spm #(
@@ -149,72 +181,91 @@ module tb_spm_build #(
   ) u_dut (
       .clk                           (clk),
       .rst_n                         (rst_n),
-      .dma_wr_spm_req_valid          (valid[0]),
-      .spm_dma_wr_req_ready          (ready[0]),
-      .dma_wr_spm_req                (req[0]),
-      .dma_wr_spm_req_word_en        (word_en[0][WIDE-1:0]),
-      .dma_wr_spm_req_wdata          (wdata[0][WIDE-1:0]),
-      .dma_wr_spm_req_wmask          (wmask[0][WIDE-1:0]),
-      .dma_rd_spm_req_valid          (valid[1]),
-      .spm_dma_rd_req_ready          (ready[1]),
-      .dma_rd_spm_req                (req[1]),
-      .dma_rd_spm_req_word_en        (word_en[1][WIDE-1:0]),
-      .spm_dma_rd_rsp_valid          (rsp_valid[1]),
-      .spm_dma_rd_rsp_rdata          (rsp_rdata[1][WIDE-1:0]),
-      .opf_a_spm_req_valid           (valid[2]),
-      .spm_opf_a_req_ready           (ready[2]),
-      .opf_a_spm_req                 (req[2]),
-      .opf_a_spm_req_word_en         (word_en[2][OPF-1:0]),
-      .spm_opf_a_rsp_valid           (rsp_valid[2]),
-      .spm_opf_a_rsp_rdata           (rsp_rdata[2][OPF-1:0]),
-      .opf_b_spm_req_valid           (valid[3]),
-      .spm_opf_b_req_ready           (ready[3]),
-      .opf_b_spm_req                 (req[3]),
-      .opf_b_spm_req_word_en         (word_en[3][OPF-1:0]),
-      .spm_opf_b_rsp_valid           (rsp_valid[3]),
-      .spm_opf_b_rsp_rdata           (rsp_rdata[3][OPF-1:0]),
-      .acc_wr_spm_req_valid          (valid[4]),
-      .spm_acc_wr_req_ready          (ready[4]),
-      .acc_wr_spm_req                (req[4]),
-      .acc_wr_spm_req_word_en        (word_en[4][WIDE-1:0]),
-      .acc_wr_spm_req_wdata          (wdata[4][WIDE-1:0]),
-      .acc_wr_spm_req_wmask          (wmask[4][WIDE-1:0]),
-      .qnt_rd_spm_req_valid          (valid[5]),
-      .spm_qnt_rd_req_ready          (ready[5]),
-      .qnt_rd_spm_req                (req[5]),
-      .qnt_rd_spm_req_word_en        (word_en[5][1:0]),
-      .spm_qnt_rd_rsp_valid          (rsp_valid[5]),
-      .spm_qnt_rd_rsp_rdata          (rsp_rdata[5][1:0]),
-      .qnt_row_wr_spm_req_valid      (valid[6]),
-      .spm_qnt_row_wr_req_ready      (ready[6]),
-      .qnt_row_wr_spm_req            (req[6]),
-      .qnt_row_wr_spm_req_word_en    (word_en[6][0:0]),
-      .qnt_row_wr_spm_req_wdata      (wdata[6][0:0]),
-      .qnt_row_wr_spm_req_wmask      (wmask[6][0:0]),
-      .qnt_row_wr_spm_req_scale_en   (scale_en[6]),
-      .qnt_row_wr_spm_req_scale_addr (spm_waddr_t'(scale_addr[6])),
-      .qnt_row_wr_spm_req_scale_wdata(scale_wdata[6]),
-      .qnt_col_wr_spm_req_valid      (valid[7]),
-      .spm_qnt_col_wr_req_ready      (ready[7]),
-      .qnt_col_wr_spm_req            (req[7]),
-      .qnt_col_wr_spm_req_word_en    (word_en[7][0:0]),
-      .qnt_col_wr_spm_req_wdata      (wdata[7][0:0]),
-      .qnt_col_wr_spm_req_wmask      (wmask[7][0:0]),
-      .qnt_col_wr_spm_req_scale_en   (scale_en[7]),
-      .qnt_col_wr_spm_req_scale_addr (spm_waddr_t'(scale_addr[7])),
-      .qnt_col_wr_spm_req_scale_wdata(scale_wdata[7]),
-      .vpu_rd_spm_req_valid          (valid[8]),
-      .spm_vpu_rd_req_ready          (ready[8]),
-      .vpu_rd_spm_req                (req[8]),
-      .vpu_rd_spm_req_word_en        (word_en[8][3:0]),
-      .spm_vpu_rd_rsp_valid          (rsp_valid[8]),
-      .spm_vpu_rd_rsp_rdata          (rsp_rdata[8][3:0]),
-      .vpu_wr_spm_req_valid          (valid[9]),
-      .spm_vpu_wr_req_ready          (ready[9]),
-      .vpu_wr_spm_req                (req[9]),
-      .vpu_wr_spm_req_word_en        (word_en[9][3:0]),
-      .vpu_wr_spm_req_wdata          (wdata[9][3:0]),
-      .vpu_wr_spm_req_wmask          (wmask[9][3:0]),
+      .dma_wr_spm_req_valid          (valid[DMA_WR]),
+      .spm_dma_wr_req_ready          (ready[DMA_WR]),
+      .dma_wr_spm_req                (req[DMA_WR]),
+      .dma_wr_spm_req_word_en        (word_en[DMA_WR][WIDE-1:0]),
+      .dma_wr_spm_req_wdata          (wdata[DMA_WR][WIDE-1:0]),
+      .dma_wr_spm_req_wmask          (wmask[DMA_WR][WIDE-1:0]),
+      .spm_dma_wr_grant              (grant[DMA_WR]),
+      .dma_rd_spm_req_valid          (valid[DMA_RD]),
+      .spm_dma_rd_req_ready          (ready[DMA_RD]),
+      .dma_rd_spm_req                (req[DMA_RD]),
+      .dma_rd_spm_req_word_en        (word_en[DMA_RD][WIDE-1:0]),
+      .spm_dma_rd_grant              (grant[DMA_RD]),
+      .spm_dma_rd_rsp_valid          (rsp_valid[DMA_RD]),
+      .spm_dma_rd_rsp_rdata          (rsp_rdata[DMA_RD][WIDE-1:0]),
+      .opf_a_spm_req_valid           (valid[OPF_A]),
+      .spm_opf_a_req_ready           (ready[OPF_A]),
+      .opf_a_spm_req                 (req[OPF_A]),
+      .opf_a_spm_req_word_en         (word_en[OPF_A][OPF-1:0]),
+      .opf_a_spm_urgent              (urgent[0]),
+      .spm_opf_a_grant               (grant[OPF_A]),
+      .spm_opf_a_rsp_valid           (rsp_valid[OPF_A]),
+      .spm_opf_a_rsp_rdata           (rsp_rdata[OPF_A][OPF-1:0]),
+      .opf_b_spm_req_valid           (valid[OPF_B]),
+      .spm_opf_b_req_ready           (ready[OPF_B]),
+      .opf_b_spm_req                 (req[OPF_B]),
+      .opf_b_spm_req_word_en         (word_en[OPF_B][OPF-1:0]),
+      .opf_b_spm_urgent              (urgent[1]),
+      .spm_opf_b_grant               (grant[OPF_B]),
+      .spm_opf_b_rsp_valid           (rsp_valid[OPF_B]),
+      .spm_opf_b_rsp_rdata           (rsp_rdata[OPF_B][OPF-1:0]),
+      .opf_s_spm_req_valid           (valid[OPF_S]),
+      .spm_opf_s_req_ready           (ready[OPF_S]),
+      .opf_s_spm_req                 (req[OPF_S]),
+      .opf_s_spm_urgent              (urgent[2]),
+      .spm_opf_s_grant               (grant[OPF_S]),
+      .spm_opf_s_rsp_valid           (rsp_valid[OPF_S]),
+      .spm_opf_s_rsp_rdata           (rsp_rdata[OPF_S][0]),
+      .acc_wr_spm_req_valid          (valid[ACC_WR]),
+      .spm_acc_wr_req_ready          (ready[ACC_WR]),
+      .acc_wr_spm_req                (req[ACC_WR]),
+      .acc_wr_spm_req_word_en        (word_en[ACC_WR][WIDE-1:0]),
+      .acc_wr_spm_req_wdata          (wdata[ACC_WR][WIDE-1:0]),
+      .acc_wr_spm_req_wmask          (wmask[ACC_WR][WIDE-1:0]),
+      .spm_acc_wr_grant              (grant[ACC_WR]),
+      .qnt_rd_spm_req_valid          (valid[QNT_RD]),
+      .spm_qnt_rd_req_ready          (ready[QNT_RD]),
+      .qnt_rd_spm_req                (req[QNT_RD]),
+      .qnt_rd_spm_req_word_en        (word_en[QNT_RD][1:0]),
+      .spm_qnt_rd_grant              (grant[QNT_RD]),
+      .spm_qnt_rd_rsp_valid          (rsp_valid[QNT_RD]),
+      .spm_qnt_rd_rsp_rdata          (rsp_rdata[QNT_RD][1:0]),
+      .qnt_row_wr_spm_req_valid      (valid[QNT_ROW_WR]),
+      .spm_qnt_row_wr_req_ready      (ready[QNT_ROW_WR]),
+      .qnt_row_wr_spm_req            (req[QNT_ROW_WR]),
+      .qnt_row_wr_spm_req_word_en    (word_en[QNT_ROW_WR][0:0]),
+      .qnt_row_wr_spm_req_wdata      (wdata[QNT_ROW_WR][0:0]),
+      .qnt_row_wr_spm_req_wmask      (wmask[QNT_ROW_WR][0:0]),
+      .qnt_row_wr_spm_req_scale_en   (scale_en[QNT_ROW_WR]),
+      .qnt_row_wr_spm_req_scale_addr (spm_waddr_t'(scale_addr[QNT_ROW_WR])),
+      .qnt_row_wr_spm_req_scale_wdata(scale_wdata[QNT_ROW_WR]),
+      .spm_qnt_row_wr_grant          (grant[QNT_ROW_WR]),
+      .qnt_col_wr_spm_req_valid      (valid[QNT_COL_WR]),
+      .spm_qnt_col_wr_req_ready      (ready[QNT_COL_WR]),
+      .qnt_col_wr_spm_req            (req[QNT_COL_WR]),
+      .qnt_col_wr_spm_req_word_en    (word_en[QNT_COL_WR][0:0]),
+      .qnt_col_wr_spm_req_wdata      (wdata[QNT_COL_WR][0:0]),
+      .qnt_col_wr_spm_req_wmask      (wmask[QNT_COL_WR][0:0]),
+      .qnt_col_wr_spm_req_scale_en   (scale_en[QNT_COL_WR]),
+      .qnt_col_wr_spm_req_scale_addr (spm_waddr_t'(scale_addr[QNT_COL_WR])),
+      .qnt_col_wr_spm_req_scale_wdata(scale_wdata[QNT_COL_WR]),
+      .spm_qnt_col_wr_grant          (grant[QNT_COL_WR]),
+      .vpu_rd_spm_req_valid          (valid[VPU_RD]),
+      .spm_vpu_rd_req_ready          (ready[VPU_RD]),
+      .vpu_rd_spm_req                (req[VPU_RD]),
+      .vpu_rd_spm_req_word_en        (word_en[VPU_RD][3:0]),
+      .spm_vpu_rd_grant              (grant[VPU_RD]),
+      .spm_vpu_rd_rsp_valid          (rsp_valid[VPU_RD]),
+      .spm_vpu_rd_rsp_rdata          (rsp_rdata[VPU_RD][3:0]),
+      .vpu_wr_spm_req_valid          (valid[VPU_WR]),
+      .spm_vpu_wr_req_ready          (ready[VPU_WR]),
+      .vpu_wr_spm_req                (req[VPU_WR]),
+      .vpu_wr_spm_req_word_en        (word_en[VPU_WR][3:0]),
+      .vpu_wr_spm_req_wdata          (wdata[VPU_WR][3:0]),
+      .vpu_wr_spm_req_wmask          (wmask[VPU_WR][3:0]),
+      .spm_vpu_wr_grant              (grant[VPU_WR]),
       .spm_busy                      (busy)
   );
 
@@ -227,6 +278,11 @@ module tb_spm_build #(
         assign rsp_rdata[p][MAX_WORDS-1:WORDS[p]] = '0;
       end
     end
+  end
+
+  // Bench cycle count, equal to the cycle number while the cycle runs
+  always @(posedge clk) begin
+    now <= now + 1;
   end
 
   // Random numbers
@@ -257,6 +313,11 @@ module tb_spm_build #(
     return 32'd1 << draw(port, 32);
   endfunction
 
+  // A byte mask that is neither full nor empty
+  function automatic logic [31:0] draw_partial(int unsigned port);
+    return (draw(port, 0) | 32'h1) & 32'h7FFF_FFFF;
+  endfunction
+
   // Word address of word i of a request
   function automatic int unsigned elem_index(logic [15:0] addr, int unsigned i, int unsigned words);
     return ((int'(addr[14:0]) / words) * words + i) % ELEM_WORDS;
@@ -279,90 +340,17 @@ module tb_spm_build #(
     return 16'h8000 | 16'(alias_bits + draw(port, words));
   endfunction
 
+  // Addresses of scripted requests: element bank, scale bank, row
+  function automatic logic [15:0] elem_at(int unsigned bank, int unsigned row);
+    return 16'((row % BANK_WORDS) * BANKS + bank);
+  endfunction
 
-  // Worst case of the wait bound
-  // The vector read port asks for banks 0 to 3 just as the pointer leaves it. Each of the nine
-  // other ports then asks for one of those banks in the cycle it becomes the top port and finds
-  // a bank held by a read-modify-write granted the cycle before, so it keeps the pointer two
-  // cycles. The held bank comes from the previous top port when that one writes, otherwise from
-  // a one-cycle partial write of a quantizer port on a bank that the next port does not yet
-  // request. The last write is the column writer's own, as top port, on a bank the vector read
-  // port is waiting for, which holds it a 19th cycle.
-  function automatic void worst_plan(input int unsigned port, input logic [1:0] state, input int at,
-                                     output bit issue, output int unsigned offset,
-                                     output bit partial);
-    issue   = 1'b0;
-    offset  = 0;
-    partial = 1'b0;
-    if (state == WORST_SYNC || (state == WORST_RUN && at < 0)) begin
-      issue  = (port == WORST_SYNC_WRITER || port == WORST_PORT);
-      offset = WORST_SYNC_BANK;
-      return;
-    end
-    if (state != WORST_RUN) return;
-    partial = IS_WRITE[port];
-    case (at)
-      0: begin
-        issue  = (port == 6);
-        offset = 0;
-      end
-      1: begin
-        issue  = (port == 9 || port == WORST_PORT);
-        offset = 0;
-      end
-      3: begin
-        issue  = (port == 0);
-        offset = 0;
-      end
-      5: begin
-        issue  = (port == 1);
-        offset = 0;
-      end
-      6: begin
-        issue  = (port == 6);
-        offset = 2;
-      end
-      7: begin
-        issue  = (port == 2);
-        offset = 0;
-      end
-      8: begin
-        issue  = (port == 7);
-        offset = OPF;
-      end
-      9: begin
-        issue  = (port == 3 || port == 6);
-        offset = (port == 3) ? OPF : 0;
-      end
-      10: begin
-        issue  = (port == 7);
-        offset = 1;
-      end
-      11: begin
-        issue  = (port == 4);
-        offset = (WIDE == 1) ? 1 : 0;
-      end
-      13: begin
-        issue  = (port == 5);
-        offset = 0;
-      end
-      14: begin
-        issue  = (port == 7);
-        offset = 2;
-      end
-      15: begin
-        issue  = (port == 6);
-        offset = 2;
-      end
-      17: begin
-        issue  = (port == 7);
-        offset = 2;
-      end
-      default: issue = 1'b0;
-    endcase
+  function automatic logic [15:0] scale_at(int unsigned bank, int unsigned row);
+    return 16'h8000 | 16'((row % SCALE_BANK_WORDS) * SCALE_BANKS + bank);
   endfunction
 
   // Drivers
+  // Valid and payload come from flops, and ready only loads them, as a client does.
   for (genvar p = 0; p < PORTS; p++) begin : g_driver
     always @(posedge clk) begin
       if (!rst_n && !release_next) begin
@@ -392,12 +380,12 @@ module tb_spm_build #(
             int unsigned next_scale;
             next_elem  = fill_elem + ((valid[p] && ready[p]) ? 4 : 0);
             next_scale = fill_scale + ((valid[p] && ready[p]) ? 1 : 0);
-            if (p == 9 && next_elem < ELEM_WORDS) begin
+            if (p == VPU_WR && next_elem < ELEM_WORDS) begin
               issue = 1'b1;
               addr = 16'(next_elem);
               en = 8'hF;
               mask = '1;
-            end else if (p == 6 && next_scale < SCALE_WORDS) begin
+            end else if (p == QNT_ROW_WR && next_scale < SCALE_WORDS) begin
               // The quantizer write ports reach the scale store through their scale side only
               issue = 1'b1;
               side = 1'b1;
@@ -407,10 +395,13 @@ module tb_spm_build #(
 
           PHASE_RANDOM, PHASE_HOT: begin
             issue = draw(p, 100) >= idle_percent[p];
-            if (draw(p, 100) < scale_percent && (p == 6 || p == 7)) begin
+            if (p == OPF_S) begin
+              addr = draw_scale_addr(p, (phase == PHASE_HOT) ? 8 : SCALE_WORDS);
+              en   = 8'h1;
+            end else if (draw(p, 100) < scale_percent && (p == QNT_ROW_WR || p == QNT_COL_WR)) begin
               side = 1'b1;
               side_addr = draw_scale_addr(p, (phase == PHASE_HOT) ? 8 : SCALE_WORDS);
-            end else if (draw(p, 100) < scale_percent && p != 6 && p != 7) begin
+            end else if (draw(p, 100) < scale_percent && p != QNT_ROW_WR && p != QNT_COL_WR) begin
               addr = draw_scale_addr(p, (phase == PHASE_HOT) ? 8 : SCALE_WORDS);
               en   = 8'h1;
             end else begin
@@ -420,7 +411,7 @@ module tb_spm_build #(
                 en |= MAX_WORDS'(1) << draw(p, WORDS[p]);
               end
               // The quantizer write ports may carry a whole scale word beside the element word
-              if ((p == 6 || p == 7) && draw(p, 100) < 3 * scale_percent) begin
+              if ((p == QNT_ROW_WR || p == QNT_COL_WR) && draw(p, 100) < 3 * scale_percent) begin
                 side = 1'b1;
                 side_addr = draw_scale_addr(p, (phase == PHASE_HOT) ? 8 : SCALE_WORDS);
               end
@@ -431,9 +422,9 @@ module tb_spm_build #(
             // Each writer keeps one bank of the pair busy every other cycle,
             // the second one cycle behind the first, so the pair is never
             // free together unless the arbiter holds it for the reader.
-            if (p == MERGE_ROW_WR || (p == MERGE_COL_WR && merge_cycle > 0)) begin
+            if (p == QNT_ROW_WR || (p == QNT_COL_WR && merge_cycle > 0)) begin
               issue = 1'b1;
-              addr = 16'((draw(p, 4) * BANKS) + MERGE_BANK + ((p == MERGE_COL_WR) ? 1 : 0));
+              addr = 16'((draw(p, 4) * BANKS) + MERGE_BANK + ((p == QNT_COL_WR) ? 1 : 0));
               en = 8'h1;
               mask[0] = 32'h0000_FF00 | 32'(draw(p, 256));
             end else if (p == MERGE_TOP) begin
@@ -443,30 +434,45 @@ module tb_spm_build #(
             end
           end
 
-          PHASE_PRECEDENCE: begin
-            // The writer pauses now and then, which moves its grants against the pointer
-            if (p == PRECEDENCE_HIGH || (p == PRECEDENCE_LOW && draw(p, 8) != 0)) begin
+          PHASE_SCRIPT: begin
+            if (plan[p].stream || plan[p].at == now + 1) begin
               issue = 1'b1;
-              addr = 16'(draw(p, BANK_WORDS) * BANKS);
+              addr = plan[p].addr;
+              if (plan[p].stream) begin
+                addr += 16'(draw(p, 8) * (addr[15] ? SCALE_BANKS : BANKS));
+              end
               en = '1;
-              mask = '1;
+              for (int i = 0; i < MAX_WORDS; i++) begin
+                mask[i] = plan[p].partial ? draw_partial(p) : '1;
+              end
+              side = plan[p].side;
+              side_addr = plan[p].side_addr;
             end
           end
 
-          PHASE_WORST: begin
-            int unsigned offset;
-            bit partial;
-            worst_plan(p, worst_state, worst_at + 1, issue, offset, partial);
-            addr = 16'(worst_row * BANKS + offset);
-            en   = '1;
+          PHASE_FLOOD: begin
+            // Every port on element bank 0 or scale bank 0, writers often partial
+            issue = 1'b1;
+            if (p == OPF_S || (p != QNT_ROW_WR && p != QNT_COL_WR && draw(p, 2) == 0)) begin
+              addr = scale_at(0, draw(p, 16));
+              en   = 8'h1;
+            end else begin
+              addr = elem_at(0, draw(p, 16));
+              en   = '1;
+              side = (p == QNT_ROW_WR || p == QNT_COL_WR) && draw(p, 2) == 0;
+              side_addr = scale_at(0, draw(p, 16));
+            end
             for (int i = 0; i < MAX_WORDS; i++) begin
-              mask[i] = partial ? ((draw(p, 0) | 32'h1) & 32'h7FFF_FFFF) : '1;
+              mask[i] = (draw(p, 2) == 0) ? draw_partial(p) : '1;
             end
           end
 
           default: issue = 1'b0;
         endcase
 
+        if (addr[15] || p == OPF_S) begin
+          en = 8'h1;
+        end
         for (int i = 0; i < MAX_WORDS; i++) begin
           if (i >= WORDS[p]) begin
             en[i] = 1'b0;
@@ -475,7 +481,7 @@ module tb_spm_build #(
 
         valid[p] <= issue;
         req[p].write <= IS_WRITE[p];
-        req[p].addr <= addr;
+        req[p].addr <= (p == OPF_S) ? (addr | 16'h8000) : addr;
         word_en[p] <= en;
         wdata[p] <= IS_WRITE[p] ? data : '0;
         wmask[p] <= IS_WRITE[p] ? mask : '0;
@@ -486,176 +492,34 @@ module tb_spm_build #(
     end
   end
 
+  // Urgency levels, from flops as opf drives them
+  always @(posedge clk) begin
+    for (int u = 0; u < 3; u++) begin
+      if (!rst_n) begin
+        urgent[u] <= 1'b0;
+      end else if (phase == PHASE_RANDOM || phase == PHASE_HOT) begin
+        if (draw(PORTS, 100) < urgent_percent) begin
+          urgent[u] <= !urgent[u];
+        end
+      end else if (phase == PHASE_SCRIPT) begin
+        urgent[u] <= (now + 1 >= urgent_from[u]) && (now + 1 < urgent_until[u]);
+      end else begin
+        urgent[u] <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     merge_cycle <= (phase == PHASE_MERGE) ? merge_cycle + 1 : 0;
-  end
-
-  // Worst-case rounds
-  // A grant of the vector read port while the column writer asks for the same bank shows that
-  // the pointer is at the vector read port, so it is there again ten cycles later. Every grant
-  // of the round is then checked against the arbitration rules, cycle by cycle.
-  always @(posedge clk) begin
-    logic [PORTS-1:0] granted;
-    granted = valid & ready;
-    if (phase != PHASE_WORST || !rst_n) begin
-      worst_state <= WORST_SYNC;
-      worst_at <= 0;
-      worst_sync_cycles <= 0;
-    end else begin
-      case (worst_state)
-        WORST_SYNC: begin
-          worst_sync_cycles <= worst_sync_cycles + 1;
-          if (granted[WORST_PORT] && valid[WORST_SYNC_WRITER] && !ready[WORST_SYNC_WRITER] &&
-              (valid & ~(PORTS'(1) << WORST_PORT) & ~(PORTS'(1) << WORST_SYNC_WRITER)) == '0) begin
-            worst_state <= WORST_RUN;
-            worst_at <= -9;
-            worst_wait <= 0;
-          end else if (worst_sync_cycles > WORST_SYNC_LIMIT) begin
-            fail($sformatf(
-                 "worst case round %0d found no pointer position in %0d cycles",
-                 worst_round,
-                 WORST_SYNC_LIMIT
-                 ));
-            worst_state <= WORST_DONE;
-          end
-        end
-
-        WORST_RUN: begin
-          worst_at <= worst_at + 1;
-          if (worst_at < 0) begin
-            if (granted[WORST_PORT]) begin
-              fail($sformatf(
-                   "worst case round %0d: %s granted at step %0d, before its turn",
-                   worst_round,
-                   NAMES[WORST_PORT],
-                   worst_at
-                   ));
-              worst_state <= WORST_DONE;
-            end
-          end else begin
-            checks++;
-            if (worst_at >= 1 && valid[WORST_PORT] && !granted[WORST_PORT]) begin
-              worst_wait <= worst_wait + 1;
-            end
-            if (granted != worst_expected[worst_at]) begin
-              fail($sformatf(
-                   "worst case round %0d step %0d (cycle %0d): granted %b, expected %b (ports 9 to 0)",
-                   worst_round,
-                   worst_at,
-                   cycle,
-                   granted,
-                   worst_expected[worst_at]
-                   ));
-              worst_state <= WORST_DONE;
-            end else if (worst_at == WORST_LAST) begin
-              if (worst_wait != WAIT_BOUND) begin
-                fail($sformatf(
-                     "worst case round %0d: %s waited %0d cycles, expected %0d",
-                     worst_round,
-                     NAMES[WORST_PORT],
-                     worst_wait,
-                     WAIT_BOUND
-                     ));
-              end else begin
-                worst_full_waits <= worst_full_waits + 1;
-              end
-              worst_round <= worst_round + 1;
-              worst_row <= (worst_row + 37) % BANK_WORDS;
-              worst_sync_cycles <= 0;
-              worst_state <= (worst_round + 1 < WORST_ROUNDS) ? WORST_SYNC : WORST_DONE;
-            end
-          end
-        end
-
-        default: worst_state <= WORST_DONE;
-      endcase
-    end
-  end
-
-  assign worst_done = (worst_state == WORST_DONE);
-
-  // Precedence rounds
-  // A requests banks 0 up in every cycle and the DMA writer bank 0 in most, both with whole
-  // masks, so exactly one of them is granted while both ask. A small model of the arbitration
-  // rules for these two ports predicts which. The writer wins when it has waited AGE_LIMIT
-  // cycles, or in the second cycle of its own turn, and A wins otherwise. Only a turn grant
-  // shows where the pointer is, so the model starts at the first grant of the writer after a
-  // shorter wait.
-  always @(posedge clk) begin
-    logic [PORTS-1:0] granted;
-    logic low_expected;
-    logic low_valid;
-    logic advance;
-    granted   = valid & ready;
-    low_valid = valid[PRECEDENCE_LOW];
-    if (phase != PHASE_PRECEDENCE || !rst_n) begin
-      precedence_synced <= 1'b0;
-      precedence_wait   <= 0;
-    end else begin
-      if (valid[PRECEDENCE_LOW]) begin
-        precedence_wait <= granted[PRECEDENCE_LOW] ? 0 : precedence_wait + 1;
-      end
-      if (valid[PRECEDENCE_LOW] && valid[PRECEDENCE_HIGH]) begin
-        checks++;
-        if (granted[PRECEDENCE_LOW] == granted[PRECEDENCE_HIGH]) begin
-          fail($sformatf(
-               "precedence cycle %0d: granted %b, expected exactly one of %s and %s",
-               cycle,
-               granted,
-               NAMES[PRECEDENCE_LOW],
-               NAMES[PRECEDENCE_HIGH]
-               ));
-        end
-      end
-      if (!precedence_synced) begin
-        if (granted[PRECEDENCE_LOW] && precedence_wait < AGE_LIMIT) begin
-          precedence_synced <= 1'b1;
-          model_pointer <= PRECEDENCE_LOW + 1;
-          model_promoted <= 1'b0;
-          model_age <= 0;
-        end
-      end else begin
-        if (!low_valid || model_pointer == PRECEDENCE_HIGH) begin
-          low_expected = 1'b0;
-        end else if (model_pointer == PRECEDENCE_LOW && model_promoted) begin
-          low_expected = 1'b1;
-        end else begin
-          low_expected = (model_age == AGE_LIMIT);
-        end
-        if (granted[PRECEDENCE_LOW] != low_expected) begin
-          fail($sformatf(
-               "precedence cycle %0d: %s granted %0b, expected %0b (pointer %0d)",
-               cycle,
-               NAMES[PRECEDENCE_LOW],
-               granted[PRECEDENCE_LOW],
-               low_expected,
-               model_pointer
-               ));
-        end
-        if (low_expected && model_pointer == PRECEDENCE_LOW) begin
-          precedence_turn_grants++;
-        end else if (low_expected) begin
-          precedence_age_grants++;
-        end
-        advance = (model_pointer != PRECEDENCE_LOW) || !low_valid || low_expected;
-        model_pointer  <= advance ? (model_pointer + 1) % PORTS : model_pointer;
-        model_promoted <= !advance;
-        if (!low_valid || low_expected) begin
-          model_age <= 0;
-        end else if (model_age < AGE_LIMIT) begin
-          model_age <= model_age + 1;
-        end
-      end
-    end
   end
 
   // Fill pointers
   always @(posedge clk) begin
     if (phase == PHASE_FILL && rst_n) begin
-      if (valid[9] && ready[9]) begin
+      if (valid[VPU_WR] && ready[VPU_WR]) begin
         fill_elem <= fill_elem + 4;
       end
-      if (valid[6] && ready[6]) begin
+      if (valid[QNT_ROW_WR] && ready[QNT_ROW_WR]) begin
         fill_scale <= fill_scale + 1;
       end
     end
@@ -669,6 +533,7 @@ module tb_spm_build #(
       idle_percent[p] = heavy ? draw(PORTS, 20) : draw(PORTS, 90);
     end
     scale_percent = draw(PORTS, 30);
+    urgent_percent = draw(PORTS, 25);
     hot_rows = 1 + draw(PORTS, 4);
   endtask
 
@@ -686,95 +551,197 @@ module tb_spm_build #(
     return scale ? scale_known[index] : elem_known[index];
   endfunction
 
-  function automatic int unsigned word_index(int unsigned port, int unsigned i);
-    return req[port].addr[15] ? scale_index(req[port].addr) :
-        elem_index(req[port].addr, i, WORDS[port]);
+  function automatic int unsigned word_index(int unsigned port, request_t r, int unsigned i);
+    return r.cmd.addr[15] ? scale_index(r.cmd.addr) : elem_index(r.cmd.addr, i, WORDS[port]);
   endfunction
 
-  function automatic bit word_used(int unsigned port, int unsigned i);
-    if (req[port].addr[15] && i != 0) return 1'b0;
-    if (!word_en[port][i]) return 1'b0;
-    return !IS_WRITE[port] || (wmask[port][i] != '0);
+  function automatic bit word_used(int unsigned port, request_t r, int unsigned i);
+    if (r.cmd.addr[15] && i != 0) return 1'b0;
+    if (i >= WORDS[port] || !r.word_en[i]) return 1'b0;
+    return !IS_WRITE[port] || (r.wmask[i] != '0);
   endfunction
 
-  task automatic forget_recent();
-    foreach (recent[k]) begin
-      if (recent[k].scale) begin
-        scale_known[recent[k].index] &= ~recent[k].mask;
-      end else begin
-        elem_known[recent[k].index] &= ~recent[k].mask;
-      end
+  task automatic forget(bit scale, int unsigned index, logic [31:0] mask);
+    if (scale) begin
+      scale_known[index] &= ~mask;
+    end else begin
+      elem_known[index] &= ~mask;
     end
-    recent.delete();
   endtask
 
-  // Grants, model updates and response checks
+  // A reset drops the bytes of writes that may or may not have landed: those granted
+  // lately, and the head of each write queue, which may have been granted in the cycle
+  // whose grant pulse the reset cleared. Later entries must never land.
+  task automatic forget_in_flight();
+    foreach (recent[k]) begin
+      forget(recent[k].scale, recent[k].index, recent[k].mask);
+    end
+    recent.delete();
+    for (int p = 0; p < PORTS; p++) begin
+      if (IS_WRITE[p] && queue[p].size() != 0) begin
+        request_t r;
+        r = queue[p][0];
+        for (int i = 0; i < MAX_WORDS; i++) begin
+          if (word_used(p, r, i)) begin
+            forget(r.cmd.addr[15], word_index(p, r, i), r.wmask[i]);
+          end
+        end
+        if (r.scale_en) begin
+          forget(1'b1, scale_index(r.scale_addr), '1);
+        end
+      end
+    end
+  endtask
+
+  task automatic expect_idle_outputs(string when);
+    if (ready != '0 || grant != '0 || rsp_valid != '0) begin
+      fail($sformatf("%s: ready %b, grant %b, response valid %b, expected all low", when, ready,
+                     grant, rsp_valid));
+    end
+    checks++;
+  endtask
+
+  // Queue, grant and memory model
+  // Sampled at the end of each cycle. A grant pulse in cycle c stands for the grant in
+  // cycle c - 1 of the oldest request of that port, so the model performs grants one
+  // cycle late and in grant order.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      // Writes still in the pipeline may or may not land
-      forget_recent();
+      forget_in_flight();
       for (int p = 0; p < PORTS; p++) begin
+        queue[p].delete();
         expected[p].delete();
-        wait_count[p] = 0;
+        overdue[p] = 1'b0;
+        last_grant[p] = 0;
       end
+      if (clk) begin
+        expect_idle_outputs("in reset");
+      end
+      in_reset_last = 1'b1;
+    end else if (release_next) begin
+      expect_idle_outputs("in the cycle reset ends");
+      in_reset_last = 1'b1;
     end else begin
-      expect_t entry;
-      logic [PORTS-1:0] granted;
+      request_t granted[PORTS];
+      logic [PORTS-1:0] pulsed;
       logic [MAX_WORDS-1:0][255:0] old_words[PORTS];
+      bit first_cycle;
+      int unsigned grant_cycle;
 
-      cycle++;
-      granted = valid & ready;
+      first_cycle = in_reset_last;
+      in_reset_last = 1'b0;
+      grant_cycle = now - 1;
+      pulsed = '0;
 
-      // Reads see the memory before this cycle's writes
+      // Grant pulses against the queues
       for (int p = 0; p < PORTS; p++) begin
-        if (granted[p] && !IS_WRITE[p]) begin
+        if (grant[p]) begin
+          checks++;
+          if (queue[p].size() == 0) begin
+            fail($sformatf("%s grant pulse at cycle %0d without a request", NAMES[p], now));
+          end else begin
+            int unsigned head_start;
+            int unsigned head_wait;
+            int unsigned push_wait;
+            granted[p] = queue[p].pop_front();
+            pulsed[p] = 1'b1;
+            grants[p]++;
+            if (granted[p].pushed + 1 > grant_cycle) begin
+              fail($sformatf("%s request pushed in cycle %0d granted in cycle %0d", NAMES[p],
+                             granted[p].pushed, grant_cycle));
+            end
+            head_start = granted[p].pushed + 1;
+            if (last_grant[p] + 1 > head_start) begin
+              head_start = last_grant[p] + 1;
+            end
+            head_wait = grant_cycle - head_start;
+            push_wait = grant_cycle - granted[p].pushed;
+            if (head_wait > head_wait_max[p]) head_wait_max[p] = head_wait;
+            if (push_wait > push_wait_max[p]) push_wait_max[p] = push_wait;
+            if (head_wait > HEAD_WAIT_BOUND || push_wait > PUSH_WAIT_BOUND) begin
+              fail($sformatf("%s request pushed in cycle %0d granted in cycle %0d, %0d cycles at the head (bound %0d), %0d from the push (bound %0d)",
+                             NAMES[p], granted[p].pushed, grant_cycle, head_wait, HEAD_WAIT_BOUND,
+                             push_wait, PUSH_WAIT_BOUND));
+            end
+            if (granted[p].after_reset) begin
+              first_grants++;
+            end
+            if (p == OPF_A && urgent[0] || p == OPF_B && urgent[1] || p == OPF_S && urgent[2]) begin
+              urgent_grants++;
+            end
+            last_grant[p] = grant_cycle;
+            overdue[p] = 1'b0;
+          end
+        end
+      end
+
+      // Ready is the queue's room, from a flop
+      for (int p = 0; p < PORTS; p++) begin
+        checks++;
+        if (ready[p] != (queue[p].size() < QUEUE_DEPTH)) begin
+          fail($sformatf("%s ready %0b in cycle %0d with %0d requests queued", NAMES[p], ready[p],
+                         now, queue[p].size()));
+        end
+        if (queue[p].size() != 0 && !busy) begin
+          fail($sformatf("busy low in cycle %0d with a %s request queued", now, NAMES[p]));
+        end
+      end
+
+      // Reads see the memory before the writes granted in the same cycle
+      for (int p = 0; p < PORTS; p++) begin
+        if (pulsed[p] && !IS_WRITE[p]) begin
           for (int i = 0; i < MAX_WORDS; i++) begin
             old_words[p][i] = '0;
-            if (word_used(p, i)) begin
-              old_words[p][i] = model_word(req[p].addr[15], word_index(p, i));
+            if (word_used(p, granted[p], i)) begin
+              old_words[p][i] = model_word(granted[p].cmd.addr[15], word_index(p, granted[p], i));
             end
           end
         end
       end
 
       // Writes
-      while (recent.size() > 0 && recent[0].cycle + LATENCY < cycle) begin
+      while (recent.size() > 0 && recent[0].cycle + LATENCY + 2 < grant_cycle) begin
         void'(recent.pop_front());
       end
       for (int p = 0; p < PORTS; p++) begin
-        if (granted[p] && IS_WRITE[p]) begin
+        if (pulsed[p] && IS_WRITE[p]) begin
+          request_t r;
+          r = granted[p];
           for (int i = 0; i < WORDS[p]; i++) begin
-            if (word_used(p, i)) begin
+            if (word_used(p, r, i)) begin
               int unsigned index;
               bit scale;
               logic [255:0] word;
-              index = word_index(p, i);
-              scale = req[p].addr[15];
+              index = word_index(p, r, i);
+              scale = r.cmd.addr[15];
               word  = model_word(scale, index);
               for (int b = 0; b < 32; b++) begin
-                if (wmask[p][i][b]) begin
-                  word[8*b+:8] = wdata[p][i][8*b+:8];
+                if (r.wmask[i][b]) begin
+                  word[8*b+:8] = r.wdata[i][8*b+:8];
                 end
               end
               if (scale) begin
                 scale_mem[index] = word;
-                scale_known[index] |= wmask[p][i];
+                scale_known[index] |= r.wmask[i];
               end else begin
                 elem_mem[index] = word;
-                elem_known[index] |= wmask[p][i];
+                elem_known[index] |= r.wmask[i];
               end
-              recent.push_back('{cycle, scale, index, wmask[p][i]});
-              if (phase == PHASE_MERGE && wmask[p][i] != '1) begin
-                merge_partials++;
+              recent.push_back('{grant_cycle, scale, index, r.wmask[i]});
+              if (r.wmask[i] != '1) begin
+                rmw_writes++;
+                if (phase == PHASE_MERGE) begin
+                  merge_partials++;
+                end
               end
             end
           end
-          if (scale_en[p]) begin
+          if (r.scale_en) begin
             int unsigned index;
-            index = scale_index(scale_addr[p]);
-            scale_mem[index] = scale_wdata[p];
+            index = scale_index(r.scale_addr);
+            scale_mem[index] = r.scale_wdata;
             scale_known[index] = '1;
-            recent.push_back('{cycle, 1'b1, index, '1});
+            recent.push_back('{grant_cycle, 1'b1, index, '1});
             scale_side_writes++;
           end
         end
@@ -784,18 +751,23 @@ module tb_spm_build #(
       // A write to the same word in the same cycle would leave either value
       // acceptable, although the arbiter never grants both on one bank.
       for (int p = 0; p < PORTS; p++) begin
-        if (granted[p] && !IS_WRITE[p]) begin
-          entry.due = cycle + LATENCY;
-          entry.addr = req[p].addr;
+        if (pulsed[p] && !IS_WRITE[p]) begin
+          expect_t entry;
+          entry.due = grant_cycle + LATENCY;
+          entry.addr = granted[p].cmd.addr;
           entry.word_en = '0;
           for (int i = 0; i < MAX_WORDS; i++) begin
             entry.old_data[i] = old_words[p][i];
             entry.new_data[i] = '0;
             entry.known[i] = '0;
-            if (word_used(p, i)) begin
+            if (word_used(p, granted[p], i)) begin
+              int unsigned index;
+              bit scale;
+              scale = granted[p].cmd.addr[15];
+              index = word_index(p, granted[p], i);
               entry.word_en[i] = 1'b1;
-              entry.new_data[i] = model_word(req[p].addr[15], word_index(p, i));
-              entry.known[i] = model_known(req[p].addr[15], word_index(p, i));
+              entry.new_data[i] = model_word(scale, index);
+              entry.known[i] = model_known(scale, index);
               if (entry.new_data[i] != entry.old_data[i]) begin
                 free_order++;
               end
@@ -809,12 +781,15 @@ module tb_spm_build #(
       for (int p = 0; p < PORTS; p++) begin
         if (!IS_WRITE[p]) begin
           if (rsp_valid[p]) begin
+            checks++;
             if (expected[p].size() == 0) begin
-              fail($sformatf("%s response without a read", NAMES[p]));
+              fail($sformatf("%s response in cycle %0d without a granted read", NAMES[p], now));
             end else begin
+              expect_t entry;
               entry = expected[p].pop_front();
-              if (entry.due != cycle) begin
-                fail($sformatf("%s response at cycle %0d, due at %0d", NAMES[p], cycle, entry.due));
+              if (entry.due != now) begin
+                fail($sformatf("%s response in cycle %0d, due in cycle %0d", NAMES[p], now,
+                               entry.due));
               end
               for (int i = 0; i < MAX_WORDS; i++) begin
                 if (entry.word_en[i]) begin
@@ -825,11 +800,12 @@ module tb_spm_build #(
                   if (((rsp_rdata[p][i] ^ entry.old_data[i]) & care) != '0 &&
                       ((rsp_rdata[p][i] ^ entry.new_data[i]) & care) != '0) begin
                     fail($sformatf(
-                         "%s address %h word %0d read %h, expected %h (known bytes %h)",
+                         "%s address %h word %0d read %h in cycle %0d, expected %h (known bytes %h)",
                          NAMES[p],
                          entry.addr,
                          i,
                          rsp_rdata[p][i],
+                         now,
                          entry.new_data[i],
                          entry.known[i]
                          ));
@@ -840,35 +816,53 @@ module tb_spm_build #(
                 end
               end
             end
-          end else if (expected[p].size() != 0 && expected[p][0].due <= cycle) begin
-            fail($sformatf("%s response missing at cycle %0d", NAMES[p], cycle));
+          end else if (expected[p].size() != 0 && expected[p][0].due <= now) begin
+            fail($sformatf("%s response missing in cycle %0d", NAMES[p], now));
             void'(expected[p].pop_front());
           end
         end
       end
 
-      // Waiting time
+      // Pushes
       for (int p = 0; p < PORTS; p++) begin
-        if (granted[p]) begin
-          grants[p]++;
-          if (wait_count[p] > wait_max[p]) begin
-            wait_max[p] = wait_count[p];
-          end
-          if (wait_count[p] > WAIT_BOUND) begin
-            fail($sformatf("%s waited %0d cycles", NAMES[p], wait_count[p]));
-          end
+        if (first_cycle && valid[p]) begin
           checks++;
-          if (phase == PHASE_MERGE && p == MERGE_TOP) begin
-            merge_top_grants++;
-            if (wait_count[p] > merge_top_wait_max) begin
-              merge_top_wait_max = wait_count[p];
-            end
+          if (!ready[p]) begin
+            fail($sformatf("%s not ready in the first cycle after reset", NAMES[p]));
           end
-          wait_count[p] = 0;
-        end else if (valid[p]) begin
-          wait_count[p]++;
-          if (wait_count[p] == WAIT_BOUND + 1) begin
-            fail($sformatf("%s still waiting after %0d cycles", NAMES[p], WAIT_BOUND));
+        end
+        if (valid[p] && ready[p]) begin
+          request_t r;
+          r.pushed = now;
+          r.cmd = req[p];
+          r.word_en = (p == OPF_S) ? MAX_WORDS'(1) : word_en[p];
+          r.wdata = wdata[p];
+          r.wmask = wmask[p];
+          r.scale_en = scale_en[p];
+          r.scale_addr = scale_addr[p];
+          r.scale_wdata = scale_wdata[p];
+          r.after_reset = first_cycle;
+          if (first_cycle) begin
+            first_pushes++;
+          end
+          queue[p].push_back(r);
+          pushes[p]++;
+          last_push[p] = now;
+        end
+      end
+
+      // A head request not yet granted past the bound
+      for (int p = 0; p < PORTS; p++) begin
+        if (queue[p].size() != 0 && !overdue[p]) begin
+          int unsigned head_start;
+          head_start = queue[p][0].pushed + 1;
+          if (last_grant[p] + 1 > head_start) begin
+            head_start = last_grant[p] + 1;
+          end
+          if (now > head_start + HEAD_WAIT_BOUND || now > queue[p][0].pushed + PUSH_WAIT_BOUND) begin
+            fail($sformatf("%s request pushed in cycle %0d still waiting in cycle %0d",
+                           NAMES[p], queue[p][0].pushed, now));
+            overdue[p] = 1'b1;
           end
         end
       end
@@ -879,46 +873,45 @@ module tb_spm_build #(
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    cycle = 0;
+    now = 0;
     checks = 0;
     errors = 0;
+    in_reset_last = 1'b0;
+    first_pushes = 0;
+    first_grants = 0;
     merge_top_grants = 0;
-    merge_top_wait_max = 0;
     merge_partials = 0;
     free_order = 0;
     fill_elem = 0;
     fill_scale = 0;
     scale_percent = 10;
+    urgent_percent = 5;
     hot_rows = 2;
-    worst_round = 0;
-    worst_row = seed % BANK_WORDS;
-    worst_full_waits = 0;
-    precedence_turn_grants = 0;
-    precedence_age_grants = 0;
-    for (int n = 0; n <= WORST_LAST; n++) begin
-      worst_expected[n] = '0;
+    rmw_writes = 0;
+    urgent_grants = 0;
+    urgency_rounds = 0;
+    worst_push_wait = 0;
+    worst_head_wait = 0;
+    for (int u = 0; u < 3; u++) begin
+      urgent_from[u] = 0;
+      urgent_until[u] = 0;
     end
-    worst_expected[0]  = PORTS'(1) << 6 | PORTS'(1) << WORST_PORT;
-    worst_expected[2]  = PORTS'(1) << 9;
-    worst_expected[4]  = PORTS'(1) << 0;
-    worst_expected[6]  = PORTS'(1) << 1 | PORTS'(1) << 6;
-    worst_expected[8]  = PORTS'(1) << 2 | PORTS'(1) << 7;
-    worst_expected[9]  = PORTS'(1) << 6;
-    worst_expected[10] = PORTS'(1) << 3 | PORTS'(1) << 7;
-    worst_expected[12] = PORTS'(1) << 4;
-    worst_expected[14] = PORTS'(1) << 5 | PORTS'(1) << 7;
-    worst_expected[16] = PORTS'(1) << 6;
-    worst_expected[18] = PORTS'(1) << 7;
-    worst_expected[20] = PORTS'(1) << WORST_PORT;
     for (int p = 0; p <= PORTS; p++) begin
       rng[p] = seed * 32'h9E37_79B9 + (p + 1) * 32'h85EB_CA6B + (LARGE ? 32'h1234_5678 : 0);
       if (rng[p] == 0) rng[p] = 1;
     end
     for (int p = 0; p < PORTS; p++) begin
-      wait_count[p] = 0;
-      wait_max[p] = 0;
+      head_wait_max[p] = 0;
+      push_wait_max[p] = 0;
       grants[p] = 0;
+      pushes[p] = 0;
+      last_push[p] = 0;
+      last_grant[p] = 0;
+      overdue[p] = 1'b0;
       idle_percent[p] = 50;
+      rate_grants[p] = 0;
+      rate_window[p] = 0;
+      plan[p] = '{1'b0, 0, '0, 1'b0, 1'b0, '0};
     end
     for (int w = 0; w < ELEM_WORDS; w++) begin
       elem_known[w] = '0;
@@ -928,25 +921,230 @@ module tb_spm_build #(
     end
   end
 
-  // Checks after the ready-low cycles around reset
-  always @(posedge clk) begin
-    if (release_next || !rst_n) begin
-      if (ready != '0) begin
-        fail("ready asserted in reset or in the cycle it is released");
-      end
-      checks++;
+  // Scripted rounds
+  // A task runs in the second half of a cycle, so now is the current cycle and a
+  // request planned for cycle now + 1 is presented, and pushed, in that cycle.
+  task automatic clear_plan();
+    for (int p = 0; p < PORTS; p++) begin
+      plan[p] = '{1'b0, 0, '0, 1'b0, 1'b0, '0};
     end
-  end
+    for (int u = 0; u < 3; u++) begin
+      urgent_from[u] = 0;
+      urgent_until[u] = 0;
+    end
+  endtask
+
+  task automatic shot(int unsigned port, int unsigned at, logic [15:0] addr, bit partial);
+    plan[port] = '{1'b0, at, addr, partial, 1'b0, '0};
+  endtask
+
+  task automatic wait_cycle(int unsigned cycle);
+    while (now < cycle) @(negedge clk);
+  endtask
+
+  task automatic wait_granted(int unsigned port, int unsigned pushed_at);
+    int unsigned limit;
+    limit = pushed_at + PUSH_WAIT_BOUND + 4;
+    while ((last_grant[port] <= pushed_at || last_push[port] < pushed_at) && now < limit) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // Pointer position
+  // The DMA read port and operand port A ask for bank 0 in the same cycle with nothing
+  // else running. A is ranked ahead only as turn holder, so a grant of A before the DMA
+  // read port puts the pointer at A. Attempts are 12 cycles apart, which moves the
+  // pointer one port further each time.
+  task automatic sync_pointer(output int unsigned at_a, output bit found);
+    int unsigned start;
+    found = 1'b0;
+    at_a  = 0;
+    @(negedge clk);
+    start = now + 2;
+    for (int attempt = 0; attempt < SYNC_ATTEMPTS && !found; attempt++) begin
+      int unsigned push_at;
+      push_at = start + 12 * attempt;
+      wait_cycle(push_at - 1);
+      shot(DMA_RD, push_at, elem_at(0, draw(PORTS, BANK_WORDS)), 1'b0);
+      shot(OPF_A, push_at, elem_at(0, draw(PORTS, BANK_WORDS)), 1'b0);
+      wait_cycle(push_at + 4);
+      if (last_push[DMA_RD] != push_at || last_push[OPF_A] != push_at) begin
+        fail($sformatf("pointer search: requests planned for cycle %0d pushed in %0d and %0d",
+                       push_at, last_push[DMA_RD], last_push[OPF_A]));
+        return;
+      end
+      if (last_grant[OPF_A] == push_at + 1 && last_grant[DMA_RD] == push_at + 2) begin
+        found = 1'b1;
+        at_a  = push_at + 1;
+      end else if (!(last_grant[DMA_RD] == push_at + 1 && last_grant[OPF_A] == push_at + 2)) begin
+        fail($sformatf("pointer search: %s and %s both asking bank 0 from cycle %0d granted in cycles %0d and %0d",
+                       NAMES[DMA_RD], NAMES[OPF_A], push_at + 1, last_grant[DMA_RD],
+                       last_grant[OPF_A]));
+        return;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("pointer search: %s never ranked ahead of %s in %0d attempts", NAMES[OPF_A],
+                     NAMES[DMA_RD], SYNC_ATTEMPTS));
+    end
+  endtask
+
+  // Urgency rounds
+  // The DMA read port streams on the banks of one operand port, whose single request
+  // reaches the queue head in cycle h with the pointer placed so that the DMA port is
+  // ranked ahead of it in cycles h and h + 1. Without urgency the operand port is
+  // granted in h + 2, once it has aged. A level raised in cycle h takes effect in h + 1,
+  // and one raised in h - 1 takes effect in h. Operand port S meets the DMA port on scale
+  // bank 0 with the pointer at the DMA write port in cycle h, A and B on element bank 0
+  // with the pointer at the accumulator port.
+  task automatic run_urgency();
+    for (int u = 0; u < 3; u++) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        int unsigned at_a;
+        bit found;
+        int unsigned port;
+        int unsigned pointer_at_h;
+        int unsigned h;
+        int unsigned expect_at;
+        logic [15:0] port_addr;
+        logic [15:0] dma_addr;
+
+        port = URGENCY_PORTS[u];
+        clear_plan();
+        sync_pointer(at_a, found);
+        if (!found) return;
+        pointer_at_h = (port == OPF_S) ? DMA_WR : ACC_WR + 1;
+        h = now + 8;
+        while ((OPF_A + h - at_a) % PORTS != pointer_at_h) h++;
+        if (port == OPF_S) begin
+          port_addr = scale_at(0, draw(PORTS, SCALE_BANK_WORDS));
+          dma_addr  = scale_at(0, draw(PORTS, 8));
+        end else begin
+          port_addr = elem_at(0, draw(PORTS, BANK_WORDS));
+          dma_addr  = elem_at(0, draw(PORTS, 8));
+        end
+
+        wait_cycle(h - 6);
+        plan[DMA_RD] = '{1'b1, 0, dma_addr, 1'b0, 1'b0, '0};
+        if (variant == 1) begin
+          urgent_from[u]  = h;
+          urgent_until[u] = h + 6;
+        end else if (variant == 2) begin
+          urgent_from[u]  = h - 1;
+          urgent_until[u] = h + 6;
+        end
+        wait_cycle(h - 2);
+        shot(port, h - 1, port_addr, 1'b0);
+        wait_cycle(h + 3);
+        plan[DMA_RD].stream = 1'b0;
+        wait_granted(port, h - 1);
+        urgent_until[u] = 0;
+
+        expect_at = (variant == 0) ? h + 2 : (variant == 1) ? h + 1 : h;
+        checks++;
+        urgency_rounds++;
+        if (last_push[port] != h - 1 || last_grant[port] != expect_at) begin
+          fail($sformatf("urgency round of %s (%s): request pushed in cycle %0d granted in cycle %0d, expected push in %0d and grant in %0d",
+                         NAMES[port], (variant == 0) ? "not urgent" :
+                         (variant == 1) ? "urgent from the head cycle" :
+                         "urgent from the push cycle", last_push[port], last_grant[port],
+                         h - 1, expect_at));
+        end
+        repeat (12) @(negedge clk);
+      end
+    end
+    clear_plan();
+  endtask
+
+  // Sustained rate
+  // Two groups of ports, each on banks of its own, push in every cycle with whole masks.
+  // With no conflict every port must be granted in every cycle, with ready high throughout.
+  task automatic run_rate(int unsigned group);
+    logic [PORTS-1:0] active;
+    int unsigned start;
+    clear_plan();
+    active = '0;
+    if (group == 0) begin
+      plan[OPF_S]  = '{1'b1, 0, scale_at(0, 0), 1'b0, 1'b0, '0};
+      plan[DMA_WR] = '{1'b1, 0, scale_at(1, 0), 1'b0, 1'b0, '0};
+      plan[DMA_RD] = '{1'b1, 0, scale_at(2, 0), 1'b0, 1'b0, '0};
+      plan[ACC_WR] = '{1'b1, 0, scale_at(3, 0), 1'b0, 1'b0, '0};
+      plan[OPF_A]  = '{1'b1, 0, elem_at(0, 0), 1'b0, 1'b0, '0};
+      plan[OPF_B]  = '{1'b1, 0, elem_at(OPF, 0), 1'b0, 1'b0, '0};
+      plan[VPU_RD] = '{1'b1, 0, elem_at(2 * OPF, 0), 1'b0, 1'b0, '0};
+      plan[VPU_WR] = '{1'b1, 0, elem_at(2 * OPF + 4, 0), 1'b0, 1'b0, '0};
+    end else begin
+      plan[QNT_RD] = '{1'b1, 0, elem_at(0, 0), 1'b0, 1'b0, '0};
+      plan[QNT_ROW_WR] = '{1'b1, 0, elem_at(2, 0), 1'b0, 1'b1, scale_at(1, 0)};
+      plan[QNT_COL_WR] = '{1'b1, 0, elem_at(3, 0), 1'b0, 1'b1, scale_at(2, 0)};
+      plan[DMA_WR] = '{1'b1, 0, elem_at(4, 0), 1'b0, 1'b0, '0};
+      plan[DMA_RD] = '{1'b1, 0, elem_at(4 + WIDE, 0), 1'b0, 1'b0, '0};
+      plan[ACC_WR] = '{1'b1, 0, elem_at(4 + 2 * WIDE, 0), 1'b0, 1'b0, '0};
+      plan[OPF_A]  = '{1'b1, 0, elem_at(2 * OPF, 0), 1'b0, 1'b0, '0};
+      plan[OPF_B]  = '{1'b1, 0, elem_at(3 * OPF, 0), 1'b0, 1'b0, '0};
+      plan[OPF_S]  = '{1'b1, 0, scale_at(0, 0), 1'b0, 1'b0, '0};
+    end
+    for (int p = 0; p < PORTS; p++) begin
+      active[p] = plan[p].stream;
+    end
+    @(negedge clk);
+    start = now;
+    while (now < start + RATE_CYCLES) begin
+      @(negedge clk);
+      if (now >= start + RATE_WARMUP) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (active[p]) begin
+            checks++;
+            rate_window[p]++;
+            if (grant[p]) begin
+              rate_grants[p]++;
+            end else begin
+              fail($sformatf("rate group %0d: %s not granted in cycle %0d", group, NAMES[p],
+                             now - 1));
+            end
+            if (!ready[p] || !valid[p]) begin
+              fail($sformatf("rate group %0d: %s valid %0b ready %0b in cycle %0d", group,
+                             NAMES[p], valid[p], ready[p], now));
+            end
+          end
+        end
+      end
+    end
+    clear_plan();
+  endtask
+
+  // Reset with every queue full
+  task automatic wait_all_full(output bit full);
+    int unsigned limit;
+    full  = 1'b0;
+    limit = now + 2000;
+    while (!full && now < limit) begin
+      @(negedge clk);
+      full = (ready == '0) && (valid == '1);
+    end
+    if (!full) begin
+      fail("flood: the queues of all ports were never full together");
+    end
+  endtask
 
   task automatic report();
-    $display("tb_spm %s: waits (max cycles, grants) per port:", LARGE ? "large" : "small");
+    string name;
+    name = LARGE ? "large" : "small";
+    $display("tb_spm %s: per port grants, most cycles at the queue head, most from push to grant:",
+             name);
     for (int p = 0; p < PORTS; p++) begin
-      $display("  %s: max wait %0d cycles, %0d grants", NAMES[p], wait_max[p], grants[p]);
+      $display("  %s: %0d grants, head wait %0d, push to grant %0d, rate %0d of %0d cycles",
+               NAMES[p], grants[p], head_wait_max[p], push_wait_max[p], rate_grants[p],
+               rate_window[p]);
     end
-    $display("tb_spm %s: merge test top grants %0d, top max wait %0d, partial writes %0d",
-             LARGE ? "large" : "small", merge_top_grants, merge_top_wait_max, merge_partials);
-    $display("tb_spm %s: %0d scale words written beside element words", LARGE ? "large" : "small",
-             scale_side_writes);
+    $display("tb_spm %s: merge test top grants %0d, partial writes %0d", name, merge_top_grants,
+             merge_partials);
+    $display("tb_spm %s: %0d scale words written beside element words, %0d read-modify-writes",
+             name, scale_side_writes, rmw_writes);
+    $display("tb_spm %s: %0d urgency rounds, %0d grants while urgent", name, urgency_rounds,
+             urgent_grants);
+    $display("tb_spm %s: worst case %0d cycles from push to grant, %0d at the head", name,
+             worst_push_wait, worst_head_wait);
     if (scale_side_writes == 0) begin
       fail("no scale word was written beside an element word");
     end
@@ -956,36 +1154,39 @@ module tb_spm_build #(
     if (merge_top_grants == 0) begin
       fail("merge test reader was never granted");
     end
-    $display("tb_spm %s: worst case reached a wait of %0d cycles in %0d of %0d rounds",
-             LARGE ? "large" : "small", WAIT_BOUND, worst_full_waits, WORST_ROUNDS);
-    if (worst_full_waits != WORST_ROUNDS) begin
-      fail($sformatf(
-           "worst case reached the full wait in %0d of %0d rounds", worst_full_waits, WORST_ROUNDS
-           ));
+    if (urgency_rounds != 9) begin
+      fail($sformatf("%0d of 9 urgency rounds ran", urgency_rounds));
     end
-    $display("tb_spm %s: precedence phase granted %s %0d times on its turn and %0d times aged",
-             LARGE ? "large" : "small", NAMES[PRECEDENCE_LOW], precedence_turn_grants,
-             precedence_age_grants);
-    if (precedence_turn_grants < PRECEDENCE_MIN_GRANTS ||
-        precedence_age_grants < PRECEDENCE_MIN_GRANTS) begin
-      fail($sformatf(
-           "precedence phase checked %0d turn and %0d aged grants, expected %0d of each",
-           precedence_turn_grants,
-           precedence_age_grants,
-           PRECEDENCE_MIN_GRANTS
-           ));
+    for (int p = 0; p < PORTS; p++) begin
+      if (rate_window[p] == 0) begin
+        fail($sformatf("%s had no rate window", NAMES[p]));
+      end
     end
     if (free_order != 0) begin
-      $display("tb_spm %s: %0d reads met a write in the same cycle", LARGE ? "large" : "small",
-               free_order);
+      $display("tb_spm %s: %0d reads met a write in the same cycle", name, free_order);
     end
   endtask
 
   function automatic bit drained();
     for (int p = 0; p < PORTS; p++) begin
-      if (expected[p].size() != 0) return 1'b0;
+      if (queue[p].size() != 0 || expected[p].size() != 0) return 1'b0;
     end
-    return !busy;
+    return !busy && valid == '0;
   endfunction
+
+  function automatic int unsigned outstanding();
+    int unsigned count = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      count += queue[p].size() + expected[p].size();
+    end
+    return count;
+  endfunction
+
+  // Merge reader grants
+  always @(posedge clk) begin
+    if (phase == PHASE_MERGE && rst_n && grant[MERGE_TOP]) begin
+      merge_top_grants++;
+    end
+  end
 
 endmodule
