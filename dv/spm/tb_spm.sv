@@ -174,6 +174,14 @@ module tb_spm;
     join
     settle();
 
+    // Full wait bound, from push to grant
+    set_phase(PHASE_SCRIPT);
+    fork
+      u_small.run_worst();
+      u_large.run_worst();
+    join
+    settle();
+
     // Random windows, one with a reset in mid-traffic
     for (int w = 0; w < WINDOWS; w++) begin
       u_small.draw_knobs(w % 2 == 0);

@@ -88,6 +88,7 @@ module tb_spm_build #(
     logic [15:0] scale_addr;
     spm_word_t scale_wdata;
     bit after_reset;
+    int unsigned expect_grant;
   } request_t;
 
   typedef struct {
@@ -114,6 +115,7 @@ module tb_spm_build #(
     bit partial;
     bit side;
     logic [15:0] side_addr;
+    int unsigned expect_grant;
   } plan_t;
 
   logic [PORTS-1:0] valid;
@@ -126,6 +128,7 @@ module tb_spm_build #(
   logic [PORTS-1:0] scale_en;
   logic [PORTS-1:0][15:0] scale_addr;
   spm_word_t [PORTS-1:0] scale_wdata;
+  int unsigned expect_grant[PORTS];
   logic [PORTS-1:0] rsp_valid;
   spm_word_t [PORTS-1:0][MAX_WORDS-1:0] rsp_rdata;
   logic [2:0] urgent;
@@ -363,8 +366,10 @@ module tb_spm_build #(
         logic [MAX_WORDS-1:0] en;
         spm_word_t [MAX_WORDS-1:0] data;
         spm_mask_t [MAX_WORDS-1:0] mask;
+        int unsigned expect_at;
 
         issue = 1'b0;
+        expect_at = 0;
         addr = '0;
         side = 1'b0;
         side_addr = '0;
@@ -447,6 +452,7 @@ module tb_spm_build #(
               end
               side = plan[p].side;
               side_addr = plan[p].side_addr;
+              expect_at = plan[p].stream ? 0 : plan[p].expect_grant;
             end
           end
 
@@ -488,6 +494,7 @@ module tb_spm_build #(
         scale_en[p] <= side;
         scale_addr[p] <= side_addr;
         scale_wdata[p] <= draw_word(p);
+        expect_grant[p] <= expect_at;
       end
     end
   end
@@ -662,6 +669,10 @@ module tb_spm_build #(
               fail($sformatf("%s request pushed in cycle %0d granted in cycle %0d, %0d cycles at the head (bound %0d), %0d from the push (bound %0d)",
                              NAMES[p], granted[p].pushed, grant_cycle, head_wait, HEAD_WAIT_BOUND,
                              push_wait, PUSH_WAIT_BOUND));
+            end
+            if (granted[p].expect_grant != 0 && granted[p].expect_grant != grant_cycle) begin
+              fail($sformatf("%s request pushed in cycle %0d granted in cycle %0d, planned for %0d",
+                             NAMES[p], granted[p].pushed, grant_cycle, granted[p].expect_grant));
             end
             if (granted[p].after_reset) begin
               first_grants++;
@@ -842,6 +853,7 @@ module tb_spm_build #(
           r.scale_addr = scale_addr[p];
           r.scale_wdata = scale_wdata[p];
           r.after_reset = first_cycle;
+          r.expect_grant = expect_grant[p];
           if (first_cycle) begin
             first_pushes++;
           end
@@ -911,7 +923,7 @@ module tb_spm_build #(
       idle_percent[p] = 50;
       rate_grants[p] = 0;
       rate_window[p] = 0;
-      plan[p] = '{1'b0, 0, '0, 1'b0, 1'b0, '0};
+      plan[p] = '{1'b0, 0, '0, 1'b0, 1'b0, '0, 0};
     end
     for (int w = 0; w < ELEM_WORDS; w++) begin
       elem_known[w] = '0;
@@ -926,7 +938,7 @@ module tb_spm_build #(
   // request planned for cycle now + 1 is presented, and pushed, in that cycle.
   task automatic clear_plan();
     for (int p = 0; p < PORTS; p++) begin
-      plan[p] = '{1'b0, 0, '0, 1'b0, 1'b0, '0};
+      plan[p] = '{1'b0, 0, '0, 1'b0, 1'b0, '0, 0};
     end
     for (int u = 0; u < 3; u++) begin
       urgent_from[u] = 0;
@@ -935,7 +947,7 @@ module tb_spm_build #(
   endtask
 
   task automatic shot(int unsigned port, int unsigned at, logic [15:0] addr, bit partial);
-    plan[port] = '{1'b0, at, addr, partial, 1'b0, '0};
+    plan[port] = '{1'b0, at, addr, partial, 1'b0, '0, 0};
   endtask
 
   task automatic wait_cycle(int unsigned cycle);
@@ -1025,7 +1037,7 @@ module tb_spm_build #(
         end
 
         wait_cycle(h - 6);
-        plan[DMA_RD] = '{1'b1, 0, dma_addr, 1'b0, 1'b0, '0};
+        plan[DMA_RD] = '{1'b1, 0, dma_addr, 1'b0, 1'b0, '0, 0};
         if (variant == 1) begin
           urgent_from[u]  = h;
           urgent_until[u] = h + 6;
@@ -1056,6 +1068,103 @@ module tb_spm_build #(
     clear_plan();
   endtask
 
+  // Worst case of the wait bound
+  // The quantizer read port (the target) asks for the top two element banks just after the
+  // pointer has left it, and a second request follows in the next cycle. The two quantizer
+  // writers keep one of the target's banks held in every cycle by read-modify-writes on
+  // the other one, alternating, until the target's own turn. Every other port asks for a
+  // bank held by a read-modify-write granted in the cycle before its turn, so its turn
+  // lasts two cycles. The target is refused in the first cycle of its turn, on its held
+  // bank, and granted in the second, 21 cycles after reaching the head. The second request
+  // then goes through the same round and is granted 43 cycles after its push. Each
+  // scripted request carries its planned grant cycle, which the model checks.
+  task automatic worst_shot(int unsigned port, int unsigned at, logic [15:0] addr, bit partial,
+                            int unsigned expect_at);
+    plan[port] = '{1'b0, at, addr, partial, 1'b0, '0, expect_at};
+  endtask
+
+  task automatic worst_pushes(int unsigned base, int signed offset, bit first_round);
+    int unsigned at;
+    int unsigned row;
+    logic [15:0] target_bank;
+    logic [15:0] other_bank;
+    at = base + offset;
+    row = draw(PORTS, BANK_WORDS);
+    target_bank = BANKS - 2;
+    other_bank = BANKS - 1;
+    case (offset)
+      -2: worst_shot(DMA_WR, at, scale_at(1, row), 1'b1, at + 1);
+      -1: begin
+        if (first_round) worst_shot(QNT_RD, at, elem_at(target_bank, row), 1'b0, at + 22);
+        plan[QNT_ROW_WR] = '{1'b0, at, elem_at(target_bank, row), 1'b1, 1'b1, scale_at(1, row + 1),
+                             at + 2};
+        worst_shot(QNT_COL_WR, at, elem_at(other_bank, row), 1'b1, at + 1);
+      end
+      0: if (first_round) worst_shot(QNT_RD, at, elem_at(target_bank, row + 1), 1'b0, at + 43);
+      1: begin
+        worst_shot(QNT_COL_WR, at, elem_at(target_bank, row), 1'b1, at + 2);
+        worst_shot(QNT_ROW_WR, at, elem_at(other_bank, row), 1'b1, at + 1);
+      end
+      2: worst_shot(DMA_WR, at, elem_at(0, row), 1'b1, at + 1);
+      3: worst_shot(VPU_RD, at, elem_at(0, row), 1'b0, at + 2);
+      4: worst_shot(ACC_WR, at, elem_at(4, row), 1'b1, at + 1);
+      5: worst_shot(VPU_WR, at, elem_at(4, row), 1'b0, at + 2);
+      6: worst_shot(DMA_WR, at, scale_at(0, row), 1'b1, at + 1);
+      7: worst_shot(OPF_S, at, scale_at(0, row), 1'b0, at + 2);
+      8: worst_shot(ACC_WR, at, elem_at(2 * OPF, row), 1'b1, at + 1);
+      9: worst_shot(DMA_WR, at, elem_at(2 * OPF, row), 1'b1, at + 2);
+      11: worst_shot(DMA_RD, at, elem_at(2 * OPF, row), 1'b0, at + 2);
+      12: worst_shot(ACC_WR, at, elem_at(0, row), 1'b1, at + 1);
+      13: worst_shot(OPF_A, at, elem_at(0, row), 1'b0, at + 2);
+      14: worst_shot(DMA_WR, at, elem_at(OPF, row), 1'b1, at + 1);
+      15: worst_shot(OPF_B, at, elem_at(OPF, row), 1'b0, at + 2);
+      16: worst_shot(DMA_WR, at, elem_at(2 * OPF + WIDE, row), 1'b1, at + 1);
+      17: worst_shot(ACC_WR, at, elem_at(2 * OPF + WIDE, row), 1'b0, at + 2);
+      default: ;
+    endcase
+
+    // Target chain from the third cycle on: the row writer on odd offsets, the column
+    // writer on even ones
+    if (offset >= 3 && offset <= 17 && offset % 2 == 1) begin
+      worst_shot(QNT_ROW_WR, at, elem_at(other_bank, row + 2), 1'b1, at + 1);
+    end else if (offset >= 4 && offset <= 18 && offset % 2 == 0) begin
+      worst_shot(QNT_COL_WR, at, elem_at(target_bank, row + 2), 1'b1, at + 1);
+    end
+  endtask
+
+  task automatic run_worst();
+    int unsigned at_a;
+    bit found;
+    int unsigned h;
+    clear_plan();
+    sync_pointer(at_a, found);
+    if (!found) return;
+    h = now + 8;
+    while ((OPF_A + h - at_a) % PORTS != QNT_ROW_WR) h++;
+    for (int round = 0; round < 2; round++) begin
+      int unsigned base;
+      base = h + 22 * round;
+      for (int offset = -2; offset <= 19; offset++) begin
+        wait_cycle(base + offset - 1);
+        worst_pushes(base, offset, round == 0);
+      end
+    end
+    wait_cycle(h + 48);
+    checks++;
+    if (last_push[QNT_RD] != h) begin
+      fail($sformatf("worst case: second target request pushed in cycle %0d, planned for %0d",
+                     last_push[QNT_RD], h));
+    end else begin
+      worst_push_wait = last_grant[QNT_RD] - h;
+      worst_head_wait = last_grant[QNT_RD] - (h + 22);
+      if (worst_push_wait != PUSH_WAIT_BOUND || worst_head_wait != HEAD_WAIT_BOUND) begin
+        fail($sformatf("worst case: target waited %0d cycles from push and %0d at the head, expected %0d and %0d",
+                       worst_push_wait, worst_head_wait, PUSH_WAIT_BOUND, HEAD_WAIT_BOUND));
+      end
+    end
+    clear_plan();
+  endtask
+
   // Sustained rate
   // Two groups of ports, each on banks of its own, push in every cycle with whole masks.
   // With no conflict every port must be granted in every cycle, with ready high throughout.
@@ -1065,24 +1174,24 @@ module tb_spm_build #(
     clear_plan();
     active = '0;
     if (group == 0) begin
-      plan[OPF_S]  = '{1'b1, 0, scale_at(0, 0), 1'b0, 1'b0, '0};
-      plan[DMA_WR] = '{1'b1, 0, scale_at(1, 0), 1'b0, 1'b0, '0};
-      plan[DMA_RD] = '{1'b1, 0, scale_at(2, 0), 1'b0, 1'b0, '0};
-      plan[ACC_WR] = '{1'b1, 0, scale_at(3, 0), 1'b0, 1'b0, '0};
-      plan[OPF_A]  = '{1'b1, 0, elem_at(0, 0), 1'b0, 1'b0, '0};
-      plan[OPF_B]  = '{1'b1, 0, elem_at(OPF, 0), 1'b0, 1'b0, '0};
-      plan[VPU_RD] = '{1'b1, 0, elem_at(2 * OPF, 0), 1'b0, 1'b0, '0};
-      plan[VPU_WR] = '{1'b1, 0, elem_at(2 * OPF + 4, 0), 1'b0, 1'b0, '0};
+      plan[OPF_S]  = '{1'b1, 0, scale_at(0, 0), 1'b0, 1'b0, '0, 0};
+      plan[DMA_WR] = '{1'b1, 0, scale_at(1, 0), 1'b0, 1'b0, '0, 0};
+      plan[DMA_RD] = '{1'b1, 0, scale_at(2, 0), 1'b0, 1'b0, '0, 0};
+      plan[ACC_WR] = '{1'b1, 0, scale_at(3, 0), 1'b0, 1'b0, '0, 0};
+      plan[OPF_A]  = '{1'b1, 0, elem_at(0, 0), 1'b0, 1'b0, '0, 0};
+      plan[OPF_B]  = '{1'b1, 0, elem_at(OPF, 0), 1'b0, 1'b0, '0, 0};
+      plan[VPU_RD] = '{1'b1, 0, elem_at(2 * OPF, 0), 1'b0, 1'b0, '0, 0};
+      plan[VPU_WR] = '{1'b1, 0, elem_at(2 * OPF + 4, 0), 1'b0, 1'b0, '0, 0};
     end else begin
-      plan[QNT_RD] = '{1'b1, 0, elem_at(0, 0), 1'b0, 1'b0, '0};
-      plan[QNT_ROW_WR] = '{1'b1, 0, elem_at(2, 0), 1'b0, 1'b1, scale_at(1, 0)};
-      plan[QNT_COL_WR] = '{1'b1, 0, elem_at(3, 0), 1'b0, 1'b1, scale_at(2, 0)};
-      plan[DMA_WR] = '{1'b1, 0, elem_at(4, 0), 1'b0, 1'b0, '0};
-      plan[DMA_RD] = '{1'b1, 0, elem_at(4 + WIDE, 0), 1'b0, 1'b0, '0};
-      plan[ACC_WR] = '{1'b1, 0, elem_at(4 + 2 * WIDE, 0), 1'b0, 1'b0, '0};
-      plan[OPF_A]  = '{1'b1, 0, elem_at(2 * OPF, 0), 1'b0, 1'b0, '0};
-      plan[OPF_B]  = '{1'b1, 0, elem_at(3 * OPF, 0), 1'b0, 1'b0, '0};
-      plan[OPF_S]  = '{1'b1, 0, scale_at(0, 0), 1'b0, 1'b0, '0};
+      plan[QNT_RD] = '{1'b1, 0, elem_at(0, 0), 1'b0, 1'b0, '0, 0};
+      plan[QNT_ROW_WR] = '{1'b1, 0, elem_at(2, 0), 1'b0, 1'b1, scale_at(1, 0), 0};
+      plan[QNT_COL_WR] = '{1'b1, 0, elem_at(3, 0), 1'b0, 1'b1, scale_at(2, 0), 0};
+      plan[DMA_WR] = '{1'b1, 0, elem_at(4, 0), 1'b0, 1'b0, '0, 0};
+      plan[DMA_RD] = '{1'b1, 0, elem_at(4 + WIDE, 0), 1'b0, 1'b0, '0, 0};
+      plan[ACC_WR] = '{1'b1, 0, elem_at(4 + 2 * WIDE, 0), 1'b0, 1'b0, '0, 0};
+      plan[OPF_A]  = '{1'b1, 0, elem_at(2 * OPF, 0), 1'b0, 1'b0, '0, 0};
+      plan[OPF_B]  = '{1'b1, 0, elem_at(3 * OPF, 0), 1'b0, 1'b0, '0, 0};
+      plan[OPF_S]  = '{1'b1, 0, scale_at(0, 0), 1'b0, 1'b0, '0, 0};
     end
     for (int p = 0; p < PORTS; p++) begin
       active[p] = plan[p].stream;
