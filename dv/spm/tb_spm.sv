@@ -100,8 +100,9 @@ module tb_spm;
       limit++;
     end
     if (limit == SETTLE_LIMIT) begin
-      $error("tb_spm: %0d small and %0d large requests or responses still outstanding after %0d cycles",
-             u_small.outstanding(), u_large.outstanding(), SETTLE_LIMIT);
+      $error(
+          "tb_spm: %0d small and %0d large requests or responses still outstanding after %0d cycles",
+          u_small.outstanding(), u_large.outstanding(), SETTLE_LIMIT);
       bench_errors++;
     end
     repeat (8) @(posedge clk);
@@ -127,11 +128,12 @@ module tb_spm;
                  u_large.first_grants - grants_before != PORTS) :
         (u_small.first_pushes - pushes_before != PORTS ||
          u_small.first_grants - grants_before != PORTS)) begin
-      $error("tb_spm: flood of the %s build: %0d pushes in the first cycle after reset and %0d grants of them, expected %0d",
-             large_build ? "large" : "small",
-             large_build ? u_large.first_pushes - pushes_before : u_small.first_pushes - pushes_before,
-             large_build ? u_large.first_grants - grants_before : u_small.first_grants - grants_before,
-             PORTS);
+      $error(
+          "tb_spm: flood of the %s build: %0d pushes in the first cycle after reset and %0d grants of them, expected %0d",
+          large_build ? "large" : "small",
+          large_build ? u_large.first_pushes - pushes_before : u_small.first_pushes - pushes_before,
+          large_build ? u_large.first_grants - grants_before : u_small.first_grants - grants_before,
+          PORTS);
       bench_errors++;
     end
   endtask

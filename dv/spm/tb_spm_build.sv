@@ -442,7 +442,7 @@ module tb_spm_build #(
           PHASE_SCRIPT: begin
             if (plan[p].stream || plan[p].at == now + 1) begin
               issue = 1'b1;
-              addr = plan[p].addr;
+              addr  = plan[p].addr;
               if (plan[p].stream) begin
                 addr += 16'(draw(p, 8) * (addr[15] ? SCALE_BANKS : BANKS));
               end
@@ -464,7 +464,7 @@ module tb_spm_build #(
               en   = 8'h1;
             end else begin
               addr = elem_at(0, draw(p, 16));
-              en   = '1;
+              en = '1;
               side = (p == QNT_ROW_WR || p == QNT_COL_WR) && draw(p, 2) == 0;
               side_addr = scale_at(0, draw(p, 16));
             end
@@ -602,8 +602,13 @@ module tb_spm_build #(
 
   task automatic expect_idle_outputs(string when);
     if (ready != '0 || grant != '0 || rsp_valid != '0) begin
-      fail($sformatf("%s: ready %b, grant %b, response valid %b, expected all low", when, ready,
-                     grant, rsp_valid));
+      fail($sformatf(
+           "%s: ready %b, grant %b, response valid %b, expected all low",
+           when,
+           ready,
+           grant,
+           rsp_valid
+           ));
     end
     checks++;
   endtask
@@ -651,11 +656,15 @@ module tb_spm_build #(
             int unsigned head_wait;
             int unsigned push_wait;
             granted[p] = queue[p].pop_front();
-            pulsed[p] = 1'b1;
+            pulsed[p]  = 1'b1;
             grants[p]++;
             if (granted[p].pushed + 1 > grant_cycle) begin
-              fail($sformatf("%s request pushed in cycle %0d granted in cycle %0d", NAMES[p],
-                             granted[p].pushed, grant_cycle));
+              fail($sformatf(
+                   "%s request pushed in cycle %0d granted in cycle %0d",
+                   NAMES[p],
+                   granted[p].pushed,
+                   grant_cycle
+                   ));
             end
             head_start = granted[p].pushed + 1;
             if (last_grant[p] + 1 > head_start) begin
@@ -666,13 +675,25 @@ module tb_spm_build #(
             if (head_wait > head_wait_max[p]) head_wait_max[p] = head_wait;
             if (push_wait > push_wait_max[p]) push_wait_max[p] = push_wait;
             if (head_wait > HEAD_WAIT_BOUND || push_wait > PUSH_WAIT_BOUND) begin
-              fail($sformatf("%s request pushed in cycle %0d granted in cycle %0d, %0d cycles at the head (bound %0d), %0d from the push (bound %0d)",
-                             NAMES[p], granted[p].pushed, grant_cycle, head_wait, HEAD_WAIT_BOUND,
-                             push_wait, PUSH_WAIT_BOUND));
+              fail($sformatf(
+                   "%s request pushed in cycle %0d granted in cycle %0d, %0d cycles at the head (bound %0d), %0d from the push (bound %0d)",
+                   NAMES[p],
+                   granted[p].pushed,
+                   grant_cycle,
+                   head_wait,
+                   HEAD_WAIT_BOUND,
+                   push_wait,
+                   PUSH_WAIT_BOUND
+                   ));
             end
             if (granted[p].expect_grant != 0 && granted[p].expect_grant != grant_cycle) begin
-              fail($sformatf("%s request pushed in cycle %0d granted in cycle %0d, planned for %0d",
-                             NAMES[p], granted[p].pushed, grant_cycle, granted[p].expect_grant));
+              fail($sformatf(
+                   "%s request pushed in cycle %0d granted in cycle %0d, planned for %0d",
+                   NAMES[p],
+                   granted[p].pushed,
+                   grant_cycle,
+                   granted[p].expect_grant
+                   ));
             end
             if (granted[p].after_reset) begin
               first_grants++;
@@ -690,8 +711,13 @@ module tb_spm_build #(
       for (int p = 0; p < PORTS; p++) begin
         checks++;
         if (ready[p] != (queue[p].size() < QUEUE_DEPTH)) begin
-          fail($sformatf("%s ready %0b in cycle %0d with %0d requests queued", NAMES[p], ready[p],
-                         now, queue[p].size()));
+          fail($sformatf(
+               "%s ready %0b in cycle %0d with %0d requests queued",
+               NAMES[p],
+               ready[p],
+               now,
+               queue[p].size()
+               ));
         end
         if (queue[p].size() != 0 && !busy) begin
           fail($sformatf("busy low in cycle %0d with a %s request queued", now, NAMES[p]));
@@ -799,8 +825,8 @@ module tb_spm_build #(
               expect_t entry;
               entry = expected[p].pop_front();
               if (entry.due != now) begin
-                fail($sformatf("%s response in cycle %0d, due in cycle %0d", NAMES[p], now,
-                               entry.due));
+                fail($sformatf(
+                     "%s response in cycle %0d, due in cycle %0d", NAMES[p], now, entry.due));
               end
               for (int i = 0; i < MAX_WORDS; i++) begin
                 if (entry.word_en[i]) begin
@@ -872,8 +898,12 @@ module tb_spm_build #(
             head_start = last_grant[p] + 1;
           end
           if (now > head_start + HEAD_WAIT_BOUND || now > queue[p][0].pushed + PUSH_WAIT_BOUND) begin
-            fail($sformatf("%s request pushed in cycle %0d still waiting in cycle %0d",
-                           NAMES[p], queue[p][0].pushed, now));
+            fail($sformatf(
+                 "%s request pushed in cycle %0d still waiting in cycle %0d",
+                 NAMES[p],
+                 queue[p][0].pushed,
+                 now
+                 ));
             overdue[p] = 1'b1;
           end
         end
@@ -905,7 +935,7 @@ module tb_spm_build #(
     worst_push_wait = 0;
     worst_head_wait = 0;
     for (int u = 0; u < 3; u++) begin
-      urgent_from[u] = 0;
+      urgent_from[u]  = 0;
       urgent_until[u] = 0;
     end
     for (int p = 0; p <= PORTS; p++) begin
@@ -941,7 +971,7 @@ module tb_spm_build #(
       plan[p] = '{1'b0, 0, '0, 1'b0, 1'b0, '0, 0};
     end
     for (int u = 0; u < 3; u++) begin
-      urgent_from[u] = 0;
+      urgent_from[u]  = 0;
       urgent_until[u] = 0;
     end
   endtask
@@ -981,23 +1011,36 @@ module tb_spm_build #(
       shot(OPF_A, push_at, elem_at(0, draw(PORTS, BANK_WORDS)), 1'b0);
       wait_cycle(push_at + 4);
       if (last_push[DMA_RD] != push_at || last_push[OPF_A] != push_at) begin
-        fail($sformatf("pointer search: requests planned for cycle %0d pushed in %0d and %0d",
-                       push_at, last_push[DMA_RD], last_push[OPF_A]));
+        fail($sformatf(
+             "pointer search: requests planned for cycle %0d pushed in %0d and %0d",
+             push_at,
+             last_push[DMA_RD],
+             last_push[OPF_A]
+             ));
         return;
       end
       if (last_grant[OPF_A] == push_at + 1 && last_grant[DMA_RD] == push_at + 2) begin
         found = 1'b1;
         at_a  = push_at + 1;
       end else if (!(last_grant[DMA_RD] == push_at + 1 && last_grant[OPF_A] == push_at + 2)) begin
-        fail($sformatf("pointer search: %s and %s both asking bank 0 from cycle %0d granted in cycles %0d and %0d",
-                       NAMES[DMA_RD], NAMES[OPF_A], push_at + 1, last_grant[DMA_RD],
-                       last_grant[OPF_A]));
+        fail($sformatf(
+             "pointer search: %s and %s both asking bank 0 from cycle %0d granted in cycles %0d and %0d",
+             NAMES[DMA_RD],
+             NAMES[OPF_A],
+             push_at + 1,
+             last_grant[DMA_RD],
+             last_grant[OPF_A]
+             ));
         return;
       end
     end
     if (!found) begin
-      fail($sformatf("pointer search: %s never ranked ahead of %s in %0d attempts", NAMES[OPF_A],
-                     NAMES[DMA_RD], SYNC_ATTEMPTS));
+      fail($sformatf(
+           "pointer search: %s never ranked ahead of %s in %0d attempts",
+           NAMES[OPF_A],
+           NAMES[DMA_RD],
+           SYNC_ATTEMPTS
+           ));
     end
   endtask
 
@@ -1056,11 +1099,17 @@ module tb_spm_build #(
         checks++;
         urgency_rounds++;
         if (last_push[port] != h - 1 || last_grant[port] != expect_at) begin
-          fail($sformatf("urgency round of %s (%s): request pushed in cycle %0d granted in cycle %0d, expected push in %0d and grant in %0d",
-                         NAMES[port], (variant == 0) ? "not urgent" :
+          fail($sformatf(
+               "urgency round of %s (%s): request pushed in cycle %0d granted in cycle %0d, expected push in %0d and grant in %0d",
+               NAMES[port],
+               (variant == 0) ? "not urgent" :
                          (variant == 1) ? "urgent from the head cycle" :
-                         "urgent from the push cycle", last_push[port], last_grant[port],
-                         h - 1, expect_at));
+                         "urgent from the push cycle",
+               last_push[port],
+               last_grant[port],
+               h - 1,
+               expect_at
+               ));
         end
         repeat (12) @(negedge clk);
       end
@@ -1096,8 +1145,15 @@ module tb_spm_build #(
       -2: worst_shot(DMA_WR, at, scale_at(1, row), 1'b1, at + 1);
       -1: begin
         if (first_round) worst_shot(QNT_RD, at, elem_at(target_bank, row), 1'b0, at + 22);
-        plan[QNT_ROW_WR] = '{1'b0, at, elem_at(target_bank, row), 1'b1, 1'b1, scale_at(1, row + 1),
-                             at + 2};
+        plan[QNT_ROW_WR] = '{
+            1'b0,
+            at,
+            elem_at(target_bank, row),
+            1'b1,
+            1'b1,
+            scale_at(1, row + 1),
+            at + 2
+        };
         worst_shot(QNT_COL_WR, at, elem_at(other_bank, row), 1'b1, at + 1);
       end
       0: if (first_round) worst_shot(QNT_RD, at, elem_at(target_bank, row + 1), 1'b0, at + 43);
@@ -1152,14 +1208,22 @@ module tb_spm_build #(
     wait_cycle(h + 48);
     checks++;
     if (last_push[QNT_RD] != h) begin
-      fail($sformatf("worst case: second target request pushed in cycle %0d, planned for %0d",
-                     last_push[QNT_RD], h));
+      fail($sformatf(
+           "worst case: second target request pushed in cycle %0d, planned for %0d",
+           last_push[QNT_RD],
+           h
+           ));
     end else begin
       worst_push_wait = last_grant[QNT_RD] - h;
       worst_head_wait = last_grant[QNT_RD] - (h + 22);
       if (worst_push_wait != PUSH_WAIT_BOUND || worst_head_wait != HEAD_WAIT_BOUND) begin
-        fail($sformatf("worst case: target waited %0d cycles from push and %0d at the head, expected %0d and %0d",
-                       worst_push_wait, worst_head_wait, PUSH_WAIT_BOUND, HEAD_WAIT_BOUND));
+        fail($sformatf(
+             "worst case: target waited %0d cycles from push and %0d at the head, expected %0d and %0d",
+             worst_push_wait,
+             worst_head_wait,
+             PUSH_WAIT_BOUND,
+             HEAD_WAIT_BOUND
+             ));
       end
     end
     clear_plan();
@@ -1189,9 +1253,9 @@ module tb_spm_build #(
       plan[DMA_WR] = '{1'b1, 0, elem_at(4, 0), 1'b0, 1'b0, '0, 0};
       plan[DMA_RD] = '{1'b1, 0, elem_at(4 + WIDE, 0), 1'b0, 1'b0, '0, 0};
       plan[ACC_WR] = '{1'b1, 0, elem_at(4 + 2 * WIDE, 0), 1'b0, 1'b0, '0, 0};
-      plan[OPF_A]  = '{1'b1, 0, elem_at(2 * OPF, 0), 1'b0, 1'b0, '0, 0};
-      plan[OPF_B]  = '{1'b1, 0, elem_at(3 * OPF, 0), 1'b0, 1'b0, '0, 0};
-      plan[OPF_S]  = '{1'b1, 0, scale_at(0, 0), 1'b0, 1'b0, '0, 0};
+      plan[OPF_A] = '{1'b1, 0, elem_at(2 * OPF, 0), 1'b0, 1'b0, '0, 0};
+      plan[OPF_B] = '{1'b1, 0, elem_at(3 * OPF, 0), 1'b0, 1'b0, '0, 0};
+      plan[OPF_S] = '{1'b1, 0, scale_at(0, 0), 1'b0, 1'b0, '0, 0};
     end
     for (int p = 0; p < PORTS; p++) begin
       active[p] = plan[p].stream;
@@ -1208,12 +1272,18 @@ module tb_spm_build #(
             if (grant[p]) begin
               rate_grants[p]++;
             end else begin
-              fail($sformatf("rate group %0d: %s not granted in cycle %0d", group, NAMES[p],
-                             now - 1));
+              fail($sformatf("rate group %0d: %s not granted in cycle %0d", group, NAMES[p], now - 1
+                   ));
             end
             if (!ready[p] || !valid[p]) begin
-              fail($sformatf("rate group %0d: %s valid %0b ready %0b in cycle %0d", group,
-                             NAMES[p], valid[p], ready[p], now));
+              fail($sformatf(
+                   "rate group %0d: %s valid %0b ready %0b in cycle %0d",
+                   group,
+                   NAMES[p],
+                   valid[p],
+                   ready[p],
+                   now
+                   ));
             end
           end
         end
@@ -1262,6 +1332,9 @@ module tb_spm_build #(
     end
     if (merge_top_grants == 0) begin
       fail("merge test reader was never granted");
+    end
+    if (worst_push_wait == 0) begin
+      fail("the worst case was not measured");
     end
     if (urgency_rounds != 9) begin
       fail($sformatf("%0d of 9 urgency rounds ran", urgency_rounds));
