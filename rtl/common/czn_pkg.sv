@@ -55,7 +55,13 @@ package czn_pkg;
   localparam int unsigned SPM_SCALE_BASE = 32'h0010_0000;
   localparam int unsigned SPM_RD_LATENCY = 4;
   localparam int unsigned SPM_FIELD_W = 24;
-  localparam int unsigned SPM_PORTS = 10;
+  localparam int unsigned SPM_PORTS = 11;
+
+  // Request queue of each scratchpad port, and the longest wait from the queue head and
+  // from the push to the grant, in cycles
+  localparam int unsigned SPM_QUEUE_DEPTH = 2;
+  localparam int unsigned SPM_HEAD_WAIT = 2 * SPM_PORTS - 1;
+  localparam int unsigned SPM_PUSH_WAIT = SPM_QUEUE_DEPTH * 2 * SPM_PORTS - 1;
 
   typedef logic [SPM_WORD_W-1:0] spm_word_t;
   typedef logic [SPM_WORD_BYTES-1:0] spm_mask_t;
@@ -72,7 +78,8 @@ package czn_pkg;
     SPM_PORT_QNT_ROW_WR = 4'd6,
     SPM_PORT_QNT_COL_WR = 4'd7,
     SPM_PORT_VPU_RD = 4'd8,
-    SPM_PORT_VPU_WR = 4'd9
+    SPM_PORT_VPU_WR = 4'd9,
+    SPM_PORT_OPF_S = 4'd10
   } spm_port_e;
 
   // Request on one scratchpad port. Word i of the request is at word address addr + i.

@@ -1,10 +1,12 @@
-// Scratchpad: banked element and scale stores shared by ten client ports.
-// Each cycle the arbiter grants requests on disjoint banks, and a granted
-// request flows through a capture stage, the bank input registers and the RAM,
-// so read data returns exactly SPM_RD_LATENCY cycles after the grant. Partial
-// writes are merged inside the bank, which the arbiter then keeps for a cycle.
-// The quantizer write ports carry an element word and, beside it, a whole scale
-// word, and the arbiter sees both as one set of banks.
+// Scratchpad: banked element and scale stores shared by eleven client ports.
+// Every request is decoded into its banks and pushed into a two-entry queue of
+// its port, and each cycle the arbiter grants queue heads on disjoint banks, so
+// every path through the arbiter starts and ends at spm's own registers. A
+// granted request flows through a capture stage, the bank input registers and
+// the RAM, so read data returns exactly SPM_RD_LATENCY cycles after the grant.
+// Partial writes are merged inside the bank, which the arbiter then keeps for a
+// cycle. The quantizer write ports carry an element word and, beside it, a
+// whole scale word, and the arbiter sees both as one set of banks.
 module czn_spm #(
     parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
     localparam int unsigned WIDE_WORDS = czn_pkg::build_wide_port_words(BUILD),
@@ -18,6 +20,7 @@ module czn_spm #(
     // DMA load data
     input logic dma_wr_spm_req_valid,
     output logic spm_dma_wr_req_ready,
+    output logic spm_dma_wr_grant,
     input czn_pkg::spm_cmd_t dma_wr_spm_req,
     input logic [WIDE_WORDS-1:0] dma_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [WIDE_WORDS-1:0] dma_wr_spm_req_wdata,
@@ -25,6 +28,7 @@ module czn_spm #(
     // DMA store data
     input logic dma_rd_spm_req_valid,
     output logic spm_dma_rd_req_ready,
+    output logic spm_dma_rd_grant,
     input czn_pkg::spm_cmd_t dma_rd_spm_req,
     input logic [WIDE_WORDS-1:0] dma_rd_spm_req_word_en,
     output logic spm_dma_rd_rsp_valid,
@@ -32,20 +36,33 @@ module czn_spm #(
     // Operand A
     input logic opf_a_spm_req_valid,
     output logic spm_opf_a_req_ready,
+    output logic spm_opf_a_grant,
     input czn_pkg::spm_cmd_t opf_a_spm_req,
     input logic [OPF_WORDS-1:0] opf_a_spm_req_word_en,
     output logic spm_opf_a_rsp_valid,
     output czn_pkg::spm_word_t [OPF_WORDS-1:0] spm_opf_a_rsp_rdata,
+    input logic opf_a_spm_urgent,
     // Operand B
     input logic opf_b_spm_req_valid,
     output logic spm_opf_b_req_ready,
+    output logic spm_opf_b_grant,
     input czn_pkg::spm_cmd_t opf_b_spm_req,
     input logic [OPF_WORDS-1:0] opf_b_spm_req_word_en,
     output logic spm_opf_b_rsp_valid,
     output czn_pkg::spm_word_t [OPF_WORDS-1:0] spm_opf_b_rsp_rdata,
+    input logic opf_b_spm_urgent,
+    // Operand scales
+    input logic opf_s_spm_req_valid,
+    output logic spm_opf_s_req_ready,
+    output logic spm_opf_s_grant,
+    input czn_pkg::spm_cmd_t opf_s_spm_req,
+    output logic spm_opf_s_rsp_valid,
+    output czn_pkg::spm_word_t spm_opf_s_rsp_rdata,
+    input logic opf_s_spm_urgent,
     // Accumulator write-back
     input logic acc_wr_spm_req_valid,
     output logic spm_acc_wr_req_ready,
+    output logic spm_acc_wr_grant,
     input czn_pkg::spm_cmd_t acc_wr_spm_req,
     input logic [WIDE_WORDS-1:0] acc_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [WIDE_WORDS-1:0] acc_wr_spm_req_wdata,
@@ -53,6 +70,7 @@ module czn_spm #(
     // Quantizer source
     input logic qnt_rd_spm_req_valid,
     output logic spm_qnt_rd_req_ready,
+    output logic spm_qnt_rd_grant,
     input czn_pkg::spm_cmd_t qnt_rd_spm_req,
     input logic [QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
     output logic spm_qnt_rd_rsp_valid,
@@ -60,6 +78,7 @@ module czn_spm #(
     // Quantizer row output
     input logic qnt_row_wr_spm_req_valid,
     output logic spm_qnt_row_wr_req_ready,
+    output logic spm_qnt_row_wr_grant,
     input czn_pkg::spm_cmd_t qnt_row_wr_spm_req,
     input logic [QNT_WR_WORDS-1:0] qnt_row_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [QNT_WR_WORDS-1:0] qnt_row_wr_spm_req_wdata,
@@ -70,6 +89,7 @@ module czn_spm #(
     // Quantizer column output
     input logic qnt_col_wr_spm_req_valid,
     output logic spm_qnt_col_wr_req_ready,
+    output logic spm_qnt_col_wr_grant,
     input czn_pkg::spm_cmd_t qnt_col_wr_spm_req,
     input logic [QNT_WR_WORDS-1:0] qnt_col_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [QNT_WR_WORDS-1:0] qnt_col_wr_spm_req_wdata,
@@ -80,6 +100,7 @@ module czn_spm #(
     // Vector loads
     input logic vpu_rd_spm_req_valid,
     output logic spm_vpu_rd_req_ready,
+    output logic spm_vpu_rd_grant,
     input czn_pkg::spm_cmd_t vpu_rd_spm_req,
     input logic [VPU_WORDS-1:0] vpu_rd_spm_req_word_en,
     output logic spm_vpu_rd_rsp_valid,
@@ -87,6 +108,7 @@ module czn_spm #(
     // Vector stores
     input logic vpu_wr_spm_req_valid,
     output logic spm_vpu_wr_req_ready,
+    output logic spm_vpu_wr_grant,
     input czn_pkg::spm_cmd_t vpu_wr_spm_req,
     input logic [VPU_WORDS-1:0] vpu_wr_spm_req_word_en,
     input czn_pkg::spm_word_t [VPU_WORDS-1:0] vpu_wr_spm_req_wdata,
@@ -111,6 +133,7 @@ module czn_spm #(
     case (port)
       SPM_PORT_DMA_WR, SPM_PORT_DMA_RD, SPM_PORT_ACC_WR: return WIDE_WORDS;
       SPM_PORT_OPF_A, SPM_PORT_OPF_B: return OPF_WORDS;
+      SPM_PORT_OPF_S: return 1;
       SPM_PORT_QNT_RD: return QNT_RD_WORDS;
       SPM_PORT_QNT_ROW_WR, SPM_PORT_QNT_COL_WR: return QNT_WR_WORDS;
       default: return VPU_WORDS;
@@ -135,26 +158,32 @@ module czn_spm #(
 
   localparam logic [SPM_PORTS-1:0] WRITE_PORTS = write_port_mask();
 
-  function automatic logic [SPM_PORTS-1:0] scale_side_port_mask();
+  function automatic logic [SPM_PORTS-1:0] single_port_mask(spm_port_e first, spm_port_e second);
     logic [SPM_PORTS-1:0] mask;
     mask = '0;
-    mask[SPM_PORT_QNT_ROW_WR] = 1'b1;
-    mask[SPM_PORT_QNT_COL_WR] = 1'b1;
+    mask[first] = 1'b1;
+    mask[second] = 1'b1;
     return mask;
   endfunction
 
-  localparam logic [SPM_PORTS-1:0] SCALE_SIDE_PORTS = scale_side_port_mask();
+  // Ports with a scale word beside the element word, and ports on the scale store alone
+  localparam logic [SPM_PORTS-1:0] SCALE_SIDE_PORTS = single_port_mask(
+      SPM_PORT_QNT_ROW_WR, SPM_PORT_QNT_COL_WR
+  );
+  localparam logic [SPM_PORTS-1:0] SCALE_ONLY_PORTS = single_port_mask(
+      SPM_PORT_OPF_S, SPM_PORT_OPF_S
+  );
 
-  // Operand ports, which take precedence in the arbiter
-  localparam logic [SPM_PORTS-1:0] OPERAND_PORTS = SPM_PORTS'((1 << SPM_PORT_OPF_A) |
-      (1 << SPM_PORT_OPF_B));
+  // Operand ports, which rank ahead of the other ports while urgent
+  localparam logic [SPM_PORTS-1:0] URGENT_PORTS = SPM_PORTS'((1 << SPM_PORT_OPF_A) |
+      (1 << SPM_PORT_OPF_B) | (1 << SPM_PORT_OPF_S));
 
-  // Cycles a request of another port waits before it ranks ahead of the operand ports
+  // Cycles a head waits before it ranks ahead of the other ports that are not urgent
   localparam int unsigned AGE_LIMIT = 2;
 
-  // The arbiter's wait bound needs ports of precedence that never merge
-  if ((OPERAND_PORTS & WRITE_PORTS) != '0) begin : g_operand_writes
-    $error("czn_spm: an operand port writes");
+  // The arbiter's wait bound needs urgent ports that never merge
+  if ((URGENT_PORTS & WRITE_PORTS) != '0) begin : g_urgent_writes
+    $error("czn_spm: an urgent port writes");
   end
 
   // Word of a port that a bank serves: word 0 for the scale banks
@@ -163,16 +192,22 @@ module czn_spm #(
   endfunction
 
   logic active_q;
+
+  // Client side
   logic [SPM_PORTS-1:0] port_valid;
-  logic [SPM_PORTS-1:0] port_grant;
+  logic [SPM_PORTS-1:0] port_ready;
   spm_cmd_t [SPM_PORTS-1:0] port_req;
   logic [SPM_PORTS-1:0][MAX_WORDS-1:0] port_word_en;
   spm_word_t [SPM_PORTS-1:0][MAX_WORDS-1:0] port_wdata;
   spm_mask_t [SPM_PORTS-1:0][MAX_WORDS-1:0] port_wmask;
   logic [SPM_PORTS-1:0][BANKS-1:0] port_banks;
+  // Read ports queue no merge banks
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SPM_PORTS-1:0][BANKS-1:0] port_rmw_banks;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SPM_PORTS-1:0][ROW_W-1:0] port_row;
   logic [SPM_PORTS-1:0][BANKS-1:0] port_elem_banks;
+  logic [SPM_PORTS-1:0] port_urgent;
   // Only the quantizer write ports have a scale side, so the other entries are constant
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SPM_PORTS-1:0] port_scale_en;
@@ -181,6 +216,22 @@ module czn_spm #(
   logic [SPM_PORTS-1:0][BANKS-1:0] port_scale_banks;
   logic [SPM_PORTS-1:0][ROW_W-1:0] port_scale_row;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Queue heads
+  logic [SPM_PORTS-1:0] head_valid;
+  logic [SPM_PORTS-1:0][BANKS-1:0] head_banks;
+  logic [SPM_PORTS-1:0][BANKS-1:0] head_rmw_banks;
+  logic [SPM_PORTS-1:0][ROW_W-1:0] head_row;
+  // Only the write ports capture data, and only the quantizer writers a scale side
+  /* verilator lint_off UNUSEDSIGNAL */
+  spm_word_t [SPM_PORTS-1:0][MAX_WORDS-1:0] head_wdata;
+  spm_mask_t [SPM_PORTS-1:0][MAX_WORDS-1:0] head_wmask;
+  logic [SPM_PORTS-1:0][BANKS-1:0] head_scale_banks;
+  logic [SPM_PORTS-1:0][ROW_W-1:0] head_scale_row;
+  spm_word_t [SPM_PORTS-1:0] head_scale_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SPM_PORTS-1:0] urgent_q;
+  logic [SPM_PORTS-1:0] port_grant;
   logic [BANKS-1:0] arb_held_banks;
 
   logic [SPM_PORTS-1:0] valid_s1;
@@ -210,7 +261,9 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_DMA_WR] = MAX_WORDS'(dma_wr_spm_req_word_en);
   assign port_wdata[SPM_PORT_DMA_WR] = PORT_DATA_W'(dma_wr_spm_req_wdata);
   assign port_wmask[SPM_PORT_DMA_WR] = PORT_MASK_W'(dma_wr_spm_req_wmask);
-  assign spm_dma_wr_req_ready = port_grant[SPM_PORT_DMA_WR];
+  assign port_urgent[SPM_PORT_DMA_WR] = 1'b0;
+  assign spm_dma_wr_req_ready = port_ready[SPM_PORT_DMA_WR];
+  assign spm_dma_wr_grant = valid_s1[SPM_PORT_DMA_WR];
 
   // DMA store data
   assign port_valid[SPM_PORT_DMA_RD] = dma_rd_spm_req_valid;
@@ -218,7 +271,9 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_DMA_RD] = MAX_WORDS'(dma_rd_spm_req_word_en);
   assign port_wdata[SPM_PORT_DMA_RD] = '0;
   assign port_wmask[SPM_PORT_DMA_RD] = '1;
-  assign spm_dma_rd_req_ready = port_grant[SPM_PORT_DMA_RD];
+  assign port_urgent[SPM_PORT_DMA_RD] = 1'b0;
+  assign spm_dma_rd_req_ready = port_ready[SPM_PORT_DMA_RD];
+  assign spm_dma_rd_grant = valid_s1[SPM_PORT_DMA_RD];
   assign spm_dma_rd_rsp_valid = rsp_valid_s4[SPM_PORT_DMA_RD];
   assign spm_dma_rd_rsp_rdata = rsp_rdata_s4[SPM_PORT_DMA_RD][WIDE_WORDS-1:0];
 
@@ -228,7 +283,9 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_OPF_A] = MAX_WORDS'(opf_a_spm_req_word_en);
   assign port_wdata[SPM_PORT_OPF_A] = '0;
   assign port_wmask[SPM_PORT_OPF_A] = '1;
-  assign spm_opf_a_req_ready = port_grant[SPM_PORT_OPF_A];
+  assign port_urgent[SPM_PORT_OPF_A] = opf_a_spm_urgent;
+  assign spm_opf_a_req_ready = port_ready[SPM_PORT_OPF_A];
+  assign spm_opf_a_grant = valid_s1[SPM_PORT_OPF_A];
   assign spm_opf_a_rsp_valid = rsp_valid_s4[SPM_PORT_OPF_A];
   assign spm_opf_a_rsp_rdata = rsp_rdata_s4[SPM_PORT_OPF_A][OPF_WORDS-1:0];
 
@@ -238,9 +295,23 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_OPF_B] = MAX_WORDS'(opf_b_spm_req_word_en);
   assign port_wdata[SPM_PORT_OPF_B] = '0;
   assign port_wmask[SPM_PORT_OPF_B] = '1;
-  assign spm_opf_b_req_ready = port_grant[SPM_PORT_OPF_B];
+  assign port_urgent[SPM_PORT_OPF_B] = opf_b_spm_urgent;
+  assign spm_opf_b_req_ready = port_ready[SPM_PORT_OPF_B];
+  assign spm_opf_b_grant = valid_s1[SPM_PORT_OPF_B];
   assign spm_opf_b_rsp_valid = rsp_valid_s4[SPM_PORT_OPF_B];
   assign spm_opf_b_rsp_rdata = rsp_rdata_s4[SPM_PORT_OPF_B][OPF_WORDS-1:0];
+
+  // Operand scales
+  assign port_valid[SPM_PORT_OPF_S] = opf_s_spm_req_valid;
+  assign port_req[SPM_PORT_OPF_S] = opf_s_spm_req;
+  assign port_word_en[SPM_PORT_OPF_S] = MAX_WORDS'(1);
+  assign port_wdata[SPM_PORT_OPF_S] = '0;
+  assign port_wmask[SPM_PORT_OPF_S] = '1;
+  assign port_urgent[SPM_PORT_OPF_S] = opf_s_spm_urgent;
+  assign spm_opf_s_req_ready = port_ready[SPM_PORT_OPF_S];
+  assign spm_opf_s_grant = valid_s1[SPM_PORT_OPF_S];
+  assign spm_opf_s_rsp_valid = rsp_valid_s4[SPM_PORT_OPF_S];
+  assign spm_opf_s_rsp_rdata = rsp_rdata_s4[SPM_PORT_OPF_S][0];
 
   // Accumulator write-back
   assign port_valid[SPM_PORT_ACC_WR] = acc_wr_spm_req_valid;
@@ -248,7 +319,9 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_ACC_WR] = MAX_WORDS'(acc_wr_spm_req_word_en);
   assign port_wdata[SPM_PORT_ACC_WR] = PORT_DATA_W'(acc_wr_spm_req_wdata);
   assign port_wmask[SPM_PORT_ACC_WR] = PORT_MASK_W'(acc_wr_spm_req_wmask);
-  assign spm_acc_wr_req_ready = port_grant[SPM_PORT_ACC_WR];
+  assign port_urgent[SPM_PORT_ACC_WR] = 1'b0;
+  assign spm_acc_wr_req_ready = port_ready[SPM_PORT_ACC_WR];
+  assign spm_acc_wr_grant = valid_s1[SPM_PORT_ACC_WR];
 
   // Quantizer source
   assign port_valid[SPM_PORT_QNT_RD] = qnt_rd_spm_req_valid;
@@ -256,7 +329,9 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_QNT_RD] = MAX_WORDS'(qnt_rd_spm_req_word_en);
   assign port_wdata[SPM_PORT_QNT_RD] = '0;
   assign port_wmask[SPM_PORT_QNT_RD] = '1;
-  assign spm_qnt_rd_req_ready = port_grant[SPM_PORT_QNT_RD];
+  assign port_urgent[SPM_PORT_QNT_RD] = 1'b0;
+  assign spm_qnt_rd_req_ready = port_ready[SPM_PORT_QNT_RD];
+  assign spm_qnt_rd_grant = valid_s1[SPM_PORT_QNT_RD];
   assign spm_qnt_rd_rsp_valid = rsp_valid_s4[SPM_PORT_QNT_RD];
   assign spm_qnt_rd_rsp_rdata = rsp_rdata_s4[SPM_PORT_QNT_RD][QNT_RD_WORDS-1:0];
 
@@ -272,7 +347,9 @@ module czn_spm #(
           addr: qnt_row_wr_spm_req_scale_addr
       };
   assign port_scale_wdata[SPM_PORT_QNT_ROW_WR] = qnt_row_wr_spm_req_scale_wdata;
-  assign spm_qnt_row_wr_req_ready = port_grant[SPM_PORT_QNT_ROW_WR];
+  assign port_urgent[SPM_PORT_QNT_ROW_WR] = 1'b0;
+  assign spm_qnt_row_wr_req_ready = port_ready[SPM_PORT_QNT_ROW_WR];
+  assign spm_qnt_row_wr_grant = valid_s1[SPM_PORT_QNT_ROW_WR];
 
   // Quantizer column output
   assign port_valid[SPM_PORT_QNT_COL_WR] = qnt_col_wr_spm_req_valid;
@@ -286,7 +363,9 @@ module czn_spm #(
           addr: qnt_col_wr_spm_req_scale_addr
       };
   assign port_scale_wdata[SPM_PORT_QNT_COL_WR] = qnt_col_wr_spm_req_scale_wdata;
-  assign spm_qnt_col_wr_req_ready = port_grant[SPM_PORT_QNT_COL_WR];
+  assign port_urgent[SPM_PORT_QNT_COL_WR] = 1'b0;
+  assign spm_qnt_col_wr_req_ready = port_ready[SPM_PORT_QNT_COL_WR];
+  assign spm_qnt_col_wr_grant = valid_s1[SPM_PORT_QNT_COL_WR];
 
   // Vector loads
   assign port_valid[SPM_PORT_VPU_RD] = vpu_rd_spm_req_valid;
@@ -294,7 +373,9 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_VPU_RD] = MAX_WORDS'(vpu_rd_spm_req_word_en);
   assign port_wdata[SPM_PORT_VPU_RD] = '0;
   assign port_wmask[SPM_PORT_VPU_RD] = '1;
-  assign spm_vpu_rd_req_ready = port_grant[SPM_PORT_VPU_RD];
+  assign port_urgent[SPM_PORT_VPU_RD] = 1'b0;
+  assign spm_vpu_rd_req_ready = port_ready[SPM_PORT_VPU_RD];
+  assign spm_vpu_rd_grant = valid_s1[SPM_PORT_VPU_RD];
   assign spm_vpu_rd_rsp_valid = rsp_valid_s4[SPM_PORT_VPU_RD];
   assign spm_vpu_rd_rsp_rdata = rsp_rdata_s4[SPM_PORT_VPU_RD][VPU_WORDS-1:0];
 
@@ -304,9 +385,11 @@ module czn_spm #(
   assign port_word_en[SPM_PORT_VPU_WR] = MAX_WORDS'(vpu_wr_spm_req_word_en);
   assign port_wdata[SPM_PORT_VPU_WR] = PORT_DATA_W'(vpu_wr_spm_req_wdata);
   assign port_wmask[SPM_PORT_VPU_WR] = PORT_MASK_W'(vpu_wr_spm_req_wmask);
-  assign spm_vpu_wr_req_ready = port_grant[SPM_PORT_VPU_WR];
+  assign port_urgent[SPM_PORT_VPU_WR] = 1'b0;
+  assign spm_vpu_wr_req_ready = port_ready[SPM_PORT_VPU_WR];
+  assign spm_vpu_wr_grant = valid_s1[SPM_PORT_VPU_WR];
 
-  // Ready stays low in reset and in the cycle reset is released
+  // The arbiter stays off in reset and in the cycle reset is released
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -315,15 +398,33 @@ module czn_spm #(
     end
   end
 
-  // Request decode
-  for (genvar p = 0; p < SPM_PORTS; p++) begin : g_decode
+  // Urgency, registered once more on entry and applied to the queue head
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      urgent_q <= '0;
+    end else begin
+      urgent_q <= port_urgent & URGENT_PORTS;
+    end
+  end
+
+  // Request decode and queue
+  for (genvar p = 0; p < SPM_PORTS; p++) begin : g_port
     localparam int unsigned WORDS = port_words(spm_port_e'(p));
+    localparam bit WRITE = WRITE_PORTS[p];
+    localparam bit SCALE_SIDE = SCALE_SIDE_PORTS[p];
+    localparam int unsigned DATA_W = WRITE ? WORDS * (SPM_WORD_W + SPM_WORD_BYTES) : 0;
+    localparam int unsigned SIDE_W = SCALE_SIDE ? SCALE_BANKS + ROW_W + SPM_WORD_W : 0;
+    localparam int unsigned ENTRY_W = BANKS + ROW_W + (WRITE ? BANKS : 0) + DATA_W + SIDE_W;
+
+    logic [ENTRY_W-1:0] entry;
+    logic [ENTRY_W-1:0] head;
 
     czn_spm_decode #(
-        .BUILD    (BUILD),
-        .WORDS    (WORDS),
-        .WRITE    (WRITE_PORTS[p]),
-        .ELEM_ONLY(SCALE_SIDE_PORTS[p])
+        .BUILD     (BUILD),
+        .WORDS     (WORDS),
+        .WRITE     (WRITE),
+        .ELEM_ONLY (SCALE_SIDE),
+        .SCALE_ONLY(SCALE_ONLY_PORTS[p])
     ) u_decode (
         .req          (port_req[p]),
         .req_word_en  (port_word_en[p][WORDS-1:0]),
@@ -334,7 +435,7 @@ module czn_spm #(
     );
 
     // A scale word beside the element word is always whole, so it never needs a merge
-    if (SCALE_SIDE_PORTS[p]) begin : g_scale_side
+    if (SCALE_SIDE) begin : g_scale_side
       /* verilator lint_off UNUSEDSIGNAL */
       logic [BANKS-1:0] scale_rmw_banks;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -361,27 +462,95 @@ module czn_spm #(
     end
 
     assign port_banks[p] = port_elem_banks[p] | port_scale_banks[p];
+
+    // Queue entry: banks and row, then the write data and the scale side where the port has them
+    if (WRITE && SCALE_SIDE) begin : g_write_scale
+      assign entry = {
+        port_banks[p],
+        port_row[p],
+        port_rmw_banks[p],
+        port_wdata[p][WORDS-1:0],
+        port_wmask[p][WORDS-1:0],
+        port_scale_banks[p][BANKS-1:ELEM_BANKS],
+        port_scale_row[p],
+        port_scale_wdata[p]
+      };
+      assign {
+        head_banks[p],
+        head_row[p],
+        head_rmw_banks[p],
+        head_wdata[p][WORDS-1:0],
+        head_wmask[p][WORDS-1:0],
+        head_scale_banks[p][BANKS-1:ELEM_BANKS],
+        head_scale_row[p],
+        head_scale_wdata[p]
+      } = head;
+    end else if (WRITE) begin : g_write
+      assign entry = {
+        port_banks[p],
+        port_row[p],
+        port_rmw_banks[p],
+        port_wdata[p][WORDS-1:0],
+        port_wmask[p][WORDS-1:0]
+      };
+      assign {head_banks[p], head_row[p], head_rmw_banks[p], head_wdata[p][WORDS-1:0], head_wmask[p][WORDS-1:0]} = head;
+    end else begin : g_read
+      assign entry = {port_banks[p], port_row[p]};
+      assign {head_banks[p], head_row[p]} = head;
+      assign head_rmw_banks[p] = '0;
+      assign head_wdata[p][WORDS-1:0] = '0;
+      assign head_wmask[p][WORDS-1:0] = '0;
+    end
+
+    if (WORDS < MAX_WORDS) begin : g_narrow
+      assign head_wdata[p][MAX_WORDS-1:WORDS] = '0;
+      assign head_wmask[p][MAX_WORDS-1:WORDS] = '0;
+    end
+
+    if (!SCALE_SIDE) begin : g_no_head_scale
+      assign head_scale_banks[p][BANKS-1:ELEM_BANKS] = '0;
+      assign head_scale_row[p] = '0;
+      assign head_scale_wdata[p] = '0;
+    end
+
+    assign head_scale_banks[p][ELEM_BANKS-1:0] = '0;
+
+    czn_spm_queue #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(SPM_QUEUE_DEPTH)
+    ) u_queue (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .client_queue_valid(port_valid[p]),
+        .queue_client_ready(port_ready[p]),
+        .client_queue_data (entry),
+        .queue_arb_valid   (head_valid[p]),
+        .queue_arb_data    (head),
+        .arb_queue_pop     (port_grant[p])
+    );
   end
 
   // Arbiter
   czn_spm_arb #(
-      .PORTS     (SPM_PORTS),
-      .BANKS     (BANKS),
-      .HIGH_PORTS(OPERAND_PORTS),
-      .AGE_LIMIT (AGE_LIMIT)
+      .PORTS       (SPM_PORTS),
+      .BANKS       (BANKS),
+      .URGENT_PORTS(URGENT_PORTS),
+      .AGE_LIMIT   (AGE_LIMIT)
   ) u_arb (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_enable   (active_q),
-      .req_valid    (port_valid),
-      .req_banks    (port_banks),
-      .req_rmw_banks(port_rmw_banks),
+      .req_valid    (head_valid),
+      .req_urgent   (urgent_q),
+      .req_banks    (head_banks),
+      .req_rmw_banks(head_rmw_banks),
       .req_grant    (port_grant),
       .top_port     (),
       .held_banks   (arb_held_banks)
   );
 
   // Capture stage
+  // The grant register is also the grant pulse of each port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= '0;
@@ -390,23 +559,22 @@ module czn_spm #(
     end
   end
 
-  // The capture registers load on the request valid rather than the grant, so the grant
-  // drives only valid_s1 and never the wide data enables. A request is held until its grant,
-  // so the registers hold the granted request in the cycle after the grant.
+  // The capture registers load whenever the queue has a head rather than on the grant,
+  // so the grant drives only valid_s1 and the queues and never the wide data enables.
   for (genvar p = 0; p < SPM_PORTS; p++) begin : g_capture
     always_ff @(posedge clk) begin
-      if (port_valid[p]) begin
-        banks_s1[p] <= port_banks[p];
-        rmw_banks_s1[p] <= port_rmw_banks[p];
-        row_s1[p] <= port_row[p];
+      if (head_valid[p]) begin
+        banks_s1[p] <= head_banks[p];
+        rmw_banks_s1[p] <= head_rmw_banks[p];
+        row_s1[p] <= head_row[p];
       end
     end
 
     if (WRITE_PORTS[p]) begin : g_write
       always_ff @(posedge clk) begin
-        if (port_valid[p]) begin
-          wdata_s1[p] <= port_wdata[p];
-          wmask_s1[p] <= port_wmask[p];
+        if (head_valid[p]) begin
+          wdata_s1[p] <= head_wdata[p];
+          wmask_s1[p] <= head_wmask[p];
         end
       end
     end else begin : g_read
@@ -416,10 +584,10 @@ module czn_spm #(
 
     if (SCALE_SIDE_PORTS[p]) begin : g_scale_side
       always_ff @(posedge clk) begin
-        if (port_valid[p]) begin
-          scale_banks_s1[p] <= port_scale_banks[p];
-          scale_row_s1[p]   <= port_scale_row[p];
-          scale_wdata_s1[p] <= port_scale_wdata[p];
+        if (head_valid[p]) begin
+          scale_banks_s1[p] <= head_scale_banks[p];
+          scale_row_s1[p]   <= head_scale_row[p];
+          scale_wdata_s1[p] <= head_scale_wdata[p];
         end
       end
     end else begin : g_no_scale_side
@@ -533,7 +701,7 @@ module czn_spm #(
   end
 
   // Activity for the clock gate
-  assign spm_busy = (|valid_s1) || (|bank_busy) || (|rsp_valid_s2) || (|rsp_valid_s3) ||
-      (|rsp_valid_s4) || (|arb_held_banks);
+  assign spm_busy = (|head_valid) || (|valid_s1) || (|bank_busy) || (|rsp_valid_s2) ||
+      (|rsp_valid_s3) || (|rsp_valid_s4) || (|arb_held_banks);
 
 endmodule

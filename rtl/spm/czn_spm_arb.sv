@@ -1,19 +1,20 @@
-// Bank arbiter of the scratchpad. Every cycle it grants a set of requests
-// whose banks are disjoint. A rotating pointer gives each port a turn, and the
-// port on turn holds its banks even while it waits. The operand ports win bank
-// conflicts against the other ports unless those have waited AGE_LIMIT cycles
-// or are in the second cycle of their turn, so the grid keeps its rate and every
-// wait stays bounded. All ports are resolved in parallel, not in a serial chain.
+// Bank arbiter of the scratchpad. Every cycle it ranks the queue heads in one
+// strict order, first by class and then by distance from a rotating pointer,
+// and grants each head that no port ranked ahead of it claims a bank of. The
+// port on turn claims its banks even while it waits, and ranks first once it
+// has been refused, so every turn ends within two cycles. All ports are
+// resolved in parallel, not in a serial chain.
 module czn_spm_arb #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
     parameter int unsigned BANKS = 20,
-    parameter logic [PORTS-1:0] HIGH_PORTS = '0,
+    parameter logic [PORTS-1:0] URGENT_PORTS = '0,
     parameter int unsigned AGE_LIMIT = 2
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        arb_enable,
     input  logic [PORTS-1:0]            req_valid,
+    input  logic [PORTS-1:0]            req_urgent,
     input  logic [PORTS-1:0][BANKS-1:0] req_banks,
     input  logic [PORTS-1:0][BANKS-1:0] req_rmw_banks,
     output logic [PORTS-1:0]            req_grant,
@@ -21,29 +22,37 @@ module czn_spm_arb #(
     output logic [BANKS-1:0]            held_banks
 );
 
-  // A turn lasts at most two cycles, because the holder's banks are reserved in
-  // the first against every port that can merge, a merge holds a bank for one
-  // cycle only, and the holder ranks first in the second. A new request may find
-  // the pointer just past it, wait two cycles for each of the other ports, and
-  // then one more on its own turn.
+  // A head waits at most two cycles for each other port's turn and one of its
+  // own. In the first cycle of a turn only urgent reads rank ahead of the
+  // holder, and they never hold a bank, so the promoted holder always wins.
   localparam int unsigned SPM_WAIT_BOUND = 2 * PORTS - 1;
   localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1);
 
   logic [PORTS-1:0] top_q;
   logic promoted_q;
-  // Operand ports never age, so their entries are constant and unread
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [PORTS-1:0] aged;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [PORTS-1:0] next_port;
   logic [BANKS-1:0] held_q;
   logic [BANKS-1:0] held_d;
   logic [PORTS-1:0] valid;
+  logic [PORTS-1:0] urgent;
   logic [PORTS-1:0] eligible;
   logic [PORTS-1:0] claims;
-  logic [PORTS-1:0] first;
   logic [PORTS-1:0] advance_top;
   logic advance;
+  logic top_valid;
+  logic [BANKS-1:0] top_banks;
+
+  // Classes, highest first; each port is in exactly one
+  logic [PORTS-1:0] class_promoted;
+  logic [PORTS-1:0] class_urgent;
+  logic [PORTS-1:0] class_turn;
+  logic [PORTS-1:0] class_aged;
+  logic [PORTS-1:0] class_other;
+
+  // Row q of ahead is set at column p when port q ranks ahead of port p
+  logic [PORTS-1:0][PORTS-1:0] ahead;
+  logic [PORTS-1:0] top_ahead;
 
   // Bit t of closer_mask(q, p) is set when q is nearer than p to the pointer at port t
   function automatic logic [PORTS-1:0] closer_mask(int unsigned q, int unsigned p);
@@ -55,45 +64,69 @@ module czn_spm_arb #(
   endfunction
 
   assign valid = arb_enable ? req_valid : '0;
+  assign urgent = valid & req_urgent & URGENT_PORTS;
   assign next_port = {top_q[PORTS-2:0], top_q[PORTS-1]};
 
-  // Turn holder
-  // An operand port ranks first on its turn at once, any other port once promoted.
-  assign first = top_q & (HIGH_PORTS | {PORTS{promoted_q}});
+  // Classes
+  assign class_promoted = top_q & {PORTS{promoted_q}};
+  assign class_urgent = urgent & ~class_promoted;
+  assign class_turn = top_q & ~class_promoted & ~class_urgent;
+  assign class_aged = aged & ~top_q & ~class_urgent;
+  assign class_other = ~(class_promoted | class_urgent | class_turn | class_aged);
 
-  // Eligibility and claims
-  for (genvar p = 0; p < PORTS; p++) begin : g_eligible
-    assign eligible[p] = valid[p] && !(|(req_banks[p] & held_q));
-    assign claims[p]   = top_q[p] ? valid[p] : eligible[p];
+  // Ranking
+  for (genvar q = 0; q < PORTS; q++) begin : g_rank_row
+    for (genvar p = 0; p < PORTS; p++) begin : g_rank
+      if (q == p) begin : g_self
+        assign ahead[q][p] = 1'b0;
+      end else begin : g_pair
+        localparam logic [PORTS-1:0] CLOSER = closer_mask(q, p);
+
+        logic higher_class;
+        logic same_class;
+
+        assign higher_class = (class_promoted[q] && !class_promoted[p]) ||
+            (class_urgent[q] && (class_turn[p] || class_aged[p] || class_other[p])) ||
+            (class_turn[q] && (class_aged[p] || class_other[p])) ||
+            (class_aged[q] && class_other[p]);
+        assign same_class = (class_urgent[q] && class_urgent[p]) ||
+            (class_aged[q] && class_aged[p]) || (class_other[q] && class_other[p]);
+        assign ahead[q][p] = higher_class || (same_class && (|(top_q & CLOSER)));
+      end
+    end
   end
 
-  // Conflicts with higher rank
-  // Below the first place, the operand ports rank ahead of the other ports unless
-  // those have aged. The other ports rank among themselves by distance from the
-  // pointer, the turn holder first, so the holder's banks are safe from merges.
+  // Turn holder's claim
+  always_comb begin
+    top_banks = '0;
+    top_ahead = '0;
+    for (int unsigned q = 0; q < PORTS; q++) begin
+      if (top_q[q]) begin
+        top_banks |= req_banks[q];
+        top_ahead |= ahead[q];
+      end
+    end
+  end
+
+  assign top_valid = |(top_q & valid);
+
+  // Eligibility and claims
+  // A port that the turn holder already blocks claims nothing, so that it
+  // cannot block a port behind it in turn.
+  for (genvar p = 0; p < PORTS; p++) begin : g_claim
+    logic behind_top;
+
+    assign behind_top  = top_valid && top_ahead[p] && (|(top_banks & req_banks[p]));
+    assign eligible[p] = valid[p] && !(|(req_banks[p] & held_q));
+    assign claims[p]   = top_q[p] ? valid[p] : (eligible[p] && !behind_top);
+  end
+
+  // Grants
   for (genvar p = 0; p < PORTS; p++) begin : g_grant
     logic [PORTS-1:0] blocked_by;
 
     for (genvar q = 0; q < PORTS; q++) begin : g_other
-      if (q == p) begin : g_self
-        assign blocked_by[q] = 1'b0;
-      end else begin : g_pair
-        localparam logic [PORTS-1:0] CLOSER = closer_mask(q, p);
-
-        logic ahead;
-
-        if (HIGH_PORTS[q] && HIGH_PORTS[p]) begin : g_high_high
-          assign ahead = first[q] || (!first[p] && (|(top_q & CLOSER)));
-        end else if (HIGH_PORTS[q]) begin : g_high_low
-          assign ahead = first[q] || (!first[p] && !aged[p]);
-        end else if (HIGH_PORTS[p]) begin : g_low_high
-          assign ahead = first[q] || (!first[p] && aged[q]);
-        end else begin : g_low_low
-          assign ahead = |(top_q & CLOSER);
-        end
-
-        assign blocked_by[q] = ahead && claims[q] && (|(req_banks[q] & req_banks[p]));
-      end
+      assign blocked_by[q] = ahead[q][p] && claims[q] && (|(req_banks[q] & req_banks[p]));
     end
 
     assign req_grant[p] = eligible[p] && !(|blocked_by);
@@ -120,25 +153,21 @@ module czn_spm_arb #(
     end
   end
 
-  // Age of each waiting request
+  // Age of each waiting head
   for (genvar p = 0; p < PORTS; p++) begin : g_age
-    if (HIGH_PORTS[p]) begin : g_none
-      assign aged[p] = 1'b0;
-    end else begin : g_count
-      logic [AGE_W-1:0] age_q;
+    logic [AGE_W-1:0] age_q;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          age_q <= '0;
-        end else if (!valid[p] || req_grant[p]) begin
-          age_q <= '0;
-        end else if (!aged[p]) begin
-          age_q <= age_q + 1'b1;
-        end
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q <= '0;
+      end else if (!valid[p] || req_grant[p]) begin
+        age_q <= '0;
+      end else if (!aged[p]) begin
+        age_q <= age_q + 1'b1;
       end
-
-      assign aged[p] = (age_q == AGE_W'(AGE_LIMIT));
     end
+
+    assign aged[p] = (age_q == AGE_W'(AGE_LIMIT));
   end
 
   // Second cycle of a read-modify-write

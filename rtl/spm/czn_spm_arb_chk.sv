@@ -3,18 +3,20 @@ module czn_spm_arb_chk #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
     parameter int unsigned BANKS = 20,
     parameter int unsigned WAIT_BOUND = 2 * PORTS - 1,
-    parameter logic [PORTS-1:0] HIGH_PORTS = '0,
+    parameter logic [PORTS-1:0] URGENT_PORTS = '0,
     parameter int unsigned AGE_LIMIT = 2
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        arb_enable,
     input logic [PORTS-1:0]            req_valid,
+    input logic [PORTS-1:0]            req_urgent,
     input logic [PORTS-1:0][BANKS-1:0] req_banks,
     input logic [PORTS-1:0][BANKS-1:0] req_rmw_banks,
     input logic [PORTS-1:0]            req_grant,
     input logic [PORTS-1:0]            top_port,
-    input logic [BANKS-1:0]            held_banks
+    input logic [BANKS-1:0]            held_banks,
+    input logic [PORTS-1:0][PORTS-1:0] rank_ahead
 );
 
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
@@ -35,12 +37,35 @@ module czn_spm_arb_chk #(
   logic rmw_outside_banks;
   logic top_second;
   logic [PORTS-1:0] over_potential;
-  logic [PORTS-1:0] high_eligible;
+  logic urgent_rmw;
+  localparam int unsigned DIST_W = $clog2(PORTS);
+  localparam int unsigned KEY_W = 3 + DIST_W;
+
+  logic [PORTS-1:0][DIST_W-1:0] distance;
+
+  // Reference ranking
+  localparam int unsigned CLASS_PROMOTED = 0;
+  localparam int unsigned CLASS_URGENT = 1;
+  localparam int unsigned CLASS_TURN = 2;
+  localparam int unsigned CLASS_AGED = 3;
+  localparam int unsigned CLASS_OTHER = 4;
+
+  logic [PORTS-1:0] valid;
+  logic [PORTS-1:0] eligible;
+  logic [PORTS-1:0][KEY_W-1:0] rank_key;
+  logic [PORTS-1:0][PORTS-1:0] ahead_ref;
+  logic [PORTS-1:0] claims_ref;
+  logic holder_valid;
+  logic [BANKS-1:0] holder_banks;
+  logic rank_wrong;
+  logic rank_not_total;
+  logic rank_cycle;
+  logic [BANKS-1:0] idle_unexplained;
+  logic grant_unexplained;
+  logic no_progress;
   logic precedence_lost;
-  logic high_rmw;
-  logic turn_over_high;
-  logic aged_over_high;
-  int unsigned top_index;
+  logic turn_over_urgent;
+  logic urgent_over_turn;
 
   // Waiting time per port
   for (genvar p = 0; p < PORTS; p++) begin : g_wait
@@ -91,53 +116,144 @@ module czn_spm_arb_chk #(
   // ahead of it plus one of its own, less one if the top has already waited.
   assign top_second = top_waited_q && (top_prev_q == top_port);
 
+  // Distance of each port from the pointer, from one constant per pointer position
   always_comb begin
-    top_index = 0;
-    for (int unsigned t = 0; t < PORTS; t++) begin
-      if (top_port[t]) begin
-        top_index = t;
+    distance = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      for (int unsigned t = 0; t < PORTS; t++) begin
+        if (top_port[t]) begin
+          distance[p] |= DIST_W'((p + PORTS - t) % PORTS);
+        end
       end
     end
   end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_potential
-    int unsigned distance;
-    int unsigned remaining;
-
-    assign distance = (p + PORTS - top_index) % PORTS;
-    assign remaining = 2 * distance + (top_second ? 0 : 1);
     assign over_potential[p] = arb_enable && req_valid[p] &&
-        (int'(wait_q[p]) + remaining > WAIT_BOUND);
+        (int'(wait_q[p]) + 2 * int'(distance[p]) + (top_second ? 0 : 1) > WAIT_BOUND);
   end
 
-  // Operand precedence
-  // Only a port in the second cycle of its turn, or one that has waited AGE_LIMIT
-  // cycles, may take a bank from an eligible operand port.
-  for (genvar h = 0; h < PORTS; h++) begin : g_high
-    if (HIGH_PORTS[h]) begin : g_class
-      assign high_eligible[h] = arb_enable && req_valid[h] && !(|(req_banks[h] & held_banks));
-    end else begin : g_other
-      assign high_eligible[h] = 1'b0;
+  // Class and distance of every port, then one key per port
+  assign valid = arb_enable ? req_valid : '0;
+
+  always_comb begin
+    holder_valid = 1'b0;
+    holder_banks = '0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      eligible[p] = valid[p] && ((req_banks[p] & held_banks) == '0);
+      if (top_port[p]) begin
+        holder_valid |= valid[p];
+        holder_banks |= req_banks[p];
+      end
     end
   end
 
+  for (genvar p = 0; p < PORTS; p++) begin : g_key
+    logic [2:0] rank_class;
+
+    always_comb begin
+      if (top_port[p] && top_second) begin
+        rank_class = 3'(CLASS_PROMOTED);
+      end else if (URGENT_PORTS[p] && valid[p] && req_urgent[p]) begin
+        rank_class = 3'(CLASS_URGENT);
+      end else if (top_port[p]) begin
+        rank_class = 3'(CLASS_TURN);
+      end else if (valid[p] && int'(wait_q[p]) >= AGE_LIMIT) begin
+        rank_class = 3'(CLASS_AGED);
+      end else begin
+        rank_class = 3'(CLASS_OTHER);
+      end
+    end
+
+    assign rank_key[p] = {rank_class, distance[p]};
+  end
+
+  // Claims: the turn holder whenever it has a request, another port when none of
+  // its banks is held and the holder, ranked ahead of it, does not meet them
+  always_comb begin
+    for (int unsigned q = 0; q < PORTS; q++) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        ahead_ref[q][p] = rank_key[q] < rank_key[p];
+      end
+    end
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      claims_ref[p] = top_port[p] ? valid[p] : eligible[p];
+      for (int unsigned t = 0; t < PORTS; t++) begin
+        if (top_port[t] && t != p && valid[t] && ahead_ref[t][p] &&
+            (req_banks[t] & req_banks[p]) != '0) begin
+          claims_ref[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Strict total order: the design's ranking equals the reference, every pair is
+  // ordered one way, and no three ports rank in a cycle
+  always_comb begin
+    rank_wrong = 1'b0;
+    rank_not_total = 1'b0;
+    rank_cycle = 1'b0;
+    for (int unsigned q = 0; q < PORTS; q++) begin
+      rank_not_total |= rank_ahead[q][q];
+      for (int unsigned p = 0; p < PORTS; p++) begin
+        rank_wrong |= arb_enable && (rank_ahead[q][p] != ahead_ref[q][p]);
+        if (p != q) begin
+          rank_not_total |= rank_ahead[q][p] == rank_ahead[p][q];
+        end
+        for (int unsigned r = 0; r < PORTS; r++) begin
+          rank_cycle |= rank_ahead[q][p] && rank_ahead[p][r] && rank_ahead[r][q];
+        end
+      end
+    end
+  end
+
+  // Idle banks
+  // A bank that a waiting head wants may stay idle only when one of that head's
+  // banks is held or a port ranked ahead of it claims one of them, and a head is
+  // granted only when neither holds.
+  always_comb begin
+    idle_unexplained  = '0;
+    grant_unexplained = 1'b0;
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      logic refused;
+
+      refused = (req_banks[p] & held_banks) != '0;
+      for (int unsigned q = 0; q < PORTS; q++) begin
+        refused |= ahead_ref[q][p] && claims_ref[q] && (req_banks[q] & req_banks[p]) != '0;
+      end
+      idle_unexplained |= (valid[p] && !refused) ? (req_banks[p] & ~bank_taken) : '0;
+      grant_unexplained |= req_grant[p] && refused;
+    end
+    no_progress = 1'b0;
+
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      no_progress |= eligible[p] && (top_port[p] || !holder_valid || (req_banks[p] & holder_banks) == '0);
+    end
+    no_progress &= req_grant == '0;
+  end
+
+  // Urgency precedence
+  // A port of the aged or the lowest class may take a bank that an urgent
+  // operand head wants only when that head is itself behind the promoted holder.
   always_comb begin
     precedence_lost = 1'b0;
-    turn_over_high = 1'b0;
-    aged_over_high = 1'b0;
-    high_rmw = 1'b0;
+    turn_over_urgent = 1'b0;
+    urgent_over_turn = 1'b0;
+    urgent_rmw = 1'b0;
     for (int unsigned h = 0; h < PORTS; h++) begin
-      high_rmw |= HIGH_PORTS[h] && req_valid[h] && (|req_rmw_banks[h]);
+      urgent_rmw |= URGENT_PORTS[h] && req_valid[h] && (|req_rmw_banks[h]);
       for (int unsigned l = 0; l < PORTS; l++) begin
-        if (!HIGH_PORTS[l] && req_grant[l] && high_eligible[h] &&
-            (|(req_banks[l] & req_banks[h]))) begin
-          if (top_port[l] && top_second) begin
-            turn_over_high = 1'b1;
-          end else if (int'(wait_q[l]) >= AGE_LIMIT) begin
-            aged_over_high = 1'b1;
-          end else begin
+        if (URGENT_PORTS[h] && req_urgent[h] && eligible[h] && l != h && req_grant[l] &&
+            (req_banks[l] & req_banks[h]) != '0) begin
+          if (top_port[l]) begin
+            turn_over_urgent |= top_second;
+          end else if (rank_key[l][KEY_W-1:DIST_W] >= 3'(CLASS_AGED) && claims_ref[h]) begin
             precedence_lost = 1'b1;
           end
+        end
+        if (URGENT_PORTS[h] && req_urgent[h] && req_grant[h] && top_port[l] && valid[l] &&
+            !top_second && (req_banks[l] & req_banks[h]) != '0) begin
+          urgent_over_turn = 1'b1;
         end
       end
     end
@@ -166,8 +282,16 @@ module czn_spm_arb_chk #(
       assert (!(|over_bound));
       assert (!(|over_potential));
       assert (!precedence_lost);
-      cover (turn_over_high);
-      cover (aged_over_high);
+      assert (!urgent_rmw);
+      assert (!rmw_outside_banks);
+      assert (!rank_wrong);
+      assert (!rank_not_total);
+      assert (!rank_cycle);
+      assert (idle_unexplained == '0);
+      assert (!grant_unexplained);
+      assert (!no_progress);
+      cover (turn_over_urgent);
+      cover (urgent_over_turn);
     end
   end
 `else
@@ -195,19 +319,43 @@ module czn_spm_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !rmw_outside_banks)
   else $error("czn_spm_arb: merge bank outside the request's banks");
 
-  a_operand_precedence :
+  a_urgent_precedence :
   assert property (@(posedge clk) disable iff (!rst_n) !precedence_lost)
-  else $error("czn_spm_arb: operand port lost a bank to a port without precedence");
+  else $error("czn_spm_arb: urgent operand head lost a bank to a port of a lower class");
 
-  a_operand_no_merge :
-  assert property (@(posedge clk) disable iff (!rst_n) !high_rmw)
-  else $error("czn_spm_arb: operand port with a read-modify-write");
+  a_urgent_no_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) !urgent_rmw)
+  else $error("czn_spm_arb: urgent port with a read-modify-write");
 
-  c_turn_over_operand :
-  cover property (@(posedge clk) disable iff (!rst_n) turn_over_high);
+  a_rank_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_wrong)
+  else $error("czn_spm_arb: ranking differs from class and distance");
 
-  c_aged_over_operand :
-  cover property (@(posedge clk) disable iff (!rst_n) aged_over_high);
+  a_rank_total :
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_not_total)
+  else $error("czn_spm_arb: a pair of ports not ordered exactly one way");
+
+  a_rank_acyclic :
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_cycle)
+  else $error("czn_spm_arb: three ports rank in a cycle");
+
+  a_idle_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_unexplained == '0)
+  else $error("czn_spm_arb: bank %h idle under a head that nothing holds off", idle_unexplained);
+
+  a_grant_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) !grant_unexplained)
+  else $error("czn_spm_arb: grant on a held bank or under a claim ranked ahead");
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) !no_progress)
+  else $error("czn_spm_arb: no grant although a head is free of held and turn banks");
+
+  c_turn_over_urgent :
+  cover property (@(posedge clk) disable iff (!rst_n) turn_over_urgent);
+
+  c_urgent_over_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) urgent_over_turn);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_bound
     a_wait_bound :

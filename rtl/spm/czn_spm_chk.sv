@@ -4,12 +4,13 @@ module czn_spm_chk #(
     parameter int unsigned MAX_WORDS = 4,
     parameter int unsigned BANKS = 20,
     parameter logic [PORTS-1:0] WRITE_PORTS = '0,
-    parameter logic [PORTS-1:0] SCALE_SIDE_PORTS = '0
+    parameter logic [PORTS-1:0] SCALE_SIDE_PORTS = '0,
+    parameter logic [PORTS-1:0] URGENT_PORTS = '0
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
     input logic               [PORTS-1:0]                port_valid,
-    input logic               [PORTS-1:0]                port_grant,
+    input logic               [PORTS-1:0]                port_ready,
     input czn_pkg::spm_cmd_t  [PORTS-1:0]                port_req,
     input logic               [PORTS-1:0][MAX_WORDS-1:0] port_word_en,
     input czn_pkg::spm_word_t [PORTS-1:0][MAX_WORDS-1:0] port_wdata,
@@ -19,7 +20,16 @@ module czn_spm_chk #(
     input czn_pkg::spm_word_t [PORTS-1:0]                port_scale_wdata,
     input logic               [PORTS-1:0][    BANKS-1:0] port_elem_banks,
     input logic               [PORTS-1:0][    BANKS-1:0] port_scale_banks,
-    input logic               [PORTS-1:0]                rsp_valid
+    // Only the operand ports have an urgency input
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic               [PORTS-1:0]                port_urgent,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic               [PORTS-1:0]                head_valid,
+    input logic               [PORTS-1:0]                arb_urgent,
+    input logic               [PORTS-1:0]                port_grant,
+    input logic               [PORTS-1:0]                grant_pulse,
+    input logic               [PORTS-1:0]                rsp_valid,
+    input logic                                          spm_busy
 );
 
   import czn_pkg::*;
@@ -41,14 +51,20 @@ module czn_spm_chk #(
 
   // Reset
   a_quiet_in_reset :
-  assert property (@(posedge clk) !settled_q |-> port_grant == '0 && rsp_valid == '0)
-  else $error("czn_spm: ready or response in reset or in the cycle it is released");
+  assert property (@(posedge clk)
+      !settled_q |-> port_ready == '0 && port_grant == '0 && grant_pulse == '0 && rsp_valid == '0)
+  else $error("czn_spm: ready, grant or response in reset or in the cycle it is released");
+
+  // Power
+  a_busy_while_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid != '0 |-> spm_busy)
+  else $error("czn_spm: not busy while a queue holds a request");
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    // Client holds its request
+    // Client holds its request until the push
     a_valid_held :
     assert property (@(posedge clk) disable iff (checks_off)
-        port_valid[p] && !port_grant[p] |=> port_valid[p] && $stable(
+        port_valid[p] && !port_ready[p] |=> port_valid[p] && $stable(
         port_req[p]
     ) && $stable(
         port_word_en[p]
@@ -63,7 +79,7 @@ module czn_spm_chk #(
     ) && $stable(
         port_scale_wdata[p]
     ))
-    else $error("czn_spm: port %0d dropped or changed a request before its grant", p);
+    else $error("czn_spm: port %0d dropped or changed a request before its push", p);
 
     // A port with a scale side sends element words on its main side only
     a_scale_side :
@@ -78,6 +94,30 @@ module czn_spm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         port_valid[p] |-> port_req[p].write == WRITE_PORTS[p])
     else $error("czn_spm: port %0d request direction does not match the port", p);
+
+    // Grant pulse, one per grant in the next cycle
+    a_grant_pulse :
+    assert property (@(posedge clk) disable iff (checks_off) port_grant[p] |=> grant_pulse[p])
+    else $error("czn_spm: port %0d grant without its pulse", p);
+
+    a_pulse_needs_grant :
+    assert property (@(posedge clk) disable iff (checks_off) grant_pulse[p] |-> $past(
+        port_grant[p]
+    ))
+    else $error("czn_spm: port %0d grant pulse without a grant", p);
+
+    // Urgency reaches the arbiter one cycle after the client raises it
+    if (URGENT_PORTS[p]) begin : g_urgent
+      a_urgency_registered :
+      assert property (@(posedge clk) disable iff (checks_off) arb_urgent[p] == $past(
+          port_urgent[p]
+      ))
+      else $error("czn_spm: port %0d urgency not registered once on entry", p);
+    end else begin : g_calm
+      a_never_urgent :
+      assert property (@(posedge clk) disable iff (!rst_n) !arb_urgent[p])
+      else $error("czn_spm: port %0d is urgent but not an operand port", p);
+    end
 
     // One response per granted read
     if (WRITE_PORTS[p]) begin : g_write
