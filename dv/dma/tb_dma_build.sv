@@ -115,6 +115,7 @@ module tb_dma_build #(
   job_done_t store_cmd_done;
   logic dma_wr_spm_req_valid;
   logic spm_dma_wr_req_ready;
+  logic spm_dma_wr_grant;
   spm_cmd_t dma_wr_spm_req;
   logic [WORDS-1:0] dma_wr_spm_req_word_en;
   spm_word_t [WORDS-1:0] dma_wr_spm_req_wdata;
@@ -196,6 +197,7 @@ module tb_dma_build #(
       .store_cmd_done        (store_cmd_done),
       .dma_wr_spm_req_valid  (dma_wr_spm_req_valid),
       .spm_dma_wr_req_ready  (spm_dma_wr_req_ready),
+      .spm_dma_wr_grant      (spm_dma_wr_grant),
       .dma_wr_spm_req        (dma_wr_spm_req),
       .dma_wr_spm_req_word_en(dma_wr_spm_req_word_en),
       .dma_wr_spm_req_wdata  (dma_wr_spm_req_wdata),
@@ -322,75 +324,131 @@ module tb_dma_build #(
   endfunction
 
   // Scratchpad model: element and scale bytes by local byte address
+  // Each port has a two-entry request queue with a registered ready. The head is granted
+  // at random from the cycle after its push, a write is performed at its grant, the grant
+  // pulse follows one cycle later and read data four cycles after the grant.
+  typedef struct {
+    spm_cmd_t              cmd;
+    logic [WORDS-1:0]      word_en;
+    spm_word_t [WORDS-1:0] wdata;
+    spm_mask_t [WORDS-1:0] wmask;
+  } spm_request_t;
+
+  localparam int unsigned SPM_QUEUE_DEPTH = 2;
+
+  // Reads of the source area of the failed store test
+  int unsigned watch_spm_lo;
+  int unsigned watch_spm_hi;
+  int unsigned watch_spm_reads;
+
   logic [7:0] spm_mem[int unsigned];
-  logic wr_allow_q;
-  logic rd_allow_q;
+  spm_request_t wr_queue[$];
+  spm_request_t rd_queue[$];
+  logic wr_ready_q;
+  logic rd_ready_q;
+  logic wr_grant_q;
   logic rd_pipe_valid_q[SPM_RD_LATENCY];
   spm_word_t [WORDS-1:0] rd_pipe_data_q[SPM_RD_LATENCY];
   int unsigned spm_wr_grants;
   int unsigned spm_rd_grants;
+  int unsigned spm_wr_pushes;
+  int unsigned spm_rd_pushes;
 
   function automatic logic [7:0] spm_byte(int unsigned addr);
     addr = addr & SPM_BYTE_MASK;
     return spm_mem.exists(addr) ? spm_mem[addr] : 8'h00;
   endfunction
 
-  assign spm_dma_wr_req_ready = dma_wr_spm_req_valid && wr_allow_q;
-  assign spm_dma_rd_req_ready = dma_rd_spm_req_valid && rd_allow_q;
+  function automatic void spm_write(spm_request_t request);
+    if (!request.cmd.write) fail("write port request without write");
+    if (request.cmd.addr[SPM_WADDR_W-1] && request.word_en != WORDS'(1)) begin
+      fail($sformatf("scale write with word_en %b", request.word_en));
+    end
+    if (!request.cmd.addr[SPM_WADDR_W-1] && LARGE && request.cmd.addr[0]) begin
+      fail("element write not aligned to the port width");
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      if (!request.word_en[word]) continue;
+      for (int lane = 0; lane < SPM_WORD_BYTES; lane++) begin
+        if (request.wmask[word][lane]) begin
+          spm_mem[(int'(request.cmd.addr + spm_waddr_t'(word)) * SPM_WORD_BYTES + lane) &
+                  SPM_BYTE_MASK] = request.wdata[word][lane*8+:8];
+        end
+      end
+    end
+  endfunction
+
+  function automatic spm_word_t [WORDS-1:0] spm_read(spm_request_t request);
+    spm_word_t [WORDS-1:0] data;
+    if (request.cmd.write) fail("read port request with write");
+    if (request.cmd.addr[SPM_WADDR_W-1] && request.word_en != WORDS'(1)) begin
+      fail($sformatf("scale read with word_en %b", request.word_en));
+    end
+    if (!request.cmd.addr[SPM_WADDR_W-1] && LARGE && request.cmd.addr[0]) begin
+      fail("element read not aligned to the port width");
+    end
+    for (int word = 0; word < WORDS; word++) begin
+      for (int lane = 0; lane < SPM_WORD_BYTES; lane++) begin
+        data[word][lane*8+:8] = request.word_en[word] ? spm_byte(
+            (int'(request.cmd.addr + spm_waddr_t'(word)) * SPM_WORD_BYTES) + lane) : 8'hxx;
+      end
+    end
+    if (int'(request.cmd.addr) * SPM_WORD_BYTES >= watch_spm_lo &&
+        int'(request.cmd.addr) * SPM_WORD_BYTES < watch_spm_hi) begin
+      watch_spm_reads++;
+    end
+    return data;
+  endfunction
+
+  assign spm_dma_wr_req_ready = wr_ready_q;
+  assign spm_dma_rd_req_ready = rd_ready_q;
+  assign spm_dma_wr_grant = wr_grant_q;
   assign spm_dma_rd_rsp_valid = rd_pipe_valid_q[SPM_RD_LATENCY-1];
   assign spm_dma_rd_rsp_rdata = rd_pipe_data_q[SPM_RD_LATENCY-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_allow_q <= 1'b0;
-      rd_allow_q <= 1'b0;
+      wr_queue.delete();
+      rd_queue.delete();
+      wr_ready_q <= 1'b0;
+      rd_ready_q <= 1'b0;
+      wr_grant_q <= 1'b0;
       for (int stage = 0; stage < SPM_RD_LATENCY; stage++) rd_pipe_valid_q[stage] <= 1'b0;
     end else begin
       spm_word_t [WORDS-1:0] data;
-      wr_allow_q <= chance(spm_grant_pct);
-      rd_allow_q <= chance(spm_grant_pct);
-      if (dma_wr_spm_req_valid && spm_dma_wr_req_ready) begin
+      bit wr_grant;
+      bit rd_grant;
+
+      // Grants of queue heads, never in their push cycle
+      wr_grant = (wr_queue.size() > 0) && chance(spm_grant_pct);
+      rd_grant = (rd_queue.size() > 0) && chance(spm_grant_pct);
+      if (wr_grant) begin
         spm_wr_grants++;
-        if (!dma_wr_spm_req.write) fail("write port request without write");
-        if (dma_wr_spm_req.addr[SPM_WADDR_W-1] && dma_wr_spm_req_word_en != WORDS'(1)) begin
-          fail($sformatf("scale write with word_en %b", dma_wr_spm_req_word_en));
-        end
-        if (!dma_wr_spm_req.addr[SPM_WADDR_W-1] && LARGE && dma_wr_spm_req.addr[0]) begin
-          fail("element write not aligned to the port width");
-        end
-        for (int word = 0; word < WORDS; word++) begin
-          if (!dma_wr_spm_req_word_en[word]) continue;
-          for (int lane = 0; lane < SPM_WORD_BYTES; lane++) begin
-            if (dma_wr_spm_req_wmask[word][lane]) begin
-              spm_mem[(int'(dma_wr_spm_req.addr + spm_waddr_t'(word)) * SPM_WORD_BYTES + lane) &
-                      SPM_BYTE_MASK] = dma_wr_spm_req_wdata[word][lane*8+:8];
-            end
-          end
-        end
+        spm_write(wr_queue.pop_front());
       end
       data = 'x;
-      if (dma_rd_spm_req_valid && spm_dma_rd_req_ready) begin
+      if (rd_grant) begin
         spm_rd_grants++;
-        if (dma_rd_spm_req.write) fail("read port request with write");
-        if (dma_rd_spm_req.addr[SPM_WADDR_W-1] && dma_rd_spm_req_word_en != WORDS'(1)) begin
-          fail($sformatf("scale read with word_en %b", dma_rd_spm_req_word_en));
-        end
-        if (!dma_rd_spm_req.addr[SPM_WADDR_W-1] && LARGE && dma_rd_spm_req.addr[0]) begin
-          fail("element read not aligned to the port width");
-        end
-        for (int word = 0; word < WORDS; word++) begin
-          for (int lane = 0; lane < SPM_WORD_BYTES; lane++) begin
-            data[word][lane*8+:8] = dma_rd_spm_req_word_en[word] ? spm_byte(
-                (int'(dma_rd_spm_req.addr + spm_waddr_t'(word)) * SPM_WORD_BYTES) + lane) : 8'hxx;
-          end
-        end
+        data = spm_read(rd_queue.pop_front());
       end
-      if (dma_rd_spm_req_valid && spm_dma_rd_req_ready &&
-          int'(dma_rd_spm_req.addr) * SPM_WORD_BYTES >= watch_spm_lo &&
-          int'(dma_rd_spm_req.addr) * SPM_WORD_BYTES < watch_spm_hi) begin
-        watch_spm_reads++;
+      wr_grant_q <= wr_grant;
+
+      // Pushes
+      if (dma_wr_spm_req_valid && wr_ready_q) begin
+        spm_wr_pushes++;
+        if (wr_queue.size() >= SPM_QUEUE_DEPTH) fail("write pushed into a full queue");
+        wr_queue.push_back('{dma_wr_spm_req, dma_wr_spm_req_word_en, dma_wr_spm_req_wdata,
+                             dma_wr_spm_req_wmask});
       end
-      rd_pipe_valid_q[0] <= dma_rd_spm_req_valid && spm_dma_rd_req_ready;
+      if (dma_rd_spm_req_valid && rd_ready_q) begin
+        spm_rd_pushes++;
+        if (rd_queue.size() >= SPM_QUEUE_DEPTH) fail("read pushed into a full queue");
+        rd_queue.push_back('{dma_rd_spm_req, dma_rd_spm_req_word_en, '0, '0});
+      end
+      wr_ready_q <= (wr_queue.size() < SPM_QUEUE_DEPTH);
+      rd_ready_q <= (rd_queue.size() < SPM_QUEUE_DEPTH);
+
+      rd_pipe_valid_q[0] <= rd_grant;
       rd_pipe_data_q[0]  <= data;
       for (int stage = 1; stage < SPM_RD_LATENCY; stage++) begin
         rd_pipe_valid_q[stage] <= rd_pipe_valid_q[stage-1];
@@ -600,9 +658,6 @@ module tb_dma_build #(
   longint unsigned watch_lo;
   longint unsigned watch_hi;
   int unsigned watch_ar;
-  int unsigned watch_spm_lo;
-  int unsigned watch_spm_hi;
-  int unsigned watch_spm_reads;
   int unsigned watch_aw;
   bit watch_failed;
   int unsigned watch_late_ar;

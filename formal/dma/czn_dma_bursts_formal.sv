@@ -1,4 +1,4 @@
-// Formal harness of the DMA against an AXI4 subordinate, a fixed-latency scratchpad and small jobs
+// Formal harness of the DMA against an AXI4 subordinate, a queued scratchpad port model and small jobs
 module czn_dma_bursts_formal
   import czn_pkg::*;
 #(
@@ -31,8 +31,10 @@ module czn_dma_bursts_formal
     input logic              cmd_store_job_valid,
     input job_t              cmd_store_job,
     input logic              cmd_store_done_ready,
-    input logic              spm_dma_wr_req_ready,
-    input logic              spm_dma_rd_req_ready
+    input logic              spm_wr_ready_offer,
+    input logic              spm_wr_grant_offer,
+    input logic              spm_rd_ready_offer,
+    input logic              spm_rd_grant_offer
 );
 
   localparam int unsigned OUT_W = 5;
@@ -114,6 +116,15 @@ module czn_dma_bursts_formal
   logic [OUT_W:0] writes_out_q;
   logic [OUT_W:0] writes_data_done_q;
   logic [SPM_RD_LATENCY-1:0] spm_reads_q;
+  logic spm_dma_wr_req_ready;
+  logic spm_dma_rd_req_ready;
+  logic spm_dma_wr_grant;
+  logic [1:0] spm_wr_queued_q;
+  logic [1:0] spm_rd_queued_q;
+  logic [1:0] spm_wr_queued;
+  logic [1:0] spm_rd_queued;
+  logic spm_wr_grant;
+  logic spm_rd_grant;
   logic load_busy_q;
   logic store_busy_q;
   logic load_burst_seen_q;
@@ -193,6 +204,7 @@ module czn_dma_bursts_formal
       .store_cmd_done(store_cmd_done),
       .dma_wr_spm_req_valid(dma_wr_spm_req_valid),
       .spm_dma_wr_req_ready(spm_dma_wr_req_ready),
+      .spm_dma_wr_grant(spm_dma_wr_grant),
       .dma_wr_spm_req(dma_wr_spm_req),
       .dma_wr_spm_req_word_en(dma_wr_spm_req_word_en),
       .dma_wr_spm_req_wdata(dma_wr_spm_req_wdata),
@@ -288,16 +300,32 @@ module czn_dma_bursts_formal
     end
   end
 
-  // Scratchpad reads answer a fixed latency after the grant
+  // Scratchpad ports: a two-entry queue each, with a registered ready that may also stay low.
+  // A head is granted at will from the cycle after its push, the grant pulse follows a cycle
+  // later and read data SPM_RD_LATENCY cycles after the grant.
+  assign spm_wr_grant = (spm_wr_queued_q != '0) && spm_wr_grant_offer;
+  assign spm_rd_grant = (spm_rd_queued_q != '0) && spm_rd_grant_offer;
+  assign spm_wr_queued = spm_wr_queued_q - 2'(spm_wr_grant) +
+      2'(dma_wr_spm_req_valid && spm_dma_wr_req_ready);
+  assign spm_rd_queued = spm_rd_queued_q - 2'(spm_rd_grant) +
+      2'(dma_rd_spm_req_valid && spm_dma_rd_req_ready);
   assign spm_dma_rd_rsp_valid = spm_reads_q[SPM_RD_LATENCY-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      spm_wr_queued_q <= '0;
+      spm_rd_queued_q <= '0;
+      spm_dma_wr_req_ready <= 1'b0;
+      spm_dma_rd_req_ready <= 1'b0;
+      spm_dma_wr_grant <= 1'b0;
       spm_reads_q <= '0;
     end else begin
-      spm_reads_q <= {
-        spm_reads_q[SPM_RD_LATENCY-2:0], dma_rd_spm_req_valid && spm_dma_rd_req_ready
-      };
+      spm_wr_queued_q <= spm_wr_queued;
+      spm_rd_queued_q <= spm_rd_queued;
+      spm_dma_wr_req_ready <= (spm_wr_queued < 2'd2) && spm_wr_ready_offer;
+      spm_dma_rd_req_ready <= (spm_rd_queued < 2'd2) && spm_rd_ready_offer;
+      spm_dma_wr_grant <= spm_wr_grant;
+      spm_reads_q <= {spm_reads_q[SPM_RD_LATENCY-2:0], spm_rd_grant};
     end
   end
 

@@ -79,6 +79,7 @@ module czn_dma
     // Scratchpad write port
     output logic                                           dma_wr_spm_req_valid,
     input  logic                                           spm_dma_wr_req_ready,
+    input  logic                                           spm_dma_wr_grant,
     output spm_cmd_t                                       dma_wr_spm_req,
     output logic        [build_wide_port_words(BUILD)-1:0] dma_wr_spm_req_word_en,
     output spm_word_t   [build_wide_port_words(BUILD)-1:0] dma_wr_spm_req_wdata,
@@ -160,6 +161,7 @@ module czn_dma
       .r_resp                (load_r_resp),
       .dma_wr_spm_req_valid  (dma_wr_spm_req_valid),
       .spm_dma_wr_req_ready  (spm_dma_wr_req_ready),
+      .spm_dma_wr_grant      (spm_dma_wr_grant),
       .dma_wr_spm_req        (dma_wr_spm_req),
       .dma_wr_spm_req_word_en(dma_wr_spm_req_word_en),
       .dma_wr_spm_req_wdata  (dma_wr_spm_req_wdata),

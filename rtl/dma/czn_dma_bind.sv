@@ -64,28 +64,35 @@ bind czn_dma_align_out czn_dma_path_chk u_path_chk (
 );
 
 bind czn_dma_spm_wr czn_dma_spm_wr_chk u_spm_wr_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .slice_push     (next_fire),
-    .slice_push_slot(next_request.slot),
-    .grant          (grant),
-    .grant_slot     (request.slot),
-    .grant_done     (grant && request.job_last),
-    .drop_done      (drop_fire && word_job_last),
-    .drop_slot      (word_slot)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .slice_push      (next_fire),
+    .slice_push_slot (next_request.slot),
+    .port_push       (push),
+    .queue_push_ready(grant_push_ready),
+    .grant_pulse     (spm_dma_wr_grant),
+    .grant_waiting   (waiting_valid),
+    .grant_slot      (waiting_slot),
+    .grant_done      (grant_done),
+    .drop_done       (drop_fire && word_job_last),
+    .drop_slot       (word_slot)
 );
 
 bind czn_dma_spm_rd czn_dma_spm_rd_chk #(
-    .RSP_DEPTH(RSP_DEPTH)
+    .RSP_DEPTH(RSP_DEPTH),
+    .TAG_DEPTH(TAG_DEPTH)
 ) u_spm_rd_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .fifo_push           (fifo_push),
     .fifo_push_ready     (fifo_push_ready),
     .credits_q           (credits_q),
+    .push                (push),
+    .push_tag            ({request.split, request.upper}),
+    .tag_push_ready      (tag_push_ready),
     .spm_dma_rd_rsp_valid(spm_dma_rd_rsp_valid),
-    .rsp_expected        (tag_valid_q[czn_pkg::SPM_RD_LATENCY-1]),
-    .rsp_synthetic       (rsp_tag.synthetic),
+    .rsp_expected        (tag_valid),
+    .rsp_tag             (rsp_tag),
     .skip_issue          (skip_issue),
     .request_valid       (request_valid)
 );

@@ -3,11 +3,11 @@
 // We read every aligned word of each source row. The read port never
 // refuses data, so a request goes out only against a free slot in the
 // response FIFO. On the wide port a word of the scale store is read as two
-// one-word requests and the halves are joined again on return. Rows of a
-// failed job are not read at all: their words pass down the same latency pipe
-// as zeros, so the data path still sees every word it expects. Requests leave
-// through a register slice, so the port is driven from flops and the grant
-// only reloads the slice.
+// one-word requests and the halves are joined again on return. The time from
+// push to data varies, so each pushed read leaves its tag in a small queue that
+// the data pops in push order. Rows of a failed job are not read at all: once
+// every earlier read has returned, their words go into the response FIFO as
+// zeros, so the data path still sees every word it expects.
 module czn_dma_spm_rd
   import czn_pkg::*;
   import czn_dma_pkg::*;
@@ -39,8 +39,10 @@ module czn_dma_spm_rd
   localparam int unsigned DATA_W = WORDS * SPM_WORD_W;
   localparam int unsigned CREDIT_W = $clog2(RSP_DEPTH + 1);
 
+  // Two reads in the scratchpad's queue and four between grant and data
+  localparam int unsigned TAG_DEPTH = 8;
+
   typedef struct packed {
-    logic synthetic;
     logic split;
     logic upper;
   } read_tag_t;
@@ -58,7 +60,6 @@ module czn_dma_spm_rd
   logic [DMA_SLOT_W-1:0] slot_q;
   logic skip;
   logic skip_issue;
-  logic tag_valid_q[SPM_RD_LATENCY];
   logic part_q;
   logic split;
   logic issue;
@@ -68,7 +69,9 @@ module czn_dma_spm_rd
   logic [CREDIT_W-1:0] credits_q;
   logic credit_take;
   logic credit_return;
-  read_tag_t tag_pipe_q[SPM_RD_LATENCY];
+  logic push;
+  logic tag_push_ready;
+  logic tag_valid;
   read_tag_t rsp_tag;
   logic [SPM_WORD_W-1:0] lower_q;
   logic fifo_push;
@@ -80,7 +83,6 @@ module czn_dma_spm_rd
   logic request_valid;
   request_t request;
   logic slice_empty;
-  logic grant;
 
   // Read issue
   // A split read that has sent its lower half finishes before skipping starts
@@ -90,9 +92,9 @@ module czn_dma_spm_rd
   assign credit_take = issue && (!split || !part_q);
   assign next_valid = row_valid_q && !skip && ((credits_q != '0) || (split && part_q));
 
-  // A skipped word waits until every read in the slice is granted, so its zeros
-  // enter the latency pipe behind their data
-  assign slice_empty = next_ready && !request_valid;
+  // A skipped word waits until every earlier read has returned, so its zeros
+  // enter the response FIFO behind their data
+  assign slice_empty = next_ready && !request_valid && !tag_valid;
   assign skip_issue = row_valid_q && skip && (credits_q != '0) && slice_empty;
   assign issue = (next_valid && next_ready) || skip_issue;
   assign row_final = issue && word_final && (words_left_q == DMA_BYTES_W'(1));
@@ -155,32 +157,24 @@ module czn_dma_spm_rd
   assign dma_rd_spm_req_valid = request_valid;
   assign dma_rd_spm_req = request.cmd;
   assign dma_rd_spm_req_word_en = request.word_en;
-  assign grant = request_valid && spm_dma_rd_req_ready;
+  assign push = request_valid && spm_dma_rd_req_ready;
 
-  // Response tags, SPM_RD_LATENCY cycles behind the grant
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stage = 0; stage < SPM_RD_LATENCY; stage++) begin
-        tag_valid_q[stage] <= 1'b0;
-      end
-    end else begin
-      tag_valid_q[0] <= grant || skip_issue;
-      for (int stage = 1; stage < SPM_RD_LATENCY; stage++) begin
-        tag_valid_q[stage] <= tag_valid_q[stage-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_pipe_q[0].synthetic <= !grant;
-    tag_pipe_q[0].split <= grant && request.split;
-    tag_pipe_q[0].upper <= grant && request.upper;
-    for (int stage = 1; stage < SPM_RD_LATENCY; stage++) begin
-      tag_pipe_q[stage] <= tag_pipe_q[stage-1];
-    end
-  end
-
-  assign rsp_tag = tag_pipe_q[SPM_RD_LATENCY-1];
+  // Tags of pushed reads, popped by their data
+  // The queue holds every read the scratchpad can have, so it never refuses a push.
+  czn_fifo #(
+      .WIDTH($bits(read_tag_t)),
+      .DEPTH(TAG_DEPTH)
+  ) u_tag_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push),
+      .push_ready(tag_push_ready),
+      .push_data ({request.split, request.upper}),
+      .pop_valid (tag_valid),
+      .pop_ready (spm_dma_rd_rsp_valid),
+      .pop_data  (rsp_tag),
+      .level     ()
+  );
 
   // Join halves
   always_ff @(posedge clk) begin
@@ -189,11 +183,10 @@ module czn_dma_spm_rd
     end
   end
 
-  assign fifo_push = (tag_valid_q[SPM_RD_LATENCY-1] && rsp_tag.synthetic) ||
-      (spm_dma_rd_rsp_valid && (!rsp_tag.split || rsp_tag.upper));
+  assign fifo_push = skip_issue || (spm_dma_rd_rsp_valid && (!rsp_tag.split || rsp_tag.upper));
   always_comb begin
     fifo_data = spm_dma_rd_rsp_rdata;
-    if (rsp_tag.synthetic) begin
+    if (skip_issue) begin
       fifo_data = '0;
     end else if (rsp_tag.split) begin
       fifo_data = DATA_W'({spm_dma_rd_rsp_rdata[0], lower_q});

@@ -4,7 +4,9 @@
 // The scale store takes one word per request, so on the wide port a word
 // there is split into its two halves. Poisoned words of a failed job are
 // dropped without a request. Requests leave through a register slice, so the
-// port is driven from flops and the grant only reloads the slice.
+// port is driven from flops and the port's ready only reloads the slice. A job
+// is done on the grant pulse of its last write, which we find by keeping each
+// pushed request's job_last and slot in a small queue popped by the pulses.
 module czn_dma_spm_wr
   import czn_pkg::*;
   import czn_dma_pkg::*;
@@ -23,6 +25,7 @@ module czn_dma_spm_wr
     input  logic      [          DMA_SLOT_W-1:0] word_slot,
     output logic                                 dma_wr_spm_req_valid,
     input  logic                                 spm_dma_wr_req_ready,
+    input  logic                                 spm_dma_wr_grant,
     output spm_cmd_t                             dma_wr_spm_req,
     output logic      [               WORDS-1:0] dma_wr_spm_req_word_en,
     output spm_word_t [               WORDS-1:0] dma_wr_spm_req_wdata,
@@ -32,6 +35,8 @@ module czn_dma_spm_wr
 );
 
   localparam int unsigned WORD_SHIFT = $clog2(SPM_WORD_BYTES);
+  // Two in the scratchpad's queue and one granted with its pulse still to come
+  localparam int unsigned GRANT_DEPTH = 4;
 
   typedef struct packed {
     spm_cmd_t              cmd;
@@ -57,8 +62,13 @@ module czn_dma_spm_wr
   logic next_fire;
   request_t next_request;
   logic request_valid;
-  logic grant;
+  logic push;
   request_t request;
+  logic grant_push_ready;
+  logic waiting_valid;
+  logic waiting_job_last;
+  logic [DMA_SLOT_W-1:0] waiting_slot;
+  logic grant_done;
 
   assign word_base   = spm_waddr_t'(word_addr >> WORD_SHIFT);
   assign scale_space = word_base[SPM_WADDR_W-1];
@@ -74,9 +84,9 @@ module czn_dma_spm_wr
   assign part = part_q || (split && !word_used[0]);
   assign final_part = !split || part || !word_used[WORDS-1];
 
-  // A dropped word waits until every earlier request is granted, so the done of a failed
-  // job's last word never comes ahead of its writes.
-  assign slice_empty = next_ready && !request_valid;
+  // A dropped word waits until every earlier request has had its grant pulse, so the done
+  // of a failed job's last word never comes ahead of its writes.
+  assign slice_empty = next_ready && !request_valid && !waiting_valid;
   assign drop_fire = word_valid && drop && slice_empty;
   assign next_valid = word_valid && !drop;
   assign next_fire = next_valid && next_ready;
@@ -130,22 +140,41 @@ module czn_dma_spm_wr
   assign dma_wr_spm_req_word_en = request.word_en;
   assign dma_wr_spm_req_wdata = request.wdata;
   assign dma_wr_spm_req_wmask = request.wmask;
-  assign grant = request_valid && spm_dma_wr_req_ready;
+  assign push = request_valid && spm_dma_wr_req_ready;
 
-  // Job done on the grant of its last request, or when its dropped last word is taken
+  // Pushed writes awaiting their grant pulse
+  // The queue holds every write the scratchpad can have, so it never refuses a push.
+  czn_fifo #(
+      .WIDTH(1 + DMA_SLOT_W),
+      .DEPTH(GRANT_DEPTH)
+  ) u_grant_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push),
+      .push_ready(grant_push_ready),
+      .push_data ({request.job_last, request.slot}),
+      .pop_valid (waiting_valid),
+      .pop_ready (spm_dma_wr_grant),
+      .pop_data  ({waiting_job_last, waiting_slot}),
+      .level     ()
+  );
+
+  assign grant_done = spm_dma_wr_grant && waiting_valid && waiting_job_last;
+
+  // Job done on the grant pulse of its last write, or when its dropped last word is taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_done_valid <= 1'b0;
     end else begin
-      job_done_valid <= (drop_fire && word_job_last) || (grant && request.job_last);
+      job_done_valid <= (drop_fire && word_job_last) || grant_done;
     end
   end
 
   always_ff @(posedge clk) begin
     if (drop_fire) begin
       job_done_slot <= word_slot;
-    end else if (grant && request.job_last) begin
-      job_done_slot <= request.slot;
+    end else if (grant_done) begin
+      job_done_slot <= waiting_slot;
     end
   end
 

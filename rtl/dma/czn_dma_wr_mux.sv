@@ -81,6 +81,9 @@ module czn_dma_wr_mux
 
   logic order_push;
   logic order_push_ready;
+  logic order_head_valid;
+  logic order_head_ready;
+  logic order_head_cmd;
   logic order_valid;
   logic order_ready;
   logic order_cmd;
@@ -128,8 +131,6 @@ module czn_dma_wr_mux
       end
     end
   end
-
-
 
   czn_skid #(
       .WIDTH(AW_W)
@@ -193,10 +194,25 @@ module czn_dma_wr_mux
       .push_valid(order_push),
       .push_ready(order_push_ready),
       .push_data (m_axi_awid == AXI_ID_CMD),
-      .pop_valid (order_valid),
-      .pop_ready (order_ready),
-      .pop_data  (order_cmd),
+      .pop_valid (order_head_valid),
+      .pop_ready (order_head_ready),
+      .pop_data  (order_head_cmd),
       .level     ()
+  );
+
+  // Registered order head, so the FIFO's read select does not reach the store engine's
+  // W ready and, through it, the realigner's load enables
+  czn_skid #(
+      .WIDTH(1)
+  ) u_order_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (order_head_valid),
+      .in_ready (order_head_ready),
+      .in_data  (order_head_cmd),
+      .out_valid(order_valid),
+      .out_ready(order_ready),
+      .out_data (order_cmd)
   );
 
   assign w_in_valid = order_valid && (order_cmd ? record_valid : store_w_valid);

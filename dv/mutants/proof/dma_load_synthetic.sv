@@ -15,7 +15,8 @@ module dma_load_synthetic_env
     input logic                                    r_valid,
     input logic      [build_axi_data_w(BUILD)-1:0] r_data,
     input axi_resp_e                               r_resp,
-    input logic                                    spm_dma_wr_req_ready
+    input logic                                    spm_dma_wr_req_ready,
+    input logic                                    spm_dma_wr_grant
 );
 
   localparam int unsigned WORDS = build_wide_port_words(BUILD);
@@ -77,6 +78,7 @@ module dma_load_synthetic_env
       .r_resp                (r_resp),
       .dma_wr_spm_req_valid  (original_control.req_valid),
       .spm_dma_wr_req_ready  (spm_dma_wr_req_ready),
+      .spm_dma_wr_grant      (spm_dma_wr_grant),
       .dma_wr_spm_req        (original_request.cmd),
       .dma_wr_spm_req_word_en(original_request.word_en),
       .dma_wr_spm_req_wdata  (original_request.wdata),
@@ -105,6 +107,7 @@ module dma_load_synthetic_env
       .r_resp                (r_resp),
       .dma_wr_spm_req_valid  (mutant_control.req_valid),
       .spm_dma_wr_req_ready  (spm_dma_wr_req_ready),
+      .spm_dma_wr_grant      (spm_dma_wr_grant),
       .dma_wr_spm_req        (mutant_request.cmd),
       .dma_wr_spm_req_word_en(mutant_request.word_en),
       .dma_wr_spm_req_wdata  (mutant_request.wdata),
