@@ -317,14 +317,12 @@ module czn_dma_ports_formal
   // Induction lemmas
   // Every burst counted by a mux is in its AW or AR register or outstanding on the bus, the
   // subordinate owes exactly what the checker counts, and every W burst begun on the bus but not
-  // ended is either still ordered (in the order FIFO or its head register) or has its last beat
-  // in the W register.
+  // ended is either still ordered or has its last beat in the W register.
   logic [OUT_W+1:0] write_job_ids;
   logic [OUT_W+1:0] write_cmd_ids;
   logic [OUT_W+1:0] ar_held;
   logic [OUT_W+1:0] aw_held;
   logic [OUT_W+1:0] w_last_held;
-  logic [OUT_W+1:0] order_held;
   logic ids_known;
 
   always_comb begin
@@ -344,9 +342,6 @@ module czn_dma_ports_formal
       (OUT_W + 2)'(u_wr_mux.u_aw_skid.skid_valid_q);
   assign w_last_held = (OUT_W + 2)'(u_wr_mux.u_w_skid.out_valid_q && u_wr_mux.u_w_skid.out_data_q[0]) +
       (OUT_W + 2)'(u_wr_mux.u_w_skid.skid_valid_q && u_wr_mux.u_w_skid.skid_data_q[0]);
-  assign order_held = (OUT_W + 2)'(u_wr_mux.u_order_fifo.level_q) +
-      (OUT_W + 2)'(u_wr_mux.u_order_skid.out_valid_q) +
-      (OUT_W + 2)'(u_wr_mux.u_order_skid.skid_valid_q);
 
   // Only the two IDs of the block wait in the AR and AW registers
   function automatic logic known_id(logic [AXI_ID_W-1:0] id);
@@ -390,11 +385,10 @@ module czn_dma_ports_formal
               (!u_wr_mux.u_aw_skid.skid_valid_q || u_wr_mux.u_aw_skid.out_valid_q) &&
               (!u_wr_mux.u_aw_skid.skid_valid_q || !u_wr_mux.u_aw_skid.in_ready_q) &&
               (!u_wr_mux.u_w_skid.skid_valid_q || u_wr_mux.u_w_skid.out_valid_q) &&
-              (!u_wr_mux.u_w_skid.skid_valid_q || !u_wr_mux.u_w_skid.in_ready_q) &&
-              (!u_wr_mux.u_order_skid.skid_valid_q || u_wr_mux.u_order_skid.out_valid_q) &&
-              (!u_wr_mux.u_order_skid.skid_valid_q || !u_wr_mux.u_order_skid.in_ready_q));
+              (!u_wr_mux.u_w_skid.skid_valid_q || !u_wr_mux.u_w_skid.in_ready_q));
       lemma_w_ordered :
-      assert ((OUT_W + 2)'(u_dma_chk.w_bursts_ahead_q) == order_held + w_last_held);
+      assert ((OUT_W + 2)'(u_dma_chk.w_bursts_ahead_q) ==
+              (OUT_W + 2)'(u_wr_mux.order_level_q) + w_last_held);
     end
   end
 

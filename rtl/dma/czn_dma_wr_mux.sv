@@ -55,6 +55,7 @@ module czn_dma_wr_mux
   localparam int unsigned W_W = DATA_W + BYTES + 1;
   localparam int unsigned B_W = AXI_ID_W + 2;
   localparam int unsigned CMD_W_DEPTH = 2;
+  localparam int unsigned ORDER_LEVEL_W = $clog2(AXI_MAX_OUTSTANDING + 1);
 
   logic alive_q;
   logic [COUNT_W-1:0] count_q;
@@ -80,14 +81,13 @@ module czn_dma_wr_mux
   logic [RING_W-1:0] ring;
 
   logic order_push;
-  logic order_push_ready;
-  logic order_head_valid;
-  logic order_head_ready;
-  logic order_head_cmd;
+  logic order_push_cmd;
+  logic [ORDER_LEVEL_W-1:0] order_level_q;
+  logic [ORDER_LEVEL_W-1:0] order_write_slot;
+  logic [AXI_MAX_OUTSTANDING-1:0] order_cmd_q;
   logic order_valid;
   logic order_ready;
   logic order_cmd;
-  logic unused_order_ready;
   logic w_in_valid;
   logic w_in_ready;
   logic [W_W-1:0] w_in_data;
@@ -181,39 +181,33 @@ module czn_dma_wr_mux
   );
 
   // W order follows AW as accepted on the bus
-  // The order FIFO holds one entry per outstanding write burst, so it is never full here
+  // The order queue shifts towards its head on every pop, so the W steering starts from a
+  // flop rather than a read select. That select reached the store engine's W ready and, through
+  // it, the realigner's load enables. It holds one entry per outstanding write burst, so it
+  // never overflows.
   assign order_push = m_axi_awvalid && m_axi_awready;
-  assign unused_order_ready = order_push_ready;
+  assign order_push_cmd = (m_axi_awid == AXI_ID_CMD);
+  assign order_valid = (order_level_q != '0);
+  assign order_cmd = order_cmd_q[0];
+  assign order_write_slot = order_level_q - ORDER_LEVEL_W'(order_ready);
 
-  czn_fifo #(
-      .WIDTH(1),
-      .DEPTH(AXI_MAX_OUTSTANDING)
-  ) u_order_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(order_push),
-      .push_ready(order_push_ready),
-      .push_data (m_axi_awid == AXI_ID_CMD),
-      .pop_valid (order_head_valid),
-      .pop_ready (order_head_ready),
-      .pop_data  (order_head_cmd),
-      .level     ()
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_level_q <= '0;
+    end else if (order_push != order_ready) begin
+      order_level_q <= order_push ? order_level_q + 1'b1 : order_level_q - 1'b1;
+    end
+  end
 
-  // Registered order head, so the FIFO's read select does not reach the store engine's
-  // W ready and, through it, the realigner's load enables
-  czn_skid #(
-      .WIDTH(1)
-  ) u_order_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (order_head_valid),
-      .in_ready (order_head_ready),
-      .in_data  (order_head_cmd),
-      .out_valid(order_valid),
-      .out_ready(order_ready),
-      .out_data (order_cmd)
-  );
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < AXI_MAX_OUTSTANDING; slot++) begin
+      if (order_push && (order_write_slot == ORDER_LEVEL_W'(slot))) begin
+        order_cmd_q[slot] <= order_push_cmd;
+      end else if (order_ready && (slot < AXI_MAX_OUTSTANDING - 1)) begin
+        order_cmd_q[slot] <= order_cmd_q[(slot+1)%AXI_MAX_OUTSTANDING];
+      end
+    end
+  end
 
   assign w_in_valid = order_valid && (order_cmd ? record_valid : store_w_valid);
   assign w_in_last = order_cmd ? 1'b1 : store_w_last;
