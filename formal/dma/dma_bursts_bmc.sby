@@ -7,7 +7,7 @@ writes_cover writes cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 26
+depth 28
 vcd off
 timeout 1800
 

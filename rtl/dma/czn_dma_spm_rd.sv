@@ -82,7 +82,7 @@ module czn_dma_spm_rd
   request_t next_request;
   logic request_valid;
   request_t request;
-  logic slice_empty;
+  logic reads_returned;
 
   // Read issue
   // A split read that has sent its lower half finishes before skipping starts
@@ -94,8 +94,8 @@ module czn_dma_spm_rd
 
   // A skipped word waits until every earlier read has returned, so its zeros
   // enter the response FIFO behind their data
-  assign slice_empty = next_ready && !request_valid && !tag_valid;
-  assign skip_issue = row_valid_q && skip && (credits_q != '0) && slice_empty;
+  assign reads_returned = next_ready && !request_valid && !tag_valid;
+  assign skip_issue = row_valid_q && skip && (credits_q != '0) && reads_returned;
   assign issue = (next_valid && next_ready) || skip_issue;
   assign row_final = issue && word_final && (words_left_q == DMA_BYTES_W'(1));
   assign row_in_ready = row_out_ready && (!row_valid_q || row_final);

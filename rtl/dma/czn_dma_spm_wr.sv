@@ -56,7 +56,7 @@ module czn_dma_spm_wr
   logic [WORDS-1:0] word_used;
   logic drop;
   logic drop_fire;
-  logic slice_empty;
+  logic all_granted;
   logic next_valid;
   logic next_ready;
   logic next_fire;
@@ -86,11 +86,11 @@ module czn_dma_spm_wr
 
   // A dropped word waits until every earlier request has had its grant pulse, so the done
   // of a failed job's last word never comes ahead of its writes.
-  assign slice_empty = next_ready && !request_valid && !waiting_valid;
-  assign drop_fire = word_valid && drop && slice_empty;
+  assign all_granted = next_ready && !request_valid && !waiting_valid;
+  assign drop_fire = word_valid && drop && all_granted;
   assign next_valid = word_valid && !drop;
   assign next_fire = next_valid && next_ready;
-  assign word_ready = drop ? slice_empty : (next_ready && final_part);
+  assign word_ready = drop ? all_granted : (next_ready && final_part);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
