@@ -388,7 +388,7 @@ module czn_dma_ports_formal
               (!u_wr_mux.u_w_skid.skid_valid_q || !u_wr_mux.u_w_skid.in_ready_q));
       lemma_w_ordered :
       assert ((OUT_W + 2)'(u_dma_chk.w_bursts_ahead_q) ==
-              (OUT_W + 2)'(u_wr_mux.u_order_fifo.level_q) + w_last_held);
+              (OUT_W + 2)'(u_wr_mux.order_level_q) + w_last_held);
     end
   end
 
