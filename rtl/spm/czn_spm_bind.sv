@@ -34,8 +34,10 @@ bind czn_spm_queue czn_spm_queue_chk #(
     .queue_arb_valid   (queue_arb_valid),
     .queue_arb_data    (queue_arb_data),
     .arb_queue_pop     (arb_queue_pop),
-    .entry_valid       (valid_q),
-    .entry_data        (entry_q)
+    .entry_data        (entry_q),
+    .read_pointer      (read_q),
+    .write_pointer     (write_q),
+    .entry_count       (count_q)
 );
 
 bind czn_spm czn_spm_chk #(

@@ -5,16 +5,18 @@ module czn_spm_queue_chk #(
     parameter int unsigned HEAD_WAIT = czn_pkg::SPM_HEAD_WAIT,
     parameter int unsigned PUSH_WAIT = czn_pkg::SPM_PUSH_WAIT
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        client_queue_valid,
-    input logic                        queue_client_ready,
-    input logic [WIDTH-1:0]            client_queue_data,
-    input logic                        queue_arb_valid,
-    input logic [WIDTH-1:0]            queue_arb_data,
-    input logic                        arb_queue_pop,
-    input logic [DEPTH-1:0]            entry_valid,
-    input logic [DEPTH-1:0][WIDTH-1:0] entry_data
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  client_queue_valid,
+    input logic                                  queue_client_ready,
+    input logic [          WIDTH-1:0]            client_queue_data,
+    input logic                                  queue_arb_valid,
+    input logic [          WIDTH-1:0]            queue_arb_data,
+    input logic                                  arb_queue_pop,
+    input logic [          DEPTH-1:0][WIDTH-1:0] entry_data,
+    input logic [  $clog2(DEPTH)-1:0]            read_pointer,
+    input logic [  $clog2(DEPTH)-1:0]            write_pointer,
+    input logic [$clog2(DEPTH+1)-1:0]            entry_count
 );
 
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
@@ -96,14 +98,17 @@ module czn_spm_queue_chk #(
   assign ready_wrong = queue_client_ready != (settled_q && count_q < COUNT_W'(DEPTH));
   assign loud_in_reset = !settled_q && (queue_client_ready || queue_arb_valid);
   assign push_when_full = push && count_q >= COUNT_W'(DEPTH);
+  // The stored entries, from the read pointer on, are the reference queue
   always_comb begin
-    head_wrong = count_q > COUNT_W'(DEPTH) || queue_arb_valid != entry_valid[0] ||
-        queue_arb_data != entry_data[0];
+    head_wrong = count_q > COUNT_W'(DEPTH) || entry_count != count_q ||
+        queue_arb_valid != (count_q != '0) || queue_arb_data != entry_data[read_pointer] ||
+        write_pointer != read_pointer + $clog2(DEPTH)'(count_q);
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      head_wrong |= entry_valid[i] != (count_q > COUNT_W'(i));
-      head_wrong |= entry_valid[i] && entry_data[i] != model_q[i];
+      head_wrong |= count_q > COUNT_W'(i) &&
+          entry_data[read_pointer+$clog2(DEPTH)'(i)] != model_q[i];
     end
   end
+
   assign pop_without_head = arb_queue_pop && !queue_arb_valid;
 
   // Waits from the head and from the push. The entry behind the head was pushed
