@@ -192,6 +192,7 @@ module czn_spm #(
   endfunction
 
   logic active_q;
+  logic busy_q;
 
   // Client side
   logic [SPM_PORTS-1:0] port_valid;
@@ -701,7 +702,18 @@ module czn_spm #(
   end
 
   // Activity for the clock gate
-  assign spm_busy = (|head_valid) || (|valid_s1) || (|bank_busy) || (|rsp_valid_s2) ||
-      (|rsp_valid_s3) || (|rsp_valid_s4) || (|arb_held_banks);
+  // Busy is registered, so it includes the client valids and holds one cycle
+  // beyond the last activity. Every flop that is set in a cycle was set by a
+  // term of the cycle before, so the clock runs while any of them is set.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= (|port_valid) || (|head_valid) || (|valid_s1) || (|bank_busy) ||
+          (|rsp_valid_s2) || (|rsp_valid_s3) || (|rsp_valid_s4) || (|arb_held_banks);
+    end
+  end
+
+  assign spm_busy = busy_q;
 
 endmodule
