@@ -131,8 +131,13 @@ module czn_opf_port_chk #(
       |-> issue_fire && issue_chunk_end);
 
   // Urgency is the registered level of its definition
-  a_urgency :
-  assert property (@(posedge clk) disable iff (checks_off) urgent == $past(want_urgent));
+  // Two implications, because a gated clock can have no edge in reset and $past would
+  // then reach back before it
+  a_urgency_rises :
+  assert property (@(posedge clk) disable iff (checks_off) want_urgent |=> urgent);
+
+  a_urgency_falls :
+  assert property (@(posedge clk) disable iff (checks_off) !want_urgent |=> !urgent);
 
   a_urgency_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !out_of_reset_q |-> !urgent);

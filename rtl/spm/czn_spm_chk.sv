@@ -108,10 +108,14 @@ module czn_spm_chk #(
 
     // Urgency reaches the arbiter one cycle after the client raises it
     if (URGENT_PORTS[p]) begin : g_urgent
-      a_urgency_registered :
-      assert property (@(posedge clk) disable iff (checks_off) arb_urgent[p] == $past(
-          port_urgent[p]
-      ))
+      // Written as two implications, because a gated clock can have no edge in reset
+      // and $past would then reach back before it
+      a_urgency_rises :
+      assert property (@(posedge clk) disable iff (checks_off) port_urgent[p] |=> arb_urgent[p])
+      else $error("czn_spm: port %0d urgency not registered once on entry", p);
+
+      a_urgency_falls :
+      assert property (@(posedge clk) disable iff (checks_off) !port_urgent[p] |=> !arb_urgent[p])
       else $error("czn_spm: port %0d urgency not registered once on entry", p);
     end else begin : g_calm
       a_never_urgent :

@@ -101,11 +101,13 @@ module czn_spm_queue_chk #(
   // The stored entries, from the read pointer on, are the reference queue
   always_comb begin
     head_wrong = count_q > COUNT_W'(DEPTH) || entry_count != count_q ||
-        queue_arb_valid != (count_q != '0) || queue_arb_data != entry_data[read_pointer] ||
+        queue_arb_valid != (count_q != '0) ||
+        (count_q != '0 && queue_arb_data !== entry_data[read_pointer]) ||
         write_pointer != read_pointer + $clog2(DEPTH)'(count_q);
+    // Clients may leave unused payload fields unknown, so the data compare is exact on x
     for (int unsigned i = 0; i < DEPTH; i++) begin
       head_wrong |= count_q > COUNT_W'(i) &&
-          entry_data[read_pointer+$clog2(DEPTH)'(i)] != model_q[i];
+          entry_data[read_pointer+$clog2(DEPTH)'(i)] !== model_q[i];
     end
   end
 
