@@ -5,6 +5,9 @@ The operands are loaded first and the block goes idle. The host then clears the 
 releases the GEMM, which runs as 128 x 128 jobs over resident A and B while a load ring, and
 unless told otherwise a store ring, keep the DMA busy. The host reads the counters once the last
 GEMM has signalled its semaphore, so the span ends with the GEMM and not with the traffic.
+
+With --grid-idle the GEMM jobs and their C stores are left out, and the host reads the counters
+after as many cycles as the GEMM takes at full rate, so the bench measures the streams alone.
 """
 
 import argparse
@@ -42,6 +45,7 @@ from czn_model.jobs import (  # noqa: E402
     REG_PERF_CYCLES_LO,
     REG_PERF_MACS_HI,
     REG_PERF_MACS_LO,
+    REG_STATUS,
     RING_TAIL,
     ring_reg,
     sem_reg,
@@ -65,15 +69,17 @@ SEM_END = 14
 SCHEDULES = 2
 
 
-def spm_name(size, stores=True):
+def spm_name(size, stores=True, grid_idle=False):
     shape = "512" if tuple(size) == (512, 512, 512) else "{}x{}x{}".format(*size)
+    if grid_idle:
+        return f"spm_idle_mxfp8_{shape}"
     return f"spm_mxfp8_{shape}" if stores else f"spm_load_mxfp8_{shape}"
 
 
-def spm_mxfp8(size, stores, rng):
+def spm_mxfp8(size, stores, rng, grid_idle=False):
     rows, cols, k = size
     blocks = k // 32
-    case = Case(spm_name(size, stores), build="large", latency=80, timeout=4_000_000)
+    case = Case(spm_name(size, stores, grid_idle), build="large", latency=80, timeout=4_000_000)
     dram, spm, _ = arenas("large")
 
     a = [random_codes(rng, FMT_E4M3, k) for _ in range(rows)]
@@ -120,7 +126,7 @@ def spm_mxfp8(size, stores, rng):
                                                            row_len=STREAM_BYTES))
 
     # GEMM tiles, two C buffers handed between the GEMM ring and the store ring
-    tiles = [(i, j) for i in range(rows // PERF_TILE) for j in range(cols // PERF_TILE)]
+    tiles = [] if grid_idle else [(i, j) for i in range(rows // PERF_TILE) for j in range(cols // PERF_TILE)]
     for tile, (i, j) in enumerate(tiles):
         buffer = tile % 2
         if tile >= 2:
@@ -151,14 +157,25 @@ def spm_mxfp8(size, stores, rng):
     case.write(ring_reg(LOAD_RING, RING_TAIL), len(rings.queues[LOAD_RING]))
     if stores:
         case.write(ring_reg(STREAM_RING, RING_TAIL), len(rings.queues[STREAM_RING]))
-    case.write(ring_reg(STORE_RING, RING_TAIL), len(rings.queues[STORE_RING]))
-    case.write(ring_reg(GEMM_RING, RING_TAIL), len(rings.queues[GEMM_RING]))
+    if not grid_idle:
+        case.write(ring_reg(STORE_RING, RING_TAIL), len(rings.queues[STORE_RING]))
+        case.write(ring_reg(GEMM_RING, RING_TAIL), len(rings.queues[GEMM_RING]))
     case.wait(400)
     case.write(REG_PERF_CTRL, 1)
     case.write(sem_reg(SEM_START), 1)
-    case.poll(sem_reg(SEM_END), 0xFF, 1)
+    if grid_idle:
+        case.wait(gemm_cycles)
+    else:
+        case.poll(sem_reg(SEM_END), 0xFF, 1)
     log_position = len(case.ops)
+
+    # The streams must outlast the span. The model has no timing, so the bench's check is written here.
+    if grid_idle:
+        busy = sum(1 << (4 + ring) for ring in (LOAD_RING, STREAM_RING) if rings.queues[ring])
+        case.ops.append(("call", lambda model: [f"RM {REG_STATUS:x} {busy:x} {busy:x}"]))
     check_out(case, rings, sems=range(15))
+    if grid_idle:
+        return case, {}, log_position
 
     expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k)
     checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
@@ -173,12 +190,15 @@ def main():
     parser.add_argument("--size", nargs=3, type=int, default=(256, 256, 512), metavar=("M", "N", "K"),
                         help="GEMM shape, multiples of 128")
     parser.add_argument("--loads-only", action="store_true", help="no store stream on the side")
+    parser.add_argument("--grid-idle", action="store_true",
+                        help="no GEMM jobs and C stores, the span as long as the GEMM at full rate")
     args = parser.parse_args()
     if any(value % PERF_TILE for value in args.size):
         parser.error("--size takes multiples of 128")
 
     engines.run_gemm = GemmMemo(engines.run_gemm)
-    case, checks, log_position = spm_mxfp8(tuple(args.size), not args.loads_only, random.Random(args.seed))
+    case, checks, log_position = spm_mxfp8(tuple(args.size), not args.loads_only, random.Random(args.seed),
+                                           args.grid_idle)
     outcome = evaluate(case, SCHEDULES)
     for addr, value in checks.items():
         if bytes(outcome.image[addr + i] for i in range(len(value))) != value:

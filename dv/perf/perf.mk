@@ -4,6 +4,7 @@ PERF_SIZE ?= 256 256 512
 PERF_SEED ?= 1
 PERF_DRAM_TARGET ?= 80
 PERF_SPM_TARGET ?= 95
+PERF_DMA_TARGET ?= 95
 PERF_DIR := $(BUILD_DIR)/perf
 
 perf_empty :=
@@ -18,6 +19,7 @@ perf_case = $(if $(wildcard dv/tests/cases/$(1)/meta.txt),dv/tests/cases/$(1),$(
 PERF_DRAM_CASE := $(call perf_case,util_mxfp8_$(perf_suffix))
 PERF_SPM_CASE := $(call perf_case,spm_mxfp8_$(perf_suffix))
 PERF_SPM_LOAD_CASE := $(call perf_case,spm_load_mxfp8_$(perf_suffix))
+PERF_SPM_IDLE_CASE := $(call perf_case,spm_idle_mxfp8_$(perf_suffix))
 
 .PHONY: perf perf-dram perf-spm perf-spm-load perf-release
 
@@ -39,8 +41,13 @@ perf-release:
 perf-dram: $(PERF_DRAM_CASE)/meta.txt
 	$(call perf_run,dram,$(PERF_DRAM_CASE),$(PERF_DRAM_TARGET))
 
-perf-spm: $(PERF_SPM_CASE)/meta.txt
-	$(call perf_run,spm,$(PERF_SPM_CASE),$(PERF_SPM_TARGET))
+# The same streams with the grid idle first, whose DMA rates the GEMM run must keep
+perf-spm: $(PERF_SPM_CASE)/meta.txt $(PERF_SPM_IDLE_CASE)/meta.txt
+	@rm -f $(PERF_DIR)/spm-idle.rates
+	$(call perf_run,spm-idle,$(PERF_SPM_IDLE_CASE),0,+perf_grid_idle=1)
+	$(call perf_idle_rates,spm-idle)
+	$(call perf_run,spm,$(PERF_SPM_CASE),$(PERF_SPM_TARGET),$$(cat $(PERF_DIR)/spm-idle.rates) \
+		+perf_dma_target=$(PERF_DMA_TARGET))
 
 perf-spm-load: $(PERF_SPM_LOAD_CASE)/meta.txt
 	$(call perf_run,spm-load,$(PERF_SPM_LOAD_CASE),$(PERF_SPM_TARGET))
@@ -55,19 +62,24 @@ $(PERF_DIR)/cases/spm_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/gen_c
 	@echo "perf: generating spm_mxfp8_$* from the reference model"
 	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE)
 
+$(PERF_DIR)/cases/spm_idle_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/gen_cases.py
+	@mkdir -p $(PERF_DIR)/cases
+	@echo "perf: generating spm_idle_mxfp8_$* from the reference model"
+	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE) --grid-idle
+
 $(PERF_DIR)/cases/spm_load_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/gen_cases.py
 	@mkdir -p $(PERF_DIR)/cases
 	@echo "perf: generating spm_load_mxfp8_$* from the reference model"
 	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE) --loads-only
 
-# One run: name, case folder, target in percent. It fails on a failed case (the bench's own
-# checks against the model), a missing counter line or a utilization below the target.
+# One run: name, case folder, target in percent, other plusargs. It fails on a failed case (the
+# bench's own checks against the model), a missing counter line or a figure below its target.
 define perf_run
 	@mkdir -p $(PERF_DIR)
 	@echo "perf-$(1): $(2), target $(3)%"
 	@start=$$(date +%s); \
 	$(call SIM_RUN,dv/perf/perf.f,tb_perf,$(PERF_SEED),) +case=$(2) \
-		+perf_target=$(3) +perf_macs=$(perf_macs) > $(PERF_DIR)/$(1).log 2>&1 < /dev/null; \
+		+perf_target=$(3) +perf_macs=$(perf_macs) $(4) > $(PERF_DIR)/$(1).log 2>&1 < /dev/null; \
 	status=$$?; \
 	echo "perf-$(1): simulation took $$(( $$(date +%s) - start )) s, log $(PERF_DIR)/$(1).log"; \
 	grep -E '^(PERF|PASS|FAIL)' $(PERF_DIR)/$(1).log; \
@@ -75,4 +87,14 @@ define perf_run
 	grep -Eq '^PASS top_large seed=$(PERF_SEED) checks=[1-9]' $(PERF_DIR)/$(1).log \
 		|| { echo "perf-$(1): FAIL (case did not pass)"; exit 1; }; \
 	grep -q '^PERF PASS' $(PERF_DIR)/$(1).log || { echo "perf-$(1): FAIL"; exit 1; }
+endef
+
+# The grid-idle DMA rates of a run, as plusargs of the next. Exactly one line must give them.
+define perf_idle_rates
+	@rates=$$(sed -n 's/^PERF DMA with the grid idle: read \([0-9]*\.[0-9]*\) write \([0-9]*\.[0-9]*\) beats a cycle$$/+perf_idle_read=\1 +perf_idle_write=\2/p' \
+		$(PERF_DIR)/$(1).log); \
+	if [ -z "$$rates" ] || [ $$(echo "$$rates" | wc -l) -ne 1 ]; then \
+		echo "perf-$(1): FAIL (grid-idle DMA rates not found in $(PERF_DIR)/$(1).log)"; exit 1; \
+	fi; \
+	echo "$$rates" > $(PERF_DIR)/$(1).rates
 endef

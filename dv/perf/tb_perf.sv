@@ -1,7 +1,6 @@
 // Utilization run: the top-level bench on the large build, with the counter reads logged
 module tb_perf;
-  timeunit 1ns;
-  timeprecision 1ps;
+  timeunit 1ns; timeprecision 1ps;
 
   localparam logic [15:0] REG_PERF_CYCLES_LO = 16'h0030;
   localparam logic [15:0] REG_PERF_CYCLES_HI = 16'h0034;
@@ -55,8 +54,9 @@ module tb_perf;
       if (u_bench.axil_rvalid && u_bench.axil_rready && read_address.size() > 0) begin
         logic [15:0] address;
         address = read_address.pop_front();
-        if (address >= REG_PERF_CYCLES_LO && address <= REG_PERF_MACS_HI
-            && !counter_words.exists(address)) begin
+        if (address >= REG_PERF_CYCLES_LO && address <= REG_PERF_MACS_HI && !counter_words.exists(
+                address
+            )) begin
           counter_words[address] = u_bench.axil_rdata;
           if (address == REG_PERF_CYCLES_LO) begin
             cycles_read_cycle = u_bench.cycle;
@@ -76,19 +76,36 @@ module tb_perf;
     return {counter_words[high], counter_words[low]};
   endfunction
 
-  // Utilization from the block's own counters against the target given by +perf_target
+  // Utilization from the block's own counters against the target given by +perf_target. With
+  // +perf_dma_target the DMA's beats per cycle each way must also reach that share of the rates
+  // that a run with the grid idle gave (+perf_idle_read, +perf_idle_write). A run with
+  // +perf_grid_idle=1 has no GEMM and gives those rates.
   final begin
     longint unsigned cycles;
     longint unsigned busy;
     longint unsigned macs;
     longint unsigned expected_macs;
+    longint unsigned span;
     real utilization;
     real target;
+    real dma_target;
+    real idle_read;
+    real idle_write;
+    real read_rate;
+    real write_rate;
+    real read_share;
+    real write_share;
+    int grid_idle;
+    bit judge_dma;
     bit complete;
 
     if (!$value$plusargs("perf_target=%f", target)) target = 0.0;
     if (!$value$plusargs("perf_macs=%d", expected_macs)) expected_macs = 0;
-    complete = clears > 0;
+    if (!$value$plusargs("perf_grid_idle=%d", grid_idle)) grid_idle = 0;
+    judge_dma = $value$plusargs("perf_dma_target=%f", dma_target);
+    if (!$value$plusargs("perf_idle_read=%f", idle_read)) idle_read = 0.0;
+    if (!$value$plusargs("perf_idle_write=%f", idle_write)) idle_write = 0.0;
+    complete = clears > 0 && cycles_read_cycle > clear_cycle;
     for (logic [15:0] address = REG_PERF_CYCLES_LO; address <= REG_PERF_MACS_HI; address += 4) begin
       if (!counter_words.exists(address)) complete = 1'b0;
     end
@@ -98,28 +115,65 @@ module tb_perf;
       cycles = counter(REG_PERF_CYCLES_LO, REG_PERF_CYCLES_HI);
       busy = counter(REG_PERF_BUSY_LO, REG_PERF_BUSY_HI);
       macs = counter(REG_PERF_MACS_LO, REG_PERF_MACS_HI);
+      span = cycles_read_cycle - clear_cycle;
       utilization = (cycles == 0) ? 0.0 : 100.0 * real'(busy) / real'(cycles);
+      read_rate = real'(span_read_beats) / real'(span);
+      write_rate = real'(span_write_beats) / real'(span);
       $display("PERF span cycle %0d (counter clear) to cycle %0d (PERF_CYCLES_LO read)",
                clear_cycle, cycles_read_cycle);
       $display("PERF cycles=%0d busy=%0d macs=%0d utilization=%.2f%% target=%.2f%%", cycles, busy,
                macs, utilization, target);
-      if (cycles_read_cycle > clear_cycle) begin
-        $display(
-            "PERF job data beats in the span: %0d read (%.3f a cycle), %0d written (%.3f a cycle)",
-            span_read_beats, real'(span_read_beats) / real'(cycles_read_cycle - clear_cycle),
-            span_write_beats, real'(span_write_beats) / real'(cycles_read_cycle - clear_cycle));
-      end
-      if (cycles == 0 || busy == 0) begin
-        $display("PERF FAIL counters read zero");
-      end else if (macs != busy * GRID_MACS) begin
-        $display("PERF FAIL %0d MACs over %0d busy cycles, expected %0d a cycle", macs, busy,
-                 GRID_MACS);
-      end else if (expected_macs != 0 && macs != expected_macs) begin
-        $display("PERF FAIL %0d MACs counted, the GEMM has %0d", macs, expected_macs);
-      end else if (utilization < target) begin
-        $display("PERF FAIL utilization %.2f%% below %.2f%%", utilization, target);
+      $display(
+          "PERF job data beats in the span: %0d read (%.3f a cycle), %0d written (%.3f a cycle)",
+          span_read_beats, read_rate, span_write_beats, write_rate);
+
+      if (grid_idle != 0) begin
+        $display("PERF DMA with the grid idle: read %.6f write %.6f beats a cycle", read_rate,
+                 write_rate);
+        if (cycles == 0) begin
+          $display("PERF FAIL cycle counter read zero");
+        end else if (busy != 0 || macs != 0) begin
+          $display("PERF FAIL grid busy for %0d cycles in a run without GEMM jobs", busy);
+        end else if (span_read_beats == 0 || span_write_beats == 0) begin
+          $display("PERF FAIL no job data beats in one direction");
+        end else begin
+          $display("PERF PASS grid idle, DMA read %.3f and write %.3f beats a cycle", read_rate,
+                   write_rate);
+        end
       end else begin
-        $display("PERF PASS utilization %.2f%%", utilization);
+        // DMA against its grid-idle rates
+        read_share  = (idle_read > 0.0) ? 100.0 * read_rate / idle_read : 0.0;
+        write_share = (idle_write > 0.0) ? 100.0 * write_rate / idle_write : 0.0;
+        if (judge_dma) begin
+          $display("PERF DMA with the grid busy: read %.6f write %.6f beats a cycle", read_rate,
+                   write_rate);
+          $display("PERF DMA grid-idle rates: read %.6f write %.6f beats a cycle", idle_read,
+                   idle_write);
+          $display("PERF DMA share of its grid-idle rate: read %.2f%% write %.2f%% target %.2f%%",
+                   read_share, write_share, dma_target);
+        end
+
+        if (cycles == 0 || busy == 0) begin
+          $display("PERF FAIL counters read zero");
+        end else if (macs != busy * GRID_MACS) begin
+          $display("PERF FAIL %0d MACs over %0d busy cycles, expected %0d a cycle", macs, busy,
+                   GRID_MACS);
+        end else if (expected_macs != 0 && macs != expected_macs) begin
+          $display("PERF FAIL %0d MACs counted, the GEMM has %0d", macs, expected_macs);
+        end else if (utilization < target) begin
+          $display("PERF FAIL utilization %.2f%% below %.2f%%", utilization, target);
+        end else if (judge_dma && (idle_read <= 0.0 || idle_write <= 0.0 || dma_target <= 0.0))
+        begin
+          $display("PERF FAIL grid-idle DMA rates or DMA target missing");
+        end else if (judge_dma && (read_share < dma_target || write_share < dma_target)) begin
+          $display("PERF FAIL DMA read at %.2f%% and write at %.2f%% of its grid-idle rate",
+                   read_share, write_share);
+        end else if (judge_dma) begin
+          $display("PERF PASS utilization %.2f%%, DMA at %.2f%% and %.2f%% of its grid-idle rate",
+                   utilization, read_share, write_share);
+        end else begin
+          $display("PERF PASS utilization %.2f%%", utilization);
+        end
       end
     end
   end
