@@ -16,8 +16,8 @@ VECTOR_RING, LOAD_RING, STORE_RING = 0, 1, 2
 SEM_PROGRAM, SEM_DATA, SEM_RUN, SEM_SOURCE = 0, 1, 2, 3
 STATUS_STREAMS_BUSY = (1 << (4 + LOAD_RING)) | (1 << (4 + STORE_RING))
 
-# Vector areas, the stream's target and the output in DRAM. On the large build everything lies
-# above the small build's element store.
+# Scratchpad areas of the runs and of the streams. On the large build they lie above the small
+# build's element store.
 LAYOUT = {
     "small": {"vector": 0x00000, "stream": 0x18000, "end": 0x3C000},
     "large": {"vector": 0x80000, "stream": 0xC0000, "end": 0x100000},
@@ -76,7 +76,6 @@ class Run:
     def __init__(self, base, stride, lanes, store_first):
         self.stride, self.lanes, self.store_first = stride, lanes, store_first
         span = abs(stride) * (ROWS - 1) + VECTOR_BYTES
-        self.rows_area = base
         self.first_row = base + (abs(stride) * (ROWS - 1) if stride < 0 else 0)
         self.source = base + _round_up(span, WORD_BYTES)
         source_rows = PASSES * ROWS + (0 if store_first else 2)
@@ -176,8 +175,8 @@ def vector_order(rng, store_first, build="small"):
               signals=[(SEM_SOURCE, 1)])
     for index in range(STREAM_JOBS):
         first = index == 0
-        rings.add(LOAD_RING, desc.OP_LOAD, move(DRAM_STREAM, layout["stream"] + job_bytes * (index % slots), job_bytes),
-                  waits=[(SEM_DATA, 1)] if first else [])
+        target = layout["stream"] + job_bytes * (index % slots)
+        rings.add(LOAD_RING, desc.OP_LOAD, move(DRAM_STREAM, target, job_bytes), waits=[(SEM_DATA, 1)] if first else [])
         rings.add(STORE_RING, desc.OP_STORE, move(DRAM_STREAM_OUT, store_source, job_bytes),
                   waits=[(SEM_SOURCE, 1)] if first else [])
     case.write(REG_PERF_CTRL, 1)
