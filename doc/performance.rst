@@ -25,7 +25,7 @@ Targets
        the block is idle, so it holds the first loads, the last store and the completions.
    * - The same GEMM with A and B already in the scratchpad, while the DMA streams at full rate
        in both directions
-     - 95%
+     - 95%, and the DMA at 95% or more of its grid-idle rate in each direction
      - From the clear, written just before the host releases the first GEMM job through a
        semaphore, to the read that follows the last GEMM job's semaphore signal. The streams
        run before and after the span.
@@ -35,9 +35,13 @@ Running
 
 ``make perf`` runs ``make perf-dram`` and ``make perf-spm`` on the large build. Each prints
 the counters and fails when the case fails its checks or the utilization is below its target.
+``make perf-spm`` first runs the same streams with the grid idle and then judges the DMA of the
+GEMM run against them (below). A figure that is missing from the log, or a line that the make
+rule cannot read, fails the run.
 A case that is not under ``dv/tests/cases`` is generated into the build folder first. ``make
-perf-release`` runs both at 512 x 512 x 512, the two figures a release gives, and generates
-their cases in the build folder rather than keeping them in the repository.
+perf-release`` runs both at 512 x 512 x 512, the two figures a release gives (the scratchpad one
+with its grid-idle run), and generates their cases in the build folder rather than keeping them
+in the repository.
 
 .. list-table::
    :header-rows: 1
@@ -51,6 +55,10 @@ their cases in the build folder rather than keeping them in the repository.
    * - ``PERF_DRAM_TARGET``, ``PERF_SPM_TARGET``
      - 80, 95
      - Targets in percent
+   * - ``PERF_DMA_TARGET``
+     - 95
+     - Share of the grid-idle DMA rate, in percent, that ``make perf-spm`` needs in each
+       direction
    * - ``PERF_SEED``
      - 1
      - Seed of the bench and the DRAM model
@@ -66,6 +74,19 @@ The scratchpad case (``spm_mxfp8_*``, written by ``dv/perf/gen_perf_cases.py``) 
 the scales and waits for idle. It then starts a ring of 16 KiB loads and a ring of 16 KiB stores
 that outlast the GEMM, parks the GEMM ring on a semaphore and clears the counters. The GEMM
 jobs and their C stores are laid out as in the DRAM case.
+
+The DMA of the scratchpad case is judged against a grid-idle run of the same generator
+(``spm_idle_mxfp8_*``, written with ``--grid-idle``). It holds the same operand loads and the
+same two streams but no GEMM jobs and no C stores. The host clears the counters at the same
+point, 400 cycles after the streams start, and reads them after M x N x K / 2,048 cycles, the
+GEMM's length at full rate. The bench checks that both streams' rings are still busy at that
+read and that the grid counters read zero. It counts job data beats on R and W over the span as
+in the GEMM run and prints them as beats per cycle, and ``make perf-spm`` passes both figures to
+the GEMM run. That run passes only if the grid reaches its target and the DMA moves at least
+``PERF_DMA_TARGET`` percent of the grid-idle rate in each direction. Note that the written
+beats of the GEMM run include the C tile stores (128 / K beats per cycle at full grid rate, so
+0.25 at K = 512), which the grid-idle run does not have, so that figure is the whole store
+engine's rate.
 
 How the grid is kept busy
 -------------------------
@@ -122,22 +143,54 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 80%
    * - ``make perf-spm``
      - 256 x 256 x 512
-     - 16,490
+     - 16,483
      - 16,384
-     - 99.36%
-     - 95%, with the DMA at full rate (the DMA moved 0.681 beats per cycle each way)
+     - 99.40%
+     - 95%, and the DMA at 95% of its grid-idle rate, missed (see the next table)
    * - ``make perf-spm PERF_SIZE="512 512 512"``
      - 512 x 512 x 512
      - 65,633
      - 65,536
      - 99.85%
-     - 95%, with the DMA at full rate (the DMA moved 0.678 beats per cycle each way)
+     - 95%, and the DMA at 95% of its grid-idle rate, missed (see the next table)
    * - ``make perf-spm-load``
      - 256 x 256 x 512
      - 16,471
      - 16,384
      - 99.47%
      - 95% (the load stream moved 0.695 beats per cycle)
+
+The DMA figures of the two ``make perf-spm`` runs are job data beats per cycle over each span.
+The grid-idle figures come from the ``spm_idle_mxfp8_*`` run that the same target makes first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Read, grid busy
+     - Written, grid busy
+     - Read, grid idle
+     - Written, grid idle
+     - Share of the grid-idle rate
+   * - ``make perf-spm``
+     - 0.680
+     - 0.680
+     - 0.992
+     - 0.992
+     - 68.55% read, 68.47% written (target 95%, missed)
+   * - ``make perf-spm PERF_SIZE="512 512 512"``
+     - 0.678
+     - 0.678
+     - 0.992
+     - 0.992
+     - 68.32% read, 68.30% written (target 95%, missed)
+
+Both rows were measured on the released design with the grid-idle judgement in place, the
+512-cube one by a ``make perf-release``, whose DRAM run gave 94.00% as before. The
+256 x 256 x 512 run took 16,483 cycles, where the released figures give 16,490 (99.36%) and
+0.681 beats per cycle. We did not find the cause of the difference. With the grid idle the
+streams move 0.992 beats per cycle each way, so the DMA keeps about two thirds of its rate while
+the grid is busy, as the known-issues list says.
 
 The full-size DRAM run takes about two minutes in the simulator. The two 512-cube rows are the
 runs that ``make perf-release`` makes. On a machine shared with other jobs the simulations took

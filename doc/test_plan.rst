@@ -109,7 +109,8 @@ Levels
        injected faults, a reset in mid-traffic, Q-Channel requests during a GEMM, against a
        doorbell and against a pending completion, register access and reset while stopped,
        ring tails moved back, VECTOR jobs (FP32 and BF16 arithmetic, functions, reductions,
-       faults, a reset in mid-program), the training step, and against the cycle counter the
+       faults, a reset in mid-program, loads and stores of the same rows against DMA streams),
+       the training step, and against the cycle counter the
        quantizer's rate for every element format and the rate of transposed LOAD and STORE jobs
        of 4-, 2- and 1-byte elements at 80 cycles of latency, all with interleaved read data, on
        the small build.
@@ -221,7 +222,9 @@ and branch coverage. Every point is reached there.
    * - A load of the words that an earlier store writes, and a store over words that an earlier
        load reads, with the earlier request waiting in its port's register slice
      - ``vpu`` cases ``store_then_load`` and ``load_then_store``, with the port order
-       assertions of ``czn_vpu_chk``
+       assertions of ``czn_vpu_chk``. At the top level ``vector_store_load`` and
+       ``vector_load_store`` on both builds (section "Vector unit order"), which do not see
+       whether a request waited
    * - An independent instruction issued beside a function in flight, a dependent one right
        behind it, a store of the register it is still writing
      - ``vpu`` case ``overlap_hazards``
@@ -243,6 +246,52 @@ and branch coverage. Every point is reached there.
    * - A ``LOOP`` at the last instruction of an open body while fetch closes that loop behind
        it, and random loop programs loaded over each other
      - ``vpu`` cases ``loop_at_body_end`` and ``loops_random``
+
+Vector unit order
+-----------------
+
+Design review findings R8 and R13 concern the vector unit's own order: a load must see the
+data of an earlier store to the same words, and a store must not overtake an earlier load of
+them. The ``top`` cases ``vector_store_load`` and ``vector_load_store``, and their ``_large``
+copies in ``top_large``, check both with DMA traffic on every bank. Each runs five programs, one
+per row stride, and each program walks eight rows six times:
+
+* ``vector_store_load`` stores two new rows, loads the same two rows into other registers with
+  no register in common, and copies them to an output area.
+* ``vector_load_store`` loads two rows, stores new data over them at once (data that it loaded
+  a pair earlier, so the stores are ready as soon as the loads have issued), and copies the old
+  rows to the output area.
+
+The strides are 128 bytes, 32 and -96 (neighbouring rows overlap, so a store of one row meets
+the load of the next), 160, and one turn of the banks (512 bytes on the small build, 1,024 on the
+large one), which keeps every row on four banks. The second store of each pair writes 27, 32, 9,
+1 or no lanes, so a partial store leaves old bytes in the row. While the runs go, ring 1 streams
+16 KiB LOADs (32 KiB on the large build) into the element store and ring 2 streams STOREs out of
+it, each job right behind the last. The host checks that both rings are still busy when the last
+run has completed, and the bench reports the cycles from the counter clear, just before the rings
+are started, to that point. The whole area
+of the runs is stored to DRAM and compared with the model, and the generator also replays the
+programs in plain program order on a byte array and stops if the model disagrees.
+
+On the released design that span is 5,649 to 6,103 cycles on the small build and 4,707 to 5,016
+on the large one (``make build/test/top/run_<case>.result`` and its ``top_large`` form, with the
+seeds of ``make test``). Copies of the four cases
+without the streams, run with the same seeds, took 267 to 412 cycles less (5 to 10%), so the
+vector unit's ports do lose turns to the DMA. The cases cannot tell how often a request waited
+behind the other port or whether a wrong order came close. The ``vpu`` bench and
+``czn_vpu_chk`` look at that.
+
+Utilization runs
+----------------
+
+``make perf`` and ``make perf-release`` run outside ``make test`` (see the performance document).
+Each run is also a whole top-level case checked against the model. ``make perf-spm`` passes only
+if the grid is busy at least 95% of the span and the DMA moves at least 95% of its grid-idle
+rate in each direction, the latter measured by a run of the same generator without the GEMM
+jobs. A missing counter read, a missing grid-idle figure or a log line that the make rule cannot
+read fails the run. On the released design the grid reaches 99.40% at 256 x 256 x 512 while the
+DMA moves 0.680 beats per cycle each way against 0.992 with the grid idle (68.5%), so ``make
+perf-spm`` fails there, as the known-issues list expects.
 
 Training step
 -------------
@@ -350,6 +399,10 @@ measured.
    * - ``vector_fp32_large``, ``vector_bf16_large``
      - CI
      - The small build's FP32 and BF16 vector cases, unchanged but for the build
+   * - ``vector_store_load_large``, ``vector_load_store_large``
+     - CI
+     - The vector unit's order cases (section "Vector unit order"), with their areas above the
+       small build's element store and the streams in its top quarter
    * - ``vector_functions_large``, ``vector_reductions_large``, ``vector_reset_large``
      - release (``vector_reset_large`` with ``reset_test``)
      - The small build's function, reduction and reset cases, unchanged but for the build
