@@ -47,7 +47,7 @@ perf-spm: $(PERF_SPM_CASE)/meta.txt $(PERF_SPM_IDLE_CASE)/meta.txt
 	$(call perf_run,spm-idle,$(PERF_SPM_IDLE_CASE),0,+perf_grid_idle=1)
 	$(call perf_idle_rates,spm-idle)
 	$(call perf_run,spm,$(PERF_SPM_CASE),$(PERF_SPM_TARGET),$$(cat $(PERF_DIR)/spm-idle.rates) \
-		+perf_dma_target=$(PERF_DMA_TARGET))
+		+perf_dma_target=$(PERF_DMA_TARGET),$(PERF_DMA_SHARE_FORM))
 
 perf-spm-load: $(PERF_SPM_LOAD_CASE)/meta.txt
 	$(call perf_run,spm-load,$(PERF_SPM_LOAD_CASE),$(PERF_SPM_TARGET))
@@ -72,8 +72,22 @@ $(PERF_DIR)/cases/spm_load_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/
 	@echo "perf: generating spm_load_mxfp8_$* from the reference model"
 	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE) --loads-only
 
-# One run: name, case folder, target in percent, other plusargs. It fails on a failed case (the
-# bench's own checks against the model), a missing counter line or a figure below its target.
+# Forms of the PERF lines that tb_perf prints
+perf_real = [0-9]+\.[0-9]+
+PERF_LINE_FORMS = \
+	-e '^PERF span cycle [0-9]+ \(counter clear\) to cycle [0-9]+ \(PERF_CYCLES_LO read\)$$' \
+	-e '^PERF cycles=[0-9]+ busy=[0-9]+ macs=[0-9]+ utilization=$(perf_real)% target=$(perf_real)%$$' \
+	-e '^PERF job data beats in the span: [0-9]+ read \($(perf_real) a cycle\), [0-9]+ written \($(perf_real) a cycle\)$$' \
+	-e '^PERF DMA with the grid (idle|busy): read $(perf_real) write $(perf_real) beats a cycle$$' \
+	-e '^PERF DMA grid-idle rates: read $(perf_real) write $(perf_real) beats a cycle$$' \
+	-e '^PERF DMA share of its grid-idle rate: read $(perf_real)% write $(perf_real)% target $(perf_real)%$$' \
+	-e '^PERF (PASS|FAIL) '
+PERF_DMA_SHARE_FORM = '^PERF DMA share of its grid-idle rate: read $(perf_real)% write $(perf_real)% target $(perf_real)%$$'
+
+# One run: name, case folder, target in percent, other plusargs, and a form of PERF line that must
+# be there. It fails on a failed case (the bench's own checks against the model), a missing
+# counter line, a PERF line of no known form, a missing line of the given form or a figure below
+# its target.
 define perf_run
 	@mkdir -p $(PERF_DIR)
 	@echo "perf-$(1): $(2), target $(3)%"
@@ -86,6 +100,10 @@ define perf_run
 	if [ $$status -ne 0 ]; then echo "perf-$(1): FAIL (simulator exit $$status)"; exit 1; fi; \
 	grep -Eq '^PASS top_large seed=$(PERF_SEED) checks=[1-9]' $(PERF_DIR)/$(1).log \
 		|| { echo "perf-$(1): FAIL (case did not pass)"; exit 1; }; \
+	if grep -E '^PERF' $(PERF_DIR)/$(1).log | grep -Evq $(PERF_LINE_FORMS); then \
+		echo "perf-$(1): FAIL (PERF line of no known form)"; exit 1; \
+	fi; \
+	$(if $(5),grep -Eq $(5) $(PERF_DIR)/$(1).log || { echo "perf-$(1): FAIL (figure missing)"; exit 1; };) \
 	grep -q '^PERF PASS' $(PERF_DIR)/$(1).log || { echo "perf-$(1): FAIL"; exit 1; }
 endef
 
