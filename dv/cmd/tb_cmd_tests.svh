@@ -438,6 +438,58 @@ task automatic test_sem_strobes();
   all_records_check();
 endtask
 
+// A whole semaphore write is checked a cycle after the port performs it and answered a cycle
+// later than any other register, while a refused partial write is answered at once. The port
+// stays busy for the power controller until each response is taken.
+task automatic test_sem_write_timing();
+  logic [15:0] addr[3];
+  logic [31:0] data[3];
+  logic [3:0] strobe[3];
+  logic [1:0] expected[3];
+  int latency[3];
+  $display("test_sem_write_timing");
+  reset_all();
+  addr = '{REG_IRQ_ENABLE, reg_sem(3), reg_sem(3)};
+  data = '{32'h0, 32'd5, 32'd1};
+  strobe = '{4'hF, 4'hF, 4'h1};
+  expected = '{AXI_RESP_OKAY, AXI_RESP_OKAY, AXI_RESP_SLVERR};
+  for (int i = 0; i < 3; i++) begin
+    s_axil_awaddr  = addr[i];
+    s_axil_wdata   = data[i];
+    s_axil_wstrb   = strobe[i];
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid  = 1'b1;
+    s_axil_bready  = 1'b1;
+    @(negedge clk);
+    check(s_axil_awready && s_axil_wready, $sformatf("write %0d: address and data taken", i));
+    tick();
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    latency[i] = 0;
+    @(negedge clk);
+    while (!s_axil_bvalid && latency[i] < 10) begin
+      check(cmd_pwr_axil_busy, $sformatf("write %0d: port busy until its response", i));
+      latency[i]++;
+      @(negedge clk);
+    end
+    check(s_axil_bvalid && (s_axil_bresp == expected[i]), $sformatf(
+          "write %0d: response %0d, expected %0d", i, s_axil_bresp, expected[i]));
+    check(cmd_pwr_axil_busy, $sformatf("write %0d: port busy with its response offered", i));
+    tick();
+    s_axil_bready = 1'b0;
+    @(negedge clk);
+    check(!cmd_pwr_axil_busy, $sformatf("write %0d: port idle once the response is taken", i));
+    tick();
+  end
+  check(latency[1] == latency[0] + 1, $sformatf(
+        "semaphore write answered after %0d cycles, other registers after %0d", latency[1],
+        latency[0]));
+  check(latency[2] == latency[0], $sformatf(
+        "refused semaphore write answered after %0d cycles, other registers after %0d",
+        latency[2], latency[0]));
+  sem_expect(3, 5, "semaphore write applied once");
+endtask
+
 // Jobs that finish in the cycle they reach their engine, so that a completion meets its own
 // table entry still in the allocation register
 task automatic test_alloc_bypass();
@@ -1366,6 +1418,9 @@ task automatic test_lap_bypass();
     taken += count;
     doorbell(2);
     wait_records(taken, 400000);
+    // A record counts when its write is issued, so the last responses may still be on their way
+    poll_reg(reg_ring(2, R_CQ_TAIL), 32'hFFFF, 32'(taken & 16'hFFFF), "CQ_TAIL after the round",
+             100);
     consume_all(2);
   end
   read_expect(reg_ring(2, R_HEAD), 32'hFFFF, "head one short of the wrap");
@@ -1392,6 +1447,7 @@ task automatic run_tests();
   test_sem_completion_race();
   test_sem_race_limits();
   test_sem_strobes();
+  test_sem_write_timing();
   test_alloc_bypass();
   test_duplicates();
   test_fence();

@@ -1,5 +1,6 @@
 [tasks]
 sem
+host
 stable
 cover
 
@@ -8,10 +9,12 @@ cover
 cover: mode cover
 cover: depth 12
 sem: depth 2
+host: depth 1
 stable: depth 3
 
 [engines]
 sem: smtbmc yices
+host: smtbmc yices
 stable: smtbmc boolector
 cover: smtbmc yices
 
@@ -21,10 +24,12 @@ prep -top czn_cmd_order_formal
 cover: chformal -assert -remove czn_cmd_order_formal/*
 sem: chformal -assert -remove czn_cmd_order_formal/*_stable czn_cmd_order_formal/*_in_order
 sem: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*lemma*
+sem: chformal -assert -remove czn_cmd_order_formal/*host_write*
+host: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write* %d
 stable: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*range*
 stable: chformal -assert -remove czn_cmd_order_formal/*waits_met* czn_cmd_order_formal/*formal_one_*
 stable: chformal -assert -remove czn_cmd_order_formal/*halted* czn_cmd_order_formal/*overflow*
-stable: chformal -assert -remove czn_cmd_order_formal/*hardware_update*
+stable: chformal -assert -remove czn_cmd_order_formal/*hardware_update* czn_cmd_order_formal/*host_write*
 
 [files]
 ../../rtl/common/czn_pkg.sv

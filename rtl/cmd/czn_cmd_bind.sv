@@ -6,6 +6,9 @@ bind czn_cmd_sem czn_cmd_sem_chk u_sem_chk (
     .dispatch_sem_take(dispatch_sem_take),
     .fetch_ring_wait0(fetch_ring_wait0),
     .fetch_ring_wait1(fetch_ring_wait1),
+    .regs_sem_write_valid(regs_sem_write_valid),
+    .regs_sem_write_index(regs_sem_write_index),
+    .regs_sem_write_delta(regs_sem_write_delta),
     .sem_regs_write_accept(sem_regs_write_accept),
     .cpl_sem_valid(cpl_sem_valid),
     .sem_cpl_overflow(sem_cpl_overflow),
@@ -14,6 +17,7 @@ bind czn_cmd_sem czn_cmd_sem_chk u_sem_chk (
     .increment_q(increment_q),
     .count_q(count_q),
     .hardware(hardware),
+    .update(update),
     .host_total(host_total)
 );
 
@@ -116,6 +120,15 @@ bind czn_cmd_regs czn_cmd_regs_chk u_regs_chk (
     .aw_addr_q(aw_addr_q),
     .aw_sem_q(aw_sem_q),
     .aw_sem_select_q(aw_sem_select_q),
-    .aw_ring_q(aw_ring_q)
+    .aw_ring_q(aw_ring_q),
+    .write_fire(write_fire),
+    .w_strb_q(w_strb_q),
+    .w_data_q(w_data_q),
+    .regs_sem_write_valid(regs_sem_write_valid),
+    .regs_sem_write_index(regs_sem_write_index),
+    .regs_sem_write_select(regs_sem_write_select),
+    .regs_sem_write_delta(regs_sem_write_delta),
+    .sem_regs_write_accept(sem_regs_write_accept),
+    .cmd_pwr_axil_busy(cmd_pwr_axil_busy)
 );
 `endif

@@ -2,7 +2,8 @@
 // AW and W are captured independently, and a write is performed once both are held and the B
 // slot is free. Reads take one cycle. Closing the port for the power controller only stops new
 // addresses, so a transfer that has its address or its data accepted still completes.
-// Semaphore writes are judged by the semaphore unit in the cycle they are performed.
+// A semaphore write is staged for a cycle and judged by the semaphore unit in the next one,
+// which also loads its response.
 module czn_cmd_regs
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -156,6 +157,14 @@ module czn_cmd_regs
   logic ar_fire;
   logic write_fire;
   logic read_fire;
+  logic sem_stage;
+  logic response_load;
+
+  // Staged semaphore write
+  logic sem_staged_q;
+  logic [SEM_IDX_W-1:0] sem_index_q;
+  logic [SEMS-1:0] sem_select_q;
+  logic [AXIL_DATA_W-1:0] sem_delta_q;
 
   // Host-written ring state
   logic [RINGS-1:0][AXI_ADDR_W-1:BASE_LSB] base_q;
@@ -215,18 +224,22 @@ module czn_cmd_regs
   assign aw_fire = s_axil_awvalid && s_axil_awready;
   assign w_fire = s_axil_wvalid && s_axil_wready;
   assign ar_fire = s_axil_arvalid && s_axil_arready;
-  assign write_fire = aw_held_q && w_held_q && (!b_valid_q || s_axil_bready);
+  assign write_fire = aw_held_q && w_held_q && !sem_staged_q && (!b_valid_q || s_axil_bready);
   assign read_fire = ar_held_q && (!r_valid_q || s_axil_rready);
-  assign cmd_pwr_axil_busy = aw_held_q || w_held_q || b_valid_q || ar_held_q || r_valid_q;
+  assign sem_stage = write_fire && (w_strb_q == '1) && aw_sem_q;
+  assign response_load = (write_fire && !sem_stage) || sem_staged_q;
+  assign cmd_pwr_axil_busy = aw_held_q || w_held_q || sem_staged_q || b_valid_q || ar_held_q ||
+      r_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_held_q <= 1'b0;
-      w_held_q  <= 1'b0;
+      w_held_q <= 1'b0;
+      sem_staged_q <= 1'b0;
       b_valid_q <= 1'b0;
       ar_held_q <= 1'b0;
       r_valid_q <= 1'b0;
-      b_resp_q  <= '0;
+      b_resp_q <= '0;
     end else begin
       if (aw_fire || write_fire) begin
         aw_held_q <= aw_fire;
@@ -234,11 +247,15 @@ module czn_cmd_regs
       if (w_fire || write_fire) begin
         w_held_q <= w_fire;
       end
-      if (write_fire || (b_valid_q && s_axil_bready)) begin
-        b_valid_q <= write_fire;
+      if (write_fire || sem_staged_q) begin
+        sem_staged_q <= sem_stage;
       end
-      if (write_fire) begin
-        b_resp_q <= write_ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+      if (response_load || (b_valid_q && s_axil_bready)) begin
+        b_valid_q <= response_load;
+      end
+      if (response_load) begin
+        b_resp_q <= (sem_staged_q ? sem_regs_write_accept : write_ok) ? AXI_RESP_OKAY :
+            AXI_RESP_SLVERR;
       end
       if (ar_fire || read_fire) begin
         ar_held_q <= ar_fire;
@@ -271,6 +288,11 @@ module czn_cmd_regs
     end
     if (ar_fire) begin
       ar_addr_q <= s_axil_araddr;
+    end
+    if (sem_stage) begin
+      sem_index_q  <= aw_addr_q[5:2];
+      sem_select_q <= aw_sem_select_q;
+      sem_delta_q  <= w_data_q;
     end
   end
 
@@ -309,10 +331,10 @@ module czn_cmd_regs
   assign wdata = w_data_q;
   assign new_ptr = wdata[RING_PTR_W-1:0];
   assign woffset = aw_addr_q[5:0];
-  assign regs_sem_write_index = aw_addr_q[5:2];
-  assign regs_sem_write_select = aw_sem_select_q;
-  assign regs_sem_write_delta = wdata;
-  assign regs_sem_write_valid = write_fire && (w_strb_q == '1) && aw_sem_q;
+  assign regs_sem_write_valid = sem_staged_q;
+  assign regs_sem_write_index = sem_index_q;
+  assign regs_sem_write_select = sem_select_q;
+  assign regs_sem_write_delta = sem_delta_q;
 
   // Ring checks, worked out for every ring and picked by the ring decode
   always_comb begin
@@ -399,9 +421,8 @@ module czn_cmd_regs
           end
           default: write_ok = 1'b0;
         endcase
-      end else if (aw_sem_q) begin
-        write_ok = sem_regs_write_accept;
-      end else begin
+      end else if (!aw_sem_q) begin
+        // A whole semaphore write is staged instead, and answered from the semaphore unit
         case (aw_addr_q)
           ADDR_IRQ_STATUS: begin
             write_ok = 1'b1;

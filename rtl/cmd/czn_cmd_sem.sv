@@ -2,8 +2,8 @@
 // Each semaphore moves by old - dispatch wait + completion signal + host delta in one step.
 // The hardware terms go first: a completion whose signals would push any semaphore past the
 // maximum applies none of them and reports an overflow, and we accept the host delta only if
-// the full sum stays within 0 to SEM_MAX. A completion's signals are decoded into per-semaphore
-// increments when the completion unit loads its issue register, so the update starts from flops.
+// the full sum stays within 0 to SEM_MAX. Completion signals and host writes both arrive from
+// flops loaded a cycle ahead, so the update starts from registers.
 module czn_cmd_sem
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -52,12 +52,27 @@ module czn_cmd_sem
   logic [SEMS-1:0][RINGS-1:0] waiting;
   logic [SEMS-1:0][RINGS-1:0] sem_take;
   logic any_take;
+  sum_t [SEMS-1:0] own_plain;
+  sum_t [SEMS-1:0] own_signalled;
+  sum_t [SEMS-1:0][RINGS-1:0] own_plain_by_ring;
+  sum_t [SEMS-1:0][RINGS-1:0] own_signalled_by_ring;
   sum_t hardware[SEMS];
+  sum_t update[SEMS];
   logic delta_fits;
+  logic host_write;
+  sum_t host_delta;
+  sum_t host_low;
+  sum_t host_high;
+  sum_t host_plain;
+  sum_t host_signalled;
+  sum_t [RINGS-1:0] host_plain_by_ring;
+  sum_t [RINGS-1:0] host_signalled_by_ring;
+  logic host_plain_ok;
+  logic host_signalled_ok;
+  logic [RINGS-1:0] host_plain_ok_by_ring;
+  logic [RINGS-1:0] host_signalled_ok_by_ring;
   sum_t host_total;
   logic host_ok;
-  logic host_write;
-  logic [SEM_W-1:0] written_count;
 
   // Dispatched descriptors never name one semaphore in both waits (that one is INVALID). The
   // waits come with one-hot selects, decoded when the head was loaded.
@@ -68,8 +83,8 @@ module czn_cmd_sem
     return '0;
   endfunction
 
-  function automatic logic in_range(sum_t value);
-    return (value >= $signed(SUM_W'(0))) && (value <= SUM_MAX);
+  function automatic logic in_bounds(sum_t value, sum_t low, sum_t high);
+    return (value >= low) && (value <= high);
   endfunction
 
   // Staged increments
@@ -126,7 +141,7 @@ module czn_cmd_sem
   // the head's registered selects to wait on each semaphore, so a take bit drives one gate per
   // semaphore and each select drives only its own count. A ring that does not wait on a
   // semaphore leaves it unchanged, so the result is the same for the one-hot take. The host's
-  // pick keeps the plain take, since it adds only a few loads for the one written semaphore.
+  // response keeps the plain take, since it drives only the B response.
   always_comb begin
     for (int unsigned s = 0; s < SEMS; s++) begin
       for (int r = 0; r < RINGS; r++) begin
@@ -154,12 +169,8 @@ module czn_cmd_sem
 
   always_comb begin
     for (int unsigned s = 0; s < SEMS; s++) begin
-      sum_t plain;
-      sum_t signalled;
-      sum_t [RINGS-1:0] plain_by_ring;
-      sum_t [RINGS-1:0] signalled_by_ring;
-      plain = $signed(SUM_W'(count_q[s]));
-      signalled = plain + $signed(SUM_W'(increment_q[s]));
+      own_plain[s] = $signed(SUM_W'(count_q[s]));
+      own_signalled[s] = own_plain[s] + $signed(SUM_W'(increment_q[s]));
       for (int r = 0; r < RINGS; r++) begin
         sum_t amount;
         amount = $signed(
@@ -170,38 +181,47 @@ module czn_cmd_sem
               fetch_ring_wait1_select[r][s]
             ))
         );
-        plain_by_ring[r] = plain - amount;
-        signalled_by_ring[r] = signalled - amount;
+        own_plain_by_ring[s][r] = own_plain[s] - amount;
+        own_signalled_by_ring[s][r] = own_signalled[s] - amount;
       end
-      hardware[s] = signal_lands[s] ? pick_taken(sem_take[s], signalled, signalled_by_ring) :
-          pick_taken(sem_take[s], plain, plain_by_ring);
+      hardware[s] = signal_lands[s] ?
+          pick_taken(sem_take[s], own_signalled[s], own_signalled_by_ring[s]) :
+          pick_taken(sem_take[s], own_plain[s], own_plain_by_ring[s]);
     end
   end
 
   // Host delta
-  // Deltas outside -512..511 can never land in range, so only the low bits enter the sum.
-  // The semaphore comes one-hot from the write address register, so its count, increment and
-  // waits are picked with AND-OR ahead of the sums instead of behind an index decode.
+  // The write comes from the register unit's staging flops, so its semaphore, delta and fit are
+  // known at the start of the cycle in which it is applied. Deltas outside -512..511 can never
+  // land in range, so only the low bits enter the sum. The written count, increment and waits
+  // are picked with AND-OR by the one-hot semaphore ahead of the sums.
   assign delta_fits = (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '0) ||
       (regs_sem_write_delta[AXIL_DATA_W-1:DELTA_W-1] == '1);
+  assign host_write = regs_sem_write_valid && delta_fits;
+  assign host_delta = SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
+
+  // The range check compares the hardware result with bounds taken from the delta alone, so the
+  // check does not wait for the adder that puts the delta in.
+  assign host_low = -host_delta;
+  assign host_high = SUM_MAX - host_delta;
 
   always_comb begin
     logic [SEM_W-1:0] host_count;
     logic [SEM_W-1:0] host_increment;
     sum_t plain;
     sum_t signalled;
-    sum_t [RINGS-1:0] plain_by_ring;
-    sum_t [RINGS-1:0] signalled_by_ring;
-    logic [RINGS-1:0] plain_ok;
-    logic [RINGS-1:0] signalled_ok;
     host_count = '0;
     host_increment = '0;
     for (int unsigned s = 0; s < SEMS; s++) begin
       host_count |= count_q[s] & {SEM_W{regs_sem_write_select[s]}};
       host_increment |= increment_q[s] & {SEM_W{regs_sem_write_select[s]}};
     end
-    plain = $signed(SUM_W'(host_count)) + SUM_W'($signed(regs_sem_write_delta[DELTA_W-1:0]));
+    plain = $signed(SUM_W'(host_count));
     signalled = plain + $signed(SUM_W'(host_increment));
+    host_plain = plain + host_delta;
+    host_signalled = signalled + host_delta;
+    host_plain_ok = in_bounds(plain, host_low, host_high);
+    host_signalled_ok = in_bounds(signalled, host_low, host_high);
     for (int r = 0; r < RINGS; r++) begin
       sum_t amount;
       amount = $signed(
@@ -212,34 +232,52 @@ module czn_cmd_sem
             |(fetch_ring_wait1_select[r] & regs_sem_write_select)
           ))
       );
-      plain_by_ring[r] = plain - amount;
-      signalled_by_ring[r] = signalled - amount;
-      plain_ok[r] = in_range(plain_by_ring[r]);
-      signalled_ok[r] = in_range(signalled_by_ring[r]);
-    end
-    if (signal_applied) begin
-      host_total = pick_taken(dispatch_sem_take, signalled, signalled_by_ring);
-      host_ok = (any_take ? 1'b0 : in_range(signalled)) || (|(dispatch_sem_take & signalled_ok));
-    end else begin
-      host_total = pick_taken(dispatch_sem_take, plain, plain_by_ring);
-      host_ok = (any_take ? 1'b0 : in_range(plain)) || (|(dispatch_sem_take & plain_ok));
+      host_plain_by_ring[r] = host_plain - amount;
+      host_signalled_by_ring[r] = host_signalled - amount;
+      host_plain_ok_by_ring[r] = in_bounds(plain - amount, host_low, host_high);
+      host_signalled_ok_by_ring[r] = in_bounds(signalled - amount, host_low, host_high);
     end
   end
 
-  assign sem_regs_write_accept = regs_sem_write_valid && delta_fits && host_ok;
-
-  // The range check settles last, so it picks between the host's result and the hardware result
-  // of the written semaphore once, and only the early select fans out to the sixteen counts.
+  // The response alone waits for the take and the overflow decision
   always_comb begin
-    logic [SEM_W-1:0] hardware_written;
-    hardware_written = '0;
-    for (int unsigned s = 0; s < SEMS; s++) begin
-      hardware_written |= SEM_W'(hardware[s]) & {SEM_W{regs_sem_write_select[s]}};
+    if (signal_applied) begin
+      host_total = pick_taken(dispatch_sem_take, host_signalled, host_signalled_by_ring);
+      host_ok = (any_take ? 1'b0 : host_signalled_ok) ||
+          (|(dispatch_sem_take & host_signalled_ok_by_ring));
+    end else begin
+      host_total = pick_taken(dispatch_sem_take, host_plain, host_plain_by_ring);
+      host_ok = (any_take ? 1'b0 : host_plain_ok) || (|(dispatch_sem_take & host_plain_ok_by_ring));
     end
-    written_count = host_ok ? SEM_W'(host_total) : hardware_written;
   end
 
-  assign host_write = regs_sem_write_valid && delta_fits;
+  assign sem_regs_write_accept = host_write && host_ok;
+
+  // Update
+  // Every count picks its next value by its own take select and the overflow decision, among
+  // results worked out in front of them. For the written semaphore each of those results already
+  // holds the host delta where the delta keeps it in range, so the host's range check and pick
+  // sit beside the take instead of behind it.
+  always_comb begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      logic here;
+      sum_t plain;
+      sum_t signalled;
+      sum_t [RINGS-1:0] plain_by_ring;
+      sum_t [RINGS-1:0] signalled_by_ring;
+      here = host_write && regs_sem_write_select[s];
+      plain = (here && host_plain_ok) ? host_plain : own_plain[s];
+      signalled = (here && host_signalled_ok) ? host_signalled : own_signalled[s];
+      for (int r = 0; r < RINGS; r++) begin
+        plain_by_ring[r] = (here && host_plain_ok_by_ring[r]) ? host_plain_by_ring[r] :
+            own_plain_by_ring[s][r];
+        signalled_by_ring[r] = (here && host_signalled_ok_by_ring[r]) ?
+            host_signalled_by_ring[r] : own_signalled_by_ring[s][r];
+      end
+      update[s] = signal_lands[s] ? pick_taken(sem_take[s], signalled, signalled_by_ring) :
+          pick_taken(sem_take[s], plain, plain_by_ring);
+    end
+  end
 
   // Counts
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,11 +285,7 @@ module czn_cmd_sem
       count_q <= '0;
     end else begin
       for (int unsigned s = 0; s < SEMS; s++) begin
-        if (host_write && regs_sem_write_select[s]) begin
-          count_q[s] <= written_count;
-        end else begin
-          count_q[s] <= SEM_W'(hardware[s]);
-        end
+        count_q[s] <= SEM_W'(update[s]);
       end
     end
   end

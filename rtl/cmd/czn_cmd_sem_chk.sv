@@ -1,27 +1,36 @@
-// Semaphore checks: no wrap, waits met at dispatch, staged increments, overflow, hardware update
+// Semaphore checks: no wrap, waits met at dispatch, staged increments, overflow, the update
 module czn_cmd_sem_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
 #(
     parameter int unsigned SUM_W = SEM_W + 4
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic        [RINGS-1:0]            dispatch_sem_take,
-    input sem_op_t     [RINGS-1:0]            fetch_ring_wait0,
-    input sem_op_t     [RINGS-1:0]            fetch_ring_wait1,
-    input logic                               sem_regs_write_accept,
-    input logic                               cpl_sem_valid,
-    input logic                               sem_cpl_overflow,
-    input sem_op_t                            cpl_sem_signal0,
-    input sem_op_t                            cpl_sem_signal1,
-    input logic        [ SEMS-1:0][SEM_W-1:0] increment_q,
-    input logic        [ SEMS-1:0][SEM_W-1:0] count_q,
-    input logic signed [SUM_W-1:0]            hardware             [SEMS],
-    input logic signed [SUM_W-1:0]            host_total
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic        [      RINGS-1:0]            dispatch_sem_take,
+    input sem_op_t     [      RINGS-1:0]            fetch_ring_wait0,
+    input sem_op_t     [      RINGS-1:0]            fetch_ring_wait1,
+    input logic                                     regs_sem_write_valid,
+    input logic        [  SEM_IDX_W-1:0]            regs_sem_write_index,
+    input logic        [AXIL_DATA_W-1:0]            regs_sem_write_delta,
+    input logic                                     sem_regs_write_accept,
+    input logic                                     cpl_sem_valid,
+    input logic                                     sem_cpl_overflow,
+    input sem_op_t                                  cpl_sem_signal0,
+    input sem_op_t                                  cpl_sem_signal1,
+    input logic        [       SEMS-1:0][SEM_W-1:0] increment_q,
+    input logic        [       SEMS-1:0][SEM_W-1:0] count_q,
+    input logic signed [      SUM_W-1:0]            hardware             [SEMS],
+    input logic signed [      SUM_W-1:0]            update               [SEMS],
+    input logic signed [      SUM_W-1:0]            host_total
 );
 
   localparam logic signed [SUM_W-1:0] SUM_MAX = SUM_W'(SEM_MAX);
+  localparam int unsigned WIDE_W = AXIL_DATA_W + 2;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  localparam wide_t WIDE_MAX = WIDE_W'(SEM_MAX);
 
   logic waits_met;
   logic host_ok;
@@ -29,6 +38,9 @@ module czn_cmd_sem_chk
   logic staged_match;
   logic update_match;
   logic overflow_match;
+  logic host_decided;
+  logic host_applied;
+  logic host_elsewhere;
 
   function automatic logic wait_met(sem_op_t op, logic [SEMS-1:0][SEM_W-1:0] count);
     return !op.enable || (count[op.sem] >= op.count);
@@ -104,6 +116,44 @@ module czn_cmd_sem_chk
     overflow_match = (sem_cpl_overflow == (cpl_sem_valid && any_over));
   end
 
+  // Host write
+  // Taken exactly when old - taken wait + applied signal + delta stays within 0 to SEM_MAX, with
+  // the full 32-bit delta, and then added to its own semaphore alone. Every other count must
+  // equal the hardware result, which hardware_update checks on its own. We split the check in
+  // three and sum in the order of the semaphore unit, because the solver took far longer on one
+  // whole property with the terms summed in another order.
+  always_comb begin
+    wide_t delta;
+    wide_t signalled;
+    wide_t amount;
+    delta = WIDE_W'($signed(regs_sem_write_delta));
+    signalled = WIDE_W'(count_q[regs_sem_write_index]);
+    if (cpl_sem_valid && !sem_cpl_overflow) begin
+      signalled += WIDE_W'(increment_q[regs_sem_write_index]);
+    end
+    amount = '0;
+    for (int r = 0; r < RINGS; r++) begin
+      if (dispatch_sem_take[r] && fetch_ring_wait0[r].enable &&
+          (fetch_ring_wait0[r].sem == regs_sem_write_index)) begin
+        amount = WIDE_W'(fetch_ring_wait0[r].count);
+      end else if (dispatch_sem_take[r] && fetch_ring_wait1[r].enable &&
+          (fetch_ring_wait1[r].sem == regs_sem_write_index)) begin
+        amount = WIDE_W'(fetch_ring_wait1[r].count);
+      end
+    end
+    host_decided = (sem_regs_write_accept == (regs_sem_write_valid &&
+        (signalled - amount >= -delta) && (signalled - amount <= WIDE_MAX - delta)));
+    host_applied = !sem_regs_write_accept ||
+        (WIDE_W'(update[regs_sem_write_index]) == signalled + delta - amount);
+    host_elsewhere = 1'b1;
+    for (int s = 0; s < SEMS; s++) begin
+      if (!(sem_regs_write_accept && (regs_sem_write_index == SEM_IDX_W'(s))) &&
+          (update[s] != hardware[s])) begin
+        host_elsewhere = 1'b0;
+      end
+    end
+  end
+
   assign host_ok = !sem_regs_write_accept || ((host_total >= 0) && (host_total <= SUM_MAX));
 
 `ifndef FORMAL
@@ -130,6 +180,18 @@ module czn_cmd_sem_chk
   completion_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) overflow_match)
   else $error("completion overflow differs from count + signal > %0d", SEM_MAX);
+
+  host_write_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) host_decided)
+  else $error("semaphore host write taken or refused against the wrong combined sum");
+
+  host_write_applied :
+  assert property (@(posedge clk) disable iff (!rst_n) host_applied)
+  else $error("taken semaphore host write not added to the hardware result");
+
+  host_write_elsewhere :
+  assert property (@(posedge clk) disable iff (!rst_n) host_elsewhere)
+  else $error("semaphore moved by a host write that was refused or named another");
 `else
   formal_hardware_in_range :
   assert property (@(posedge clk) !rst_n || (in_range == '1));
@@ -148,6 +210,15 @@ module czn_cmd_sem_chk
 
   formal_completion_overflow :
   assert property (@(posedge clk) !rst_n || overflow_match);
+
+  formal_host_write_decided :
+  assert property (@(posedge clk) !rst_n || host_decided);
+
+  formal_host_write_applied :
+  assert property (@(posedge clk) !rst_n || host_applied);
+
+  formal_host_write_elsewhere :
+  assert property (@(posedge clk) !rst_n || host_elsewhere);
 `endif
 
 endmodule
