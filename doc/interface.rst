@@ -681,6 +681,18 @@ what meets on it in that cycle: ``new = old - dispatch wait + completion signal 
   0 to 255 with the hardware terms of the same cycle included. Hardware updates take
   precedence in this way, so a semaphore never wraps.
 
+A host write of ``SEM[s]`` is checked and applied one cycle after the register port performs
+it, the port performing a write in the first cycle in which it holds both the address and the
+data and its B slot is free. The check in that later cycle uses the value at the start of the
+cycle together with that cycle's dispatch wait and completion signal, as above. For example,
+with ``SEM[3]`` at 1, a write of -1 is refused if a descriptor waiting 1 on ``SEM[3]`` is
+dispatched in the cycle of the check. If the descriptor is not ready until a cycle later, the
+write is taken and the descriptor waits until the host adds another count. The B response of the write is offered in the cycle after the
+check, one cycle later than that of any other register, and a read whose address is accepted
+after the response sees the new value. Until its response is taken the write is a register
+transaction part-way for the Q-Channel. A write with a partial ``wstrb`` or at a byte offset
+in the semaphore range is refused with SLVERR without this delay, like any other refused write.
+
 Errors, halt, resume and abort
 ------------------------------
 
