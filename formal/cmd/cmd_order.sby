@@ -1,6 +1,8 @@
 [tasks]
 sem
-host
+host_decided
+host_applied
+host_elsewhere
 stable
 cover
 
@@ -9,12 +11,16 @@ cover
 cover: mode cover
 cover: depth 12
 sem: depth 2
-host: depth 1
+host_decided: depth 1
+host_applied: depth 1
+host_elsewhere: depth 1
 stable: depth 3
 
 [engines]
 sem: smtbmc yices
-host: smtbmc yices
+host_decided: smtbmc yices
+host_applied: smtbmc yices
+host_elsewhere: smtbmc yices
 stable: smtbmc boolector
 cover: smtbmc yices
 
@@ -25,7 +31,9 @@ cover: chformal -assert -remove czn_cmd_order_formal/*
 sem: chformal -assert -remove czn_cmd_order_formal/*_stable czn_cmd_order_formal/*_in_order
 sem: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*lemma*
 sem: chformal -assert -remove czn_cmd_order_formal/*host_write*
-host: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write* %d
+host_decided: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_decided %d
+host_applied: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_applied %d
+host_elsewhere: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_elsewhere %d
 stable: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*range*
 stable: chformal -assert -remove czn_cmd_order_formal/*waits_met* czn_cmd_order_formal/*formal_one_*
 stable: chformal -assert -remove czn_cmd_order_formal/*halted* czn_cmd_order_formal/*overflow*
