@@ -1,5 +1,8 @@
 [tasks]
 sem
+host_decided
+host_applied
+host_elsewhere
 stable
 cover
 
@@ -8,10 +11,16 @@ cover
 cover: mode cover
 cover: depth 12
 sem: depth 2
+host_decided: depth 1
+host_applied: depth 1
+host_elsewhere: depth 1
 stable: depth 3
 
 [engines]
 sem: smtbmc yices
+host_decided: smtbmc yices
+host_applied: smtbmc yices
+host_elsewhere: smtbmc yices
 stable: smtbmc boolector
 cover: smtbmc yices
 
@@ -21,10 +30,14 @@ prep -top czn_cmd_order_formal
 cover: chformal -assert -remove czn_cmd_order_formal/*
 sem: chformal -assert -remove czn_cmd_order_formal/*_stable czn_cmd_order_formal/*_in_order
 sem: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*lemma*
+sem: chformal -assert -remove czn_cmd_order_formal/*host_write*
+host_decided: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_decided %d
+host_applied: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_applied %d
+host_elsewhere: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_elsewhere %d
 stable: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*range*
 stable: chformal -assert -remove czn_cmd_order_formal/*waits_met* czn_cmd_order_formal/*formal_one_*
 stable: chformal -assert -remove czn_cmd_order_formal/*halted* czn_cmd_order_formal/*overflow*
-stable: chformal -assert -remove czn_cmd_order_formal/*hardware_update*
+stable: chformal -assert -remove czn_cmd_order_formal/*hardware_update* czn_cmd_order_formal/*host_write*
 
 [files]
 ../../rtl/common/czn_pkg.sv
