@@ -1,14 +1,15 @@
-// Formal harness of the bank arbiter: free requests on a reduced bank count
+// Formal harness of the bank arbiter alone: free queue heads on a reduced bank count
 module czn_spm_arb_formal #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
     parameter int unsigned BANKS = 4,
-    parameter logic [PORTS-1:0] HIGH_PORTS = PORTS'((1 << czn_pkg::SPM_PORT_OPF_A) |
-        (1 << czn_pkg::SPM_PORT_OPF_B)),
+    parameter logic [PORTS-1:0] URGENT_PORTS = PORTS'((1 << czn_pkg::SPM_PORT_OPF_A) |
+        (1 << czn_pkg::SPM_PORT_OPF_B) | (1 << czn_pkg::SPM_PORT_OPF_S)),
     parameter int unsigned AGE_LIMIT = 2
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input logic [PORTS-1:0]            req_valid,
+    input logic [PORTS-1:0]            req_urgent,
     input logic [PORTS-1:0][BANKS-1:0] req_banks,
     input logic [PORTS-1:0][BANKS-1:0] req_rmw_banks
 );
@@ -38,15 +39,16 @@ module czn_spm_arb_formal #(
   end
 
   czn_spm_arb #(
-      .PORTS     (PORTS),
-      .BANKS     (BANKS),
-      .HIGH_PORTS(HIGH_PORTS),
-      .AGE_LIMIT (AGE_LIMIT)
+      .PORTS       (PORTS),
+      .BANKS       (BANKS),
+      .URGENT_PORTS(URGENT_PORTS),
+      .AGE_LIMIT   (AGE_LIMIT)
   ) u_arb (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_enable   (active_q),
       .req_valid    (req_valid),
+      .req_urgent   (req_urgent),
       .req_banks    (req_banks),
       .req_rmw_banks(req_rmw_banks),
       .req_grant    (req_grant),
@@ -55,25 +57,27 @@ module czn_spm_arb_formal #(
   );
 
   czn_spm_arb_chk #(
-      .PORTS     (PORTS),
-      .BANKS     (BANKS),
-      .WAIT_BOUND(2 * PORTS - 1),
-      .HIGH_PORTS(HIGH_PORTS),
-      .AGE_LIMIT (AGE_LIMIT)
+      .PORTS       (PORTS),
+      .BANKS       (BANKS),
+      .WAIT_BOUND  (2 * PORTS - 1),
+      .URGENT_PORTS(URGENT_PORTS),
+      .AGE_LIMIT   (AGE_LIMIT)
   ) u_chk (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_enable   (active_q),
       .req_valid    (req_valid),
+      .req_urgent   (req_urgent),
       .req_banks    (req_banks),
       .req_rmw_banks(req_rmw_banks),
       .req_grant    (req_grant),
       .top_port     (top_port),
-      .held_banks   (held_banks)
+      .held_banks   (held_banks),
+      .rank_ahead   (u_arb.ahead)
   );
 
-  // Client rules: a request stays, unchanged, until its grant, and the operand
-  // ports only read
+  // Queue heads: a head stays, unchanged, until its grant, and the operand
+  // ports only read. Urgency is free in every cycle.
   initial started_q = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -89,7 +93,7 @@ module czn_spm_arb_formal #(
     end
     for (int unsigned p = 0; p < PORTS; p++) begin
       assume ((req_rmw_banks[p] & ~req_banks[p]) == '0);
-      if (HIGH_PORTS[p]) begin
+      if (URGENT_PORTS[p]) begin
         assume (req_rmw_banks[p] == '0);
       end
       if (started_q && rst_n && pending_q[p]) begin
@@ -97,6 +101,23 @@ module czn_spm_arb_formal #(
         assume (req_banks[p] == banks_q[p]);
         assume (req_rmw_banks[p] == rmw_banks_q[p]);
       end
+    end
+  end
+
+  // The arbiter's own age and promotion agree with the checker's counts. Stating
+  // it shortens the induction.
+  for (genvar p = 0; p < PORTS; p++) begin : g_agree
+    always_comb begin
+      if (rst_n) begin
+        assert (int'(u_arb.g_age[p].age_q) ==
+                ((int'(u_chk.wait_q[p]) >= AGE_LIMIT) ? AGE_LIMIT : int'(u_chk.wait_q[p])));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (u_arb.promoted_q == u_chk.top_second);
     end
   end
 
