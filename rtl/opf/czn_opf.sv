@@ -7,10 +7,11 @@ module czn_opf #(
     parameter czn_pkg::czn_build_e BUILD = czn_pkg::CZN_BUILD_SMALL,
     localparam int unsigned GRID = czn_pkg::build_grid(BUILD),
     localparam int unsigned WORDS = czn_pkg::build_opf_port_words(BUILD),
-    // The last grant of an MXFP8 fill that no other port holds up comes this many grid cycles
-    // before the issue stage wants its buffer (19 on the large build, 11 on the small one).
-    // Such a fill is never urgent, and one that falls behind becomes urgent.
-    parameter int unsigned URGENT_CYCLES = 4 * WORDS - 2 * GRID + czn_pkg::SPM_RD_LATENCY - 1
+    // Issues left in the current chunk below which a port whose next buffer still waits on it
+    // turns urgent. An MXFP8 fill that nothing holds up ends 19 grid cycles (11 on the small
+    // build) before its buffer is wanted, and we keep well under that, so the ports turn urgent
+    // only once they have really fallen behind and the DMA keeps more of its rate.
+    parameter int unsigned URGENT_CYCLES = 8
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,

@@ -112,13 +112,14 @@ module czn_spm_arb #(
 
   // Eligibility and claims
   // A port that the turn holder already blocks claims nothing, so that it
-  // cannot block a port behind it in turn.
+  // cannot block a port behind it in turn. An urgent head claims its banks even
+  // while one is held, so that merges on alternate banks cannot keep it out.
   for (genvar p = 0; p < PORTS; p++) begin : g_claim
     logic behind_top;
 
     assign behind_top  = top_valid && top_ahead[p] && (|(top_banks & req_banks[p]));
     assign eligible[p] = valid[p] && !(|(req_banks[p] & held_q));
-    assign claims[p]   = top_q[p] ? valid[p] : (eligible[p] && !behind_top);
+    assign claims[p]   = top_q[p] ? valid[p] : ((urgent[p] ? valid[p] : eligible[p]) && !behind_top);
   end
 
   // Grants

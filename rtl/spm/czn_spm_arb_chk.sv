@@ -168,8 +168,9 @@ module czn_spm_arb_chk #(
     assign rank_key[p] = {rank_class, distance[p]};
   end
 
-  // Claims: the turn holder whenever it has a request, another port when none of
-  // its banks is held and the holder, ranked ahead of it, does not meet them
+  // Claims: the turn holder and urgent heads whenever they have a request, another
+  // port when none of its banks is held, and no port that the holder, ranked ahead
+  // of it, meets
   always_comb begin
     for (int unsigned q = 0; q < PORTS; q++) begin
       for (int unsigned p = 0; p < PORTS; p++) begin
@@ -177,7 +178,7 @@ module czn_spm_arb_chk #(
       end
     end
     for (int unsigned p = 0; p < PORTS; p++) begin
-      claims_ref[p] = top_port[p] ? valid[p] : eligible[p];
+      claims_ref[p] = (top_port[p] || (URGENT_PORTS[p] && req_urgent[p])) ? valid[p] : eligible[p];
       for (int unsigned t = 0; t < PORTS; t++) begin
         if (top_port[t] && t != p && valid[t] && ahead_ref[t][p] &&
             (req_banks[t] & req_banks[p]) != '0) begin
@@ -234,7 +235,8 @@ module czn_spm_arb_chk #(
 
   // Urgency precedence
   // A port of the aged or the lowest class may take a bank that an urgent
-  // operand head wants only when that head is itself behind the promoted holder.
+  // operand head wants, held or not, only when that head is itself behind the
+  // promoted holder.
   always_comb begin
     precedence_lost = 1'b0;
     turn_over_urgent = 1'b0;
@@ -243,7 +245,7 @@ module czn_spm_arb_chk #(
     for (int unsigned h = 0; h < PORTS; h++) begin
       urgent_rmw |= URGENT_PORTS[h] && req_valid[h] && (|req_rmw_banks[h]);
       for (int unsigned l = 0; l < PORTS; l++) begin
-        if (URGENT_PORTS[h] && req_urgent[h] && eligible[h] && l != h && req_grant[l] &&
+        if (URGENT_PORTS[h] && req_urgent[h] && valid[h] && l != h && req_grant[l] &&
             (req_banks[l] & req_banks[h]) != '0) begin
           if (top_port[l]) begin
             turn_over_urgent |= top_second;
