@@ -161,6 +161,54 @@ is not written yet.
        address and grant. The arbiter has ten ports.
      - ``spm`` bench (ten ports), ``qnt`` bench (two write ports), top-level case
        ``gemm_edges_quant``.
+   * - R12
+     - A pruning QUANT of a 1,000 x 512 weight writes its metadata K-block-major at a legal
+       stride of 4,000 bytes. The last row tile (rows 992 to 1,023, pad from 1,000) writes four
+       whole words per K block, 96 bytes of which belong to rows 0 to 23 of the next K block, and
+       the next sparse GEMM pairs those rows' kept elements with the wrong A positions.
+     - high
+     - Metadata in groups of 32 rows with K inside each group. The stride is a multiple of 128
+       bytes and at least 128 times the number of K blocks, or the descriptor is invalid.
+     - Not written yet: 2:4 sparsity is not built (known issues).
+   * - R13
+     - ``VLD v2,[B]`` then ``VST v1,[B]``. With a request queue per port the load waits in the
+       read queue behind a DMA turn, the store wins its banks first, and the load returns the
+       new data.
+     - high
+     - The vector unit also holds a store while any of its earlier loads awaits its grant,
+       counted with the read port's grant pulse.
+     - ``vpu`` bench cases ``load_then_store_read_held`` (read grants held back while the write
+       port is free) and ``store_then_load_write_held`` (R8 the same way), the vector unit
+       checker's ``a_write_after_loads`` and ``a_read_after_stores``, and top-level cases
+       ``vector_load_store`` and ``vector_store_load`` on both builds (``_large``), with DMA
+       loads and stores streaming through the same banks.
+   * - R14
+     - A 512-cube sparse MXFP8 GEMM on the large build with 16 x 32 tiles puts 32 element, 16
+       metadata and 16 scale requests on the B port in 64 grid cycles, so B is urgent most of
+       the time and the DMA loses about one cycle in five.
+     - high
+     - The operand fetch reads every scale through a one-word port of its own (S), and the
+       metadata of two K blocks is one 8-word read. The B port then needs 40 of 64 slots.
+     - The S port: ``opf`` bench, ``spm`` bench (eleven ports), ``make formal-spm_arb`` and
+       ``make formal-spm_queue`` with eleven ports, ``make perf-spm`` with the grid and DMA rates
+       judged. The sparse half is not written yet, since 2:4 sparsity is not built.
+   * - R15
+     - A request pushed just before its staging buffer becomes urgent stays non-urgent at the
+       queue head and can wait the full bound while the urgent one behind it is invisible, so
+       the grid stalls. A threshold large enough to prevent it makes the operand fetch urgent
+       almost always.
+     - medium
+     - Urgency is a live registered level per operand fetch port, and the scratchpad applies it
+       to whatever request of that port is at the queue head.
+     - ``spm`` bench urgency rounds (a head that turns urgent while it waits, and one urgent
+       from its push), the operand fetch checker's urgency properties, ``make perf-spm``.
+   * - R16
+     - A both-axes pruned pass writes columns from the pruned tile, but a column-only pass had no
+       pruning, so a single pass could not equal two passes.
+     - medium
+     - Pruning is a property of the tile. With the flag, a column-only pass writes the dense
+       quantization of the row-pruned tile.
+     - Not written yet: 2:4 sparsity is not built (known issues).
 
 Budgets rechecked without a fault: MACs per cycle per format, fixed-point widths per format
 pair, macro shapes, outstanding bursts against 80 cycles of latency, scratchpad bandwidth, the

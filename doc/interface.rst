@@ -881,8 +881,8 @@ turn holder that is refused in the first cycle of its turn is promoted for the r
 The operand fetch drives an urgency level for each of its three ports. A port is urgent while
 its oldest request that has been pushed but not yet granted fills the staging buffer that the
 grid starts on next, and the grid either stands idle or has fewer than ``URGENT_CYCLES`` issues
-left in its current chunk. ``URGENT_CYCLES`` is 19 on the large build and 11 on the small one,
-the largest distance at which a fill that is granted at once is never urgent. The level comes
+left in its current chunk. ``URGENT_CYCLES`` is 8 on both builds, well under the 19 (large) and
+11 (small) grid cycles by which a fill that is granted at once ends before its buffer is needed. The level comes
 from a register of the operand fetch, and the scratchpad registers it again, so a change takes
 effect two cycles after the cycle that caused it and can outlast the grant of the request that
 raised it by as much. The scratchpad applies it to whatever request of that port is at the
@@ -918,7 +918,9 @@ Cycles spent behind another request in the queue do not count.
 
 The turn holder and the urgent operand ports claim their banks whenever they have a head request,
 so their banks are reserved for them even while they wait. Any other port claims its banks only
-when none of them is held. A head request is granted when none of its banks is held by the
+when none of them is held. A port that the turn holder already blocks (the holder ranks ahead of
+it and meets one of its banks) claims nothing, so it cannot keep out a port behind it that the
+holder does not meet. A head request is granted when none of its banks is held by the
 second cycle of a read-modify-write and no port ranked ahead of it claims one of its banks.
 Because the order is total, a bank with a waiting head request stays idle only when that bank is
 held, when another bank of the same request is held, or when a port ranked ahead of the request
