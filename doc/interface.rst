@@ -925,7 +925,10 @@ second cycle of a read-modify-write and no port ranked ahead of it claims one of
 Because the order is total, a bank with a waiting head request stays idle only when that bank is
 held, when another bank of the same request is held, or when a port ranked ahead of the request
 claims one of its banks. So in every cycle in which some head request has no held bank and none
-of its banks is claimed by a port ranked ahead of it, at least one request is granted.
+of its banks is claimed by a port ranked ahead of it, at least one request is granted. In
+particular, when no urgent head has a held bank, a cycle in which some head has no held bank and
+does not meet the turn holder's banks grants at least one request. An urgent head whose bank is
+held can leave every bank it meets idle for that one cycle.
 
 For example, let operand port A ask for banks 0 to 7 in every cycle and the DMA write port for
 bank 0, both with whole byte masks and nothing else running. While A is urgent, A is granted in

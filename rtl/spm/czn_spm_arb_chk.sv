@@ -230,6 +230,10 @@ module czn_spm_arb_chk #(
     for (int unsigned p = 0; p < PORTS; p++) begin
       no_progress |= eligible[p] && (top_port[p] || !holder_valid || (req_banks[p] & holder_banks) == '0);
     end
+    // An urgent head keeps its banks while one of them is held, which can idle a cycle
+    for (int unsigned p = 0; p < PORTS; p++) begin
+      no_progress &= !(URGENT_PORTS[p] && req_urgent[p] && valid[p] && !eligible[p]);
+    end
     no_progress &= req_grant == '0;
   end
 
