@@ -117,6 +117,11 @@ module czn_spm_chk #(
       a_urgency_falls :
       assert property (@(posedge clk) disable iff (checks_off) !port_urgent[p] |=> !arb_urgent[p])
       else $error("czn_spm: port %0d urgency not registered once on entry", p);
+
+      // Review R15: a head that turns urgent while it waits
+      c_head_turns_urgent :
+      cover property (@(posedge clk) disable iff (checks_off)
+          head_valid[p] && !port_grant[p] && !arb_urgent[p] ##1 head_valid[p] && arb_urgent[p]);
     end else begin : g_calm
       a_never_urgent :
       assert property (@(posedge clk) disable iff (!rst_n) !arb_urgent[p])
