@@ -2003,3 +2003,101 @@ other top-level cases were not run for the review.
      - none
      - No fault found.
      - ``make formal-cmd_order``.
+
+Scratchpad request queues
+-------------------------
+
+Every scratchpad port now enters through a two-entry request queue with a registered ready,
+returns a grant pulse, and the arbiter ranks the queue heads in one total order in which the
+operand fetch ports lead only while urgent. The operand fetch reads its scales through an
+eleventh port. A reviewer who had no part in the change read the requirements, the
+architecture's scratchpad, operand fetch and ordering sections, the plan review's R4, R8 and
+R13 to R15, and the new "Scratchpad arbitration" section of the interface specification before
+the RTL was merged. The reviewer worked the cases below by hand and on a small Python model of
+the section's rules as written (kept outside the repository), over directed cases and 100
+random runs of 4,000 cycles with random read-modify-writes and urgency. The reviewer read no
+RTL and ran nothing of the project. Every finding was fixed in the specification, and the
+design was brought to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y1
+     - Small build, pointer at B, A urgent with its head on banks 4 to 7, bank 4 held by a
+       quantizer row write of E2M1 half-words. The row and column writers keep putting
+       read-modify-writes on banks 4 and 5 in turn. In each cycle one of A's banks is held, so
+       A claims nothing, and the other writer's merge is granted. A is granted only in the
+       second cycle of its own turn, 11 cycles later, and this recurs as A sweeps the banks.
+     - medium
+     - An urgent operand head claims its banks even while one of them is held, as the turn
+       holder does. Such a head can then leave the banks it meets idle for the one cycle of the
+       hold, which the progress rule now allows.
+     - The arbiter checker's ``a_urgent_precedence`` (no port of the aged or lowest class is
+       granted on a bank that an urgent head wants, held or not, unless the head is behind the
+       promoted holder) and ``a_progress``, in every simulation and in ``make
+       formal-spm_arb``.
+   * - Y2
+     - Pointer at B, A and B both urgent on banks 0 to 3. B is both urgent and the unpromoted
+       turn holder, so it could be in class 1 or 2, and the two readings grant A and B in
+       opposite orders. The same holds for an urgent port that has aged.
+     - medium
+     - A port takes the first class of the table that applies to it.
+     - ``a_rank_reference`` (the arbiter's ranking equals class then distance with that rule),
+       ``a_rank_total`` and ``a_rank_cycle``, in simulation and ``make formal-spm_arb``.
+   * - Y3
+     - Only the S port and the quantizer writers had widths in the section, so a model could
+       not tell whether a large-build DMA write at word 6 and an accumulator write at word 7
+       meet.
+     - medium
+     - A table of the eleven ports with their turn, access, words on each build and store,
+       and the rule that a request covers consecutive banks from its aligned first word.
+     - ``spm`` bench, whose model decodes every port's banks from the table.
+   * - Y4
+     - The age limit no longer said when the count starts. A DMA write pushed in cycle 4
+       reaches the head in cycle 5 and is refused in cycles 5 and 6. It joins class 3 in cycle
+       6 or 7 depending on the reading, which flips cycle 6's winner against a nearer A.
+     - low
+     - The age counts the cycles in which the head is refused, clears on its grant, and a
+       request joins class 3 in its third cycle at the head.
+     - ``a_rank_reference`` and the ``spm`` bench's urgency rounds, where a non-urgent operand
+       head is granted in its third cycle at the head.
+   * - Y5
+     - "Oldest outstanding request" was not defined, and ``URGENT_CYCLES`` had no value, unit or
+       reference point, so a head could keep its port's urgency for up to five cycles after
+       the request that raised it.
+     - low
+     - Outstanding means pushed and not yet granted. The section gives the definition against
+       the issue stage's next buffer and issues left, the value (8), and that the level lags
+       its cause by two cycles and can outlast a grant by as much.
+     - The operand fetch checker's ``a_urgency_rises`` and ``a_urgency_falls`` against its own
+       definition, and the scratchpad checker's registered urgency properties.
+   * - Y6
+     - The scope of a read-modify-write's hold, the reset values of the pointer, promotion,
+       age and urgency, and what a read returns were not stated. A vector store with a partial
+       mask on bank 11 only, and a DMA write on bank 8 in the next cycle, has no defined
+       outcome.
+     - low
+     - Only the banks whose words have a partial mask are held, never a scale bank. After
+       reset the pointer is at the DMA write port and nothing is promoted, aged or urgent. A
+       read returns the word as it stood when it was granted.
+     - ``spm`` bench (partial masks on single words, reset with full queues, data model
+       performing each access at its grant).
+   * - Y7
+     - The formal notes, this table, the coverage notes and the known issues still gave a
+       bound of 19 cycles for ten ports and aged ports ahead of the operand ports, and R4's
+       fix no longer matched the rule.
+     - low
+     - Those documents were brought to the new rules in the same change.
+     - This change's documents.
+
+Checked without a fault: the bounds of 21 cycles at the head and 43 from a push with eleven
+ports (the reviewer's random runs reached at most 20 and 39), the strict total order once each
+port has one class, the removal of the old rank cycle, the idle-bank statement, no starvation,
+one push per cycle sustained through a two-entry queue, the vector unit's order both ways,
+job completion counted by grant pulses, and a reset with requests queued.
