@@ -5,7 +5,8 @@ module czn_spm_queue_formal #(
     parameter int unsigned BANKS = 4,
     parameter logic [PORTS-1:0] URGENT_PORTS = PORTS'((1 << czn_pkg::SPM_PORT_OPF_A) |
         (1 << czn_pkg::SPM_PORT_OPF_B) | (1 << czn_pkg::SPM_PORT_OPF_S)),
-    parameter int unsigned AGE_LIMIT = 2
+    parameter int unsigned AGE_LIMIT = 2,
+    parameter bit RANK_CHECKS = 1'b1
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -108,7 +109,8 @@ module czn_spm_queue_formal #(
       .BANKS       (BANKS),
       .WAIT_BOUND  (2 * PORTS - 1),
       .URGENT_PORTS(URGENT_PORTS),
-      .AGE_LIMIT   (AGE_LIMIT)
+      .AGE_LIMIT   (AGE_LIMIT),
+      .RANK_CHECKS (RANK_CHECKS)
   ) u_chk (
       .clk          (clk),
       .rst_n        (rst_n),

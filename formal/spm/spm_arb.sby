@@ -26,8 +26,8 @@ cover_queue: smtbmc yices
 
 [script]
 prove: read_slang -DFORMAL czn_pkg.sv czn_spm_queue.sv czn_spm_arb.sv czn_spm_queue_chk.sv czn_spm_arb_chk.sv czn_spm_queue_formal.sv --top czn_spm_queue_formal
-prove_small: read_slang -DFORMAL -G BANKS=20 czn_pkg.sv czn_spm_queue.sv czn_spm_arb.sv czn_spm_queue_chk.sv czn_spm_arb_chk.sv czn_spm_queue_formal.sv --top czn_spm_queue_formal
-prove_large: read_slang -DFORMAL -G BANKS=36 czn_pkg.sv czn_spm_queue.sv czn_spm_arb.sv czn_spm_queue_chk.sv czn_spm_arb_chk.sv czn_spm_queue_formal.sv --top czn_spm_queue_formal
+prove_small: read_slang -DFORMAL -G BANKS=20 -G RANK_CHECKS=0 czn_pkg.sv czn_spm_queue.sv czn_spm_arb.sv czn_spm_queue_chk.sv czn_spm_arb_chk.sv czn_spm_queue_formal.sv --top czn_spm_queue_formal
+prove_large: read_slang -DFORMAL -G BANKS=36 -G RANK_CHECKS=0 czn_pkg.sv czn_spm_queue.sv czn_spm_arb.sv czn_spm_queue_chk.sv czn_spm_arb_chk.sv czn_spm_queue_formal.sv --top czn_spm_queue_formal
 cover_queue: read_slang -DFORMAL czn_pkg.sv czn_spm_queue.sv czn_spm_arb.sv czn_spm_queue_chk.sv czn_spm_arb_chk.sv czn_spm_queue_formal.sv --top czn_spm_queue_formal
 cover: read_slang -DFORMAL czn_pkg.sv czn_spm_arb.sv czn_spm_arb_chk.sv czn_spm_arb_formal.sv --top czn_spm_arb_formal
 cover: prep -top czn_spm_arb_formal

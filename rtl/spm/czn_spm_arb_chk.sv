@@ -4,7 +4,9 @@ module czn_spm_arb_chk #(
     parameter int unsigned BANKS = 20,
     parameter int unsigned WAIT_BOUND = 2 * PORTS - 1,
     parameter logic [PORTS-1:0] URGENT_PORTS = '0,
-    parameter int unsigned AGE_LIMIT = 2
+    parameter int unsigned AGE_LIMIT = 2,
+    // The ranking takes no bank input, so a proof at more banks may leave its checks out
+    parameter bit RANK_CHECKS = 1'b1
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -290,9 +292,11 @@ module czn_spm_arb_chk #(
       assert (!precedence_lost);
       assert (!urgent_rmw);
       assert (!rmw_outside_banks);
-      assert (!rank_wrong);
-      assert (!rank_not_total);
-      assert (!rank_cycle);
+      if (RANK_CHECKS) begin
+        assert (!rank_wrong);
+        assert (!rank_not_total);
+        assert (!rank_cycle);
+      end
       assert (idle_unexplained == '0);
       assert (!grant_unexplained);
       assert (!no_progress);

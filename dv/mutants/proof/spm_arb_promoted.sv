@@ -2,12 +2,13 @@
 module spm_arb_promoted_env #(
     parameter int unsigned PORTS = czn_pkg::SPM_PORTS,
     parameter int unsigned BANKS = 4,
-    parameter logic [PORTS-1:0] HIGH_PORTS = PORTS'((1 << czn_pkg::SPM_PORT_OPF_A) |
-        (1 << czn_pkg::SPM_PORT_OPF_B))
+    parameter logic [PORTS-1:0] URGENT_PORTS = PORTS'((1 << czn_pkg::SPM_PORT_OPF_A) |
+        (1 << czn_pkg::SPM_PORT_OPF_B) | (1 << czn_pkg::SPM_PORT_OPF_S))
 ) (
     input logic                        clk,
     input logic                        rst_n,
     input logic [PORTS-1:0]            req_valid,
+    input logic [PORTS-1:0]            req_urgent,
     input logic [PORTS-1:0][BANKS-1:0] req_banks,
     input logic [PORTS-1:0][BANKS-1:0] req_rmw_banks
 );
@@ -33,12 +34,13 @@ module spm_arb_promoted_env #(
   czn_spm_arb #(
       .PORTS     (PORTS),
       .BANKS     (BANKS),
-      .HIGH_PORTS(HIGH_PORTS)
+      .URGENT_PORTS(URGENT_PORTS)
   ) u_original (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_enable   (active_q),
       .req_valid    (req_valid),
+      .req_urgent   (req_urgent),
       .req_banks    (req_banks),
       .req_rmw_banks(req_rmw_banks),
       .req_grant    (original_grant),
@@ -49,12 +51,13 @@ module spm_arb_promoted_env #(
   czn_spm_arb_row37 #(
       .PORTS     (PORTS),
       .BANKS     (BANKS),
-      .HIGH_PORTS(HIGH_PORTS)
+      .URGENT_PORTS(URGENT_PORTS)
   ) u_mutant (
       .clk          (clk),
       .rst_n        (rst_n),
       .arb_enable   (active_q),
       .req_valid    (req_valid),
+      .req_urgent   (req_urgent),
       .req_banks    (req_banks),
       .req_rmw_banks(req_rmw_banks),
       .req_grant    (mutant_grant),
