@@ -48,17 +48,19 @@ Failing tests and missed targets
        job and a full one, so they say nothing here. The run passes its data checks and is
        listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad while the DMA
-       streams at full rate
-     - The grid reaches 99.36% at 256 x 256 x 512, but the DMA moves only 0.681 beats per cycle
-       each way during the span, not one, so the target's condition is not met. The operand
-       ports now win their bank conflicts unless the other port has waited two cycles or holds
-       its turn. No arbiter rule we measured gives both (performance document, section "How
-       the grid is kept busy"), and the old order gave 86.16% with the DMA at 0.906. Letting
-       the DMA win while the operand fetch is ahead of the grid would need the fill of its
-       staging buffers at the scratchpad, which has not been built. The full 512 x 512 x 512 run
-       (``make perf-spm PERF_SIZE="512 512 512"``, part of ``make perf-release``) gives 99.85%
-       with the DMA at 0.678 beats per cycle each way (86.17% on the arbiter before operand
-       precedence).
+       keeps 95% of the rate that the same streams reach with the grid idle
+     - Listed as a miss after more than two attempts. With the request queues the grid reaches
+       99.32% at 256 x 256 x 512, but the DMA moves 0.758 beats per cycle each way against 0.992
+       with the grid idle, 82.7% of its rate. Seven rules were measured on the merged RTL
+       (performance document, "How the grid is kept busy"): an urgency distance of 19, 8 or 3
+       issues gave the DMA 76.4%, 82.7% and 83.9% with the grid at 99.4% to 99.0%; ranking the
+       operand ports below every other port while they are not urgent gave 83.3% to 91.8% but
+       took the grid down to 97.7%, 91.5% and 88.4%; an age limit of one cycle gave 75.6% and
+       78.7%. The design keeps a distance of 8. The DMA cannot make up a refused cycle, since it
+       moves one beat a cycle at most, and every operand request covers eight banks, so about
+       half of them meet a DMA request. Steering the operand streams off the DMA's banks would
+       need the queue heads' banks at the operand fetch, which is not built. The written
+       figure includes the GEMM's own C tile stores, which the grid-idle run lacks.
    * - Whole-build synthesis, ``make synth-czn_npu_small``
      - -50.0 ps worst setup slack at 400 MHz on the final RTL, listed as a miss after two
        attempts. The 16 failing endpoints (-733.2 ps in all) are the top bits of the 16
@@ -300,19 +302,15 @@ Weaknesses found by review and analysis
    * - Model skip
      - The model test that regenerates the utilization case is skipped unless
        ``CZN_PERF_CASES=1`` is set, because it takes several minutes.
-   * - Scratchpad ready path
-     - Each ``*_req_ready`` output is worked out in the same cycle from all ten ports'
-       requests, write masks included, so a combinational path runs from port to port through
-       the arbiter and carries both port budgets. The arbiter no longer tests read-modify-writes
-       against the next turn holder's banks, and synthesis meets the path by 496.2 ps on the
-       small build and 346.1 ps on the large one (``make synth-spm``, with
-       ``SYNTH_BUILD=large``), from a write mask through the bank decode to a ready. In the
-       routed spm the same path (``dma_wr_spm_req_wmask`` to ``spm_dma_wr_req_ready``) is the
-       worst one and meets by 547.3 ps at WC (``make pnr-spm``), but at the top level it
-       meets long wires. The operand fetch, the
-       dma load engine, the acc write-back, the qnt reader, the vector unit and the dma
-       store's reads drive their requests from registers and take the ready only into the
-       register's reload, and so do the qnt writers, through their write queues' slices.
+   * - Scratchpad request queues
+     - Every scratchpad output comes from a flop, and synthesis of the whole small build finds
+       every path into or out of the scratchpad met by at least 1,115 ps (``make synth-czn_npu_small``). The
+       queue's ready now reaches the load enables of the client's request register: the acc
+       row sequencer, the qnt reader's walk, pick and row stage through two or three gates, and
+       about 1,180 flops of the vector unit's write request. The dma keeps its request slices
+       so that the ready reaches no data path. A store that follows a load of the vector unit,
+       or the reverse, now waits for the grant pulse, at least two cycles (8% more cycles over
+       the ``vpu`` bench's cases).
    * - Vector unit fetch stage
      - The fetch queue and the body word held behind a ``LOOP`` (design review, "Vector unit
        fetch queue") have had one review from outside the change, which found the fault fixed
@@ -325,12 +323,6 @@ Weaknesses found by review and analysis
        in cycles without an access (design review L2). The project's fakeram7 model does, the
        platform's behavioural model does not, and the RAM wrapper does not state the rule.
        ``body_word_stable`` checks the hold against the model in use in simulation only.
-   * - Vector unit write slice
-     - The write port's slice holds two requests of 1,024 data bits and 128 mask bits each,
-       so ``spm_vpu_wr_req_ready`` drives the load enables of about 2,300 flops.
-       ``make synth-vpu`` and ``make synth-czn_npu_small`` meet with it, but in the linked
-       large build the arbiter's ready into the other clients' slices is the worst path, and
-       in a layout of the whole block the net will need buffering.
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
        cores, the longest chains first. A whole ``.ci/run`` on a clean checkout of the final
@@ -354,25 +346,13 @@ Weaknesses found by review and analysis
        their signals are built (Q5). Faults of those kinds are caught only by the data compare
        and the rate cases of the ``qnt`` bench. That a block with a scale word is never picked
        while the previous scale word is still to leave (Q3) is now asserted.
-   * - Scratchpad age limit
-     - The rule that an aged port ranks ahead of the operand ports makes the ranking pairwise
-       rather than a total order (an aged port ahead of A, A ahead of a nearer port, that port
-       ahead of the aged one), so a cycle can refuse all three and leave a bank idle (review
-       P5). In a probe of the arbiter alone with A and both DMA ports on one bank, the bank was
-       idle in 100 of 220 cycles with a request waiting, and A got 21 grants against 79 for the
-       DMA write port. The wait bound of 19 still holds. Ranking the non-operand ports by age
-       before distance removes most of it, but was not taken (review P5). With two aged
-       streams on its bank, A is granted only on its own turn (P6). The proof checks that no
-       non-operand port is granted over an operand port, but not why an operand port was
-       refused (P7).
    * - Request stage margins
-     - From the review of the registered scratchpad requests (rows S3 and S10 of the design
-       review). The matrix path's clock gate stays open from a GEMM job's handshake until opf's
-       first request only through the power unit's hold of four cycles, and opf's request
-       register now loads at the end of the third cycle, so one cycle of margin is left where
-       there were two. The operand fetch releases a staging buffer four issues before a chunk
-       ends, a constant that holds only while the scratchpad's read latency is four cycles,
-       and nothing checks the relation.
+     - The matrix path's clock gate stays open from a GEMM job's handshake until opf's first
+       request only through the power unit's hold of four cycles (design review, S3). The
+       operand fetch releases a staging buffer ``RELEASE_AHEAD`` (7) issues before a chunk ends,
+       now derived from the scratchpad's read latency and the queue's cycle, and
+       ``a_release_ahead`` fails any response that lands in a buffer the issue stage still
+       reads.
    * - Layout settings per unit
      - Every unit passes ``make pnr-<unit>`` on the final RTL, but not all with the shared
        settings. dma passed in its second run with a block of its own (a macro column per

@@ -261,6 +261,66 @@ side, while a DMA port that waits for it loses a beat it cannot make up. The age
 limit of 1 would. A rule that lets the DMA win while the operand fetch is ahead of the grid
 needs to know how full the staging buffers are, which the scratchpad does not see.
 
+Request queues and urgency
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table above was measured on the arbiter before the request queues. With the queues, the
+operand fetch tells the scratchpad how close the grid is to needing each port's oldest
+ungranted request, and its ports lead only while that request is urgent (see "Scratchpad
+arbitration" in the interface specification). We measured the rules below with ``make perf-spm``
+at 256 x 256 x 512 on the merged RTL, each on a copy with one rule changed, and the DMA figures
+are shares of the 0.992 beats per cycle that the same streams move with the grid idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Utilization
+     - DMA read
+     - DMA written
+   * - Urgent within 19 issues of the next buffer (the slack of a fill that nothing holds up)
+     - 99.44%
+     - 76.38%
+     - 76.34%
+   * - Urgent within 8 issues (committed)
+     - 99.32%
+     - 82.71%
+     - 82.66%
+   * - Urgent within 3 issues
+     - 99.00%
+     - 83.85%
+     - 83.80%
+   * - Age limit of one cycle, urgent within 19 issues
+     - 99.27%
+     - 75.57%
+     - 75.51%
+   * - Age limit of one cycle, urgent within 8 issues
+     - 99.25%
+     - 78.66%
+     - 77.53%
+   * - Operand ports last while not urgent, within 19 issues
+     - 97.65%
+     - 83.29%
+     - 82.31%
+   * - Operand ports last while not urgent, within 8 issues
+     - 91.46%
+     - 88.57%
+     - 87.04%
+   * - Operand ports last while not urgent, within 3 issues
+     - 88.44%
+     - 91.83%
+     - 90.98%
+
+The committed rule with the urgent claim of review Y1 gave the same figures as the rule without
+it. Lowering the distance helps the DMA only a little, because the DMA loses most of its cycles
+to operand ports that are not urgent and rank ahead of it by distance or age. Ranking them
+last gives the DMA more, but then the operand fetch falls behind and turns urgent, and the grid
+loses more than the DMA gains. Each operand request covers eight of the 32 banks, so about half
+of them meet one of the DMA's two requests, and the DMA, which moves at most one beat a cycle,
+never makes up a refused cycle. A fetch that steered its streams off the banks at the DMA's
+queue heads could avoid most of those meetings, but it would need those banks from the
+scratchpad, which is not built. The miss is listed in the known issues.
+
 Quantizer
 ---------
 
