@@ -92,28 +92,29 @@ How the grid is kept busy
 -------------------------
 
 A K chunk of one tile is 8 blocks on the large build, so the grid takes 32 cycles over it. In
-that time each fetch stage must make 16 row requests of 8 words and 8 one-word scale requests.
-We found three things that cost cycles and changed the operand fetch unit as follows.
+that time each element side must make 16 row requests of 8 words, and the scale port 16
+one-word requests, one per K block for each side. We found three things that cost cycles and
+built the operand fetch unit as follows.
 
 * The scales of all K blocks of one side usually sit in one scale bank (the scale stride of
-  the job is a multiple of 128 bytes), so A and B used to queue behind each other for a whole
-  scale phase. A now fetches its scales before its rows and B after them.
+  the job is a multiple of 128 bytes). They now go through a port of their own, S, which reads
+  A's and B's scale words in turn for each K block, so neither element port carries scales.
 * With K = 512 the rows of A and of B each alternate between the same two groups of eight
   banks. Once either side lost a cycle to the DMA, the two met on every later request until one
   of them lost again. Each side now takes rows from an even and an odd stream and picks the
-  stream whose bank group the other side will not be using in the next cycle.
-* A chunk never stalls once started, so the issue stage releases its staging buffers four
-  issues before its last block goes out, and the issue queue holds one chunk more than the
-  fetch queues. The next fetch then starts early enough to absorb a few lost grants.
+  stream whose bank group the other side's request register does not hold.
+* A chunk never stalls once started, so the issue stage releases its staging buffers
+  ``RELEASE_AHEAD`` issues before its last block goes out. That is 7 issues, the two cycles
+  from a fetch decision to the port, the cycle in the scratchpad's queue and its read latency of
+  four, and a checker property fails any response that lands in a buffer still being read. The
+  next fetch then starts early enough to absorb a few lost grants.
 
 Each fetch side works out its next request a cycle ahead and holds the one at its port in a
-register, so that the scratchpad's grant only reloads it. The stream choice then has to guess
-what the other side will show next. B looks at A's next request if A reloads in this cycle and
-at A's port request if not, and A looks at B's port request if B does not reload and otherwise
-just alternates. Both choices are worked out beforehand, and the other side's reload only picks
-one of them at the end. In the variants we tried with the guess made from registered state
-alone (A's port request, A's next one, or both), ``make perf-spm`` fell to between 76.4% and
-83.1%. We did not trace where those cycles went.
+register, which the queue's registered ready only reloads. Before the queues, the stream choice
+also looked at the other side's next request when that side reloaded in the same cycle, a path
+through the scratchpad's same-cycle grant. The queues removed that path, and the choice now
+looks at the other side's request register alone. Its effect on the grid was not measured
+apart from the other changes of the queues.
 
 Results
 -------
