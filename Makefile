@@ -436,7 +436,8 @@ formal_tasks = $(shell awk '/^\[/ { tasks = ($$1 == "[tasks]"); next } tasks && 
 formal_jobs = $(or $(foreach t,$(call formal_tasks,$(1)),$(BUILD_DIR)/formal/$(1).$(t).task),$(BUILD_DIR)/formal/$(1).task)
 FORMAL_FIRST := dma_bursts_bmc.reads_cover dma_bursts_bmc.writes_cover dma_bursts_bmc.writes_bmc \
 	dma_bursts_bmc.reads_bmc dma_load_synthetic.bmc dma_load_synthetic.reach_offer \
-	dma_load_synthetic.reach_ok spm_arb_promoted.prove_small spm_arb.prove_large
+	dma_load_synthetic.reach_ok spm_arb.prove_large spm_arb_promoted.prove spm_arb.prove \
+	spm_arb.prove_small
 FORMAL_ALL_JOBS := $(foreach n,$(FORMAL_NAMES),$(call formal_jobs,$(n)))
 FORMAL_FIRST_JOBS := $(filter $(FORMAL_ALL_JOBS),$(foreach j,$(FORMAL_FIRST),$(BUILD_DIR)/formal/$(j).task))
 FORMAL_JOBS := $(FORMAL_FIRST_JOBS) $(filter-out $(FORMAL_FIRST_JOBS),$(FORMAL_ALL_JOBS))

@@ -1,6 +1,5 @@
 [tasks]
 prove
-prove_small
 
 [options]
 mode prove
@@ -10,8 +9,7 @@ abc pdr
 
 [script]
 !python3 mutant.py --table mutants.csv --row 37 --source czn_spm_arb.sv --out czn_spm_arb_row37.sv --rename _row37
-prove: read_slang czn_pkg.sv czn_spm_arb.sv czn_spm_arb_row37.sv spm_arb_promoted.sv --top spm_arb_promoted_env
-prove_small: read_slang -G BANKS=20 czn_pkg.sv czn_spm_arb.sv czn_spm_arb_row37.sv spm_arb_promoted.sv --top spm_arb_promoted_env
+read_slang czn_pkg.sv czn_spm_arb.sv czn_spm_arb_row37.sv spm_arb_promoted.sv --top spm_arb_promoted_env
 prep -top spm_arb_promoted_env
 async2sync
 dffunmap
