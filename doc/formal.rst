@@ -78,10 +78,16 @@ because they name internal state of shared FIFOs that the checkers do not see.
        are free in every cycle, so the results hold for any engine behaviour. No jobs are
        offered, and the checker's job properties are left to ``dma_bursts_bmc``.
    * - ``spm_arb``
-     - ``czn_spm_arb_formal``
-     - Bank arbiter with free requests that hold until granted. The two operand ports are the
-       ports of precedence and never ask for a read-modify-write, as in the scratchpad, and the
-       age limit is the scratchpad's 2.
+     - ``czn_spm_queue_formal`` (tasks ``prove``, ``prove_small``, ``prove_large``,
+       ``cover_queue``) and ``czn_spm_arb_formal`` (``cover``)
+     - The eleven request queues, the registered urgency levels and the bank arbiter, wired as
+       in ``czn_spm``. Pushes (banks, read-modify-write banks), urgency levels and reset are
+       free in every cycle after a start in reset. Only the operand ports can be urgent, and
+       they never ask for a read-modify-write, as in the scratchpad. The age limit is the
+       scratchpad's 2. The capture stage, banks and grant pulses are not in the harness, which
+       rebuilds the wiring of ``czn_spm`` because the scratchpad's memories are too large to
+       include. The ``cover`` task keeps the older harness of the arbiter alone with requests
+       that hold until granted.
    * - ``vpu_scoreboard``
      - ``czn_vpu_scoreboard_formal``
      - The vector unit's issue stage (``czn_vpu_issue``, with its fetch stage
@@ -118,8 +124,15 @@ the runs below capped the tasks of one configuration before tasks became make jo
 which passed all eight configurations in 10 minutes of wall-clock time on the shared machine,
 except the two cover rows, which come from the btormc runs described below.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
-runs at once. The ``spm_arb`` rows come from one run of ``make -j2 formal-spm_arb`` on the
-arbiter with operand precedence, which took 98 seconds (140 s of CPU time).
+runs at once. The ``spm_arb`` rows come from one run of ``make -j6 formal-spm_arb`` on the arbiter with
+the request queues, beside other jobs, 791 s of CPU time in all (140 s before the queues).
+Planted faults on copies of the queue, arbiter and checker (distance left out of a class, the
+classes reordered, the claim rule of the first plan, held banks ignored, urgent heads that do
+not block, a ready that is always high, a pop that does not move the read pointer, a wrong
+reset count, promotion off) each failed their properties within 2 to 6 steps of a bounded check.
+The bound properties themselves were not shown to fail, because a wait past 21 cycles needs
+some 25 steps and a bounded run to step 22 did not finish in 28 minutes. That the push bound
+of 43 is reached was shown by the ``spm`` bench, not by a cover.
 
 No design fault has been found. Every counterexample so far came from a harness rule or a
 lemma that was missing.
@@ -167,6 +180,15 @@ on boolector.
      - smtbmc yices
      - unbounded (k-induction, 2)
      - 141
+     - proved
+   * - A staged host write of ``SEM[s]`` judged exactly once, in the cycle after it was
+       accepted (``formal_host_decided``), applied only to its own semaphore and only when
+       accepted (``formal_host_applied``, ``formal_host_elsewhere``)
+     - cmd
+     - ``cmd_order`` ``host_decided``, ``host_applied``, ``host_elsewhere``
+     - smtbmc yices
+     - unbounded (k-induction)
+     - 18, 33 and 14
      - proved
    * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``,
        ``formal_seq_kept``, ``formal_next_head_kept``, with the queue and record lemmas
@@ -239,7 +261,7 @@ on boolector.
      - dma
      - ``dma_bursts_bmc`` ``reads_bmc``
      - abc bmc3
-     - bounded, 26
+     - bounded, 28
      - 332 (292)
      - passed
    * - ``czn_dma_chk`` write side (write limit, B balance, W after AW, W beats per burst,
@@ -249,55 +271,65 @@ on boolector.
      - dma
      - ``dma_bursts_bmc`` ``writes_bmc``
      - abc bmc3
-     - bounded, 26
+     - bounded, 28
      - 531 (611)
      - passed
    * - A load job that issued a read burst reports done
      - dma
      - ``dma_bursts_bmc`` ``reads_cover``
      - btor btormc
-     - cover, 26
+     - cover, 28
      - 170 (177)
-     - reached in step 24
+     - reached in step 26
    * - A store job that issued a write burst reports done
      - dma
      - ``dma_bursts_bmc`` ``writes_cover``
      - btor btormc
-     - cover, 26
+     - cover, 28
      - 150 (141)
-     - reached in step 25 since the store's burst and row slices (24 before)
-   * - Bank arbiter checks (no overlap, no grant without request or on a held bank, one top
-       port, wait bound of 19 cycles, operand ports refused only by a promoted turn holder or
-       an aged port), 4 banks
+     - reached in step 26 since the scratchpad's request queues (25 before)
+   * - Queue and arbiter checks: no overlap, no grant without a head or on a held bank, one
+       top port, the turn holder granted in its second cycle, a head granted within 21 cycles
+       and a request within 43 of its push, queues that keep push order with nothing lost or
+       duplicated and empty after a reset, ready as the queue's room, the ranking equal to
+       class then distance and a strict total order, urgent precedence, the idle-bank rule
+       and progress, 4 banks
      - spm
      - ``spm_arb`` ``prove``
      - smtbmc boolector
      - unbounded (k-induction, 4)
-     - 6 (6)
+     - 199 (199)
      - proved
-   * - The same checks, 20 banks (the small build)
+   * - The same checks but the three ranking ones, which take no bank input, 20 banks (the
+       small build)
      - spm
      - ``spm_arb`` ``prove_small``
      - smtbmc boolector
      - unbounded (k-induction, 4)
-     - 33 (33)
+     - 187 (186)
      - proved
-   * - The same checks, 36 banks (the large build)
+   * - The same, 36 banks (the large build)
      - spm
      - ``spm_arb`` ``prove_large``
      - smtbmc boolector
      - unbounded (k-induction, 4)
-     - 88 (87)
+     - 385 (384)
      - proved
-   * - A port granted exactly at the wait bound, an operand port refused by a promoted turn
-       holder and by an aged port, and a new turn holder refused on a bank that a port off
-       turn merged in the cycle before (review P2)
+   * - An urgent head refused by a promoted turn holder and granted over an unpromoted one, a
+       port granted exactly at the head bound of 21 cycles
      - spm
      - ``spm_arb`` ``cover``
      - smtbmc yices
      - cover, 30
-     - 50 (42)
-     - reached in steps 22, 4, 5 and 5
+     - 14 (14)
+     - reached in steps 3, 4 and 24
+   * - A grant after a reset that found a full queue
+     - spm
+     - ``spm_arb`` ``cover_queue``
+     - smtbmc yices
+     - cover, 12
+     - 8 (8)
+     - reached in step 9
    * - ``formal_write_pending`` (each write port writes a register with its pending bit
        set), ``formal_one_writer`` (no two ports write one register in a cycle),
        ``formal_set_only_when_clear`` (one write in flight per register),
@@ -387,11 +419,12 @@ decide (the outstanding limit of 16 bursts in each direction, R and B balance, W
 idle and outstanding flags) without a bound and for any behaviour of the engines and the
 command unit, at the product's limit. The engine properties (load done after its last R beat,
 store done after its last B response, W beats per burst, burst shape, busy flags and row
-framing) are checked by ``dma_bursts_bmc`` to a bound of 26 steps, with small jobs, one per
+framing) are checked by ``dma_bursts_bmc`` to a bound of 28 steps, with small jobs, one per
 engine at a time, and reads and writes in separate runs. A job passes the decoder, the walkers,
 the burst splitter, the AXI round trip and the data path to the scratchpad before its done, so
-a load job that issued a burst first reports done in step 24 and a store job in step 25, as
-the cover tasks show. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
+a load job that issued a burst first reports done in step 26 and so does a store job, as the
+cover tasks show. The bound was 26 before the scratchpad's request queues added a cycle to
+each access of the harness's scratchpad model. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
 with bursts, and no job with more than one row, a transpose or packing. Because no job is
 transposed, the transposer's RAM macros are read as empty shells
 (``formal/dma/fakeram7_64x256_box.sv``) whose outputs are cut, so the proofs say nothing about
