@@ -124,7 +124,9 @@ the runs below capped the tasks of one configuration before tasks became make jo
 which passed all eight configurations in 10 minutes of wall-clock time on the shared machine,
 except the two cover rows, which come from the btormc runs described below.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
-runs at once. The ``spm_arb`` rows come from one run of ``make -j6 formal-spm_arb`` on the arbiter with
+runs at once. The times of the four ``dma_bursts_bmc`` rows were taken at the bound of 26. At
+the bound of 28 the whole configuration passed in one run of 1,129 s, whose task times were not
+taken apart. The ``spm_arb`` rows come from one run of ``make -j6 formal-spm_arb`` on the arbiter with
 the request queues, beside other jobs, 791 s of CPU time in all (140 s before the queues).
 Planted faults on copies of the queue, arbiter and checker (distance left out of a class, the
 classes reordered, the claim rule of the first plan, held banks ignored, urgent heads that do
