@@ -807,18 +807,20 @@ eight cycles. Both units take the source and, for a reduction, the count at issu
 The memory side has a load queue and a store queue of two entries each. A load becomes one
 scratchpad request when its address is a multiple of 128, and two (with word enables) when it
 is not, because a vector request must be aligned to its four words. Read data returns four
-cycles after each grant, and a delay line of tags beside it says where it goes. The data is
-written straight into the register file through its own write port, so nothing is ever
-refused. A store waits in the store queue, and then in the write port's slice below, for its
-grants, and a request whose byte mask is empty is not sent. A program load reads one scratchpad word per request and writes it into the
-program memory when it returns.
+cycles after each grant, three after the port's grant pulse. A read's tag waits in a four-entry
+tag queue from the cycle its request is loaded into the port register until its grant pulse,
+and then rides a three-stage line that meets the data. The data is written straight into the
+register file through its own write port, so nothing is ever refused. A store waits in the
+store queue, and then in the write port's request register, and a request whose byte mask is
+empty is not sent. A program load reads one scratchpad word per request and writes it into
+the program memory when it returns.
 
-Each port is driven from a two-entry register slice (``czn_skid``) behind its queue, so the
-scratchpad's ready only reloads the slice, and the queue sees the slice's registered ready.
-The slice passes a request every cycle, so the ports keep their rate of one request per cycle,
-and each request reaches its port one cycle later than it would from the queue. A request in
-a slice counts as waiting for its grant, so a load is held at issue while a store is in the
-store queue or its slice, and a store likewise.
+Each port is driven from one request register, which the scratchpad's registered ready only
+reloads, so a request enters the scratchpad's queue straight from a flop and the ports keep
+their rate of one request per cycle. A counter per port holds the requests pushed and not yet
+granted, counted down by the grant pulses. A load is held at issue while a store is in the
+store queue, in the write register or pushed and not granted, and a store likewise for loads
+(design review R8 and R13). The job completes only after the grant pulse of its last request.
 
 ``END`` or a fault stops issue. The job completes once the scalar stage, the lanes, the
 function unit, the reduction unit and the load and store queues are empty, so every
@@ -1093,7 +1095,11 @@ element store for the range check.
    * - ``vpu_rd_spm_req_valid``, ``spm_vpu_rd_req_ready``
      - out, in
      - 1 each
-     - Read request and grant.
+     - Read request, and room in the scratchpad's request queue.
+   * - ``spm_vpu_rd_grant``
+     - in
+     - 1
+     - Pulse in the cycle after a read is granted.
    * - ``vpu_rd_spm_req``, ``vpu_rd_spm_req_word_en``
      - out
      - ``spm_cmd_t``, 4
@@ -1105,7 +1111,11 @@ element store for the range check.
    * - ``vpu_wr_spm_req_valid``, ``spm_vpu_wr_req_ready``
      - out, in
      - 1 each
-     - Write request and grant.
+     - Write request, and room in the scratchpad's request queue.
+   * - ``spm_vpu_wr_grant``
+     - in
+     - 1
+     - Pulse in the cycle after a write is granted.
    * - ``vpu_wr_spm_req``, ``vpu_wr_spm_req_word_en``
      - out
      - ``spm_cmd_t``, 4
