@@ -444,10 +444,13 @@ reported as well.
    * - Scratchpad port waiting its full bound behind read-modify-writes (R4)
      - ``c_full_wait_behind_rmw``, a grant after exactly 2 x PORTS - 1 cycles of waiting with a
        held bank seen in that time
-   * - Operand port losing a bank only to a promoted turn holder or an aged port
-     - ``c_turn_over_operand`` and ``c_aged_over_operand`` in the arbiter's checker, a grant
-       of another port on a bank of an eligible operand port in the second cycle of that
-       port's turn, and after it has waited the age limit
+   * - Urgent operand head refused by a promoted turn holder, and granted over an unpromoted
+       one
+     - ``c_turn_over_urgent`` and ``c_urgent_over_turn`` in the arbiter's checker
+   * - Scratchpad request queue full while its head is granted, and an operand head that turns
+       urgent while it waits (R15)
+     - ``c_full`` in the queue's checker, and ``c_head_turns_urgent`` in the scratchpad's
+       checker, a head that is refused in one cycle while not urgent and is urgent in the next
    * - Packed FP4 store at an odd nibble rejected (R10)
      - ``c_fp4_store_odd_nibble_rejected``
    * - Q-Channel request during a GEMM, denied, then accepted once drained
@@ -464,10 +467,12 @@ reported as well.
      - ``c_r_beats_interleaved``, an R beat accepted by the DMA while a burst of another ID is
        part-way
 
-The random traffic of the spm bench waits at most 12 cycles, so the scratchpad's full wait of
-19 cycles behind a read-modify-write (R4) comes from a directed phase of that bench. It builds
-the worst case from the arbitration rules, with each of the nine other ports keeping the
-pointer two cycles, checks every grant of it, and reaches the point four times per build and
+The random traffic of the spm bench waits at most 17 cycles at a queue head, so the
+scratchpad's full wait of 21 cycles behind a read-modify-write (R4) comes from a directed phase
+of that bench. It builds the worst case from the arbitration rules, with each of the ten other
+ports keeping the pointer two cycles and the quantizer writers holding one of the target's
+banks, checks every grant of it, and reaches 21 cycles at the head and 43 from the push on each
+build and
 seed. A point that no run reaches yet can be listed in ``dv/coverage/known_misses`` with its
 reason, so that the report shows it as ``KNOWN`` and does not fail on it. A known miss that is
 reached, or that names no cover property, fails the report, so the list cannot go stale. The

@@ -61,10 +61,12 @@ Levels
        against half the AXI data rate. Both builds.
    * - ``spm``
      - The bench's memory model
-     - Random traffic on all ten ports with partial writes and scale words, the wait bound,
-       periodic read-modify-writes against a reader on the same banks, reset in mid-traffic,
-       operand port A against the DMA write port on one bank with every grant checked
-       against a model of the turn and age rules. Both builds.
+     - Random traffic on all eleven ports with partial writes, scale words and random
+       urgency, the request queues (ready, order, one push per cycle on every port), the grant
+       pulses, the wait bounds from the head and from the push with a directed worst case,
+       urgency rounds (a head that turns urgent while it waits, one urgent from its push, a
+       non-urgent operand head granted in its third cycle), a reset with every queue full and
+       reset in mid-traffic. Both builds.
    * - ``dpe``
      - Block products from the model
      - Every format pair, the E2M1 dual mode with distinct scales, MXINT8 four-phase blocks,
@@ -198,10 +200,14 @@ and branch coverage. Every point is reached there.
        monitor counts an R beat while a burst of another ID is part-way.
    * - Scratchpad port waiting its full bound behind read-modify-writes (review R4)
      - ``spm`` (directed worst-case phase), ``make formal``
-   * - Operand port losing a bank only to a promoted turn holder or an aged port, both cases
-       reached
-     - ``spm`` (precedence phase, cover points ``c_turn_over_operand`` and
-       ``c_aged_over_operand``), ``make formal-spm_arb``
+   * - Urgent operand head refused by a promoted turn holder and granted over an unpromoted
+       one
+     - ``spm`` (urgency rounds and random phases, cover points ``c_turn_over_urgent`` and
+       ``c_urgent_over_turn``), ``make formal-spm_arb``
+   * - Scratchpad request queue full while its head is granted, and an operand head that turns
+       urgent while it waits (review R15)
+     - ``spm`` (rate and reset phases, urgency rounds), cover points ``c_full`` and
+       ``c_head_turns_urgent``
    * - Packed FP4 store at an odd nibble rejected (review R10)
      - ``dma``
    * - FP32 add, multiply and fused multiply-add on subnormals, signed zeros, infinities, NaN,
