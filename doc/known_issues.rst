@@ -414,6 +414,32 @@ Weaknesses found by review and analysis
        The cases also cannot show which writes met a dispatch or completion in the same cycle.
        Seen at the ports in one run of each (seed 3), 38 of their 44 writes during the traffic
        came within 10 cycles of a completion record's address.
+   * - Scratchpad queue proofs
+     - ``make formal-spm_arb`` proves the queues and the arbiter through a harness that rebuilds
+       the scratchpad's wiring, because its memories are too large to include, so the capture
+       stage, the banks and the grant pulses are checked in simulation only. The wait-bound
+       properties were not shown to fail on a planted copy (a wait past 21 cycles needs some
+       25 steps, and a bounded run to step 22 did not finish in 28 minutes), and the push bound
+       of 43 is shown reached by the ``spm`` bench, not by a cover. The ranking properties are
+       proved at 4 banks only, since the ranking takes no bank input.
+   * - Client queues sized by the scratchpad's limits
+     - The dma's grant queue (4 entries) and tag queue (8), the vector unit's tag queue (4) and
+       the operand fetch's request facts (4) are sized by the scratchpad's limits of two queued
+       requests and four cycles from grant to data. Their room is asserted in simulation and in
+       the DMA's bounded runs, but not proved against the scratchpad. The DMA store's 8 read
+       credits just cover the round trip at one grant per cycle, so any refused cycle lowers
+       its read rate.
+   * - Vector unit order proof
+     - The holds of a load behind the vector unit's own ungranted stores and of a store behind
+       its ungranted loads (review R8, R13) are checked by assertions and the bench and
+       top-level cases only. The top-level cases ``vector_store_load`` and
+       ``vector_load_store`` cannot see whether a request really waited behind the other port,
+       and no planted fault was run against them on the merged design, while the ``vpu``
+       bench cases were shown to fail with either hold removed.
+   * - Operand fetch stream choice
+     - Each operand side now keeps off the bank group of the other side's request register,
+       which can differ from the request at the scratchpad's queue head. Its effect on the
+       grid was not measured apart from the other changes of the request queues.
    * - Model of the scratchpad before its first write
      - The model reads a scratchpad byte that no job has written as zero and does not mark it
        undefined, while the design returns whatever its RAM holds. A case that stores such
