@@ -225,10 +225,10 @@ Weaknesses found by review and analysis
        cells (``make synth-vpu``). None of these was optimized for area.
    * - DMA engine proofs without a bound
      - Load done after its last R beat, store done after its last B response, W beats per
-       burst, burst shape and the busy flags are checked only to 26 steps
+       burst, burst shape and the busy flags are checked only to 28 steps
        (``make formal-dma_bursts_bmc``), with one job per engine at a time, each of one row of
        at most 64 bytes without transpose or packing. A job with bursts first finishes in step
-       24, so no run checks two finished jobs with bursts. The outstanding limit and R and B
+       26, so no run checks two finished jobs with bursts. The outstanding limit and R and B
        balance are proved without a bound (``make formal-dma_ports``). Property-directed
        reachability did not converge on the engines within ten minutes, and induction lemmas
        for the data path were not written.
@@ -253,7 +253,9 @@ Weaknesses found by review and analysis
        system with fixed DRAM latency only.
    * - Quantizer write queues beside other clients
      - The column queue keeps off the bank pair of the reader's next read on the guess that the
-       read at the port now is granted, and the row queue, which picks a cycle ahead, keeps off
+       read at the port now is pushed into the scratchpad's queue (granted, before the queues),
+       so a read and a write pushed together reach their queue heads together. This holds only
+       while the queues drain every cycle. The row queue, which picks a cycle ahead, keeps off
        the read after that on the guess that the next one is issued and granted too. When
        another client holds the reader back, a block can meet the held read and the arbiter
        decides between them as before, which costs a cycle. The same happens when a write
