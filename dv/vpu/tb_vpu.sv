@@ -329,6 +329,9 @@ module tb_vpu;
         "C": begin
           read_hold = 0;
           write_hold = 0;
+          // Two scans, because simulators differ in what $sscanf returns on a short line
+          code = $sscanf(line, "C %s %d %d", case_name, read_grant_percent, write_grant_percent);
+          if (code != 3) $fatal(1, "tb_vpu: bad case line: %s", line);
           code = $sscanf(
               line,
               "C %s %d %d %d %d",
@@ -338,7 +341,10 @@ module tb_vpu;
               read_hold,
               write_hold
           );
-          if (code != 3 && code != 5) $fatal(1, "tb_vpu: bad case line: %s", line);
+          if (code != 5) begin
+            read_hold  = 0;
+            write_hold = 0;
+          end
           u_spm.clear();
           expected.delete();
           ignored.delete();
