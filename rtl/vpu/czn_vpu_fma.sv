@@ -390,7 +390,8 @@ module czn_vpu_fma
   // Stage 7: normalize shift, stopping at the subnormal boundary
   window_t s7_magnitude;
   scale_t s7_shift;
-  scale_t s7_top_exponent;
+  logic s7_normal;
+  scale_t s7_exponent;
   logic s7_sign;
   logic s7_exact_zero;
   logic s7_special;
@@ -399,17 +400,23 @@ module czn_vpu_fma
 
   scale_t leading_shift;
   scale_t shift_limit;
+  logic normal;
 
+  // The shifted magnitude has its top bit set when it is not zero and the limit lets the
+  // shift reach its leading one, which then makes the shift the leading count. We register
+  // that flag and the exponent here, because in stage 8 they waited for the whole shifter.
   always_comb begin
     leading_shift = scale_t'(leading_zeros(s6_magnitude));
     shift_limit   = s6_top_exponent - scale_t'(1);
+    normal        = (s6_magnitude != '0) && (leading_shift <= shift_limit);
   end
 
   always_ff @(posedge clk) begin
     if (stage_enable[6]) begin
       s7_magnitude <= s6_magnitude;
       s7_shift <= (leading_shift < shift_limit) ? leading_shift : shift_limit;
-      s7_top_exponent <= s6_top_exponent;
+      s7_normal <= normal;
+      s7_exponent <= s6_top_exponent - leading_shift;
       s7_sign <= s6_sign;
       s7_exact_zero <= s6_exact_zero;
       s7_special <= s6_special;
@@ -450,7 +457,7 @@ module czn_vpu_fma
     if (stage_enable[7]) begin
       s8_normalized <= shifted[WINDOW_W-2:0];
       s8_lost <= shifted_lost;
-      s8_exponent <= shifted[WINDOW_W-1] ? (s7_top_exponent - s7_shift) : '0;
+      s8_exponent <= s7_normal ? s7_exponent : '0;
       s8_sign <= s7_sign;
       s8_exact_zero <= s7_exact_zero;
       s8_special <= s7_special;

@@ -20,5 +20,7 @@ rtl/vpu/czn_vpu_chk.sv
 rtl/vpu/czn_vpu_fetch_chk.sv
 rtl/vpu/czn_vpu_func_chk.sv
 rtl/vpu/czn_vpu_reduce_chk.sv
+rtl/vpu/czn_vpu_fma_chk.sv
 rtl/vpu/czn_vpu_bind.sv
 rtl/vpu/czn_vpu_func_bind.sv
+rtl/vpu/czn_vpu_fma_bind.sv
