@@ -402,9 +402,9 @@ module czn_vpu_fma
   scale_t shift_limit;
   logic normal;
 
-  // The shifted magnitude has its top bit set when it is not zero and the limit lets the
-  // shift reach its leading one, which then makes the shift the leading count. We register
-  // that flag and the exponent here, because in stage 8 they waited for the whole shifter.
+  // The shifted magnitude has its top bit set when it is not zero and the subnormal limit
+  // lets the shift reach its leading one, and then the shift equals the leading count. We
+  // register that flag and the exponent here, because in stage 8 they waited for the shifter.
   always_comb begin
     leading_shift = scale_t'(leading_zeros(s6_magnitude));
     shift_limit   = s6_top_exponent - scale_t'(1);
