@@ -250,34 +250,33 @@ module czn_dma_store
       .level     ()
   );
 
-  czn_fifo #(
-      .WIDTH($bits(dma_xform_t)),
-      .DEPTH(JOB_DEPTH)
-  ) u_pack_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(dispatch && !job_invalid),
-      .push_ready(pack_push_ready),
-      .push_data (xform),
-      .pop_valid (pack_valid),
-      .pop_ready (pack_ready),
-      .pop_data  (pack_xform),
-      .level     ()
+  // The packer and the transposer take their settings from flops, because both decode
+  // them into the packer's buffer select in the cycle they are used. A skid holds two
+  // jobs like the other job queues and adds no latency.
+  czn_skid #(
+      .WIDTH($bits(dma_xform_t))
+  ) u_pack_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dispatch && !job_invalid),
+      .in_ready (pack_push_ready),
+      .in_data  (xform),
+      .out_valid(pack_valid),
+      .out_ready(pack_ready),
+      .out_data (pack_xform)
   );
 
-  czn_fifo #(
-      .WIDTH($bits(dma_xform_t)),
-      .DEPTH(JOB_DEPTH)
-  ) u_xpose_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(dispatch && !job_invalid),
-      .push_ready(xpose_push_ready),
-      .push_data (xform),
-      .pop_valid (xpose_valid),
-      .pop_ready (xpose_ready),
-      .pop_data  (xpose_xform),
-      .level     ()
+  czn_skid #(
+      .WIDTH($bits(dma_xform_t))
+  ) u_xpose_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dispatch && !job_invalid),
+      .in_ready (xpose_push_ready),
+      .in_data  (xform),
+      .out_valid(xpose_valid),
+      .out_ready(xpose_ready),
+      .out_data (xpose_xform)
   );
 
   czn_fifo #(
