@@ -256,6 +256,10 @@ module czn_dma_xpose
   if (!STORE) begin : g_load
     // Load: chunks into the fill buffer in row order, block-major reads into the turn
     logic [COUNT_W-1:0] turn_count_q;
+    logic turn_head_valid;
+    logic turn_head_ready;
+    logic [BYTES*8-1:0] turn_head_data;
+    read_tag_t turn_head_tag;
     logic turn_queue_valid;
     read_tag_t turn_queue_tag;
     logic unused_turn;
@@ -300,10 +304,25 @@ module czn_dma_xpose
         .push_valid(turn_queue_push),
         .push_ready(turn_queue_push_ready),
         .push_data ({read_data, read_tag_q}),
-        .pop_valid (turn_queue_valid),
-        .pop_ready (turn_in_ready),
-        .pop_data  ({turn_in_data, turn_queue_tag}),
+        .pop_valid (turn_head_valid),
+        .pop_ready (turn_head_ready),
+        .pop_data  ({turn_head_data, turn_head_tag}),
         .level     ()
+    );
+
+    // The turn decodes the element size into its byte select, so it takes the queue head
+    // from flops. The skid adds two words of room, and the read credit still counts four.
+    czn_skid #(
+        .WIDTH(BYTES * 8 + $bits(read_tag_t))
+    ) u_turn_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (turn_head_valid),
+        .in_ready (turn_head_ready),
+        .in_data  ({turn_head_data, turn_head_tag}),
+        .out_valid(turn_queue_valid),
+        .out_ready(turn_in_ready),
+        .out_data ({turn_in_data, turn_queue_tag})
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -345,7 +364,7 @@ module czn_dma_xpose
       end
     end
 
-    assign idle = !(|full_q) && !read_valid_q && !turn_queue_valid && turn_idle;
+    assign idle = !(|full_q) && !read_valid_q && !turn_head_valid && !turn_queue_valid && turn_idle;
     assign unused_turn = ^{turn_queue_tag.line_last, turn_out_meta.block, turn_out_line,
                            turn_out_meta.lines_out, read_tag_q.block};
 
