@@ -5,8 +5,11 @@ module czn_spm_arb_chk #(
     parameter int unsigned WAIT_BOUND = 2 * PORTS - 1,
     parameter logic [PORTS-1:0] URGENT_PORTS = '0,
     parameter int unsigned AGE_LIMIT = 2,
-    // The ranking takes no bank input, so a proof at more banks may leave its checks out
+    // The ranking takes no bank input, so a proof at more banks may leave its checks out.
+    // Only the proof reads it.
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit RANK_CHECKS = 1'b1
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic                        clk,
     input logic                        rst_n,
