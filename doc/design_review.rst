@@ -53,11 +53,13 @@ is not written yet.
      - high
      - The top port's banks are reserved, no read-modify-write is granted on the banks of the
        next port in turn, and the pointer moves only on a grant or an idle top port. The rule
-       on the next port's banks was dropped later, since the bound does not need it (P2).
-     - ``spm`` bench directed test with periodic partial writes on one bank pair, the bench's
-       worst-case phase, which holds one port exactly 19 cycles behind read-modify-writes and
-       checks every grant of it, and ``make formal-spm_arb`` (wait bound of 19 cycles proved
-       by k-induction at both bank counts).
+       on the next port's banks was dropped later, since the bound does not need it (P2): a
+       turn holder refused in the first cycle of its turn is promoted and ranks first in the
+       second. With the request queues and eleven ports the bound is 21 cycles at the queue
+       head and 43 from a push.
+     - ``spm`` bench worst-case phase, which holds one port exactly 21 cycles at its queue
+       head (43 from its push) behind read-modify-writes and checks every grant of it, and
+       ``make formal-spm_arb`` (both bounds proved by k-induction at 4, 20 and 36 banks).
    * - R5
      - S3 = 1 and a descriptor waits on (S3, 1) twice, or a dispatch and a host delta of -1 meet
        on S5 = 1. Each check passes alone and the counter wraps to 255.
@@ -2017,7 +2019,11 @@ the RTL was merged. The reviewer worked the cases below by hand and on a small P
 the section's rules as written (kept outside the repository), over directed cases and 100
 random runs of 4,000 cycles with random read-modify-writes and urgency. The reviewer read no
 RTL and ran nothing of the project. Every finding was fixed in the specification, and the
-design was brought to it.
+design was brought to it. The request slices of rows S1 to S23 are gone wherever a client now
+drives the queue straight from its request register (the vector unit's slices of S12 to S14
+among them), and the vector unit's holds now count requests that are pushed and not yet
+granted (R13). The dma keeps its slices. Those rows stand as the review of the design of
+their time.
 
 .. list-table::
    :header-rows: 1
