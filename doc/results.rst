@@ -17,68 +17,30 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        195.9       61,991     16,713     9,940.6
-dma    ``czn_dma``       ``make synth-dma``                        56.5        180,003    38,424     38,051.5
-spm    ``czn_spm``       ``make synth-spm``                        496.2       95,034     19,275     108,005.1
-opf    ``czn_opf``       ``make synth-opf``                        391.2       144,460    39,082     21,729.2
+cmd    ``czn_cmd``       ``make synth-cmd``                        187.5       63,014     16,762     10,089.2
+dma    ``czn_dma``       ``make synth-dma``                        138.9       181,630    38,961     38,322.3
+spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
+opf    ``czn_opf``       ``make synth-opf``                        529.5       145,172    39,248     21,780.7
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
-acc    ``czn_acc``       ``make synth-acc``                        241.2       203,474    32,933     26,515.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        391.6       282,907    75,884     41,918.5
-vpu    ``czn_vpu``       ``make synth-vpu``                        73.9        600,338    99,704     85,146.3
+acc    ``czn_acc``       ``make synth-acc``                        200.9       201,495    32,319     26,214.3
+qnt    ``czn_qnt``       ``make synth-qnt``                        337.6       276,686    75,003     41,337.7
+vpu    ``czn_vpu``       ``make synth-vpu``                        95.2        599,758    98,666     84,559.0
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit meets 400 MHz in synthesis. The spm
-area is mostly its 36 macros (32 of ``fakeram7_256x256`` and 4 of
-``fakeram7_64x256``). The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS``
-in the Makefile).
-The cmd row comes from the RTL of this landing, with the command unit's
-one-hot write and wait decodes, registered table allocation, staged
-semaphore increments, staged ring heads and per-semaphore take and signal
-selects (see timing cases below). The opf, dma and acc rows come from the RTL in which those
-units drive their scratchpad requests from registers, the acc row also with
-the accumulator's reworked normalization. The qnt row comes from the RTL with the quantizer block's scale
-stage (design review), on two threads. The block now registers each block's
-scale and the scale plus emin before the per-lane shifts, so the path from the
-row register into the first rounding stage has one subtract per lane. With
-``SYNTH_REPORT_TO='*u_rows.u_block.a_elem_q*/D'`` the worst path into
-``u_rows.u_block.a_elem_q`` meets by 943.5 ps (from ``u_block.s_scale_q``,
-arrival 1,526.6 ps. The netlist keeps one flop for the low bit of the scale
-and of the limit, which are equal because every emin is even), where the same run on the RTL just before the stage gave
-519.3 ps (from ``u_rows.r1_fmt_q``, arrival 1,950.7 ps). That path failed by
--206.0 ps in ``make synth-czn_npu_small`` on the RTL before the stage, and the
-whole build has not been run on the stage. It
-still starts at a register of 66 loads and passes an 11-bit ripple adder.
-The new stage's own worst path meets by 1,143.5 ps (``u_rows.r1_fmt_q`` to
-``u_block.s_limit_q``). The worst path of the unit now runs from the reader's
-pair after next into the row queue's fill level (``u_reader.after_pair_q`` to
-``u_row_queue.level_q``, 391.6 ps), logic the change does not touch. The run
-before it met by 463.8 ps, from the reader's tag slice into the unpacker
-(``u_reader.u_tag_slice.out_data_q`` to ``u_unpack.elem_q``), and the stage
-adds 4,606 cells and 1,598 registers. The vpu row comes from the RTL in
-which the vector unit's fetch stage drives the program memory address from a
-register (see timing cases below) and marks reads at the end of an open loop
-body (design review L1), on two threads. Its worst path now runs in
-the lower BF16 half of a lane's multiply-add (``u_low.s3_subtract`` to
-``u_low.s4_sum``). The spm row comes from the arbiter
-with operand precedence (two threads), whose worst path runs from
-``dma_wr_spm_req_wmask[11]`` through the bank decode and the arbiter to
-``spm_dma_wr_req_ready``. The dma row was measured with two threads on the
-RTL of this landing, with the double-buffered transposer, whose two tile
-buffers add four ``fakeram7_64x256`` macros to each engine and whose corner
-turns add some 16,000 flops, the registered queue heads described under the
-large build below, the store's request slice and the splitter that makes a
-held burst synthetic after an error. Its worst path still lies in the load
-engine's source walk (``walk_q`` to ``addr_q``). The other rows were measured
-earlier on RTL that has not changed since. The opf rows come from the RTL in which each
-fetch side picks its row stream from registers alone. Before that change the unit met by
-178.0 ps, and its worst path ran from the read pointer of A's chunk queue through B's stream
-choice into B's stream address. In the same ``make synth-opf`` run with ``SYNTH_REPORT_TO``,
-the worst paths into B's stream rows, B's stream addresses and the chunk queue levels now meet
-by 637.9, 441.9 and 864.0 ps (196.4, 178.0 and 384.4 ps before). Each starts at B's own chunk
-queue, and the one into the stream address runs through the adder of the row two on. The
-unit's worst path now runs in the walker, from ``u_walk.body_q`` to ``u_walk.c_row_q``. With
-the large parameters the same three paths meet by 823.2, 664.2 and 753.8 ps.
+Every unit meets 400 MHz in synthesis. The rows of cmd, dma, spm, opf, acc, qnt and vpu come
+from the RTL with the scratchpad's request queues, each on two threads, and dpe and pwr have
+not changed since their rows. The spm area is mostly its 36 macros (32 of ``fakeram7_256x256``
+and 4 of ``fakeram7_64x256``), and its worst path now runs from a queue's read pointer through
+the arbiter into the turn pointer. Every output of spm comes from a flop (checked with the
+timer on the netlists of both builds), so no path crosses the scratchpad from one client to
+another. The cmd row comes with the staged host write of a semaphore, whose range check and
+pick of the written count no longer follow the dispatch take. The dma row comes with the
+store's job settings held in register slices ahead of the packer and the load transposer's
+turn queue read through a slice, and vpu with the multiply-add's normal flag and exponent
+registered in its shift stage. The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS`` in the
+Makefile). The text of earlier runs that named the paths of older RTL has been removed; the
+history of those changes is in the design review.
 
 Units of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -106,14 +68,14 @@ stage itself by 1,213.1 ps (``SYNTH_REPORT_TO``, in the same run).
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      263.3       61,993     16,713     9,938.9
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      40.9        514,373    100,438    95,122.6
-spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      346.1       179,144    32,281     388,708.2
-opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      495.1       537,601    144,744    79,764.2
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      180.4       63,029     16,762     10,086.6
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      13.1        501,992    101,508    94,233.3
+spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
+opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      441.8       541,024    144,940    79,759.4
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
-acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      14.0        795,492    127,011    103,475.2
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      470.8       284,984    76,670     42,292.0
-vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      96.1        600,221    99,704     85,111.7
+acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      43.7        793,222    125,823    103,057.9
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      215.6       281,726    75,789     41,777.5
+vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      93.0        599,414    98,666     84,580.2
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
