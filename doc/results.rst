@@ -48,22 +48,14 @@ Units of the large build
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. Every row comes from
-the final RTL, in one set of runs on two threads, four units at a time
-(``make synth-<unit> SYNTH_BUILD=large``). dpe took the longest, 8 minutes 30
-seconds at 6.0 GB, and the others 3 seconds (pwr) to 5 minutes 31 seconds
-(vpu) at up to 3.6 GB. The figures of every unit but dma repeat those of its
-run before, and dma now meets by 40.9 ps (124.6 ps in the earlier run
-described below), with its worst path in the store engine's burst
-splitter (``u_store.u_burst.burst_slot_q`` to ``beat_addr_q``).
-The qnt run met by 203.3 ps before the stage. A first version of the stage,
-whose pair after next stepped the walk twice in one cycle, missed by -191.5 ps
-on that pair with the large build's 32 banks. The pair is now worked out for
-each way the next read can step and picked by the step last, and its worst
-path meets by 694.6 ps (``SYNTH_REPORT_TO``, in the same run). The worst path
-of the unit runs from that pair through the row queue's pick into its fill
-level. That run met by 350.6 ps before the block's scale stage. With the stage
-the worst path into ``u_rows.u_block.a_elem_q`` meets by 926.9 ps and into the
-stage itself by 1,213.1 ps (``SYNTH_REPORT_TO``, in the same run).
+the RTL with the scratchpad's request queues, on two to four threads, the dpe,
+acc, qnt and pwr rows from runs before the last changes to other units, which
+do not touch them. dma meets by only 13.1 ps, in the store's burst splitter
+(``u_store.u_burst.burst_slot_q`` to ``beat_addr_q``), a path that the
+request queues did not touch and whose slack moved by some 150 ps between runs
+of RTL that differs only in the other engine. Into the packer's buffer, which
+missed in the first linked run on this RTL, it now meets by 459.7 ps
+(``SYNTH_REPORT_TO``).
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
@@ -79,8 +71,8 @@ vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      93.0        5
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit meets 400 MHz with the large parameters. Earlier runs of four of them
-missed:
+Every unit meets 400 MHz with the large parameters. The notes below are from runs on the
+RTL before the request queues. Earlier runs of four units missed:
 
 dma missed by 9.6 ps in the store engine, from the burst FIFO's level
 (``u_store.u_burst_fifo.level_q[2]``) through the burst splitter's reload to
