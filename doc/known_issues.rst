@@ -61,18 +61,6 @@ Failing tests and missed targets
        half of them meet a DMA request. Steering the operand streams off the DMA's banks would
        need the queue heads' banks at the operand fetch, which is not built. The written
        figure includes the GEMM's own C tile stores, which the grid-idle run lacks.
-   * - Whole-build synthesis, ``make synth-czn_npu_small``
-     - -50.0 ps worst setup slack at 400 MHz on the final RTL, listed as a miss after two
-       attempts. The 16 failing endpoints (-733.2 ps in all) are the top bits of the 16
-       semaphore counts inside cmd, on a path from a count through a ring's wait check, the
-       dispatch take, the host write's sum and range check, and the pick of the written count.
-       Every other unit and every path across a unit boundary meets. The first attempt (a
-       registered wait check) lowered the unit's own slack and added a cycle to every
-       dispatch, and was not taken. The second gives each count its own take and signal
-       selects, so a take bit drives 17 to 19 loads, and took the miss from -142.2 ps over
-       128 endpoints to this figure (Implementation results, section "Timing cases"). What
-       is left is the host write, whose result still picks by the take. Whole runs of the
-       same RTL differ by up to some 190 ps on one path.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -731.6 ps worst setup slack at 400 MHz, listed as a miss after two attempts. Most failing
        paths run from one scratchpad client's request register through the arbiter's same-cycle

@@ -139,11 +139,22 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -50.0       1,814,677  336,025    363,397.5
+small      ``make synth-czn_npu_small``         35.6        1,827,835  340,481    365,582.8
 large      ``make synth-czn_npu_large_linked``  -731.6      4,069,677  674,055    943,206.5
 =========  ===================================  ==========  =========  =========  ===========
 
-The row of the small build comes from its run on the final RTL, with the
+The small build meets on the RTL with the scratchpad's request queues. The run took 6 minutes
+29 seconds (722 s of processor time) on four threads beside other jobs. Its worst path runs
+from the operand fetch's control register into a grid row's decode
+(``u_opf.u_issue.ctrl_q`` to ``u_dpe.g_decode[2].u_row_decode.row_engine_a_d``, +35.6 ps),
+and inside the units the smallest margins are cmd's fetch count into its request register
+(+42.3 ps), the accumulator's normalization (+74.6 ps) and the lower half of a vector lane's
+multiply-add (+74.9 ps). The command unit's semaphore update, which missed before, and the
+multiply-add's exponent, which missed by -93.0 ps in the first whole run on this RTL before
+its normal flag was registered, no longer appear. Every path into or out of the scratchpad
+meets by at least 1,113 ps. The history below is that of the release 1.0 RTL.
+
+The row of the small build at release 1.0 came from its run on that RTL, with the
 command unit's per-semaphore take selects. It took 959 s of processor time on
 four threads and 13 minutes 44 seconds on a shared machine, with a peak of
 5.9 GB. Its only failing group is the command unit's semaphore update (16
