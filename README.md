@@ -91,7 +91,7 @@ Release 1.0 passed every release check on its RTL. Since then every scratchpad p
 | Mutants, 31 one-line faults across the units (row 27 no longer builds and was replaced by two drawn rows) | 28 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets on this RTL, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -50.0 ps worst slack, missed and listed after two attempts, on 16 endpoints inside the command unit (a semaphore count through a ring's wait check and the dispatch take into the host write's range check and the counts); every other unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,814,677 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +35.6 ps worst slack (operand fetch control into a grid row decode); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,827,835 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -731.6 ps worst slack on the final RTL, missed and listed after two attempts, mostly on paths from one scratchpad client through the arbiter's same-cycle ready into another, which meet in the flat small build; every unit meets alone ([doc/results.rst](doc/results.rst)); the link step needs 18.5 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist of the release 1.0 RTL (not repeated since): one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist of the release 1.0 RTL (not repeated since) with activity from its own simulation (target at most 5%) | 4.93% | `make power` |
