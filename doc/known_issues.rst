@@ -122,6 +122,18 @@ Features and checks not yet done
 
    * - Item
      - State
+   * - Layouts, netlist runs and power on the request queue RTL
+     - ``make pnr`` passed for all nine units on the release 1.0 RTL. cmd, dma, spm, opf, acc,
+       qnt and vpu have changed since (the scratchpad's request queues, the staged semaphore
+       write and two timing fixes) and have not been laid out again, so their layouts and
+       equivalence proofs are still to be made. ``make netlist`` and ``make power`` were not run
+       on the new small-build netlist either, so the energy figures are those of release 1.0.
+   * - Utilization of the 512 x 512 x 512 scratchpad case on the request queue RTL
+     - ``make perf-release`` was not run on this RTL. Its DRAM case and the scratchpad case at
+       256 x 256 x 512 (``make perf-spm``) were, the latter as listed above.
+   * - 2:4 structured sparsity
+     - Specified in the architecture and the plan review (R12, R14, R16) but not built: no
+       specification section, model, RTL or test yet.
    * - Vector unit cases at the top level
      - Six VECTOR cases (``vector_*``) run on the small build: FP32 and BF16 arithmetic, the
        three functions over every input class, reductions, a fault on one ring while another
@@ -344,8 +356,8 @@ Weaknesses found by review and analysis
        ``a_release_ahead`` fails any response that lands in a buffer the issue stage still
        reads.
    * - Layout settings per unit
-     - Every unit passes ``make pnr-<unit>`` on the final RTL, but not all with the shared
-       settings. dma passed in its second run with a block of its own (a macro column per
+     - Every unit passed ``make pnr-<unit>`` on the release 1.0 RTL, but not all with the
+       shared settings. dma passed in its second run with a block of its own (a macro column per
        engine, a 40% core, a placement density of 0.45), after the first, with the shared
        settings, failed global routing next to its macro columns. spm passed in its seventh
        run, with a core twice as tall as wide, routes up to M8 and M8 held to right-way wires
