@@ -129,8 +129,9 @@ Features and checks not yet done
        equivalence proofs are still to be made. ``make netlist`` and ``make power`` were not run
        on the new small-build netlist either, so the energy figures are those of release 1.0.
    * - Utilization of the 512 x 512 x 512 scratchpad case on the request queue RTL
-     - ``make perf-release`` was not run on this RTL. Its DRAM case and the scratchpad case at
-       256 x 256 x 512 (``make perf-spm``) were, the latter as listed above.
+     - ``make perf-release`` was not run whole on this RTL. Its DRAM case was run alone (``make
+       perf-dram PERF_SIZE="512 512 512"``, 94.01%), and the scratchpad case at 256 x 256 x 512
+       (``make perf-spm``) as listed above, but not the 512-cube scratchpad case.
    * - 2:4 structured sparsity
      - Specified in the architecture and the plan review (R12, R14, R16) but not built: no
        specification section, model, RTL or test yet.

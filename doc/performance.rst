@@ -138,9 +138,9 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 80%
    * - ``make perf-dram PERF_SIZE="512 512 512"``
      - 512 x 512 x 512
-     - 69,716
+     - 69,711
      - 65,536
-     - 94.00%
+     - 94.01%
      - 80%
    * - ``make perf-spm``
      - 256 x 256 x 512
