@@ -144,11 +144,11 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 80%
    * - ``make perf-spm``
      - 256 x 256 x 512
-     - 16,483
+     - 16,496
      - 16,384
-     - 99.40%
+     - 99.32%
      - 95%, and the DMA at 95% of its grid-idle rate, missed (see the next table)
-   * - ``make perf-spm PERF_SIZE="512 512 512"``
+   * - ``make perf-spm PERF_SIZE="512 512 512"`` (release 1.0 RTL, not run on the queues)
      - 512 x 512 x 512
      - 65,633
      - 65,536
@@ -174,11 +174,11 @@ The grid-idle figures come from the ``spm_idle_mxfp8_*`` run that the same targe
      - Written, grid idle
      - Share of the grid-idle rate
    * - ``make perf-spm``
-     - 0.680
-     - 0.680
+     - 0.758
+     - 0.758
      - 0.992
      - 0.992
-     - 68.55% read, 68.47% written (target 95%, missed)
+     - 82.71% read, 82.66% written (target 95%, missed)
    * - ``make perf-spm PERF_SIZE="512 512 512"``
      - 0.678
      - 0.678
@@ -186,8 +186,10 @@ The grid-idle figures come from the ``spm_idle_mxfp8_*`` run that the same targe
      - 0.992
      - 68.32% read, 68.30% written (target 95%, missed)
 
-Both rows were measured on the released design with the grid-idle judgement in place, the
-512-cube one by a ``make perf-release``, whose DRAM run gave 94.00% as before. The
+The first row was measured on the RTL with the request queues, and the 512-cube row on the
+release 1.0 RTL with the grid-idle judgement in place, by a ``make perf-release`` whose DRAM run
+gave 94.00%. On the release 1.0 RTL the first row was 99.40% with the DMA at 0.680 beats per
+cycle (68.55%). The DRAM run at 512 x 512 x 512 gives 94.01% on the request queue RTL. The
 256 x 256 x 512 run took 16,483 cycles, where the released figures give 16,490 (99.36%) and
 0.681 beats per cycle. We did not find the cause of the difference. With the grid idle the
 streams move 0.992 beats per cycle each way, so the DMA keeps about two thirds of its rate while
