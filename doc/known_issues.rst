@@ -328,12 +328,14 @@ Weaknesses found by review and analysis
        ``body_word_stable`` checks the hold against the model in use in simulation only.
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
-       cores, the longest chains first. A whole ``.ci/run`` on a clean checkout of the final
-       RTL passed in 1,843 s of wall time for the checks (31 minutes with the installs), with
-       13,001 s of processor time, on 8 cores with no other large job beside it. On 2 cores
-       only the processor time counts, which puts the same run at about 110 minutes, under
-       the 120-minute limit by a small margin. Before the changes below the jobs took 13,600
-       to 14,900 s, estimated at 114 to 125 minutes on 2 cores. The dma, cmd, vpu, spm and
+       cores, the longest chains first. A whole ``.ci/run`` on a clean checkout of the request
+       queue RTL passed in 1,053 s of wall time for the checks (18 minutes with the installs),
+       with 7,261 s of processor time, on 8 cores shared with a synthesis run and a
+       utilization run. On 2 cores only the processor time counts, which puts it at about an
+       hour. The release 1.0 run on a quiet machine took 13,001 s of processor time, and we
+       did not find why this one took so much less. The request queues added some 1,000 s of
+       proofs (``spm_arb`` 1,095 s and the row 37 proof 467 s, against some 140 s and a few
+       seconds before). Before the changes below the jobs took 13,600 to 14,900 s. The dma, cmd, vpu, spm and
        acc coverage benches are now compiled at ``-O1`` (3,206 s to 2,390 s, under
        "Optimized benches" in the coverage notes, with the same coverage databases), the DMA
        cover tasks run on btormc, and the arbiter proofs (at depth 4), ``cmd_order``
@@ -341,8 +343,8 @@ Weaknesses found by review and analysis
        "Results" in the formal notes), and a mutant row stops at its first failing seed.
        The largest items left are the C++ compile of the coverage builds, the coverage
        runs of the top-level benches, which are still compiled without optimization, the
-       ``dma`` mutant rows and the DMA burst tasks (``dma_bursts_bmc`` took 1,143 s in the
-       run above).
+       ``dma`` mutant rows, the DMA burst tasks (``dma_bursts_bmc`` took 857 s in the run
+       above) and the arbiter proofs.
    * - Quantizer write queue checker
      - The checker of the write queues does not assert that a pick is the oldest free slot and
        that a free slot is always picked (review Q4), and two of its assertions restate how
