@@ -911,8 +911,9 @@ separately (K10). K5 is a fault that the designer found and fixed.
        the cycle the host writes +1, which must be refused with the count still going to 255.
      - high
      - None needed. The host's sum takes the written semaphore's count, signal and waits by
-       its select, and a refused write stores that semaphore's hardware result
-       (``written_count``).
+       its select, and a refused write stores that semaphore's hardware result. Since the
+       staged host write, each count picks its next value from its own candidates
+       (``update``), the written one included.
      - ``cmd`` bench ``test_sem_race_limits`` and ``test_sem_completion_race``, whose offset
        sweeps fail unless both outcomes occur. ``make formal-cmd_order`` proves that the
        hardware result and every accepted host result stay within 0 to 255.

@@ -183,14 +183,16 @@ on boolector.
      - unbounded (k-induction, 2)
      - 141
      - proved
-   * - A staged host write of ``SEM[s]`` judged exactly once, in the cycle after it was
-       accepted (``formal_host_decided``), applied only to its own semaphore and only when
-       accepted (``formal_host_applied``, ``formal_host_elsewhere``)
+   * - A staged host write of ``SEM[s]`` taken or refused against the combined sum of its
+       cycle (``formal_host_write_decided``), its delta added to the written semaphore's
+       hardware result when taken (``formal_host_write_applied``), and no other semaphore
+       moved by it (``formal_host_write_elsewhere``). These check the next-value nets, and
+       ``formal_count_stored`` in the ``sem`` task checks that every count stores them
      - cmd
      - ``cmd_order`` ``host_decided``, ``host_applied``, ``host_elsewhere``
      - smtbmc yices
      - unbounded (k-induction)
-     - 18, 33 and 14
+     - 20, 35 and 17
      - proved
    * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``,
        ``formal_seq_kept``, ``formal_next_head_kept``, with the queue and record lemmas
@@ -217,7 +219,10 @@ on boolector.
      - unbounded (k-induction, 3)
      - 13 (7)
      - proved
-   * - ``formal_quiet_out_of_reset``, ``formal_responses_stable``, with the quiet flop lemma
+   * - ``formal_quiet_out_of_reset``, ``formal_responses_stable``, ``formal_address_decode``,
+       and ``formal_sem_write_once`` (a staged write of ``SEM[s]`` is judged exactly once, in
+       the cycle after the port performed it, with its own index and delta, counts as busy and
+       is answered with that decision), with the quiet flop lemma
      - cmd
      - ``cmd_regs``
      - smtbmc yices

@@ -687,9 +687,11 @@ data and its B slot is free. The check in that later cycle uses the value at the
 cycle together with that cycle's dispatch wait and completion signal, as above. For example,
 with ``SEM[3]`` at 1, a write of -1 is refused if a descriptor waiting 1 on ``SEM[3]`` is
 dispatched in the cycle of the check. If the descriptor is not ready until a cycle later, the
-write is taken and the descriptor waits until the host adds another count. The B response of the write is offered in the cycle after the
-check, one cycle later than that of any other register, and a read whose address is accepted
-after the response sees the new value. Until its response is taken the write is a register
+write is taken and the descriptor waits until the host adds another count. The B response of
+the write is offered in the cycle after the check, one cycle later than that of any other
+register, and a read whose address is accepted after the response sees the new value. A read
+of the same ``SEM[s]`` whose address is accepted before the response may return the value
+before or after the write. Until its response is taken the write is a register
 transaction part-way for the Q-Channel. A write with a partial ``wstrb`` or at a byte offset
 in the semaphore range is refused with SLVERR without this delay, like any other refused write.
 
@@ -999,6 +1001,8 @@ The table lists every place where two requests can meet on one resource.
        judged a cycle later, so the doorbell counts.
    * - ``CQ_HEAD`` write and a record write of the same ring
      - Both take effect. The reservation uses the value after the write from the next cycle.
+   * - Read of ``SEM[s]`` while a host write of it awaits its response
+     - Free: the read returns the value before or after the write.
    * - Host write of ring configuration while the ring is busy
      - Refused with SLVERR.
    * - Two scratchpad ports on one word in one cycle

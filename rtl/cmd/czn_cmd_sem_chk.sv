@@ -41,6 +41,9 @@ module czn_cmd_sem_chk
   logic host_decided;
   logic host_applied;
   logic host_elsewhere;
+  logic update_valid_q;
+  logic [SEMS-1:0][SEM_W-1:0] update_q;
+  logic stored_match;
 
   function automatic logic wait_met(sem_op_t op, logic [SEMS-1:0][SEM_W-1:0] count);
     return !op.enable || (count[op.sem] >= op.count);
@@ -155,6 +158,32 @@ module czn_cmd_sem_chk
   end
 
   assign host_ok = !sem_regs_write_accept || ((host_total >= 0) && (host_total <= SUM_MAX));
+
+  // Stored count: every count holds the update of the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < SEMS; s++) begin
+      update_q[s] <= SEM_W'(update[s]);
+    end
+  end
+
+  assign stored_match = !update_valid_q || (count_q == update_q);
+
+`ifndef FORMAL
+  count_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) stored_match)
+  else $error("semaphore count differs from the update of the cycle before");
+`else
+  formal_count_stored :
+  assert property (@(posedge clk) !rst_n || stored_match);
+`endif
 
 `ifndef FORMAL
   hardware_in_range :
