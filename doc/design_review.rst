@@ -2108,3 +2108,60 @@ ports (the reviewer's random runs reached at most 20 and 39), the strict total o
 port has one class, the removal of the old rank cycle, the idle-bank statement, no starvation,
 one push per cycle sustained through a two-entry queue, the vector unit's order both ways,
 job completion counted by grant pulses, and a reset with requests queued.
+
+Staged semaphore host write
+---------------------------
+
+To take the host write's range check and the pick of the written count out of the cycle of the
+dispatch take, a host write of ``SEM[s]`` is now checked and applied one cycle after the
+register port performs it. A reviewer who had no part in the change read the requirements'
+and architecture's command unit and power sections, the interface specification's semaphore,
+register, power and ordering sections, and the change itself, worked the cases below through
+the RTL cycle by cycle, and ran the ``cmd`` bench and planted faults on copies. The reviewer
+ran no synthesis, top-level case or coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - A copy that stores the hardware result instead of the update, so a host write answered
+       OKAY is never stored, passes every task of ``cmd_order``, because the host properties
+       look only at the next-value nets. Only the ``cmd`` bench caught it.
+     - low
+     - ``count_stored`` in the semaphore checker: every count holds the update of the cycle
+       before. It is proved in the ``sem`` task as ``formal_count_stored``.
+     - ``make formal-cmd_order`` (``sem``), every simulation. On that planted copy the
+       ``sem`` task fails at this assertion.
+   * - Z2
+     - ``SEM[3]`` is 0, AW and W of +1 are taken in cycle 0 and an AR of ``SEM[3]`` in cycle 1.
+       Before the change the read returned 1, now it returns 0, and the specification said
+       nothing of a read that meets a write in flight.
+     - low
+     - The specification states that such a read may return the value before or after the
+       write, in the semaphore section and the ordering table.
+     - The specification. No test depends on either value.
+   * - Z3
+     - The formal notes named a property that does not exist and credited the once-only rule
+       to the wrong task.
+     - low
+     - The notes give ``formal_host_write_decided`` and the others by their names, and
+       ``formal_sem_write_once`` under ``cmd_regs``.
+     - The formal notes.
+   * - Z4
+     - Row K8 named ``written_count``, which the change removed.
+     - low
+     - The row now describes the per-count candidates.
+     - This table.
+
+Checked without a fault: a staged write meeting a dispatch wait and a completion signal on the
+same and on another semaphore, back-to-back writes (the port cannot perform a second one in the
+staged cycle), partial strobes and byte offsets (refused at once, as before), a Q-Channel
+request while a write is staged (it counts as part-way until its response is taken), a reset
+while a write is staged, the SLVERR decision and its response one cycle later, and that the
+host properties fail on planted copies.
