@@ -62,25 +62,22 @@ Failing tests and missed targets
        need the queue heads' banks at the operand fetch, which is not built. The written
        figure includes the GEMM's own C tile stores, which the grid-idle run lacks.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -731.6 ps worst setup slack at 400 MHz, listed as a miss after two attempts. Most failing
-       paths run from one scratchpad client's request register through the arbiter's same-cycle
-       ready into another client's request slice, where the ready fans out to some 540 flops
-       (the vector unit's write slice into the dma load's request slice, -731.6 ps, and into
-       the acc write-back's, -624.5 ps). The same paths meet by some 500 to 970 ps in the flat
-       small build. The first attempt took the next turn holder's bank test off the arbiter's
-       ready (``make synth-spm SYNTH_BUILD=large`` from -117.3 to +346.1 ps), and the second
-       drove the vector unit's and the quantizer writers' requests from registers (the link
-       from -1,734.4 to -731.6 ps). Each unit of this build is mapped alone against 500 ps port
-       budgets, and a path from one client through spm into another meets none of them. A
-       third attempt would give each client's request slice a second entry, so that the ready
-       drives only a read pointer, or register the arbiter's ready at the cost of a cycle per
-       grant. Neither was built. The dma unit also misses inside, from its write mux's order
-       FIFO into the store's realigner (-183.6 ps), a path that meets in its unit run. The
-       figure comes from unit netlists of the final RTL, and the link step needs some 18.5 GB
-       alone. The build links units synthesized on their own and optimizes nothing across a
-       unit boundary, so it is not the flat run of the full-size design, which was killed when
-       the machine ran out of memory (``make synth-czn_npu_large``). Recovery checks are left out because the reset net
-       from the top to the units is unbuffered until layout.
+     - -41.4 ps worst setup slack at 400 MHz on the request queue RTL, on 23 endpoints inside
+       the dma store engine (Implementation results, "Whole builds"), listed as a miss after
+       two attempts on this RTL. The paths through the scratchpad's ready, which missed by
+       -731.6 ps at release 1.0, meet by at least 818 ps, and every other unit and boundary
+       meets. The first attempt registered the write mux's order queue head, and the first
+       linked run then missed by -19.8 ps from the transposer's settings queue into the packer.
+       The second put the store's settings behind register slices, which cleared those paths,
+       but the linked run then missed on two other store paths, from the new slice into the
+       input realigner's word count (-41.4 ps) and the burst splitter's slot lookup into its
+       beat address (-25.7 ps). The unit alone meets by 13.1 ps, and runs of RTL that differs
+       only in the other engine moved that splitter path by some 150 ps. A third attempt would
+       register the splitter's failed-slot flag per burst and the realigner's count input. The
+       link step needs some 18.5 GB and must run alone. The build links units synthesized on
+       their own and optimizes nothing across a unit boundary, so it is not the flat run of
+       the full-size design, which does not fit in the memory of our machines
+       (``make synth-czn_npu_large``).
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, in CI on the final RTL,
        gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 19 cycles

@@ -140,7 +140,7 @@ stays the flat run for a machine with more memory.
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         35.6        1,827,835  340,481    365,582.8
-large      ``make synth-czn_npu_large_linked``  -731.6      4,069,677  674,055    943,206.5
+large      ``make synth-czn_npu_large_linked``  -41.4       4,086,454  680,713    945,584.5
 =========  ===================================  ==========  =========  =========  ===========
 
 The small build meets on the RTL with the scratchpad's request queues. The run took 6 minutes
@@ -152,7 +152,20 @@ and inside the units the smallest margins are cmd's fetch count into its request
 multiply-add (+74.9 ps). The command unit's semaphore update, which missed before, and the
 multiply-add's exponent, which missed by -93.0 ps in the first whole run on this RTL before
 its normal flag was registered, no longer appear. Every path into or out of the scratchpad
-meets by at least 1,113 ps. The history below is that of the release 1.0 RTL.
+meets by at least 1,113 ps.
+
+The large build, linked from the unit netlists of the table above (``make
+synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=6``, 8 minutes 2 seconds for the
+top and the link), misses by -41.4 ps on 23 endpoints (-539.7 ps in all), every one of them
+inside the dma store engine: from the transposer's settings slice into the input realigner's
+word count (``u_store.u_xpose_skid.out_data_q`` to ``u_store.u_align_in.words_seen_q``,
+-41.4 ps) and the burst splitter's slot lookup into its beat address
+(``u_store.u_burst.burst_slot_q`` to ``beat_addr_q``, -25.7 ps). The unit alone meets by
+13.1 ps. Every other unit and every boundary meets, the paths through the scratchpad by at
+least 818 ps (they missed by up to -731.6 ps on the release 1.0 RTL). The first linked run on
+this RTL, before the store's settings slices, missed by -19.8 ps on four endpoints from the
+transposer's settings queue into the packer, which now meet. The miss is listed in the known
+issues. The history below is that of the release 1.0 RTL.
 
 The row of the small build at release 1.0 came from its run on that RTL, with the
 command unit's per-semaphore take selects. It took 959 s of processor time on

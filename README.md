@@ -68,7 +68,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 
 Release 1.0 passed every release check on its RTL. Since then every scratchpad port goes through a request queue inside the scratchpad, so no timing path runs from one client through the arbiter into another, and the operand fetch reads its scales through a port of its own and marks its ports urgent when the grid is about to wait. That changed cmd (a staged semaphore write), dma, spm, opf, acc, qnt and vpu. On this RTL:
 
-- `make synth`: every unit meets alone with both builds' parameters, and both whole builds are given below.
+- `make synth`: every unit meets alone with both builds' parameters, and the whole small build meets. The linked large build misses by 41.4 ps inside the dma store engine, listed after two attempts.
 - `make pnr`, `make netlist` and `make power` were not run again. Their figures below are those of release 1.0, and the layouts of the seven changed units are still to be made.
 - Use-case targets: as for release 1.0, with the same known failures. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps 82.7% of its rate against a target of 95%, listed as missed after several measured rules.
 
@@ -92,7 +92,7 @@ Release 1.0 passed every release check on its RTL. Since then every scratchpad p
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets on this RTL, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +35.6 ps worst slack (operand fetch control into a grid row decode); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,827,835 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -731.6 ps worst slack on the final RTL, missed and listed after two attempts, mostly on paths from one scratchpad client through the arbiter's same-cycle ready into another, which meet in the flat small build; every unit meets alone ([doc/results.rst](doc/results.rst)); the link step needs 18.5 GB and must run alone | `make synth-czn_npu_large_linked` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -41.4 ps worst slack, missed and listed after two attempts on this RTL, on 23 endpoints inside the dma store engine, which meets alone by 13.1 ps; every path through the scratchpad (-731.6 ps at release 1.0) and every other unit and boundary meets ([doc/results.rst](doc/results.rst)); the link step needs 18.5 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist of the release 1.0 RTL (not repeated since): one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist of the release 1.0 RTL (not repeated since) with activity from its own simulation (target at most 5%) | 4.93% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist of release 1.0 (target at most 60%) | 57.98% | `make power` |
