@@ -79,9 +79,10 @@ Failing tests and missed targets
        the full-size design, which does not fit in the memory of our machines
        (``make synth-czn_npu_large``).
    * - ``make coverage``
-     - Passes with every cover point reached. The last full run, in CI on the final RTL,
-       gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 19 cycles
-       behind a read-modify-write (review R4) is now reached by a directed phase of the spm
+     - Passes with every cover point reached. The last full run, a ``.ci/run`` on the request
+       queue RTL, gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 21
+       cycles at a queue head behind a read-modify-write (review R4) is reached by a directed
+       phase of the spm
        bench. The top-level runs with a reset in mid-traffic and seed 2 of the acc bench,
        which failed in Verilator only, pass: the checkers judged multi-cycle properties
        across a reset at the first clock edge after it, and the acc bench took a rising edge
