@@ -160,7 +160,8 @@ is not written yet.
        the same bank, so the request can never be granted whole.
      - medium
      - Two one-word quantizer write ports, one for rows and one for columns, each with its own
-       address and grant. The arbiter had ten ports, eleven since the operand fetch's scale port (R14).
+       address and grant. The arbiter had ten ports, eleven since the operand fetch's scale
+       port (R14).
      - ``spm`` bench (ten ports), ``qnt`` bench (two write ports), top-level case
        ``gemm_edges_quant``.
    * - R12
