@@ -327,11 +327,11 @@ Weaknesses found by review and analysis
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
        cores, the longest chains first. A whole ``.ci/run`` on a clean checkout of the request
-       queue RTL passed in 1,053 s of wall time for the checks (18 minutes with the installs),
-       with 7,261 s of processor time, on 8 cores shared with a synthesis run and a
-       utilization run. On 2 cores only the processor time counts, which puts it at about an
-       hour. The release 1.0 run on a quiet machine took 13,001 s of processor time, and we
-       did not find why this one took so much less. The request queues added some 1,000 s of
+       queue RTL passed in 1,182 s of wall time for the checks (20 minutes with the installs),
+       with 9,109 s of processor time, on 8 cores with no other large job beside it. On 2 cores
+       only the processor time counts, which puts it at about 76 minutes. An earlier run of the
+       same checks beside a synthesis run took 7,261 s. The release 1.0 run took 13,001 s, and
+       we did not find why these take so much less. The request queues added some 1,000 s of
        proofs (``spm_arb`` 1,095 s and the row 37 proof 467 s, against some 140 s and a few
        seconds before). Before the changes below the jobs took 13,600 to 14,900 s. The dma, cmd, vpu, spm and
        acc coverage benches are now compiled at ``-O1`` (3,206 s to 2,390 s, under
