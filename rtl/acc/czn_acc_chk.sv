@@ -196,7 +196,7 @@ module czn_acc_chk
   czn_pkg::acc_tile_t write_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ADDR_W-1:0] row_start;
-  logic [6:0] row_bytes;
+  logic [7:0] row_bytes;
   logic [WORDS-1:0][WORD_BYTES-1:0] byte_inside;
 
   assign write_desc = tile_desc_q[writeback_tile_tag];

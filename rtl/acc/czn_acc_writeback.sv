@@ -111,7 +111,7 @@ module czn_acc_writeback
   logic                         w1_valid_q;
   row_info_t                    w1_info_q;
   logic                         w1_out_bf16_q;
-  logic      [       4:0]       w1_cols_q;
+  logic      [       5:0]       w1_cols_q;
   logic      [ADDR_W-1:0]       w1_addr_q;
   logic      [  COLS-1:0][31:0] w1_row_q;
 

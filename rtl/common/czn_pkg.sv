@@ -243,17 +243,28 @@ package czn_pkg;
     logic [AXI_ADDR_W-1:0]  dram_addr;
   } dma_body_t;
 
+  // 2:4 sparse metadata: two bits per kept element, its position in its group of four.
+  // The metadata stride of a descriptor counts units of 128 bytes.
+  localparam int unsigned SPARSE_META_W = 32;
+  localparam int unsigned META_STRIDE_W = 16;
+  localparam int unsigned META_STRIDE_UNIT = 128;
+  localparam int unsigned SPARSE_KEPT = BLOCK_ELEMS / 2;
+
+  typedef logic [SPARSE_META_W-1:0] meta_word_t;
+
   // GEMM body, words 2 to 7
   typedef struct packed {
     // word 7
-    logic [39:0]            reserved7;
+    logic [META_STRIDE_W-1:0] meta_stride;
+    logic [SPM_FIELD_W-1:0] meta_addr;
     logic [SPM_FIELD_W-1:0] bias_addr;
     // word 6
     logic [15:0]            reserved6;
     logic [SPM_FIELD_W-1:0] c_stride;
     logic [SPM_FIELD_W-1:0] c_addr;
     // word 5
-    logic [7:0]             reserved5;
+    logic [6:0]             reserved5;
+    logic                   sparse;
     logic                   bias_en;
     logic                   out_bf16;
     logic [2:0]             fmt_b;
@@ -277,7 +288,9 @@ package czn_pkg;
   // QUANT body, words 2 to 7
   typedef struct packed {
     // word 7
-    logic [63:0]            reserved7;
+    logic [23:0]            reserved7;
+    logic [META_STRIDE_W-1:0] meta_stride;
+    logic [SPM_FIELD_W-1:0] meta_addr;
     // word 6
     logic [15:0]            reserved6;
     logic [SPM_FIELD_W-1:0] col_scale_stride;
@@ -287,7 +300,8 @@ package czn_pkg;
     logic [SPM_FIELD_W-1:0] col_stride;
     logic [SPM_FIELD_W-1:0] col_addr;
     // word 4
-    logic [9:0]             reserved4;
+    logic [8:0]             reserved4;
+    logic                   prune;
     logic                   col_en;
     logic                   row_en;
     logic [2:0]             fmt;
@@ -381,6 +395,11 @@ package czn_pkg;
     logic [SCALE_W-1:0]    scale0;
   } opnd_bus_t;
 
+  // In a sparse GEMM a B bus carries two compressed blocks, for columns 2j+tn in bits [127:0]
+  // with scale0 and meta[0] and for columns 2j+tn+2G in bits [255:128] with scale1 and
+  // meta[1]. Kept element e of a block is byte e, or nibble e for E2M1.
+  typedef meta_word_t [1:0] opnd_meta_t;
+
   localparam int unsigned TILE_TAG_W = 1;
 
   // Shared grid control. In MXINT8 pairs a block stays on the buses for four cycles,
@@ -392,6 +411,7 @@ package czn_pkg;
     logic                  first;
     logic                  last;
     logic                  dual;
+    logic                  sparse;
     elem_fmt_e             fmt_a;
     elem_fmt_e             fmt_b;
     logic [TILE_TAG_W-1:0] tile;
@@ -416,7 +436,7 @@ package czn_pkg;
 
   // Operand fetch to accumulator, one per output tile in issue order
   localparam int unsigned TILE_ROWS_MAX = 32;
-  localparam int unsigned TILE_COLS_MAX = 16;
+  localparam int unsigned TILE_COLS_MAX = 32;
 
   typedef struct packed {
     job_tag_t               job_tag;
@@ -424,9 +444,10 @@ package czn_pkg;
     logic [SPM_FIELD_W-1:0] c_addr;
     logic [SPM_FIELD_W-1:0] c_stride;
     logic [5:0]             rows;
-    logic [4:0]             cols;
+    logic [5:0]             cols;
     logic                   out_bf16;
     logic                   dual;
+    logic                   sparse;
     logic                   bias_en;
   } acc_tile_t;
 

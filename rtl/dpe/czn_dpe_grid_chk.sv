@@ -73,6 +73,10 @@ module czn_dpe_grid_chk
       opf_dpe_ctrl.valid && opf_dpe_ctrl.dual
       |-> opf_dpe_ctrl.fmt_a == FMT_E2M1 && opf_dpe_ctrl.fmt_b == FMT_E2M1);
 
+  a_sparse_not_dual :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opf_dpe_ctrl.valid |-> !(opf_dpe_ctrl.dual && opf_dpe_ctrl.sparse));
+
   // A slot issued in one cycle reaches every row in the next
   for (genvar i = 0; i < GRID; i++) begin : g_row
     a_row_slot :

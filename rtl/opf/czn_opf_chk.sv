@@ -71,6 +71,10 @@ module czn_opf_chk #(
   // clock can stop for the whole reset and Verilator tests disable iff at edges only
   assign checks_off = !rst_n || !out_of_reset_q;
 
+  a_sparse_not_dual :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opf_dpe_ctrl.valid |-> !(opf_dpe_ctrl.dual && opf_dpe_ctrl.sparse));
+
   // Quiet in the first cycle after reset
   a_first_cycle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)

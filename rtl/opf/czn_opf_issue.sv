@@ -116,9 +116,10 @@ module czn_opf_issue #(
     opf_acc_tile.c_addr = chunk.c_addr;
     opf_acc_tile.c_stride = chunk.c_stride;
     opf_acc_tile.rows = chunk.rows;
-    opf_acc_tile.cols = chunk.cols;
+    opf_acc_tile.cols = 6'(chunk.cols);
     opf_acc_tile.out_bf16 = chunk.out_bf16;
     opf_acc_tile.dual = chunk.dual;
+    opf_acc_tile.sparse = 1'b0;
     opf_acc_tile.bias_en = chunk.bias_en;
     opf_acc_tile_bias = '0;
     for (int c = 0; c < ENTRIES; c++) begin
@@ -251,6 +252,7 @@ module czn_opf_issue #(
     opf_dpe_ctrl.first = ctrl_q.first;
     opf_dpe_ctrl.last  = ctrl_q.last;
     opf_dpe_ctrl.dual  = ctrl_q.dual;
+    opf_dpe_ctrl.sparse = 1'b0;
     opf_dpe_ctrl.fmt_a = ctrl_q.fmt_a;
     opf_dpe_ctrl.fmt_b = ctrl_q.fmt_b;
     opf_dpe_ctrl.tile  = ctrl_q.tile;
