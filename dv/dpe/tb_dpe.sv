@@ -56,6 +56,8 @@ module tb_dpe;
   opnd_bus_t   [SMALL_GRID-1:0]                      small_b_bus;
   opnd_bus_t   [LARGE_GRID-1:0]                      large_a_bus;
   opnd_bus_t   [LARGE_GRID-1:0]                      large_b_bus;
+  opnd_meta_t  [SMALL_GRID-1:0]                      small_b_meta;
+  opnd_meta_t  [LARGE_GRID-1:0]                      large_b_meta;
   grid_ctrl_t                                        ctrl;
   dpe_result_t [SMALL_GRID-1:0][SMALL_GRID-1:0][1:0] small_result;
   dpe_result_t [LARGE_GRID-1:0][LARGE_GRID-1:0][1:0] large_result;
@@ -72,6 +74,7 @@ module tb_dpe;
       .rst_n         (rst_n),
       .opf_dpe_a_bus (small_a_bus),
       .opf_dpe_b_bus (small_b_bus),
+      .opf_dpe_b_meta(small_b_meta),
       .opf_dpe_ctrl  (ctrl),
       .dpe_acc_result(small_result),
       .dpe_busy      (small_busy)
@@ -84,6 +87,7 @@ module tb_dpe;
       .rst_n         (rst_n),
       .opf_dpe_a_bus (large_a_bus),
       .opf_dpe_b_bus (large_b_bus),
+      .opf_dpe_b_meta(large_b_meta),
       .opf_dpe_ctrl  (ctrl),
       .dpe_acc_result(large_result),
       .dpe_busy      (large_busy)
@@ -438,6 +442,8 @@ module tb_dpe;
     small_b_bus = '0;
     large_a_bus = '0;
     large_b_bus = '0;
+    small_b_meta = '0;
+    large_b_meta = '0;
 
     // The grids start from random state, so reset must arrive as an edge.
     rst_n = 1'b1;

@@ -77,6 +77,7 @@ module tb_opf_env #(
   logic                                  opf_s_spm_urgent;
   opnd_bus_t   [         GRID-1:0]       opf_dpe_a_bus;
   opnd_bus_t   [         GRID-1:0]       opf_dpe_b_bus;
+  opnd_meta_t  [         GRID-1:0]       opf_dpe_b_meta;
   grid_ctrl_t                            opf_dpe_ctrl;
   logic                                  opf_acc_tile_valid;
   logic                                  acc_opf_tile_ready;
@@ -122,6 +123,7 @@ module tb_opf_env #(
       .opf_s_spm_urgent     (opf_s_spm_urgent),
       .opf_dpe_a_bus        (opf_dpe_a_bus),
       .opf_dpe_b_bus        (opf_dpe_b_bus),
+      .opf_dpe_b_meta       (opf_dpe_b_meta),
       .opf_dpe_ctrl         (opf_dpe_ctrl),
       .opf_acc_tile_valid   (opf_acc_tile_valid),
       .acc_opf_tile_ready   (acc_opf_tile_ready),

@@ -26,6 +26,7 @@ bind czn_dpe_grid czn_dpe_grid_chk #(
     .clk              (clk),
     .rst_n            (rst_n),
     .opf_dpe_ctrl     (opf_dpe_ctrl),
+    .opf_dpe_b_meta   (opf_dpe_b_meta),
     .row_engine_ctrl_d(row_engine_ctrl_d),
     .row_engine_a_d   (row_engine_a_d),
     .col_engine_b_d   (col_engine_b_d),

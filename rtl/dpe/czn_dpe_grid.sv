@@ -12,6 +12,7 @@ module czn_dpe_grid
     input  logic                                           rst_n,
     input  czn_pkg::opnd_bus_t   [GRID-1:0]                opf_dpe_a_bus,
     input  czn_pkg::opnd_bus_t   [GRID-1:0]                opf_dpe_b_bus,
+    input  czn_pkg::opnd_meta_t  [GRID-1:0]                opf_dpe_b_meta,
     input  czn_pkg::grid_ctrl_t                            opf_dpe_ctrl,
     output czn_pkg::dpe_result_t [GRID-1:0][GRID-1:0][1:0] dpe_acc_result,
     output logic                                           dpe_busy

@@ -7,6 +7,7 @@ module czn_dpe_grid_chk
     input logic                                     clk,
     input logic                                     rst_n,
     input czn_pkg::grid_ctrl_t                      opf_dpe_ctrl,
+    input czn_pkg::opnd_meta_t [GRID-1:0]           opf_dpe_b_meta,
     input dist_ctrl_t          [GRID-1:0]           row_engine_ctrl_d,
     input row_opnd_t           [GRID-1:0]           row_engine_a_d,
     input side_opnd_t          [GRID-1:0]           col_engine_b_d,
@@ -76,6 +77,11 @@ module czn_dpe_grid_chk
   a_sparse_not_dual :
   assert property (@(posedge clk) disable iff (!rst_n)
       opf_dpe_ctrl.valid |-> !(opf_dpe_ctrl.dual && opf_dpe_ctrl.sparse));
+
+  // The operand fetch drives no metadata in dense slots
+  a_dense_meta_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opf_dpe_ctrl.valid && !opf_dpe_ctrl.sparse |-> opf_dpe_b_meta == '0);
 
   // A slot issued in one cycle reaches every row in the next
   for (genvar i = 0; i < GRID; i++) begin : g_row

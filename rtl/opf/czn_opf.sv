@@ -51,6 +51,7 @@ module czn_opf #(
     // Grid
     output czn_pkg::opnd_bus_t  [                  GRID-1:0]       opf_dpe_a_bus,
     output czn_pkg::opnd_bus_t  [                  GRID-1:0]       opf_dpe_b_bus,
+    output czn_pkg::opnd_meta_t [                  GRID-1:0]       opf_dpe_b_meta,
     output czn_pkg::grid_ctrl_t                                    opf_dpe_ctrl,
     // Tiles to acc
     output logic                                                   opf_acc_tile_valid,
@@ -266,6 +267,7 @@ module czn_opf #(
       .need_soon         (need_soon),
       .opf_dpe_a_bus     (opf_dpe_a_bus),
       .opf_dpe_b_bus     (opf_dpe_b_bus),
+      .opf_dpe_b_meta    (opf_dpe_b_meta),
       .opf_dpe_ctrl      (opf_dpe_ctrl),
       .opf_acc_tile_valid(opf_acc_tile_valid),
       .acc_opf_tile_ready(acc_opf_tile_ready),

@@ -33,6 +33,7 @@ module czn_opf_issue #(
     output logic need_soon,
     output czn_pkg::opnd_bus_t [GRID-1:0] opf_dpe_a_bus,
     output czn_pkg::opnd_bus_t [GRID-1:0] opf_dpe_b_bus,
+    output czn_pkg::opnd_meta_t [GRID-1:0] opf_dpe_b_meta,
     output czn_pkg::grid_ctrl_t opf_dpe_ctrl,
     output logic opf_acc_tile_valid,
     input logic acc_opf_tile_ready,
@@ -241,6 +242,7 @@ module czn_opf_issue #(
         end
         opf_dpe_b_bus[j].scale0 <= b_stage_scale0[buffer_q][block_q][column];
         opf_dpe_b_bus[j].scale1 <= '0;
+        opf_dpe_b_meta[j] <= '0;
       end
     end
   end

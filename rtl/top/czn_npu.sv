@@ -265,6 +265,7 @@ module czn_npu
   // Matrix path buses
   opnd_bus_t   [          GRID-1:0]                opf_dpe_a_bus;
   opnd_bus_t   [          GRID-1:0]                opf_dpe_b_bus;
+  opnd_meta_t  [          GRID-1:0]                opf_dpe_b_meta;
   grid_ctrl_t                                      opf_dpe_ctrl;
   dpe_result_t [          GRID-1:0][GRID-1:0][1:0] dpe_acc_result;
   logic                                            opf_acc_tile_valid;
@@ -676,6 +677,7 @@ module czn_npu
       .opf_s_spm_urgent     (opf_s_spm_urgent),
       .opf_dpe_a_bus        (opf_dpe_a_bus),
       .opf_dpe_b_bus        (opf_dpe_b_bus),
+      .opf_dpe_b_meta       (opf_dpe_b_meta),
       .opf_dpe_ctrl         (opf_dpe_ctrl),
       .opf_acc_tile_valid   (opf_acc_tile_valid),
       .acc_opf_tile_ready   (acc_opf_tile_ready),
@@ -692,6 +694,7 @@ module czn_npu
       .rst_n         (rst_n_sync),
       .opf_dpe_a_bus (opf_dpe_a_bus),
       .opf_dpe_b_bus (opf_dpe_b_bus),
+      .opf_dpe_b_meta(opf_dpe_b_meta),
       .opf_dpe_ctrl  (opf_dpe_ctrl),
       .dpe_acc_result(dpe_acc_result),
       .dpe_busy      (dpe_busy)
