@@ -190,6 +190,9 @@ static inline void czn_desc_set(czn_desc_t *desc, unsigned word, unsigned lsb, u
 #define CZN_GEMM_C_ADDR           CZN_FIELD(6, 0, 24)
 #define CZN_GEMM_C_STRIDE         CZN_FIELD(6, 24, 24)
 #define CZN_GEMM_BIAS_ADDR        CZN_FIELD(7, 0, 24)
+#define CZN_GEMM_SPARSE           CZN_FIELD(5, 56, 1)
+#define CZN_GEMM_META_ADDR        CZN_FIELD(7, 24, 24)
+#define CZN_GEMM_META_STRIDE      CZN_FIELD(7, 48, 16)
 
 /* QUANT */
 #define CZN_QUANT_SRC_ADDR        CZN_FIELD(2, 0, 24)
@@ -208,6 +211,12 @@ static inline void czn_desc_set(czn_desc_t *desc, unsigned word, unsigned lsb, u
 #define CZN_QUANT_COL_STRIDE      CZN_FIELD(5, 24, 24)
 #define CZN_QUANT_COL_SCALE_ADDR  CZN_FIELD(6, 0, 24)
 #define CZN_QUANT_COL_SCALE_STRIDE CZN_FIELD(6, 24, 24)
+#define CZN_QUANT_PRUNE           CZN_FIELD(4, 54, 1)
+#define CZN_QUANT_META_ADDR       CZN_FIELD(7, 0, 24)
+#define CZN_QUANT_META_STRIDE     CZN_FIELD(7, 24, 16)
+
+/* Metadata strides of GEMM and QUANT count units of this many bytes */
+#define CZN_META_STRIDE_UNIT      128u
 
 /* VECTOR */
 #define CZN_VECTOR_LOAD           CZN_FIELD(2, 0, 1)

@@ -1,8 +1,9 @@
-# The software header agrees with the model's register map and descriptor layouts
+# The software header agrees with the shared package's descriptors and the model's register map
 import os
 import re
 
 from czn_model import desc, jobs
+from test_desc import flatten_vector_params, localparams, package_source, struct_fields
 
 HEADER = os.path.join(os.path.dirname(__file__), "..", "..", "..", "include", "czn_regs.h")
 
@@ -30,26 +31,40 @@ def header_fields(prefix):
     return found
 
 
-def check_layout(prefix, layout, first_bit=128):
-    expected = {name: place for name, place in field_positions(layout, first_bit).items()
-                if not name.startswith(("reserved", "param"))}
-    assert header_fields(prefix) == expected
+def named_fields(layout, first_bit):
+    return {name: place for name, place in field_positions(layout, first_bit).items()
+            if not name.startswith(("reserved", "param"))}
+
+
+def check_layout(prefix, layout, struct, first_bit=128):
+    found = header_fields(prefix)
+    package = flatten_vector_params(struct_fields(package_source(), struct))
+    assert found == named_fields(package, first_bit)
+
+    # The model may lag the package by new fields, but the fields it has must agree
+    model = named_fields(layout, first_bit)
+    assert {name: found.get(name) for name in model} == model
 
 
 def test_dma_body():
-    check_layout("DMA", desc.DMA_BODY)
+    check_layout("DMA", desc.DMA_BODY, "dma_body_t")
 
 
 def test_gemm_body():
-    check_layout("GEMM", desc.GEMM_BODY)
+    check_layout("GEMM", desc.GEMM_BODY, "gemm_body_t")
 
 
 def test_quant_body():
-    check_layout("QUANT", desc.QUANT_BODY)
+    check_layout("QUANT", desc.QUANT_BODY, "quant_body_t")
 
 
 def test_vector_body():
-    check_layout("VECTOR", desc.VECTOR_BODY)
+    check_layout("VECTOR", desc.VECTOR_BODY, "vector_body_t")
+
+
+def test_meta_stride_unit():
+    match = re.search(r"#define CZN_META_STRIDE_UNIT\s+(\d+)u", header_text())
+    assert match and int(match.group(1)) == localparams(package_source())["META_STRIDE_UNIT"]
 
 
 def test_common_words():
