@@ -28,9 +28,9 @@ and ``czn_npu_large``, are the synthesis tops.
    * - MXFP8 or MXFP6 MACs per cycle
      - 2,048
      - 512
-   * - Output tile (normal, E2M1 dual mode)
-     - 16 x 16, 32 x 16
-     - 8 x 8, 16 x 8
+   * - Output tile (normal, E2M1 dual mode, sparse)
+     - 16 x 16, 32 x 16, 16 x 32
+     - 8 x 8, 16 x 8, 8 x 16
    * - Element store
      - 1 MiB, 32 banks of 1,024 x 256 bits
      - 256 KiB, 16 banks of 512 x 256 bits
@@ -471,14 +471,17 @@ numerics of the numerics specification.
      - [50:48], [53:51]
      - ``fmt_a``, ``fmt_b``: 0 E4M3, 1 E5M2, 2 E2M3, 3 E3M2, 4 E2M1, 5 MXINT8.
    * - 5
-     - [54], [55]
-     - ``out_bf16``, ``bias_en``
+     - [54], [55], [56]
+     - ``out_bf16``, ``bias_en``, ``sparse``
    * - 6
      - [23:0], [47:24]
      - ``c_addr``, ``c_stride``
    * - 7
-     - [23:0]
-     - ``bias_addr``
+     - [23:0], [47:24]
+     - ``bias_addr``, ``meta_addr``
+   * - 7
+     - [63:48]
+     - ``meta_stride``, in units of 128 bytes.
 
 A is M x K and B is N x K, both with K contiguous, so B holds the transpose of the usual K x N
 operand. Element (m, k) of A is the byte at ``a_addr + m*a_stride + k`` for 8-bit and 6-bit
@@ -493,6 +496,49 @@ A GEMM is invalid when ``fmt_a`` or ``fmt_b`` is 6 or 7, when M, N or K is zero,
 multiple of 32, or when ``c_addr``, ``c_stride`` or ``bias_addr`` is not a multiple of the
 output element size (4 or 2 bytes), or, with ``bias_en`` set, when ``bias_addr`` is not a
 multiple of 4.
+
+Sparse B operand
+^^^^^^^^^^^^^^^^
+
+With ``sparse`` set, B is 2:4 sparse along K. In every group of four consecutive K positions of
+a B row two elements are kept, and a metadata word records which ones. A is always dense. The
+numerics specification gives the result of a sparse block in its section "2:4 structured
+sparsity".
+
+A compressed block holds the 16 kept elements of one 32-element K block in position order, two
+per group. Row n of B holds ``ceil(K/32)`` compressed blocks, so it is half as long as a dense
+row. Kept element e (0 to 15) of block kb is the byte at ``b_addr + n*b_stride + 16*kb + e`` for
+8-bit and 6-bit formats, and nibble ``e mod 2`` of the byte at ``b_addr + n*b_stride + 8*kb +
+e/2`` for E2M1. A compressed block therefore takes 16 bytes, or 8 bytes in E2M1. The alignment
+rules of ``b_addr`` and ``b_stride`` stay those of a dense B. B scales are stored and read
+exactly as in a dense GEMM, one per row and K block at ``b_scale_addr + kb*b_scale_stride + n``.
+
+The metadata word of a compressed block is 32 bits, stored little-endian. Bits [2e+1:2e] hold
+p_e, the position (0 to 3) of kept element e within its group g = e/2, so kept element e comes
+from K position ``32*kb + 4*(e/2) + p_e``. For example, the word 0x4444448D keeps positions 1
+and 3 of group 0 (nibble 0xD), positions 4 and 6 of group 1 (nibble 0x8), and the first two
+positions of groups 2 to 7 (nibble 0x4).
+
+Metadata words are kept in the element store in groups of 32 B rows, with the K blocks of a
+group next to each other. The word of row n in K block kb is at
+
+    meta_addr + (n/32) * meta_stride * 128 + 128*kb + 4*(n mod 32)
+
+so one K block of one group is 128 bytes, four whole scratchpad words, and a group takes
+``meta_stride * 128`` bytes. For example, with N = 40, K = 96 (three K blocks), ``meta_addr`` =
+0x8000 and the smallest legal ``meta_stride`` of 3, rows 0 to 31 use 0x8000 to 0x817F and rows 32
+to 39 use the first 32 bytes of each 128-byte block from 0x8180 to 0x82FF. The word of row 37 in
+K block 2 is at 0x8000 + 384 + 256 + 20 = 0x8294.
+
+We chose this layout because the quantizer writes metadata four whole words at a time, pad rows
+of a last partial group included. With the rows of a group kept together and at least 128 bytes
+of stride for every K block, those pad rows land inside their own group. If all rows of one K
+block were stored together instead, the pad rows of the last group would overwrite the first
+rows of the next K block whenever N is not a multiple of 32.
+
+A GEMM with ``sparse`` set is also invalid when ``meta_addr`` is not a multiple of 128, when
+``meta_addr`` is in the scale store (bit 20 set), or when ``meta_stride`` is less than
+``ceil(K/32)``. Without ``sparse`` the metadata fields are ignored.
 
 QUANT
 ~~~~~
@@ -517,14 +563,17 @@ both in one pass.
      - [23:0], [47:24]
      - ``row_scale_addr``, ``row_scale_stride``
    * - 4
-     - [48], [51:49], [52], [53]
-     - ``src_bf16``, ``fmt``, ``row_en``, ``col_en``
+     - [48], [51:49], [52], [53], [54]
+     - ``src_bf16``, ``fmt``, ``row_en``, ``col_en``, ``prune``
    * - 5
      - [23:0], [47:24]
      - ``col_addr``, ``col_stride``
    * - 6
      - [23:0], [47:24]
      - ``col_scale_addr``, ``col_scale_stride``
+   * - 7
+     - [23:0], [39:24]
+     - ``meta_addr``, ``meta_stride`` in units of 128 bytes.
 
 Source element (m, n) is at ``src_addr + m*src_stride + 4n`` (or ``2n`` for BF16). The row
 output is stored [M][N]: element (m, n) at ``row_addr + m*row_stride + n`` (E2M1: nibble
@@ -549,6 +598,34 @@ The blocks of one output are written in no fixed order, so bytes that one output
 than once (an output that overlaps itself, for example with a zero stride or by aliasing) are
 undefined. Every write of a QUANT on a write port is granted before any write of the next QUANT
 on that port.
+
+Pruning
+^^^^^^^
+
+With ``prune`` set, the quantizer prunes its source 2:4 along rows and then quantizes the pruned
+tile, so every enabled output sees the same pruned values. The numerics specification gives the
+pruning rule in its section "Quantization".
+
+The row output is written compressed, laid out as a sparse B operand with m in place of n. Kept
+element e of block kb of row m is the byte at ``row_addr + m*row_stride + 16*kb + e``, or nibble
+``e mod 2`` of the byte at ``row_addr + m*row_stride + 8*kb + e/2`` in E2M1. Rows m < M are
+written, each padded to ``ceil(N/32)`` whole compressed blocks, and the row scales are written as
+without pruning. The metadata word of row m in K block kb is written at ``meta_addr +
+(m/32)*meta_stride*128 + 128*kb + 4*(m mod 32)``, with the two positions of every group in
+increasing order. Metadata goes out as four whole scratchpad words for every group of 32 rows
+and K block. Rows past M in the last group get 0x44444444, the metadata of a zero row (positions
+0 and 1 of every group). A later GEMM can therefore take the row output, its scales and its
+metadata as a sparse B operand with the same ``meta_addr`` and ``meta_stride``.
+
+The column output, alone or beside the row output, is the dense quantization of the pruned tile
+in the usual column layout, and it has no metadata. A single pass with both outputs writes
+exactly the bytes of a pruned row pass followed by a pruned column pass.
+
+A QUANT with ``prune`` and ``row_en`` set is also invalid when ``meta_addr`` is not a multiple of
+128, when ``meta_addr`` is in the scale store (bit 20 set), or when ``meta_stride`` is less than
+``ceil(N/32)``. The metadata fields are ignored without ``prune`` and when ``row_en`` is clear.
+Metadata must not overlap the source or the other outputs, and the bytes where it does are
+undefined.
 
 VECTOR
 ~~~~~~
@@ -808,7 +885,7 @@ order of turns.
      - read
      - 8
      - 4
-     - elements (rows and the bias row)
+     - elements (rows, metadata and the bias row)
    * - 4
      - Accumulator write (``acc_wr``)
      - write
@@ -853,6 +930,11 @@ order of turns.
      - scales
 
 The S port carries every A and B scale of a GEMM, so the A and B ports read only element words.
+In a sparse GEMM the B port reads the compressed B rows, the metadata and the bias row. One
+metadata read covers two consecutive K blocks of one 32-row group on the large build (eight
+words) and one K block on the small build (four words). A sparse tile has 4G columns, so its B
+scales take one scale word per K block on the large build and half a scale word on the small
+build.
 Each port has the signals ``<prefix>_spm_req_valid``, ``spm_<prefix>_req_ready``,
 ``<prefix>_spm_req`` (write flag and word address), ``<prefix>_spm_req_word_en`` (not on the S
 port), write data and byte masks on write ports, ``spm_<prefix>_grant``, and on read ports

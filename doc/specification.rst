@@ -242,6 +242,137 @@ highest slice the pair uses. In an MXINT8 pair the special values of all four ph
 into the block result: a NaN, an infinity times zero or opposite infinities in any phase make
 it NaN, and the merge starts afresh with each block's phase 0.
 
+2:4 structured sparsity
+-----------------------
+
+A GEMM can take its B operand 2:4 sparse along K, with A dense. The interface specification
+gives the compressed blocks and the metadata words in its section "Sparse B operand". A
+compressed block of B row n in K block kb holds 16 kept elements b_e (e = 0 to 15) and, from its
+metadata word, the position p_e (0 to 3) of each within its group of four. With the 32 elements
+a_0 to a_31 of the matching A block, the block value is
+
+    V = 2^(Xa-127) * 2^(Xb-127) * (sum over e of b_e * a[4*(e/2) + p_e]
+                                   + sum over pruned p of a_p * (+0))
+
+where a position p of the block is pruned when no kept element of its group names it. The sum
+is exact, and special values take precedence in the order of the block products above, the
+pruned positions counting as products with +0. The block value is therefore NaN if either scale
+is 0xFF, if any of the 32 A elements or the 16 kept elements is NaN, if an infinity meets a zero
+(an A infinity at a pruned position, or an A infinity times a kept zero), or if products of
+opposite infinite signs occur. Otherwise an infinite product gives that infinity, and an exact
+zero sum is +0. Blocks are accumulated in K order with one rounding each, exactly as in the
+dense GEMM.
+
+Every metadata value is legal. Two kept elements of a group may name the same position, and
+then both multiply that A element while the positions of the group that neither names are
+pruned. When every group names two different positions, the block value equals the dense block
+value of the decompressed B (each kept element at its position and zeros elsewhere) bit for
+bit, special values included.
+
+A elements past K are zero as in the dense GEMM. A kept element whose K position ``32*kb +
+4*(e/2) + p_e`` is K or more is zeroed by the operand fetch, whatever the scratchpad holds, so
+the mask goes by the position a kept element names and not by its index e. Columns n >= N are
+computed on zero operands and never written.
+
+Example. Take an E5M2 A block and an E4M3 B block, both scales 127 and K = 32. A holds a_0 = +inf,
+a_2 = 2.0, a_5 = -1.0 and zeros elsewhere. The metadata word is 0x4444449A and the kept elements
+are b_0 = 1.0, b_1 = 0.5, b_2 = 0.5 and zeros. Group 0 (nibble 0xA) names position 2 twice, so
+b_0 and b_1 both multiply a_2, and positions 0, 1 and 3 are pruned. Group 1 (nibble 0x9) names
+positions 1 and 2 of its group, K positions 5 and 6, so b_2 multiplies a_5. The finite products
+sum to 2.0 + 1.0 - 0.5 = 2.5, but the infinity a_0 sits at a pruned position and meets +0, so
+the block value is NaN. With a_0 = 0 the block value is 2.5.
+
+Sparse mode of the grid
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In a sparse slot every engine takes one dense A block and two compressed B blocks and makes two
+block results, one for each accumulate pipe of acc. The control word carries a ``sparse`` bit
+beside the format pair, so sparse and dense slots can follow each other in consecutive cycles,
+either way round. ``sparse`` and ``dual`` are never both set, and a sparse E2M1 x E2M1 GEMM runs
+with ``dual`` clear. The A bus is unchanged and carries one dense block with ``scale0``.
+
+In slot t = 2 * tm + tn, the B bus of grid column j and the grid input ``opf_dpe_b_meta``
+(``czn_pkg::opnd_meta_t [GRID-1:0]``) carry the two compressed blocks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - B operand
+     - Pipe
+     - Output column
+   * - ``data[127:0]``, ``scale0``, ``opf_dpe_b_meta[j][0]``
+     - 0
+     - 2j + tn
+   * - ``data[255:128]``, ``scale1``, ``opf_dpe_b_meta[j][1]``
+     - 1
+     - 2j + tn + 2G
+
+Kept element e is byte e of its half in 8-bit and 6-bit formats, and nibble e of the half's low
+64 bits in E2M1. The operand fetch drives the metadata from its own registers like the buses.
+In dense slots it drives the metadata to zero, and the engines ignore it.
+
+The column decoder turns each metadata word into a 2-bit select per lane and sends the selects
+with the decoded B elements through its registered distribution. Every engine lane then picks
+one of the four decoded A elements of its group with its select. Half h of the lanes serves
+pipe h, and the adder tree splits into its two 16-product halves, lanes 0 to 15 summing into the
+pipe-0 result and lanes 16 to 31 into the pipe-1 result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 32 32
+
+   * - Format pair
+     - Lane
+     - B operand
+     - A operand
+   * - Without MXINT8
+     - 16h + e
+     - Kept element e of half h
+     - A element 4 * (e/2) + p_e, with p_e from ``opf_dpe_b_meta[j][h]``
+   * - With MXINT8, phase ph
+     - 16h + 4p + q
+     - Nibble q[0] of kept element e = 4 * ph + p of half h
+     - Nibble q[1] of the A element that kept element names
+
+An MXINT8 block takes four phases, as in the dense mode. The two results of an engine leave on
+``dpe_acc_result[i][j][0]`` (column 2j + tn) and ``dpe_acc_result[i][j][1]`` (column 2j + tn +
+2G), each with its own exponent from its own B scale and its own NaN and infinity flags. They
+leave with the dense latency, four cycles after the control word (after phase 3 in MXINT8
+pairs).
+
+A sparse tile is 2G rows by 4G columns. Engine (i, j) computes rows 2i + tm and columns 2j + tn
+(pipe 0) and 2j + tn + 2G (pipe 1). ``czn_pkg::acc_tile_t`` carries the ``sparse`` bit and a
+6-bit ``cols`` field, and ``TILE_COLS_MAX`` is 32, so ``opf_acc_tile_bias`` holds 32 bias words.
+acc writes a sparse tile back row by row with byte masks, in FP32 or BF16, with bias[n] added to
+all 4G columns, exactly as a dense tile. The operand fetch issues a sparse tile only against an
+acc credit, as it does a dense one.
+
+We count the MACs of a sparse GEMM as those of the dense GEMM it stands for, 32 per block
+result. Every sparse pair makes twice its dense number of block results, and E2M1 x E2M1 keeps
+the rate of its dense dual mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Format pair
+     - Block results per engine and cycle, dense and sparse
+     - Sparse MACs per cycle, large build
+     - Sparse MACs per cycle, small build
+   * - Neither operand MXINT8, not both E2M1
+     - 1 and 2
+     - 4,096
+     - 1,024
+   * - E2M1 x E2M1
+     - 2 (dual mode) and 2
+     - 4,096
+     - 1,024
+   * - Either operand MXINT8
+     - 1/4 and 1/2
+     - 1,024
+     - 256
+
 Quantization
 ------------
 
@@ -276,6 +407,27 @@ Quantizing along rows and transposing does not give the same result as transposi
 quantizing along columns, because the scale belongs to one axis. The GEMM of the backward pass
 therefore reads the column output of the quantizer, never a transposed copy of the row output.
 A single pass that writes both axes gives exactly the same bytes as two separate passes.
+
+Pruning
+~~~~~~~
+
+A QUANT with ``prune`` set prunes its source tile 2:4 along rows before it takes any maxima.
+Within every group of four consecutive elements of a row (n = 4g to 4g + 3, elements past N
+counted as +0), the two largest magnitudes are kept and the other two elements become +0. NaN
+ranks above every number, infinities included. Equal magnitudes go to the lower position, with
+-0 and +0 equal and any two NaNs equal. A kept element keeps its value and sign. The pruned tile
+is then quantized by the rules above, so the shared exponent of a block comes from its kept
+elements. The metadata names the kept positions of each group in increasing order. The row
+output is written compressed and the column output dense, as the interface specification
+describes in its section "QUANT".
+
+Example. Take a row with N = 8 quantized to E4M3, holding 0.5, -1.5, 1.5, 1.5 in group 0 and
+-0, +0, 0.25, -0 in group 1. In group 0 the three values of magnitude 1.5 tie, so positions 1
+and 2 are kept and positions 0 and 3 become +0. In group 1, 0.25 is kept with the lowest of the
+three zeros, the -0 at position 0. Groups 2 to 7 lie past N and keep positions 0 and 1. The
+metadata word is 0x44444489. amax is 1.5, so X = 0 - 8 = -8 and the scale byte is 119. The
+compressed block holds -1.5, 1.5, -0 and 0.25 as the codes 0xFC, 0x7C, 0x80 and 0x68, followed
+by twelve 0x00 bytes. The column output sees +0 at n = 0, 3, 5 and 7.
 
 Scale layout
 ------------
