@@ -186,7 +186,8 @@ Global registers
      - ``PERF_MACS_LO``, ``_HI``
      - RO
      - MACs issued: per engine 32 for each block, 64 in the E2M1 dual mode, 8 per cycle of
-       an MXINT8 block.
+       an MXINT8 block. A sparse slot counts the MACs of the dense GEMM it stands for, 32 for
+       each of its two block results (64 a cycle, 16 a cycle in MXINT8 pairs).
    * - 0x0048
      - ``PERF_CTRL``
      - WO
@@ -497,6 +498,11 @@ multiple of 32, or when ``c_addr``, ``c_stride`` or ``bias_addr`` is not a multi
 output element size (4 or 2 bytes), or, with ``bias_en`` set, when ``bias_addr`` is not a
 multiple of 4.
 
+Every address a GEMM computes for A, B, their scales, the metadata, the bias and C must stay
+in the store its base address names, and C must not overlap anything the same GEMM reads. The
+outputs a GEMM writes where these rules are broken are undefined, because the operand fetch may
+read an input before or after the accumulator writes over it.
+
 Sparse B operand
 ^^^^^^^^^^^^^^^^
 
@@ -525,10 +531,12 @@ group next to each other. The word of row n in K block kb is at
     meta_addr + (n/32) * meta_stride * 128 + 128*kb + 4*(n mod 32)
 
 so one K block of one group is 128 bytes, four whole scratchpad words, and a group takes
-``meta_stride * 128`` bytes. For example, with N = 40, K = 96 (three K blocks), ``meta_addr`` =
-0x8000 and the smallest legal ``meta_stride`` of 3, rows 0 to 31 use 0x8000 to 0x817F and rows 32
-to 39 use the first 32 bytes of each 128-byte block from 0x8180 to 0x82FF. The word of row 37 in
-K block 2 is at 0x8000 + 384 + 256 + 20 = 0x8294.
+``meta_stride * 128`` bytes. ``meta_addr`` is a multiple of 256 and ``meta_stride`` is even, so
+K blocks 2i and 2i + 1 of a group are one aligned 256-byte window, which the large build reads
+with one eight-word request. For example, with N = 40, K = 96 (three K blocks), ``meta_addr`` =
+0x8000 and the smallest legal ``meta_stride`` of 4, rows 0 to 31 use 0x8000 to 0x817F (0x8180
+to 0x81FF stay unused) and rows 32 to 39 use the first 32 bytes of each 128-byte block from
+0x8200 to 0x837F. The word of row 37 in K block 2 is at 0x8000 + 512 + 256 + 20 = 0x8314.
 
 We chose this layout because the quantizer writes metadata four whole words at a time, pad rows
 of a last partial group included. With the rows of a group kept together and at least 128 bytes
@@ -536,9 +544,9 @@ of stride for every K block, those pad rows land inside their own group. If all 
 block were stored together instead, the pad rows of the last group would overwrite the first
 rows of the next K block whenever N is not a multiple of 32.
 
-A GEMM with ``sparse`` set is also invalid when ``meta_addr`` is not a multiple of 128, when
-``meta_addr`` is in the scale store (bit 20 set), or when ``meta_stride`` is less than
-``ceil(K/32)``. Without ``sparse`` the metadata fields are ignored.
+A GEMM with ``sparse`` set is also invalid when ``meta_addr`` is not a multiple of 256, when
+``meta_addr`` is in the scale store (bit 20 set), when ``meta_stride`` is odd, or when
+``meta_stride`` is less than ``ceil(K/32)``. Without ``sparse`` the metadata fields are ignored.
 
 QUANT
 ~~~~~
@@ -622,8 +630,9 @@ in the usual column layout, and it has no metadata. A single pass with both outp
 exactly the bytes of a pruned row pass followed by a pruned column pass.
 
 A QUANT with ``prune`` and ``row_en`` set is also invalid when ``meta_addr`` is not a multiple of
-128, when ``meta_addr`` is in the scale store (bit 20 set), or when ``meta_stride`` is less than
-``ceil(N/32)``. The metadata fields are ignored without ``prune`` and when ``row_en`` is clear.
+256, when ``meta_addr`` is in the scale store (bit 20 set), when ``meta_stride`` is odd, or when
+``meta_stride`` is less than ``ceil(N/32)``, the same rules as for a sparse GEMM, so that the
+output can be read by one. The metadata fields are ignored without ``prune`` and when ``row_en`` is clear.
 Metadata must not overlap the source or the other outputs, and the bytes where it does are
 undefined.
 

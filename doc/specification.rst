@@ -344,8 +344,9 @@ pairs).
 A sparse tile is 2G rows by 4G columns. Engine (i, j) computes rows 2i + tm and columns 2j + tn
 (pipe 0) and 2j + tn + 2G (pipe 1). ``czn_pkg::acc_tile_t`` carries the ``sparse`` bit and a
 6-bit ``cols`` field, and ``TILE_COLS_MAX`` is 32, so ``opf_acc_tile_bias`` holds 32 bias words.
-acc writes a sparse tile back row by row with byte masks, in FP32 or BF16, with bias[n] added to
-all 4G columns, exactly as a dense tile. The operand fetch issues a sparse tile only against an
+The accumulator of every column n of the 4G starts at bias[n] (or +0), as in the dense GEMM,
+and acc writes a sparse tile back row by row with byte masks, in FP32 or BF16, exactly as a
+dense tile. The operand fetch issues a sparse tile only against an
 acc credit, as it does a dense one.
 
 We count the MACs of a sparse GEMM as those of the dense GEMM it stands for, 32 per block
