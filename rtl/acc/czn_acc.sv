@@ -1,8 +1,9 @@
 // Accumulator unit: one normalizer and one FP32 accumulate loop per engine
 // pipe, two tile buffers, and the scratchpad write-back. A tile descriptor
 // from opf claims the next free buffer, which fills as the slots' last blocks
-// leave the loops and is then written back row by row. opf holds one credit
-// per free buffer and gets it back as a pulse when a buffer is freed.
+// leave the loops and is then written back row by row. Pipe 1 holds rows
+// 2G and up of a dual tile, or columns 2G and up of a sparse tile. opf holds
+// one credit per free buffer and gets it back as a pulse when a buffer is freed.
 module czn_acc
   import czn_acc_pkg::*;
 #(
@@ -18,7 +19,7 @@ module czn_acc
     input  logic                                                             opf_acc_tile_valid,
     output logic                                                             acc_opf_tile_ready,
     input  czn_pkg::acc_tile_t                                               opf_acc_tile,
-    // Columns past 2G do not exist in the small build
+    // Columns past 4G do not exist in the small build
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 [czn_pkg::TILE_COLS_MAX-1:0][    31:0]      opf_acc_tile_bias,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -41,20 +42,20 @@ module czn_acc
   localparam int unsigned COLS = 2 * GRID;
 
   // Tile buffer bookkeeping
-  tile_state_e        [TILE_BUFFERS-1:0]                      tile_state_q;
-  czn_pkg::acc_tile_t [TILE_BUFFERS-1:0]                      tile_desc_q;
-  logic               [TILE_BUFFERS-1:0][COLS-1:0][     31:0] tile_bias_q;
-  tile_tag_t                                                  load_tag_q;
-  logic                                                       accept_enable_q;
-  logic                                                       tile_accept;
-  logic                                                       tile_filled;
-  tile_tag_t                                                  tile_filled_tag;
-  logic                                                       writeback_tile_start_valid;
-  tile_tag_t                                                  writeback_tile_start_tag;
-  logic                                                       writeback_tile_free_valid;
-  tile_tag_t                                                  writeback_tile_free_tag;
-  logic               [        GRID-1:0][GRID-1:0][PIPES-1:0] loop_buffer_valid_l4;
-  acc_result_t        [        GRID-1:0][GRID-1:0][PIPES-1:0] loop_buffer_result_l4;
+  tile_state_e        [TILE_BUFFERS-1:0]                             tile_state_q;
+  czn_pkg::acc_tile_t [TILE_BUFFERS-1:0]                             tile_desc_q;
+  logic               [TILE_BUFFERS-1:0][PIPES-1:0][ COLS-1:0][31:0] tile_bias_q;
+  tile_tag_t                                                         load_tag_q;
+  logic                                                              accept_enable_q;
+  logic                                                              tile_accept;
+  logic                                                              tile_filled;
+  tile_tag_t                                                         tile_filled_tag;
+  logic                                                              writeback_tile_start_valid;
+  tile_tag_t                                                         writeback_tile_start_tag;
+  logic                                                              writeback_tile_free_valid;
+  tile_tag_t                                                         writeback_tile_free_tag;
+  logic               [        GRID-1:0][ GRID-1:0][PIPES-1:0]       loop_buffer_valid_l4;
+  acc_result_t        [        GRID-1:0][ GRID-1:0][PIPES-1:0]       loop_buffer_result_l4;
 
   // The tile FIFO stays closed in the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,10 +99,14 @@ module czn_acc
       end
     end
 
+    // Bias per pipe. Pipe 1 adds the upper columns in a sparse tile and the
+    // same columns as pipe 0 otherwise, so the loops never look at the mode.
     always_ff @(posedge clk) begin
       if (tile_accept && load_tag_q == tile_tag_t'(tag)) begin
         tile_desc_q[tag] <= opf_acc_tile;
-        tile_bias_q[tag] <= opf_acc_tile.bias_en ? opf_acc_tile_bias[COLS-1:0] : '0;
+        tile_bias_q[tag][0] <= opf_acc_tile.bias_en ? opf_acc_tile_bias[COLS-1:0] : '0;
+        tile_bias_q[tag][1] <= !opf_acc_tile.bias_en ? '0
+            : opf_acc_tile.sparse ? opf_acc_tile_bias[2*COLS-1:COLS] : opf_acc_tile_bias[COLS-1:0];
       end
     end
   end
@@ -118,15 +123,14 @@ module czn_acc
   // Engine pipes
   for (genvar row = 0; row < GRID; row++) begin : g_row
     for (genvar column = 0; column < GRID; column++) begin : g_column
-      logic [TILE_BUFFERS-1:0][1:0][31:0] tile_norm_bias;
-
-      for (genvar tag = 0; tag < TILE_BUFFERS; tag++) begin : g_bias
-        assign tile_norm_bias[tag] = tile_bias_q[tag][2*column+:2];
-      end
-
       for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
-        logic         norm_loop_valid_n2;
-        acc_operand_t norm_loop_operand_n2;
+        logic         [TILE_BUFFERS-1:0][1:0][31:0] tile_norm_bias;
+        logic                                       norm_loop_valid_n2;
+        acc_operand_t                               norm_loop_operand_n2;
+
+        for (genvar tag = 0; tag < TILE_BUFFERS; tag++) begin : g_bias
+          assign tile_norm_bias[tag] = tile_bias_q[tag][pipe][2*column+:2];
+        end
 
         czn_acc_norm u_norm (
             .clk                 (clk),
@@ -150,10 +154,10 @@ module czn_acc
   end
 
   // Tile buffers and write-back
-  tile_tag_t                  writeback_buffer_tag;
-  logic                       writeback_pending;
-  tile_row_t                  writeback_buffer_row;
-  logic      [COLS-1:0][31:0] buffer_writeback_row;
+  tile_tag_t                    writeback_buffer_tag;
+  logic                         writeback_pending;
+  tile_row_t                    writeback_buffer_row;
+  logic      [2*COLS-1:0][31:0] buffer_writeback_row;
 
   czn_acc_tile_buffer #(
       .GRID(GRID)

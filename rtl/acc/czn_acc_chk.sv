@@ -86,9 +86,17 @@ module czn_acc_chk
 
   a_tile_shape :
   assert property (@(posedge clk) disable iff (!rst_n) tile_accept |-> opf_acc_tile.rows != '0
-      && opf_acc_tile.cols != '0 && 32'(opf_acc_tile.cols) <= 2 * GRID
+      && opf_acc_tile.cols != '0 && !(opf_acc_tile.dual && opf_acc_tile.sparse)
+      && 32'(opf_acc_tile.cols) <= (opf_acc_tile.sparse ? 4 * GRID : 2 * GRID)
       && 32'(opf_acc_tile.rows) <= (opf_acc_tile.dual ? 4 * GRID : 2 * GRID))
-  else $error("czn_acc: tile of %0d x %0d outside the grid", opf_acc_tile.rows, opf_acc_tile.cols);
+  else
+    $error(
+        "czn_acc: tile of %0d x %0d outside the grid (dual %0d, sparse %0d)",
+        opf_acc_tile.rows,
+        opf_acc_tile.cols,
+        opf_acc_tile.dual,
+        opf_acc_tile.sparse
+    );
 
   // Result stream: every engine pipe in step with engine (0, 0) pipe 0. Only
   // the control fields of a result are checked here.
@@ -114,10 +122,15 @@ module czn_acc_chk
 
       a_second_pipe :
       assert property (@(posedge clk) disable iff (!rst_n) result1.valid == (lead.valid
-          && tile_desc_q[lead.tile].dual) && (!result1.valid || (result1.slot == lead.slot
-          && result1.first == lead.first && result1.last == lead.last
-          && result1.tile == lead.tile)))
-      else $error("czn_acc: engine (%0d, %0d) pipe 1 valid outside a dual tile", row, column);
+          && (tile_desc_q[lead.tile].dual || tile_desc_q[lead.tile].sparse))
+          && (!result1.valid || (result1.slot == lead.slot && result1.first == lead.first
+          && result1.last == lead.last && result1.tile == lead.tile)))
+      else
+        $error(
+            "czn_acc: engine (%0d, %0d) pipe 1 valid outside a dual or sparse tile, or missing",
+            row,
+            column
+        );
     end
   end
 
@@ -315,9 +328,34 @@ module czn_acc_chk
   else $error("czn_acc: idle while holding a tile");
 
   // Reached
+  logic row_middle_q;
+  logic last_sparse_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_middle_q  <= 1'b0;
+      last_sparse_q <= 1'b0;
+    end else begin
+      if (push) begin
+        row_middle_q <= !writeback_row_done;
+      end
+      if (tile_accept) begin
+        last_sparse_q <= opf_acc_tile.sparse;
+      end
+    end
+  end
+
   c_second_request :
   cover property (@(posedge clk) disable iff (!rst_n) acc_wr_spm_req_valid
       && !writeback_row_done && spm_acc_wr_req_ready);
+  c_three_request_row :
+  cover property (@(posedge clk) disable iff (!rst_n) push && row_middle_q && !writeback_row_done);
+  c_sparse_after_dense_held :
+  cover property (@(posedge clk) disable iff (!rst_n) tile_accept && opf_acc_tile.sparse
+      && !last_sparse_q && tiles_held_q != '0);
+  c_dense_after_sparse_held :
+  cover property (@(posedge clk) disable iff (!rst_n) tile_accept && !opf_acc_tile.sparse
+      && last_sparse_q && tiles_held_q != '0);
   c_both_buffers_held :
   cover property (@(posedge clk) disable iff (!rst_n) tiles_held_q == 2'd2 && opf_acc_tile_valid);
 

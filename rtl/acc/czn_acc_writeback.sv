@@ -1,9 +1,10 @@
 // Tile write-back to the scratchpad, one row at a time. A sequencer walks the
 // rows of each finished tile, the next stage reads the row, converts it to
-// BF16 if asked and shifts it to its byte offset inside a two-request window,
-// and the request register that drives the port takes one or two requests of
-// the port's width from each row. A tile buffer is freed when its last request
-// is pushed, and a job is reported done after the grant pulse of its last one.
+// BF16 if asked and shifts it to its byte offset inside a window of three
+// port-wide requests, and the request register that drives the port takes one
+// to three requests from each row. A tile buffer is freed when its last
+// request is pushed, and a job is reported done after the grant pulse of its
+// last one.
 module czn_acc_writeback
   import czn_acc_pkg::*;
 #(
@@ -22,7 +23,7 @@ module czn_acc_writeback
     output czn_acc_pkg::tile_tag_t                            writeback_tile_free_tag,
     output czn_acc_pkg::tile_tag_t                            writeback_buffer_tag,
     output czn_acc_pkg::tile_row_t                            writeback_buffer_row,
-    input  logic                     [      2*GRID-1:0][31:0] buffer_writeback_row,
+    input  logic                     [      4*GRID-1:0][31:0] buffer_writeback_row,
     // Scratchpad write port
     output logic                                              acc_wr_spm_req_valid,
     input  logic                                              spm_acc_wr_req_ready,
@@ -38,20 +39,17 @@ module czn_acc_writeback
     output czn_pkg::job_done_t                                acc_cmd_done
 );
 
-  localparam int unsigned COLS = 2 * GRID;
+  localparam int unsigned COLS = 4 * GRID;
   localparam int unsigned ROW_BYTES = 4 * COLS;
   localparam int unsigned WORD_BYTES = czn_pkg::SPM_WORD_BYTES;
   localparam int unsigned GROUP_BYTES = WORD_BYTES * WORDS;
-  localparam int unsigned WINDOW_BYTES = 2 * GROUP_BYTES;
+  // An unaligned row of ROW_BYTES touches one group more than an aligned one
+  localparam int unsigned WINDOW_GROUPS = (ROW_BYTES + GROUP_BYTES - 1) / GROUP_BYTES + 1;
+  localparam int unsigned WINDOW_BYTES = WINDOW_GROUPS * GROUP_BYTES;
   localparam int unsigned WORD_SHIFT = $clog2(WORD_BYTES);
   localparam int unsigned GROUP_SHIFT = $clog2(GROUP_BYTES);
   localparam int unsigned BYTE_COUNT_W = $clog2(ROW_BYTES + 1);
   localparam int unsigned ADDR_W = czn_pkg::SPM_ADDR_W;
-
-  // A row must fit in one request window
-  if (ROW_BYTES > GROUP_BYTES) begin : g_row_too_wide
-    $error("czn_acc_writeback: a tile row is wider than one scratchpad request");
-  end
 
   typedef struct packed {
     tile_tag_t         tag;
@@ -66,7 +64,7 @@ module czn_acc_writeback
   tile_row_t                       sequencer_row_q;
   logic               [ADDR_W-1:0] sequencer_addr_q;
   // Address bits above the scratchpad alias, the loops use bias_en, and the
-  // row count already covers dual tiles
+  // row and column counts already cover dual and sparse tiles
   /* verilator lint_off UNUSEDSIGNAL */
   czn_pkg::acc_tile_t              sequencer_desc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -172,7 +170,7 @@ module czn_acc_writeback
     w1_addr_q[ADDR_W-1:GROUP_SHIFT], {(GROUP_SHIFT - WORD_SHIFT) {1'b0}}
   });
 
-  // Requests of the row, the first window and the one after it
+  // Requests of the row, one per group of the window
   typedef struct packed {
     czn_pkg::spm_cmd_t              cmd;
     logic [WORDS-1:0]               word_en;
@@ -182,78 +180,81 @@ module czn_acc_writeback
     row_info_t                      info;
   } request_t;
 
-  logic     row_need_second;
-  request_t row_first;
-  request_t row_second;
-
-  assign row_need_second = (window_mask[WINDOW_BYTES-1:GROUP_BYTES] != '0);
+  logic     [WINDOW_GROUPS-1:0] row_group_used;
+  request_t [WINDOW_GROUPS-1:0] row_request;
 
   always_comb begin
-    row_first.cmd.write  = 1'b1;
-    row_first.cmd.addr   = row_word_addr;
-    row_second.cmd.write = 1'b1;
-    row_second.cmd.addr  = row_word_addr + czn_pkg::spm_waddr_t'(WORDS);
-    for (int word = 0; word < WORDS; word++) begin
-      row_first.wdata[word] = window_bytes[word*WORD_BYTES+:WORD_BYTES];
-      row_first.wmask[word] = window_mask[word*WORD_BYTES+:WORD_BYTES];
-      row_first.word_en[word] = (row_first.wmask[word] != '0);
-      row_second.wdata[word] = window_bytes[GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES];
-      row_second.wmask[word] = window_mask[GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES];
-      row_second.word_en[word] = (row_second.wmask[word] != '0);
+    for (int group = 0; group < WINDOW_GROUPS; group++) begin
+      row_group_used[group] = (window_mask[group*GROUP_BYTES+:GROUP_BYTES] != '0);
     end
-    row_first.row_end = !row_need_second;
-    row_first.info = w1_info_q;
-    row_second.row_end = 1'b1;
-    row_second.info = w1_info_q;
   end
 
-  // Stage w2: request register and the second request of a row
-  // The register drives the port, and ready only reloads it. A row's second request waits in
-  // its own register and goes out next.
-  logic              request_valid_q;
-  request_t          request_q;
-  logic              second_valid_q;
-  request_t          second_q;
-  logic              request_load;
-  logic              request_fill;
-  logic              request_push;
-  logic              w1_hold;
-  logic              w1_take;
-  logic              last_pending_q;
-  logic              done_valid_q;
-  czn_pkg::job_tag_t done_tag_q;
+  always_comb begin
+    for (int group = 0; group < WINDOW_GROUPS; group++) begin
+      row_request[group].cmd.write = 1'b1;
+      row_request[group].cmd.addr  = row_word_addr + czn_pkg::spm_waddr_t'(group * WORDS);
+      for (int word = 0; word < WORDS; word++) begin
+        row_request[group].wdata[word] =
+            window_bytes[group*GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES];
+        row_request[group].wmask[word] = window_mask[group*GROUP_BYTES+word*WORD_BYTES+:WORD_BYTES];
+        row_request[group].word_en[word] = (row_request[group].wmask[word] != '0);
+      end
+      row_request[group].row_end = (group == WINDOW_GROUPS - 1) || !row_group_used[group+1];
+      row_request[group].info = w1_info_q;
+    end
+  end
+
+  // Stage w2: request register and the later requests of a row
+  // The register drives the port, and ready only reloads it. A row's later requests wait in
+  // their own registers, lowest address first, and go out next.
+  localparam int unsigned REST = WINDOW_GROUPS - 1;
+
+  logic                         request_valid_q;
+  request_t                     request_q;
+  logic              [REST-1:0] rest_valid_q;
+  request_t          [REST-1:0] rest_q;
+  logic                         request_load;
+  logic                         request_fill;
+  logic                         request_push;
+  logic                         w1_hold;
+  logic                         w1_take;
+  logic                         last_pending_q;
+  logic                         done_valid_q;
+  czn_pkg::job_tag_t            done_tag_q;
 
   // A job's last row waits until the previous job's done has been taken, so at most one
   // done is ever owed.
   assign w1_hold = w1_info_q.last_row && w1_info_q.job_last && last_pending_q;
   assign request_load = !request_valid_q || spm_acc_wr_req_ready;
-  assign w1_take = w1_valid_q && !w1_hold && !second_valid_q && request_load;
+  assign w1_take = w1_valid_q && !w1_hold && !rest_valid_q[0] && request_load;
   assign w1_ready = !w1_valid_q || w1_take;
-  assign request_fill = request_load && (second_valid_q || (w1_valid_q && !w1_hold));
+  assign request_fill = request_load && (rest_valid_q[0] || (w1_valid_q && !w1_hold));
   assign request_push = request_valid_q && spm_acc_wr_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_valid_q <= 1'b0;
-      second_valid_q  <= 1'b0;
+      rest_valid_q <= '0;
     end else begin
       if (request_load) begin
         request_valid_q <= request_fill;
       end
       if (w1_take) begin
-        second_valid_q <= row_need_second;
+        rest_valid_q <= row_group_used[WINDOW_GROUPS-1:1];
       end else if (request_load) begin
-        second_valid_q <= 1'b0;
+        rest_valid_q <= rest_valid_q >> 1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (request_fill) begin
-      request_q <= second_valid_q ? second_q : row_first;
+      request_q <= rest_valid_q[0] ? rest_q[0] : row_request[0];
     end
     if (w1_take) begin
-      second_q <= row_second;
+      rest_q <= row_request[WINDOW_GROUPS-1:1];
+    end else if (request_load && rest_valid_q[0]) begin
+      rest_q <= rest_q >> $bits(request_t);
     end
   end
 
