@@ -156,24 +156,30 @@ def random_block(rng):
 
 
 class Tile:
-    def __init__(self, grid, rows, cols, blocks, dual, out_bf16, bias_en):
+    def __init__(self, grid, rows, cols, blocks, dual, out_bf16, bias_en, sparse=False):
+        if dual and sparse:
+            raise ValueError("a tile is never both dual and sparse")
         self.grid = grid
         self.rows = rows
         self.cols = cols
         self.blocks = blocks
         self.dual = dual
+        self.sparse = sparse
         self.out_bf16 = out_bf16
         self.bias_en = bias_en
         self.int8 = False
         self.slow = False
+        self.fast = False
+        self.aligned = False
         self.own_job = False
         self.job_tag = 0
         self.job_last = False
         self.c_addr = 0
         self.c_stride = 0
-        self.bias = [0] * 16
+        self.bias = [0] * 32
         all_rows = 4 * grid if dual else 2 * grid
-        self.data = [[None] * (2 * grid) for _ in range(all_rows)]
+        all_cols = 4 * grid if sparse else 2 * grid
+        self.data = [[None] * all_cols for _ in range(all_rows)]
 
     def fill_random(self, rng):
         for row in self.data:
@@ -188,8 +194,8 @@ class Tile:
         return fp32.to_bf16(acc) if self.out_bf16 else acc
 
 
-def directed_tiles(grid, cases, out_bf16, rng):
-    columns_per_tile = 2 * grid
+def directed_tiles(grid, cases, out_bf16, rng, sparse=False):
+    columns_per_tile = 4 * grid if sparse else 2 * grid
     rows_per_column = 2 * grid
     by_length = {}
     for bias, blocks in cases:
@@ -203,7 +209,7 @@ def directed_tiles(grid, cases, out_bf16, rng):
         for start in range(0, len(columns), columns_per_tile):
             group = columns[start:start + columns_per_tile]
             rows = max(len(sequences) for _, sequences in group)
-            tile = Tile(grid, rows, len(group), length, False, out_bf16, True)
+            tile = Tile(grid, rows, len(group), length, False, out_bf16, True, sparse)
             for col, (bias, sequences) in enumerate(group):
                 tile.bias[col] = bias
                 for row, blocks in enumerate(sequences):
@@ -252,6 +258,134 @@ def single_row_jobs(grid, rng):
     return tiles
 
 
+def random_bias(rng, tile):
+    """Bias for all 32 columns. A dense tile's words past 2G must be ignored."""
+    tile.bias = [random_fp32(rng) for _ in range(32)]
+
+
+def mixed_mode_tiles(grid, rng):
+    """Sparse tiles between dense and dual ones, full and partial, so that a
+    sparse tile follows a dense one at once and the other way round."""
+    modes = ["sparse", "dense", "sparse", "sparse", "dual", "sparse", "dense", "dense",
+             "sparse", "dual", "sparse"]
+    tiles = []
+    for mode in modes:
+        sparse = mode == "sparse"
+        dual = mode == "dual"
+        rows_max = 4 * grid if dual else 2 * grid
+        cols_max = 4 * grid if sparse else 2 * grid
+        rows = rows_max if rng.random() < 0.5 else rng.randint(1, rows_max)
+        cols = cols_max if rng.random() < 0.4 else rng.randint(1, cols_max)
+        blocks = rng.choice([1, 1, 2, 3, 5])
+        tile = Tile(grid, rows, cols, blocks, dual, rng.random() < 0.4, rng.random() < 0.7,
+                    sparse)
+        random_bias(rng, tile)
+        tile.int8 = rng.random() < 0.2
+        tile.fill_random(rng)
+        tiles.append(tile)
+    return tiles
+
+
+def sparse_partial_tiles(grid, rng):
+    """Sparse tiles that end inside pipe 0's columns, just past them, and one row short."""
+    shapes = [(2 * grid, 2 * grid - 1), (2 * grid, 2 * grid + 1), (2 * grid - 1, 4 * grid),
+              (1, 4 * grid), (3, 2 * grid), (2 * grid, 4 * grid - 1)]
+    tiles = []
+    for index, (rows, cols) in enumerate(shapes):
+        tile = Tile(grid, rows, cols, 2, False, index % 2 == 1, True, True)
+        random_bias(rng, tile)
+        tile.fill_random(rng)
+        tiles.append(tile)
+    return tiles
+
+
+def sparse_special_tiles(grid, rng):
+    """NaN and infinity flags on the second pipe only, against pipe 0's finite sums."""
+    tiles = []
+    for out_bf16 in (False, True):
+        tile = Tile(grid, 2 * grid, 4 * grid, 2, False, out_bf16, True, True)
+        random_bias(rng, tile)
+        for row in range(2 * grid):
+            for col in range(4 * grid):
+                if col < 2 * grid:
+                    tile.data[row][col] = [block(rng.randint(-1000, 1000), -4) for _ in range(2)]
+                    continue
+                kind = (row + col) % 5
+                if kind == 0:
+                    tile.data[row][col] = [block(1, 0, nan=True), block(3, 0)]
+                elif kind == 1:
+                    tile.data[row][col] = [block(0, 0, inf=True), block(5, 2)]
+                elif kind == 2:
+                    tile.data[row][col] = [block(0, 0, inf=True, inf_neg=True),
+                                           block(0, 0, inf=True)]
+                elif kind == 3:
+                    tile.data[row][col] = [block(7, 1), block(0, 0, inf=True, inf_neg=True)]
+                else:
+                    tile.data[row][col] = [block(-9, 0), block(2, 0, nan=True, inf=True)]
+        tile.bias[2 * grid] = FP32_INF
+        tile.bias[2 * grid + 1] = 0x7FC00000
+        tiles.append(tile)
+    return tiles
+
+
+def sparse_small_k_tiles(grid, rng):
+    """One-block sparse and dense tiles in turn under a slow scratchpad."""
+    tiles = []
+    for index in range(6):
+        sparse = index % 2 == 0
+        tile = Tile(grid, 2 * grid, 4 * grid if sparse else 2 * grid, 1, False, index % 3 == 1,
+                    index != 4, sparse)
+        random_bias(rng, tile)
+        tile.slow = True
+        tile.fill_random(rng)
+        tiles.append(tile)
+    return tiles
+
+
+def sparse_single_row_jobs(grid, rng):
+    """One-row sparse tiles, each a job of its own."""
+    tiles = []
+    for _ in range(4):
+        tile = Tile(grid, 1, rng.randint(2 * grid - 2, 4 * grid), 1, False, rng.random() < 0.5,
+                    True, True)
+        random_bias(rng, tile)
+        tile.own_job = True
+        tile.fill_random(rng)
+        tiles.append(tile)
+    return tiles
+
+
+def turnaround_tiles(grid, rng):
+    """Full tiles written back at one request per cycle, each started on an idle
+    accumulator, for the write-back turnaround: dense, sparse, sparse in BF16,
+    and sparse with rows that straddle one more request."""
+    tiles = []
+    for sparse, out_bf16, aligned in ((False, False, True), (True, False, True),
+                                      (True, True, True), (True, False, False)):
+        tile = Tile(grid, 2 * grid, 4 * grid if sparse else 2 * grid, 1, False, out_bf16, True,
+                    sparse)
+        random_bias(rng, tile)
+        tile.fast = True
+        tile.aligned = aligned
+        tile.own_job = True
+        tile.fill_random(rng)
+        tiles.append(tile)
+    return tiles
+
+
+def sparse_tiles(grid, rng):
+    tiles = []
+    tiles += directed_tiles(grid, directed_cases(), False, rng, sparse=True)
+    tiles += directed_tiles(grid, directed_cases() + bf16_cases(), True, rng, sparse=True)
+    tiles += sparse_special_tiles(grid, rng)
+    tiles += mixed_mode_tiles(grid, rng)
+    tiles += sparse_partial_tiles(grid, rng)
+    tiles += sparse_small_k_tiles(grid, rng)
+    tiles += sparse_single_row_jobs(grid, rng)
+    tiles += turnaround_tiles(grid, rng)
+    return tiles
+
+
 def place(tiles, rng):
     """Gives every tile its own scratchpad region and groups tiles into jobs."""
     base = rng.randrange(0, 4096, 4)
@@ -259,14 +393,23 @@ def place(tiles, rng):
         esize = 2 if tile.out_bf16 else 4
         row_bytes = tile.cols * esize
         stride_kind = rng.random()
-        if stride_kind < 0.3:
+        if tile.aligned:
+            stride = 64 * tile.grid
+        elif stride_kind < 0.3:
             stride = row_bytes
         elif stride_kind < 0.6:
             stride = 64 * tile.grid
         else:
             stride = row_bytes + esize * rng.randint(0, 80)
         tile.c_stride = stride
-        tile.c_addr = base + esize * rng.randint(0, 40)
+        if tile.aligned:
+            # whole scratchpad requests on both builds
+            tile.c_addr = (base + 63) // 64 * 64
+        elif tile.fast:
+            # every row starts 4 bytes into a request
+            tile.c_addr = (base + 63) // 64 * 64 + 4
+        else:
+            tile.c_addr = base + esize * rng.randint(0, 40)
         base = tile.c_addr + stride * tile.rows + esize * rng.randint(1, 20)
     if base >= REGION_LIMIT:
         raise SystemExit("tiles do not fit below %#x" % REGION_LIMIT)
@@ -289,25 +432,28 @@ def write(path, build, grid, tiles, seed):
     lines = ["# generated by dv/acc/gen_vectors.py",
              "# build %s, seed %d, %d tiles" % (build, seed, len(tiles)),
              "# 1 tile: job_tag job_last c_addr c_stride rows cols out_bf16 dual bias_en"
-             " blocks int8 slow",
+             " blocks int8 slow sparse fast",
              "# 2 bias: column bits",
              "# 3 result: block slot engine_row engine_col pipe nan inf inf_neg sum exp",
              "# 4 expected: row col bits"]
     for tile in tiles:
-        lines.append("1 %x %x %x %x %x %x %x %x %x %x %x %x" % (
+        lines.append("1 %x %x %x %x %x %x %x %x %x %x %x %x %x %x" % (
             tile.job_tag, tile.job_last, tile.c_addr, tile.c_stride, tile.rows, tile.cols,
-            tile.out_bf16, tile.dual, tile.bias_en, tile.blocks, tile.int8, tile.slow))
-        for col in range(2 * grid):
+            tile.out_bf16, tile.dual, tile.bias_en, tile.blocks, tile.int8, tile.slow,
+            tile.sparse, tile.fast))
+        for col in range(4 * grid if tile.sparse else 2 * grid):
             lines.append("2 %x %08x" % (col, tile.bias[col]))
-        pipes = 2 if tile.dual else 1
+        pipes = 2 if tile.dual or tile.sparse else 1
         for k in range(tile.blocks):
             for slot in range(4):
                 tm, tn = slot // 2, slot % 2
                 for i in range(grid):
                     for j in range(grid):
                         for pipe in range(pipes):
-                            row = pipe * 2 * grid + 2 * i + tm
-                            col = 2 * j + tn
+                            # pipe 1 is row 2i+tm+2G of a dual tile, or column
+                            # 2j+tn+2G of a sparse one
+                            row = 2 * i + tm + (0 if tile.sparse else pipe * 2 * grid)
+                            col = 2 * j + tn + (pipe * 2 * grid if tile.sparse else 0)
                             s, e, nan, inf, inf_neg = tile.data[row][col][k]
                             lines.append("3 %x %x %x %x %x %x %x %x %018x %03x" % (
                                 k, slot, i, j, pipe, nan, inf, inf_neg,
@@ -337,6 +483,8 @@ def main():
         tiles += random_tiles
         tiles += small_k_tiles(grid, rng)
         tiles += single_row_jobs(grid, rng)
+        # Sparse tiles draw from their own stream, so the dense tiles above stay as they were
+        tiles += sparse_tiles(grid, random.Random("%d-%s-sparse" % (args.seed, build)))
         place(tiles, rng)
         write(out / ("acc_%s.hex" % build), build, grid, tiles, args.seed)
 

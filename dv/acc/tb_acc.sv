@@ -1,7 +1,7 @@
 // Accumulator bench on both builds at once
 module tb_acc;
 
-  // Passing runs end after 5,100 to 6,000 cycles
+  // Passing runs end after 9,200 to 10,100 cycles
   localparam int unsigned CYCLE_LIMIT = 50_000;
   localparam int unsigned ERROR_DRAIN = 50;
 

@@ -16,6 +16,9 @@ module tb_acc_bench
   localparam int unsigned WORD_BYTES = czn_pkg::SPM_WORD_BYTES;
   localparam int unsigned ADDR_MASK = (1 << czn_pkg::SPM_ADDR_W) - 1;
   localparam string NAME = (BUILD == czn_pkg::CZN_BUILD_LARGE) ? "large" : "small";
+  // Cycles from a tile's last result to its credit, besides one per write request:
+  // normalize 2, loop 3, buffer 1, sequencer 1, row read 1, request register 1
+  localparam int unsigned TURNAROUND_LATENCY = 9;
 
   czn_pkg::dpe_result_t [                  GRID-1:0][GRID-1:0][1:0] dpe_acc_result;
   logic                                                             opf_acc_tile_valid;
@@ -82,6 +85,12 @@ module tb_acc_bench
   acc_random               spm_random;
   acc_random               cmd_random;
 
+  // Write-back turnaround of the fast tiles
+  int unsigned             bench_cycle;
+  int unsigned             credits_returned;
+  int unsigned             last_beat_cycle     [];
+  int unsigned             credit_cycle        [];
+
   task automatic fail(string message);
     errors++;
     $error("tb_acc %s: %s", NAME, message);
@@ -112,6 +121,8 @@ module tb_acc_bench
     if (problems != 0) $fatal(1, "tb_acc %s: %0d problems reading %s", NAME, problems, path);
 
     bytes_left = new[cases.size()];
+    last_beat_cycle = new[cases.size()];
+    credit_cycle = new[cases.size()];
     foreach (cases[tile]) begin
       automatic acc_case current = cases[tile];
       automatic int unsigned esize = current.desc.out_bf16 ? 2 : 4;
@@ -119,7 +130,8 @@ module tb_acc_bench
       // Every engine pipe has a result in every slot of every block
       foreach (current.results[position]) begin
         automatic bit pipe_one = (position % 2) == 1;
-        if (current.results[position].valid != (!pipe_one || current.desc.dual)) begin
+        if (current.results[position].valid != (!pipe_one || current.desc.dual
+            || current.desc.sparse)) begin
           $fatal(1, "tb_acc %s: tile %0d has no result at %0d", NAME, tile, position);
         end
       end
@@ -168,6 +180,14 @@ module tb_acc_bench
     reset_done = 1'b1;
   end
 
+  initial begin
+    bench_cycle = 0;
+    forever begin
+      @(posedge clk);
+      bench_cycle++;
+    end
+  end
+
   // Tile FIFO, as opf pushes it
   initial begin
     acc_random random;
@@ -183,6 +203,14 @@ module tb_acc_bench
       opf_acc_tile_valid = 1'b1;
       opf_acc_tile = cases[tile].desc;
       opf_acc_tile_bias = cases[tile].bias;
+      // Words past the tile's own columns carry noise, which must not reach any result
+      for (
+          int column = cases[tile].desc.sparse ? 4 * GRID : 2 * GRID;
+          column < czn_pkg::TILE_COLS_MAX;
+          column++
+      ) begin
+        opf_acc_tile_bias[column] = random.next();
+      end
       while (!acc_opf_tile_ready) @(negedge clk);
       @(posedge clk);
       tiles_accepted++;
@@ -231,8 +259,8 @@ module tb_acc_bench
     foreach (cases[tile]) begin
       automatic acc_case current = cases[tile];
 
-      // Wait for the descriptor and a credit
-      while (tiles_accepted <= tile || credits == 0) begin
+      // Wait for the descriptor and a credit, and a fast tile for both credits
+      while (tiles_accepted <= tile || credits == 0 || (current.fast && credits != 2)) begin
         if (credits == 0 && current.slow) credit_stall_cycles++;
         drive_cycle(idle_beat(random));
       end
@@ -240,6 +268,11 @@ module tb_acc_bench
       grant_percent  = current.slow ? 8 : 30 + random.below(71);
       done_percent   = random.chance(50) ? 5 : 50 + random.below(51);
       bubble_percent = random.chance(50) ? 0 : random.below(40);
+      if (current.fast) begin
+        grant_percent  = 100;
+        done_percent   = 100;
+        bubble_percent = 0;
+      end
 
       // Slots 0 to 3 of every block, one slot every four cycles for MXINT8 pairs
       for (int unsigned block = 0; block < current.blocks; block++) begin
@@ -262,6 +295,7 @@ module tb_acc_bench
             end
           end
           drive_cycle(beat);
+          if (block == current.blocks - 1 && slot == 3) last_beat_cycle[tile] = bench_cycle;
           if (current.int8) repeat (3) drive_cycle(idle_beat(random));
         end
       end
@@ -271,6 +305,9 @@ module tb_acc_bench
 
   always @(negedge clk) begin
     if (reset_done && rst_n && acc_opf_credit) begin
+      // Buffers are freed in tile order
+      if (credits_returned < cases.size()) credit_cycle[credits_returned] = bench_cycle;
+      credits_returned++;
       credits++;
       check(credits <= 2, $sformatf("credit count %0d above 2", credits));
     end
@@ -403,6 +440,30 @@ module tb_acc_bench
     end
   end
 
+  // Requests of a tile, counted from its descriptor, and its turnaround against them
+  task automatic check_turnaround(int unsigned tile);
+    automatic czn_pkg::acc_tile_t desc = cases[tile].desc;
+    automatic int unsigned group_bytes = WORDS * WORD_BYTES;
+    automatic int unsigned row_bytes = desc.cols * (desc.out_bf16 ? 2 : 4);
+    automatic int unsigned requests = 0;
+    automatic int unsigned turnaround = credit_cycle[tile] - last_beat_cycle[tile];
+    for (int unsigned row = 0; row < desc.rows; row++) begin
+      automatic int unsigned start = int'(desc.c_addr) + row * int'(desc.c_stride);
+      requests += (start + row_bytes - 1) / group_bytes - start / group_bytes + 1;
+    end
+    $display(
+        "tb_acc %s: %0s tile %0d x %0d, %0s, %0d write requests, %0d cycles from its last result to its credit",
+        NAME, desc.sparse ? "sparse" : "dense", desc.rows, desc.cols,
+        desc.out_bf16 ? "BF16" : "FP32", requests, turnaround);
+    check(credits_returned > tile && turnaround <= requests + TURNAROUND_LATENCY, $sformatf(
+          "tile %0d took %0d cycles from its last result to its credit, over %0d + %0d",
+          tile,
+          turnaround,
+          requests,
+          TURNAROUND_LATENCY
+          ));
+  endtask
+
   // End of run
   initial begin
     wait (loaded);
@@ -416,6 +477,9 @@ module tb_acc_bench
     end
     check(write_queue.size() == 0 && !spm_acc_wr_grant, "writes left in the request queue");
     check(credit_stall_cycles > 0, "one-block tiles never waited for a credit");
+    foreach (cases[tile]) begin
+      if (cases[tile].fast) check_turnaround(tile);
+    end
     check(queue_full_cycles > 0, "the request queue was never full");
     $display(
         "tb_acc %s: %0d checks, %0d errors, %0d cycles of one-block tiles waiting for a credit, %0d with the request queue full",

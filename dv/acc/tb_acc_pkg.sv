@@ -35,6 +35,7 @@ package tb_acc_pkg;
     int unsigned                                             blocks;
     bit                                                      int8;
     bit                                                      slow;
+    bit                                                      fast;
     czn_pkg::dpe_result_t                                    results       [];
     int unsigned                                             expected_row  [$ ];
     int unsigned                                             expected_col  [$ ];
@@ -62,7 +63,7 @@ package tb_acc_pkg;
     acc_case current;
     int fields;
     int unsigned kind;
-    int unsigned values[12];
+    int unsigned values[14];
     logic [czn_pkg::DPE_SUM_W-1:0] sum;
     logic [czn_pkg::DPE_EXP_W-1:0] exp;
 
@@ -87,7 +88,7 @@ package tb_acc_pkg;
         1: begin
           fields = $sscanf(
               line,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               kind,
               values[0],
               values[1],
@@ -100,9 +101,11 @@ package tb_acc_pkg;
               values[8],
               values[9],
               values[10],
-              values[11]
+              values[11],
+              values[12],
+              values[13]
           );
-          if (fields != 13) begin
+          if (fields != 15) begin
             problems++;
             continue;
           end
@@ -112,13 +115,15 @@ package tb_acc_pkg;
           current.desc.c_addr = czn_pkg::SPM_FIELD_W'(values[2]);
           current.desc.c_stride = czn_pkg::SPM_FIELD_W'(values[3]);
           current.desc.rows = 6'(values[4]);
-          current.desc.cols = 5'(values[5]);
+          current.desc.cols = 6'(values[5]);
           current.desc.out_bf16 = values[6][0];
           current.desc.dual = values[7][0];
           current.desc.bias_en = values[8][0];
           current.blocks = values[9];
           current.int8 = values[10][0];
           current.slow = values[11][0];
+          current.desc.sparse = values[12][0];
+          current.fast = values[13][0];
           current.results = new[current.blocks * 4 * grid * grid * 2];
           foreach (current.results[position]) current.results[position] = '0;
           cases.push_back(current);
