@@ -384,9 +384,10 @@ module tb_opf_env #(
         tile.tile.c_addr = body.c_addr + m0 * body.c_stride + n0 * (body.out_bf16 ? 2 : 4);
         tile.tile.c_stride = body.c_stride;
         tile.tile.rows = 6'((body.m - m0 < tile_rows) ? body.m - m0 : tile_rows);
-        tile.tile.cols = 5'((body.n - n0 < COLS) ? body.n - n0 : COLS);
+        tile.tile.cols = 6'((body.n - n0 < COLS) ? body.n - n0 : COLS);
         tile.tile.out_bf16 = body.out_bf16;
         tile.tile.dual = dual;
+        tile.tile.sparse = 1'b0;
         tile.tile.bias_en = body.bias_en;
         for (int c = 0; c < TILE_COLS_MAX; c++) begin
           tile.bias[c] = '0;
