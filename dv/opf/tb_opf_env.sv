@@ -17,14 +17,17 @@ module tb_opf_env #(
   localparam int unsigned GRANT_WAIT_MAX = 21;
   localparam int unsigned PORTS = 3;
   localparam int unsigned CONTENDED_GRANT_PERCENT = 30;
+  localparam int unsigned SPARSE_PERCENT = 40;
 
   typedef struct {
     grid_ctrl_t ctrl;
     opnd_bus_t  a_bus[GRID];
     opnd_bus_t  b_bus[GRID];
+    opnd_meta_t b_meta[GRID];
     logic       a_low_valid[GRID];
     logic       a_high_valid[GRID];
-    logic       b_valid[GRID];
+    logic       b_low_valid[GRID];
+    logic       b_high_valid[GRID];
   } issue_t;
 
   typedef struct {
@@ -337,6 +340,51 @@ module tb_opf_env #(
     return bits;
   endfunction
 
+  // Compressed block kb of B row n, kept element e as byte e (nibble e for E2M1), before masking
+  function automatic logic [127:0] compressed_bits(gemm_body_t body, int unsigned row,
+                                                   int unsigned kb);
+    logic [127:0] bits;
+    int unsigned addr;
+    bits = '0;
+    if (elem_fmt_e'(body.fmt_b) == FMT_E2M1) begin
+      addr = body.b_addr + row * body.b_stride + 8 * kb;
+      for (int b = 0; b < 8; b++) begin
+        bits[8*b+:8] = byte_at(addr + b);
+      end
+    end else begin
+      addr = body.b_addr + row * body.b_stride + 16 * kb;
+      for (int b = 0; b < 16; b++) begin
+        bits[8*b+:8] = byte_at(addr + b);
+      end
+    end
+    return bits;
+  endfunction
+
+  function automatic meta_word_t metadata(gemm_body_t body, int unsigned row, int unsigned kb);
+    meta_word_t  word;
+    int unsigned addr;
+    addr = body.meta_addr + (row / 32) * body.meta_stride * META_STRIDE_UNIT + 128 * kb
+        + 4 * (row % 32);
+    for (int b = 0; b < 4; b++) begin
+      word[8*b+:8] = byte_at(addr + b);
+    end
+    return word;
+  endfunction
+
+  // Kept elements are zeroed when the position their metadata names lies past K
+  function automatic logic [127:0] mask_kept(logic [127:0] bits, meta_word_t meta, int unsigned kb,
+                                             int unsigned k, elem_fmt_e fmt);
+    for (int e = 0; e < SPARSE_KEPT; e++) begin
+      int unsigned position;
+      position = 32 * kb + 4 * (e / 2) + int'(meta[2*e+:2]);
+      if (position >= k) begin
+        if (fmt == FMT_E2M1) bits[4*e+:4] = 4'h0;
+        else bits[8*e+:8] = 8'h00;
+      end
+    end
+    return bits;
+  endfunction
+
   function automatic bit job_is_valid(gemm_body_t body);
     if (body.fmt_a > 5 || body.fmt_b > 5) return 0;
     if (body.m == 0 || body.n == 0 || body.k == 0) return 0;
@@ -353,6 +401,13 @@ module tb_opf_env #(
         || (body.bias_en && body.bias_addr % 4 != 0)) begin
       return 0;
     end
+    if (body.sparse) begin
+      if (body.meta_addr % META_STRIDE_UNIT != 0 || body.meta_addr >= SPM_SCALE_BASE
+          && body.meta_addr < 2 * SPM_SCALE_BASE) begin
+        return 0;
+      end
+      if (body.meta_stride < (body.k + 31) / 32) return 0;
+    end
     return 1;
   endfunction
 
@@ -362,8 +417,10 @@ module tb_opf_env #(
     elem_fmt_e   fmt_a;
     elem_fmt_e   fmt_b;
     bit          dual;
+    bit          sparse;
     bit          int8_pair;
     int unsigned tile_rows;
+    int unsigned tile_cols;
     int unsigned k_blocks;
     body = gemm_body_t'(job.desc.body);
     if (!job_is_valid(body)) begin
@@ -372,22 +429,24 @@ module tb_opf_env #(
     end
     fmt_a = elem_fmt_e'(body.fmt_a);
     fmt_b = elem_fmt_e'(body.fmt_b);
-    dual = fmt_a == FMT_E2M1 && fmt_b == FMT_E2M1;
+    sparse = body.sparse;
+    dual = fmt_a == FMT_E2M1 && fmt_b == FMT_E2M1 && !sparse;
     int8_pair = fmt_a == FMT_INT8 || fmt_b == FMT_INT8;
     tile_rows = dual ? 2 * COLS : COLS;
+    tile_cols = sparse ? 2 * COLS : COLS;
     k_blocks = (body.k + 31) / 32;
     for (int unsigned m0 = 0; m0 < body.m; m0 += tile_rows) begin
-      for (int unsigned n0 = 0; n0 < body.n; n0 += COLS) begin
+      for (int unsigned n0 = 0; n0 < body.n; n0 += tile_cols) begin
         tile_t tile;
         tile.tile.job_tag = job.tag;
-        tile.tile.job_last = (m0 + tile_rows >= body.m) && (n0 + COLS >= body.n);
+        tile.tile.job_last = (m0 + tile_rows >= body.m) && (n0 + tile_cols >= body.n);
         tile.tile.c_addr = body.c_addr + m0 * body.c_stride + n0 * (body.out_bf16 ? 2 : 4);
         tile.tile.c_stride = body.c_stride;
         tile.tile.rows = 6'((body.m - m0 < tile_rows) ? body.m - m0 : tile_rows);
-        tile.tile.cols = 6'((body.n - n0 < COLS) ? body.n - n0 : COLS);
+        tile.tile.cols = 6'((body.n - n0 < tile_cols) ? body.n - n0 : tile_cols);
         tile.tile.out_bf16 = body.out_bf16;
         tile.tile.dual = dual;
-        tile.tile.sparse = 1'b0;
+        tile.tile.sparse = sparse;
         tile.tile.bias_en = body.bias_en;
         for (int c = 0; c < TILE_COLS_MAX; c++) begin
           tile.bias[c] = '0;
@@ -410,6 +469,7 @@ module tb_opf_env #(
               issue.ctrl.first = kb == 0;
               issue.ctrl.last = kb == k_blocks - 1;
               issue.ctrl.dual = dual;
+              issue.ctrl.sparse = sparse;
               issue.ctrl.fmt_a = fmt_a;
               issue.ctrl.fmt_b = fmt_b;
               issue.ctrl.tile = model_tile_tag;
@@ -434,18 +494,47 @@ module tb_opf_env #(
                   issue.a_bus[i].scale1 =
                       byte_at(body.a_scale_addr + kb * body.a_scale_stride + row + COLS);
                 end
-                issue.b_bus[i]   = '0;
-                issue.b_valid[i] = column < body.n;
-                if (issue.b_valid[i]) begin
+                issue.b_bus[i] = '0;
+                issue.b_meta[i] = '0;
+                issue.b_low_valid[i] = column < body.n;
+                issue.b_high_valid[i] = sparse && column + COLS < body.n;
+                if (!sparse && issue.b_low_valid[i]) begin
                   issue.b_bus[i].data =
                       block_bits(body.b_addr, column, body.b_stride, kb, fmt_b, body.k);
                   issue.b_bus[i].scale0 =
                       byte_at(body.b_scale_addr + kb * body.b_scale_stride + column);
                 end
+                if (sparse) begin
+                  for (int h = 0; h < 2; h++) begin
+                    int unsigned half_column;
+                    half_column = column + h * COLS;
+                    if (half_column < body.n) begin
+                      issue.b_meta[i][h] = metadata(body, half_column, kb);
+                      issue.b_bus[i].data[128*h+:128] = mask_kept(
+                          compressed_bits(
+                              body, half_column, kb
+                          ),
+                          issue.b_meta[i][h],
+                          kb,
+                          body.k,
+                          fmt_b
+                      );
+                    end
+                  end
+                  if (issue.b_low_valid[i]) begin
+                    issue.b_bus[i].scale0 =
+                        byte_at(body.b_scale_addr + kb * body.b_scale_stride + column);
+                  end
+                  if (issue.b_high_valid[i]) begin
+                    issue.b_bus[i].scale1 =
+                        byte_at(body.b_scale_addr + kb * body.b_scale_stride + column + COLS);
+                  end
+                end
               end
               expected_issue.push_back(issue);
+              // Dense-equivalent MACs: a sparse slot makes two output columns of 32 products
               if (phase == (int8_pair ? 3 : 0)) begin
-                expected_macs += GRID * GRID * BLOCK_ELEMS * (dual ? 2 : 1);
+                expected_macs += GRID * GRID * BLOCK_ELEMS * ((dual || sparse) ? 2 : 1);
               end
             end
           end
@@ -459,6 +548,20 @@ module tb_opf_env #(
   int unsigned issued_blocks;
   int unsigned busy_cycles;
   int unsigned resets;
+  logic        last_valid;
+  logic        last_sparse;
+  int unsigned dense_to_sparse;
+  int unsigned sparse_to_dense;
+
+  // Mode changes between slots of consecutive cycles
+  always @(posedge clk) begin
+    last_valid  <= rst_n && opf_dpe_ctrl.valid;
+    last_sparse <= opf_dpe_ctrl.sparse;
+    if (rst_n && opf_dpe_ctrl.valid && last_valid) begin
+      if (opf_dpe_ctrl.sparse && !last_sparse) dense_to_sparse++;
+      if (!opf_dpe_ctrl.sparse && last_sparse) sparse_to_dense++;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && opf_dpe_ctrl.valid) begin
@@ -492,15 +595,33 @@ module tb_opf_env #(
           end
           checks++;
           if (opf_dpe_b_bus[i].data !== want.b_bus[i].data
-              || (want.b_valid[i] && opf_dpe_b_bus[i].scale0 !== want.b_bus[i].scale0)) begin
+              || (want.b_low_valid[i] && opf_dpe_b_bus[i].scale0 !== want.b_bus[i].scale0)
+              || (want.b_high_valid[i] && opf_dpe_b_bus[i].scale1 !== want.b_bus[i].scale1)) begin
             fail($sformatf(
-                 "block %0d: B bus %0d is %h/%h, expected %h/%h",
+                 "block %0d: B bus %0d is %h/%h/%h, expected %h/%h/%h",
                  issued_blocks,
                  i,
                  opf_dpe_b_bus[i].data,
+                 opf_dpe_b_bus[i].scale1,
                  opf_dpe_b_bus[i].scale0,
                  want.b_bus[i].data,
+                 want.b_bus[i].scale1,
                  want.b_bus[i].scale0
+                 ));
+          end
+
+          // Metadata of columns past N is free, and dense slots carry none
+          checks++;
+          if ((!want.ctrl.sparse && opf_dpe_b_meta[i] !== '0)
+              || (want.b_low_valid[i] && want.ctrl.sparse
+                  && opf_dpe_b_meta[i][0] !== want.b_meta[i][0])
+              || (want.b_high_valid[i] && opf_dpe_b_meta[i][1] !== want.b_meta[i][1])) begin
+            fail($sformatf(
+                 "block %0d: B metadata %0d is %h, expected %h",
+                 issued_blocks,
+                 i,
+                 opf_dpe_b_meta[i],
+                 want.b_meta[i]
                  ));
           end
         end
@@ -545,7 +666,7 @@ module tb_opf_env #(
             fail($sformatf("tile %0d: %p, expected %p", tiles_seen, opf_acc_tile, want.tile));
           end
           for (int c = 0; c < TILE_COLS_MAX; c++) begin
-            if ((c < int'(want.tile.cols) || c >= int'(COLS))
+            if ((c < int'(want.tile.cols) || c >= int'(want.tile.sparse ? 2 * COLS : COLS))
                 && opf_acc_tile_bias[c] !== want.bias[c]) begin
               fail($sformatf(
                    "tile %0d: bias %0d is %h, expected %h",
@@ -628,11 +749,15 @@ module tb_opf_env #(
       body.fmt_a = 3'(FMT_E2M1);
       body.fmt_b = 3'(FMT_E2M1);
     end
+    body.sparse = $urandom_range(99) < SPARSE_PERCENT;
     body.m = 16'($urandom_range(1, 3 * COLS + 3));
-    body.n = 16'($urandom_range(1, 2 * COLS + 3));
+    body.n = 16'($urandom_range(1, (body.sparse ? 4 : 2) * COLS + 3));
     body.k = 16'($urandom_range(1, 10) == 1 ? $urandom_range(1, 40) : $urandom_range(1, 300));
     row_bytes_a = (body.fmt_a == FMT_E2M1) ? (body.k + 1) / 2 : body.k;
     row_bytes_b = (body.fmt_b == FMT_E2M1) ? (body.k + 1) / 2 : body.k;
+    if (body.sparse) begin
+      row_bytes_b = ((body.k + 31) / 32) * ((body.fmt_b == FMT_E2M1) ? 8 : 16);
+    end
     body.a_stride = 24'(((row_bytes_a + 31) / 32 + $urandom_range(2)) * 32);
     body.b_stride = 24'(((row_bytes_b + 31) / 32 + $urandom_range(2)) * 32);
     body.a_addr = 24'($urandom_range(0, 2047) * 32);
@@ -646,6 +771,8 @@ module tb_opf_env #(
     body.bias_addr = 24'($urandom_range(6000, 7000) * 4);
     body.c_addr = 24'($urandom_range(0, 1000) * 4);
     body.c_stride = 24'(($urandom_range(16, 40)) * 4);
+    body.meta_addr = 24'($urandom_range(4096, 8191) * META_STRIDE_UNIT);
+    body.meta_stride = 16'((body.k + 31) / 32 + $urandom_range(3));
 
     // Some jobs break one rule
     if ($urandom_range(7) == 0) begin
@@ -659,6 +786,20 @@ module tb_opf_env #(
         4: body.c_addr[0] = 1'b1;
         default: body.m = '0;
       endcase
+    end else if (body.sparse && $urandom_range(5) == 0) begin
+      unique case ($urandom_range(
+          2
+      ))
+        0: body.meta_addr[6:0] = 7'($urandom_range(1, 127));
+        1: body.meta_addr = 24'(SPM_SCALE_BASE + $urandom_range(0, 255) * META_STRIDE_UNIT);
+        default: body.meta_stride = 16'($urandom_range((body.k + 31) / 32 - 1));
+      endcase
+    end
+
+    // Without the flag the metadata fields must be ignored
+    if (!body.sparse && $urandom_range(1)) begin
+      body.meta_addr   = 24'($urandom);
+      body.meta_stride = 16'($urandom_range(1));
     end
 
     job = '0;
@@ -710,8 +851,9 @@ module tb_opf_env #(
     end
   endtask
 
-  // One long-K MXFP8 job, timed from its first block to its last
-  task automatic measure_util(int unsigned index, output int unsigned blocks,
+  // One long-K MXFP8 job, timed from its first block to its last. The sparse job has as many
+  // tiles, each twice as wide.
+  task automatic measure_util(int unsigned index, bit sparse, output int unsigned blocks,
                               output int unsigned cycles, output int unsigned urgent[PORTS]);
     job_t        job;
     gemm_body_t  body;
@@ -722,13 +864,16 @@ module tb_opf_env #(
     body = '0;
     body.fmt_a = 3'(FMT_E4M3);
     body.fmt_b = 3'(FMT_E5M2);
+    body.sparse = sparse;
     body.m = 16'(4 * COLS);
-    body.n = 16'(4 * COLS);
+    body.n = 16'((sparse ? 8 : 4) * COLS);
     body.k = 16'(UTIL_K);
     body.a_addr = 24'h0;
     body.a_stride = 24'(UTIL_K);
     body.b_addr = 24'h10000;
-    body.b_stride = 24'(UTIL_K);
+    body.b_stride = 24'(sparse ? UTIL_K / 2 : UTIL_K);
+    body.meta_addr = 24'h40000;
+    body.meta_stride = 16'(UTIL_K / BLOCK_ELEMS);
     body.a_scale_addr = 24'(SPM_SCALE_BASE);
     body.a_scale_stride = 24'd32;
     body.b_scale_addr = 24'(SPM_SCALE_BASE + 4096);
@@ -753,13 +898,90 @@ module tb_opf_env #(
     wait_idle();
   endtask
 
+  // Dense and sparse jobs alternating under prompt grants. The sparse ones are narrow, so their
+  // compressed rows are in before the dense tile ahead of them ends.
+  task automatic mode_changes(int unsigned index);
+    for (int unsigned j = 0; j < 6; j++) begin
+      job_t job;
+      gemm_body_t body;
+      job = random_job(index + j);
+      body = gemm_body_t'(job.desc.body);
+      body.sparse = j % 2;
+      body.fmt_a = 3'(FMT_E4M3);
+      body.fmt_b = 3'(j % 4 == 1 ? FMT_E2M1 : FMT_E5M2);
+      body.m = 16'(COLS);
+      body.n = 16'(body.sparse ? 3 : COLS);
+      body.k = 16'(8 * BLOCK_ELEMS - 5);
+      body.a_stride = 24'(8 * BLOCK_ELEMS);
+      body.b_stride = 24'(8 * BLOCK_ELEMS);
+      body.a_scale_stride = 24'd32;
+      body.b_scale_stride = 24'd32;
+      body.meta_addr = 24'h40000;
+      body.meta_stride = 16'd8;
+      job.desc.body = body;
+      send_job(job);
+    end
+    wait_idle();
+  endtask
+
+  // Each metadata rule broken once, then met exactly, and the fields ignored by a dense job
+  task automatic metadata_rules(int unsigned index);
+    for (int unsigned j = 0; j < 8; j++) begin
+      job_t job;
+      gemm_body_t body;
+      int unsigned k_blocks;
+      job = random_job(index + j);
+      body = gemm_body_t'(job.desc.body);
+      body.fmt_a = 3'(FMT_E4M3);
+      body.fmt_b = 3'(FMT_E4M3);
+      body.m = 16'($urandom_range(1, COLS));
+      body.n = 16'($urandom_range(1, 2 * COLS));
+      body.k = 16'($urandom_range(33, 200));
+      body.a_addr = 24'h0;
+      body.b_addr = 24'h8000;
+      body.a_stride = 24'd256;
+      body.b_stride = 24'd128;
+      body.a_scale_addr = 24'(SPM_SCALE_BASE);
+      body.b_scale_addr = 24'(SPM_SCALE_BASE + 1024);
+      body.a_scale_stride = 24'd32;
+      body.b_scale_stride = 24'd64;
+      body.c_addr = 24'h0;
+      body.c_stride = 24'd256;
+      body.bias_addr = 24'h10000;
+      body.sparse = 1'b1;
+      k_blocks = (body.k + 31) / 32;
+      body.meta_addr = 24'($urandom_range(512, 1023) * META_STRIDE_UNIT);
+      body.meta_stride = 16'(k_blocks);
+      unique case (j)
+        0: body.meta_addr[6:0] = 7'd64;
+        1: body.meta_addr[6:0] = 7'($urandom_range(1, 63));
+        2: body.meta_addr = 24'(SPM_SCALE_BASE + $urandom_range(0, 255) * META_STRIDE_UNIT);
+        3: body.meta_stride = 16'(k_blocks - 1);
+        4: body.meta_stride = '0;
+        5: body.meta_stride = 16'(k_blocks);
+        6: begin
+          body.sparse = 1'b0;
+          body.meta_addr = 24'(SPM_SCALE_BASE + 7);
+          body.meta_stride = '0;
+        end
+        default: body.meta_stride = 16'hFFFF;
+      endcase
+      job.desc.body = body;
+      send_job(job);
+    end
+    wait_idle();
+  endtask
+
   initial begin
     int unsigned util_blocks;
     int unsigned util_cycles;
-    int unsigned util_urgent [PORTS];
+    int unsigned util_urgent[PORTS];
     int unsigned slow_blocks;
     int unsigned slow_cycles;
-    int unsigned slow_urgent [PORTS];
+    int unsigned slow_urgent[PORTS];
+    int unsigned sparse_blocks;
+    int unsigned sparse_cycles;
+    int unsigned sparse_urgent[PORTS];
 
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -776,6 +998,8 @@ module tb_opf_env #(
     expected_macs = 0;
     counted_macs = 0;
     resets = 0;
+    dense_to_sparse = 0;
+    sparse_to_dense = 0;
     urgent_cycles = '{default: 0};
     port_grant_percent = 70;
     urgency_honoured = 1'b1;
@@ -808,15 +1032,22 @@ module tb_opf_env #(
     end
     wait_idle();
 
+    mode_changes(RANDOM_JOBS + 3);
+    metadata_rules(RANDOM_JOBS + 9);
+
     // Utilization on a long-K MXFP8 job with prompt grants, checked
     port_grant_percent = 100;
     tile_ready_percent = 100;
-    measure_util(RANDOM_JOBS, util_blocks, util_cycles, util_urgent);
+    measure_util(RANDOM_JOBS, 1'b0, util_blocks, util_cycles, util_urgent);
 
     // The same job with slow grants that urgency overrides, reported only
     port_grant_percent = CONTENDED_GRANT_PERCENT;
     urgency_honoured   = 1'b1;
-    measure_util(RANDOM_JOBS + 1, slow_blocks, slow_cycles, slow_urgent);
+    measure_util(RANDOM_JOBS + 1, 1'b0, slow_blocks, slow_cycles, slow_urgent);
+
+    // Sparse MXFP8 job at twice the dense MAC rate, with prompt grants
+    port_grant_percent = 100;
+    measure_util(RANDOM_JOBS + 2, 1'b1, sparse_blocks, sparse_cycles, sparse_urgent);
 
     checks++;
     if (util_blocks * 100 < util_cycles * UTIL_TARGET_PERCENT) begin
@@ -826,6 +1057,24 @@ module tb_opf_env #(
            util_cycles,
            UTIL_K,
            UTIL_TARGET_PERCENT
+           ));
+    end
+    checks++;
+    if (sparse_blocks * 100 < sparse_cycles * UTIL_TARGET_PERCENT) begin
+      fail($sformatf(
+           "sparse grid busy %0d of %0d cycles on K = %0d, below %0d%%",
+           sparse_blocks,
+           sparse_cycles,
+           UTIL_K,
+           UTIL_TARGET_PERCENT
+           ));
+    end
+    checks++;
+    if (dense_to_sparse == 0 || sparse_to_dense == 0) begin
+      fail($sformatf(
+           "dense to sparse %0d times, sparse to dense %0d times in consecutive cycles",
+           dense_to_sparse,
+           sparse_to_dense
            ));
     end
     // With prompt grants the fetch keeps ahead, so no port may turn urgent
@@ -860,6 +1109,10 @@ module tb_opf_env #(
     $display("tb_opf %s: with %0d%% grants, grid busy %0d of %0d cycles, urgent A %0d B %0d S %0d",
              BUILD.name(), CONTENDED_GRANT_PERCENT, slow_blocks, slow_cycles, slow_urgent[0],
              slow_urgent[1], slow_urgent[2]);
+    $display(
+        "tb_opf %s: sparse grid busy %0d of %0d cycles on K = %0d, urgent A %0d B %0d S %0d, mode changes %0d to sparse %0d to dense",
+        BUILD.name(), sparse_blocks, sparse_cycles, UTIL_K, sparse_urgent[0], sparse_urgent[1],
+        sparse_urgent[2], dense_to_sparse, sparse_to_dense);
     done = 1'b1;
   end
 

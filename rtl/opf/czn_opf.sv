@@ -65,7 +65,8 @@ module czn_opf #(
 
   localparam int unsigned CHUNK_BLOCKS = WORDS;
   localparam int unsigned ENTRIES = 2 * GRID;
-  localparam int unsigned BIAS_WORDS = ENTRIES * 4 / SPM_WORD_BYTES + 1;
+  localparam int unsigned BIAS_WORDS = 2 * ENTRIES * 4 / SPM_WORD_BYTES + 1;
+  localparam int unsigned META_STAGE_WORDS = 2 * ENTRIES * SPARSE_META_W / SPM_WORD_W;
   localparam int unsigned CHUNK_W = $bits(chunk_t);
   localparam int unsigned GROUP_W = $clog2(build_elem_banks(BUILD)) - $clog2(WORDS);
   // The issue queue holds one chunk more than the fetch queues, so the walker can hand the
@@ -128,29 +129,32 @@ module czn_opf #(
   end
 
   // Fetch stages
-  logic                                                             stage_release;
-  logic                                                             need_buffer;
-  logic                                                             need_soon;
-  logic      [        1:0]                                          a_stage_full;
-  spm_word_t [        1:0][     ENTRIES-1:0][CHUNK_BLOCKS-1:0]      a_stage_data;
-  // A has no bias row
+  logic                                                                 stage_release;
+  logic                                                                 need_buffer;
+  logic                                                                 need_soon;
+  logic      [        1:0]                                              a_stage_full;
+  spm_word_t [        1:0][     ENTRIES-1:0][    CHUNK_BLOCKS-1:0]      a_stage_data;
+  // A has no bias row and no metadata
   /* verilator lint_off UNUSEDSIGNAL */
-  spm_word_t [        1:0][  BIAS_WORDS-1:0]                        a_stage_bias;
+  spm_word_t [        1:0][  BIAS_WORDS-1:0]                            a_stage_bias;
+  spm_word_t [        1:0][CHUNK_BLOCKS-1:0][META_STAGE_WORDS-1:0]      a_stage_meta;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [        1:0]                                          b_stage_full;
-  spm_word_t [        1:0][     ENTRIES-1:0][CHUNK_BLOCKS-1:0]      b_stage_data;
-  spm_word_t [        1:0][  BIAS_WORDS-1:0]                        b_stage_bias;
-  logic      [        1:0]                                          s_stage_full;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale0;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] a_stage_scale1;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][     ENTRIES-1:0][7:0] b_stage_scale0;
+  logic      [        1:0]                                              b_stage_full;
+  spm_word_t [        1:0][     ENTRIES-1:0][    CHUNK_BLOCKS-1:0]      b_stage_data;
+  spm_word_t [        1:0][  BIAS_WORDS-1:0]                            b_stage_bias;
+  spm_word_t [        1:0][CHUNK_BLOCKS-1:0][META_STAGE_WORDS-1:0]      b_stage_meta;
+  logic      [        1:0]                                              s_stage_full;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][         ENTRIES-1:0][7:0] a_stage_scale0;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][         ENTRIES-1:0][7:0] a_stage_scale1;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][         ENTRIES-1:0][7:0] b_stage_scale0;
+  logic      [        1:0][CHUNK_BLOCKS-1:0][         ENTRIES-1:0][7:0] b_stage_scale1;
 
   // Bank groups of the row requests at the two ports. Each side steers clear of the other's
   // registered request, so no path runs from one port's ready into the other's choice.
-  logic                                                             a_port_valid;
-  logic      [GROUP_W-1:0]                                          a_port_group;
-  logic                                                             b_port_valid;
-  logic      [GROUP_W-1:0]                                          b_port_group;
+  logic                                                                 a_port_valid;
+  logic      [GROUP_W-1:0]                                              a_port_group;
+  logic                                                                 b_port_valid;
+  logic      [GROUP_W-1:0]                                              b_port_group;
 
   czn_opf_fetch #(
       .GRID        (GRID),
@@ -181,7 +185,8 @@ module czn_opf #(
       .stage_release      (stage_release),
       .stage_full         (a_stage_full),
       .stage_data         (a_stage_data),
-      .stage_bias         (a_stage_bias)
+      .stage_bias         (a_stage_bias),
+      .stage_meta         (a_stage_meta)
   );
 
   czn_opf_fetch #(
@@ -213,7 +218,8 @@ module czn_opf #(
       .stage_release      (stage_release),
       .stage_full         (b_stage_full),
       .stage_data         (b_stage_data),
-      .stage_bias         (b_stage_bias)
+      .stage_bias         (b_stage_bias),
+      .stage_meta         (b_stage_meta)
   );
 
   czn_opf_scale #(
@@ -238,7 +244,8 @@ module czn_opf #(
       .stage_full         (s_stage_full),
       .a_stage_scale0     (a_stage_scale0),
       .a_stage_scale1     (a_stage_scale1),
-      .b_stage_scale0     (b_stage_scale0)
+      .b_stage_scale0     (b_stage_scale0),
+      .b_stage_scale1     (b_stage_scale1)
   );
 
   // Issue stage
@@ -260,7 +267,9 @@ module czn_opf #(
       .b_stage_full      (b_stage_full),
       .b_stage_data      (b_stage_data),
       .b_stage_scale0    (b_stage_scale0),
+      .b_stage_scale1    (b_stage_scale1),
       .b_stage_bias      (b_stage_bias),
+      .b_stage_meta      (b_stage_meta),
       .s_stage_full      (s_stage_full),
       .stage_release     (stage_release),
       .need_buffer       (need_buffer),

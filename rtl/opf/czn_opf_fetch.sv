@@ -5,15 +5,20 @@
 // driven from a request register, and the facts of each pushed request wait in a small FIFO
 // until the grant pulse moves them into a shift register timed to the read data. Data lands in
 // one of two staging buffers while the issue stage reads the other, and a buffer counts as full
-// once its last response is in.
+// once its last response is in. In a sparse chunk the B side reads compressed rows for twice as
+// many columns, staging column c + 2G in the upper half of entry c, and then the chunk's
+// metadata, which is one contiguous run of four words per K block. Of each block's four words
+// we read and stage only those of the tile's columns (two on the small build).
 module czn_opf_fetch #(
-    parameter  int unsigned GRID         = 4,
-    parameter  int unsigned WORDS        = 4,
-    parameter  int unsigned CHUNK_BLOCKS = 4,
-    parameter  bit          SIDE_A       = 1'b1,
-    parameter  int unsigned GROUP_W      = 2,
-    localparam int unsigned ENTRIES      = 2 * GRID,
-    localparam int unsigned BIAS_WORDS   = ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1
+    parameter int unsigned GRID = 4,
+    parameter int unsigned WORDS = 4,
+    parameter int unsigned CHUNK_BLOCKS = 4,
+    parameter bit SIDE_A = 1'b1,
+    parameter int unsigned GROUP_W = 2,
+    localparam int unsigned ENTRIES = 2 * GRID,
+    localparam int unsigned BIAS_WORDS = 2 * ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1,
+    localparam int unsigned META_WORDS = czn_pkg::META_STRIDE_UNIT / czn_pkg::SPM_WORD_BYTES,
+    localparam int unsigned META_STAGE_WORDS = 2 * ENTRIES * czn_pkg::SPARSE_META_W / czn_pkg::SPM_WORD_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,25 +48,29 @@ module czn_opf_fetch #(
     input logic stage_release,
     output logic [1:0] stage_full,
     output czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] stage_data,
-    output czn_pkg::spm_word_t [1:0][BIAS_WORDS-1:0] stage_bias
+    output czn_pkg::spm_word_t [1:0][BIAS_WORDS-1:0] stage_bias,
+    output czn_pkg::spm_word_t [1:0][CHUNK_BLOCKS-1:0][META_STAGE_WORDS-1:0] stage_meta
 );
   import czn_pkg::*;
   import czn_opf_pkg::*;
 
   localparam int unsigned WORD_LOG2 = $clog2(WORDS);
   localparam int unsigned ENTRY_LOG2 = $clog2(ENTRIES);
-  localparam int unsigned REL_W = WORD_LOG2 + 2;
+  localparam int unsigned REL_W = $clog2(META_WORDS * CHUNK_BLOCKS) + 2;
+  localparam int unsigned META_COUNT_W = $clog2(META_WORDS * CHUNK_BLOCKS) + 1;
   localparam int unsigned ROW_W = ENTRY_LOG2 + 1;
   localparam int unsigned BLOCK_W = $clog2(CHUNK_BLOCKS);
   localparam int unsigned SHIFT_STAGES = SPM_RD_LATENCY - 1;
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     FETCH_ROWS,
+    FETCH_META,
     FETCH_BIAS
   } fetch_phase_e;
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     KIND_DATA,
+    KIND_META,
     KIND_BIAS
   } fetch_kind_e;
 
@@ -77,6 +86,8 @@ module czn_opf_fetch #(
   // Per-buffer chunk facts the responses need after the command has gone
   typedef struct packed {
     logic               half_blocks;
+    logic               quarter_blocks;
+    logic [1:0]         meta_offset;
     logic               tail_valid;
     logic [BLOCK_W-1:0] tail_block;
     logic [4:0]         k_tail;
@@ -96,9 +107,15 @@ module czn_opf_fetch #(
   buffer_info_t  [             1:0]      info_q;
   request_meta_t [SHIFT_STAGES-1:0]      meta_q;
   logic                                  urgent_q;
+  logic                                  meta_started_q;
+  logic signed   [       REL_W-1:0]      meta_rel_q;
+  spm_waddr_t                            meta_group_q;
 
-  // Chunk facts on this side
+  // Chunk facts on this side. A block takes 32 bytes shifted right by block_log2.
   logic                                  half_blocks;
+  logic                                  sparse;
+  logic          [             1:0]      block_log2;
+  logic          [             1:0]      meta_offset;
   logic          [             6:0]      rows;
   addr_t                                 first_addr;
   addr_t                                 stride;
@@ -107,17 +124,21 @@ module czn_opf_fetch #(
   always_comb begin
     if (SIDE_A) begin
       half_blocks = chunk.fmt_a == FMT_E2M1;
+      sparse = 1'b0;
       rows = 7'(chunk.rows);
       first_addr = chunk.a_addr;
       stride = chunk.a_stride;
       bias_needed = 1'b0;
     end else begin
       half_blocks = chunk.fmt_b == FMT_E2M1;
+      sparse = chunk.sparse;
       rows = 7'(chunk.cols);
       first_addr = chunk.b_addr;
       stride = chunk.b_stride;
       bias_needed = chunk.tile_first && chunk.bias_en;
     end
+    block_log2  = 2'(half_blocks) + 2'(sparse);
+    meta_offset = chunk.meta_row[4:3] & ~2'(META_STAGE_WORDS - 1);
   end
 
   // The first request of a chunk is worked out in the cycle the chunk is taken, so the state
@@ -203,10 +224,12 @@ module czn_opf_fetch #(
   logic [BLOCK_COUNT_W-1:0] row_words;
   logic [    WORD_LOG2-1:0] row_extra;
   logic [    WORD_LOG2-1:0] bias_extra;
+  logic [              7:0] bias_bytes;
 
-  assign row_words  = half_blocks ? (chunk.blocks + 1'b1) >> 1 : chunk.blocks;
-  assign row_extra  = WORD_LOG2'(row_words - 1'b1);
-  assign bias_extra = WORD_LOG2'((7'(chunk.bias_addr[4:0]) + 7'(ENTRIES * 4 - 1)) >> 5);
+  assign row_words = BLOCK_COUNT_W'((5'(chunk.blocks) + (5'd1 << block_log2) - 5'd1) >> block_log2);
+  assign row_extra = WORD_LOG2'(row_words - 1'b1);
+  assign bias_bytes = sparse ? 8'(2 * ENTRIES * 4) : 8'(ENTRIES * 4);
+  assign bias_extra = WORD_LOG2'((8'(chunk.bias_addr[4:0]) + bias_bytes - 8'd1) >> 5);
 
   // One candidate per stream
   request_t [1:0] candidate_request;
@@ -263,7 +286,7 @@ module czn_opf_fetch #(
       request.meta.word_en = request.word_en;
 
       if (phase == FETCH_ROWS) begin
-        candidate_last[c] = group_done && candidate_stream_last[c] && !bias_needed;
+        candidate_last[c] = group_done && candidate_stream_last[c] && !bias_needed && !sparse;
       end else begin
         candidate_last[c] = group_done;
       end
@@ -272,6 +295,44 @@ module czn_opf_fetch #(
 
     assign candidate_request[c] = request;
     assign candidate_group_done[c] = group_done;
+  end
+
+  // Metadata request. The run of a chunk's metadata starts on a 128-byte boundary and may span
+  // several word groups, so we walk the groups with the run index of each group's word 0.
+  logic [META_COUNT_W-1:0] meta_words;
+  logic signed [REL_W-1:0] meta_rel;
+  spm_waddr_t meta_group;
+  logic meta_done;
+  request_t meta_request;
+
+  assign meta_words = META_COUNT_W'(chunk.blocks) * META_COUNT_W'(META_WORDS);
+
+  always_comb begin
+    if (meta_started_q) begin
+      meta_rel   = meta_rel_q;
+      meta_group = meta_group_q;
+    end else begin
+      meta_rel   = -REL_W'(chunk.meta_addr[5+:WORD_LOG2]);
+      meta_group = (chunk.meta_addr[SPM_ADDR_W-1:5] >> WORD_LOG2) << WORD_LOG2;
+    end
+    meta_done = int'(meta_rel) + int'(WORDS) >= int'(meta_words);
+
+    meta_request = '0;
+    meta_request.cmd.write = 1'b0;
+    meta_request.cmd.addr = meta_group;
+    for (int w = 0; w < WORDS; w++) begin
+      int index;
+      logic [1:0] quarter;
+      index = int'(meta_rel) + w;
+      quarter = 2'(index) - meta_offset;
+      meta_request.word_en[w] = index >= 0 && index < int'(meta_words)
+          && 32'(quarter) < META_STAGE_WORDS;
+    end
+    meta_request.meta.kind = KIND_META;
+    meta_request.meta.buffer = buffer_q;
+    meta_request.meta.rel = meta_rel;
+    meta_request.meta.word_en = meta_request.word_en;
+    meta_request.meta.last = meta_done && !bias_needed;
   end
 
   logic     next_valid;
@@ -283,8 +344,8 @@ module czn_opf_fetch #(
 
   assign next_valid = started_q || (chunk_valid && !taken_q[buffer_q]);
   assign next_fire = next_valid && next_ready;
-  assign next_request = candidate_request[stream];
-  assign request_last = candidate_last[stream];
+  assign next_request = (phase == FETCH_META) ? meta_request : candidate_request[stream];
+  assign request_last = (phase == FETCH_META) ? meta_request.meta.last : candidate_last[stream];
   assign group_done = candidate_group_done[stream];
   assign stream_last = candidate_stream_last[stream];
 
@@ -348,6 +409,7 @@ module czn_opf_fetch #(
       stream_row_q <= '0;
       stream_done_q <= '0;
       part_q <= 1'b0;
+      meta_started_q <= 1'b0;
     end else if (next_fire) begin
       started_q <= !request_last;
       phase_q <= phase;
@@ -362,8 +424,13 @@ module czn_opf_fetch #(
           stream_row_q[stream] <= stream_row[stream] + 7'd2;
           stream_done_q[stream] <= stream_advance_done[stream];
           if (stream_last) begin
-            phase_q <= FETCH_BIAS;
+            phase_q <= sparse ? FETCH_META : FETCH_BIAS;
           end
+        end
+      end else if (phase == FETCH_META) begin
+        meta_started_q <= !meta_done;
+        if (meta_done) begin
+          phase_q <= FETCH_BIAS;
         end
       end else begin
         part_q <= 1'b1;
@@ -371,6 +438,13 @@ module czn_opf_fetch #(
       if (request_last) begin
         buffer_q <= !buffer_q;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_fire && phase == FETCH_META) begin
+      meta_rel_q   <= meta_rel + REL_W'(WORDS);
+      meta_group_q <= meta_group + SPM_WADDR_W'(WORDS);
     end
   end
 
@@ -386,8 +460,10 @@ module czn_opf_fetch #(
   // Buffer facts, taken when a chunk starts
   always_ff @(posedge clk) begin
     if (next_fire && first_request) begin
-      info_q[buffer_q].half_blocks <= half_blocks;
-      info_q[buffer_q].tail_valid <= chunk.tile_last && chunk.k_tail != '0;
+      info_q[buffer_q].half_blocks <= block_log2 != '0;
+      info_q[buffer_q].quarter_blocks <= block_log2 == 2'd2;
+      info_q[buffer_q].meta_offset <= meta_offset;
+      info_q[buffer_q].tail_valid <= chunk.tile_last && chunk.k_tail != '0 && !sparse;
       info_q[buffer_q].tail_block <= BLOCK_W'(chunk.blocks - 1'b1);
       info_q[buffer_q].k_tail <= chunk.k_tail;
     end
@@ -460,9 +536,10 @@ module czn_opf_fetch #(
   assign response_valid = spm_opf_rsp_valid && meta_valid_q[SHIFT_STAGES-1];
   assign response_info = info_q[response.buffer];
   assign response_entry = response.row[ENTRY_LOG2-1:0];
-  assign response_upper = SIDE_A && response.row[ENTRY_LOG2];
+  assign response_upper = response.row[ENTRY_LOG2];
 
-  // Each staged block picks the response word that holds it, masked past K in the last block
+  // Each staged block picks the response word that holds it. Dense blocks are masked past K in
+  // the last block here, and compressed ones at issue, where their metadata is at hand.
   spm_word_t [CHUNK_BLOCKS-1:0] block_word;
   logic      [CHUNK_BLOCKS-1:0] block_hit;
 
@@ -470,7 +547,13 @@ module czn_opf_fetch #(
     for (int j = 0; j < CHUNK_BLOCKS; j++) begin
       int word;
       spm_word_t value;
-      word = response_info.half_blocks ? (j >> 1) - int'(response.rel) : j - int'(response.rel);
+      if (response_info.quarter_blocks) begin
+        word = (j >> 2) - int'(response.rel);
+      end else if (response_info.half_blocks) begin
+        word = (j >> 1) - int'(response.rel);
+      end else begin
+        word = j - int'(response.rel);
+      end
       value = '0;
       block_hit[j] = 1'b0;
       for (int w = 0; w < WORDS; w++) begin
@@ -479,7 +562,9 @@ module czn_opf_fetch #(
           value = spm_opf_rsp_rdata[w];
         end
       end
-      if (response_info.half_blocks) begin
+      if (response_info.quarter_blocks) begin
+        value = {192'h0, value[64*(j%4)+:64]};
+      end else if (response_info.half_blocks) begin
         value = {128'h0, value[128*(j%2)+:128]};
       end
       if (response_info.tail_valid && BLOCK_W'(j) == response_info.tail_block) begin
@@ -507,6 +592,20 @@ module czn_opf_fetch #(
             stage_data[response.buffer][response_entry][j][255:128] <= block_word[j][127:0];
           end else begin
             stage_data[response.buffer][response_entry][j][127:0] <= block_word[j][127:0];
+          end
+        end
+      end
+    end
+
+    if (response_valid && response.kind == KIND_META) begin
+      for (int j = 0; j < CHUNK_BLOCKS; j++) begin
+        for (int q = 0; q < META_STAGE_WORDS; q++) begin
+          int word;
+          word = META_WORDS * j + int'(response_info.meta_offset) + q - int'(response.rel);
+          for (int w = 0; w < WORDS; w++) begin
+            if (word == w && response.word_en[w]) begin
+              stage_meta[response.buffer][j][q] <= spm_opf_rsp_rdata[w];
+            end
           end
         end
       end

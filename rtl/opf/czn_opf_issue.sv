@@ -1,15 +1,18 @@
 // Grid issue. Once the A, B and scale staging buffers of the head chunk are full it drives, for
 // each K block, the four slots on consecutive cycles (each held four phases in MXINT8 pairs),
-// with rows and columns past M and N forced to zero. A tile's descriptor goes to acc first, and
-// the tile's first block waits for a credit. A chunk never stalls once started, so we hand its
-// buffers back to the fetch stages RELEASE_AHEAD issues before its last one, and we tell them
-// which buffer we start on next and whether that is within URGENT_CYCLES cycles.
+// with rows and columns past M and N forced to zero. A sparse slot carries two compressed B
+// blocks per bus with their metadata, and kept elements whose position lies past K are zeroed
+// here. A tile's descriptor goes to acc first, and the tile's first block waits for a credit.
+// A chunk never stalls once started, so we hand its buffers back to the fetch stages
+// RELEASE_AHEAD issues before its last one, and we tell them which buffer we start on next and
+// whether that is within URGENT_CYCLES cycles.
 module czn_opf_issue #(
     parameter int unsigned GRID = 4,
     parameter int unsigned CHUNK_BLOCKS = 4,
     parameter int unsigned URGENT_CYCLES = 8,
     localparam int unsigned ENTRIES = 2 * GRID,
-    localparam int unsigned BIAS_WORDS = ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1
+    localparam int unsigned BIAS_WORDS = 2 * ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1,
+    localparam int unsigned META_STAGE_WORDS = 2 * ENTRIES * czn_pkg::SPARSE_META_W / czn_pkg::SPM_WORD_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +29,9 @@ module czn_opf_issue #(
     input logic [1:0] b_stage_full,
     input czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] b_stage_data,
     input logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale0,
+    input logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale1,
     input czn_pkg::spm_word_t [1:0][BIAS_WORDS-1:0] b_stage_bias,
+    input czn_pkg::spm_word_t [1:0][CHUNK_BLOCKS-1:0][META_STAGE_WORDS-1:0] b_stage_meta,
     input logic [1:0] s_stage_full,
     output logic stage_release,
     output logic need_buffer,
@@ -117,14 +122,14 @@ module czn_opf_issue #(
     opf_acc_tile.c_addr = chunk.c_addr;
     opf_acc_tile.c_stride = chunk.c_stride;
     opf_acc_tile.rows = chunk.rows;
-    opf_acc_tile.cols = 6'(chunk.cols);
+    opf_acc_tile.cols = chunk.cols;
     opf_acc_tile.out_bf16 = chunk.out_bf16;
     opf_acc_tile.dual = chunk.dual;
-    opf_acc_tile.sparse = 1'b0;
+    opf_acc_tile.sparse = chunk.sparse;
     opf_acc_tile.bias_en = chunk.bias_en;
     opf_acc_tile_bias = '0;
-    for (int c = 0; c < ENTRIES; c++) begin
-      if (chunk.bias_en) begin
+    for (int c = 0; c < 2 * ENTRIES; c++) begin
+      if (chunk.bias_en && (c < ENTRIES || chunk.sparse)) begin
         opf_acc_tile_bias[c] = bias_bits[8*(int'(chunk.bias_addr[4:0])+4*c)+:32];
       end
     end
@@ -173,6 +178,50 @@ module czn_opf_issue #(
     end
   end
 
+  // Sparse B buses
+  // Entry c holds column c in its lower half and column c + 2G in its upper half, and the
+  // staged metadata holds one word per tile column.
+  logic       [META_STAGE_WORDS*SPM_WORD_W-1:0] meta_bits;
+  logic                                         k_tail_block;
+  spm_word_t  [                       GRID-1:0] sparse_data;
+  opnd_meta_t [                       GRID-1:0] sparse_meta;
+
+  assign meta_bits = b_stage_meta[buffer_q][block_q];
+  assign k_tail_block = chunk.tile_last && last_block && chunk.k_tail != '0;
+
+  always_comb begin
+    for (int j = 0; j < GRID; j++) begin
+      for (int h = 0; h < 2; h++) begin
+        int column;
+        logic [127:0] half;
+        meta_word_t meta;
+        column = 2 * j + int'(tn) + h * ENTRIES;
+        half   = b_stage_data[buffer_q][2*j+int'(tn)][block_q][128*h+:128];
+        meta   = meta_bits[SPARSE_META_W*column+:SPARSE_META_W];
+
+        // Kept elements past K, by the position their metadata names
+        for (int e = 0; e < SPARSE_KEPT; e++) begin
+          logic [4:0] position;
+          position = 5'(4 * (e / 2)) + 5'(meta[2*e+:2]);
+          if (k_tail_block && position >= chunk.k_tail) begin
+            if (chunk.fmt_b == FMT_E2M1) begin
+              half[4*e+:4] = 4'h0;
+            end else begin
+              half[8*e+:8] = 8'h00;
+            end
+          end
+        end
+
+        if (column >= int'(chunk.cols)) begin
+          half = '0;
+          meta = '0;
+        end
+        sparse_data[j][128*h+:128] = half;
+        sparse_meta[j][h] = meta;
+      end
+    end
+  end
+
   // Grid buses, held between blocks
   typedef struct packed {
     logic [1:0]            slot;
@@ -180,6 +229,7 @@ module czn_opf_issue #(
     logic                  first;
     logic                  last;
     logic                  dual;
+    logic                  sparse;
     elem_fmt_e             fmt_a;
     elem_fmt_e             fmt_b;
     logic [TILE_TAG_W-1:0] tile;
@@ -196,20 +246,22 @@ module czn_opf_issue #(
     end else begin
       ctrl_valid_q <= issue;
       opf_cmd_busy <= issue;
-      opf_cmd_macs <= (issue && last_phase) ? 16'(GRID * GRID * MACS_PER_ENGINE) << chunk.dual : '0;
+      opf_cmd_macs <= (issue && last_phase)
+          ? 16'(GRID * GRID * MACS_PER_ENGINE) << (chunk.dual || chunk.sparse) : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      ctrl_q.slot  <= slot_q;
-      ctrl_q.phase <= phase_q;
-      ctrl_q.first <= chunk.tile_first && block_q == '0;
-      ctrl_q.last  <= chunk.tile_last && last_block;
-      ctrl_q.dual  <= chunk.dual;
-      ctrl_q.fmt_a <= chunk.fmt_a;
-      ctrl_q.fmt_b <= chunk.fmt_b;
-      ctrl_q.tile  <= tile_tag_q;
+      ctrl_q.slot   <= slot_q;
+      ctrl_q.phase  <= phase_q;
+      ctrl_q.first  <= chunk.tile_first && block_q == '0;
+      ctrl_q.last   <= chunk.tile_last && last_block;
+      ctrl_q.dual   <= chunk.dual;
+      ctrl_q.sparse <= chunk.sparse;
+      ctrl_q.fmt_a  <= chunk.fmt_a;
+      ctrl_q.fmt_b  <= chunk.fmt_b;
+      ctrl_q.tile   <= tile_tag_q;
 
       for (int i = 0; i < GRID; i++) begin
         int row;
@@ -234,30 +286,35 @@ module czn_opf_issue #(
       for (int j = 0; j < GRID; j++) begin
         int column;
         column = 2 * j + int'(tn);
-        opf_dpe_b_bus[j].data <= b_stage_data[buffer_q][column][block_q];
-        if (column >= int'(chunk.cols)) begin
-          opf_dpe_b_bus[j].data <= '0;
-        end else if (chunk.fmt_b == FMT_E2M1) begin
-          opf_dpe_b_bus[j].data[255:128] <= '0;
+        if (chunk.sparse) begin
+          opf_dpe_b_bus[j].data <= sparse_data[j];
+          opf_dpe_b_meta[j] <= sparse_meta[j];
+        end else begin
+          opf_dpe_b_bus[j].data <= b_stage_data[buffer_q][column][block_q];
+          if (column >= int'(chunk.cols)) begin
+            opf_dpe_b_bus[j].data <= '0;
+          end else if (chunk.fmt_b == FMT_E2M1) begin
+            opf_dpe_b_bus[j].data[255:128] <= '0;
+          end
+          opf_dpe_b_meta[j] <= '0;
         end
         opf_dpe_b_bus[j].scale0 <= b_stage_scale0[buffer_q][block_q][column];
-        opf_dpe_b_bus[j].scale1 <= '0;
-        opf_dpe_b_meta[j] <= '0;
+        opf_dpe_b_bus[j].scale1 <= chunk.sparse ? b_stage_scale1[buffer_q][block_q][column] : '0;
       end
     end
   end
 
   always_comb begin
-    opf_dpe_ctrl.valid = ctrl_valid_q;
-    opf_dpe_ctrl.slot  = ctrl_q.slot;
-    opf_dpe_ctrl.phase = ctrl_q.phase;
-    opf_dpe_ctrl.first = ctrl_q.first;
-    opf_dpe_ctrl.last  = ctrl_q.last;
-    opf_dpe_ctrl.dual  = ctrl_q.dual;
-    opf_dpe_ctrl.sparse = 1'b0;
-    opf_dpe_ctrl.fmt_a = ctrl_q.fmt_a;
-    opf_dpe_ctrl.fmt_b = ctrl_q.fmt_b;
-    opf_dpe_ctrl.tile  = ctrl_q.tile;
+    opf_dpe_ctrl.valid  = ctrl_valid_q;
+    opf_dpe_ctrl.slot   = ctrl_q.slot;
+    opf_dpe_ctrl.phase  = ctrl_q.phase;
+    opf_dpe_ctrl.first  = ctrl_q.first;
+    opf_dpe_ctrl.last   = ctrl_q.last;
+    opf_dpe_ctrl.dual   = ctrl_q.dual;
+    opf_dpe_ctrl.sparse = ctrl_q.sparse;
+    opf_dpe_ctrl.fmt_a  = ctrl_q.fmt_a;
+    opf_dpe_ctrl.fmt_b  = ctrl_q.fmt_b;
+    opf_dpe_ctrl.tile   = ctrl_q.tile;
   end
 
 endmodule

@@ -28,19 +28,21 @@ package czn_opf_pkg;
   typedef logic [ADDR_W-1:0] addr_t;
 
   // One K chunk of one output tile. Addresses are byte addresses of tile row or column 0 at
-  // the chunk's first K block.
+  // the chunk's first K block. In a sparse chunk meta_addr is the tile's metadata at that block,
+  // and meta_row is the row of the tile's first column within its group of 32.
   typedef struct packed {
     czn_pkg::job_tag_t        job_tag;
     logic                     job_last;
     czn_pkg::elem_fmt_e       fmt_a;
     czn_pkg::elem_fmt_e       fmt_b;
     logic                     dual;
+    logic                     sparse;
     logic                     out_bf16;
     logic                     bias_en;
     logic                     tile_first;
     logic                     tile_last;
     logic [5:0]               rows;
-    logic [4:0]               cols;
+    logic [5:0]               cols;
     logic [BLOCK_COUNT_W-1:0] blocks;
     logic [4:0]               k_tail;
     addr_t                    a_addr;
@@ -52,6 +54,8 @@ package czn_opf_pkg;
     addr_t                    a_scale_stride;
     addr_t                    b_scale_stride;
     addr_t                    bias_addr;
+    addr_t                    meta_addr;
+    logic [4:0]               meta_row;
     addr_t                    c_addr;
     addr_t                    c_stride;
   } chunk_t;

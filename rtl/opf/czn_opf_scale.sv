@@ -2,7 +2,8 @@
 // K block for A and one for B on the scale port, alternating A and B block by block, so the
 // scales of the chunk's first blocks are in first. The request register, the facts FIFO and
 // the staging double buffer work as in the element fetch, with the side of each request kept
-// among its facts.
+// among its facts. Like A in the dual mode, B keeps a second scale per entry for sparse tiles,
+// whose 4G columns still lie in one scale word.
 module czn_opf_scale #(
     parameter  int unsigned GRID         = 4,
     parameter  int unsigned CHUNK_BLOCKS = 4,
@@ -29,7 +30,8 @@ module czn_opf_scale #(
     output logic [1:0] stage_full,
     output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale0,
     output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale1,
-    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale0
+    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale0,
+    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale1
 );
   import czn_pkg::*;
   import czn_opf_pkg::*;
@@ -230,6 +232,7 @@ module czn_opf_scale #(
         high_byte = response_offset + 5'(r + ENTRIES);
         if (response.side_b) begin
           b_stage_scale0[response.buffer][response.block][r] <= spm_opf_s_rsp_rdata[8*low_byte+:8];
+          b_stage_scale1[response.buffer][response.block][r] <= spm_opf_s_rsp_rdata[8*high_byte+:8];
         end else begin
           a_stage_scale0[response.buffer][response.block][r] <= spm_opf_s_rsp_rdata[8*low_byte+:8];
           a_stage_scale1[response.buffer][response.block][r] <= spm_opf_s_rsp_rdata[8*high_byte+:8];
