@@ -854,12 +854,14 @@ module tb_opf_env #(
   // One long-K MXFP8 job, timed from its first block to its last. The sparse job has as many
   // tiles, each twice as wide.
   task automatic measure_util(int unsigned index, bit sparse, output int unsigned blocks,
-                              output int unsigned cycles, output int unsigned urgent[PORTS]);
+                              output int unsigned cycles, output int unsigned urgent[PORTS],
+                              output int unsigned pushes[PORTS]);
     job_t        job;
     gemm_body_t  body;
     int unsigned start_blocks;
     int unsigned start_cycle;
     int unsigned start_urgent [PORTS];
+    int unsigned start_pushes [PORTS];
     job = random_job(index);
     body = '0;
     body.fmt_a = 3'(FMT_E4M3);
@@ -889,11 +891,14 @@ module tb_opf_env #(
     start_cycle  = cycle;
     start_blocks = issued_blocks;
     start_urgent = urgent_cycles;
+    start_pushes = '{g_port[0].requests, g_port[1].requests, g_port[2].requests};
     while (expected_issue.size() != 0) @(posedge clk);
     blocks = issued_blocks - start_blocks;
     cycles = cycle - start_cycle;
+    pushes = '{g_port[0].requests, g_port[1].requests, g_port[2].requests};
     for (int p = 0; p < PORTS; p++) begin
       urgent[p] = urgent_cycles[p] - start_urgent[p];
+      pushes[p] = pushes[p] - start_pushes[p];
     end
     wait_idle();
   endtask
@@ -976,12 +981,15 @@ module tb_opf_env #(
     int unsigned util_blocks;
     int unsigned util_cycles;
     int unsigned util_urgent[PORTS];
+    int unsigned util_pushes[PORTS];
     int unsigned slow_blocks;
     int unsigned slow_cycles;
     int unsigned slow_urgent[PORTS];
+    int unsigned slow_pushes[PORTS];
     int unsigned sparse_blocks;
     int unsigned sparse_cycles;
     int unsigned sparse_urgent[PORTS];
+    int unsigned sparse_pushes[PORTS];
 
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -1038,16 +1046,16 @@ module tb_opf_env #(
     // Utilization on a long-K MXFP8 job with prompt grants, checked
     port_grant_percent = 100;
     tile_ready_percent = 100;
-    measure_util(RANDOM_JOBS, 1'b0, util_blocks, util_cycles, util_urgent);
+    measure_util(RANDOM_JOBS, 1'b0, util_blocks, util_cycles, util_urgent, util_pushes);
 
     // The same job with slow grants that urgency overrides, reported only
     port_grant_percent = CONTENDED_GRANT_PERCENT;
     urgency_honoured   = 1'b1;
-    measure_util(RANDOM_JOBS + 1, 1'b0, slow_blocks, slow_cycles, slow_urgent);
+    measure_util(RANDOM_JOBS + 1, 1'b0, slow_blocks, slow_cycles, slow_urgent, slow_pushes);
 
     // Sparse MXFP8 job at twice the dense MAC rate, with prompt grants
     port_grant_percent = 100;
-    measure_util(RANDOM_JOBS + 2, 1'b1, sparse_blocks, sparse_cycles, sparse_urgent);
+    measure_util(RANDOM_JOBS + 2, 1'b1, sparse_blocks, sparse_cycles, sparse_urgent, sparse_pushes);
 
     checks++;
     if (util_blocks * 100 < util_cycles * UTIL_TARGET_PERCENT) begin
@@ -1113,6 +1121,9 @@ module tb_opf_env #(
         "tb_opf %s: sparse grid busy %0d of %0d cycles on K = %0d, urgent A %0d B %0d S %0d, mode changes %0d to sparse %0d to dense",
         BUILD.name(), sparse_blocks, sparse_cycles, UTIL_K, sparse_urgent[0], sparse_urgent[1],
         sparse_urgent[2], dense_to_sparse, sparse_to_dense);
+    $display("tb_opf %s: requests A %0d B %0d S %0d dense, A %0d B %0d S %0d sparse", BUILD.name(),
+             util_pushes[0], util_pushes[1], util_pushes[2], sparse_pushes[0], sparse_pushes[1],
+             sparse_pushes[2]);
     done = 1'b1;
   end
 
