@@ -771,7 +771,9 @@ module tb_opf_env #(
     body.bias_addr = 24'($urandom_range(6000, 7000) * 4);
     body.c_addr = 24'($urandom_range(0, 1000) * 4);
     body.c_stride = 24'(($urandom_range(16, 40)) * 4);
-    body.meta_addr = 24'($urandom_range(4096, 8191) * META_STRIDE_UNIT);
+    // A metadata region that runs on into the scale store is not rejected by the walker, so
+    // every region here ends well below it
+    body.meta_addr = 24'($urandom_range(4096, 7167) * META_STRIDE_UNIT);
     body.meta_stride = 16'((body.k + 31) / 32 + $urandom_range(3));
 
     // Some jobs break one rule
@@ -906,23 +908,35 @@ module tb_opf_env #(
   // Dense and sparse jobs alternating under prompt grants. The sparse ones are narrow, so their
   // compressed rows are in before the dense tile ahead of them ends.
   task automatic mode_changes(int unsigned index);
-    for (int unsigned j = 0; j < 6; j++) begin
+    elem_fmt_e sparse_a[4] = '{FMT_E4M3, FMT_E2M1, FMT_INT8, FMT_E4M3};
+    elem_fmt_e sparse_b[4] = '{FMT_E2M1, FMT_E2M1, FMT_E5M2, FMT_E5M2};
+    for (int unsigned j = 0; j < 8; j++) begin
       job_t job;
       gemm_body_t body;
-      job = random_job(index + j);
-      body = gemm_body_t'(job.desc.body);
+      body = '0;
       body.sparse = j % 2;
-      body.fmt_a = 3'(FMT_E4M3);
-      body.fmt_b = 3'(j % 4 == 1 ? FMT_E2M1 : FMT_E5M2);
+      body.fmt_a = 3'(body.sparse ? sparse_a[j/2] : FMT_E4M3);
+      body.fmt_b = 3'(body.sparse ? sparse_b[j/2] : FMT_E5M2);
       body.m = 16'(COLS);
       body.n = 16'(body.sparse ? 3 : COLS);
       body.k = 16'(8 * BLOCK_ELEMS - 5);
+      body.a_addr = 24'h0;
+      body.b_addr = 24'h8000;
       body.a_stride = 24'(8 * BLOCK_ELEMS);
       body.b_stride = 24'(8 * BLOCK_ELEMS);
+      body.a_scale_addr = 24'(SPM_SCALE_BASE);
+      body.b_scale_addr = 24'(SPM_SCALE_BASE + 2048);
       body.a_scale_stride = 24'd32;
       body.b_scale_stride = 24'd32;
+      body.c_addr = 24'h10000;
+      body.c_stride = 24'(8 * COLS);
+      body.bias_en = 1'b1;
+      body.bias_addr = 24'h18000;
       body.meta_addr = 24'h40000;
       body.meta_stride = 16'd8;
+      job = '0;
+      job.tag = job_tag_t'(index + j);
+      job.desc.ctrl.opcode = 4'(OP_GEMM);
       job.desc.body = body;
       send_job(job);
     end
@@ -1041,7 +1055,7 @@ module tb_opf_env #(
     wait_idle();
 
     mode_changes(RANDOM_JOBS + 3);
-    metadata_rules(RANDOM_JOBS + 9);
+    metadata_rules(RANDOM_JOBS + 11);
 
     // Utilization on a long-K MXFP8 job with prompt grants, checked
     port_grant_percent = 100;
