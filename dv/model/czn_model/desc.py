@@ -18,9 +18,9 @@ DMA_BODY = [
 ]
 
 GEMM_BODY = [
-    ("reserved7", 40), ("bias_addr", 24),
+    ("meta_stride", 16), ("meta_addr", 24), ("bias_addr", 24),
     ("reserved6", 16), ("c_stride", 24), ("c_addr", 24),
-    ("reserved5", 8), ("bias_en", 1), ("out_bf16", 1), ("fmt_b", 3), ("fmt_a", 3),
+    ("reserved5", 7), ("sparse", 1), ("bias_en", 1), ("out_bf16", 1), ("fmt_b", 3), ("fmt_a", 3),
     ("b_scale_stride", 24), ("b_scale_addr", 24),
     ("k", 16), ("a_scale_stride", 24), ("a_scale_addr", 24),
     ("n", 16), ("b_stride", 24), ("b_addr", 24),
@@ -28,10 +28,10 @@ GEMM_BODY = [
 ]
 
 QUANT_BODY = [
-    ("reserved7", 64),
+    ("reserved7", 24), ("meta_stride", 16), ("meta_addr", 24),
     ("reserved6", 16), ("col_scale_stride", 24), ("col_scale_addr", 24),
     ("reserved5", 16), ("col_stride", 24), ("col_addr", 24),
-    ("reserved4", 10), ("col_en", 1), ("row_en", 1), ("fmt", 3), ("src_bf16", 1),
+    ("reserved4", 9), ("prune", 1), ("col_en", 1), ("row_en", 1), ("fmt", 3), ("src_bf16", 1),
     ("row_scale_stride", 24), ("row_scale_addr", 24),
     ("n", 16), ("row_stride", 24), ("row_addr", 24),
     ("m", 16), ("src_stride", 24), ("src_addr", 24),

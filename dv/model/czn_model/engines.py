@@ -1,5 +1,6 @@
 """GEMM, QUANT and VECTOR jobs on the scratchpad image."""
 
+from . import fp32, sparse
 from .formats import BLOCK_ELEMS, FMT_E2M1, WIDTH
 from .gemm import gemm
 from .memory import SPM_SCALE_BASE
@@ -27,7 +28,21 @@ def gemm_valid(body):
         return False
     if body["bias_en"] and body["bias_addr"] % 4:
         return False
+    if body.get("sparse") and not meta_valid(body["meta_addr"], body["meta_stride"], body["k"]):
+        return False
     return True
+
+
+def meta_valid(addr, stride, count):
+    """Metadata of a sparse GEMM (count = K) or a pruning row QUANT (count = N)."""
+    if addr % sparse.META_STRIDE_UNIT or addr & SPM_SCALE_BASE:
+        return False
+    return stride >= _blocks(count)
+
+
+def meta_address(body, row, block):
+    group_bytes = body["meta_stride"] * sparse.META_STRIDE_UNIT
+    return body["meta_addr"] + (row // BLOCK_ELEMS) * group_bytes + 128 * block + 4 * (row % BLOCK_ELEMS)
 
 
 def _read_codes(spm, fmt, base, count, reads):
@@ -63,9 +78,20 @@ def run_gemm(spm, body):
             reads.add(spm.canonical(addr))
             scales.append(spm.read_byte(addr))
         a_scales.append(scales)
-    b_rows, b_scales = [], []
+    b_rows, b_scales, b_meta = [], [], []
+    is_sparse = bool(body.get("sparse"))
     for n in range(body["n"]):
-        b_rows.append(_read_codes(spm, fmt_b, body["b_addr"] + n * body["b_stride"], k, reads))
+        b_base = body["b_addr"] + n * body["b_stride"]
+        if is_sparse:
+            b_rows.append(_read_codes(spm, fmt_b, b_base, blocks * sparse.KEPT, reads))
+            words = []
+            for block in range(blocks):
+                addr = meta_address(body, n, block)
+                reads.update(spm.canonical(addr + i) for i in range(4))
+                words.append(int.from_bytes(spm.read(addr, 4), "little"))
+            b_meta.append(words)
+        else:
+            b_rows.append(_read_codes(spm, fmt_b, b_base, k, reads))
         scales = []
         for block in range(blocks):
             addr = body["b_scale_addr"] + block * body["b_scale_stride"] + n
@@ -83,7 +109,10 @@ def run_gemm(spm, body):
     # Outputs
     size = 2 if body["out_bf16"] else 4
     writes = set()
-    values = gemm(fmt_a, fmt_b, a_rows, b_rows, a_scales, b_scales, k, bias, body["out_bf16"])
+    if is_sparse:
+        values = sparse.gemm(fmt_a, fmt_b, a_rows, b_rows, b_meta, a_scales, b_scales, k, bias, body["out_bf16"])
+    else:
+        values = gemm(fmt_a, fmt_b, a_rows, b_rows, a_scales, b_scales, k, bias, body["out_bf16"])
     for m in range(body["m"]):
         for n in range(body["n"]):
             value = values[m][n]
@@ -108,6 +137,8 @@ def quant_valid(body):
             # Each output must start in the store it is written to
             if body[f"{axis}_addr"] & SPM_SCALE_BASE or not body[f"{axis}_scale_addr"] & SPM_SCALE_BASE:
                 return False
+    if body.get("prune") and body["row_en"] and not meta_valid(body["meta_addr"], body["meta_stride"], body["n"]):
+        return False
     return True
 
 
@@ -159,21 +190,39 @@ def run_quant(spm, body):
             matrix[m][n] = int.from_bytes(spm.read(addr, size), "little")
     tainted = spm.is_undefined(reads)
 
+    # Pruning along rows, ranked on the FP32 value of each source word
+    pruned = bool(body.get("prune"))
+    if pruned:
+        widen = fp32.bf16_to_fp32 if body["src_bf16"] else (lambda word: word)
+        keep = [sparse.prune_keep([widen(v) for v in row]) for row in matrix]
+        matrix = [[v if kept else 0 for v, kept in zip(row, flags)] for row, flags in zip(matrix, keep)]
+
     # The blocks of one output may be written in any order, so a byte that one output writes more
     # than once (an output that overlaps itself) is undefined.
     writes = set()
     repeated = set()
     if body["row_en"]:
         scales, codes = quantize(matrix, fmt, "row", src_bf16=bool(body["src_bf16"]))
-        elements, scale_bytes = set(), set()
+        elements, scale_bytes, meta_bytes = set(), set(), set()
         for m in range(padded_rows):
             for block in range(len(scales[m])):
                 addr = _scale_store(body["row_scale_addr"] + block * body["row_scale_stride"] + m)
                 spm.write_byte(addr, scales[m][block])
                 _note(spm, addr, scale_bytes, repeated)
+            row_codes = codes[m]
+            if pruned:
+                row_codes = []
+                for block in range(len(scales[m])):
+                    span = slice(BLOCK_ELEMS * block, BLOCK_ELEMS * (block + 1))
+                    kept, word = sparse.compress_block(codes[m][span], keep[m][span])
+                    row_codes += kept
+                    addr = meta_address(body, m, block)
+                    spm.write(addr, word.to_bytes(4, "little"))
+                    for i in range(4):
+                        _note(spm, addr + i, meta_bytes, repeated)
             if m < rows:
-                _write_codes(spm, fmt, body["row_addr"] + m * body["row_stride"], codes[m], elements, repeated)
-        writes |= elements | scale_bytes
+                _write_codes(spm, fmt, body["row_addr"] + m * body["row_stride"], row_codes, elements, repeated)
+        writes |= elements | scale_bytes | meta_bytes
     if body["col_en"]:
         scales, codes = quantize(matrix, fmt, "col", src_bf16=bool(body["src_bf16"]))
         elements, scale_bytes = set(), set()
