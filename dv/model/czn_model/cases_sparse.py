@@ -2,7 +2,7 @@
 
 import functools
 
-from . import desc, fp32, sparse
+from . import desc, fp32, gemm, quant, sparse
 from .formats import ELEMENT_TABLE, FMT_E2M1, FMT_E4M3, FMT_E5M2, FMT_INT8, FORMAT_NAMES, FORMATS, WIDTH
 from .jobs import RING_CTRL, RING_ERROR, RING_HEAD, RING_STATUS, ring_reg
 
@@ -320,6 +320,94 @@ def sparse_invalid(helpers, rng, build="small"):
     return case, checks
 
 
+def prune_source(rng, rows, cols):
+    """FP32 weights with ties, signed zeros, a NaN and an infinity among random values."""
+    pool = [0, 0x80000000, fp32.float_to_bits(1.5), fp32.float_to_bits(-1.5)]
+    matrix = [[rng.choice(pool) if rng.random() < 0.25 else fp32.float_to_bits(rng.gauss(0, 3)) for _ in range(cols)]
+              for _ in range(rows)]
+    matrix[3][8:12] = [0x7FC00000, fp32.float_to_bits(1.0), 0x7F800000, fp32.float_to_bits(-2.0)]
+    matrix[5][20:24] = [0x80000000, 0, 0x80000000, 0]
+    return matrix
+
+
+def sparse_prune_chain(helpers, rng, build="small"):
+    """A pruning QUANT of a 40 x 70 weight along both axes feeds a sparse GEMM, and every output of
+    both jobs is stored. C must equal the dense GEMM of the pruned weight's dense quantization."""
+    h = helpers
+    case = h.Case(h.case_name("sparse_prune_chain", build), build=build, latency=30)
+    dram, spm, scales = h.build_arenas(build)
+    cols, k = 40, 70
+    rows = 8 if build == "small" else 16
+    blocks = -(-k // 32)
+    weights = prune_source(rng, cols, k)
+
+    # Weight source and A operand
+    raw = b"".join(v.to_bytes(4, "little") for row in weights for v in row)
+    src_stride = h.round_up(4 * k, 64)
+    dram_source = dram.take(len(raw))
+    case.load(dram_source, raw)
+    spm_source = spm.take(src_stride * cols, 64)
+    a = h.random_rows(rng, FMT_E4M3, rows, k)
+    a_scales = h.random_scales(rng, rows, blocks)
+    dram_a = dram.take(96 * rows)
+    case.load(dram_a, b"".join(bytes(row) for row in a))
+    spm_a = spm.take(96 * rows, 32)
+    dram_a_scales = dram.take(rows * blocks)
+    case.load(dram_a_scales, b"".join(bytes(row) for row in a_scales))
+    spm_a_scales = scales.take(32 * blocks, 32)
+    loads = [h.dma_body(dram_addr=dram_source, spm_addr=spm_source, row_len=4 * k, count1=cols,
+                        dram_stride1=4 * k, spm_stride1=src_stride),
+             h.dma_body(dram_addr=dram_a, spm_addr=spm_a, row_len=96, count1=rows, dram_stride1=96, spm_stride1=96),
+             h.dma_body(dram_addr=dram_a_scales, spm_addr=spm_a_scales, row_len=blocks, count1=rows,
+                        dram_stride1=blocks, spm_stride1=32, transpose=1)]
+
+    # Outputs of the pruning pass: compressed rows, metadata at the least legal stride, columns
+    b_rows = spm.take(64 * cols, 32)
+    b_scales = scales.take(64 * blocks, 32)
+    meta = spm.take(2 * 128 * blocks, 128)
+    b_cols = spm.take(64 * 96, 32)
+    b_col_scales = scales.take(128 * 2, 32)
+    quant_body = {"src_addr": spm_source, "src_stride": src_stride, "m": cols, "n": k, "fmt": FMT_E4M3,
+             "row_addr": b_rows, "row_stride": 64, "row_scale_addr": b_scales, "row_scale_stride": 64,
+             "col_addr": b_cols, "col_stride": 64, "col_scale_addr": b_col_scales, "col_scale_stride": 128,
+             "row_en": 1, "col_en": 1, "prune": 1, "meta_addr": meta, "meta_stride": blocks}
+    spm_c = spm.take(4 * cols * rows, 32)
+    body = {"fmt_a": FMT_E4M3, "fmt_b": FMT_E4M3, "m": rows, "n": cols, "k": k,
+            "a_addr": spm_a, "a_stride": 96, "a_scale_addr": spm_a_scales, "a_scale_stride": 32,
+            "b_addr": b_rows, "b_stride": 64, "b_scale_addr": b_scales, "b_scale_stride": 64,
+            "c_addr": spm_c, "c_stride": 4 * cols, "sparse": 1, "meta_addr": meta, "meta_stride": blocks}
+    # Only the bytes the jobs write are stored
+    stores, dram_c = [], None
+    for spm_addr, length, count, stride in ((b_rows, 16 * blocks, cols, 64), (b_scales, 64, blocks, 64),
+                                            (meta, 128 * blocks, 2, 128 * blocks), (b_cols, 64, k, 64),
+                                            (b_col_scales, 96, 2, 128), (spm_c, 4 * cols, rows, 4 * cols)):
+        dram_addr = dram.take(length * count)
+        stores.append(h.dma_body(dram_addr=dram_addr, spm_addr=spm_addr, row_len=length, count1=count,
+                                 dram_stride1=length, spm_stride1=stride))
+        dram_c = dram_addr
+
+    rings = h.Rings()
+    for load in loads:
+        rings.add(0, desc.OP_LOAD, load, signals=[(0, 1)])
+    rings.add(1, desc.OP_QUANT, quant_body, waits=[(0, 3)], signals=[(1, 1)])
+    rings.add(1, desc.OP_GEMM, body, waits=[(1, 1)], signals=[(2, 1)])
+    rings.add(2, desc.OP_SYNC, waits=[(2, 1)])
+    for store in stores:
+        rings.add(2, desc.OP_STORE, store)
+    rings.add(2, desc.OP_FENCE, irq=True)
+    rings.start(case, order=[2, 1, 0])
+    case.irq("done")
+    h.check_out(case, rings, sems=range(3))
+
+    # Dense path: prune, quantize the rows densely and run the dense GEMM
+    padded = [sparse.prune(row + [0] * (32 * blocks - k)) for row in weights]
+    padded += [[0] * (32 * blocks) for _ in range(64 - cols)]
+    dense_scales, dense_codes = quant.quantize(padded, FMT_E4M3, "row")
+    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, dense_codes[:cols], a_scales, dense_scales[:cols], k)
+    checks = {dram_c + 4 * (m * cols + n): value for m, row in enumerate(expected) for n, value in enumerate(row)}
+    return case, checks
+
+
 def builders(helpers):
     """(case name, builder) pairs of both builds; helpers is the generator module."""
     out = []
@@ -327,5 +415,5 @@ def builders(helpers):
         out += [(helpers.case_name(f"sparse_pairs_{FORMAT_NAMES[fmt]}", build),
                  functools.partial(sparse_pairs, helpers, fmt, build=build)) for fmt in FORMATS]
         out += [(helpers.case_name(make.__name__, build), functools.partial(make, helpers, build=build))
-                for make in (sparse_edges, sparse_mix, sparse_invalid)]
+                for make in (sparse_edges, sparse_mix, sparse_invalid, sparse_prune_chain)]
     return out
