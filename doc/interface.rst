@@ -498,10 +498,11 @@ multiple of 32, or when ``c_addr``, ``c_stride`` or ``bias_addr`` is not a multi
 output element size (4 or 2 bytes), or, with ``bias_en`` set, when ``bias_addr`` is not a
 multiple of 4.
 
-Every address a GEMM computes for A, B, their scales, the metadata, the bias and C must stay
-in the store its base address names, and C must not overlap anything the same GEMM reads. The
-outputs a GEMM writes where these rules are broken are undefined, because the operand fetch may
-read an input before or after the accumulator writes over it.
+A GEMM reads A, B, the metadata and the bias in the element store and the scales in the scale
+store, and its addresses alias within that store (an element address that runs past the end of
+the element store wraps to its start). C must not overlap anything the same GEMM reads. The
+outputs a GEMM writes where it does are undefined, because the operand fetch may read an input
+before or after the accumulator writes over it.
 
 Sparse B operand
 ^^^^^^^^^^^^^^^^
