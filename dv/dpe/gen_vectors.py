@@ -3,15 +3,19 @@
 
 Run from the repository root with PYTHONPATH=dv/model. Each beat is one block per engine
 of a 4x4 grid: four A buses (rows), four B buses (columns) and the 16 expected results.
+With --sparse the file holds 2:4 sparse beats, two compressed B blocks a bus with their
+metadata words, mixed with dense and dual beats of the same pairs.
 """
 
 import argparse
 import os
 import random
 
-from czn_model import formats
+from czn_model import formats, sparse
 from czn_model.formats import (
     FMT_E2M1,
+    FMT_E2M3,
+    FMT_E3M2,
     FMT_E4M3,
     FMT_E5M2,
     FMT_INT8,
@@ -19,7 +23,7 @@ from czn_model.formats import (
     WIDTH,
     element,
 )
-from czn_model.gemm import block_dot
+from czn_model.gemm import BlockResult, block_dot
 
 GRID = 4
 BLOCK = formats.BLOCK_ELEMS
@@ -109,6 +113,7 @@ class Writer:
         self.lines = []
         self.beats = 0
         self.pairs = set()
+        self.sparse_pairs = set()
 
     def beat(self, fmt_a, fmt_b, rows, cols, dual=False, dual_rows=None, junk=False):
         """rows, cols: GRID Blocks each; dual_rows: the upper A blocks of the dual mode."""
@@ -139,6 +144,27 @@ class Writer:
                     str(int(dual)),
                 ] + result_fields(r0) + result_fields(r1)
                 self.lines.append(" ".join(fields))
+
+
+    def sparse_beat(self, fmt_a, fmt_b, rows, halves, junk=False):
+        """halves: GRID pairs of SparseBlocks, pipe 0 then pipe 1 of each B bus."""
+        self.beats += 1
+        self.sparse_pairs.add((fmt_a, fmt_b))
+        self.lines.append(f"beat {fmt_a} {fmt_b} 0 1")
+        for i in range(GRID):
+            data = pack(fmt_a, rows[i].codes, self.rng, junk)
+            self.lines.append(f"a {self.rng.getrandbits(8):02x} {rows[i].scale:02x} {data:064x}")
+        for j in range(GRID):
+            low, high = halves[j]
+            data = pack_kept(fmt_b, low.kept, self.rng, junk) | pack_kept(fmt_b, high.kept, self.rng, junk) << 128
+            self.lines.append(f"b {high.scale:02x} {low.scale:02x} {data:064x}")
+        for j in range(GRID):
+            low, high = halves[j]
+            self.lines.append(f"m {meta_word(high.positions):08x} {meta_word(low.positions):08x}")
+        for i in range(GRID):
+            for j in range(GRID):
+                results = [sparse_expected(fmt_a, fmt_b, rows[i], half) for half in halves[j]]
+                self.lines.append(" ".join(["r", "1"] + result_fields(results[0]) + result_fields(results[1])))
 
 
 def result_fields(result):
@@ -365,33 +391,305 @@ def dual_beats(w):
     w.beat(fmt, fmt, rows, cols, dual=True, dual_rows=upper)
 
 
+# 2:4 sparse beats
+
+KEPT = BLOCK // 2
+SPARSE_RANDOM_BEATS = 3
+# Elements of a partial last block, as opf leaves them after masking past K
+PARTIAL_K = (13, 30, 1, 17, 6, 31, 2, 19, 27, 5, 22, 9)
+PARTIAL_K_ALIGNED = (4, 12, 20, 28, 8, 24)
+
+
+class SparseBlock:
+    """One compressed B block: 16 kept codes, the position of each in its group, and the scale."""
+
+    def __init__(self, fmt, kept, positions, scale):
+        self.fmt = fmt
+        self.kept = list(kept)
+        self.positions = list(positions)
+        self.scale = scale
+
+    def k_position(self, e):
+        return 4 * (e // 2) + self.positions[e]
+
+
+def meta_word(positions):
+    word = 0
+    for e, position in enumerate(positions):
+        word |= position << (2 * e)
+    return word
+
+
+def pack_kept(fmt, kept, rng, junk):
+    """One half of a sparse B bus: kept bytes, or kept nibbles in its low 64 bits."""
+    value = 0
+    if fmt == FMT_E2M1:
+        for e, code in enumerate(kept):
+            value |= code << (4 * e)
+        if junk:
+            value |= rng.getrandbits(64) << 64
+    else:
+        for e, code in enumerate(kept):
+            byte = code
+            if WIDTH[fmt] == 6 and junk:
+                byte |= rng.getrandbits(2) << 6
+            value |= byte << (8 * e)
+    return value
+
+
+def kept_pairs_dot(fmt_a, fmt_b, row, block):
+    """Our own sparse block: the dense block of the 16 (named A, kept B) pairs padded with zero
+    pairs, then NaN for a NaN or an infinity in A at a position that no kept element names."""
+    a_codes = [row.codes[block.k_position(e)] for e in range(KEPT)] + [0] * KEPT
+    b_codes = block.kept + [0] * KEPT
+    result = block_dot(fmt_a, fmt_b, a_codes, b_codes, row.scale, block.scale)
+    named = {block.k_position(e) for e in range(KEPT)}
+    pruned_special = any(element(fmt_a, row.codes[p]).kind != "finite" for p in range(BLOCK) if p not in named)
+    if pruned_special and not result.nan:
+        return BlockResult(0, result.exp, nan=True)
+    return result
+
+
+def sparse_expected(fmt_a, fmt_b, row, block):
+    """The reference model's block, which must agree with our own."""
+    result = sparse.sparse_block(fmt_a, fmt_b, row.codes, block.kept, meta_word(block.positions), row.scale,
+                                 block.scale)
+    if result != kept_pairs_dot(fmt_a, fmt_b, row, block):
+        raise SystemExit(f"sparse block models disagree: {fmt_a} x {fmt_b}, meta {meta_word(block.positions):08x}")
+    return result
+
+
+def random_positions(rng, kind):
+    """Positions of the 16 kept elements: two distinct in increasing order as the quantizer
+    writes them, any two values (repeats and either order), or one position twice a group."""
+    positions = []
+    for _ in range(KEPT // 2):
+        if kind == "pruned":
+            positions += sorted(rng.sample(range(4), 2))
+        elif kind == "repeated":
+            positions += [rng.randrange(4)] * 2
+        else:
+            positions += [rng.randrange(4), rng.randrange(4)]
+    return positions
+
+
+def sparse_halves(fmt, make_kept, make_positions, scales):
+    return [tuple(SparseBlock(fmt, make_kept(2 * j + h), make_positions(2 * j + h), scales[2 * j + h])
+                  for h in range(2)) for j in range(GRID)]
+
+
+def random_sparse(w, fa, fb, kind, special_rate=0.0, junk=False):
+    rng = w.rng
+    rows = blocks(fa, lambda _: random_codes(fa, rng, special_rate), [random_scale(rng) for _ in range(GRID)])
+    halves = sparse_halves(fb, lambda _: random_codes(fb, rng, special_rate)[:KEPT],
+                           lambda index: random_positions(rng, "repeated" if kind == "mixed" and index % 3 == 0
+                                                          else "any" if kind == "mixed" else kind),
+                           [random_scale(rng) for _ in range(2 * GRID)])
+    w.sparse_beat(fa, fb, rows, halves, junk=junk)
+
+
+def masked_sparse(w, fa, fb, count):
+    """A last block of count elements: A past K is zero, and so is a kept element whose position
+    lies past K, whatever the metadata says."""
+    rng = w.rng
+    rows = blocks(fa, lambda _: random_codes(fa, rng), [random_scale(rng) for _ in range(GRID)])
+    for row in rows:
+        row.codes = [c if p < count else 0 for p, c in enumerate(row.codes)]
+    halves = sparse_halves(fb, lambda _: random_codes(fb, rng)[:KEPT], lambda _: random_positions(rng, "any"),
+                           [random_scale(rng) for _ in range(2 * GRID)])
+    unmasked = [[list(half.kept) for half in pair] for pair in halves]
+    for pair in halves:
+        for half in pair:
+            half.kept = [c if half.k_position(e) < count else 0 for e, c in enumerate(half.kept)]
+
+    # The model masks by K itself, and must give the same result from the unmasked kept elements
+    for row in rows:
+        for pair, originals in zip(halves, unmasked):
+            for half, kept in zip(pair, originals):
+                if (sparse.sparse_block(fa, fb, row.codes, kept, meta_word(half.positions), row.scale, half.scale, k=count)
+                        != sparse_expected(fa, fb, row, half)):
+                    raise SystemExit(f"masking past K disagrees with the model: {fa} x {fb}, K {count}")
+    w.sparse_beat(fa, fb, rows, halves)
+
+
+def directed_sparse(w, fa, fb):
+    rng = w.rng
+
+    def zeros(fmt, index):
+        return [negate(fmt, 0) if (fmt != FMT_INT8 and index % 2) else 0] * BLOCK
+
+    # Zero blocks on either side, negative zeros included
+    rows = blocks(fa, lambda i: zeros(fa, i) if i in (0, 2) else random_codes(fa, rng),
+                  [random_scale(rng) for _ in range(GRID)])
+    halves = sparse_halves(fb, lambda i: zeros(fb, i)[:KEPT] if i in (0, 3, 6, 7) else random_codes(fb, rng)[:KEPT],
+                           lambda _: random_positions(rng, "any"), [random_scale(rng) for _ in range(2 * GRID)])
+    w.sparse_beat(fa, fb, rows, halves)
+
+    # Largest magnitudes against the extreme scales
+    def largest(fmt, index):
+        code = largest_code(fmt)
+        if index % 4 == 0:
+            return [code] * BLOCK
+        if index % 4 == 1:
+            return [negate(fmt, code)] * BLOCK
+        if fmt == FMT_INT8 and index % 4 == 2:
+            return [0x80] * BLOCK
+        return [rng.choice([code, negate(fmt, code)]) for _ in range(BLOCK)]
+
+    rows = blocks(fa, lambda i: largest(fa, i), [254, 254, 0, 127])
+    halves = sparse_halves(fb, lambda i: largest(fb, i)[:KEPT], lambda i: random_positions(rng, "repeated" if i % 2 else "pruned"),
+                           [254, 0, 254, 127, 254, 254, 0, 1])
+    w.sparse_beat(fa, fb, rows, halves)
+
+    # NaN scales on A, on either half of a B bus, and the combined scale limits
+    rows = blocks(fa, lambda _: random_codes(fa, rng), [0, 254, SCALE_NAN, 127])
+    halves = sparse_halves(fb, lambda _: random_codes(fb, rng)[:KEPT], lambda _: random_positions(rng, "pruned"),
+                           [0, 254, SCALE_NAN, 127, 254, 0, 127, SCALE_NAN])
+    w.sparse_beat(fa, fb, rows, halves)
+
+    # Exact cancellation: both kept elements of a group name one A element and have opposite signs
+    def cancelling(_):
+        codes = [c if not (fb == FMT_INT8 and c == 0x80) else 0x7F for c in random_codes(fb, rng)[:KEPT]]
+        return [codes[e] if e % 2 == 0 else negate(fb, codes[e - 1]) for e in range(KEPT)]
+
+    rows = blocks(fa, lambda _: random_codes(fa, rng), [random_scale(rng) for _ in range(GRID)])
+    halves = sparse_halves(fb, cancelling, lambda _: random_positions(rng, "repeated"),
+                           [random_scale(rng) for _ in range(2 * GRID)])
+    w.sparse_beat(fa, fb, rows, halves)
+
+    if codes_of_kind(fa, "nan") or codes_of_kind(fb, "nan"):
+        sparse_special_beat(w, fa, fb)
+
+
+def sparse_special_beat(w, fa, fb):
+    """NaN and infinities at kept and pruned positions. Position 1 of group g0 (P) and position 2 of
+    group g1 (Q) carry the A specials, and every half names or skips them in its own way."""
+    rng = w.rng
+    g0, g1 = rng.sample(range(KEPT // 2), 2)
+    p_pos, q_pos = 4 * g0 + 1, 4 * g1 + 2
+
+    def special(fmt, kind, negative=False):
+        codes = [c for c in codes_of_kind(fmt, kind) if element(fmt, c).negative == negative]
+        return codes[0] if codes else None
+
+    def nonzero(fmt, negative=None):
+        return rng.choice([c for c in codes_of_kind(fmt, "finite") if element(fmt, c).steps != 0
+                           and (negative is None or element(fmt, c).negative == negative)])
+
+    a_inf, a_neg_inf, a_nan = special(fa, "inf"), special(fa, "inf", True), special(fa, "nan")
+    rows = []
+    for index in range(GRID):
+        codes = [nonzero(fa) for _ in range(BLOCK)]
+        if index == 0:
+            codes[p_pos] = a_inf if a_inf is not None else a_nan if a_nan is not None else codes[p_pos]
+        elif index == 1 and a_nan is not None:
+            codes[p_pos] = a_nan
+        elif index == 2 and a_inf is not None:
+            codes[p_pos], codes[q_pos] = a_neg_inf, a_inf
+        elif index == 3:
+            codes[p_pos] = 0
+        rows.append(Block(fa, codes, random_scale(rng)))
+
+    b_inf, b_neg_inf, b_nan = special(fb, "inf"), special(fb, "inf", True), special(fb, "nan")
+    halves = []
+    for index in range(2 * GRID):
+        kept = [nonzero(fb) for _ in range(KEPT)]
+        positions = random_positions(rng, "pruned")
+        if index == 0:
+            positions[2 * g0:2 * g0 + 2] = [1, 3]
+        elif index == 1:
+            positions[2 * g0:2 * g0 + 2] = [0, 2]
+        elif index == 2:
+            positions[2 * g0:2 * g0 + 2] = [1, 2]
+            kept[2 * g0] = 0
+        elif index == 3:
+            positions[2 * g0:2 * g0 + 2] = [1, 1]
+            kept[2 * g0] = nonzero(fb, negative=False)
+            kept[2 * g0 + 1] = nonzero(fb, negative=False)
+        elif index == 4:
+            kept[5] = b_inf if b_inf is not None else b_nan if b_nan is not None else kept[5]
+        elif index == 5 and b_nan is not None:
+            kept[9] = b_nan
+        elif index == 6:
+            positions[2 * g0:2 * g0 + 2] = [1, 3]
+            positions[2 * g1:2 * g1 + 2] = [2, 3]
+        elif index == 7:
+            positions[2 * g0:2 * g0 + 2] = [1, 2]
+            if b_neg_inf is not None:
+                kept[2 * g0] = b_neg_inf
+        halves.append(SparseBlock(fb, kept, positions, random_scale(rng)))
+    w.sparse_beat(fa, fb, rows, [(halves[2 * j], halves[2 * j + 1]) for j in range(GRID)])
+
+
+def sparse_pair(w, fa, fb, index):
+    """Every sparse beat of one pair, then a dense and a sparse beat so that the grid sees a
+    sparse block straight after a dense one and the other way round."""
+    random_sparse(w, fa, fb, "pruned")
+    random_sparse(w, fa, fb, "mixed")
+    random_sparse(w, fa, fb, "any", junk=True)
+    if fa in (FMT_E4M3, FMT_E5M2) or fb in (FMT_E4M3, FMT_E5M2):
+        random_sparse(w, fa, fb, "mixed", special_rate=0.03)
+    directed_sparse(w, fa, fb)
+    masked_sparse(w, fa, fb, PARTIAL_K[index % len(PARTIAL_K)])
+    masked_sparse(w, fa, fb, PARTIAL_K_ALIGNED[index % len(PARTIAL_K_ALIGNED)])
+    random_pair(w, fa, fb, 1)
+    random_sparse(w, fa, fb, "mixed")
+    random_pair(w, fa, fb, 1)
+
+
+def sparse_vectors(w):
+    for index, (fa, fb) in enumerate((fa, fb) for fa in FORMATS for fb in FORMATS):
+        sparse_pair(w, fa, fb, index)
+
+    # E2M1 by E2M1 runs sparse with dual off, so the dual mode and the sparse mode share pipe 1
+    # from one cycle to the next
+    fmt = FMT_E2M1
+    for _ in range(2):
+        rows = blocks(fmt, lambda _: random_codes(fmt, w.rng), [random_scale(w.rng) for _ in range(GRID)])
+        upper = blocks(fmt, lambda _: random_codes(fmt, w.rng), [random_scale(w.rng) for _ in range(GRID)])
+        cols = blocks(fmt, lambda _: random_codes(fmt, w.rng), [random_scale(w.rng) for _ in range(GRID)])
+        w.beat(fmt, fmt, rows, cols, dual=True, dual_rows=upper)
+        random_sparse(w, fmt, fmt, "mixed")
+
+    # MXINT8 sparse beside a full-rate sparse pair, both orders
+    for fa, fb in ((FMT_INT8, FMT_E4M3), (FMT_E5M2, FMT_E2M3), (FMT_INT8, FMT_INT8), (FMT_E2M1, FMT_E3M2)):
+        random_sparse(w, fa, fb, "mixed")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--out", default="dv/tests/cases/dpe/vectors.hex")
+    parser.add_argument("--out", help="vector file (default dv/tests/cases/dpe/vectors.hex, "
+                        "or vectors_sparse.hex with --sparse)")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sparse", action="store_true", help="write the 2:4 sparse vectors")
     args = parser.parse_args()
+    out_path = args.out or f"dv/tests/cases/dpe/vectors{'_sparse' if args.sparse else ''}.hex"
 
     w = Writer(random.Random(args.seed))
-    for fa in FORMATS:
-        for fb in FORMATS:
-            random_pair(w, fa, fb, RANDOM_BEATS)
-            random_pair(w, fa, fb, 1, junk=True)
-            directed_pair(w, fa, fb)
-            if fa in (FMT_E4M3, FMT_E5M2) or fb in (FMT_E4M3, FMT_E5M2):
-                random_pair(w, fa, fb, 1, special_rate=0.02)
-                if FMT_INT8 in (fa, fb):
-                    int8_special_beats(w, fa, fb)
-    dual_beats(w)
+    if args.sparse:
+        sparse_vectors(w)
+        if len(w.sparse_pairs) != len(FORMATS) ** 2:
+            raise SystemExit(f"only {len(w.sparse_pairs)} sparse format pairs written")
+    else:
+        for fa in FORMATS:
+            for fb in FORMATS:
+                random_pair(w, fa, fb, RANDOM_BEATS)
+                random_pair(w, fa, fb, 1, junk=True)
+                directed_pair(w, fa, fb)
+                if fa in (FMT_E4M3, FMT_E5M2) or fb in (FMT_E4M3, FMT_E5M2):
+                    random_pair(w, fa, fb, 1, special_rate=0.02)
+                    if FMT_INT8 in (fa, fb):
+                        int8_special_beats(w, fa, fb)
+        dual_beats(w)
+        if len(w.pairs) != len(FORMATS) ** 2:
+            raise SystemExit(f"only {len(w.pairs)} format pairs written")
 
-    if len(w.pairs) != len(FORMATS) ** 2:
-        raise SystemExit(f"only {len(w.pairs)} format pairs written")
-
-    os.makedirs(os.path.dirname(args.out), exist_ok=True)
-    with open(args.out, "w", encoding="ascii") as out:
-        out.write("# generated by dv/dpe/gen_vectors.py\n")
+    os.makedirs(os.path.dirname(out_path), exist_ok=True)
+    with open(out_path, "w", encoding="ascii") as out:
+        out.write("# generated by dv/dpe/gen_vectors.py" + (" --sparse" if args.sparse else "") + "\n")
         out.write(f"# {w.beats} beats of {GRID}x{GRID} blocks, seed {args.seed}\n")
         out.write("\n".join(w.lines) + "\n")
-    print(f"{args.out}: {w.beats} beats, {len(w.pairs)} format pairs")
+    print(f"{out_path}: {w.beats} beats, {len(w.pairs | w.sparse_pairs)} format pairs")
 
 
 if __name__ == "__main__":

@@ -9,6 +9,8 @@ module tb_dpe;
   localparam int unsigned MAX_BEATS = 2048;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned PASSES = 2;
+  localparam int unsigned SPARSE_SEED_BASE = 101;
+  localparam int unsigned MAX_PRINTED_ERRORS = 500;
 
   typedef struct packed {
     logic                        nan;
@@ -19,12 +21,14 @@ module tb_dpe;
   } expect_t;
 
   typedef struct {
-    elem_fmt_e fmt_a;
-    elem_fmt_e fmt_b;
-    logic      dual;
-    opnd_bus_t a_bus[VECTOR_GRID];
-    opnd_bus_t b_bus[VECTOR_GRID];
-    expect_t   result[VECTOR_GRID][VECTOR_GRID][2];
+    elem_fmt_e  fmt_a;
+    elem_fmt_e  fmt_b;
+    logic       dual;
+    logic       sparse;
+    opnd_bus_t  a_bus[VECTOR_GRID];
+    opnd_bus_t  b_bus[VECTOR_GRID];
+    opnd_meta_t b_meta[VECTOR_GRID];
+    expect_t    result[VECTOR_GRID][VECTOR_GRID][2];
   } beat_t;
 
   typedef struct packed {
@@ -43,14 +47,19 @@ module tb_dpe;
   int unsigned                                       results_checked;
   int unsigned                                       int8_bubbles;
   int unsigned                                       resets_in_traffic;
+  int unsigned                                       sparse_beats;
+  int unsigned                                       sparse_after_dense;
+  int unsigned                                       dense_after_sparse;
+  int unsigned                                       last_issue_cycle;
+  logic                                              last_issue_sparse;
 
-  beat_t                                             beats             [MAX_BEATS];
+  beat_t                                             beats              [MAX_BEATS];
   int unsigned                                       beat_count;
 
   // Issue cycle of each outstanding beat, in order
-  int unsigned                                       due_cycle         [        $];
-  int unsigned                                       due_beat          [        $];
-  tag_t                                              due_tag           [        $];
+  int unsigned                                       due_cycle          [        $];
+  int unsigned                                       due_beat           [        $];
+  tag_t                                              due_tag            [        $];
 
   opnd_bus_t   [SMALL_GRID-1:0]                      small_a_bus;
   opnd_bus_t   [SMALL_GRID-1:0]                      small_b_bus;
@@ -99,9 +108,14 @@ module tb_dpe;
     return (index + index / VECTOR_GRID) % VECTOR_GRID;
   endfunction
 
+  // A grid that gets a whole mode wrong fails every engine, so only the first errors are printed
   function automatic void fail(string message);
     errors++;
-    $error("%s", message);
+    if (errors <= MAX_PRINTED_ERRORS) begin
+      $error("%s", message);
+    end else if (errors == MAX_PRINTED_ERRORS + 1) begin
+      $display("tb_dpe: further errors are counted but not printed");
+    end
   endfunction
 
   // Vector file
@@ -113,13 +127,17 @@ module tb_dpe;
     int unsigned                  rows;
     int unsigned                  cols;
     int unsigned                  results;
+    int unsigned                  metas;
     int unsigned                  line_number;
     int                           fmt_a;
     int                           fmt_b;
     int                           dual;
+    int                           sparse;
     logic        [           7:0] scale0;
     logic        [           7:0] scale1;
     logic        [SPM_WORD_W-1:0] data;
+    meta_word_t                   meta0;
+    meta_word_t                   meta1;
     int                           dual_valid;
     int                           flag        [6];
     logic        [ DPE_EXP_W-1:0] exp0;
@@ -137,6 +155,8 @@ module tb_dpe;
     rows = VECTOR_GRID;
     cols = VECTOR_GRID;
     results = VECTOR_GRID * VECTOR_GRID;
+    metas = 0;
+    sparse_beats = 0;
     while ($fgets(
         line, fd
     ) != 0) begin
@@ -146,23 +166,34 @@ module tb_dpe;
       end
       fields = $sscanf(line, "%s", tag);
       if (tag == "beat") begin
-        if (rows != VECTOR_GRID || cols != VECTOR_GRID || results != VECTOR_GRID * VECTOR_GRID) begin
+        if (rows != VECTOR_GRID || cols != VECTOR_GRID || results != VECTOR_GRID * VECTOR_GRID
+            || (beat_count != 0 && beats[beat_count-1].sparse && metas != VECTOR_GRID)) begin
           $fatal(1, "tb_dpe: beat before line %0d is incomplete", line_number);
         end
         if (beat_count == MAX_BEATS) begin
           $fatal(1, "tb_dpe: more than %0d beats", MAX_BEATS);
         end
-        fields = $sscanf(line, "%s %d %d %d", tag, fmt_a, fmt_b, dual);
-        if (fields != 4) begin
+        // Dense files have no sparse field
+        sparse = 0;
+        fields = $sscanf(line, "%s %d %d %d %d", tag, fmt_a, fmt_b, dual, sparse);
+        if (fields != 4 && fields != 5 || (dual != 0 && sparse != 0)) begin
           $fatal(1, "tb_dpe: line %0d: bad beat line", line_number);
         end
         beat_count++;
-        beats[beat_count-1].fmt_a = elem_fmt_e'(fmt_a);
-        beats[beat_count-1].fmt_b = elem_fmt_e'(fmt_b);
-        beats[beat_count-1].dual = dual[0];
+        beats[beat_count-1].fmt_a  = elem_fmt_e'(fmt_a);
+        beats[beat_count-1].fmt_b  = elem_fmt_e'(fmt_b);
+        beats[beat_count-1].dual   = dual[0];
+        beats[beat_count-1].sparse = sparse[0];
+        for (int j = 0; j < VECTOR_GRID; j++) begin
+          beats[beat_count-1].b_meta[j] = '0;
+        end
+        if (sparse != 0) begin
+          sparse_beats++;
+        end
         rows = 0;
         cols = 0;
         results = 0;
+        metas = 0;
       end else if (tag == "a" || tag == "b") begin
         fields = $sscanf(line, "%s %h %h %h", tag, scale1, scale0, data);
         if (fields != 4 || beat_count == 0) begin
@@ -177,6 +208,13 @@ module tb_dpe;
           beats[beat_count-1].b_bus[cols] = '{data: data, scale1: scale1, scale0: scale0};
           cols++;
         end
+      end else if (tag == "m") begin
+        fields = $sscanf(line, "%s %h %h", tag, meta1, meta0);
+        if (fields != 3 || beat_count == 0 || !beats[beat_count-1].sparse || metas == VECTOR_GRID) begin
+          $fatal(1, "tb_dpe: line %0d: bad metadata line", line_number);
+        end
+        beats[beat_count-1].b_meta[metas] = '{meta1, meta0};
+        metas++;
       end else if (tag == "r") begin
         fields = $sscanf(
             line,
@@ -212,7 +250,7 @@ module tb_dpe;
             exp: exp1,
             sum: sum1[DPE_SUM_W-1:0]
         };
-        if (dual_valid != int'(beats[beat_count-1].dual)) begin
+        if (dual_valid != int'(beats[beat_count-1].dual || beats[beat_count-1].sparse)) begin
           $fatal(1, "tb_dpe: line %0d: result disagrees with its beat", line_number);
         end
         results++;
@@ -221,7 +259,8 @@ module tb_dpe;
       end
     end
     $fclose(fd);
-    if (rows != VECTOR_GRID || cols != VECTOR_GRID || results != VECTOR_GRID * VECTOR_GRID) begin
+    if (rows != VECTOR_GRID || cols != VECTOR_GRID || results != VECTOR_GRID * VECTOR_GRID
+        || (beat_count != 0 && beats[beat_count-1].sparse && metas != VECTOR_GRID)) begin
       $fatal(1, "tb_dpe: last beat is incomplete");
     end
     if (beat_count == 0) begin
@@ -233,20 +272,23 @@ module tb_dpe;
   function automatic void check_result(string grid, int unsigned i, int unsigned j, int pipe,
                                        dpe_result_t got, expect_t want, tag_t tag,
                                        int unsigned beat);
+    string kind;
+    kind = beats[beat].sparse ? "sparse beat" : "beat";
     checks++;
     if (!got.valid) begin
-      fail($sformatf("%s (%0d,%0d) pipe %0d beat %0d: no result", grid, i, j, pipe, beat));
+      fail($sformatf("%s (%0d,%0d) pipe %0d %s %0d: no result", grid, i, j, pipe, kind, beat));
       return;
     end
     if (got.nan !== want.nan || got.infinite !== want.infinite || got.infinite_neg !== want.inf_neg
         || got.exp !== want.exp || got.total !== want.sum || got.slot !== tag.slot
         || got.first !== tag.first || got.last !== tag.last || got.tile !== tag.tile) begin
       fail($sformatf(
-           "%s (%0d,%0d) pipe %0d beat %0d %s x %s: got nan %0b inf %0b neg %0b exp %0d sum %0h tag %p, expected nan %0b inf %0b neg %0b exp %0d sum %0h tag %p",
+           "%s (%0d,%0d) pipe %0d %s %0d %s x %s: got nan %0b inf %0b neg %0b exp %0d sum %0h tag %p, expected nan %0b inf %0b neg %0b exp %0d sum %0h tag %p",
            grid,
            i,
            j,
            pipe,
+           kind,
            beat,
            beats[beat].fmt_a.name(),
            beats[beat].fmt_b.name(),
@@ -298,13 +340,13 @@ module tb_dpe;
         for (int j = 0; j < SMALL_GRID; j++) begin
           check_result("small", i, j, 0, small_result[i][j][0], beats[beat].result[i][j][0], tag,
                        beat);
-          if (beats[beat].dual) begin
+          if (beats[beat].dual || beats[beat].sparse) begin
             check_result("small", i, j, 1, small_result[i][j][1], beats[beat].result[i][j][1], tag,
                          beat);
           end else begin
             checks++;
             if (small_result[i][j][1].valid !== 1'b0) begin
-              fail($sformatf("small (%0d,%0d): dual result outside dual mode", i, j));
+              fail($sformatf("small (%0d,%0d): pipe 1 result of a dense beat", i, j));
             end
           end
         end
@@ -317,13 +359,13 @@ module tb_dpe;
           vj = vector_index(j);
           check_result("large", i, j, 0, large_result[i][j][0], beats[beat].result[vi][vj][0], tag,
                        beat);
-          if (beats[beat].dual) begin
+          if (beats[beat].dual || beats[beat].sparse) begin
             check_result("large", i, j, 1, large_result[i][j][1], beats[beat].result[vi][vj][1],
                          tag, beat);
           end else begin
             checks++;
             if (large_result[i][j][1].valid !== 1'b0) begin
-              fail($sformatf("large (%0d,%0d): dual result outside dual mode", i, j));
+              fail($sformatf("large (%0d,%0d): pipe 1 result of a dense beat", i, j));
             end
           end
         end
@@ -364,29 +406,40 @@ module tb_dpe;
     phases = int8_pair ? 4 : 1;
 
     for (int i = 0; i < SMALL_GRID; i++) begin
-      small_a_bus[i] <= beats[beat].a_bus[i];
-      small_b_bus[i] <= beats[beat].b_bus[i];
+      small_a_bus[i]  <= beats[beat].a_bus[i];
+      small_b_bus[i]  <= beats[beat].b_bus[i];
+      small_b_meta[i] <= beats[beat].b_meta[i];
     end
     for (int i = 0; i < LARGE_GRID; i++) begin
-      large_a_bus[i] <= beats[beat].a_bus[vector_index(i)];
-      large_b_bus[i] <= beats[beat].b_bus[vector_index(i)];
+      large_a_bus[i]  <= beats[beat].a_bus[vector_index(i)];
+      large_b_bus[i]  <= beats[beat].b_bus[vector_index(i)];
+      large_b_meta[i] <= beats[beat].b_meta[vector_index(i)];
+    end
+
+    // Mode changes from one control word to the next
+    if (cycle == last_issue_cycle + 1 && last_issue_sparse != beats[beat].sparse) begin
+      if (beats[beat].sparse) sparse_after_dense++;
+      else dense_after_sparse++;
     end
 
     for (int phase = 0; phase < phases; phase++) begin
-      ctrl.valid <= 1'b1;
-      ctrl.slot  <= tag.slot;
-      ctrl.phase <= 2'(phase);
-      ctrl.first <= tag.first;
-      ctrl.last  <= tag.last;
-      ctrl.dual  <= beats[beat].dual;
-      ctrl.fmt_a <= beats[beat].fmt_a;
-      ctrl.fmt_b <= beats[beat].fmt_b;
-      ctrl.tile  <= tag.tile;
+      ctrl.valid  <= 1'b1;
+      ctrl.slot   <= tag.slot;
+      ctrl.phase  <= 2'(phase);
+      ctrl.first  <= tag.first;
+      ctrl.last   <= tag.last;
+      ctrl.dual   <= beats[beat].dual;
+      ctrl.sparse <= beats[beat].sparse;
+      ctrl.fmt_a  <= beats[beat].fmt_a;
+      ctrl.fmt_b  <= beats[beat].fmt_b;
+      ctrl.tile   <= tag.tile;
       if (phase == phases - 1) begin
         due_cycle.push_back(cycle);
         due_beat.push_back(beat);
         due_tag.push_back(tag);
       end
+      last_issue_cycle  = cycle;
+      last_issue_sparse = beats[beat].sparse;
       @(posedge clk);
 
       // A bubble between phases leaves the partial sum waiting
@@ -425,8 +478,10 @@ module tb_dpe;
       seed = 1;
     end
     process::self().srandom(seed);
+    // Seeds from SPARSE_SEED_BASE run the sparse vectors, so that a seed list entry selects them
     if (!$value$plusargs("vectors=%s", path)) begin
-      path = "dv/tests/cases/dpe/vectors.hex";
+      path = seed >= SPARSE_SEED_BASE ? "dv/tests/cases/dpe/vectors_sparse.hex"
+          : "dv/tests/cases/dpe/vectors.hex";
     end
     cycle = 0;
     checks = 0;
@@ -434,6 +489,10 @@ module tb_dpe;
     results_checked = 0;
     int8_bubbles = 0;
     resets_in_traffic = 0;
+    sparse_after_dense = 0;
+    dense_after_sparse = 0;
+    last_issue_cycle = 0;
+    last_issue_sparse = 1'b0;
     issued = 0;
     read_vectors(path);
 
@@ -492,8 +551,22 @@ module tb_dpe;
            ));
     end
 
-    $display("tb_dpe: %0d beats, %0d block results checked per engine, %0d phase bubbles",
-             beat_count, results_checked, int8_bubbles);
+    if (sparse_beats != 0) begin
+      checks++;
+      if (sparse_after_dense == 0 || dense_after_sparse == 0) begin
+        fail($sformatf(
+             "coverage: %0d sparse blocks straight after dense ones, %0d dense after sparse",
+             sparse_after_dense,
+             dense_after_sparse
+             ));
+      end
+    end
+
+    $display(
+        "tb_dpe: %0d beats (%0d sparse), %0d block results checked per engine, %0d phase bubbles",
+        beat_count, sparse_beats, results_checked, int8_bubbles);
+    $display("tb_dpe: %0d sparse blocks straight after dense ones, %0d dense after sparse",
+             sparse_after_dense, dense_after_sparse);
     if (errors == 0 && checks > 0) begin
       $display("PASS dpe seed=%0d checks=%0d", seed, checks);
     end else begin
