@@ -210,48 +210,65 @@ MX_BUFFERS = {
 }
 
 
+# The sparse step prunes W1 2:4 along K. One QUANT writes it compressed for the forward GEMM and
+# dense (pruned) along its other axis for the input gradient dx, and after Adam the next QUANT
+# prunes the updated master again.
+SPARSE_FP32_BUFFERS = dict(FP32_BUFFERS, dx=(BATCH, 4 * INPUTS))
+SPARSE_MX_BUFFERS = dict(
+    MX_BUFFERS,
+    w1q=(HIDDEN, INPUTS // 2, HIDDEN, INPUTS // 32), w1q_col=(INPUTS, HIDDEN, INPUTS, HIDDEN // 32),
+    dz1q_row=(BATCH, HIDDEN, BATCH, HIDDEN // 32),
+    w1q_next=(HIDDEN, INPUTS // 2, HIDDEN, INPUTS // 32), w1q_next_col=(INPUTS, HIDDEN, INPUTS, HIDDEN // 32),
+)
+META_BUFFERS = ("w1_meta", "w1_meta_next")
+META_UNIT = 128
+W1_META_STRIDE = INPUTS // 32
+
+
 def scale_stride(rows):
     return -(-rows // 32) * 32
 
 
-def plan_scratchpad(program_bytes):
-    """Addresses of every buffer. Elements and scales of the MX buffers are each contiguous, so
-    that one store moves each of them."""
+def plan_scratchpad(program_bytes, fp32_buffers=FP32_BUFFERS, mx_buffers=MX_BUFFERS, meta_buffers=()):
+    """Addresses of every buffer. Elements (with any metadata) and scales of the MX buffers are
+    each contiguous, so that one store moves each of them."""
     spm = Arena(0, 0x40000)
     place = {"ucode": spm.take(program_bytes, 32)}
     for name in ("param", "m", "v", "grad"):
         place[name] = spm.take(PARAM_PITCH, 128)
-    for name, (rows, row_bytes) in FP32_BUFFERS.items():
+    for name, (rows, row_bytes) in fp32_buffers.items():
         place[name] = spm.take(rows * row_bytes, 128)
     place["mx_start"] = spm.next
-    for name, (rows, row_bytes, _, _) in MX_BUFFERS.items():
+    for name, (rows, row_bytes, _, _) in mx_buffers.items():
         place[name] = spm.take(rows * row_bytes, 32)
+    for name in meta_buffers:
+        place[name] = spm.take(W1_META_STRIDE * META_UNIT * -(-HIDDEN // 32), META_UNIT)
     place["mx_end"] = spm.next
     scales = Arena(SPM_SCALES, SPM_SCALES + 0x2000)
-    for name, (_, _, scale_rows, blocks) in MX_BUFFERS.items():
+    for name, (_, _, scale_rows, blocks) in mx_buffers.items():
         place[name + "_scales"] = scales.take(blocks * scale_stride(scale_rows), 32)
     place["scales_end"] = scales.next
     return place
 
 
-def quant_body(place, source, rows, cols, row_out=None, col_out=None):
+def quant_body(place, source, rows, cols, row_out=None, col_out=None, mx_buffers=MX_BUFFERS):
     body = {"src_addr": place[source], "src_stride": FP32_BUFFERS.get(source, (0, 4 * cols))[1], "m": rows, "n": cols,
             "fmt": FMT_E4M3}
     if row_out:
-        body.update(row_en=1, row_addr=place[row_out], row_stride=MX_BUFFERS[row_out][1],
+        body.update(row_en=1, row_addr=place[row_out], row_stride=mx_buffers[row_out][1],
                     row_scale_addr=place[row_out + "_scales"], row_scale_stride=scale_stride(rows))
     if col_out:
-        body.update(col_en=1, col_addr=place[col_out], col_stride=MX_BUFFERS[col_out][1],
+        body.update(col_en=1, col_addr=place[col_out], col_stride=mx_buffers[col_out][1],
                     col_scale_addr=place[col_out + "_scales"], col_scale_stride=scale_stride(cols))
     return body
 
 
-def gemm_body(place, a, b, k, out, out_stride, bias=None):
-    body = {"fmt_a": FMT_E4M3, "fmt_b": FMT_E4M3, "m": MX_BUFFERS[a][0], "n": MX_BUFFERS[b][0], "k": k,
-            "a_addr": place[a], "a_stride": MX_BUFFERS[a][1],
-            "a_scale_addr": place[a + "_scales"], "a_scale_stride": scale_stride(MX_BUFFERS[a][2]),
-            "b_addr": place[b], "b_stride": MX_BUFFERS[b][1],
-            "b_scale_addr": place[b + "_scales"], "b_scale_stride": scale_stride(MX_BUFFERS[b][2]),
+def gemm_body(place, a, b, k, out, out_stride, bias=None, mx_buffers=MX_BUFFERS):
+    body = {"fmt_a": FMT_E4M3, "fmt_b": FMT_E4M3, "m": mx_buffers[a][0], "n": mx_buffers[b][0], "k": k,
+            "a_addr": place[a], "a_stride": mx_buffers[a][1],
+            "a_scale_addr": place[a + "_scales"], "a_scale_stride": scale_stride(mx_buffers[a][2]),
+            "b_addr": place[b], "b_stride": mx_buffers[b][1],
+            "b_scale_addr": place[b + "_scales"], "b_scale_stride": scale_stride(mx_buffers[b][2]),
             "c_addr": out, "c_stride": out_stride}
     if bias is not None:
         body.update(bias_en=1, bias_addr=bias)
@@ -275,13 +292,26 @@ class Rings:
         return max(1, (len(self.queues[ring]) - 1).bit_length())
 
 
-def build(name, build_name, seed, latency=20, backpressure=0):
-    """(case, DRAM addresses of the stored results, inputs, scratchpad addresses) of one training step."""
+def pruned_w1(place, source, row_out, col_out, meta):
+    """QUANT of W1 from the parameter block, pruned 2:4 along K, rows and columns in one pass."""
+    body = quant_body(place, source, HIDDEN, INPUTS, row_out=row_out, col_out=col_out, mx_buffers=SPARSE_MX_BUFFERS)
+    body.update(prune=1, meta_addr=place[meta], meta_stride=W1_META_STRIDE)
+    return body
+
+
+def build(name, build_name, seed, latency=20, backpressure=0, sparse=False):
+    """(case, DRAM addresses of the stored results, inputs, scratchpad addresses) of one training step,
+    with W1 2:4 sparse when asked."""
     case = Case(name, build=build_name, latency=latency, backpressure=backpressure, timeout=1_500_000)
     inputs = make_inputs(seed)
     words, starts = program_image()
     words = words + [0] * (-len(words) % 4)
-    place = plan_scratchpad(8 * len(words))
+    if sparse:
+        mx = SPARSE_MX_BUFFERS
+        place = plan_scratchpad(8 * len(words), SPARSE_FP32_BUFFERS, mx, META_BUFFERS)
+    else:
+        mx = MX_BUFFERS
+        place = plan_scratchpad(8 * len(words))
     p = place
     dram = Arena(DATA_AREA, 0x400000)
     rings = Rings()
@@ -327,10 +357,12 @@ def build(name, build_name, seed, latency=20, backpressure=0):
     rings.add(RING_VECTOR, desc.OP_VECTOR,
               vector_run(starts["gelu_grad"], p["dh"], p["dgelu"], p["dz1"], BATCH, HIDDEN, p["grad"] + B1_OFFSET),
               waits=[(SEM_TO_VECTOR, 1)], signals=to_matrix_and_store)
+    # In the sparse step Adam also waits for the dx GEMM, and hands the new master to the next QUANT
     rings.add(RING_VECTOR, desc.OP_VECTOR,
               vector_run(starts["adam"], p["param"], p["grad"], PARAM_BYTES // VECTOR_BYTES, PARAM_PITCH,
                          f32(-neg_step), f32(epsilon), f32(BETA1), f32(BETA2)),
-              waits=[(SEM_TO_VECTOR, 2), (SEM_ADAM_STATE, 1)], signals=[(SEM_TO_STORE, 1)])
+              waits=[(SEM_TO_VECTOR, 3 if sparse else 2), (SEM_ADAM_STATE, 1)],
+              signals=to_matrix_and_store if sparse else [(SEM_TO_STORE, 1)])
 
     # Matrix ring: quantizer and GEMM jobs. A FENCE ahead of each GEMM waits for the quantizer
     # jobs before it, and keeps the GEMM tokens to the vector ring in ring order.
@@ -338,14 +370,19 @@ def build(name, build_name, seed, latency=20, backpressure=0):
     to_vector_and_store = [(SEM_TO_VECTOR, 1), (SEM_TO_STORE, 1)]
     token = [(SEM_TO_MATRIX, 1)]
     ring = RING_MATRIX
-    rings.add(ring, desc.OP_QUANT, quant_body(p, "param", HIDDEN, INPUTS, row_out="w1q"), waits=[(SEM_WEIGHTS, 1)])
+    if sparse:
+        rings.add(ring, desc.OP_QUANT, pruned_w1(p, "param", "w1q", "w1q_col", "w1_meta"), waits=[(SEM_WEIGHTS, 1)])
+    else:
+        rings.add(ring, desc.OP_QUANT, quant_body(p, "param", HIDDEN, INPUTS, row_out="w1q"), waits=[(SEM_WEIGHTS, 1)])
     w2 = dict(quant_body(p, "param", OUTPUTS, HIDDEN, row_out="w2q_row", col_out="w2q_col"),
               src_addr=p["param"] + W2_OFFSET)
     rings.add(ring, desc.OP_QUANT, w2)
     rings.add(ring, desc.OP_QUANT, quant_body(p, "xn", BATCH, INPUTS, row_out="xq_row", col_out="xq_col"), waits=token)
     rings.add(ring, desc.OP_FENCE)
-    rings.add(ring, desc.OP_GEMM, gemm_body(p, "xq_row", "w1q", INPUTS, p["z1"], 4 * HIDDEN, p["param"] + B1_OFFSET),
-              signals=to_vector_and_store)
+    forward = gemm_body(p, "xq_row", "w1q", INPUTS, p["z1"], 4 * HIDDEN, p["param"] + B1_OFFSET, mx_buffers=mx)
+    if sparse:
+        forward.update(sparse=1, meta_addr=p["w1_meta"], meta_stride=W1_META_STRIDE)
+    rings.add(ring, desc.OP_GEMM, forward, signals=to_vector_and_store)
     rings.add(ring, desc.OP_QUANT, quant_body(p, "h", BATCH, HIDDEN, row_out="hq_row", col_out="hq_col"), waits=token)
     rings.add(ring, desc.OP_FENCE)
     rings.add(ring, desc.OP_GEMM, gemm_body(p, "hq_row", "w2q_row", HIDDEN, p["z2"], 4 * OUTPUTS, p["param"] + B2_OFFSET),
@@ -358,10 +395,16 @@ def build(name, build_name, seed, latency=20, backpressure=0):
     rings.add(ring, desc.OP_FENCE)
     rings.add(ring, desc.OP_GEMM, gemm_body(p, "dz2q_col", "hq_col", BATCH, p["grad"] + W2_OFFSET, 4 * HIDDEN),
               signals=to_vector)
-    rings.add(ring, desc.OP_QUANT, quant_body(p, "dz1", BATCH, HIDDEN, col_out="dz1q_col"), waits=token)
+    rings.add(ring, desc.OP_QUANT, quant_body(p, "dz1", BATCH, HIDDEN, row_out="dz1q_row" if sparse else None,
+                                              col_out="dz1q_col", mx_buffers=mx), waits=token)
     rings.add(ring, desc.OP_FENCE)
     rings.add(ring, desc.OP_GEMM, gemm_body(p, "dz1q_col", "xq_col", BATCH, p["grad"] + W1_OFFSET, 4 * INPUTS),
               signals=to_vector)
+    if sparse:
+        rings.add(ring, desc.OP_GEMM, gemm_body(p, "dz1q_row", "w1q_col", HIDDEN, p["dx"], 4 * INPUTS, mx_buffers=mx),
+                  signals=to_vector)
+        rings.add(ring, desc.OP_QUANT, pruned_w1(p, "param", "w1q_next", "w1q_next_col", "w1_meta_next"),
+                  waits=token, signals=[(SEM_TO_STORE, 1)])
 
     # Store ring, in the order of the SEM_TO_STORE tokens: layer norm, GEMM 1, GELU, GEMM 2,
     # softmax, GEMM 3, GELU gradient, Adam
@@ -374,7 +417,7 @@ def build(name, build_name, seed, latency=20, backpressure=0):
                   waits=[(SEM_TO_STORE, 1)] if wait else [])
 
     def fp32_size(buffer):
-        rows, row_bytes = FP32_BUFFERS[buffer]
+        rows, row_bytes = SPARSE_FP32_BUFFERS[buffer]
         return rows * row_bytes
 
     for group in (["xn"], ["z1"], ["h", "dgelu"], ["z2"], ["p", "dz2"], ["dh"], ["dz1"]):
@@ -383,7 +426,11 @@ def build(name, build_name, seed, latency=20, backpressure=0):
     store("param", PARAM_BYTES)
     for buffer in ("m", "v", "grad"):
         store(buffer, PARAM_BYTES, wait=False)
-    store("mx", p["mx_end"] - p["mx_start"], wait=False, spm_addr=p["mx_start"])
+    if sparse:
+        store("dx", fp32_size("dx"), wait=False)
+
+    # The MX stores of the sparse step wait for the last QUANT, which prunes the new master
+    store("mx", p["mx_end"] - p["mx_start"], wait=sparse, spm_addr=p["mx_start"])
     store("scales", p["scales_end"] - SPM_SCALES, wait=False, spm_addr=SPM_SCALES)
     rings.add(RING_STORE, desc.OP_FENCE, irq=True)
 
@@ -418,12 +465,19 @@ def build(name, build_name, seed, latency=20, backpressure=0):
 
 
 CASES = (("mlp_step", "small"), ("mlp_step_large", "large"))
+SPARSE_CASES = (("mlp_sparse_step", "small"), ("mlp_sparse_step_large", "large"))
 CASE_SETTINGS = {"small": {"latency": 20, "backpressure": 10}, "large": {"latency": 80, "backpressure": 0}}
 
 
 def training_case(name, build_name, rng):
     """Builder for the case generator."""
     case, _, _, _ = build(name, build_name, rng.getrandbits(32), **CASE_SETTINGS[build_name])
+    return case, {}
+
+
+def sparse_training_case(name, build_name, rng):
+    """Builder for the case generator, the step with W1 2:4 sparse."""
+    case, _, _, _ = build(name, build_name, rng.getrandbits(32), sparse=True, **CASE_SETTINGS[build_name])
     return case, {}
 
 
@@ -437,7 +491,7 @@ def read_f32(image, addr, count):
 def results_of(image, results):
     """Float64 arrays of the stored FP32 results."""
     out = {}
-    for buffer, (rows, row_bytes) in FP32_BUFFERS.items():
+    for buffer, (rows, row_bytes) in SPARSE_FP32_BUFFERS.items():
         if buffer in results:
             out[buffer] = read_f32(image, results[buffer], rows * row_bytes // 4).reshape(rows, row_bytes // 4)
     for buffer in ("param", "m", "v", "grad"):
