@@ -22,7 +22,7 @@ PRUNE_SOURCES = [
 # A quantizer that misses a bad descriptor leaves the host polling for the halt, so each poll
 # gives up well inside the case time and the case goes on to compare its outputs.
 CASE_TIMEOUT = 400_000
-HALT_TIMEOUT = 60_000
+HALT_TIMEOUT = 30_000
 
 
 def blocks(count):
@@ -190,12 +190,10 @@ def quant_prune(helpers, build, rng):
             body["col_scale_stride"] = helpers.round_up(cols, 32)
             body["col_scale_addr"] = scales.take(body["col_scale_stride"] * blocks(rows), 32)
 
-    def quant_job(body, expected=None):
+    def quant_job(body, expected):
         nonlocal quants
-        rings.add(1, desc.OP_QUANT, body, waits=[(0, loads)] if quants == 0 else (), signals=[(1, 1)])
+        rings.add(1, desc.OP_QUANT, body, waits=[(0, loads), (3, 1)] if quants == 0 else (), signals=[(1, 1)])
         quants += 1
-        if expected is None:
-            return
         outputs = (expected["row"] if body["row_en"] else []) + (expected["col"] if body["col_en"] else [])
         for (spm_addr, length, count, spm_stride), payload in zip(prune_written(body), outputs):
             assert len(payload) == length * count
@@ -242,6 +240,7 @@ def quant_prune(helpers, build, rng):
 
     # Metadata stride one unit short, base off the 128-byte grid, base in the scale store. Each
     # halts ring 3, and a FENCE behind it keeps the next one back until the host resumes the ring.
+    # The valid jobs wait for ring 3, so that the quantizer is idle when a bad descriptor comes.
     matrix, source = sources[0]
     short = blocks(source["n"]) - 1
     for meta_addr, meta_stride in ((guard, short), (guard + 64, blocks(source["n"])),
@@ -262,7 +261,7 @@ def quant_prune(helpers, build, rng):
     take_outputs(body, source["m"], source["n"], source["fmt"])
     quant_job(body, expected_outputs(matrix, source["fmt"], bool(source["src_bf16"])))
 
-    rings.add(2, desc.OP_SYNC, waits=[(1, quants), (3, 1)])
+    rings.add(2, desc.OP_SYNC, waits=[(1, quants)])
     for body in stores:
         rings.add(2, desc.OP_STORE, body)
     rings.add(2, desc.OP_FENCE, irq=True)
