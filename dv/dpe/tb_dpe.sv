@@ -176,7 +176,7 @@ module tb_dpe;
         // Dense files have no sparse field
         sparse = 0;
         fields = $sscanf(line, "%s %d %d %d %d", tag, fmt_a, fmt_b, dual, sparse);
-        if (fields != 4 && fields != 5 || (dual != 0 && sparse != 0)) begin
+        if ((fields != 4 && fields != 5) || (dual != 0 && sparse != 0)) begin
           $fatal(1, "tb_dpe: line %0d: bad beat line", line_number);
         end
         beat_count++;
