@@ -17,7 +17,14 @@ bind czn_dpe_engine czn_dpe_engine_chk #(
     .held_sum         (sum_s2),
     .held_carry       (carry_s2),
     .final_slices     (ctrl_s2.slices),
-    .final_total      (total)
+    .final_total      (total),
+    .tree_sparse      (ctrl_s1.sparse),
+    .high_tree_sum    (high_sum),
+    .high_tree_carry  (high_carry),
+    .final_sparse     (ctrl_s2.sparse),
+    .high_held_sum    (high_sum_s2),
+    .high_held_carry  (high_carry_s2),
+    .high_final_total (high_total)
 );
 
 bind czn_dpe_grid czn_dpe_grid_chk #(

@@ -18,13 +18,21 @@ module czn_dpe_engine_chk #(
     input logic                    [czn_pkg::DPE_SUM_W-1:0] held_sum,
     input logic                    [czn_pkg::DPE_SUM_W-1:0] held_carry,
     input logic                    [                   2:0] final_slices,
-    input logic                    [czn_pkg::DPE_SUM_W-1:0] final_total
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] final_total,
+    input logic                                             tree_sparse,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] high_tree_sum,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] high_tree_carry,
+    input logic                                             final_sparse,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] high_held_sum,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] high_held_carry,
+    input logic                    [czn_pkg::DPE_SUM_W-1:0] high_final_total
 );
   import czn_pkg::*;
 
   typedef struct packed {
     logic                  valid;
     logic                  dual;
+    logic                  sparse;
     logic [1:0]            slot;
     logic                  first;
     logic                  last;
@@ -35,6 +43,7 @@ module czn_dpe_engine_chk #(
   issue_t issue_q[LATENCY];
   logic previous_valid_q;
   logic previous_int8_q;
+  logic previous_sparse_q;
   logic [1:0] previous_phase_q;
   logic [1:0] previous_slot_q;
 
@@ -42,6 +51,7 @@ module czn_dpe_engine_chk #(
   always_comb begin
     issue.valid = row_engine_ctrl_d.valid && (!row_engine_ctrl_d.int8 || row_engine_ctrl_d.phase == 2'd3);
     issue.dual = row_engine_ctrl_d.valid && row_engine_ctrl_d.dual;
+    issue.sparse = issue.valid && row_engine_ctrl_d.sparse;
     issue.slot = row_engine_ctrl_d.slot;
     issue.first = row_engine_ctrl_d.first;
     issue.last = row_engine_ctrl_d.last;
@@ -53,20 +63,22 @@ module czn_dpe_engine_chk #(
       for (int s = 0; s < LATENCY; s++) begin
         issue_q[s] <= '0;
       end
-      previous_valid_q <= 1'b0;
-      previous_int8_q  <= 1'b0;
-      previous_phase_q <= '0;
-      previous_slot_q  <= '0;
+      previous_valid_q  <= 1'b0;
+      previous_int8_q   <= 1'b0;
+      previous_sparse_q <= 1'b0;
+      previous_phase_q  <= '0;
+      previous_slot_q   <= '0;
     end else begin
       issue_q[0] <= issue;
       for (int s = 1; s < LATENCY; s++) begin
         issue_q[s] <= issue_q[s-1];
       end
       if (row_engine_ctrl_d.valid) begin
-        previous_valid_q <= 1'b1;
-        previous_int8_q  <= row_engine_ctrl_d.int8;
-        previous_phase_q <= row_engine_ctrl_d.phase;
-        previous_slot_q  <= row_engine_ctrl_d.slot;
+        previous_valid_q  <= 1'b1;
+        previous_int8_q   <= row_engine_ctrl_d.int8;
+        previous_sparse_q <= row_engine_ctrl_d.sparse;
+        previous_phase_q  <= row_engine_ctrl_d.phase;
+        previous_slot_q   <= row_engine_ctrl_d.slot;
       end
     end
   end
@@ -79,6 +91,10 @@ module czn_dpe_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       row_engine_ctrl_d.valid && row_engine_ctrl_d.dual |-> !row_engine_ctrl_d.int8);
 
+  a_sparse_not_dual :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_engine_ctrl_d.valid |-> !(row_engine_ctrl_d.sparse && row_engine_ctrl_d.dual));
+
   a_accumulate_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_engine_ctrl_d.valid
@@ -88,7 +104,8 @@ module czn_dpe_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       row_engine_ctrl_d.valid && row_engine_ctrl_d.int8 && row_engine_ctrl_d.phase != 2'd0
       |-> previous_valid_q && previous_int8_q && previous_slot_q == row_engine_ctrl_d.slot
-          && previous_phase_q == row_engine_ctrl_d.phase - 2'd1);
+          && previous_phase_q == row_engine_ctrl_d.phase - 2'd1
+          && previous_sparse_q == row_engine_ctrl_d.sparse);
 
   a_int8_block_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,7 +121,7 @@ module czn_dpe_engine_chk #(
   a_result_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       dpe_acc_result[0].valid == issue_q[LATENCY-1].valid
-      && dpe_acc_result[1].valid == issue_q[LATENCY-1].dual);
+      && dpe_acc_result[1].valid == (issue_q[LATENCY-1].dual || issue_q[LATENCY-1].sparse));
 
   a_result_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,6 +129,14 @@ module czn_dpe_engine_chk #(
           && dpe_acc_result[0].first == issue_q[LATENCY-1].first
           && dpe_acc_result[0].last == issue_q[LATENCY-1].last
           && dpe_acc_result[0].tile == issue_q[LATENCY-1].tile);
+
+  a_pipes_same_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dpe_acc_result[1].valid |-> dpe_acc_result[0].valid
+          && dpe_acc_result[1].slot == dpe_acc_result[0].slot
+          && dpe_acc_result[1].first == dpe_acc_result[0].first
+          && dpe_acc_result[1].last == dpe_acc_result[0].last
+          && dpe_acc_result[1].tile == dpe_acc_result[0].tile);
 
   // Special values
   for (genvar p = 0; p < 2; p++) begin : g_pipe
@@ -126,9 +151,10 @@ module czn_dpe_engine_chk #(
         |-> dpe_acc_result[p].total == '0);
   end
 
+  // E2M1 has no infinity, so only a sparse second result can be infinite
   a_dual_finite :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dpe_acc_result[1].valid |-> !dpe_acc_result[1].infinite && dpe_acc_result[0].valid);
+      dpe_acc_result[1].valid && !issue_q[LATENCY-1].sparse |-> !dpe_acc_result[1].infinite);
 
   // Inactive adder slices stay at zero in the tree and the final adder
   logic [DPE_SUM_W-1:0] tree_inactive;
@@ -152,6 +178,27 @@ module czn_dpe_engine_chk #(
   a_final_slices_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       final_valid |-> (final_total & final_inactive) == '0);
+
+  // The upper half's tree and registers in sparse blocks
+  a_high_tree_slices_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_valid && tree_sparse |-> ((high_tree_sum | high_tree_carry) & tree_inactive) == '0);
+
+  a_high_held_slices_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_valid && final_sparse |-> ((high_held_sum | high_held_carry) & final_inactive) == '0);
+
+  a_high_final_slices_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_valid && final_sparse |-> (high_final_total & final_inactive) == '0);
+
+  // A dense block leaves the upper half's registers as they were
+  a_high_held_in_dense :
+  assert property (@(posedge clk) disable iff (!rst_n) tree_valid && !tree_sparse |=> $stable(
+      high_held_sum
+  ) && $stable(
+      high_held_carry
+  ));
 
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

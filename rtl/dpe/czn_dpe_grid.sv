@@ -31,6 +31,7 @@ module czn_dpe_grid
     grid_decode_ctrl.phase = opf_dpe_ctrl.phase;
     grid_decode_ctrl.dual = opf_dpe_ctrl.dual && opf_dpe_ctrl.fmt_a == FMT_E2M1
         && opf_dpe_ctrl.fmt_b == FMT_E2M1;
+    grid_decode_ctrl.sparse = opf_dpe_ctrl.sparse;
     grid_decode_ctrl.int8 = opf_dpe_ctrl.fmt_a == FMT_INT8 || opf_dpe_ctrl.fmt_b == FMT_INT8;
     grid_decode_ctrl.accumulate = grid_decode_ctrl.int8 && opf_dpe_ctrl.phase != 2'd0;
     grid_decode_ctrl.infinite = opf_dpe_ctrl.fmt_a == FMT_E5M2 || opf_dpe_ctrl.fmt_b == FMT_E5M2;
@@ -44,6 +45,7 @@ module czn_dpe_grid
           phase: grid_decode_ctrl.phase,
           int8: grid_decode_ctrl.int8,
           dual: grid_decode_ctrl.dual,
+          sparse: grid_decode_ctrl.sparse,
           wide: grid_decode_ctrl.slices[1],
           infinite : grid_decode_ctrl.infinite
       };
@@ -75,8 +77,8 @@ module czn_dpe_grid
   end
 
   // Row and column decode
-  row_opnd_t  [GRID-1:0] row_engine_a_d;
-  side_opnd_t [GRID-1:0] col_engine_b_d;
+  row_opnd_t [GRID-1:0] row_engine_a_d;
+  col_opnd_t [GRID-1:0] col_engine_b_d;
 
   for (genvar i = 0; i < GRID; i++) begin : g_decode
     czn_dpe_row_decode u_row_decode (
@@ -90,6 +92,7 @@ module czn_dpe_grid
     czn_dpe_col_decode u_col_decode (
         .clk             (clk),
         .opf_dpe_b_bus   (opf_dpe_b_bus[i]),
+        .opf_dpe_b_meta  (opf_dpe_b_meta[i]),
         .fmt             (opf_dpe_ctrl.fmt_b),
         .grid_decode_ctrl(grid_decode_mode),
         .col_engine_b_d  (col_engine_b_d[i])
@@ -99,7 +102,7 @@ module czn_dpe_grid
   // Engines
   dist_ctrl_t [GRID-1:0][GRID-1:0] engine_ctrl_d;
   row_opnd_t  [GRID-1:0][GRID-1:0] engine_a_d;
-  side_opnd_t [GRID-1:0][GRID-1:0] engine_b_d;
+  col_opnd_t  [GRID-1:0][GRID-1:0] engine_b_d;
   logic       [GRID-1:0][GRID-1:0] engine_busy;
 
   for (genvar i = 0; i < GRID; i++) begin : g_row

@@ -10,10 +10,10 @@ module czn_dpe_grid_chk
     input czn_pkg::opnd_meta_t [GRID-1:0]           opf_dpe_b_meta,
     input dist_ctrl_t          [GRID-1:0]           row_engine_ctrl_d,
     input row_opnd_t           [GRID-1:0]           row_engine_a_d,
-    input side_opnd_t          [GRID-1:0]           col_engine_b_d,
+    input col_opnd_t           [GRID-1:0]           col_engine_b_d,
     input dist_ctrl_t          [GRID-1:0][GRID-1:0] engine_ctrl_d,
     input row_opnd_t           [GRID-1:0][GRID-1:0] engine_a_d,
-    input side_opnd_t          [GRID-1:0][GRID-1:0] engine_b_d
+    input col_opnd_t           [GRID-1:0][GRID-1:0] engine_b_d
 );
   import czn_pkg::*;
 
@@ -41,11 +41,25 @@ module czn_dpe_grid_chk
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Lane selects of a sparse slot: lane 16h+e takes position e of block h, and in MXINT8 pairs
+  // lane 16h+4p+q takes position 4*phase+p
+  function automatic logic [LANES-1:0][POSITION_W-1:0] lane_selects(opnd_meta_t meta, logic int8,
+                                                                    logic [1:0] phase);
+    logic [LANES-1:0][POSITION_W-1:0] selects;
+    int unsigned kept;
+    for (int l = 0; l < LANES; l++) begin
+      kept = int8 ? 4 * int'(phase) + (l % HALF_LANES) / 4 : l % HALF_LANES;
+      selects[l] = meta[l/HALF_LANES][2*kept+:2];
+    end
+    return selects;
+  endfunction
+
   // Previous cycle of the control port and of the registers
   slot_t                 issue_q;
   logic                  settled_q;
   row_opnd_t  [GRID-1:0] row_a_q;
-  side_opnd_t [GRID-1:0] col_b_q;
+  col_opnd_t  [GRID-1:0] col_b_q;
+  opnd_meta_t [GRID-1:0] meta_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,6 +81,7 @@ module czn_dpe_grid_chk
   always_ff @(posedge clk) begin
     row_a_q <= row_engine_a_d;
     col_b_q <= col_engine_b_d;
+    meta_q  <= opf_dpe_b_meta;
   end
 
   a_dual_formats :
@@ -114,7 +129,7 @@ module czn_dpe_grid_chk
     a_col_wide_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         settled_q && row_engine_ctrl_d[i].valid && !row_engine_ctrl_d[i].slices[1]
-        |-> col_engine_b_d[i].shift_high === col_b_q[i].shift_high)
+        |-> col_engine_b_d[i].main.shift_high === col_b_q[i].main.shift_high)
     else $error("czn_dpe_grid: column %0d high shift bits toggled in a narrow pair", i);
 
     a_row_dual_held :
@@ -134,8 +149,36 @@ module czn_dpe_grid_chk
     a_col_special_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         settled_q && row_engine_ctrl_d[i].valid && !row_engine_ctrl_d[i].infinite
-        |-> col_engine_b_d[i].special === col_b_q[i].special)
+        |-> col_engine_b_d[i].main.special === col_b_q[i].main.special)
     else $error("czn_dpe_grid: column %0d element flags toggled without E5M2", i);
+
+    // Selects and kept positions travel with the B elements of their slot, and dense slots
+    // leave every sparse field of a column as it was
+    a_col_lane_selects :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_engine_ctrl_d[0].valid && row_engine_ctrl_d[0].sparse
+        |-> col_engine_b_d[i].sparse.lane_select == lane_selects(
+        meta_q[i], row_engine_ctrl_d[0].int8, row_engine_ctrl_d[0].phase
+    ))
+    else $error("czn_dpe_grid: column %0d lane selects do not follow the metadata", i);
+
+    a_col_kept_positions :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_engine_ctrl_d[0].valid && row_engine_ctrl_d[0].sparse && row_engine_ctrl_d[0].infinite
+        |-> col_engine_b_d[i].sparse.kept_position == meta_q[i])
+    else $error("czn_dpe_grid: column %0d kept positions do not follow the metadata", i);
+
+    a_col_sparse_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q && row_engine_ctrl_d[i].valid && !row_engine_ctrl_d[i].sparse
+        |-> col_engine_b_d[i].sparse === col_b_q[i].sparse)
+    else $error("czn_dpe_grid: column %0d sparse fields toggled in a dense slot", i);
+
+    a_col_position_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled_q && row_engine_ctrl_d[i].valid && !row_engine_ctrl_d[i].infinite
+        |-> col_engine_b_d[i].sparse.kept_position === col_b_q[i].sparse.kept_position)
+    else $error("czn_dpe_grid: column %0d kept positions toggled without E5M2", i);
 
     // Every engine of a row and of a column takes the same registers in the same cycle
     for (genvar j = 0; j < GRID; j++) begin : g_col

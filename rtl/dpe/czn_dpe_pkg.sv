@@ -9,6 +9,8 @@ package czn_dpe_pkg;
   localparam int unsigned SLICE_W = 24;
   localparam int unsigned SLICES = 3;
   localparam int unsigned SUM_GUARD_W = 6;
+  localparam int unsigned HALF_LANES = LANES / 2;
+  localparam int unsigned POSITION_W = 2;
 
   // Cycles from the engine's input registers to its results. The grid adds one for the
   // decode and distribution stage.
@@ -47,6 +49,22 @@ package czn_dpe_pkg;
     logic signed [czn_pkg::DPE_EXP_W-1:0] exp;
   } side_opnd_t;
 
+  // Sparse part of a column: per lane the A element it takes from its group of four, per kept
+  // element (16h+e) its position for the special rules, and the second block's flags and
+  // exponent. In sparse slots the main part holds the first block's flags and exponent.
+  typedef struct packed {
+    logic [LANES-1:0][POSITION_W-1:0]     lane_select;
+    logic [LANES-1:0][POSITION_W-1:0]     kept_position;
+    logic                                 nan;
+    logic                                 scale_nan;
+    logic signed [czn_pkg::DPE_EXP_W-1:0] exp;
+  } sparse_opnd_t;
+
+  typedef struct packed {
+    side_opnd_t   main;
+    sparse_opnd_t sparse;
+  } col_opnd_t;
+
   typedef struct packed {
     side_opnd_t                           main;
     dual_opnd_t [LANES-1:0]               dual;
@@ -60,6 +78,7 @@ package czn_dpe_pkg;
     logic [1:0]     phase;
     logic           int8;
     logic           dual;
+    logic           sparse;
     logic           wide;
     logic infinite;
   } decode_ctrl_t;
@@ -73,6 +92,7 @@ package czn_dpe_pkg;
     logic [czn_pkg::TILE_TAG_W-1:0] tile;
     logic [1:0]                     phase;
     logic                           dual;
+    logic                           sparse;
     logic                           int8;
     logic                           accumulate;
     logic infinite;

@@ -9,7 +9,10 @@ module czn_dpe_row_decode
     input  logic               clk,
     input  czn_pkg::opnd_bus_t opf_dpe_a_bus,
     input  czn_pkg::elem_fmt_e fmt,
+    // Rows are dense in every slot
+    /* verilator lint_off UNUSEDSIGNAL */
     input  decode_ctrl_t       grid_decode_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
     output row_opnd_t          row_engine_a_d
 );
   import czn_pkg::*;
