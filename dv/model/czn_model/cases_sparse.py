@@ -40,7 +40,7 @@ class SparseGemm:
         self.k, self.bias, self.out_bf16 = k, bias, out_bf16
         self.m, self.n = len(a), len(kept)
         self.blocks = -(-k // 32)
-        self.meta_stride = self.blocks + meta_spare
+        self.meta_stride = 2 * (-(-self.blocks // 2) + meta_spare)
 
     def _rows(self, case, dram, spm, scales, fmt, rows, table):
         """Loads of element rows and their K-block-major scales."""
@@ -79,7 +79,7 @@ class SparseGemm:
                     image += word.to_bytes(4, "little")
         dram_meta = dram.take(len(image))
         case.load(dram_meta, bytes(image))
-        spm_meta = spm.take(region * groups, 128)
+        spm_meta = spm.take(region * groups, sparse.META_ADDR_ALIGN)
         loads_meta = [h.dma_body(dram_addr=dram_meta, spm_addr=spm_meta, row_len=128 * self.blocks, count1=groups,
                                  dram_stride1=128 * self.blocks, spm_stride1=region)]
 
@@ -281,8 +281,10 @@ def sparse_mix(helpers, rng, build="small"):
 
 
 def sparse_invalid(helpers, rng, build="small"):
-    """A sparse GEMM whose metadata stride is one below the number of K blocks completes INVALID and
-    leaves C as it was, while the same GEMM at the least legal stride runs on another ring."""
+    """Three sparse GEMMs that each break one metadata rule complete INVALID on ring 1 and leave C as
+    it was, while the same GEMM at the least legal stride runs on ring 2. The broken rules are a
+    stride below the number of K blocks, an address that is a multiple of 128 but not of 256, and
+    an odd stride above the number of K blocks."""
     h = helpers
     case = h.Case(h.case_name("sparse_invalid", build), build=build)
     dram, spm, scales = h.build_arenas(build)
@@ -292,15 +294,18 @@ def sparse_invalid(helpers, rng, build="small"):
     job = SparseGemm(h, FMT_E4M3, FMT_E4M3, a, kept, meta, h.random_scales(rng, rows, blocks),
                      h.random_scales(rng, cols, blocks), k, h.random_bias(rng, cols))
     loads, body, store, checks = job.stage(case, dram, spm, scales, rng)
+    assert body["meta_stride"] == blocks and blocks % 2 == 0
 
-    # C of the invalid job is filled first, so its store shows that nothing was written
+    # C of the invalid jobs is filled first, so its store shows that nothing was written
     c_bytes = body["c_stride"] * rows
     fill = dram.take(c_bytes)
     case.load(fill, bytes(rng.getrandbits(8) for _ in range(c_bytes)))
     spm_c = spm.take(c_bytes, 32)
     dram_c = dram.take(4 * cols * rows)
     loads = loads + [h.dma_body(dram_addr=fill, spm_addr=spm_c, row_len=c_bytes)]
-    bad = dict(body, c_addr=spm_c, meta_stride=blocks - 1)
+    bad = [dict(body, c_addr=spm_c, meta_stride=blocks - 2),
+           dict(body, c_addr=spm_c, meta_addr=body["meta_addr"] + 128),
+           dict(body, c_addr=spm_c, meta_stride=blocks + 1)]
     bad_store = dict(store, spm_addr=spm_c, dram_addr=dram_c)
 
     rings = h.Rings()
@@ -308,15 +313,112 @@ def sparse_invalid(helpers, rng, build="small"):
         rings.add(0, desc.OP_LOAD, load_body, signals=[(0, 1), (1, 1)])
     rings.add(2, desc.OP_GEMM, body, waits=[(0, len(loads))], signals=[(2, 1)])
     rings.add(2, desc.OP_STORE, store, irq=True, waits=[(2, 1)])
-    rings.add(1, desc.OP_GEMM, bad, waits=[(1, len(loads))], signals=[(3, 1)])
+    rings.add(1, desc.OP_GEMM, bad[0], waits=[(1, len(loads))], signals=[(3, 1)])
+    # A fence holds each next job until the host has seen the error of the one before
+    for bad_body in bad[1:]:
+        rings.add(1, desc.OP_FENCE)
+        rings.add(1, desc.OP_GEMM, bad_body, signals=[(3, 1)])
     rings.add(1, desc.OP_FENCE)
     rings.add(1, desc.OP_STORE, bad_store)
     rings.start(case, order=[1, 2, 0])
-    case.poll(ring_reg(1, RING_STATUS), 0xFF01, 0x0101)
-    case.read(ring_reg(1, RING_ERROR))
-    case.read(ring_reg(1, RING_HEAD))
-    case.write(ring_reg(1, RING_CTRL), 0x0102)
+
+    # Every invalid job halts ring 1, and the host resumes it with the new error count
+    for errors in range(1, len(bad) + 1):
+        case.poll(ring_reg(1, RING_STATUS), 0xFF01, (errors << 8) | 1)
+        case.read(ring_reg(1, RING_ERROR))
+        case.read(ring_reg(1, RING_HEAD))
+        case.write(ring_reg(1, RING_CTRL), (errors << 8) | 2)
     h.check_out(case, rings, sems=range(4))
+    return case, checks
+
+
+def wrapped_loads(helpers, source, length, count, spm_addr, spm_stride, end):
+    """Loads of count DRAM rows of length bytes, packed from source, to spm_addr + i * spm_stride in an
+    element store of end bytes. A row that runs past the end is split, and the part past it goes to
+    the start of the store, so that no load relies on the wrap itself."""
+    pieces = []
+    for i in range(count):
+        start = (spm_addr + i * spm_stride) % end
+        first = min(length, end - start)
+        pieces.append((source + i * length, start, first))
+        if first < length:
+            pieces.append((source + i * length + first, 0, length - first))
+
+    # Runs of equal pieces at constant strides become one load each
+    runs = []
+    for dram_addr, spm_at, size in pieces:
+        last = runs[-1] if runs else None
+        if last and last["row_len"] == size and dram_addr > last["dram_addr"] and spm_at > last["spm_addr"] and (
+                last["count1"] == 1 or (
+                dram_addr - last["dram_addr"] == last["count1"] * last["dram_stride1"]
+                and spm_at - last["spm_addr"] == last["count1"] * last["spm_stride1"])):
+            if last["count1"] == 1:
+                last.update(dram_stride1=dram_addr - last["dram_addr"], spm_stride1=spm_at - last["spm_addr"])
+            last["count1"] += 1
+        else:
+            runs.append(helpers.dma_body(dram_addr=dram_addr, spm_addr=spm_at, row_len=size, count1=1,
+                                         dram_stride1=size, spm_stride1=size))
+    return runs
+
+
+def relocate(helpers, loads, index, spm_addr, spm_stride, end):
+    """Replaces load index by loads of the same DRAM rows to a new place in the scratchpad."""
+    load = loads[index]
+    assert load["dram_stride1"] == load["row_len"]
+    loads[index:index + 1] = wrapped_loads(helpers, load["dram_addr"], load["row_len"], load["count1"], spm_addr,
+                                           spm_stride, end)
+
+
+def sparse_wrap(helpers, rng, build="small"):
+    """A dense GEMM whose B rows run across the end of the element store, then a sparse GEMM whose
+    B rows continue past the end and whose metadata crosses 0x100000, which is the end on the large
+    build and aliases it on the small one. Both wrap to the start of the element store."""
+    h = helpers
+    case = h.Case(h.case_name("sparse_wrap", build), build=build, backpressure=10)
+    end = h.SPM_ELEMENTS[build]
+    dram, spm, scales = h.build_arenas(build)
+
+    # The first and last 32 KiB of the element store are kept for the wrapped operands
+    spm = h.Arena(max(spm.next, 0x8000), end - 0x8000)
+    wide = 1 if build == "small" else 2
+
+    # Dense: row 2 of B runs across the end, rows 3 and up start over at 0x40
+    rows, cols, k = 8 * wide, 40, 70
+    dense = dense_job(h, rng, FMT_E4M3, FMT_E5M2, (rows, cols, k))
+    dense_staged = list(dense.stage(case, dram, spm, scales))
+    dense_body = dict(dense_staged[1], b_addr=end - 224, b_stride=96)
+    relocate(h, dense_staged[0], 2, end - 224, 96, end)
+    dense_staged[1] = dense_body
+
+    # Sparse: rows 0 to 20 of B lie below the end and rows 21 to 39 past it, and K blocks 0 and 1 of
+    # metadata group 0 lie below 0x100000 and block 2 and group 1 past it
+    rows, cols, k = 6 * wide, 40, 70
+    blocks = -(-k // 32)
+    a, kept, meta = sparse_operands(h, rng, FMT_E5M2, FMT_E4M3, rows, cols, k)
+    job = SparseGemm(h, FMT_E5M2, FMT_E4M3, a, kept, meta, h.random_scales(rng, rows, blocks),
+                     h.random_scales(rng, cols, blocks), k, h.random_bias(rng, cols), out_bf16=True)
+    sparse_staged = list(job.stage(case, dram, spm, scales, rng))
+    b_addr, b_stride, meta_addr = end - 0x5900, 0x460, 0xFFF00
+    sparse_body = dict(sparse_staged[1], b_addr=b_addr, b_stride=b_stride, meta_addr=meta_addr)
+    relocate(h, sparse_staged[0], 4, meta_addr, 128 * sparse_body["meta_stride"], end)
+    relocate(h, sparse_staged[0], 2, b_addr, b_stride, end)
+    sparse_staged[1] = sparse_body
+
+    # The sparse loads reuse the wrapped space, so they wait for the dense GEMM
+    rings = h.Rings()
+    for load_body in dense_staged[0]:
+        rings.add(0, desc.OP_LOAD, load_body, signals=[(0, 1)])
+    rings.add(1, desc.OP_GEMM, dense_body, waits=[(0, len(dense_staged[0]))], signals=[(1, 1), (2, 1)])
+    rings.add(2, desc.OP_STORE, dense_staged[2], waits=[(1, 1)])
+    for index, load_body in enumerate(sparse_staged[0]):
+        rings.add(0, desc.OP_LOAD, load_body, waits=[(2, 1)] if index == 0 else [], signals=[(3, 1)])
+    rings.add(1, desc.OP_GEMM, sparse_body, waits=[(3, len(sparse_staged[0]))], signals=[(4, 1)])
+    rings.add(2, desc.OP_STORE, sparse_staged[2], irq=True, waits=[(4, 1)])
+    rings.start(case, order=[2, 1, 0])
+    case.irq("done")
+    h.check_out(case, rings, sems=range(5))
+    checks = dict(dense_staged[3])
+    checks.update(sparse_staged[3])
     return case, checks
 
 
@@ -364,22 +466,23 @@ def sparse_prune_chain(helpers, rng, build="small"):
     # Outputs of the pruning pass: compressed rows, metadata at the least legal stride, columns
     b_rows = spm.take(64 * cols, 32)
     b_scales = scales.take(64 * blocks, 32)
-    meta = spm.take(2 * 128 * blocks, 128)
+    meta_stride = 2 * -(-blocks // 2)
+    meta = spm.take(2 * 128 * meta_stride, sparse.META_ADDR_ALIGN)
     b_cols = spm.take(64 * 96, 32)
     b_col_scales = scales.take(128 * 2, 32)
     quant_body = {"src_addr": spm_source, "src_stride": src_stride, "m": cols, "n": k, "fmt": FMT_E4M3,
              "row_addr": b_rows, "row_stride": 64, "row_scale_addr": b_scales, "row_scale_stride": 64,
              "col_addr": b_cols, "col_stride": 64, "col_scale_addr": b_col_scales, "col_scale_stride": 128,
-             "row_en": 1, "col_en": 1, "prune": 1, "meta_addr": meta, "meta_stride": blocks}
+             "row_en": 1, "col_en": 1, "prune": 1, "meta_addr": meta, "meta_stride": meta_stride}
     spm_c = spm.take(4 * cols * rows, 32)
     body = {"fmt_a": FMT_E4M3, "fmt_b": FMT_E4M3, "m": rows, "n": cols, "k": k,
             "a_addr": spm_a, "a_stride": 96, "a_scale_addr": spm_a_scales, "a_scale_stride": 32,
             "b_addr": b_rows, "b_stride": 64, "b_scale_addr": b_scales, "b_scale_stride": 64,
-            "c_addr": spm_c, "c_stride": 4 * cols, "sparse": 1, "meta_addr": meta, "meta_stride": blocks}
+            "c_addr": spm_c, "c_stride": 4 * cols, "sparse": 1, "meta_addr": meta, "meta_stride": meta_stride}
     # Only the bytes the jobs write are stored
     stores, dram_c = [], None
     for spm_addr, length, count, stride in ((b_rows, 16 * blocks, cols, 64), (b_scales, 64, blocks, 64),
-                                            (meta, 128 * blocks, 2, 128 * blocks), (b_cols, 64, k, 64),
+                                            (meta, 128 * blocks, 2, 128 * meta_stride), (b_cols, 64, k, 64),
                                             (b_col_scales, 96, 2, 128), (spm_c, 4 * cols, rows, 4 * cols)):
         dram_addr = dram.take(length * count)
         stores.append(h.dma_body(dram_addr=dram_addr, spm_addr=spm_addr, row_len=length, count1=count,
@@ -415,5 +518,5 @@ def builders(helpers):
         out += [(helpers.case_name(f"sparse_pairs_{FORMAT_NAMES[fmt]}", build),
                  functools.partial(sparse_pairs, helpers, fmt, build=build)) for fmt in FORMATS]
         out += [(helpers.case_name(make.__name__, build), functools.partial(make, helpers, build=build))
-                for make in (sparse_edges, sparse_mix, sparse_invalid, sparse_prune_chain)]
+                for make in (sparse_edges, sparse_mix, sparse_invalid, sparse_prune_chain, sparse_wrap)]
     return out

@@ -35,9 +35,9 @@ def gemm_valid(body):
 
 def meta_valid(addr, stride, count):
     """Metadata of a sparse GEMM (count = K) or a pruning row QUANT (count = N)."""
-    if addr % sparse.META_STRIDE_UNIT or addr & SPM_SCALE_BASE:
+    if addr % sparse.META_ADDR_ALIGN or addr & SPM_SCALE_BASE:
         return False
-    return stride >= _blocks(count)
+    return stride % 2 == 0 and stride >= _blocks(count)
 
 
 def meta_address(body, row, block):
@@ -45,14 +45,22 @@ def meta_address(body, row, block):
     return body["meta_addr"] + (row // BLOCK_ELEMS) * group_bytes + 128 * block + 4 * (row % BLOCK_ELEMS)
 
 
+def _element_store(addr):
+    return addr & ~SPM_SCALE_BASE
+
+
+def _scale_store(addr):
+    return addr | SPM_SCALE_BASE
+
+
 def _read_codes(spm, fmt, base, count, reads):
     codes = []
     for k in range(count):
         if fmt == FMT_E2M1:
-            addr = base + k // 2
+            addr = _element_store(base + k // 2)
             code = (spm.read_byte(addr) >> (4 * (k % 2))) & 0xF
         else:
-            addr = base + k
+            addr = _element_store(base + k)
             # Six-bit elements sit in bits [5:0]; bits [7:6] are not part of the element
             code = spm.read_byte(addr) & ((1 << WIDTH[fmt]) - 1)
         reads.add(spm.canonical(addr))
@@ -68,13 +76,13 @@ def run_gemm(spm, body):
     blocks = _blocks(k)
     reads = set()
 
-    # Operands, scales and bias
+    # Operands, scales and bias, each aliasing within its own store
     a_rows, a_scales = [], []
     for m in range(body["m"]):
         a_rows.append(_read_codes(spm, fmt_a, body["a_addr"] + m * body["a_stride"], k, reads))
         scales = []
         for block in range(blocks):
-            addr = body["a_scale_addr"] + block * body["a_scale_stride"] + m
+            addr = _scale_store(body["a_scale_addr"] + block * body["a_scale_stride"] + m)
             reads.add(spm.canonical(addr))
             scales.append(spm.read_byte(addr))
         a_scales.append(scales)
@@ -86,7 +94,7 @@ def run_gemm(spm, body):
             b_rows.append(_read_codes(spm, fmt_b, b_base, blocks * sparse.KEPT, reads))
             words = []
             for block in range(blocks):
-                addr = meta_address(body, n, block)
+                addr = _element_store(meta_address(body, n, block))
                 reads.update(spm.canonical(addr + i) for i in range(4))
                 words.append(int.from_bytes(spm.read(addr, 4), "little"))
             b_meta.append(words)
@@ -94,14 +102,14 @@ def run_gemm(spm, body):
             b_rows.append(_read_codes(spm, fmt_b, b_base, k, reads))
         scales = []
         for block in range(blocks):
-            addr = body["b_scale_addr"] + block * body["b_scale_stride"] + n
+            addr = _scale_store(body["b_scale_addr"] + block * body["b_scale_stride"] + n)
             reads.add(spm.canonical(addr))
             scales.append(spm.read_byte(addr))
         b_scales.append(scales)
     bias = [0] * body["n"]
     if body["bias_en"]:
         for n in range(body["n"]):
-            addr = body["bias_addr"] + 4 * n
+            addr = _element_store(body["bias_addr"] + 4 * n)
             reads.update(spm.canonical(addr + i) for i in range(4))
             bias[n] = int.from_bytes(spm.read(addr, 4), "little")
     tainted = spm.is_undefined(reads)
@@ -140,14 +148,6 @@ def quant_valid(body):
     if body.get("prune") and body["row_en"] and not meta_valid(body["meta_addr"], body["meta_stride"], body["n"]):
         return False
     return True
-
-
-def _element_store(addr):
-    return addr & ~SPM_SCALE_BASE
-
-
-def _scale_store(addr):
-    return addr | SPM_SCALE_BASE
 
 
 def _note(spm, addr, output, repeated):
@@ -216,7 +216,7 @@ def run_quant(spm, body):
                     span = slice(BLOCK_ELEMS * block, BLOCK_ELEMS * (block + 1))
                     kept, word = sparse.compress_block(codes[m][span], keep[m][span])
                     row_codes += kept
-                    addr = meta_address(body, m, block)
+                    addr = _element_store(meta_address(body, m, block))
                     spm.write(addr, word.to_bytes(4, "little"))
                     for i in range(4):
                         _note(spm, addr + i, meta_bytes, repeated)

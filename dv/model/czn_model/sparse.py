@@ -30,6 +30,8 @@ KEPT = BLOCK_ELEMS // 2
 GROUPS = BLOCK_ELEMS // GROUP
 META_ZERO_ROW = 0x44444444
 META_STRIDE_UNIT = 128
+# Two K blocks of a group share one aligned window, read with one request on the large build
+META_ADDR_ALIGN = 2 * META_STRIDE_UNIT
 
 
 def _blocks(count):

@@ -8,7 +8,7 @@ import reference
 from czn_model import engines, fp32, sparse
 from czn_model.formats import ELEMENT_TABLE, FMT_E2M1, FMT_E4M3, FMT_E5M2, FMT_INT8, FORMATS, WIDTH
 from czn_model.gemm import gemm
-from czn_model.memory import Scratchpad
+from czn_model.memory import BUILDS, SPM_SCALE_BASE, Scratchpad
 from czn_model.quant import quantize
 
 PAIRS = list(itertools.product(FORMATS, FORMATS))
@@ -284,7 +284,7 @@ def gemm_body(**fields):
     body = {"fmt_a": FMT_E4M3, "fmt_b": FMT_E4M3, "m": 2, "n": 40, "k": 65, "a_addr": 0, "a_stride": 96,
             "b_addr": 0x1000, "b_stride": 64, "a_scale_addr": 0x100000, "a_scale_stride": 32,
             "b_scale_addr": 0x100100, "b_scale_stride": 64, "c_addr": 0x8000, "c_stride": 160, "bias_en": 0,
-            "bias_addr": 0, "out_bf16": 0, "sparse": 1, "meta_addr": 0x4000, "meta_stride": 3}
+            "bias_addr": 0, "out_bf16": 0, "sparse": 1, "meta_addr": 0x4000, "meta_stride": 4}
     body.update(fields)
     return body
 
@@ -293,14 +293,15 @@ def quant_body(**fields):
     body = {"m": 3, "n": 70, "fmt": FMT_E4M3, "src_addr": 0, "src_stride": 320, "src_bf16": 0, "row_en": 1,
             "col_en": 0, "row_addr": 0x4000, "row_stride": 64, "row_scale_addr": 0x100000, "row_scale_stride": 32,
             "col_addr": 0x6000, "col_stride": 32, "col_scale_addr": 0x100400, "col_scale_stride": 32,
-            "prune": 1, "meta_addr": 0x8000, "meta_stride": 3}
+            "prune": 1, "meta_addr": 0x8000, "meta_stride": 4}
     body.update(fields)
     return body
 
 
+# K = 65 takes three K blocks, so the least legal stride is 4
 @pytest.mark.parametrize("fields", [
-    {"meta_addr": 0x4040}, {"meta_addr": 0x4020}, {"meta_addr": 0x4004}, {"meta_addr": 0x104000},
-    {"meta_stride": 2}, {"meta_stride": 0}, {"k": 97, "meta_stride": 3},
+    {"meta_addr": 0x4080}, {"meta_addr": 0x4040}, {"meta_addr": 0x4004}, {"meta_addr": 0x104000},
+    {"meta_stride": 5}, {"meta_stride": 2}, {"meta_stride": 0}, {"k": 129},
 ])
 def test_gemm_meta_invalid(fields):
     spm = Scratchpad("small")
@@ -310,7 +311,10 @@ def test_gemm_meta_invalid(fields):
     assert spm.read(0x8000, 16) == b"\xAA" * 16
 
 
-@pytest.mark.parametrize("fields", [{}, {"meta_stride": 4}, {"sparse": 0, "meta_addr": 0x104001, "meta_stride": 0}])
+@pytest.mark.parametrize("fields", [
+    {}, {"meta_stride": 6}, {"k": 128}, {"meta_addr": 0x4100}, {"meta_addr": 0xFFF00},
+    {"sparse": 0, "meta_addr": 0x104080, "meta_stride": 3},
+])
 def test_gemm_meta_valid(fields):
     status, _, writes = engines.run_gemm(Scratchpad("small"), gemm_body(**fields))
     assert status == engines.STATUS_OK and writes
@@ -322,8 +326,8 @@ def test_gemm_sparse_keeps_dense_rules():
 
 
 @pytest.mark.parametrize("fields", [
-    {"meta_addr": 0x8040}, {"meta_addr": 0x108000}, {"meta_stride": 2}, {"n": 100, "meta_stride": 3},
-    {"col_en": 1, "meta_stride": 1},
+    {"meta_addr": 0x8080}, {"meta_addr": 0x8040}, {"meta_addr": 0x108000}, {"meta_stride": 5}, {"meta_stride": 2},
+    {"n": 129}, {"col_en": 1, "meta_stride": 3},
 ])
 def test_quant_meta_invalid(fields):
     status, reads, writes = engines.run_quant(Scratchpad("small"), quant_body(**fields))
@@ -331,8 +335,8 @@ def test_quant_meta_invalid(fields):
 
 
 @pytest.mark.parametrize("fields", [
-    {}, {"row_en": 0, "col_en": 1, "meta_addr": 0x108001, "meta_stride": 0},
-    {"prune": 0, "meta_addr": 0x8001, "meta_stride": 0},
+    {}, {"n": 128}, {"meta_addr": 0x8100}, {"row_en": 0, "col_en": 1, "meta_addr": 0x108080, "meta_stride": 3},
+    {"prune": 0, "meta_addr": 0x8080, "meta_stride": 1},
 ])
 def test_quant_meta_valid(fields):
     assert engines.run_quant(Scratchpad("small"), quant_body(**fields))[0] == engines.STATUS_OK
@@ -453,7 +457,7 @@ def test_prune_then_sparse_gemm_matches_dense():
     weights = source_tile(rng, cols, k)
     spm = Scratchpad("small")
     quant = quant_body(m=cols, n=k, fmt=FMT_E4M3, src_stride=320, row_addr=0x10000, row_stride=64,
-                       row_scale_addr=0x100200, row_scale_stride=64, meta_addr=0x14000, meta_stride=3)
+                       row_scale_addr=0x100200, row_scale_stride=64, meta_addr=0x14000, meta_stride=4)
     write_source(spm, weights, quant)
     assert engines.run_quant(spm, quant)[0] == engines.STATUS_OK
     a = [[random_code(rng, FMT_E5M2) for _ in range(96)] for _ in range(rows)]
@@ -464,7 +468,7 @@ def test_prune_then_sparse_gemm_matches_dense():
         spm.write(0x100400 + 32 * kb, bytes(a_scales[m][kb] for m in range(rows)))
     body = gemm_body(fmt_a=FMT_E5M2, m=rows, n=cols, k=k, a_addr=0x18000, a_stride=96, a_scale_addr=0x100400,
                      b_addr=0x10000, b_stride=64, b_scale_addr=0x100200, b_scale_stride=64, meta_addr=0x14000,
-                     meta_stride=3, c_addr=0x1C000, c_stride=160)
+                     meta_stride=4, c_addr=0x1C000, c_stride=160)
     assert engines.run_gemm(spm, body)[0] == engines.STATUS_OK
 
     pruned = [sparse.prune(row + [0] * 26) for row in weights] + [[0] * 96 for _ in range(24)]
@@ -473,3 +477,111 @@ def test_prune_then_sparse_gemm_matches_dense():
     for m in range(rows):
         for n in range(cols):
             assert int.from_bytes(spm.read(0x1C000 + 160 * m + 4 * n, 4), "little") == expected[m][n]
+
+
+# Read addresses alias within their store
+
+def place(store, addr, payload):
+    """Writes straight into one store's array, wrapping at its end, apart from the scratchpad's own
+    address decoding."""
+    for i, value in enumerate(payload):
+        store[(addr + i) % len(store)] = value
+
+
+def packed(fmt, row):
+    if fmt == FMT_E2M1:
+        return bytes(row[j] | row[j + 1] << 4 for j in range(0, len(row), 2))
+    return bytes(row)
+
+
+def aliased_gemm(build, is_sparse, fmt_b=FMT_E4M3, **addresses):
+    """Places the operands of a 3 x 40 x 70 GEMM at the given addresses and returns the model's C and
+    its reads next to the reference C."""
+    rng = random.Random(len(addresses) + 8 * is_sparse + (build == "large"))
+    rows, cols, k = 3, 40, 70
+    a, kept, meta, a_scales, b_scales = random_operands(rng, FMT_E5M2, fmt_b, rows, cols, k, 0.05)
+    bias = [fp32.float_to_bits(rng.uniform(-4, 4)) for _ in range(cols)]
+    b_rows = kept if is_sparse else sparse.decompress(kept, meta, k)
+    body = gemm_body(fmt_a=FMT_E5M2, fmt_b=fmt_b, m=rows, n=cols, k=k, a_addr=0x10000, a_stride=96,
+                     a_scale_addr=0x100000, a_scale_stride=32, b_addr=0x12000, b_stride=64 if is_sparse else 96,
+                     b_scale_addr=0x100200, b_scale_stride=64, meta_addr=0x16000, meta_stride=4, bias_en=1,
+                     bias_addr=0x18000, c_addr=0x1A000, c_stride=160, sparse=int(is_sparse))
+    body.update(addresses)
+    spm = Scratchpad(build)
+
+    # Operands
+    for m in range(rows):
+        place(spm.elem, body["a_addr"] + m * body["a_stride"], packed(FMT_E5M2, a[m]))
+    for n in range(cols):
+        place(spm.elem, body["b_addr"] + n * body["b_stride"], packed(fmt_b, b_rows[n]))
+        if is_sparse:
+            for kb, word in enumerate(meta[n]):
+                addr = body["meta_addr"] + (n // 32) * body["meta_stride"] * 128 + 128 * kb + 4 * (n % 32)
+                place(spm.elem, addr, word.to_bytes(4, "little"))
+    for kb in range(3):
+        place(spm.scale, body["a_scale_addr"] + kb * body["a_scale_stride"], bytes(row[kb] for row in a_scales))
+        place(spm.scale, body["b_scale_addr"] + kb * body["b_scale_stride"], bytes(row[kb] for row in b_scales))
+    place(spm.elem, body["bias_addr"], b"".join(v.to_bytes(4, "little") for v in bias))
+
+    status, reads, _ = engines.run_gemm(spm, body)
+    assert status == engines.STATUS_OK
+    got = [[int.from_bytes(spm.read(body["c_addr"] + 160 * m + 4 * n, 4), "little") for n in range(cols)]
+           for m in range(rows)]
+    if is_sparse:
+        expected = sparse_reference(FMT_E5M2, fmt_b, a, kept, meta, a_scales, b_scales, k, bias)
+    else:
+        expected = reference.gemm(FMT_E5M2, fmt_b, a, b_rows, a_scales, b_scales, k, bias)
+    return got, expected, reads
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+@pytest.mark.parametrize("is_sparse", [False, True])
+@pytest.mark.parametrize("fmt_b", [FMT_E4M3, FMT_E2M1])
+def test_b_rows_wrap_at_end_of_element_store(build, is_sparse, fmt_b):
+    """Row 0 ends short of the end of the element store, row 1 starts 32 bytes before it (and runs
+    across it where the row is longer than 32 bytes), and the rest start over at 0."""
+    end = BUILDS[build]["elem_bytes"]
+    stride = 64 if is_sparse else 96
+    got, expected, reads = aliased_gemm(build, is_sparse, fmt_b, b_addr=end - stride - 32)
+    assert got == expected
+    row_bytes = (48 if is_sparse else 70) // (2 if fmt_b == FMT_E2M1 else 1)
+    assert stride - 32 in reads
+    assert (0 in reads and end - 1 in reads) == (row_bytes > 32)
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_metadata_wraps_past_bit_20(build):
+    """Block 2 of group 0 and all of group 1 lie past 0xFFFFF and start over at 0x0 of the element
+    store."""
+    got, expected, reads = aliased_gemm(build, True, meta_addr=0xFFF00)
+    assert got == expected
+    assert {4 * 7, 0x100 + 4 * 1} <= reads
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+@pytest.mark.parametrize("is_sparse", [False, True])
+def test_bias_and_scales_wrap(build, is_sparse):
+    """Bias words 16 onward and A scales of K blocks 1 and 2 start over at their store's base, and a
+    scale address with bit 20 clear still reads the scale store."""
+    elem_end, scale_end = BUILDS[build]["elem_bytes"], BUILDS[build]["scale_bytes"]
+    got, expected, reads = aliased_gemm(build, is_sparse, bias_addr=elem_end - 64, a_scale_addr=scale_end - 32)
+    assert got == expected
+    assert {0, SPM_SCALE_BASE, SPM_SCALE_BASE + 32} <= reads
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_pruning_quant_metadata_wraps(build):
+    """Metadata of a 40-row pruning pass from 0xFFF00 starts over at the base of the element store and
+    equals the metadata written from 0x8000."""
+    tile = source_tile(random.Random(5), 40, 70)
+    body = quant_body(m=40, n=70, src_addr=0x20000, src_stride=320, row_addr=0x10000, row_stride=64,
+                      row_scale_stride=64)
+    moved = dict(body, meta_addr=0xFFF00)
+    spm, spm_moved = Scratchpad(build), Scratchpad(build)
+    for image in (spm, spm_moved):
+        write_source(image, tile, body)
+    engines.run_quant(spm, body)
+    engines.run_quant(spm_moved, moved)
+    size = BUILDS[build]["elem_bytes"]
+    assert spm_moved.scale == spm.scale
+    assert bytes(spm_moved.elem[(0xFFF00 + i) % size] for i in range(1024)) == bytes(spm.elem[0x8000:0x8400])
