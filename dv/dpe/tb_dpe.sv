@@ -173,10 +173,13 @@ module tb_dpe;
         if (beat_count == MAX_BEATS) begin
           $fatal(1, "tb_dpe: more than %0d beats", MAX_BEATS);
         end
-        // Dense files have no sparse field
-        sparse = 0;
-        fields = $sscanf(line, "%s %d %d %d %d", tag, fmt_a, fmt_b, dual, sparse);
-        if ((fields != 4 && fields != 5) || (dual != 0 && sparse != 0)) begin
+        // Dense files have no sparse field. Verilator's $sscanf gives -1 rather than the count
+        // of converted fields when a line ends early, so the optional field is read apart.
+        fields = $sscanf(line, "%s %d %d %d", tag, fmt_a, fmt_b, dual);
+        if ($sscanf(line, "%s %d %d %d %d", tag, fmt_a, fmt_b, dual, sparse) != 5) begin
+          sparse = 0;
+        end
+        if (fields != 4 || (dual != 0 && sparse != 0)) begin
           $fatal(1, "tb_dpe: line %0d: bad beat line", line_number);
         end
         beat_count++;
