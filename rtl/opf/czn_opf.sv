@@ -64,6 +64,7 @@ module czn_opf #(
   import czn_opf_pkg::*;
 
   localparam int unsigned CHUNK_BLOCKS = WORDS;
+  localparam int unsigned STAGE_BLOCKS = 2 * CHUNK_BLOCKS;
   localparam int unsigned ENTRIES = 2 * GRID;
   localparam int unsigned BIAS_WORDS = 2 * ENTRIES * 4 / SPM_WORD_BYTES + 1;
   localparam int unsigned META_STAGE_WORDS = 2 * ENTRIES * SPARSE_META_W / SPM_WORD_W;
@@ -133,21 +134,21 @@ module czn_opf #(
   logic                                                                 need_buffer;
   logic                                                                 need_soon;
   logic      [        1:0]                                              a_stage_full;
-  spm_word_t [        1:0][     ENTRIES-1:0][    CHUNK_BLOCKS-1:0]      a_stage_data;
+  spm_word_t [        1:0][     ENTRIES-1:0][    STAGE_BLOCKS-1:0]      a_stage_data;
   // A has no bias row and no metadata
   /* verilator lint_off UNUSEDSIGNAL */
   spm_word_t [        1:0][  BIAS_WORDS-1:0]                            a_stage_bias;
-  spm_word_t [        1:0][CHUNK_BLOCKS-1:0][META_STAGE_WORDS-1:0]      a_stage_meta;
+  spm_word_t [        1:0][STAGE_BLOCKS-1:0][META_STAGE_WORDS-1:0]      a_stage_meta;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [        1:0]                                              b_stage_full;
-  spm_word_t [        1:0][     ENTRIES-1:0][    CHUNK_BLOCKS-1:0]      b_stage_data;
+  spm_word_t [        1:0][     ENTRIES-1:0][    STAGE_BLOCKS-1:0]      b_stage_data;
   spm_word_t [        1:0][  BIAS_WORDS-1:0]                            b_stage_bias;
-  spm_word_t [        1:0][CHUNK_BLOCKS-1:0][META_STAGE_WORDS-1:0]      b_stage_meta;
+  spm_word_t [        1:0][STAGE_BLOCKS-1:0][META_STAGE_WORDS-1:0]      b_stage_meta;
   logic      [        1:0]                                              s_stage_full;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][         ENTRIES-1:0][7:0] a_stage_scale0;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][         ENTRIES-1:0][7:0] a_stage_scale1;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][         ENTRIES-1:0][7:0] b_stage_scale0;
-  logic      [        1:0][CHUNK_BLOCKS-1:0][         ENTRIES-1:0][7:0] b_stage_scale1;
+  logic      [        1:0][STAGE_BLOCKS-1:0][         ENTRIES-1:0][7:0] a_stage_scale0;
+  logic      [        1:0][STAGE_BLOCKS-1:0][         ENTRIES-1:0][7:0] a_stage_scale1;
+  logic      [        1:0][STAGE_BLOCKS-1:0][         ENTRIES-1:0][7:0] b_stage_scale0;
+  logic      [        1:0][STAGE_BLOCKS-1:0][         ENTRIES-1:0][7:0] b_stage_scale1;
 
   // Bank groups of the row requests at the two ports. Each side steers clear of the other's
   // registered request, so no path runs from one port's ready into the other's choice.

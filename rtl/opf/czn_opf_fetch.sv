@@ -5,10 +5,11 @@
 // driven from a request register, and the facts of each pushed request wait in a small FIFO
 // until the grant pulse moves them into a shift register timed to the read data. Data lands in
 // one of two staging buffers while the issue stage reads the other, and a buffer counts as full
-// once its last response is in. In a sparse chunk the B side reads compressed rows for twice as
-// many columns, staging column c + 2G in the upper half of entry c, and then the chunk's
-// metadata, which is one contiguous run of four words per K block. Of each block's four words
-// we read and stage only those of the tile's columns (two on the small build).
+// once its last response is in. A sparse chunk has twice the K blocks of a dense one, so an A
+// row takes two or three requests. The B side then reads compressed rows for twice as many
+// columns, staging column c + 2G in the upper half of entry c, and then the chunk's metadata,
+// which is one contiguous run of four words per K block. Of each block's four words we read
+// and stage only those of the tile's columns (two on the small build).
 module czn_opf_fetch #(
     parameter int unsigned GRID = 4,
     parameter int unsigned WORDS = 4,
@@ -16,6 +17,7 @@ module czn_opf_fetch #(
     parameter bit SIDE_A = 1'b1,
     parameter int unsigned GROUP_W = 2,
     localparam int unsigned ENTRIES = 2 * GRID,
+    localparam int unsigned STAGE_BLOCKS = 2 * CHUNK_BLOCKS,
     localparam int unsigned BIAS_WORDS = 2 * ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1,
     localparam int unsigned META_WORDS = czn_pkg::META_STRIDE_UNIT / czn_pkg::SPM_WORD_BYTES,
     localparam int unsigned META_STAGE_WORDS = 2 * ENTRIES * czn_pkg::SPARSE_META_W / czn_pkg::SPM_WORD_W
@@ -47,19 +49,19 @@ module czn_opf_fetch #(
     input logic need_soon,
     input logic stage_release,
     output logic [1:0] stage_full,
-    output czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] stage_data,
+    output czn_pkg::spm_word_t [1:0][ENTRIES-1:0][STAGE_BLOCKS-1:0] stage_data,
     output czn_pkg::spm_word_t [1:0][BIAS_WORDS-1:0] stage_bias,
-    output czn_pkg::spm_word_t [1:0][CHUNK_BLOCKS-1:0][META_STAGE_WORDS-1:0] stage_meta
+    output czn_pkg::spm_word_t [1:0][STAGE_BLOCKS-1:0][META_STAGE_WORDS-1:0] stage_meta
 );
   import czn_pkg::*;
   import czn_opf_pkg::*;
 
   localparam int unsigned WORD_LOG2 = $clog2(WORDS);
   localparam int unsigned ENTRY_LOG2 = $clog2(ENTRIES);
-  localparam int unsigned REL_W = $clog2(META_WORDS * CHUNK_BLOCKS) + 2;
-  localparam int unsigned META_COUNT_W = $clog2(META_WORDS * CHUNK_BLOCKS) + 1;
+  localparam int unsigned REL_W = $clog2(META_WORDS * STAGE_BLOCKS) + 2;
+  localparam int unsigned META_COUNT_W = $clog2(META_WORDS * STAGE_BLOCKS) + 1;
   localparam int unsigned ROW_W = ENTRY_LOG2 + 1;
-  localparam int unsigned BLOCK_W = $clog2(CHUNK_BLOCKS);
+  localparam int unsigned BLOCK_W = $clog2(STAGE_BLOCKS);
   localparam int unsigned SHIFT_STAGES = SPM_RD_LATENCY - 1;
 
   typedef enum logic [1:0] {
@@ -100,7 +102,7 @@ module czn_opf_fetch #(
   logic          [             1:0]      stream_done_q;
   addr_t         [             1:0]      stream_addr_q;
   logic                                  stream_q;
-  logic                                  part_q;
+  logic          [             1:0]      part_q;
   logic          [             1:0]      full_q;
   logic          [             1:0]      taken_q;
   logic                                  release_buffer_q;
@@ -143,16 +145,16 @@ module czn_opf_fetch #(
 
   // The first request of a chunk is worked out in the cycle the chunk is taken, so the state
   // registers only take over from the second request on.
-  logic         first_request;
-  fetch_phase_e phase;
-  logic         part;
+  logic               first_request;
+  fetch_phase_e       phase;
+  logic         [1:0] part;
 
   assign first_request = !started_q;
   assign phase = first_request ? FETCH_ROWS : phase_q;
-  assign part = first_request ? 1'b0 : part_q;
+  assign part = first_request ? 2'd0 : part_q;
 
   // Row streams
-  // The second part of a row that straddles two word groups keeps its stream. Otherwise we
+  // Later parts of a row that straddles word groups keep its stream. Otherwise we
   // alternate, unless the other side's port request sits on the bank group of the preferred
   // stream and the other stream would miss it. The choice looks at registered state only, and
   // a chunk's first request always takes stream 0, so the chunk queue never feeds it.
@@ -192,7 +194,7 @@ module czn_opf_fetch #(
     if (first_request) begin
       fixed = 1'b1;
       fixed_stream = 1'b0;
-    end else if (part_q || stream_done_q[!stream_q]) begin
+    end else if (part_q != '0 || stream_done_q[!stream_q]) begin
       fixed = 1'b1;
       fixed_stream = stream_q;
     end else if (stream_done_q[stream_q]) begin
@@ -218,16 +220,16 @@ module czn_opf_fetch #(
     request_meta_t    meta;
   } request_t;
 
-  // Words a request group spans past its first one. A row or the bias row never spans more
-  // than WORDS words, so only the low address bits decide where it splits, and no adder over
-  // the whole address stands in front of the sequencer.
+  // Words a request group spans past its first one. A row never spans more than 2 * WORDS
+  // words and the bias row no more than WORDS, so only the low address bits decide where they
+  // split, and no adder over the whole address stands in front of the sequencer.
   logic [BLOCK_COUNT_W-1:0] row_words;
-  logic [    WORD_LOG2-1:0] row_extra;
+  logic [    WORD_LOG2:0] row_extra;
   logic [    WORD_LOG2-1:0] bias_extra;
   logic [              7:0] bias_bytes;
 
-  assign row_words = BLOCK_COUNT_W'((5'(chunk.blocks) + (5'd1 << block_log2) - 5'd1) >> block_log2);
-  assign row_extra = WORD_LOG2'(row_words - 1'b1);
+  assign row_words = BLOCK_COUNT_W'((6'(chunk.blocks) + (6'd1 << block_log2) - 6'd1) >> block_log2);
+  assign row_extra = (WORD_LOG2 + 1)'(row_words - 1'b1);
   assign bias_bytes = sparse ? 8'(2 * ENTRIES * 4) : 8'(ENTRIES * 4);
   assign bias_extra = WORD_LOG2'((8'(chunk.bias_addr[4:0]) + bias_bytes - 8'd1) >> 5);
 
@@ -239,10 +241,10 @@ module czn_opf_fetch #(
 
   for (genvar c = 0; c < 2; c++) begin : g_candidate
     logic [SPM_WADDR_W-1:0] range_first;
-    logic [WORD_LOG2:0] range_end;
-    logic range_split;
+    logic [WORD_LOG2+1:0] range_end;
+    logic [1:0] range_groups;
     logic [SPM_WADDR_W-1:0] group_first;
-    logic [SPM_WADDR_W-1:0] second_group;
+    logic [SPM_WADDR_W-1:0] later_group;
     logic [WORD_LOG2-1:0] low_word;
     logic [WORD_LOG2-1:0] high_word;
     logic group_done;
@@ -251,23 +253,23 @@ module czn_opf_fetch #(
     assign candidate_stream_last[c] = stream_advance_done[c] && stream_done[1-c];
 
     // Word range of the request group
-    // A second part never belongs to a chunk's first request, so its group comes from the
+    // A later part never belongs to a chunk's first request, so its group comes from the
     // stream register and not from the chunk queue.
     always_comb begin
       if (phase == FETCH_BIAS) begin
         range_first = chunk.bias_addr[SPM_ADDR_W-1:5];
-        range_end = {1'b0, range_first[WORD_LOG2-1:0]} + {1'b0, bias_extra};
-        second_group = ((range_first >> WORD_LOG2) << WORD_LOG2) + SPM_WADDR_W'(WORDS);
+        range_end = (WORD_LOG2 + 2)'(range_first[WORD_LOG2-1:0]) + (WORD_LOG2 + 2)'(bias_extra);
+        later_group = ((range_first >> WORD_LOG2) << WORD_LOG2) + SPM_WADDR_W'(WORDS);
       end else begin
         range_first = stream_addr[c][SPM_ADDR_W-1:5];
-        range_end = {1'b0, range_first[WORD_LOG2-1:0]} + {1'b0, row_extra};
-        second_group = ((stream_addr_q[c][SPM_ADDR_W-1:5] >> WORD_LOG2) << WORD_LOG2)
-            + SPM_WADDR_W'(WORDS);
+        range_end = (WORD_LOG2 + 2)'(range_first[WORD_LOG2-1:0]) + (WORD_LOG2 + 2)'(row_extra);
+        later_group = ((stream_addr_q[c][SPM_ADDR_W-1:5] >> WORD_LOG2) << WORD_LOG2)
+            + (SPM_WADDR_W'(part) << WORD_LOG2);
       end
-      range_split = range_end[WORD_LOG2];
+      range_groups = range_end[WORD_LOG2+:2];
       group_first = (range_first >> WORD_LOG2) << WORD_LOG2;
-      low_word = part ? '0 : range_first[WORD_LOG2-1:0];
-      high_word = (range_split && !part) ? WORD_LOG2'(WORDS - 1) : range_end[WORD_LOG2-1:0];
+      low_word = (part != '0) ? '0 : range_first[WORD_LOG2-1:0];
+      high_word = (part != range_groups) ? WORD_LOG2'(WORDS - 1) : range_end[WORD_LOG2-1:0];
     end
 
     always_comb begin
@@ -275,14 +277,13 @@ module czn_opf_fetch #(
       request.cmd.write = 1'b0;
       request.meta.buffer = buffer_q;
       request.meta.row = stream_row[c][ROW_W-1:0];
-      group_done = !range_split || part;
-      request.cmd.addr = part ? second_group : group_first;
+      group_done = part == range_groups;
+      request.cmd.addr = (part != '0) ? later_group : group_first;
       for (int w = 0; w < WORDS; w++) begin
         request.word_en[w] = w >= int'(low_word) && w <= int'(high_word);
       end
       request.meta.kind = (phase == FETCH_BIAS) ? KIND_BIAS : KIND_DATA;
-      request.meta.rel = part ? REL_W'(WORDS) - REL_W'(range_first[WORD_LOG2-1:0])
-                              : -REL_W'(range_first[WORD_LOG2-1:0]);
+      request.meta.rel = (REL_W'(part) << WORD_LOG2) - REL_W'(range_first[WORD_LOG2-1:0]);
       request.meta.word_en = request.word_en;
 
       if (phase == FETCH_ROWS) begin
@@ -408,7 +409,7 @@ module czn_opf_fetch #(
       phase_q <= FETCH_ROWS;
       stream_row_q <= '0;
       stream_done_q <= '0;
-      part_q <= 1'b0;
+      part_q <= '0;
       meta_started_q <= 1'b0;
     end else if (next_fire) begin
       started_q <= !request_last;
@@ -418,9 +419,9 @@ module czn_opf_fetch #(
       part_q <= part;
       if (phase == FETCH_ROWS) begin
         if (!group_done) begin
-          part_q <= 1'b1;
+          part_q <= part + 2'd1;
         end else begin
-          part_q <= 1'b0;
+          part_q <= '0;
           stream_row_q[stream] <= stream_row[stream] + 7'd2;
           stream_done_q[stream] <= stream_advance_done[stream];
           if (stream_last) begin
@@ -433,7 +434,7 @@ module czn_opf_fetch #(
           phase_q <= FETCH_BIAS;
         end
       end else begin
-        part_q <= 1'b1;
+        part_q <= 2'd1;
       end
       if (request_last) begin
         buffer_q <= !buffer_q;
@@ -540,11 +541,11 @@ module czn_opf_fetch #(
 
   // Each staged block picks the response word that holds it. Dense blocks are masked past K in
   // the last block here, and compressed ones at issue, where their metadata is at hand.
-  spm_word_t [CHUNK_BLOCKS-1:0] block_word;
-  logic      [CHUNK_BLOCKS-1:0] block_hit;
+  spm_word_t [STAGE_BLOCKS-1:0] block_word;
+  logic      [STAGE_BLOCKS-1:0] block_hit;
 
   always_comb begin
-    for (int j = 0; j < CHUNK_BLOCKS; j++) begin
+    for (int j = 0; j < STAGE_BLOCKS; j++) begin
       int word;
       spm_word_t value;
       if (response_info.quarter_blocks) begin
@@ -584,7 +585,7 @@ module czn_opf_fetch #(
 
   always_ff @(posedge clk) begin
     if (response_valid && response.kind == KIND_DATA) begin
-      for (int j = 0; j < CHUNK_BLOCKS; j++) begin
+      for (int j = 0; j < STAGE_BLOCKS; j++) begin
         if (block_hit[j]) begin
           if (!response_info.half_blocks) begin
             stage_data[response.buffer][response_entry][j] <= block_word[j];
@@ -598,7 +599,7 @@ module czn_opf_fetch #(
     end
 
     if (response_valid && response.kind == KIND_META) begin
-      for (int j = 0; j < CHUNK_BLOCKS; j++) begin
+      for (int j = 0; j < STAGE_BLOCKS; j++) begin
         for (int q = 0; q < META_STAGE_WORDS; q++) begin
           int word;
           word = META_WORDS * j + int'(response_info.meta_offset) + q - int'(response.rel);

@@ -11,6 +11,7 @@ module czn_opf_issue #(
     parameter int unsigned CHUNK_BLOCKS = 4,
     parameter int unsigned URGENT_CYCLES = 8,
     localparam int unsigned ENTRIES = 2 * GRID,
+    localparam int unsigned STAGE_BLOCKS = 2 * CHUNK_BLOCKS,
     localparam int unsigned BIAS_WORDS = 2 * ENTRIES * 4 / czn_pkg::SPM_WORD_BYTES + 1,
     localparam int unsigned META_STAGE_WORDS = 2 * ENTRIES * czn_pkg::SPARSE_META_W / czn_pkg::SPM_WORD_W
 ) (
@@ -23,15 +24,15 @@ module czn_opf_issue #(
     input czn_opf_pkg::chunk_t chunk,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [1:0] a_stage_full,
-    input czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] a_stage_data,
-    input logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale0,
-    input logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale1,
+    input czn_pkg::spm_word_t [1:0][ENTRIES-1:0][STAGE_BLOCKS-1:0] a_stage_data,
+    input logic [1:0][STAGE_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale0,
+    input logic [1:0][STAGE_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale1,
     input logic [1:0] b_stage_full,
-    input czn_pkg::spm_word_t [1:0][ENTRIES-1:0][CHUNK_BLOCKS-1:0] b_stage_data,
-    input logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale0,
-    input logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale1,
+    input czn_pkg::spm_word_t [1:0][ENTRIES-1:0][STAGE_BLOCKS-1:0] b_stage_data,
+    input logic [1:0][STAGE_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale0,
+    input logic [1:0][STAGE_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale1,
     input czn_pkg::spm_word_t [1:0][BIAS_WORDS-1:0] b_stage_bias,
-    input czn_pkg::spm_word_t [1:0][CHUNK_BLOCKS-1:0][META_STAGE_WORDS-1:0] b_stage_meta,
+    input czn_pkg::spm_word_t [1:0][STAGE_BLOCKS-1:0][META_STAGE_WORDS-1:0] b_stage_meta,
     input logic [1:0] s_stage_full,
     output logic stage_release,
     output logic need_buffer,
@@ -51,7 +52,7 @@ module czn_opf_issue #(
   import czn_pkg::*;
   import czn_opf_pkg::*;
 
-  localparam int unsigned BLOCK_W = $clog2(CHUNK_BLOCKS);
+  localparam int unsigned BLOCK_W = $clog2(STAGE_BLOCKS);
   localparam int unsigned CREDITS = 2;
   localparam int unsigned MACS_PER_ENGINE = BLOCK_ELEMS;
 

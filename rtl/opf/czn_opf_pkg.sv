@@ -2,7 +2,7 @@
 package czn_opf_pkg;
 
   localparam int unsigned ADDR_W = czn_pkg::SPM_FIELD_W;
-  localparam int unsigned BLOCK_COUNT_W = 4;
+  localparam int unsigned BLOCK_COUNT_W = 5;
 
   // Request path from a staging release to the first write into the released buffer. The
   // fetch sequencer takes the next chunk in the cycle after the release and its request
@@ -27,8 +27,9 @@ package czn_opf_pkg;
 
   typedef logic [ADDR_W-1:0] addr_t;
 
-  // One K chunk of one output tile. Addresses are byte addresses of tile row or column 0 at
-  // the chunk's first K block. In a sparse chunk meta_addr is the tile's metadata at that block,
+  // One K chunk of one output tile. A sparse chunk spans twice the K blocks of a dense one, so
+  // its compressed B rows are read a whole port width at a time. Addresses are byte addresses
+  // of tile row or column 0 at the chunk's first K block. In a sparse chunk meta_addr is the tile's metadata at that block,
   // and meta_row is the row of the tile's first column within its group of 32.
   typedef struct packed {
     czn_pkg::job_tag_t        job_tag;

@@ -7,7 +7,8 @@
 module czn_opf_scale #(
     parameter  int unsigned GRID         = 4,
     parameter  int unsigned CHUNK_BLOCKS = 4,
-    localparam int unsigned ENTRIES      = 2 * GRID
+    localparam int unsigned ENTRIES      = 2 * GRID,
+    localparam int unsigned STAGE_BLOCKS = 2 * CHUNK_BLOCKS
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,15 +29,15 @@ module czn_opf_scale #(
     input logic need_soon,
     input logic stage_release,
     output logic [1:0] stage_full,
-    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale0,
-    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale1,
-    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale0,
-    output logic [1:0][CHUNK_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale1
+    output logic [1:0][STAGE_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale0,
+    output logic [1:0][STAGE_BLOCKS-1:0][ENTRIES-1:0][7:0] a_stage_scale1,
+    output logic [1:0][STAGE_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale0,
+    output logic [1:0][STAGE_BLOCKS-1:0][ENTRIES-1:0][7:0] b_stage_scale1
 );
   import czn_pkg::*;
   import czn_opf_pkg::*;
 
-  localparam int unsigned BLOCK_W = $clog2(CHUNK_BLOCKS);
+  localparam int unsigned BLOCK_W = $clog2(STAGE_BLOCKS);
   localparam int unsigned SHIFT_STAGES = SPM_RD_LATENCY - 1;
   localparam int unsigned FACT_LEVEL_W = $clog2(FACT_DEPTH + 1);
 

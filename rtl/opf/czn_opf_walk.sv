@@ -1,8 +1,9 @@
 // GEMM job walker. It takes one job at a time, checks its fields and cuts it into output
 // tiles (row-major over the tile grid) and each tile into K chunks of up to CHUNK_BLOCKS
-// blocks. Every chunk goes out as one command with its addresses already worked out, so the
-// fetch and issue stages only add strides. A sparse job has tiles twice as wide, and its B rows
-// are compressed to half length. Invalid jobs finish here with STATUS_INVALID.
+// blocks, twice that in a sparse job. Every chunk goes out as one command with its addresses
+// already worked out, so the fetch and issue stages only add strides. A sparse job has tiles
+// twice as wide, and its B rows are compressed to half length. Invalid jobs finish here with
+// STATUS_INVALID.
 module czn_opf_walk #(
     parameter int unsigned GRID = 4,
     parameter int unsigned CHUNK_BLOCKS = 4
@@ -69,6 +70,8 @@ module czn_opf_walk #(
   logic        [        DIM_W:0] tile_cols;
   logic        [      DIM_W-1:0] next_column;
   logic        [            2:0] b_block_log2;
+  logic        [         KB_W:0] chunk_blocks;
+  logic        [            2:0] chunk_log2;
 
   // The job port stays closed in the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,7 +129,9 @@ module czn_opf_walk #(
   assign rows_left = {1'b0, body_q.m} - {1'b0, m0_q};
   assign cols_left = {1'b0, body_q.n} - {1'b0, n0_q};
   assign blocks_left = {1'b0, k_blocks} - {1'b0, kb0_q};
-  assign last_chunk = blocks_left <= (KB_W + 1)'(CHUNK_BLOCKS);
+  assign chunk_log2 = 3'(CHUNK_LOG2) + 3'(sparse);
+  assign chunk_blocks = (KB_W + 1)'(1) << chunk_log2;
+  assign last_chunk = blocks_left <= chunk_blocks;
   assign last_column = cols_left <= tile_cols;
   assign last_row = rows_left <= tile_rows;
   assign chunk_fire = walk_chunk_valid && walk_chunk_ready;
@@ -145,7 +150,7 @@ module czn_opf_walk #(
     walk_chunk.tile_last = last_chunk;
     walk_chunk.rows = (rows_left < tile_rows) ? 6'(rows_left) : 6'(tile_rows);
     walk_chunk.cols = last_column ? 6'(cols_left) : 6'(tile_cols);
-    walk_chunk.blocks = last_chunk ? BLOCK_COUNT_W'(blocks_left) : BLOCK_COUNT_W'(CHUNK_BLOCKS);
+    walk_chunk.blocks = last_chunk ? BLOCK_COUNT_W'(blocks_left) : BLOCK_COUNT_W'(chunk_blocks);
     walk_chunk.k_tail = body_q.k[4:0];
     walk_chunk.a_addr = a_row_q + (a_half_blocks ? addr_t'(kb0_q) << 4 : addr_t'(kb0_q) << 5);
     walk_chunk.a_stride = body_q.a_stride;
@@ -215,9 +220,9 @@ module czn_opf_walk #(
       meta_group_q <= body_q.meta_addr;
     end else if (chunk_fire) begin
       if (!last_chunk) begin
-        kb0_q <= kb0_q + KB_W'(CHUNK_BLOCKS);
-        a_scale_q <= a_scale_q + (body_q.a_scale_stride << CHUNK_LOG2);
-        b_scale_q <= b_scale_q + (body_q.b_scale_stride << CHUNK_LOG2);
+        kb0_q <= kb0_q + KB_W'(chunk_blocks);
+        a_scale_q <= a_scale_q + (body_q.a_scale_stride << chunk_log2);
+        b_scale_q <= b_scale_q + (body_q.b_scale_stride << chunk_log2);
       end else begin
         kb0_q <= '0;
         a_scale_q <= body_q.a_scale_addr;
