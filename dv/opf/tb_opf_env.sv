@@ -163,6 +163,15 @@ module tb_opf_env #(
     return word[8*(byte_addr%32)+:8];
   endfunction
 
+  // GEMM reads alias within their store: bit 20 is dropped for operands and set for scales
+  function automatic logic [7:0] element_byte(int unsigned byte_addr);
+    return byte_at(byte_addr & (SPM_SCALE_BASE - 1));
+  endfunction
+
+  function automatic logic [7:0] scale_byte(int unsigned byte_addr);
+    return byte_at(SPM_SCALE_BASE | (byte_addr & (SPM_SCALE_BASE - 1)));
+  endfunction
+
   // Each port enters a two-entry queue with a registered ready. A queue head is granted at
   // random, within GRANT_WAIT_MAX cycles, and at once while the port's urgency (registered
   // once more, as in the scratchpad) is high. The grant pulse follows in the next cycle and
@@ -323,7 +332,7 @@ module tb_opf_env #(
     if (fmt == FMT_E2M1) begin
       addr = base + row * stride + 16 * kb;
       for (int b = 0; b < 16; b++) begin
-        bits[8*b+:8] = byte_at(addr + b);
+        bits[8*b+:8] = element_byte(addr + b);
       end
       for (int e = 0; e < 32; e++) begin
         if (e >= int'(valid_elems)) bits[4*e+:4] = 4'h0;
@@ -331,7 +340,7 @@ module tb_opf_env #(
     end else begin
       addr = base + row * stride + 32 * kb;
       for (int b = 0; b < 32; b++) begin
-        bits[8*b+:8] = byte_at(addr + b);
+        bits[8*b+:8] = element_byte(addr + b);
       end
       for (int e = 0; e < 32; e++) begin
         if (e >= int'(valid_elems)) bits[8*e+:8] = 8'h00;
@@ -349,12 +358,12 @@ module tb_opf_env #(
     if (elem_fmt_e'(body.fmt_b) == FMT_E2M1) begin
       addr = body.b_addr + row * body.b_stride + 8 * kb;
       for (int b = 0; b < 8; b++) begin
-        bits[8*b+:8] = byte_at(addr + b);
+        bits[8*b+:8] = element_byte(addr + b);
       end
     end else begin
       addr = body.b_addr + row * body.b_stride + 16 * kb;
       for (int b = 0; b < 16; b++) begin
-        bits[8*b+:8] = byte_at(addr + b);
+        bits[8*b+:8] = element_byte(addr + b);
       end
     end
     return bits;
@@ -366,7 +375,7 @@ module tb_opf_env #(
     addr = body.meta_addr + (row / 32) * body.meta_stride * META_STRIDE_UNIT + 128 * kb
         + 4 * (row % 32);
     for (int b = 0; b < 4; b++) begin
-      word[8*b+:8] = byte_at(addr + b);
+      word[8*b+:8] = element_byte(addr + b);
     end
     return word;
   endfunction
@@ -402,11 +411,10 @@ module tb_opf_env #(
       return 0;
     end
     if (body.sparse) begin
-      if (body.meta_addr % META_STRIDE_UNIT != 0 || body.meta_addr >= SPM_SCALE_BASE
-          && body.meta_addr < 2 * SPM_SCALE_BASE) begin
+      if (body.meta_addr % (2 * META_STRIDE_UNIT) != 0 || (body.meta_addr & SPM_SCALE_BASE) != 0) begin
         return 0;
       end
-      if (body.meta_stride < (body.k + 31) / 32) return 0;
+      if (body.meta_stride % 2 != 0 || body.meta_stride < (body.k + 31) / 32) return 0;
     end
     return 1;
   endfunction
@@ -452,7 +460,7 @@ module tb_opf_env #(
           tile.bias[c] = '0;
           if (body.bias_en && c < int'(tile.tile.cols)) begin
             for (int b = 0; b < 4; b++) begin
-              tile.bias[c][8*b+:8] = byte_at(body.bias_addr + 4 * (n0 + c) + b);
+              tile.bias[c][8*b+:8] = element_byte(body.bias_addr + 4 * (n0 + c) + b);
             end
           end
         end
@@ -485,14 +493,14 @@ module tb_opf_env #(
                   issue.a_bus[i].data =
                       block_bits(body.a_addr, row, body.a_stride, kb, fmt_a, body.k);
                   issue.a_bus[i].scale0 =
-                      byte_at(body.a_scale_addr + kb * body.a_scale_stride + row);
+                      scale_byte(body.a_scale_addr + kb * body.a_scale_stride + row);
                 end
                 if (issue.a_high_valid[i]) begin
                   logic [255:0] upper;
                   upper = block_bits(body.a_addr, row + COLS, body.a_stride, kb, fmt_a, body.k);
                   issue.a_bus[i].data[255:128] = upper[127:0];
                   issue.a_bus[i].scale1 =
-                      byte_at(body.a_scale_addr + kb * body.a_scale_stride + row + COLS);
+                      scale_byte(body.a_scale_addr + kb * body.a_scale_stride + row + COLS);
                 end
                 issue.b_bus[i] = '0;
                 issue.b_meta[i] = '0;
@@ -502,7 +510,7 @@ module tb_opf_env #(
                   issue.b_bus[i].data =
                       block_bits(body.b_addr, column, body.b_stride, kb, fmt_b, body.k);
                   issue.b_bus[i].scale0 =
-                      byte_at(body.b_scale_addr + kb * body.b_scale_stride + column);
+                      scale_byte(body.b_scale_addr + kb * body.b_scale_stride + column);
                 end
                 if (sparse) begin
                   for (int h = 0; h < 2; h++) begin
@@ -523,11 +531,11 @@ module tb_opf_env #(
                   end
                   if (issue.b_low_valid[i]) begin
                     issue.b_bus[i].scale0 =
-                        byte_at(body.b_scale_addr + kb * body.b_scale_stride + column);
+                        scale_byte(body.b_scale_addr + kb * body.b_scale_stride + column);
                   end
                   if (issue.b_high_valid[i]) begin
                     issue.b_bus[i].scale1 =
-                        byte_at(body.b_scale_addr + kb * body.b_scale_stride + column + COLS);
+                        scale_byte(body.b_scale_addr + kb * body.b_scale_stride + column + COLS);
                   end
                 end
               end
@@ -771,10 +779,19 @@ module tb_opf_env #(
     body.bias_addr = 24'($urandom_range(6000, 7000) * 4);
     body.c_addr = 24'($urandom_range(0, 1000) * 4);
     body.c_stride = 24'(($urandom_range(16, 40)) * 4);
-    // A metadata region that runs on into the scale store is not rejected by the walker, so
-    // every region here ends well below it
-    body.meta_addr = 24'($urandom_range(4096, 7167) * META_STRIDE_UNIT);
-    body.meta_stride = 16'((body.k + 31) / 32 + $urandom_range(3));
+    body.meta_addr = 24'($urandom_range(2048, 3583) * 2 * META_STRIDE_UNIT);
+    body.meta_stride = 16'(((body.k + 31) / 32 + 1) / 2 * 2 + 2 * $urandom_range(1));
+
+    // Some jobs start near the end of a store, or name an address past it, and wrap
+    if ($urandom_range(5) == 0) begin
+      body.a_addr = 24'(SPM_SCALE_BASE - 32 * $urandom_range(1, 64) + SPM_SCALE_BASE * $urandom_range(0, 15));
+      body.b_addr = 24'(SPM_SCALE_BASE - 32 * $urandom_range(1, 64) + SPM_SCALE_BASE * $urandom_range(0, 15));
+      body.a_scale_addr = 24'(2 * SPM_SCALE_BASE - 32 * $urandom_range(1, 4));
+      body.b_scale_addr = 24'(SPM_SCALE_BASE * $urandom_range(1, 15) - 32 * $urandom_range(1, 4));
+      body.bias_addr = 24'(SPM_SCALE_BASE * $urandom_range(1, 15) - 4 * $urandom_range(1, 40));
+      body.meta_addr = 24'(SPM_SCALE_BASE * (2 * $urandom_range(0, 7) + 1)
+          - 2 * META_STRIDE_UNIT * $urandom_range(1, 6));
+    end
 
     // Some jobs break one rule
     if ($urandom_range(7) == 0) begin
@@ -790,10 +807,11 @@ module tb_opf_env #(
       endcase
     end else if (body.sparse && $urandom_range(5) == 0) begin
       unique case ($urandom_range(
-          2
+          3
       ))
-        0: body.meta_addr[6:0] = 7'($urandom_range(1, 127));
-        1: body.meta_addr = 24'(SPM_SCALE_BASE + $urandom_range(0, 255) * META_STRIDE_UNIT);
+        0: body.meta_addr[7:0] = 8'($urandom_range(1, 255));
+        1: body.meta_addr[20] = 1'b1;
+        2: body.meta_stride[0] = 1'b1;
         default: body.meta_stride = 16'($urandom_range((body.k + 31) / 32 - 1));
       endcase
     end
@@ -945,7 +963,7 @@ module tb_opf_env #(
 
   // Each metadata rule broken once, then met exactly, and the fields ignored by a dense job
   task automatic metadata_rules(int unsigned index);
-    for (int unsigned j = 0; j < 8; j++) begin
+    for (int unsigned j = 0; j < 10; j++) begin
       job_t job;
       gemm_body_t body;
       int unsigned k_blocks;
@@ -969,23 +987,63 @@ module tb_opf_env #(
       body.bias_addr = 24'h10000;
       body.sparse = 1'b1;
       k_blocks = (body.k + 31) / 32;
-      body.meta_addr = 24'($urandom_range(512, 1023) * META_STRIDE_UNIT);
-      body.meta_stride = 16'(k_blocks);
+      body.meta_addr = 24'($urandom_range(256, 511) * 2 * META_STRIDE_UNIT);
+      body.meta_stride = 16'((k_blocks + 1) / 2 * 2);
       unique case (j)
-        0: body.meta_addr[6:0] = 7'd64;
-        1: body.meta_addr[6:0] = 7'($urandom_range(1, 63));
-        2: body.meta_addr = 24'(SPM_SCALE_BASE + $urandom_range(0, 255) * META_STRIDE_UNIT);
-        3: body.meta_stride = 16'(k_blocks - 1);
+        0: body.meta_addr[7:0] = 8'd128;
+        1: body.meta_addr[7:0] = 8'($urandom_range(1, 127));
+        2: body.meta_addr = 24'(SPM_SCALE_BASE + $urandom_range(0, 255) * 2 * META_STRIDE_UNIT);
+        3: body.meta_stride = 16'((k_blocks - 1) / 2 * 2);
         4: body.meta_stride = '0;
-        5: body.meta_stride = 16'(k_blocks);
-        6: begin
+        5: body.meta_stride = 16'((k_blocks + 1) / 2 * 2 + 1);
+        6: body.meta_stride = 16'hFFFF;
+        7: begin
           body.sparse = 1'b0;
           body.meta_addr = 24'(SPM_SCALE_BASE + 7);
-          body.meta_stride = '0;
+          body.meta_stride = 16'd3;
         end
-        default: body.meta_stride = 16'hFFFF;
+        8: body.meta_addr[23:21] = 3'($urandom_range(1, 7));
+        default: body.meta_stride = 16'hFFFE;
       endcase
       job.desc.body = body;
+      send_job(job);
+    end
+    wait_idle();
+  endtask
+
+  // Every address of a GEMM wrapping within its store, and the descriptor addresses naming
+  // the other store or past both, which still read the store of their operand
+  task automatic store_aliases(int unsigned index);
+    for (int unsigned j = 0; j < 4; j++) begin
+      job_t job;
+      gemm_body_t body;
+      job = random_job(index + j);
+      body = gemm_body_t'(job.desc.body);
+      body.sparse = j % 2;
+      body.fmt_a = 3'(FMT_E4M3);
+      body.fmt_b = 3'(j < 2 ? FMT_E5M2 : FMT_E2M1);
+      body.m = 16'(2 * COLS + 1);
+      body.n = 16'((body.sparse ? 2 : 1) * COLS + 3);
+      body.k = 16'(3 * BLOCK_ELEMS + 7);
+      body.a_stride = 24'd128;
+      body.b_stride = 24'd128;
+      body.a_addr = 24'(SPM_SCALE_BASE * (2 + j) - 5 * 128);
+      body.b_addr = 24'(SPM_SCALE_BASE * (5 + j) - 7 * 128);
+      body.a_scale_addr = 24'(SPM_SCALE_BASE * (3 + 4 * j) - 64);
+      body.b_scale_addr = 24'(SPM_SCALE_BASE * (4 * j) + 32 * (j % 2));
+      body.a_scale_stride = 24'd32;
+      body.b_scale_stride = 24'd32;
+      body.c_addr = 24'h0;
+      body.c_stride = 24'd256;
+      body.bias_en = 1'b1;
+      body.bias_addr = 24'(SPM_SCALE_BASE * (7 + j) - 4 * COLS);
+      body.meta_addr = 24'(SPM_SCALE_BASE * (2 * j + 3) - 2 * META_STRIDE_UNIT);
+      body.meta_stride = 16'd4;
+      job.desc.body = body;
+      checks++;
+      if (!job_is_valid(body)) begin
+        fail($sformatf("store alias job %0d is invalid", j));
+      end
       send_job(job);
     end
     wait_idle();
@@ -1056,6 +1114,7 @@ module tb_opf_env #(
 
     mode_changes(RANDOM_JOBS + 3);
     metadata_rules(RANDOM_JOBS + 11);
+    store_aliases(RANDOM_JOBS + 21);
 
     // Utilization on a long-K MXFP8 job with prompt grants, checked
     port_grant_percent = 100;

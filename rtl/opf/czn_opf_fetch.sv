@@ -345,7 +345,12 @@ module czn_opf_fetch #(
 
   assign next_valid = started_q || (chunk_valid && !taken_q[buffer_q]);
   assign next_fire = next_valid && next_ready;
-  assign next_request = (phase == FETCH_META) ? meta_request : candidate_request[stream];
+  // Element addresses wrap within the element store
+  always_comb begin
+    next_request = (phase == FETCH_META) ? meta_request : candidate_request[stream];
+    next_request.cmd.addr[SPM_WADDR_W-1] = 1'b0;
+  end
+
   assign request_last = (phase == FETCH_META) ? meta_request.meta.last : candidate_last[stream];
   assign group_done = candidate_group_done[stream];
   assign stream_last = candidate_stream_last[stream];

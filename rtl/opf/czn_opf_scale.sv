@@ -90,6 +90,7 @@ module czn_opf_scale #(
     next_request = '0;
     next_request.cmd.write = 1'b0;
     next_request.cmd.addr = addr;
+    next_request.cmd.addr[SPM_WADDR_W-1] = 1'b1;
     next_request.meta.side_b = side_b;
     next_request.meta.buffer = buffer_q;
     next_request.meta.block = block;

@@ -108,7 +108,7 @@ module czn_opf_walk #(
       body_invalid = 1'b1;
     end
     if (body_q.sparse) begin
-      if (body_q.meta_addr[6:0] != '0 || body_q.meta_addr[20]
+      if (body_q.meta_addr[7:0] != '0 || body_q.meta_addr[20] || body_q.meta_stride[0]
           || body_q.meta_stride < META_STRIDE_W'(k_blocks)) begin
         body_invalid = 1'b1;
       end
