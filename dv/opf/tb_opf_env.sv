@@ -761,6 +761,10 @@ module tb_opf_env #(
     body.m = 16'($urandom_range(1, 3 * COLS + 3));
     body.n = 16'($urandom_range(1, (body.sparse ? 4 : 2) * COLS + 3));
     body.k = 16'($urandom_range(1, 10) == 1 ? $urandom_range(1, 40) : $urandom_range(1, 300));
+    // Long sparse jobs, whose A rows of a chunk can span three word groups of the port
+    if (body.sparse && $urandom_range(3) == 0) begin
+      body.k = 16'($urandom_range(400, 640));
+    end
     row_bytes_a = (body.fmt_a == FMT_E2M1) ? (body.k + 1) / 2 : body.k;
     row_bytes_b = (body.fmt_b == FMT_E2M1) ? (body.k + 1) / 2 : body.k;
     if (body.sparse) begin
@@ -1012,7 +1016,8 @@ module tb_opf_env #(
   endtask
 
   // Every address of a GEMM wrapping within its store, and the descriptor addresses naming
-  // the other store or past both, which still read the store of their operand
+  // the other store or past both, which still read the store of their operand. The A rows
+  // start mid-group, so a full sparse chunk reads each of them in three requests.
   task automatic store_aliases(int unsigned index);
     for (int unsigned j = 0; j < 4; j++) begin
       job_t job;
@@ -1024,9 +1029,9 @@ module tb_opf_env #(
       body.fmt_b = 3'(j < 2 ? FMT_E5M2 : FMT_E2M1);
       body.m = 16'(2 * COLS + 1);
       body.n = 16'((body.sparse ? 2 : 1) * COLS + 3);
-      body.k = 16'(3 * BLOCK_ELEMS + 7);
-      body.a_stride = 24'd128;
-      body.b_stride = 24'd128;
+      body.k = 16'(16 * BLOCK_ELEMS + 7);
+      body.a_stride = 24'd576;
+      body.b_stride = 24'd576;
       body.a_addr = 24'(SPM_SCALE_BASE * (2 + j) - 5 * 128);
       body.b_addr = 24'(SPM_SCALE_BASE * (5 + j) - 7 * 128);
       body.a_scale_addr = 24'(SPM_SCALE_BASE * (3 + 4 * j) - 64);
@@ -1038,7 +1043,7 @@ module tb_opf_env #(
       body.bias_en = 1'b1;
       body.bias_addr = 24'(SPM_SCALE_BASE * (7 + j) - 4 * COLS);
       body.meta_addr = 24'(SPM_SCALE_BASE * (2 * j + 3) - 2 * META_STRIDE_UNIT);
-      body.meta_stride = 16'd4;
+      body.meta_stride = 16'd18;
       job.desc.body = body;
       checks++;
       if (!job_is_valid(body)) begin
