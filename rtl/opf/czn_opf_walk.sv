@@ -54,6 +54,11 @@ module czn_opf_walk #(
   addr_t                         a_scale_q;
   addr_t                         b_scale_q;
   addr_t                         meta_group_q;
+  addr_t                         a_row_step_q;
+  addr_t                         c_row_step_q;
+  addr_t                         b_column_step_q;
+  addr_t                         a_scale_step_q;
+  addr_t                         b_scale_step_q;
   logic                          body_invalid;
   logic        [        DIM_W:0] tile_rows;
   logic        [        DIM_W:0] rows_left;
@@ -201,7 +206,8 @@ module czn_opf_walk #(
     end
   end
 
-  // Job fields and tile position
+  // Job fields and tile position. The steps between tiles and chunks are taken in the check
+  // cycle, so the position adders start from registers.
   always_ff @(posedge clk) begin
     if (cmd_gemm_job_valid && gemm_cmd_job_ready) begin
       tag_q  <= cmd_gemm_job.tag;
@@ -218,18 +224,23 @@ module czn_opf_walk #(
       a_scale_q <= body_q.a_scale_addr;
       b_scale_q <= body_q.b_scale_addr;
       meta_group_q <= body_q.meta_addr;
+      a_row_step_q <= body_q.a_stride << rows_log2;
+      c_row_step_q <= body_q.c_stride << rows_log2;
+      b_column_step_q <= body_q.b_stride << (COLS_LOG2 + 32'(sparse));
+      a_scale_step_q <= body_q.a_scale_stride << chunk_log2;
+      b_scale_step_q <= body_q.b_scale_stride << chunk_log2;
     end else if (chunk_fire) begin
       if (!last_chunk) begin
         kb0_q <= kb0_q + KB_W'(chunk_blocks);
-        a_scale_q <= a_scale_q + (body_q.a_scale_stride << chunk_log2);
-        b_scale_q <= b_scale_q + (body_q.b_scale_stride << chunk_log2);
+        a_scale_q <= a_scale_q + a_scale_step_q;
+        b_scale_q <= b_scale_q + b_scale_step_q;
       end else begin
         kb0_q <= '0;
         a_scale_q <= body_q.a_scale_addr;
         b_scale_q <= body_q.b_scale_addr;
         if (!last_column) begin
           n0_q <= next_column;
-          b_column_q <= b_column_q + (body_q.b_stride << (COLS_LOG2 + 32'(sparse)));
+          b_column_q <= b_column_q + b_column_step_q;
           if (next_column[4:0] == '0) begin
             meta_group_q <= meta_group_q + (addr_t'(body_q.meta_stride) << 7);
           end
@@ -238,8 +249,8 @@ module czn_opf_walk #(
           b_column_q <= body_q.b_addr;
           meta_group_q <= body_q.meta_addr;
           m0_q <= m0_q + DIM_W'(tile_rows);
-          a_row_q <= a_row_q + (body_q.a_stride << rows_log2);
-          c_row_q <= c_row_q + (body_q.c_stride << rows_log2);
+          a_row_q <= a_row_q + a_row_step_q;
+          c_row_q <= c_row_q + c_row_step_q;
         end
       end
     end
