@@ -1,8 +1,9 @@
 // GEMM job walker. It takes one job at a time, checks its fields and cuts it into output
 // tiles (row-major over the tile grid) and each tile into K chunks of up to CHUNK_BLOCKS
-// blocks. Every chunk goes out as one command with its addresses already worked out, so the
-// fetch and issue stages only add strides. A sparse job has tiles twice as wide, and its B rows
-// are compressed to half length. Invalid jobs finish here with STATUS_INVALID.
+// blocks, twice that in a sparse job. Every chunk goes out as one command with its addresses
+// already worked out, so the fetch and issue stages only add strides. A sparse job has tiles
+// twice as wide, and its B rows are compressed to half length. Invalid jobs finish here with
+// STATUS_INVALID.
 module czn_opf_walk #(
     parameter int unsigned GRID = 4,
     parameter int unsigned CHUNK_BLOCKS = 4
@@ -53,6 +54,11 @@ module czn_opf_walk #(
   addr_t                         a_scale_q;
   addr_t                         b_scale_q;
   addr_t                         meta_group_q;
+  addr_t                         a_row_step_q;
+  addr_t                         c_row_step_q;
+  addr_t                         b_column_step_q;
+  addr_t                         a_scale_step_q;
+  addr_t                         b_scale_step_q;
   logic                          body_invalid;
   logic        [        DIM_W:0] tile_rows;
   logic        [        DIM_W:0] rows_left;
@@ -69,6 +75,8 @@ module czn_opf_walk #(
   logic        [        DIM_W:0] tile_cols;
   logic        [      DIM_W-1:0] next_column;
   logic        [            2:0] b_block_log2;
+  logic        [         KB_W:0] chunk_blocks;
+  logic        [            2:0] chunk_log2;
 
   // The job port stays closed in the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,7 +113,7 @@ module czn_opf_walk #(
       body_invalid = 1'b1;
     end
     if (body_q.sparse) begin
-      if (body_q.meta_addr[6:0] != '0 || body_q.meta_addr[20]
+      if (body_q.meta_addr[7:0] != '0 || body_q.meta_addr[20] || body_q.meta_stride[0]
           || body_q.meta_stride < META_STRIDE_W'(k_blocks)) begin
         body_invalid = 1'b1;
       end
@@ -126,7 +134,9 @@ module czn_opf_walk #(
   assign rows_left = {1'b0, body_q.m} - {1'b0, m0_q};
   assign cols_left = {1'b0, body_q.n} - {1'b0, n0_q};
   assign blocks_left = {1'b0, k_blocks} - {1'b0, kb0_q};
-  assign last_chunk = blocks_left <= (KB_W + 1)'(CHUNK_BLOCKS);
+  assign chunk_log2 = 3'(CHUNK_LOG2) + 3'(sparse);
+  assign chunk_blocks = (KB_W + 1)'(1) << chunk_log2;
+  assign last_chunk = blocks_left <= chunk_blocks;
   assign last_column = cols_left <= tile_cols;
   assign last_row = rows_left <= tile_rows;
   assign chunk_fire = walk_chunk_valid && walk_chunk_ready;
@@ -145,7 +155,7 @@ module czn_opf_walk #(
     walk_chunk.tile_last = last_chunk;
     walk_chunk.rows = (rows_left < tile_rows) ? 6'(rows_left) : 6'(tile_rows);
     walk_chunk.cols = last_column ? 6'(cols_left) : 6'(tile_cols);
-    walk_chunk.blocks = last_chunk ? BLOCK_COUNT_W'(blocks_left) : BLOCK_COUNT_W'(CHUNK_BLOCKS);
+    walk_chunk.blocks = last_chunk ? BLOCK_COUNT_W'(blocks_left) : BLOCK_COUNT_W'(chunk_blocks);
     walk_chunk.k_tail = body_q.k[4:0];
     walk_chunk.a_addr = a_row_q + (a_half_blocks ? addr_t'(kb0_q) << 4 : addr_t'(kb0_q) << 5);
     walk_chunk.a_stride = body_q.a_stride;
@@ -196,7 +206,8 @@ module czn_opf_walk #(
     end
   end
 
-  // Job fields and tile position
+  // Job fields and tile position. The steps between tiles and chunks are taken in the check
+  // cycle, so the position adders start from registers.
   always_ff @(posedge clk) begin
     if (cmd_gemm_job_valid && gemm_cmd_job_ready) begin
       tag_q  <= cmd_gemm_job.tag;
@@ -213,18 +224,23 @@ module czn_opf_walk #(
       a_scale_q <= body_q.a_scale_addr;
       b_scale_q <= body_q.b_scale_addr;
       meta_group_q <= body_q.meta_addr;
+      a_row_step_q <= body_q.a_stride << rows_log2;
+      c_row_step_q <= body_q.c_stride << rows_log2;
+      b_column_step_q <= body_q.b_stride << (COLS_LOG2 + 32'(sparse));
+      a_scale_step_q <= body_q.a_scale_stride << chunk_log2;
+      b_scale_step_q <= body_q.b_scale_stride << chunk_log2;
     end else if (chunk_fire) begin
       if (!last_chunk) begin
-        kb0_q <= kb0_q + KB_W'(CHUNK_BLOCKS);
-        a_scale_q <= a_scale_q + (body_q.a_scale_stride << CHUNK_LOG2);
-        b_scale_q <= b_scale_q + (body_q.b_scale_stride << CHUNK_LOG2);
+        kb0_q <= kb0_q + KB_W'(chunk_blocks);
+        a_scale_q <= a_scale_q + a_scale_step_q;
+        b_scale_q <= b_scale_q + b_scale_step_q;
       end else begin
         kb0_q <= '0;
         a_scale_q <= body_q.a_scale_addr;
         b_scale_q <= body_q.b_scale_addr;
         if (!last_column) begin
           n0_q <= next_column;
-          b_column_q <= b_column_q + (body_q.b_stride << (COLS_LOG2 + 32'(sparse)));
+          b_column_q <= b_column_q + b_column_step_q;
           if (next_column[4:0] == '0) begin
             meta_group_q <= meta_group_q + (addr_t'(body_q.meta_stride) << 7);
           end
@@ -233,8 +249,8 @@ module czn_opf_walk #(
           b_column_q <= body_q.b_addr;
           meta_group_q <= body_q.meta_addr;
           m0_q <= m0_q + DIM_W'(tile_rows);
-          a_row_q <= a_row_q + (body_q.a_stride << rows_log2);
-          c_row_q <= c_row_q + (body_q.c_stride << rows_log2);
+          a_row_q <= a_row_q + a_row_step_q;
+          c_row_q <= c_row_q + c_row_step_q;
         end
       end
     end
