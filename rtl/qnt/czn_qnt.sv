@@ -98,6 +98,11 @@ module czn_qnt
   logic pair_ready;
   logic [PAIR_W-1:0] pair_data;
   qnt_tag_t pair_tag;
+  logic pruned_valid;
+  logic pruned_ready;
+  logic [PAIR_W-1:0] pruned_data;
+  qnt_tag_t pruned_tag;
+  keep_t pruned_keep;
 
   logic lanes_valid;
   logic lanes_ready;
@@ -106,6 +111,7 @@ module czn_qnt
   biased_t [LANES-1:0] lanes_biased;
   biased_t [GROUPS-1:0] lanes_group_max;
   qnt_tag_t lanes_tag;
+  keep_t lanes_keep;
 
   logic rows_room;
   logic rows_push;
@@ -128,8 +134,12 @@ module czn_qnt
   // Job checks
   localparam int unsigned SCALE_FLAG_BIT = $clog2(SPM_SCALE_BASE);
 
+  localparam int unsigned META_ALIGN_BITS = $clog2(META_STRIDE_UNIT);
+
   logic row_stores;
   logic col_stores;
+  logic meta_valid;
+  logic [META_STRIDE_W:0] meta_blocks;
 
   assign body = quant_body_t'(cmd_quant_job.desc.body);
   assign src_aligned = (body.src_addr[SRC_ALIGN_BITS-1:0] == '0) &&
@@ -147,8 +157,13 @@ module czn_qnt
       body.row_scale_addr[SCALE_FLAG_BIT]);
   assign col_stores = !body.col_en || (!body.col_addr[SCALE_FLAG_BIT] &&
       body.col_scale_addr[SCALE_FLAG_BIT]);
+  // Metadata of pruned rows: whole 128-byte units in the element store, one unit per K block
+  assign meta_blocks = (META_STRIDE_W + 1)'(body.n >> INDEX_W) +
+      (META_STRIDE_W + 1)'(body.n[INDEX_W-1:0] != '0);
+  assign meta_valid = !body.prune || !body.row_en || ((body.meta_addr[META_ALIGN_BITS-1:0] == '0) &&
+      !body.meta_addr[SCALE_FLAG_BIT] && ({1'b0, body.meta_stride} >= meta_blocks));
   assign job_valid = (body.fmt <= FMT_LAST) && (body.m != '0) && (body.n != '0) &&
-      src_aligned && row_aligned && col_aligned && row_stores && col_stores;
+      src_aligned && row_aligned && col_aligned && row_stores && col_stores && meta_valid;
   assign job_empty = !body.row_en && !body.col_en;
 
   // Job handshake. The job queue keeps ready low in reset and in the cycle reset is released.
@@ -221,19 +236,35 @@ module czn_qnt
       .pair_tag              (pair_tag)
   );
 
+  czn_qnt_prune u_prune (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pair_valid(pair_valid),
+      .pair_ready(pair_ready),
+      .pair_data (pair_data),
+      .pair_tag  (pair_tag),
+      .out_valid (pruned_valid),
+      .out_ready (pruned_ready),
+      .out_data  (pruned_data),
+      .out_tag   (pruned_tag),
+      .out_keep  (pruned_keep)
+  );
+
   czn_qnt_unpack u_unpack (
       .clk            (clk),
       .rst_n          (rst_n),
-      .pair_valid     (pair_valid),
-      .pair_ready     (pair_ready),
-      .pair_data      (pair_data),
-      .pair_tag       (pair_tag),
+      .pair_valid     (pruned_valid),
+      .pair_ready     (pruned_ready),
+      .pair_data      (pruned_data),
+      .pair_tag       (pruned_tag),
+      .pair_keep      (pruned_keep),
       .lanes_valid    (lanes_valid),
       .lanes_ready    (lanes_ready),
       .lanes_elem     (lanes_elem),
       .lanes_biased   (lanes_biased),
       .lanes_group_max(lanes_group_max),
-      .lanes_tag      (lanes_tag)
+      .lanes_tag      (lanes_tag),
+      .lanes_keep     (lanes_keep)
   );
 
   // A pair moves on when the row queue has room for a finished row and the tile buffer is free
@@ -249,6 +280,7 @@ module czn_qnt
       .lanes_elem     (lanes_elem),
       .lanes_group_max(lanes_group_max),
       .lanes_tag      (lanes_tag),
+      .lanes_keep     (lanes_keep),
       .room           (rows_room),
       .push_valid     (rows_push),
       .push_block     (rows_block),

@@ -21,6 +21,11 @@ package czn_qnt_pkg;
   localparam int unsigned GROUP_LANES = 4;
   localparam int unsigned GROUPS = LANES / GROUP_LANES;
   localparam int unsigned RSP_DEPTH = 8;
+  // 2:4 pruning: two kept positions of two bits for each group of four lanes
+  localparam int unsigned KEEP_W = 2 * GROUPS * 2;
+  localparam int unsigned META_WORDS = LANES * SPARSE_META_W / SPM_WORD_W;
+  localparam int unsigned META_ROWS_PER_WORD = SPM_WORD_W / SPARSE_META_W;
+  localparam logic [SPARSE_META_W-1:0] META_ZERO_ROW = 32'h4444_4444;
   // Write queues. A row queue holds about half a tile of blocks that wait for the reader to
   // leave their bank, besides the rows in the pipeline, and a column queue about four.
   localparam int unsigned ROW_QUEUE_DEPTH = 32;
@@ -51,11 +56,15 @@ package czn_qnt_pkg;
     logic                    sticky;
   } qnt_elem_t;
 
-  // Destination of one element block. upper places an E2M1 block in bytes 16 to 31.
+  // Destination of one element block. upper places an E2M1 block in bytes 16 to 31. A compressed
+  // row block is a half word (upper) or, for E2M1, a quarter word (upper, quarter).
   typedef struct packed {
     spm_waddr_t waddr;
     logic       upper;
+    logic       quarter;
   } qnt_place_t;
+
+  typedef logic [KEEP_W-1:0] keep_t;
 
   // Settings of one job. Jobs overlap in the pipeline, so every read carries them.
   typedef struct packed {
@@ -63,6 +72,7 @@ package czn_qnt_pkg;
     logic       src_bf16;
     logic       row_en;
     logic       col_en;
+    logic       prune;
     spm_waddr_t col_stride_words;
   } qnt_mode_t;
 
@@ -81,6 +91,7 @@ package czn_qnt_pkg;
     spm_waddr_t row_scale_waddr;
     qnt_place_t col_place;
     spm_waddr_t col_scale_waddr;
+    spm_waddr_t meta_waddr;
   } qnt_tag_t;
 
   // One element block for a write port. A block with has_scale goes out

@@ -67,6 +67,7 @@ module czn_qnt_reader
   byte_addr_t row_scale_stride_q;
   byte_addr_t col_stride_q;
   byte_addr_t col_scale_stride_q;
+  byte_addr_t meta_stride_q;
 
   // Walk position
   logic [TILES_W-1:0] tile_row_q;
@@ -87,6 +88,8 @@ module czn_qnt_reader
   byte_addr_t col_tile_q;
   byte_addr_t col_scale_tile_row_q;
   byte_addr_t col_scale_q;
+  byte_addr_t meta_tile_row_q;
+  byte_addr_t meta_tile_q;
 
   logic tag_room_q;
   logic tag_room;
@@ -149,6 +152,7 @@ module czn_qnt_reader
   logic pop;
   byte_addr_t src_tile_bytes;
   byte_addr_t block_bytes;
+  byte_addr_t row_block_bytes;
   byte_addr_t src_pair;
   qnt_tag_t issue_tag;
 
@@ -161,6 +165,7 @@ module czn_qnt_reader
   assign job_end = tile_row_end && place_q.last_row_tile;
   assign src_tile_bytes = mode_q.src_bf16 ? PAIR_BYTES : 2 * PAIR_BYTES;
   assign block_bytes = e2m1_q ? byte_addr_t'(SPM_WORD_BYTES / 2) : byte_addr_t'(SPM_WORD_BYTES);
+  assign row_block_bytes = mode_q.prune ? block_bytes >> 1 : block_bytes;
   assign src_pair = src_line_q + (half_q ? PAIR_BYTES : '0);
 
   always_comb begin
@@ -175,10 +180,13 @@ module czn_qnt_reader
     issue_tag.cols = count_t'(tile_last_col) + 1'b1;
     issue_tag.row_place.waddr = spm_waddr_t'(row_line_q >> WORD_SHIFT);
     issue_tag.row_place.upper = row_line_q[WORD_SHIFT-1];
+    issue_tag.row_place.quarter = row_line_q[WORD_SHIFT-2];
     issue_tag.row_scale_waddr = spm_waddr_t'(row_scale_q >> WORD_SHIFT);
     issue_tag.col_place.waddr = spm_waddr_t'(col_tile_q >> WORD_SHIFT);
     issue_tag.col_place.upper = col_tile_q[WORD_SHIFT-1];
+    issue_tag.col_place.quarter = 1'b0;
     issue_tag.col_scale_waddr = spm_waddr_t'(col_scale_q >> WORD_SHIFT);
+    issue_tag.meta_waddr = spm_waddr_t'(meta_tile_q >> WORD_SHIFT);
   end
 
   // Read requests. The register drives the port, and ready only reloads it.
@@ -384,6 +392,7 @@ module czn_qnt_reader
       mode_q.src_bf16 <= body.src_bf16;
       mode_q.row_en <= body.row_en;
       mode_q.col_en <= body.col_en;
+      mode_q.prune <= body.prune;
       mode_q.col_stride_words <= spm_waddr_t'(body.col_stride >> WORD_SHIFT);
       e2m1_q <= (body.fmt == FMT_E2M1);
       last_tile_row_q <= TILES_W'((body.m - 1'b1) >> INDEX_W);
@@ -395,6 +404,7 @@ module czn_qnt_reader
       row_scale_stride_q <= body.row_scale_stride;
       col_stride_q <= body.col_stride;
       col_scale_stride_q <= body.col_scale_stride;
+      meta_stride_q <= byte_addr_t'(body.meta_stride) << $clog2(META_STRIDE_UNIT);
     end
   end
 
@@ -463,6 +473,8 @@ module czn_qnt_reader
       col_tile_q <= body.col_addr;
       col_scale_tile_row_q <= body.col_scale_addr;
       col_scale_q <= body.col_scale_addr;
+      meta_tile_row_q <= body.meta_addr;
+      meta_tile_q <= body.meta_addr;
     end else if (issue) begin
       if (!row_end) begin
         half_q <= 1'b1;
@@ -477,11 +489,12 @@ module czn_qnt_reader
         tile_col_q <= tile_col_q + 1'b1;
         src_tile_q <= src_tile_q + src_tile_bytes;
         src_line_q <= src_tile_q + src_tile_bytes;
-        row_tile_q <= row_tile_q + block_bytes;
-        row_line_q <= row_tile_q + block_bytes;
+        row_tile_q <= row_tile_q + row_block_bytes;
+        row_line_q <= row_tile_q + row_block_bytes;
         row_scale_q <= row_scale_q + row_scale_stride_q;
         col_tile_q <= col_tile_q + (col_stride_q << INDEX_W);
         col_scale_q <= col_scale_q + byte_addr_t'(LANES);
+        meta_tile_q <= meta_tile_q + byte_addr_t'(META_STRIDE_UNIT);
       end else begin
         half_q <= 1'b0;
         row_q <= '0;
@@ -499,6 +512,8 @@ module czn_qnt_reader
         col_tile_q <= col_tile_row_q + block_bytes;
         col_scale_tile_row_q <= col_scale_tile_row_q + col_scale_stride_q;
         col_scale_q <= col_scale_tile_row_q + col_scale_stride_q;
+        meta_tile_row_q <= meta_tile_row_q + meta_stride_q;
+        meta_tile_q <= meta_tile_row_q + meta_stride_q;
       end
     end
   end

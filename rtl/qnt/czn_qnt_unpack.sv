@@ -12,12 +12,14 @@ module czn_qnt_unpack
     output logic                   pair_ready,
     input  logic      [PAIR_W-1:0] pair_data,
     input  qnt_tag_t               pair_tag,
+    input  keep_t                  pair_keep,
     output logic                   lanes_valid,
     input  logic                   lanes_ready,
     output qnt_elem_t [ LANES-1:0] lanes_elem,
     output biased_t   [ LANES-1:0] lanes_biased,
     output biased_t   [GROUPS-1:0] lanes_group_max,
-    output qnt_tag_t               lanes_tag
+    output qnt_tag_t               lanes_tag,
+    output keep_t                  lanes_keep
 );
 
   logic valid_q;
@@ -26,6 +28,7 @@ module czn_qnt_unpack
   biased_t [GROUPS-1:0] group_max_q;
   biased_t [LANES-1:0] biased;
   qnt_tag_t tag_q;
+  keep_t keep_q;
   logic [LANES-1:0][31:0] values;
   logic load;
 
@@ -66,6 +69,7 @@ module czn_qnt_unpack
   always_ff @(posedge clk) begin
     if (load) begin
       tag_q <= pair_tag;
+      keep_q <= pair_keep;
       for (int lane = 0; lane < LANES; lane++) begin
         elem_q[lane]   <= normalize(values[lane]);
         biased_q[lane] <= biased[lane];
@@ -81,5 +85,6 @@ module czn_qnt_unpack
   assign lanes_biased = biased_q;
   assign lanes_group_max = group_max_q;
   assign lanes_tag = tag_q;
+  assign lanes_keep = keep_q;
 
 endmodule

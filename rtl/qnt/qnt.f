@@ -1,6 +1,7 @@
 rtl/qnt/czn_qnt_pkg.sv
 rtl/qnt/czn_qnt_block.sv
 rtl/qnt/czn_qnt_reader.sv
+rtl/qnt/czn_qnt_prune.sv
 rtl/qnt/czn_qnt_unpack.sv
 rtl/qnt/czn_qnt_rows.sv
 rtl/qnt/czn_qnt_xpose.sv
