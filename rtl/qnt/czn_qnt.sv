@@ -93,6 +93,8 @@ module czn_qnt
   logic read_stream;
   logic [PAIR_SEL_W-1:0] read_next_pair;
   logic [PAIR_SEL_W-1:0] read_after_pair;
+  logic row_read_stream;
+  logic [PAIR_SEL_W-1:0] row_read_pair;
   logic read_job;
   logic pair_valid;
   logic pair_ready;
@@ -307,6 +309,12 @@ module czn_qnt
   // Write queues. The row queue picks a cycle ahead of its port, so it keeps off the reader's
   // pair after next. In the next cycle the column queue keeps off the block the row queue
   // staged, which reaches its port beside the column pick.
+  // While the reader waits for room (pruned rows hold the source back), its next read may issue
+  // in the following cycle and reach the port beside the row pick, so the row queue keeps off
+  // that read's pair instead.
+  assign row_read_stream = reader_busy;
+  assign row_read_pair = read_stream ? read_after_pair : read_next_pair;
+
   czn_qnt_wqueue #(
       .BUILD(BUILD),
       .DEPTH(ROW_QUEUE_DEPTH),
@@ -320,8 +328,8 @@ module czn_qnt
       .push_scale            (rows_scale),
       .level                 (rows_level),
       .scale_level           (rows_scale_level),
-      .read_stream           (read_stream),
-      .read_pair             (read_after_pair),
+      .read_stream           (row_read_stream),
+      .read_pair             (row_read_pair),
       .read_job              (read_job),
       .stage_banks           (rows_stage_banks),
       .other_banks           ('0),
