@@ -9,12 +9,14 @@ import sys
 REPO = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
-from czn_model import engines  # noqa: E402
+from czn_model import engines, sparse  # noqa: E402
 from czn_model.formats import EMAX, FMT_E2M1, FMT_INT8, FORMATS, LSB_EXP, MANT_BITS, largest  # noqa: E402
 from czn_model.memory import SPM_SCALE_BASE, SPM_WORD_BYTES, Scratchpad  # noqa: E402
+from czn_model.quant import quantize  # noqa: E402
 
 OUT_DIR = REPO / "dv" / "tests" / "cases" / "qnt"
 SEEDS = {"small": 2026, "large": 2027}
+PRUNE_SEED = 24
 ELEM_LIMIT = {"small": 256 << 10, "large": 1 << 20}
 SCALE_LIMIT = {"small": 8 << 10, "large": 32 << 10}
 
@@ -38,8 +40,10 @@ FP32_NEG_ZERO = 0x80000000
 FIELDS = (
     "src_addr", "src_stride", "m", "row_addr", "row_stride", "n", "row_scale_addr",
     "row_scale_stride", "src_bf16", "fmt", "row_en", "col_en", "col_addr", "col_stride",
-    "col_scale_addr", "col_scale_stride",
+    "col_scale_addr", "col_scale_stride", "prune", "meta_addr", "meta_stride",
 )
+
+FP32_NANS = (FP32_QNAN, 0xFFC10000, 0x7F810000)
 
 
 def fp32_bits(sign, biased, mant):
@@ -167,6 +171,7 @@ def make_body(rng, build, m, n, fmt, bf16, row_en, col_en, tight=False, layout=N
     col_scale_stride = ceil_blocks(n) * 32 + 32 * rng.randint(0, pad)
 
     body = {
+        "prune": 0, "meta_addr": 0, "meta_stride": 0,
         "src_bf16": int(bf16), "fmt": fmt, "row_en": int(row_en), "col_en": int(col_en),
         "m": m, "n": n, "src_stride": src_stride,
         "row_stride": row_stride, "col_stride": col_stride,
@@ -213,6 +218,61 @@ def to_bf16_matrix(matrix):
     return [[value >> 16 for value in row] for row in matrix]
 
 
+def add_meta(rng, body, layout, pad=1):
+    """Prunes the job and places its metadata, one 128-byte unit per 32-row group and K block."""
+    stride = ceil_blocks(body["n"]) + rng.randint(0, pad)
+    size = ceil_blocks(body["m"]) * stride * sparse.META_STRIDE_UNIT
+    body.update(prune=1, meta_stride=stride, meta_addr=layout.elem(size, sparse.META_STRIDE_UNIT))
+    return body
+
+
+def pruned_body(rng, build, m, n, fmt, bf16, row_en, col_en, tight=False, layout=None):
+    layout = layout or Layout(rng, build)
+    body = make_body(rng, build, m, n, fmt, bf16, row_en, col_en, tight=tight, layout=layout)
+    return add_meta(rng, body, layout, pad=0 if tight else 1)
+
+
+def prune_groups(rng):
+    """Groups of four FP32 values that test the ranking: ties, NaN, infinities and zeros."""
+    value = random_finite(rng, 130, 8)
+    other = random_finite(rng, 130, 8)
+    tiny = fp32_bits(rng.randint(0, 1), 0, rng.getrandbits(23) | 1)
+    nan = rng.choice(FP32_NANS)
+    inf = FP32_INF | (rng.randint(0, 1) << 31)
+    neg = FP32_NEG_ZERO
+    return [
+        [value, value, value, value],
+        [value, value ^ neg, value, value ^ neg],
+        [other, value, value ^ neg, tiny],
+        [0, neg, 0, neg],
+        [neg, 0, neg, 0],
+        [neg, neg, 0, tiny],
+        [0, tiny, neg, tiny ^ neg],
+        [nan, other, value, tiny],
+        [value, nan, rng.choice(FP32_NANS), other],
+        [nan, rng.choice(FP32_NANS), rng.choice(FP32_NANS), value],
+        [inf, nan, inf ^ neg, value],
+        [inf, inf ^ neg, value, other],
+        [value, inf, other, inf],
+        [tiny, value, inf, 0],
+        [random_finite(rng, 140, 30) for _ in range(4)],
+    ]
+
+
+def prune_matrix(rng, m, n, nan_rows=0.15):
+    """Rows built from the directed groups, NaN and infinity groups only in some rows."""
+    matrix = []
+    for _ in range(m):
+        groups = prune_groups(rng)
+        special = rng.random() < nan_rows
+        pool = groups if special else groups[:7] + groups[12:]
+        row = []
+        while len(row) < n:
+            row += rng.choice(pool) if rng.random() < 0.7 else groups[-1]
+        matrix.append(row[:n])
+    return matrix
+
+
 class Case:
     def __init__(self, body, matrix, kind=KIND_RANDOM, group=GROUP_NONE, role=0, delay=50, batch=0,
                  read_delay=None):
@@ -245,7 +305,10 @@ def run_case(rng, build, case, junk):
         for word in range(first, last + 1):
             src_words[spm.canonical(word * SPM_WORD_BYTES) // SPM_WORD_BYTES] = spm.read(word * SPM_WORD_BYTES, SPM_WORD_BYTES)
 
-    status, _, writes = engines.run_quant(spm, body)
+    if body["prune"]:
+        status, writes = run_pruned(spm, body, case.matrix)
+    else:
+        status, _, writes = engines.run_quant(spm, body)
     if status == engines.STATUS_OK and not aligned(body):
         status, writes = engines.STATUS_INVALID, set()
     if status != engines.STATUS_OK or not (body["row_en"] or body["col_en"]):
@@ -258,6 +321,75 @@ def run_case(rng, build, case, junk):
         offset = addr % SPM_WORD_BYTES
         expected[word] = (mask | (1 << offset), data | (spm.read_byte(addr) << (8 * offset)))
     return status, src_words, expected
+
+
+def meta_valid(body):
+    """Metadata rules of a pruned job with rows."""
+    if not (body["prune"] and body["row_en"]):
+        return True
+    return (body["meta_addr"] % sparse.META_STRIDE_UNIT == 0 and not body["meta_addr"] & SPM_SCALE_BASE
+            and body["meta_stride"] >= ceil_blocks(body["n"]))
+
+
+def run_pruned(spm, body, matrix):
+    """Writes of a pruned job: the model prunes and quantizes, and the rows are laid out compressed."""
+    if not engines.quant_valid(body) or not meta_valid(body):
+        return engines.STATUS_INVALID, set()
+    m_count, n_count, fmt = body["m"], body["n"], body["fmt"]
+    bf16 = bool(body["src_bf16"])
+    blocks_n = ceil_blocks(n_count)
+    padded_n = 32 * blocks_n
+
+    # Pruned source in its own encoding, padded with zeros to whole blocks
+    keep_rows, pruned = [], []
+    for row in matrix:
+        wide = [(v << 16) if bf16 else v for v in row[:n_count]] + [0] * (padded_n - n_count)
+        keep_rows.append(sparse.prune_keep(wide))
+        kept = sparse.prune(wide)
+        pruned.append([(v >> 16) if bf16 else v for v in kept])
+    padded = pruned + [[0] * padded_n for _ in range(32 * ceil_blocks(m_count) - m_count)]
+
+    writes = set()
+    if body["col_en"]:
+        # Columns are the dense quantization of the pruned tile
+        scales, codes = quantize(padded, fmt, "col", src_bf16=bf16)
+        for n in range(len(codes)):
+            for block in range(len(scales[n])):
+                addr = SPM_SCALE_BASE | (body["col_scale_addr"] + block * body["col_scale_stride"] + n)
+                spm.write_byte(addr, scales[n][block])
+                writes.add(spm.canonical(addr))
+            if n < n_count:
+                write_codes(spm, fmt, body["col_addr"] + n * body["col_stride"], codes[n], writes)
+    if body["row_en"]:
+        scales, codes = quantize(padded, fmt, "row", src_bf16=bf16)
+        for m in range(len(codes)):
+            for block in range(len(scales[m])):
+                addr = SPM_SCALE_BASE | (body["row_scale_addr"] + block * body["row_scale_stride"] + m)
+                spm.write_byte(addr, scales[m][block])
+                writes.add(spm.canonical(addr))
+        kept_rows, meta_rows = sparse.compress(codes[:m_count], padded_n, keep=keep_rows)
+        for m in range(m_count):
+            write_codes(spm, fmt, body["row_addr"] + m * body["row_stride"], kept_rows[m], writes)
+        for m in range(32 * ceil_blocks(m_count)):
+            for kb in range(blocks_n):
+                word = meta_rows[m][kb] if m < m_count else sparse.META_ZERO_ROW
+                addr = (body["meta_addr"] + (m // 32) * body["meta_stride"] * sparse.META_STRIDE_UNIT
+                        + sparse.META_STRIDE_UNIT * kb + 4 * (m % 32))
+                for offset in range(4):
+                    spm.write_byte(addr + offset, (word >> (8 * offset)) & 0xFF)
+                    writes.add(spm.canonical(addr + offset))
+    return engines.STATUS_OK, writes
+
+
+def write_codes(spm, fmt, base, codes, writes):
+    if fmt == FMT_E2M1:
+        for j in range(0, len(codes), 2):
+            spm.write_byte(base + j // 2, codes[j] | (codes[j + 1] << 4))
+            writes.add(spm.canonical(base + j // 2))
+    else:
+        for j, code in enumerate(codes):
+            spm.write_byte(base + j, code)
+            writes.add(spm.canonical(base + j))
 
 
 def build_cases(rng, build):
@@ -352,6 +484,93 @@ def build_cases(rng, build):
             # A refused job and one without work between running ones
             cases.insert(len(cases) - 2, Case(dict(body, fmt=7), matrix, delay=delay, batch=batch))
             cases.insert(len(cases) - 4, Case(dict(body, row_en=0, col_en=0), matrix, delay=delay, batch=batch))
+
+    # The pruned cases draw from a generator of their own, so the dense cases keep their vectors
+    cases += pruned_cases(random.Random(SEEDS[build] + PRUNE_SEED), build, batch_base=len(batches) + 1)
+    return cases
+
+
+def pruned_cases(rng, build, batch_base):
+    """Jobs with 2:4 pruning."""
+    cases = []
+    axes = ((1, 1), (1, 0), (0, 1))
+
+    # Directed groups on every format, both sources and every axis selection
+    for fmt in FORMATS:
+        for bf16 in (False, True):
+            row_en, col_en = axes[(fmt + bf16) % 3] if fmt % 2 else (1, 1)
+            matrix = prune_matrix(rng, 32, 32, nan_rows=0.25)
+            if bf16:
+                matrix = to_bf16_matrix(matrix)
+            body = pruned_body(rng, build, 32, 32, fmt, bf16, row_en, col_en)
+            cases.append(Case(body, matrix, delay=rng.choice((0, 30))))
+
+    # Edges that are not whole groups or blocks
+    shapes = [(1, 1), (1, 3), (5, 7), (3, 33), (33, 34), (31, 47), (17, 6), (45, 70), (2, 99), (64, 64), (66, 30)]
+    for index, (m, n) in enumerate(shapes):
+        fmt = FORMATS[index % len(FORMATS)]
+        bf16 = bool(index % 2)
+        row_en, col_en = axes[index % 3]
+        matrix = prune_matrix(rng, m, n) if index % 3 else random_matrix(rng, m, n)
+        if bf16:
+            matrix = to_bf16_matrix(matrix)
+        body = pruned_body(rng, build, m, n, fmt, bf16, row_en, col_en)
+        cases.append(Case(body, matrix, delay=rng.choice((0, 20, 60))))
+
+    # One pruned pass on both axes against two single-axis passes
+    for group, fmt in enumerate((FMT_E2M1, FMT_INT8, 0), start=5):
+        m, n = rng.randint(20, 80), rng.randint(20, 80)
+        bf16 = bool(group % 2)
+        matrix = prune_matrix(rng, m, n)
+        if bf16:
+            matrix = to_bf16_matrix(matrix)
+        body = pruned_body(rng, build, m, n, fmt, bf16, True, True)
+        for role, (row_en, col_en) in ((ROLE_BOTH, (1, 1)), (ROLE_ROW, (1, 0)), (ROLE_COL, (0, 1))):
+            single = dict(body, row_en=row_en, col_en=col_en)
+            cases.append(Case(single, matrix, group=group, role=role, delay=rng.choice((0, 40))))
+
+    # Metadata rules. Columns alone need no metadata, so their fields are ignored.
+    matrix = random_matrix(rng, 40, 40)
+    base = pruned_body(rng, build, 40, 40, 0, False, True, True)
+    cases.append(Case(dict(base, meta_addr=base["meta_addr"] + 64), matrix))
+    cases.append(Case(dict(base, meta_addr=base["meta_addr"] + 32), matrix))
+    cases.append(Case(dict(base, meta_addr=base["meta_addr"] | SPM_SCALE_BASE), matrix))
+    cases.append(Case(dict(base, meta_stride=1), matrix))
+    cases.append(Case(dict(base, meta_stride=0), matrix))
+    cases.append(Case(dict(base, row_en=0, meta_addr=base["meta_addr"] + 4, meta_stride=0), matrix))
+    cases.append(Case(dict(base, prune=0, meta_addr=base["meta_addr"] + 4, meta_stride=0), matrix))
+    cases.append(Case(dict(base, meta_stride=2), matrix))
+
+    # Throughput at full grant rate
+    for bf16 in (False, True):
+        for fmt in (FMT_INT8 if bf16 else 0, FMT_E2M1):
+            for row_en, col_en in axes:
+                m, n = 128, 128
+                matrix = random_matrix(rng, m, n)
+                if bf16:
+                    matrix = to_bf16_matrix(matrix)
+                body = pruned_body(rng, build, m, n, fmt, bf16, row_en, col_en, tight=True)
+                cases.append(Case(body, matrix, kind=KIND_RATE, delay=0))
+
+    # Pruned and dense jobs back to back, so that metadata words and the next job's blocks meet
+    batches = [
+        [(40, 48, 0, True, 1, 0, 1), (48, 40, 5, True, 1, 0, 0), (33, 20, 4, False, 1, 1, 1),
+         (1, 5, 2, True, 1, 0, 1), (20, 33, 3, True, 1, 1, 0), (3, 64, 4, True, 1, 0, 1)],
+        [(8, 32, 5, True, 1, 0, 1), (2, 2, 1, True, 1, 0, 1), (32, 8, 0, True, 0, 1, 1),
+         (8, 32, 4, True, 1, 0, 0)] * 2,
+    ]
+    for offset, shapes in enumerate(batches):
+        layout = Layout(rng, build)
+        batch = batch_base + offset
+        delay = (10, 75)[offset]
+        for m, n, fmt, bf16, row_en, col_en, prune in shapes:
+            matrix = prune_matrix(rng, m, n)
+            if bf16:
+                matrix = to_bf16_matrix(matrix)
+            body = make_body(rng, build, m, n, fmt, bf16, row_en, col_en, layout=layout)
+            if prune:
+                add_meta(rng, body, layout)
+            cases.append(Case(body, matrix, delay=delay, batch=batch, read_delay=0 if offset else None))
     return cases
 
 

@@ -477,10 +477,12 @@ module tb_qnt_build
   endfunction
 
   // The largest element of every written block lands in the top binade, unless
-  // its scale is 0x00 (zero or clamped block) or 0xFF (NaN or infinity)
+  // its scale is 0x00 (zero or clamped block) or 0xFF (NaN or infinity). Pruning
+  // always keeps a block's largest element, so compressed rows hold it too.
   function automatic void check_top_binade(qnt_case c);
     quant_body_t body;
     int unsigned block_bytes;
+    int unsigned elements;
     int unsigned lines[2];
     int unsigned blocks[2];
     body = c.body;
@@ -495,8 +497,9 @@ module tb_qnt_build
           longint unsigned scale_address;
           logic [7:0] scale;
           logic found;
+          elements = (axis == 0 && body.prune) ? 16 : 32;
           if (axis == 0) begin
-            base = body.row_addr + line * body.row_stride + block * block_bytes;
+            base = body.row_addr + line * body.row_stride + block * block_bytes * elements / 32;
             scale_address = body.row_scale_addr + block * body.row_scale_stride + line;
           end else begin
             base = body.col_addr + line * body.col_stride + block * block_bytes;
@@ -505,7 +508,7 @@ module tb_qnt_build
           scale = read_byte(scale_address);
           if (scale == 8'h00 || scale == 8'hFF) continue;
           found = 1'b0;
-          for (int element = 0; element < 32; element++) begin
+          for (int element = 0; element < elements; element++) begin
             logic [7:0] code;
             if (body.fmt == 3'd4) begin
               code = read_byte(base + element / 2) >> (4 * (element % 2));
@@ -593,14 +596,25 @@ module tb_qnt_build
       end
     end
 
-    // Source pairs per cycle at full grant rate, against one pair per cycle
+    // Source pairs per cycle at full grant rate. A tile takes the most cycles of its reads and of
+    // either write port, and pruned rows add four metadata words to a tile's 32 blocks.
     if (c.kind == KIND_RATE) begin
+      int unsigned tiles;
+      int unsigned tile_cycles;
+      longint unsigned bound;
+      tiles = ((c.body.m + 31) / 32) * ((c.body.n + 31) / 32);
+      tile_cycles = c.body.src_bf16 ? 32 : 64;
+      if (c.body.row_en && c.body.prune && tile_cycles < 36) tile_cycles = 36;
+      bound = longint'(tiles) * tile_cycles;
       rate = real'(reads) / real'(last_read - first_read + 1);
-      $display("tb_qnt %s: %s source, row %0d col %0d: %0d pairs in %0d cycles, %.4f per cycle",
-               name, c.body.src_bf16 ? "BF16" : "FP32", c.body.row_en, c.body.col_en, reads,
-               last_read - first_read + 1, rate);
-      check(longint'(reads) == last_read - first_read + 1, $sformatf(
-            "source rate %.4f pairs per cycle is below the target of 1", rate));
+      $display(
+          "tb_qnt %s: %s source, %s, row %0d col %0d prune %0d: %0d pairs in %0d cycles, %.4f per cycle, %0d cycles a tile",
+          name, c.body.src_bf16 ? "BF16" : "FP32", elem_fmt_e'(c.body.fmt).name(), c.body.row_en,
+          c.body.col_en, c.body.prune, reads, last_read - first_read + 1, rate,
+          (last_read - first_read + 1) / tiles);
+      check(last_read - first_read + 1 <= bound, $sformatf(
+            "source rate %.4f pairs per cycle is below the target of %.4f", rate,
+            real'(reads) / real'(bound)));
       // Every head is granted at once here, so the queues' picks must keep all three apart
       $display("tb_qnt %s: bank meetings read-row %0d, read-col %0d, row-col %0d", name,
                read_row_meets, read_col_meets, row_col_meets);

@@ -31,7 +31,7 @@ package tb_qnt_pkg;
     int unsigned problems;
     int fields;
     int unsigned kind;
-    int unsigned values[24];
+    int unsigned values[27];
     int unsigned word;
     logic [31:0] mask;
     spm_word_t data;
@@ -56,7 +56,7 @@ package tb_qnt_pkg;
         1: begin
           fields = $sscanf(
               line,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               kind,
               values[0],
               values[1],
@@ -81,9 +81,12 @@ package tb_qnt_pkg;
               values[20],
               values[21],
               values[22],
-              values[23]
+              values[23],
+              values[24],
+              values[25],
+              values[26]
           );
-          if (fields != 25) begin
+          if (fields != 28) begin
             problems++;
             continue;
           end
@@ -113,6 +116,9 @@ package tb_qnt_pkg;
           current.body.col_stride = SPM_FIELD_W'(values[21]);
           current.body.col_scale_addr = SPM_FIELD_W'(values[22]);
           current.body.col_scale_stride = SPM_FIELD_W'(values[23]);
+          current.body.prune = values[24][0];
+          current.body.meta_addr = SPM_FIELD_W'(values[25]);
+          current.body.meta_stride = META_STRIDE_W'(values[26]);
           cases.push_back(current);
         end
         2: begin
