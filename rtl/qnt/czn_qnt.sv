@@ -104,7 +104,7 @@ module czn_qnt
   logic pruned_ready;
   logic [PAIR_W-1:0] pruned_data;
   qnt_tag_t pruned_tag;
-  keep_t pruned_keep;
+  rank_t pruned_rank;
 
   logic lanes_valid;
   logic lanes_ready;
@@ -249,7 +249,7 @@ module czn_qnt
       .out_ready (pruned_ready),
       .out_data  (pruned_data),
       .out_tag   (pruned_tag),
-      .out_keep  (pruned_keep)
+      .out_rank  (pruned_rank)
   );
 
   czn_qnt_unpack u_unpack (
@@ -259,7 +259,7 @@ module czn_qnt
       .pair_ready     (pruned_ready),
       .pair_data      (pruned_data),
       .pair_tag       (pruned_tag),
-      .pair_keep      (pruned_keep),
+      .pair_rank      (pruned_rank),
       .lanes_valid    (lanes_valid),
       .lanes_ready    (lanes_ready),
       .lanes_elem     (lanes_elem),

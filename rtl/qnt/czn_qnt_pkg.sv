@@ -66,6 +66,45 @@ package czn_qnt_pkg;
 
   typedef logic [KEEP_W-1:0] keep_t;
 
+  // One bit for each pair of lanes a < b in a group of four, set when lane b ranks strictly above
+  // lane a. Pairs in the order (0,1) (0,2) (0,3) (1,2) (1,3) (2,3).
+  localparam int unsigned GROUP_PAIRS = 6;
+  typedef logic [GROUPS-1:0][GROUP_PAIRS-1:0] rank_t;
+
+  function automatic int unsigned pair_index(int unsigned low, int unsigned high);
+    return (low == 0) ? high - 1 : (low == 1) ? high + 1 : 5;
+  endfunction
+
+  // Lanes of a group that pruning keeps: those with fewer than two lanes ranked above them
+  function automatic logic [GROUP_LANES-1:0] kept_of(logic [GROUP_PAIRS-1:0] higher);
+    logic [GROUP_LANES-1:0] kept;
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      logic [1:0] above;
+      above = '0;
+      for (int j = 0; j < GROUP_LANES; j++) begin
+        if (j < i) begin
+          above += 2'(!higher[pair_index(j, i)]);
+        end else if (j > i) begin
+          above += 2'(higher[pair_index(i, j)]);
+        end
+      end
+      kept[i] = (above < 2'd2);
+    end
+    return kept;
+  endfunction
+
+  // Positions of the two kept lanes of a group, the lower one in bits [1:0]
+  function automatic logic [3:0] positions_of(logic [GROUP_LANES-1:0] kept);
+    case (kept)
+      4'b0011: return {2'd1, 2'd0};
+      4'b0101: return {2'd2, 2'd0};
+      4'b1001: return {2'd3, 2'd0};
+      4'b0110: return {2'd2, 2'd1};
+      4'b1010: return {2'd3, 2'd1};
+      default: return {2'd3, 2'd2};
+    endcase
+  endfunction
+
   // Settings of one job. Jobs overlap in the pipeline, so every read carries them.
   typedef struct packed {
     elem_fmt_e  fmt;

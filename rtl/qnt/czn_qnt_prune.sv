@@ -1,8 +1,8 @@
-// Prunes a source word pair 2:4 along its row when the job asks for it. Each
-// group of four lanes keeps its two largest magnitudes, every NaN ranking
-// above infinity and equal magnitudes going to the lower lane, and the other
-// two become +0. Lanes past the matrix edge count as +0. The kept positions of
-// every group travel beside the pair for the row metadata.
+// Ranks the lanes of a source word pair for 2:4 pruning along its row. Within
+// each group of four lanes we compare every pair of magnitudes, every NaN
+// ranking above infinity and lanes past the matrix edge counting as +0, and
+// register the results beside the pair. The unpacker then keeps the two lanes
+// of each group that rank highest, the lower lane winning a tie.
 module czn_qnt_prune
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -17,83 +17,64 @@ module czn_qnt_prune
     input  logic              out_ready,
     output logic [PAIR_W-1:0] out_data,
     output qnt_tag_t          out_tag,
-    output keep_t             out_keep
+    output rank_t             out_rank
 );
 
   localparam int unsigned KEY_W = 31;
   localparam logic [KEY_W-1:0] KEY_INF = 31'h7F80_0000;
-  localparam logic [KEY_W-1:0] KEY_NAN = 31'h7F80_0001;
 
   logic valid_q;
   logic [PAIR_W-1:0] data_q;
   qnt_tag_t tag_q;
-  keep_t keep_q;
+  rank_t rank_q;
   logic load;
 
-  logic [LANES-1:0][KEY_W-1:0] keys;
-  logic [LANES-1:0] kept;
-  logic [PAIR_W-1:0] data;
-  keep_t keep;
+  logic [LANES-1:0][KEY_W-1:0] magnitudes;
+  logic [LANES-1:0] nan;
+  logic [LANES-1:0] nonzero;
+  logic [LANES-1:0] outside;
+  rank_t rank;
 
-  function automatic logic [3:0] positions_of(logic [GROUP_LANES-1:0] flags);
-    case (flags)
-      4'b0011: return {2'd1, 2'd0};
-      4'b0101: return {2'd2, 2'd0};
-      4'b1001: return {2'd3, 2'd0};
-      4'b0110: return {2'd2, 2'd1};
-      4'b1010: return {2'd3, 2'd1};
-      default: return {2'd3, 2'd2};
-    endcase
-  endfunction
-
-  // Magnitudes, zero past the last column
+  // Magnitudes and lanes past the last column
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [KEY_W-1:0] value;
       logic [INDEX_W:0] column;
       if (pair_tag.mode.src_bf16) begin
-        value  = {pair_data[16*lane+:15], 16'h0000};
+        magnitudes[lane] = {pair_data[16*lane+:15], 16'h0000};
         column = (INDEX_W + 1)'(lane);
       end else begin
-        value = (lane < HALF_LANES) ? pair_data[32*lane+:KEY_W] : '0;
+        magnitudes[lane] = (lane < HALF_LANES) ? pair_data[32*lane+:KEY_W] : '0;
         column = (INDEX_W + 1)'(lane % HALF_LANES) + (pair_tag.half ? (INDEX_W + 1)'(HALF_LANES) : '0);
       end
-      if (column >= pair_tag.cols) begin
-        value = '0;
-      end
-      keys[lane] = (value > KEY_INF) ? KEY_NAN : value;
+      nan[lane] = magnitudes[lane] > KEY_INF;
+      nonzero[lane] = magnitudes[lane] != '0;
+      outside[lane] = column >= pair_tag.cols;
     end
   end
 
-  // Two of four
+  // Pairwise ranks. The edge and NaN cases only select among compares made in parallel, so the
+  // late column bound does not wait for the magnitude compare.
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      for (int i = 0; i < GROUP_LANES; i++) begin
-        logic [1:0] above;
-        above = '0;
-        for (int j = 0; j < GROUP_LANES; j++) begin
-          if (j < i) begin
-            above += 2'(keys[GROUP_LANES*group+j] >= keys[GROUP_LANES*group+i]);
-          end else if (j > i) begin
-            above += 2'(keys[GROUP_LANES*group+j] > keys[GROUP_LANES*group+i]);
+      for (int low = 0; low < GROUP_LANES; low++) begin
+        for (int high = low + 1; high < GROUP_LANES; high++) begin
+          int unsigned l;
+          int unsigned h;
+          logic above;
+          l = GROUP_LANES * group + low;
+          h = GROUP_LANES * group + high;
+          if (nan[h] || nan[l]) begin
+            above = nan[h] && !nan[l];
+          end else begin
+            above = magnitudes[h] > magnitudes[l];
           end
+          if (outside[h]) begin
+            above = 1'b0;
+          end else if (outside[l]) begin
+            above = nonzero[h];
+          end
+          rank[group][pair_index(low, high)] = above;
         end
-        kept[GROUP_LANES*group+i] = (above < 2'd2);
-      end
-      keep[4*group+:4] = positions_of(kept[GROUP_LANES*group+:GROUP_LANES]);
-    end
-  end
-
-  // Dropped lanes cleared in the source layout
-  always_comb begin
-    data = pair_data;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (pair_tag.mode.src_bf16) begin
-        if (!kept[lane]) begin
-          data[16*lane+:16] = '0;
-        end
-      end else if ((lane < HALF_LANES) && !kept[lane]) begin
-        data[32*lane+:32] = '0;
       end
     end
   end
@@ -112,14 +93,14 @@ module czn_qnt_prune
   always_ff @(posedge clk) begin
     if (load) begin
       tag_q  <= pair_tag;
-      data_q <= pair_tag.mode.prune ? data : pair_data;
-      keep_q <= keep;
+      data_q <= pair_data;
+      rank_q <= rank;
     end
   end
 
   assign out_valid = valid_q;
   assign out_data  = data_q;
   assign out_tag   = tag_q;
-  assign out_keep  = keep_q;
+  assign out_rank  = rank_q;
 
 endmodule

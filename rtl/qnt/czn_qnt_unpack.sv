@@ -1,5 +1,6 @@
 // Splits a source word pair into 32 lanes (16 FP32 or 32 BF16 values), clears
-// values past the matrix edge and normalizes each lane for rounding. The
+// values past the matrix edge and, in a pruned job, the two lanes of each group
+// of four that rank lowest, and normalizes each lane for rounding. The
 // largest exponent of each group of four lanes is registered too, so the row
 // maximum starts two compare levels in.
 module czn_qnt_unpack
@@ -12,7 +13,7 @@ module czn_qnt_unpack
     output logic                   pair_ready,
     input  logic      [PAIR_W-1:0] pair_data,
     input  qnt_tag_t               pair_tag,
-    input  keep_t                  pair_keep,
+    input  rank_t                  pair_rank,
     output logic                   lanes_valid,
     input  logic                   lanes_ready,
     output qnt_elem_t [ LANES-1:0] lanes_elem,
@@ -31,6 +32,16 @@ module czn_qnt_unpack
   keep_t keep_q;
   logic [LANES-1:0][31:0] values;
   logic load;
+  logic [LANES-1:0] kept;
+  keep_t keep;
+
+  // Pruning
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      kept[GROUP_LANES*group+:GROUP_LANES] = kept_of(pair_rank[group]);
+      keep[4*group+:4] = positions_of(kept[GROUP_LANES*group+:GROUP_LANES]);
+    end
+  end
 
   // Lanes as FP32, cleared past the last column
   always_comb begin
@@ -43,7 +54,7 @@ module czn_qnt_unpack
         values[lane] = (lane < HALF_LANES) ? pair_data[32*lane+:32] : '0;
         column = (INDEX_W + 1)'(lane % HALF_LANES) + (pair_tag.half ? (INDEX_W + 1)'(HALF_LANES) : '0);
       end
-      if (column >= pair_tag.cols) begin
+      if ((column >= pair_tag.cols) || (pair_tag.mode.prune && !kept[lane])) begin
         values[lane] = '0;
       end
     end
@@ -69,7 +80,7 @@ module czn_qnt_unpack
   always_ff @(posedge clk) begin
     if (load) begin
       tag_q <= pair_tag;
-      keep_q <= pair_keep;
+      keep_q <= keep;
       for (int lane = 0; lane < LANES; lane++) begin
         elem_q[lane]   <= normalize(values[lane]);
         biased_q[lane] <= biased[lane];
