@@ -31,7 +31,6 @@ module czn_qnt_prune
 
   logic [LANES-1:0][KEY_W-1:0] magnitudes;
   logic [LANES-1:0] nan;
-  logic [LANES-1:0] nonzero;
   logic [LANES-1:0] outside;
   rank_t rank;
 
@@ -47,13 +46,13 @@ module czn_qnt_prune
         column = (INDEX_W + 1)'(lane % HALF_LANES) + (pair_tag.half ? (INDEX_W + 1)'(HALF_LANES) : '0);
       end
       nan[lane] = magnitudes[lane] > KEY_INF;
-      nonzero[lane] = magnitudes[lane] != '0;
       outside[lane] = column >= pair_tag.cols;
     end
   end
 
   // Pairwise ranks. The edge and NaN cases only select among compares made in parallel, so the
-  // late column bound does not wait for the magnitude compare.
+  // late column bound does not wait for the magnitude compare. Columns rise with the lane, so
+  // when the lower lane of a pair is past the edge the higher one is too.
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       for (int low = 0; low < GROUP_LANES; low++) begin
@@ -70,8 +69,6 @@ module czn_qnt_prune
           end
           if (outside[h]) begin
             above = 1'b0;
-          end else if (outside[l]) begin
-            above = nonzero[h];
           end
           rank[group][pair_index(low, high)] = above;
         end
