@@ -672,6 +672,7 @@ module tb_qnt_build
     qnt_case cases[$];
     int unsigned problems;
     int unsigned longest;
+    int unsigned pruned;
 
     finished = 1'b0;
     checks = 0;
@@ -709,12 +710,18 @@ module tb_qnt_build
       end
     end
 
-    // The largest rate case, reset at a point drawn from the seed
+    // The last dense rate case and the last pruned one with rows, reset at a point drawn from
+    // the seed
     longest = 0;
+    pruned = 0;
     foreach (cases[index]) begin
-      if (cases[index].kind == KIND_RATE) longest = index;
+      if (cases[index].kind == KIND_RATE && !cases[index].body.prune) longest = index;
+      if (cases[index].kind == KIND_RATE && cases[index].body.prune && cases[index].body.row_en) begin
+        pruned = index;
+      end
     end
     reset_in_traffic(cases[longest], 50 + seed % 400);
+    reset_in_traffic(cases[pruned], 50 + seed % 400);
 
     check(queue_full_cycles > 0, "no request queue was ever full");
     $display(
