@@ -2,6 +2,7 @@
 """Writes the quantizer bench's jobs, source words and expected scratchpad words."""
 
 import argparse
+import copy
 import pathlib
 import random
 import sys
@@ -305,10 +306,10 @@ def run_case(rng, build, case, junk):
         for word in range(first, last + 1):
             src_words[spm.canonical(word * SPM_WORD_BYTES) // SPM_WORD_BYTES] = spm.read(word * SPM_WORD_BYTES, SPM_WORD_BYTES)
 
-    if body["prune"]:
-        status, writes = run_pruned(spm, body, case.matrix)
-    else:
-        status, _, writes = engines.run_quant(spm, body)
+    layout_check = copy.deepcopy(spm) if body["prune"] else None
+    status, _, writes = engines.run_quant(spm, body)
+    if layout_check is not None:
+        cross_check(spm, status, writes, layout_check, body, case.matrix)
     if status == engines.STATUS_OK and not aligned(body):
         status, writes = engines.STATUS_INVALID, set()
     if status != engines.STATUS_OK or not (body["row_en"] or body["col_en"]):
@@ -331,8 +332,18 @@ def meta_valid(body):
             and body["meta_stride"] >= ceil_blocks(body["n"]))
 
 
+def cross_check(spm, status, writes, other, body, matrix):
+    """Compares the model's pruned job with the layout worked out here from its pruning and quantizing steps."""
+    other_status, other_writes = run_pruned(other, body, matrix)
+    if other_status != status or {spm.canonical(a) for a in writes} != other_writes:
+        raise ValueError("pruned job: the model and the layout of the contract disagree on the written bytes")
+    for addr in other_writes:
+        if spm.read_byte(addr) != other.read_byte(addr):
+            raise ValueError("pruned job: the model and the layout of the contract disagree at %#x" % addr)
+
+
 def run_pruned(spm, body, matrix):
-    """Writes of a pruned job: the model prunes and quantizes, and the rows are laid out compressed."""
+    """Writes of a pruned job, from the model's pruning, quantizer and compression steps."""
     if not engines.quant_valid(body) or not meta_valid(body):
         return engines.STATUS_INVALID, set()
     m_count, n_count, fmt = body["m"], body["n"], body["fmt"]
