@@ -116,6 +116,8 @@ module czn_qnt
   keep_t lanes_keep;
 
   logic rows_room;
+  logic rows_queue_room;
+  logic row_queue_wait_q;
   logic rows_push;
   qnt_block_t rows_block;
   qnt_scale_t rows_scale;
@@ -284,6 +286,7 @@ module czn_qnt
       .lanes_tag      (lanes_tag),
       .lanes_keep     (lanes_keep),
       .room           (rows_room),
+      .queue_room     (rows_queue_room),
       .push_valid     (rows_push),
       .push_block     (rows_block),
       .push_scale     (rows_scale),
@@ -311,8 +314,18 @@ module czn_qnt
   // staged, which reaches its port beside the column pick.
   // While the reader waits for room (pruned rows hold the source back), its next read may issue
   // in the following cycle and reach the port beside the row pick, so the row queue keeps off
-  // that read's pair instead.
-  assign row_read_stream = reader_busy;
+  // that read's pair instead. It must not do so while a row waits for room in the row queue
+  // itself, because then the reader can only resume once the queue drains.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_queue_wait_q <= 1'b0;
+    end else begin
+      row_queue_wait_q <= lanes_valid && lanes_tag.mode.row_en && lanes_tag.row_end &&
+          !rows_queue_room;
+    end
+  end
+
+  assign row_read_stream = read_stream || (reader_busy && !row_queue_wait_q);
   assign row_read_pair = read_stream ? read_after_pair : read_next_pair;
 
   czn_qnt_wqueue #(

@@ -22,6 +22,7 @@ module czn_qnt_rows
     /* verilator lint_on UNUSEDSIGNAL */
     input  keep_t                          lanes_keep,
     output logic                           room,
+    output logic                           queue_room,
     // Row write queue
     output logic                           push_valid,
     output qnt_block_t                     push_block,
@@ -321,6 +322,7 @@ module czn_qnt_rows
   assign block_room = (ROOM_W'(queue_level) + ROOM_W'(inflight_q) + entries_needed) <=
       ROOM_W'(ROW_QUEUE_DEPTH);
   assign scale_room = (scale_level + scale_inflight_q) < SCALE_LEVEL_W'(SCALE_QUEUE_DEPTH);
-  assign room = block_room && meta_room && (!lanes_tag.tile_end || scale_room);
+  assign queue_room = block_room && (!lanes_tag.tile_end || scale_room);
+  assign room = queue_room && meta_room;
 
 endmodule
