@@ -582,6 +582,21 @@ def pruned_cases(rng, build, batch_base):
             if prune:
                 add_meta(rng, body, layout)
             cases.append(Case(body, matrix, delay=delay, batch=batch, read_delay=0 if offset else None))
+
+    # Rows written to the banks of their own source, slowly, so that the row queue fills with
+    # blocks on the bank pair of the reader's next read
+    turn = 32 * (16 if build == "small" else 32)
+    for prune in (0, 1):
+        layout = Layout(rng, build)
+        matrix = to_bf16_matrix(prune_matrix(rng, 96, 64))
+        body = make_body(rng, build, 96, 64, FMT_E2M1, True, 1, 1, tight=True, layout=layout)
+        source = body["src_addr"]
+        body.update(src_stride=turn, row_stride=turn, src_addr=source, row_addr=source + 96 * turn)
+        layout.elem_next = source + 2 * 96 * turn
+        body["col_addr"] = layout.elem(64 * body["col_stride"], OUT_ALIGN)
+        if prune:
+            add_meta(rng, body, layout)
+        cases.append(Case(body, matrix, delay=70, read_delay=0))
     return cases
 
 
