@@ -102,6 +102,22 @@ bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .job_end               (job_end)
 );
 
+bind czn_qnt_rows czn_qnt_rows_chk #(
+    .OWED_W    (OWED_W),
+    .WORD_SEL_W(WORD_SEL_W)
+) u_rows_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .block_valid   (block_valid),
+    .block_prune   (block_meta.prune),
+    .block_tile_end(block_meta.tile_end),
+    .block_row     (block_meta.row),
+    .meta_push     (meta_push),
+    .owed          (owed_q),
+    .words_left    (words_left_q),
+    .word          (word_q)
+);
+
 bind czn_qnt_block czn_qnt_block_chk #(
     .ROUND_W($bits(a_elem[0]))
 ) u_block_chk (

@@ -10,4 +10,5 @@ rtl/qnt/czn_qnt.sv
 rtl/qnt/czn_qnt_chk.sv
 rtl/qnt/czn_qnt_wqueue_chk.sv
 rtl/qnt/czn_qnt_block_chk.sv
+rtl/qnt/czn_qnt_rows_chk.sv
 rtl/qnt/czn_qnt_bind.sv
