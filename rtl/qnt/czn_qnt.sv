@@ -93,11 +93,18 @@ module czn_qnt
   logic read_stream;
   logic [PAIR_SEL_W-1:0] read_next_pair;
   logic [PAIR_SEL_W-1:0] read_after_pair;
+  logic row_read_stream;
+  logic [PAIR_SEL_W-1:0] row_read_pair;
   logic read_job;
   logic pair_valid;
   logic pair_ready;
   logic [PAIR_W-1:0] pair_data;
   qnt_tag_t pair_tag;
+  logic pruned_valid;
+  logic pruned_ready;
+  logic [PAIR_W-1:0] pruned_data;
+  qnt_tag_t pruned_tag;
+  rank_t pruned_rank;
 
   logic lanes_valid;
   logic lanes_ready;
@@ -106,8 +113,11 @@ module czn_qnt
   biased_t [LANES-1:0] lanes_biased;
   biased_t [GROUPS-1:0] lanes_group_max;
   qnt_tag_t lanes_tag;
+  keep_t lanes_keep;
 
   logic rows_room;
+  logic rows_queue_room;
+  logic row_queue_wait_q;
   logic rows_push;
   qnt_block_t rows_block;
   qnt_scale_t rows_scale;
@@ -128,8 +138,12 @@ module czn_qnt
   // Job checks
   localparam int unsigned SCALE_FLAG_BIT = $clog2(SPM_SCALE_BASE);
 
+  localparam int unsigned META_ALIGN_BITS = $clog2(META_STRIDE_UNIT);
+
   logic row_stores;
   logic col_stores;
+  logic meta_valid;
+  logic [META_STRIDE_W:0] meta_blocks;
 
   assign body = quant_body_t'(cmd_quant_job.desc.body);
   assign src_aligned = (body.src_addr[SRC_ALIGN_BITS-1:0] == '0) &&
@@ -147,8 +161,13 @@ module czn_qnt
       body.row_scale_addr[SCALE_FLAG_BIT]);
   assign col_stores = !body.col_en || (!body.col_addr[SCALE_FLAG_BIT] &&
       body.col_scale_addr[SCALE_FLAG_BIT]);
+  // Metadata of pruned rows: whole 128-byte units in the element store, one unit per K block
+  assign meta_blocks = (META_STRIDE_W + 1)'(body.n >> INDEX_W) +
+      (META_STRIDE_W + 1)'(body.n[INDEX_W-1:0] != '0);
+  assign meta_valid = !body.prune || !body.row_en || ((body.meta_addr[META_ALIGN_BITS-1:0] == '0) &&
+      !body.meta_addr[SCALE_FLAG_BIT] && ({1'b0, body.meta_stride} >= meta_blocks));
   assign job_valid = (body.fmt <= FMT_LAST) && (body.m != '0) && (body.n != '0) &&
-      src_aligned && row_aligned && col_aligned && row_stores && col_stores;
+      src_aligned && row_aligned && col_aligned && row_stores && col_stores && meta_valid;
   assign job_empty = !body.row_en && !body.col_en;
 
   // Job handshake. The job queue keeps ready low in reset and in the cycle reset is released.
@@ -221,19 +240,35 @@ module czn_qnt
       .pair_tag              (pair_tag)
   );
 
+  czn_qnt_prune u_prune (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pair_valid(pair_valid),
+      .pair_ready(pair_ready),
+      .pair_data (pair_data),
+      .pair_tag  (pair_tag),
+      .out_valid (pruned_valid),
+      .out_ready (pruned_ready),
+      .out_data  (pruned_data),
+      .out_tag   (pruned_tag),
+      .out_rank  (pruned_rank)
+  );
+
   czn_qnt_unpack u_unpack (
       .clk            (clk),
       .rst_n          (rst_n),
-      .pair_valid     (pair_valid),
-      .pair_ready     (pair_ready),
-      .pair_data      (pair_data),
-      .pair_tag       (pair_tag),
+      .pair_valid     (pruned_valid),
+      .pair_ready     (pruned_ready),
+      .pair_data      (pruned_data),
+      .pair_tag       (pruned_tag),
+      .pair_rank      (pruned_rank),
       .lanes_valid    (lanes_valid),
       .lanes_ready    (lanes_ready),
       .lanes_elem     (lanes_elem),
       .lanes_biased   (lanes_biased),
       .lanes_group_max(lanes_group_max),
-      .lanes_tag      (lanes_tag)
+      .lanes_tag      (lanes_tag),
+      .lanes_keep     (lanes_keep)
   );
 
   // A pair moves on when the row queue has room for a finished row and the tile buffer is free
@@ -249,7 +284,9 @@ module czn_qnt
       .lanes_elem     (lanes_elem),
       .lanes_group_max(lanes_group_max),
       .lanes_tag      (lanes_tag),
+      .lanes_keep     (lanes_keep),
       .room           (rows_room),
+      .queue_room     (rows_queue_room),
       .push_valid     (rows_push),
       .push_block     (rows_block),
       .push_scale     (rows_scale),
@@ -275,6 +312,22 @@ module czn_qnt
   // Write queues. The row queue picks a cycle ahead of its port, so it keeps off the reader's
   // pair after next. In the next cycle the column queue keeps off the block the row queue
   // staged, which reaches its port beside the column pick.
+  // While the reader waits for room (pruned rows hold the source back), its next read may issue
+  // in the following cycle and reach the port beside the row pick, so the row queue keeps off
+  // that read's pair instead. It must not do so while a row waits for room in the row queue
+  // itself, because then the reader can only resume once the queue drains.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_queue_wait_q <= 1'b0;
+    end else begin
+      row_queue_wait_q <= lanes_valid && lanes_tag.mode.row_en && lanes_tag.row_end &&
+          !rows_queue_room;
+    end
+  end
+
+  assign row_read_stream = read_stream || (reader_busy && !row_queue_wait_q);
+  assign row_read_pair = read_stream ? read_after_pair : read_next_pair;
+
   czn_qnt_wqueue #(
       .BUILD(BUILD),
       .DEPTH(ROW_QUEUE_DEPTH),
@@ -288,8 +341,8 @@ module czn_qnt
       .push_scale            (rows_scale),
       .level                 (rows_level),
       .scale_level           (rows_scale_level),
-      .read_stream           (read_stream),
-      .read_pair             (read_after_pair),
+      .read_stream           (row_read_stream),
+      .read_pair             (row_read_pair),
       .read_job              (read_job),
       .stage_banks           (rows_stage_banks),
       .other_banks           ('0),

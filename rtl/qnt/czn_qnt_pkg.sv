@@ -21,6 +21,11 @@ package czn_qnt_pkg;
   localparam int unsigned GROUP_LANES = 4;
   localparam int unsigned GROUPS = LANES / GROUP_LANES;
   localparam int unsigned RSP_DEPTH = 8;
+  // 2:4 pruning: two kept positions of two bits for each group of four lanes
+  localparam int unsigned KEEP_W = 2 * GROUPS * 2;
+  localparam int unsigned META_WORDS = LANES * SPARSE_META_W / SPM_WORD_W;
+  localparam int unsigned META_ROWS_PER_WORD = SPM_WORD_W / SPARSE_META_W;
+  localparam logic [SPARSE_META_W-1:0] META_ZERO_ROW = 32'h4444_4444;
   // Write queues. A row queue holds about half a tile of blocks that wait for the reader to
   // leave their bank, besides the rows in the pipeline, and a column queue about four.
   localparam int unsigned ROW_QUEUE_DEPTH = 32;
@@ -51,11 +56,54 @@ package czn_qnt_pkg;
     logic                    sticky;
   } qnt_elem_t;
 
-  // Destination of one element block. upper places an E2M1 block in bytes 16 to 31.
+  // Destination of one element block. upper places an E2M1 block in bytes 16 to 31. A compressed
+  // row block is a half word (upper) or, for E2M1, a quarter word (upper, quarter).
   typedef struct packed {
     spm_waddr_t waddr;
     logic       upper;
+    logic       quarter;
   } qnt_place_t;
+
+  typedef logic [KEEP_W-1:0] keep_t;
+
+  // One bit for each pair of lanes a < b in a group of four, set when lane b ranks strictly above
+  // lane a. Pairs in the order (0,1) (0,2) (0,3) (1,2) (1,3) (2,3).
+  localparam int unsigned GROUP_PAIRS = 6;
+  typedef logic [GROUPS-1:0][GROUP_PAIRS-1:0] rank_t;
+
+  function automatic int unsigned pair_index(int unsigned low, int unsigned high);
+    return (low == 0) ? high - 1 : (low == 1) ? high + 1 : 5;
+  endfunction
+
+  // Lanes of a group that pruning keeps: those with fewer than two lanes ranked above them
+  function automatic logic [GROUP_LANES-1:0] kept_of(logic [GROUP_PAIRS-1:0] higher);
+    logic [GROUP_LANES-1:0] kept;
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      logic [1:0] above;
+      above = '0;
+      for (int j = 0; j < GROUP_LANES; j++) begin
+        if (j < i) begin
+          above += 2'(!higher[pair_index(j, i)]);
+        end else if (j > i) begin
+          above += 2'(higher[pair_index(i, j)]);
+        end
+      end
+      kept[i] = (above < 2'd2);
+    end
+    return kept;
+  endfunction
+
+  // Positions of the two kept lanes of a group, the lower one in bits [1:0]
+  function automatic logic [3:0] positions_of(logic [GROUP_LANES-1:0] kept);
+    case (kept)
+      4'b0011: return {2'd1, 2'd0};
+      4'b0101: return {2'd2, 2'd0};
+      4'b1001: return {2'd3, 2'd0};
+      4'b0110: return {2'd2, 2'd1};
+      4'b1010: return {2'd3, 2'd1};
+      default: return {2'd3, 2'd2};
+    endcase
+  endfunction
 
   // Settings of one job. Jobs overlap in the pipeline, so every read carries them.
   typedef struct packed {
@@ -63,6 +111,7 @@ package czn_qnt_pkg;
     logic       src_bf16;
     logic       row_en;
     logic       col_en;
+    logic       prune;
     spm_waddr_t col_stride_words;
   } qnt_mode_t;
 
@@ -81,6 +130,7 @@ package czn_qnt_pkg;
     spm_waddr_t row_scale_waddr;
     qnt_place_t col_place;
     spm_waddr_t col_scale_waddr;
+    spm_waddr_t meta_waddr;
   } qnt_tag_t;
 
   // One element block for a write port. A block with has_scale goes out
