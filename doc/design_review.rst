@@ -171,8 +171,12 @@ is not written yet.
        the next sparse GEMM pairs those rows' kept elements with the wrong A positions.
      - high
      - Metadata in groups of 32 rows with K inside each group. The stride is a multiple of 128
-       bytes and at least 128 times the number of K blocks, or the descriptor is invalid.
-     - Not written yet: 2:4 sparsity is not built (known issues).
+       bytes and at least 128 times the number of K blocks, or the descriptor is invalid (256
+       bytes and an even number of 128-byte units since row M1).
+     - Top-level cases ``sparse_pairs_*``, ``sparse_edges`` and ``sparse_prune_chain`` on both
+       builds (``_large``), with N = 40, 9 and 33 and several K blocks, bit-exact against the
+       model, and ``sparse_invalid`` with a stride below the limit. The model's
+       ``test_sparse.py`` breaks each rule once.
    * - R13
      - ``VLD v2,[B]`` then ``VST v1,[B]``. With a request queue per port the load waits in the
        read queue behind a DMA turn, the store wins its banks first, and the load returns the
@@ -194,7 +198,10 @@ is not written yet.
        metadata of two K blocks is one 8-word read. The B port then needs 40 of 64 slots.
      - The S port: ``opf`` bench, ``spm`` bench (eleven ports), ``make formal-spm_arb`` and
        ``make formal-spm_queue`` with eleven ports, ``make perf-spm`` with the grid and DMA rates
-       judged. The sparse half is not written yet, since 2:4 sparsity is not built.
+       judged. The sparse half: the ``opf`` bench measures a sparse MXFP8 job at 1,023 grid
+       issues in 1,023 cycles on both builds with compressed rows read 16 K blocks at a time,
+       and ``make perf-dram-sparse`` and ``make perf-spm-sparse`` give the rates from DRAM and
+       beside the DMA (performance document).
    * - R15
      - A request pushed just before its staging buffer becomes urgent stays non-urgent at the
        queue head and can wait the full bound while the urgent one behind it is invisible, so
@@ -211,7 +218,9 @@ is not written yet.
      - medium
      - Pruning is a property of the tile. With the flag, a column-only pass writes the dense
        quantization of the row-pruned tile.
-     - Not written yet: 2:4 sparsity is not built (known issues).
+     - Top-level cases ``quant_prune`` and ``quant_prune_large`` (each both-axes pass against
+       its two single passes), the ``qnt`` bench's both-axes groups and the model's
+       ``test_sparse.py``.
 
 Budgets rechecked without a fault: MACs per cycle per format, fixed-point widths per format
 pair, macro shapes, outstanding bursts against 80 cycles of latency, scratchpad bandwidth, the
@@ -2166,3 +2175,86 @@ staged cycle), partial strobes and byte offsets (refused at once, as before), a 
 request while a write is staged (it counts as part-way until its response is taken), a reset
 while a write is staged, the SLVERR decision and its response one cycle later, and that the
 host properties fail on planted copies.
+
+2:4 structured sparsity
+-----------------------
+
+The sparse B operand of a GEMM, its metadata, the grid's sparse mode and the pruning quantizer
+were specified from the architecture and review rows R12, R14 and R16, and the new sections of
+the interface and numerics specifications went to a reviewer who had no part in them before any
+RTL was merged. The reviewer read the requirements, the architecture and both specifications,
+worked the cases below by hand, and read no RTL, model or test and ran nothing. Every finding
+was fixed in the specification, and the design and the model were brought to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - The large build reads the metadata of two K blocks with one eight-word request, and a
+       request is aligned to its port's 256 bytes, but ``meta_addr`` had to be a multiple of
+       128 only. With N = 40, K = 96, ``meta_addr`` 0x8000 and a stride of three units, group 1
+       starts at 0x8180, so its K blocks 0 and 1 straddle two windows and an aligned read
+       pairs them with the wrong blocks.
+     - medium
+     - ``meta_addr`` must be a multiple of 256 and ``meta_stride`` even, for a sparse GEMM and
+       a pruning QUANT alike, so K blocks 2i and 2i + 1 of a group always share one window.
+     - ``sparse_invalid`` (both builds): a stride below the limit, a base that is a multiple
+       of 128 but not of 256, and an odd stride complete INVALID. The ``opf`` and ``qnt``
+       benches and the model's ``test_sparse.py`` break each rule once and meet each boundary.
+   * - M2
+     - The quantizer's rate with pruning was not stated. A compressed block is half a word (a
+       quarter in E2M1) and so a read-modify-write, and the metadata adds four words a tile,
+       so a BF16 tile needs at least 36 row-port cycles against 32 read cycles.
+     - medium
+     - The performance document gives the read and write cycles per tile with pruning, and
+       the case of every block of a tile on one bank.
+     - ``make test-qnt`` measures the pruned BF16 rate (0.897 source pairs a cycle against
+       36 row-port cycles a tile) and the FP32 rate (1.0).
+   * - M3
+     - "With bias[n] added to all 4G columns" reads as an add at write-back. For bias 1.0 and
+       one block of value 2^-24 + 2^-60 the numerics give 0x3F800001, an add at write-back
+       0x3F800000.
+     - low
+     - The accumulator of every column of a sparse tile starts at its bias, as in a dense
+       GEMM.
+     - ``acc`` bench sparse tiles with bias (FP32 and BF16) and the top-level
+       ``sparse_pairs_*`` cases, whose jobs alternate bias and BF16 output.
+   * - M4
+     - ``PERF_MACS`` had no count for a sparse slot, and the sparse utilization target is
+       read from it.
+     - low
+     - A sparse slot counts the MACs of the dense GEMM it stands for, 32 for each of its two
+       block results.
+     - The ``opf`` bench checks the MAC count of sparse slots, and ``make perf-dram-sparse``
+       judges utilization from ``PERF_MACS``.
+   * - M5
+     - ``meta_addr`` 0x0FFF80 with K = 64 puts K block 1's words at 0x100000, in the scale
+       store, and nothing said what a GEMM does with an address that crosses into the other
+       store (the same held for A and B).
+     - low
+     - A GEMM reads A, B, the metadata and the bias in the element store and the scales in
+       the scale store, and its addresses alias within that store.
+     - ``sparse_wrap`` and ``sparse_wrap_large`` (dense and sparse B rows and metadata across
+       the end of the element store), the ``opf`` bench's alias jobs and the model's alias
+       tests.
+   * - M6
+     - With N = 64, K = 32, ``meta_addr`` 0x8000 and ``c_addr`` 0x8080, tile 0's first C row
+       lands on metadata that tile 1 reads, and the outcome was not stated.
+     - low
+     - C must not overlap anything the same GEMM reads, and the outputs where it does are
+       undefined.
+     - The specification. No test depends on such outputs.
+
+Checked without a fault: the metadata address formula and its example, the bit order of the
+metadata words, the compressed layouts of every format, the numerics with repeated and out of
+order positions, infinities and NaN at kept and pruned positions, masking by position past K,
+the pruning example and its ties, pad rows of a last partial group, a single both-axes pass
+against two single passes, the sparse MAC rates of every pair class, the B bus width, the
+request budget of a large sparse tile, the DRAM traffic of a 512-cube sparse GEMM at 80% of
+its peak, and sparse and dense slots back to back.
