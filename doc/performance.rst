@@ -358,6 +358,48 @@ reads or its writes, whichever needs more cycles per tile:
      - 64
      - 0.5
 
+With ``prune`` set the row output is compressed. Each compressed block is one write masked to
+its half word (a quarter word in E2M1), so it is a read-modify-write, and blocks are never
+merged into one word because the other half belongs to another tile. After a tile's last row
+block the row port writes the tile's four metadata words, whole words without a scale, so the
+row port needs 36 cycles a tile, or 68 when every block of the tile falls in one bank (a row
+stride that is a multiple of the bank span) and each read-modify-write holds its bank for a
+second cycle. The column output is written as without pruning. A pruned job completes when its
+last metadata word is granted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source, with ``prune``
+     - Element format
+     - Read cycles per tile
+     - Row port cycles per tile (one bank)
+     - Column port cycles per tile
+     - Source pairs per cycle
+   * - FP32
+     - any
+     - 64
+     - 36 (68)
+     - 32, or 64 for E2M1
+     - 1 (0.94 with every row block on one bank)
+   * - BF16
+     - any, rows enabled
+     - 32
+     - 36 (68)
+     - 32, or 64 for E2M1
+     - 0.89 (0.47), and 0.5 for E2M1 with both outputs
+   * - BF16
+     - columns only
+     - 32
+     - --
+     - 32, or 64 for E2M1
+     - 1, or 0.5 for E2M1
+
+``make test-qnt`` measures these with every request granted at once: 1.000 source pairs a cycle
+for FP32 sources on rows, columns and both, 0.897 (512 pairs in 571 cycles) for BF16 sources
+with rows, and 1.000 for BF16 columns alone. The one-bank figures follow from the arbitration
+rule and were not measured, because the bench does not model the hold of a read-modify-write.
+
 These rates hold while nothing else meets the quantizer's ports on their banks. A BF16 tile to a
 whole-word format needs every cycle of all three ports, so a cycle that one of them loses to
 another is lost to the job unless that port has other work it can do instead. We give each write
