@@ -628,7 +628,9 @@ metadata as a sparse B operand with the same ``meta_addr`` and ``meta_stride``.
 
 The column output, alone or beside the row output, is the dense quantization of the pruned tile
 in the usual column layout, and it has no metadata. A single pass with both outputs writes
-exactly the bytes of a pruned row pass followed by a pruned column pass.
+exactly the bytes of a pruned row pass followed by a pruned column pass. The row port writes
+each compressed block masked to its part of a word and then the tile's four metadata words, and
+the performance document gives the rate of a pruning QUANT in its section "Quantizer".
 
 A QUANT with ``prune`` and ``row_en`` set is also invalid when ``meta_addr`` is not a multiple of
 256, when ``meta_addr`` is in the scale store (bit 20 set), when ``meta_stride`` is odd, or when
