@@ -24,6 +24,7 @@ from .jobs import (
     ring_reg,
     sem_reg,
 )
+from .sparse import META_ADDR_ALIGN, META_STRIDE_UNIT
 
 PROGRAM_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases", "vpu_programs")
 PROGRAMS = ("layernorm", "gelu", "softmax_xent", "gelu_grad", "adam")
@@ -221,8 +222,9 @@ SPARSE_MX_BUFFERS = dict(
     w1q_next=(HIDDEN, INPUTS // 2, HIDDEN, INPUTS // 32), w1q_next_col=(INPUTS, HIDDEN, INPUTS, HIDDEN // 32),
 )
 META_BUFFERS = ("w1_meta", "w1_meta_next")
-META_UNIT = 128
+META_UNIT = META_STRIDE_UNIT
 W1_META_STRIDE = INPUTS // 32
+META_BYTES = W1_META_STRIDE * META_UNIT * -(-HIDDEN // 32)
 
 
 def scale_stride(rows):
@@ -239,10 +241,15 @@ def plan_scratchpad(program_bytes, fp32_buffers=FP32_BUFFERS, mx_buffers=MX_BUFF
     for name, (rows, row_bytes) in fp32_buffers.items():
         place[name] = spm.take(rows * row_bytes, 128)
     place["mx_start"] = spm.next
+
+    # Metadata goes first on its 256-byte grid, because a gap inside the stored range would hold
+    # bytes that no job writes, and the model and the scratchpad need not agree on those.
+    if meta_buffers:
+        place["mx_start"] = -(-spm.next // META_ADDR_ALIGN) * META_ADDR_ALIGN
+    for name in meta_buffers:
+        place[name] = spm.take(META_BYTES, META_ADDR_ALIGN)
     for name, (rows, row_bytes, _, _) in mx_buffers.items():
         place[name] = spm.take(rows * row_bytes, 32)
-    for name in meta_buffers:
-        place[name] = spm.take(W1_META_STRIDE * META_UNIT * -(-HIDDEN // 32), META_UNIT)
     place["mx_end"] = spm.next
     scales = Arena(SPM_SCALES, SPM_SCALES + 0x2000)
     for name, (_, _, scale_rows, blocks) in mx_buffers.items():

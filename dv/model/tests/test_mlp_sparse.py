@@ -56,6 +56,21 @@ def dense_codes(outcome, results, place, buffer, meta):
     return rows
 
 
+def test_metadata_fields_are_legal(step):
+    _, _, _, _, place = step
+    for buffer in mlp.META_BUFFERS:
+        assert place[buffer] % 256 == 0
+        assert place[buffer] < 0x100000
+    assert mlp.W1_META_STRIDE % 2 == 0
+    assert mlp.W1_META_STRIDE >= -(-mlp.INPUTS // 32)
+
+
+def test_stored_range_has_no_gap(step):
+    _, _, _, _, place = step
+    sizes = [rows * row_bytes for rows, row_bytes, _, _ in mlp.SPARSE_MX_BUFFERS.values()]
+    assert place["mx_end"] - place["mx_start"] == sum(sizes) + len(mlp.META_BUFFERS) * mlp.META_BYTES
+
+
 def test_every_job_completes(step):
     outcome = step[0]
     assert len(outcome.records) > 30
