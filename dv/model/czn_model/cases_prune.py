@@ -9,6 +9,7 @@ from .jobs import RING_CTRL, RING_ERROR, RING_STATUS, ring_reg
 KEPT = BLOCK_ELEMS // 2
 GROUP = 4
 META_UNIT = sparse.META_STRIDE_UNIT
+META_ALIGN = sparse.META_ADDR_ALIGN
 
 # Sources of the pruning QUANT jobs: rows, columns, BF16 source, element format
 PRUNE_SOURCES = [
@@ -27,6 +28,11 @@ HALT_TIMEOUT = 30_000
 
 def blocks(count):
     return -(-count // BLOCK_ELEMS)
+
+
+def even_stride(cols):
+    """Smallest legal metadata stride for N columns."""
+    return blocks(cols) + blocks(cols) % 2
 
 
 # Our own pruning and row layout, kept apart from the job model so that the two check each other
@@ -182,8 +188,8 @@ def quant_prune(helpers, build, rng):
             body["row_addr"] = spm.take(body["row_stride"] * rows, 32)
             body["row_scale_stride"] = helpers.round_up(rows, 32)
             body["row_scale_addr"] = scales.take(body["row_scale_stride"] * blocks(cols), 32)
-            body["meta_stride"] = blocks(cols) + rng.randrange(2)
-            body["meta_addr"] = spm.take(body["meta_stride"] * META_UNIT * blocks(rows), META_UNIT)
+            body["meta_stride"] = even_stride(cols) + 2 * rng.randrange(2)
+            body["meta_addr"] = spm.take(body["meta_stride"] * META_UNIT * blocks(rows), META_ALIGN)
         if body["col_en"]:
             body["col_stride"] = helpers.round_up(blocks(rows) * line_bytes, 32)
             body["col_addr"] = spm.take(body["col_stride"] * cols, 32)
@@ -220,10 +226,14 @@ def quant_prune(helpers, build, rng):
         sources.append((matrix, {"src_addr": spm_source, "src_stride": stride, "src_bf16": int(bf16), "m": rows,
                                  "n": cols, "fmt": fmt, "prune": 1}))
 
-    # Outputs that bad descriptors name, loaded with random bytes that must survive
+    # Outputs that bad descriptors name, loaded with random bytes that must survive. The guard
+    # spans the whole row output and the metadata of the widest bad stride from a base one unit up.
     rows, cols = PRUNE_SOURCES[0][:2]
-    guard_bytes = blocks(cols) * META_UNIT * blocks(rows)
-    guard = spm.take(guard_bytes, META_UNIT)
+    row_bytes = helpers.round_up(blocks(cols) * KEPT, 32) * rows
+    odd_stride = even_stride(cols) + 1
+    meta_bytes = META_UNIT + ((blocks(rows) - 1) * odd_stride + blocks(cols)) * META_UNIT
+    guard_bytes = max(row_bytes, meta_bytes)
+    guard = spm.take(guard_bytes, META_ALIGN)
     guard_data = bytes(rng.getrandbits(8) for _ in range(guard_bytes))
     dram_guard = dram.take(guard_bytes)
     case.load(dram_guard, guard_data)
@@ -238,13 +248,16 @@ def quant_prune(helpers, build, rng):
             take_outputs(body, source["m"], source["n"], source["fmt"])
             quant_job(body, expected)
 
-    # Metadata stride one unit short, base off the 128-byte grid, base in the scale store. Each
-    # halts ring 3, and a FENCE behind it keeps the next one back until the host resumes the ring.
-    # The valid jobs wait for ring 3, so that the quantizer is idle when a bad descriptor comes.
+    # Each bad descriptor breaks one metadata rule: base on the 128-byte grid but off the 256-byte
+    # one, odd stride above the minimum, stride one below the minimum, base in the scale store.
+    # Each halts ring 3, and a FENCE behind it keeps the next one back until the host resumes the
+    # ring. The valid jobs wait for ring 3, so that the quantizer is idle when a bad one comes.
     matrix, source = sources[0]
-    short = blocks(source["n"]) - 1
-    for meta_addr, meta_stride in ((guard, short), (guard + 64, blocks(source["n"])),
-                                   (guard | helpers.SPM_SCALES, blocks(source["n"]))):
+    legal = even_stride(source["n"])
+    assert blocks(source["n"]) % 2, "the short stride must be even to break one rule only"
+    bad_meta = ((guard + META_UNIT, legal), (guard, odd_stride), (guard, blocks(source["n"]) - 1),
+                (guard | helpers.SPM_SCALES, legal))
+    for meta_addr, meta_stride in bad_meta:
         body = dict(source, row_en=1, col_en=0, row_stride=helpers.round_up(blocks(source["n"]) * KEPT, 32),
                     row_addr=guard, row_scale_stride=helpers.round_up(source["m"], 32),
                     row_scale_addr=scales.take(helpers.round_up(source["m"], 32) * blocks(source["n"]), 32),
@@ -266,7 +279,7 @@ def quant_prune(helpers, build, rng):
         rings.add(2, desc.OP_STORE, body)
     rings.add(2, desc.OP_FENCE, irq=True)
     rings.start(case, order=[2, 1, 3, 0])
-    for count in range(1, 4):
+    for count in range(1, len(bad_meta) + 1):
         case.poll(ring_reg(3, RING_STATUS), 0xFF01, (count << 8) | 1, timeout=HALT_TIMEOUT)
         case.read(ring_reg(3, RING_ERROR))
         case.write(ring_reg(3, RING_CTRL), (count << 8) | 2)
