@@ -644,7 +644,7 @@ synth-czn_npu_large_linked: FORCE
 
 ASAP7_TYPICAL_LIBS := $(subst _SS_,_TT_,$(ASAP7_SLOW_LIBS))
 POWER_DIR := $(BUILD_DIR)/power
-POWER_CASES := power_mxfp8 power_mxfp4
+POWER_CASES := power_mxfp8 power_mxfp4 power_sparse_mxfp8
 
 .PHONY: netlist netlist-test netlist-reset power
 netlist: netlist-test netlist-reset
@@ -713,10 +713,13 @@ $(POWER_DIR)/%.power: $(POWER_DIR)/%.saif
 		|| { echo "power $*: pins without activity, see $(POWER_DIR)/$*.power.log"; exit 1; }
 	@mv $@.tmp $@
 
-.SECONDARY: $(addprefix $(POWER_DIR)/,$(addsuffix .window,$(POWER_CASES)) busy_mxfp8.saif busy_mxfp4.saif idle.saif)
+.SECONDARY: $(addprefix $(POWER_DIR)/,$(addsuffix .window,$(POWER_CASES)) busy_mxfp8.saif busy_mxfp4.saif \
+	busy_sparse_mxfp8.saif idle.saif)
 
-power: $(POWER_DIR)/busy_mxfp8.power $(POWER_DIR)/idle.power $(POWER_DIR)/busy_mxfp4.power
+power: $(POWER_DIR)/busy_mxfp8.power $(POWER_DIR)/idle.power $(POWER_DIR)/busy_mxfp4.power \
+		$(POWER_DIR)/busy_sparse_mxfp8.power
 	@$(PYTHON) syn/power_figures.py --mxfp8 $(POWER_DIR)/busy_mxfp8.power \
 		--mxfp8-window $(POWER_DIR)/power_mxfp8.window --idle $(POWER_DIR)/idle.power \
 		--mxfp4 $(POWER_DIR)/busy_mxfp4.power --mxfp4-window $(POWER_DIR)/power_mxfp4.window \
-		--out $(POWER_DIR)/energy.txt
+		--sparse-mxfp8 $(POWER_DIR)/busy_sparse_mxfp8.power \
+		--sparse-mxfp8-window $(POWER_DIR)/power_sparse_mxfp8.window --out $(POWER_DIR)/energy.txt

@@ -9,19 +9,21 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 import gen_cases  # noqa: E402
-from czn_model import engines  # noqa: E402
+from czn_model import cases_sparse, engines, sparse  # noqa: E402
 from czn_model.case import Case, evaluate  # noqa: E402
 from czn_model.formats import FMT_E2M1, FMT_E4M3  # noqa: E402
 
 # The idle window of the energy runs lies in the final wait, after the clock gates have closed.
 IDLE_CYCLES = 400
 
-# Equal K and tile count, so both keep the grid busy for the same number of cycles. In the
-# E2M1 dual mode one tile holds twice the rows.
+# Equal K and tile count, so all keep the grid busy for the same number of cycles. In the
+# E2M1 dual mode one tile holds twice the rows, and a sparse tile twice the columns.
 SHAPES = {
     "power_mxfp8": (FMT_E4M3, 16, 16, 256),
     "power_mxfp4": (FMT_E2M1, 32, 16, 256),
+    "power_sparse_mxfp8": (FMT_E4M3, 16, 32, 256),
 }
+SPARSE = {"power_sparse_mxfp8"}
 
 
 def power_case(name, rng):
@@ -29,9 +31,18 @@ def power_case(name, rng):
     case = Case(name)
     dram, spm, scales = gen_cases.arenas()
     blocks = gen_cases.round_up(k, 32) // 32
-    job = gen_cases.Gemm(fmt, fmt, gen_cases.random_rows(rng, fmt, rows, k), gen_cases.random_rows(rng, fmt, cols, k),
-                         gen_cases.random_scales(rng, rows, blocks), gen_cases.random_scales(rng, cols, blocks), k)
-    staged = [job.stage(case, dram, spm, scales)]
+    if name in SPARSE:
+        kept = [gen_cases.random_codes(rng, fmt, sparse.KEPT * blocks) for _ in range(cols)]
+        meta = [[cases_sparse.random_word(rng) for _ in range(blocks)] for _ in range(cols)]
+        job = cases_sparse.SparseGemm(gen_cases, fmt, fmt, gen_cases.random_rows(rng, fmt, rows, k), kept, meta,
+                                      gen_cases.random_scales(rng, rows, blocks),
+                                      gen_cases.random_scales(rng, cols, blocks), k)
+        staged = [job.stage(case, dram, spm, scales, rng)]
+    else:
+        job = gen_cases.Gemm(fmt, fmt, gen_cases.random_rows(rng, fmt, rows, k),
+                             gen_cases.random_rows(rng, fmt, cols, k), gen_cases.random_scales(rng, rows, blocks),
+                             gen_cases.random_scales(rng, cols, blocks), k)
+        staged = [job.stage(case, dram, spm, scales)]
     rings = gen_cases.Rings()
     gen_cases.pipeline(rings, staged, 0, 1, 2)
     rings.start(case, order=[2, 1, 0])
