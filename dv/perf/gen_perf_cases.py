@@ -8,6 +8,9 @@ GEMM has signalled its semaphore, so the span ends with the GEMM and not with th
 
 With --grid-idle the GEMM jobs and their C stores are left out, and the host reads the counters
 after as many cycles as the GEMM takes at full rate, so the bench measures the streams alone.
+
+With --sparse B is 2:4 sparse, and each 128-row chunk of it is loaded with its metadata. With
+--dram the generator writes the sparse form of the DRAM utilization case instead.
 """
 
 import argparse
@@ -33,7 +36,7 @@ from gen_cases import (  # noqa: E402
     random_scales,
     write_case,
 )
-from czn_model import desc, engines, gemm  # noqa: E402
+from czn_model import cases_sparse_perf, desc, engines, gemm  # noqa: E402
 from czn_model.case import evaluate  # noqa: E402
 from czn_model.formats import FMT_E4M3  # noqa: E402
 from czn_model.jobs import (  # noqa: E402
@@ -69,29 +72,32 @@ SEM_END = 14
 SCHEDULES = 2
 
 
-def spm_name(size, stores=True, grid_idle=False):
-    shape = "512" if tuple(size) == (512, 512, 512) else "{}x{}x{}".format(*size)
-    if grid_idle:
-        return f"spm_idle_mxfp8_{shape}"
-    return f"spm_mxfp8_{shape}" if stores else f"spm_load_mxfp8_{shape}"
+def spm_name(size, stores=True, grid_idle=False, sparse=False):
+    kind = "spm_idle" if grid_idle else "spm" if stores else "spm_load"
+    return cases_sparse_perf.shape_name(kind + ("_sparse" if sparse else "") + "_mxfp8", size)
 
 
-def spm_mxfp8(size, stores, rng, grid_idle=False):
+def spm_mxfp8(size, stores, rng, grid_idle=False, sparse=False):
     rows, cols, k = size
     blocks = k // 32
-    case = Case(spm_name(size, stores, grid_idle), build="large", latency=80, timeout=4_000_000)
+    case = Case(spm_name(size, stores, grid_idle, sparse), build="large", latency=80, timeout=4_000_000)
     dram, spm, _ = arenas("large")
 
     a = [random_codes(rng, FMT_E4M3, k) for _ in range(rows)]
-    b = [random_codes(rng, FMT_E4M3, k) for _ in range(cols)]
+    if sparse:
+        b = cases_sparse_perf.SparseB(gen_cases, rng, cols, k)
+        b_chunk, b_image = b.chunk_bytes, b.image()
+    else:
+        b = [random_codes(rng, FMT_E4M3, k) for _ in range(cols)]
+        b_chunk, b_image = PERF_TILE * k, b"".join(bytes(row) for row in b)
     a_scales, b_scales = random_scales(rng, rows, blocks, 122, 132), random_scales(rng, cols, blocks, 122, 132)
-    dram_a, dram_b = dram.take(rows * k, 4096), dram.take(cols * k, 4096)
+    dram_a, dram_b = dram.take(rows * k, 4096), dram.take(len(b_image), 4096)
     case.load(dram_a, b"".join(bytes(row) for row in a))
-    case.load(dram_b, b"".join(bytes(row) for row in b))
+    case.load(dram_b, b_image)
     dram_scales = dram.take((rows + cols) * blocks, 4096)
     case.load(dram_scales, b"".join(bytes(a_scales[m][kb] for m in range(rows)) + bytes(b_scales[n][kb] for n in range(cols))
                                     for kb in range(blocks)))
-    spm_a, spm_b = spm.take(rows * k, 32), spm.take(cols * k, 32)
+    spm_a, spm_b = spm.take(rows * k, 32), spm.take(len(b_image), 256)
     spm_c = [spm.take(PERF_TILE * PERF_TILE * 4, 32) for _ in range(2)]
     dram_c = dram.take(rows * cols * 4, 4096)
 
@@ -101,7 +107,7 @@ def spm_mxfp8(size, stores, rng, grid_idle=False):
     dram_stream_in, dram_stream_out = dram.take(STREAM_BYTES, 4096), dram.take(STREAM_BYTES, 4096)
     case.load(dram_stream_in, bytes(rng.getrandbits(8) for _ in range(STREAM_BYTES)))
     spm_stream_in, spm_stream_out = spm.take(STREAM_BYTES, 32), spm.take(STREAM_BYTES, 32)
-    gemm_cycles = rows * cols * k // GRID_MACS
+    gemm_cycles = rows * cols * k // (cases_sparse_perf.SPARSE_GRID_MACS if sparse else GRID_MACS)
     stream_jobs = gemm_cycles * 64 // STREAM_BYTES * 3 // 2 + 2
 
     # Operands, and the store area filled once
@@ -113,8 +119,8 @@ def spm_mxfp8(size, stores, rng, grid_idle=False):
         rings.add(LOAD_RING, desc.OP_LOAD, dma_body(dram_addr=dram_a + chunk_bytes * index,
                                                     spm_addr=spm_a + chunk_bytes * index, row_len=chunk_bytes))
     for index in range(cols // PERF_TILE):
-        rings.add(LOAD_RING, desc.OP_LOAD, dma_body(dram_addr=dram_b + chunk_bytes * index,
-                                                    spm_addr=spm_b + chunk_bytes * index, row_len=chunk_bytes))
+        rings.add(LOAD_RING, desc.OP_LOAD, dma_body(dram_addr=dram_b + b_chunk * index,
+                                                    spm_addr=spm_b + b_chunk * index, row_len=b_chunk))
     rings.add(LOAD_RING, desc.OP_LOAD, dma_body(dram_addr=dram_stream_in, spm_addr=spm_stream_out,
                                                 row_len=STREAM_BYTES))
     preload = len(rings.queues[LOAD_RING])
@@ -137,6 +143,8 @@ def spm_mxfp8(size, stores, rng, grid_idle=False):
                 "b_addr": spm_b + chunk_bytes * j, "b_stride": k,
                 "b_scale_addr": SPM_SCALES + rows + PERF_TILE * j, "b_scale_stride": rows + cols,
                 "c_addr": spm_c[buffer], "c_stride": PERF_TILE * 4}
+        if sparse:
+            body.update(b.fields(spm_b, j))
         waits = [(SEM_START, 1)] if tile == 0 else []
         signals = [(SEM_C_DONE + buffer, 1)] + ([(SEM_END, 1)] if tile == len(tiles) - 1 else [])
         rings.add(GEMM_RING, desc.OP_GEMM, body, waits=waits, signals=signals)
@@ -177,7 +185,10 @@ def spm_mxfp8(size, stores, rng, grid_idle=False):
     if grid_idle:
         return case, {}, log_position
 
-    expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k)
+    if sparse:
+        expected = b.expected(a, a_scales, b_scales)
+    else:
+        expected = gemm.gemm(FMT_E4M3, FMT_E4M3, a, b, a_scales, b_scales, k)
     checks = {dram_c + 4 * (m * cols + n): value.to_bytes(4, "little")
               for m, row in enumerate(expected) for n, value in enumerate(row)}
     return case, checks, log_position
@@ -192,14 +203,20 @@ def main():
     parser.add_argument("--loads-only", action="store_true", help="no store stream on the side")
     parser.add_argument("--grid-idle", action="store_true",
                         help="no GEMM jobs and C stores, the span as long as the GEMM at full rate")
+    parser.add_argument("--sparse", action="store_true", help="B 2:4 sparse")
+    parser.add_argument("--dram", action="store_true", help="the sparse DRAM utilization case")
     args = parser.parse_args()
     if any(value % PERF_TILE for value in args.size):
         parser.error("--size takes multiples of 128")
 
     engines.run_gemm = GemmMemo(engines.run_gemm)
-    case, checks, log_position = spm_mxfp8(tuple(args.size), not args.loads_only, random.Random(args.seed),
-                                           args.grid_idle)
-    outcome = evaluate(case, SCHEDULES)
+    if args.dram:
+        case, checks, log_position = cases_sparse_perf.util_sparse_mxfp8(gen_cases, tuple(args.size),
+                                                                         random.Random(args.seed))
+    else:
+        case, checks, log_position = spm_mxfp8(tuple(args.size), not args.loads_only, random.Random(args.seed),
+                                               args.grid_idle, args.sparse)
+    outcome = evaluate(case, getattr(case, "schedules", SCHEDULES))
     for addr, value in checks.items():
         if bytes(outcome.image[addr + i] for i in range(len(value))) != value:
             raise SystemExit(f"{case.name}: job model and GEMM model disagree at {addr:#x}")

@@ -3,6 +3,7 @@
 PERF_SIZE ?= 256 256 512
 PERF_SEED ?= 1
 PERF_DRAM_TARGET ?= 80
+PERF_DRAM_SPARSE_TARGET ?= 80
 PERF_SPM_TARGET ?= 95
 PERF_DMA_TARGET ?= 95
 PERF_DIR := $(BUILD_DIR)/perf
@@ -12,6 +13,7 @@ perf_space := $(perf_empty) $(perf_empty)
 perf_shape := $(subst $(perf_space),x,$(strip $(PERF_SIZE)))
 perf_suffix := $(if $(filter 512x512x512,$(perf_shape)),512,$(perf_shape))
 perf_macs := $(shell echo $$(( $(subst $(perf_space),*,$(strip $(PERF_SIZE))) )))
+PERF_SPARSE_GRID_MACS := 4096
 
 # A case under dv/tests/cases is used as it is, any other is generated here
 perf_case = $(if $(wildcard dv/tests/cases/$(1)/meta.txt),dv/tests/cases/$(1),$(PERF_DIR)/cases/$(1))
@@ -20,20 +22,23 @@ PERF_DRAM_CASE := $(call perf_case,util_mxfp8_$(perf_suffix))
 PERF_SPM_CASE := $(call perf_case,spm_mxfp8_$(perf_suffix))
 PERF_SPM_LOAD_CASE := $(call perf_case,spm_load_mxfp8_$(perf_suffix))
 PERF_SPM_IDLE_CASE := $(call perf_case,spm_idle_mxfp8_$(perf_suffix))
+PERF_DRAM_SPARSE_CASE := $(call perf_case,util_sparse_mxfp8_$(perf_suffix))
+PERF_SPM_SPARSE_CASE := $(call perf_case,spm_sparse_mxfp8_$(perf_suffix))
+PERF_SPM_IDLE_SPARSE_CASE := $(call perf_case,spm_idle_sparse_mxfp8_$(perf_suffix))
 
-.PHONY: perf perf-dram perf-spm perf-spm-load perf-release
+.PHONY: perf perf-dram perf-spm perf-spm-load perf-release perf-dram-sparse perf-spm-sparse
 
 perf:
 	@status=0; \
-	for run in perf-dram perf-spm perf-spm-load; do \
+	for run in perf-dram perf-spm perf-spm-load perf-dram-sparse perf-spm-sparse; do \
 		$(MAKE) --no-print-directory $$run || status=1; \
 	done; \
 	exit $$status
 
-# Both figures of the full 512 x 512 x 512 GEMM, with their cases generated under the build folder
+# The release figures of the full 512 x 512 x 512 GEMM, with their cases generated under the build folder
 perf-release:
 	@status=0; \
-	for run in perf-dram perf-spm; do \
+	for run in perf-dram perf-spm perf-dram-sparse; do \
 		$(MAKE) --no-print-directory $$run PERF_SIZE="512 512 512" || status=1; \
 	done; \
 	exit $$status
@@ -51,6 +56,17 @@ perf-spm: $(PERF_SPM_CASE)/meta.txt $(PERF_SPM_IDLE_CASE)/meta.txt
 
 perf-spm-load: $(PERF_SPM_LOAD_CASE)/meta.txt
 	$(call perf_run,spm-load,$(PERF_SPM_LOAD_CASE),$(PERF_SPM_TARGET))
+
+# B 2:4 sparse, judged against the sparse peak of 4,096 MACs a cycle
+perf-dram-sparse: $(PERF_DRAM_SPARSE_CASE)/meta.txt
+	$(call perf_run,dram-sparse,$(PERF_DRAM_SPARSE_CASE),$(PERF_DRAM_SPARSE_TARGET),+perf_grid_macs=$(PERF_SPARSE_GRID_MACS))
+
+perf-spm-sparse: $(PERF_SPM_SPARSE_CASE)/meta.txt $(PERF_SPM_IDLE_SPARSE_CASE)/meta.txt
+	@rm -f $(PERF_DIR)/spm-idle-sparse.rates
+	$(call perf_run,spm-idle-sparse,$(PERF_SPM_IDLE_SPARSE_CASE),0,+perf_grid_idle=1)
+	$(call perf_idle_rates,spm-idle-sparse)
+	$(call perf_run,spm-sparse,$(PERF_SPM_SPARSE_CASE),$(PERF_SPM_TARGET),$$(cat $(PERF_DIR)/spm-idle-sparse.rates) \
+		+perf_dma_target=$(PERF_DMA_TARGET) +perf_grid_macs=$(PERF_SPARSE_GRID_MACS),$(PERF_DMA_SHARE_FORM))
 
 $(PERF_DIR)/cases/util_mxfp8_%/meta.txt: dv/model/gen_cases.py
 	@mkdir -p $(PERF_DIR)/cases
@@ -71,6 +87,21 @@ $(PERF_DIR)/cases/spm_load_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/
 	@mkdir -p $(PERF_DIR)/cases
 	@echo "perf: generating spm_load_mxfp8_$* from the reference model"
 	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE) --loads-only
+
+$(PERF_DIR)/cases/util_sparse_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/czn_model/cases_sparse_perf.py
+	@mkdir -p $(PERF_DIR)/cases
+	@echo "perf: generating util_sparse_mxfp8_$* from the reference model"
+	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE) --dram
+
+$(PERF_DIR)/cases/spm_sparse_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/czn_model/cases_sparse_perf.py
+	@mkdir -p $(PERF_DIR)/cases
+	@echo "perf: generating spm_sparse_mxfp8_$* from the reference model"
+	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE) --sparse
+
+$(PERF_DIR)/cases/spm_idle_sparse_mxfp8_%/meta.txt: dv/perf/gen_perf_cases.py dv/model/czn_model/cases_sparse_perf.py
+	@mkdir -p $(PERF_DIR)/cases
+	@echo "perf: generating spm_idle_sparse_mxfp8_$* from the reference model"
+	$(PYTHON) dv/perf/gen_perf_cases.py --out $(PERF_DIR)/cases --size $(PERF_SIZE) --sparse --grid-idle
 
 # Forms of the PERF lines that tb_perf prints
 perf_real = [0-9]+\.[0-9]+

@@ -79,12 +79,14 @@ module tb_perf;
   // Utilization from the block's own counters against the target given by +perf_target. With
   // +perf_dma_target the DMA's beats per cycle each way must also reach that share of the rates
   // that a run with the grid idle gave (+perf_idle_read, +perf_idle_write). A run with
-  // +perf_grid_idle=1 has no GEMM and gives those rates.
+  // +perf_grid_idle=1 has no GEMM and gives those rates. A sparse GEMM counts twice the MACs of
+  // a dense busy cycle, which +perf_grid_macs gives.
   final begin
     longint unsigned cycles;
     longint unsigned busy;
     longint unsigned macs;
     longint unsigned expected_macs;
+    longint unsigned grid_macs;
     longint unsigned span;
     real utilization;
     real target;
@@ -101,6 +103,7 @@ module tb_perf;
 
     if (!$value$plusargs("perf_target=%f", target)) target = 0.0;
     if (!$value$plusargs("perf_macs=%d", expected_macs)) expected_macs = 0;
+    if (!$value$plusargs("perf_grid_macs=%d", grid_macs)) grid_macs = GRID_MACS;
     if (!$value$plusargs("perf_grid_idle=%d", grid_idle)) grid_idle = 0;
     judge_dma = $value$plusargs("perf_dma_target=%f", dma_target);
     if (!$value$plusargs("perf_idle_read=%f", idle_read)) idle_read = 0.0;
@@ -155,9 +158,9 @@ module tb_perf;
 
         if (cycles == 0 || busy == 0) begin
           $display("PERF FAIL counters read zero");
-        end else if (macs != busy * GRID_MACS) begin
+        end else if (macs != busy * grid_macs) begin
           $display("PERF FAIL %0d MACs over %0d busy cycles, expected %0d a cycle", macs, busy,
-                   GRID_MACS);
+                   grid_macs);
         end else if (expected_macs != 0 && macs != expected_macs) begin
           $display("PERF FAIL %0d MACs counted, the GEMM has %0d", macs, expected_macs);
         end else if (utilization < target) begin
