@@ -29,19 +29,23 @@ Targets
      - From the clear, written just before the host releases the first GEMM job through a
        semaphore, to the read that follows the last GEMM job's semaphore signal. The streams
        run before and after the span.
+   * - 512 x 512 x 512 MXFP8 GEMM with B 2:4 sparse, fed from DRAM at 80 cycles of latency
+     - 80% of the sparse peak
+     - As for the dense GEMM from DRAM.
 
 Running
 -------
 
-``make perf`` runs ``make perf-dram`` and ``make perf-spm`` on the large build. Each prints
+``make perf`` runs ``make perf-dram``, ``make perf-spm``, ``make perf-spm-load`` and their
+sparse forms ``make perf-dram-sparse`` and ``make perf-spm-sparse`` on the large build. Each prints
 the counters and fails when the case fails its checks or the utilization is below its target.
 ``make perf-spm`` first runs the same streams with the grid idle and then judges the DMA of the
 GEMM run against them (below). A figure that is missing from the log, or a line that the make
 rule cannot read, fails the run.
 A case that is not under ``dv/tests/cases`` is generated into the build folder first. ``make
-perf-release`` runs both at 512 x 512 x 512, the two figures a release gives (the scratchpad one
-with its grid-idle run), and generates their cases in the build folder rather than keeping them
-in the repository.
+perf-release`` runs ``make perf-dram``, ``make perf-spm`` and ``make perf-dram-sparse`` at
+512 x 512 x 512, the three figures a release gives (the scratchpad one with its grid-idle run),
+and generates their cases in the build folder rather than keeping them in the repository.
 
 .. list-table::
    :header-rows: 1
@@ -52,8 +56,8 @@ in the repository.
    * - ``PERF_SIZE``
      - ``256 256 512``
      - M, N and K, multiples of 128 (``512 512 512`` for the full GEMM)
-   * - ``PERF_DRAM_TARGET``, ``PERF_SPM_TARGET``
-     - 80, 95
+   * - ``PERF_DRAM_TARGET``, ``PERF_SPM_TARGET``, ``PERF_DRAM_SPARSE_TARGET``
+     - 80, 95, 80
      - Targets in percent
    * - ``PERF_DMA_TARGET``
      - 95
@@ -323,6 +327,111 @@ of them meet one of the DMA's two requests, and the DMA, which moves at most one
 never makes up a refused cycle. A fetch that steered its streams off the banks at the DMA's
 queue heads could avoid most of those meetings, but it would need those banks from the
 scratchpad, which is not built. The miss is listed in the known issues.
+
+Sparse GEMM
+-----------
+
+A GEMM with B 2:4 sparse issues one sparse slot per busy cycle, and each slot stands for twice
+the MACs of a dense one. ``PERF_MACS`` counts the dense GEMM's MACs, so on the large build an
+MXFP8 sparse GEMM must count 4,096 MACs for every ``PERF_BUSY`` cycle and M x N x K in all. The
+sparse peak is therefore 4,096 MACs a cycle, and ``PERF_BUSY / PERF_CYCLES`` is the share of it
+that a run reaches. The make rule passes ``+perf_grid_macs=4096`` to the bench for these runs.
+
+``make perf-dram-sparse`` and ``make perf-spm-sparse`` use the job graphs of ``make perf-dram``
+and ``make perf-spm`` (the latter with its grid-idle run first). Only B changes. Its metadata
+has two distinct random positions in every group, and every 128-row chunk of B holds the
+compressed rows (256 bytes each at K = 512) followed by the metadata of its four 32-row groups,
+with ``meta_stride`` equal to the number of K blocks. One LOAD thus brings in a whole chunk, in
+the place of the dense chunk's LOAD. The cases (``util_sparse_mxfp8_*``, ``spm_sparse_mxfp8_*``
+and ``spm_idle_sparse_mxfp8_*``) are written by ``dv/perf/gen_perf_cases.py`` into the build
+folder, and their C is checked against the sparse GEMM of the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Shape
+     - PERF_CYCLES
+     - PERF_BUSY
+     - Utilization of the sparse peak
+     - Target
+   * - ``make perf-dram-sparse``
+     - 256 x 256 x 512
+     - 11,840
+     - 8,192
+     - 69.19%
+     - 80% (set for 512 x 512 x 512)
+   * - ``make perf-dram-sparse PERF_SIZE="512 512 512"``
+     - 512 x 512 x 512
+     - 37,012
+     - 32,768
+     - 88.53%
+     - 80%
+   * - ``make perf-spm-sparse``
+     - 256 x 256 x 512
+     - 9,630
+     - 8,192
+     - 85.07%
+     - 95%, missed, and the DMA at 95% of its grid-idle rate, missed
+   * - ``make perf-spm-sparse PERF_SIZE="512 512 512"``
+     - 512 x 512 x 512
+     - 39,792
+     - 32,768
+     - 82.35%
+     - 95%, missed, and the DMA at 95% of its grid-idle rate, missed
+
+The DRAM run at the default size fails its target, as expected. Its GEMM takes only 8,192
+cycles at the sparse rate, while the first A and B chunks must be loaded before the first job
+(about 3,000 cycles) and the last 64 KiB C tile stored after it. At 512 x 512 x 512 the same
+overheads are a tenth of the span.
+
+The DMA figures of the scratchpad runs are job data beats per cycle over each span.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Read, grid busy
+     - Written, grid busy
+     - Read, grid idle
+     - Written, grid idle
+     - Share of the grid-idle rate
+   * - ``make perf-spm-sparse``
+     - 0.816
+     - 0.811
+     - 0.992
+     - 0.992
+     - 82.30% read, 81.75% written (target 95%, missed)
+   * - ``make perf-spm-sparse PERF_SIZE="512 512 512"``
+     - 0.821
+     - 0.813
+     - 0.992
+     - 0.992
+     - 82.71% read, 81.93% written (target 95%, missed)
+
+The DMA keeps about what it keeps beside the dense GEMM. The grid, however, was busy for only
+85.07% of the span at 256 x 256 x 512 and 82.35% at 512 x 512 x 512, where the dense GEMM keeps
+99.32% and 99.85% beside the same streams. We ran both scratchpad cases once more at
+256 x 256 x 512 with the streams left out (on a copy of the generator that is not kept). The
+sparse GEMM then reached 97.90% (8,368 cycles) and the dense one 99.52% (16,463 cycles), so the
+sparse operand fetch loses most of its cycles to the DMA's bank requests. A sparse tile needs 40 B requests and 32 A requests
+in its 64 grid cycles, where a dense tile needs 32 on each side, so the B port has less slack to
+make up a refused cycle. We did not find out which of the B port's reads (compressed rows or
+metadata) lose most.
+
+The simulations took 36 s (DRAM, default size), 48 s (DRAM, 512 x 512 x 512), 13 s and 27 s
+(the two runs of the scratchpad target at the default size) and 33 s and 78 s (the same at
+512 x 512 x 512). The model took about a minute to write the 512-cube DRAM case and one to two
+minutes for each 512-cube scratchpad case.
+
+``make power`` also reports the energy per dense-equivalent MAC of a sparse MXFP8 GEMM beside
+the dense figure, with no target. Its case ``power_sparse_mxfp8`` is ``power_mxfp8`` with twice
+the columns and B sparse (16 x 32 x 256 on the small build), so both keep the grid busy for the
+same cycles. The RTL run that finds its window (``make build/power/power_sparse_mxfp8.window``)
+gave 128 busy cycles, every one a sparse issue, and 131,072 MACs, against 128 cycles and 65,536
+MACs for ``power_mxfp8``. The window bench counts a sparse issue cycle as two dense ones, and the
+summary fails if any issue cycle of the sparse window was dense. The netlist and power steps of
+this case have not been run yet, so there is no sparse energy figure.
 
 Quantizer
 ---------
