@@ -3,13 +3,10 @@
 from . import desc, sparse
 from .cases_sparse import random_word
 from .formats import FMT_E4M3
-from .jobs import (REG_PERF_BUSY_HI, REG_PERF_BUSY_LO, REG_PERF_CTRL, REG_PERF_CYCLES_HI, REG_PERF_CYCLES_LO,
-                   REG_PERF_MACS_HI, REG_PERF_MACS_LO, RING_TAIL, ring_reg)
+from .jobs import REG_PERF_CTRL, RING_TAIL, ring_reg
 
 TILE = 128
 SPARSE_GRID_MACS = 4096
-COUNTERS = [REG_PERF_CYCLES_LO, REG_PERF_CYCLES_HI, REG_PERF_BUSY_LO, REG_PERF_BUSY_HI, REG_PERF_MACS_LO,
-            REG_PERF_MACS_HI]
 
 
 def shape_name(prefix, size):
