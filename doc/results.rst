@@ -402,7 +402,24 @@ spm   ``make pnr-spm``                          149,921  364,735.7   0          
 spm   ``make pnr-spm``                          158,066  364,735.7   0          16   372.1     45.8     559.9     19.2       proved
 spm   ``make pnr-spm``                          152,933  364,735.7   0          6    545.6     45.1     788.9     22.6       proved
 spm   ``make pnr-spm``                          152,933  364,735.7   0          0    547.3     43.3     769.8     22.5       proved
+spm   ``make pnr-spm``                          176,915  376,567.9   0          0    533.2     27.9     765.9     14.9       proved
+cmd   ``make pnr-cmd``                          92,815   22,341.9    0          0    739.5     65.6     1,157.6   50.0       proved
+dma   ``make pnr-dma``                          233,338  96,661.9    0          0    624.3     54.6     1,223.0   46.0       proved
+opf   ``make pnr-opf``                          215,893  48,338.9    0          0    1,005.3   81.8     1,556.8   52.2       proved
+acc   ``make pnr-acc``                          244,124  58,173.1    0          0    897.9     59.0     1,468.5   55.5       proved
+qnt   ``make pnr-qnt``                          399,252  91,707.2    0          0    1,078.8   74.7     1,566.9   52.7       proved
+vpu   ``make pnr-vpu``                          762,255  211,301.1   0          0    395.6     85.5     1,418.7   53.2       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
+
+The last seven rows are the layouts of the RTL with the scratchpad's request queues, before
+2:4 sparsity: spm with its queues and eleventh port, cmd with the staged semaphore write, dma
+with its store and load path changes, opf, acc, qnt and vpu with the request protocol. Each ran
+on two threads with the committed config and SDC, in its first run (``make pnr-<unit>
+NUM_CORES=2``), and each passes. The vpu equivalence check ran on its own after the layout
+(``make equiv-vpu``) because it needs some 13.6 GB. The spm layout took about 5 minutes, cmd
+4, acc 15, qnt 13, opf 5, dma 22 and vpu 31 with 10 more for its equivalence check, on a
+machine shared with other jobs. The sparse RTL of opf, dpe, acc and qnt has not been laid out
+(known issues).
 
 The spm rows are the first run, at 45% core utilization, the fourth run, with
 its own floorplan and routes up to M9, and the fifth, which routes up to M8,
