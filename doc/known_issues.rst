@@ -51,7 +51,9 @@ Failing tests and missed targets
        keeps 95% of the rate that the same streams reach with the grid idle
      - Listed as a miss after more than two attempts. With the request queues the grid reaches
        99.32% at 256 x 256 x 512, but the DMA moves 0.758 beats per cycle each way against 0.992
-       with the grid idle, 82.7% of its rate. Seven rules were measured on the merged RTL
+       with the grid idle, 82.7% of its rate, and at 512 x 512 x 512 (``make perf-spm
+       PERF_SIZE="512 512 512"``) the grid reaches 99.69% and the DMA 0.819 against 0.992,
+       82.6% of its rate. Seven rules were measured on the merged RTL
        (performance document, "How the grid is kept busy"): an urgency distance of 19, 8 or 3
        issues gave the DMA 76.4%, 82.7% and 83.9% with the grid at 99.4% to 99.0%; ranking the
        operand ports below every other port while they are not urgent gave 83.3% to 91.8% but
@@ -126,10 +128,6 @@ Features and checks not yet done
        write and two timing fixes) and have not been laid out again, so their layouts and
        equivalence proofs are still to be made. ``make netlist`` and ``make power`` were not run
        on the new small-build netlist either, so the energy figures are those of release 1.0.
-   * - Utilization of the 512 x 512 x 512 scratchpad case on the request queue RTL
-     - ``make perf-release`` was not run whole on this RTL. Its DRAM case was run alone (``make
-       perf-dram PERF_SIZE="512 512 512"``, 94.01%), and the scratchpad case at 256 x 256 x 512
-       (``make perf-spm``) as listed above, but not the 512-cube scratchpad case.
    * - 2:4 structured sparsity
      - Specified in the architecture and the plan review (R12, R14, R16) but not built: no
        specification section, model, RTL or test yet.

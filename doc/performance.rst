@@ -148,11 +148,11 @@ All runs use seed 1. The DRAM model answers after 80 cycles and reorders between
      - 16,384
      - 99.32%
      - 95%, and the DMA at 95% of its grid-idle rate, missed (see the next table)
-   * - ``make perf-spm PERF_SIZE="512 512 512"`` (release 1.0 RTL, not run on the queues)
+   * - ``make perf-spm PERF_SIZE="512 512 512"``
      - 512 x 512 x 512
-     - 65,633
+     - 65,743
      - 65,536
-     - 99.85%
+     - 99.69%
      - 95%, and the DMA at 95% of its grid-idle rate, missed (see the next table)
    * - ``make perf-spm-load``
      - 256 x 256 x 512
@@ -180,16 +180,15 @@ The grid-idle figures come from the ``spm_idle_mxfp8_*`` run that the same targe
      - 0.992
      - 82.71% read, 82.66% written (target 95%, missed)
    * - ``make perf-spm PERF_SIZE="512 512 512"``
-     - 0.678
-     - 0.678
+     - 0.819
+     - 0.819
      - 0.992
      - 0.992
-     - 68.32% read, 68.30% written (target 95%, missed)
+     - 82.56% read, 82.55% written (target 95%, missed)
 
-The first row was measured on the RTL with the request queues, and the 512-cube row on the
-release 1.0 RTL with the grid-idle judgement in place, by a ``make perf-release`` whose DRAM run
-gave 94.00%. On the release 1.0 RTL the first row was 99.40% with the DMA at 0.680 beats per
-cycle (68.55%). The DRAM run at 512 x 512 x 512 gives 94.01% on the request queue RTL. The
+Both rows were measured on the RTL with the request queues. On the release 1.0 RTL the
+512-cube run gave 99.85% with the DMA at 0.678 beats per cycle (68.32%), and the first row
+99.40% with the DMA at 0.680 beats per cycle (68.55%). The DRAM run at 512 x 512 x 512 gives 94.01% on the request queue RTL. The
 256 x 256 x 512 run took 16,483 cycles, where the released figures give 16,490 (99.36%) and
 0.681 beats per cycle. We did not find the cause of the difference. With the grid idle the
 streams move 0.992 beats per cycle each way, so the DMA keeps about two thirds of its rate while
@@ -200,8 +199,10 @@ runs that ``make perf-release`` makes. On a machine shared with other jobs the s
 163 s and 181 s (about 420 s each when it was busier), and the model took 59 s to write the DRAM
 case and 563 s to write the scratchpad case, most of the latter in the job model's byte-by-byte
 moves of the DMA streams. A whole ``make perf-release`` from an empty build folder, both cases
-written and both runs made, took 588 s. Both 512-cube rows were measured by one ``make
-perf-release`` on the RTL of this landing. On the arbiter before operand precedence the
+written and both runs made, took 588 s. On the request queue RTL the two runs of ``make
+perf-release`` were made one at a time, the DRAM run first (``make perf-dram PERF_SIZE="512 512
+512"``) and then the scratchpad run (``make perf-spm PERF_SIZE="512 512 512"``), which took
+about 14 minutes with the model's case writing on a busy machine. On the arbiter before operand precedence the
 scratchpad run gave 86.17% (76,055 cycles) and the DRAM run 93.34% (70,209 cycles).
 ``make perf-spm-load`` is the same run with the
 store stream left out, so only loads stream besides the C stores. With the old arbiter order it

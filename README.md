@@ -79,7 +79,7 @@ Release 1.0 passed every release check on its RTL. Since then every scratchpad p
 | Tests: the model's own tests, 14 unit benches over their seeds, 50 small-build and 14 large-build top-level runs (113 runs) | 108 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
 | Large-build top-level cases run before a release (24 runs and the regeneration of their cases) | all pass on the final RTL | `make test-release` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.01% on the request queue RTL (94.00% at release 1.0) | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
-| GEMM utilization with operands in the scratchpad while the DMA streams, and the DMA's rate against the same streams with the grid idle (targets 95% each) | 99.32% at 256x256x512, with the DMA at 0.758 beats per cycle each way against 0.992 idle (82.7%), so the DMA target is missed ([doc/known_issues.rst](doc/known_issues.rst)); the 512-cube case was not run on this RTL | `make perf-spm` (and `PERF_SIZE="512 512 512"` in `make perf-release`) |
+| GEMM utilization with operands in the scratchpad while the DMA streams, and the DMA's rate against the same streams with the grid idle (targets 95% each) | 99.32% at 256x256x512, with the DMA at 0.758 beats per cycle each way against 0.992 idle (82.7%); 99.69% at 512x512x512, with the DMA at 0.819 against 0.992 (82.6%); so the DMA target is missed ([doc/known_issues.rst](doc/known_issues.rst)) | `make perf-spm` (and `PERF_SIZE="512 512 512"` in `make perf-release`) |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
 | Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 1.000, BF16 in a dense layout 0.997, BF16 with its banks apart 1.000, every other element format from FP32 and BF16 at 0.999 to 1.003, E2M1 0.501; BF16 to E2M1 with its outputs on the source's banks 0.445, missed | `make test-top` (`quant_rate_*`) |
 | Transposed DMA loads and stores of 1-, 2- and 4-byte elements at 80 cycles of latency (target half the AXI rate) | 0.566 to 0.704 of the AXI rate on 64 KiB jobs, 0.727 to 0.736 sustained, on both builds; at the top level 0.56 to 0.60 on 128-row jobs, but 32-row stores of 2- and 1-byte elements miss, and short rows such as scale tables are far slower ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma`, `make test-top` (`dma_transpose_*`) |
