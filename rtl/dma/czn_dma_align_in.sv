@@ -28,7 +28,7 @@ module czn_dma_align_in
 
   logic [LANE_W-1:0] offset;
   logic started_q;
-  logic [DMA_BYTES_W-1:0] words_seen_q;
+  logic [DMA_BYTES_W-1:0] words_seen;
   logic [DMA_BYTES_W-1:0] bytes_left_q;
   logic [DMA_BYTES_W-1:0] bytes_left;
   logic [DATA_W-1:0] prev_data_q;
@@ -47,8 +47,8 @@ module czn_dma_align_in
   assign offset = row.addr[LANE_W-1:0];
   assign bytes_left = started_q ? bytes_left_q : row.bytes;
   assign out_free = !chunk_valid || chunk_ready;
-  assign first_word = (words_seen_q == '0);
-  assign last_word = (words_seen_q == row.words - 1'b1);
+  assign first_word = (words_seen == '0);
+  assign last_word = (words_seen == row.words - 1'b1);
 
   // A word emits a chunk unless it is the first of a multi-word row that
   // starts mid-word
@@ -72,7 +72,6 @@ module czn_dma_align_in
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
-      words_seen_q <= '0;
       flush_q <= 1'b0;
       chunk_valid <= 1'b0;
     end else begin
@@ -81,14 +80,44 @@ module czn_dma_align_in
       end
       if (row_valid && row_ready) begin
         started_q <= 1'b0;
-        words_seen_q <= '0;
-        flush_q <= 1'b0;
+        flush_q   <= 1'b0;
       end else if (word_fire) begin
         started_q <= started_q || emit;
-        words_seen_q <= words_seen_q + 1'b1;
-        flush_q <= last_word;
+        flush_q   <= last_word;
       end
     end
+  end
+
+  // Word count
+  // word_fire follows the downstream ready and arrives late, and synthesis folded it into
+  // the carry of a plain increment. So only the low bits count, and the high bits take
+  // an increment that was registered while the low bits wound up.
+  localparam int unsigned COUNT_LOW_W = 4;
+  localparam int unsigned COUNT_HIGH_W = DMA_BYTES_W - COUNT_LOW_W;
+
+  logic [ COUNT_LOW_W-1:0] words_low_q;
+  logic [COUNT_HIGH_W-1:0] words_high_q;
+  logic [COUNT_HIGH_W-1:0] words_high_plus_q;
+
+  assign words_seen = {words_high_q, words_low_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_low_q  <= '0;
+      words_high_q <= '0;
+    end else if (row_valid && row_ready) begin
+      words_low_q  <= '0;
+      words_high_q <= '0;
+    end else if (word_fire) begin
+      words_low_q <= words_low_q + 1'b1;
+      if (&words_low_q) begin
+        words_high_q <= words_high_plus_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    words_high_plus_q <= words_high_q + 1'b1;
   end
 
   always_ff @(posedge clk) begin

@@ -32,7 +32,7 @@ module czn_dma_align_out
 
   logic [LANE_W-1:0] offset;
   logic [LANE_W-1:0] end_lane;
-  logic [DMA_BYTES_W-1:0] chunks_seen_q;
+  logic [DMA_BYTES_W-1:0] chunks_seen;
   logic [DMA_ADDR_W-LANE_W-1:0] word_index_q;
   logic [DATA_W-1:0] prev_data_q;
   logic prev_poison_q;
@@ -54,8 +54,8 @@ module czn_dma_align_out
   assign offset = row.addr[LANE_W-1:0];
   assign end_lane = offset + row.bytes[LANE_W-1:0];
   assign out_free = !word_valid || word_ready;
-  assign first_chunk = (chunks_seen_q == '0);
-  assign last_chunk = (chunks_seen_q == row.chunks - 1'b1);
+  assign first_chunk = (chunks_seen == '0);
+  assign last_chunk = (chunks_seen == row.chunks - 1'b1);
   assign needs_flush = (row.words != row.chunks);
   assign emit = flush_q || chunk_fire;
   assign chunk_ready = row_valid && !flush_q && out_free;
@@ -85,7 +85,6 @@ module czn_dma_align_out
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chunks_seen_q <= '0;
       flush_q <= 1'b0;
       word_valid <= 1'b0;
     end else begin
@@ -93,13 +92,43 @@ module czn_dma_align_out
         word_valid <= emit;
       end
       if (row_valid && row_ready) begin
-        chunks_seen_q <= '0;
         flush_q <= 1'b0;
       end else if (chunk_fire) begin
-        chunks_seen_q <= chunks_seen_q + 1'b1;
         flush_q <= last_chunk;
       end
     end
+  end
+
+  // Chunk count
+  // chunk_fire follows the downstream ready and arrives late, and synthesis folded it into
+  // the carry of a plain increment. So only the low bits count, and the high bits take
+  // an increment that was registered while the low bits wound up.
+  localparam int unsigned COUNT_LOW_W = 4;
+  localparam int unsigned COUNT_HIGH_W = DMA_BYTES_W - COUNT_LOW_W;
+
+  logic [ COUNT_LOW_W-1:0] chunks_low_q;
+  logic [COUNT_HIGH_W-1:0] chunks_high_q;
+  logic [COUNT_HIGH_W-1:0] chunks_high_plus_q;
+
+  assign chunks_seen = {chunks_high_q, chunks_low_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunks_low_q  <= '0;
+      chunks_high_q <= '0;
+    end else if (row_valid && row_ready) begin
+      chunks_low_q  <= '0;
+      chunks_high_q <= '0;
+    end else if (chunk_fire) begin
+      chunks_low_q <= chunks_low_q + 1'b1;
+      if (&chunks_low_q) begin
+        chunks_high_q <= chunks_high_plus_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chunks_high_plus_q <= chunks_high_q + 1'b1;
   end
 
   always_ff @(posedge clk) begin

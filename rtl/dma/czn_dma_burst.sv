@@ -13,6 +13,7 @@ module czn_dma_burst
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic       [(1<<DMA_SLOT_W)-1:0] slot_failed,
+    input  logic       [(1<<DMA_SLOT_W)-1:0] slot_failed_next,
     input  logic                             row_in_valid,
     output logic                             row_in_ready,
     input  dma_row_t                         row_in,
@@ -52,7 +53,6 @@ module czn_dma_burst
   logic [DMA_SLOT_W-1:0] burst_slot_q;
   logic burst_fire;
   logic burst_load;
-  logic burst_synthetic;
 
   // Burst length
   assign page_room = (PAGE_BEATS_W + 1)'(PAGE_BEATS) -
@@ -118,24 +118,31 @@ module czn_dma_burst
   always_ff @(posedge clk) begin
     if (burst_load && row_valid_q) begin
       burst_addr_q <= beat_addr_q;
-      burst_len_q <= AXI_LEN_W'(len - 1'b1);
-      burst_synthetic_q <= slot_failed[slot_q];
+      burst_len_q  <= AXI_LEN_W'(len - 1'b1);
       burst_slot_q <= slot_q;
     end
   end
 
   // A burst held here when its slot fails turns synthetic before it is pushed, so only
-  // the bursts already in the request slice follow the error response. The failed
-  // flags decode the parent's error flops, so this adds one small mux to the push.
-  assign burst_synthetic = burst_synthetic_q || slot_failed[burst_slot_q];
+  // the bursts already in the request slice follow the error response. The flag is a
+  // flop so that the push, and through it the row state, does not wait on the slot
+  // lookup. It is set from the failed flags of the next cycle (the parent's error flops
+  // at their D side), which keeps it equal to a lookup of the current flags.
+  always_ff @(posedge clk) begin
+    if (burst_load) begin
+      burst_synthetic_q <= slot_failed[slot_q] || slot_failed_next[slot_q];
+    end else begin
+      burst_synthetic_q <= burst_synthetic_q || slot_failed_next[burst_slot_q];
+    end
+  end
 
   // Outputs
-  assign axi_valid = burst_valid_q && !burst_synthetic && info_ready;
+  assign axi_valid = burst_valid_q && !burst_synthetic_q && info_ready;
   assign axi_addr = {burst_addr_q, LANE_W'(0)};
   assign axi_len = burst_len_q;
-  assign info_valid = burst_valid_q && (burst_synthetic || axi_ready);
+  assign info_valid = burst_valid_q && (burst_synthetic_q || axi_ready);
   assign info.len = burst_len_q;
-  assign info.synthetic = burst_synthetic;
+  assign info.synthetic = burst_synthetic_q;
   assign info.slot = burst_slot_q;
 
 endmodule

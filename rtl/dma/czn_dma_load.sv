@@ -75,6 +75,8 @@ module czn_dma_load
   logic unpack_valid;
   logic unpack_ready;
   dma_xform_t unpack_xform;
+  logic unpack_bypass;
+  logic unpack_fp6;
   logic xpose_push_ready;
   logic xpose_valid;
   logic xpose_ready;
@@ -250,18 +252,19 @@ module czn_dma_load
   );
 
   // Registered settings, so the unpacker's shifts start from a flop rather than the queue's
-  // read select
+  // read select. The packing mode is also decoded ahead of the slice, because its two
+  // flags select the whole byte buffer and sit in front of its enables.
   czn_skid #(
-      .WIDTH($bits(dma_xform_t))
+      .WIDTH($bits(dma_xform_t) + 2)
   ) u_unpack_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (unpack_head_valid),
       .in_ready (unpack_head_ready),
-      .in_data  (unpack_head),
+      .in_data  ({unpack_head, (unpack_head.pack == PACK_NONE), (unpack_head.pack == PACK_FP6)}),
       .out_valid(unpack_valid),
       .out_ready(unpack_ready),
-      .out_data (unpack_xform)
+      .out_data ({unpack_xform, unpack_bypass, unpack_fp6})
   );
 
   czn_fifo #(
@@ -309,31 +312,45 @@ module czn_dma_load
       .row      (src_row)
   );
 
+  // Failed flags now and after this edge
+  axi_resp_e error_next[SLOTS];
+  logic [SLOTS-1:0] slot_failed_next;
+
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
+      error_next[slot] = error_q[slot];
+      if (dispatch && !job_invalid && (next_slot_q == DMA_SLOT_W'(slot))) begin
+        error_next[slot] = AXI_RESP_OKAY;
+      end else if (beat_take && !info.synthetic && (info.slot == DMA_SLOT_W'(slot)) &&
+                   (error_q[slot] == AXI_RESP_OKAY) &&
+                   ((r_resp == AXI_RESP_SLVERR) || (r_resp == AXI_RESP_DECERR))) begin
+        error_next[slot] = r_resp;
+      end
       slot_failed[slot] = (error_q[slot] != AXI_RESP_OKAY);
+      slot_failed_next[slot] = (error_next[slot] != AXI_RESP_OKAY);
     end
   end
 
   czn_dma_burst #(
       .BYTES(BYTES)
   ) u_burst (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slot_failed  (slot_failed),
-      .row_in_valid (src_row_valid),
-      .row_in_ready (src_row_ready),
-      .row_in       (src_row),
-      .row_out_valid(fwd_row_valid),
-      .row_out_ready(fwd_row_ready),
-      .row_out      (fwd_row),
-      .axi_valid    (burst_ar_valid),
-      .axi_ready    (burst_ar_ready),
-      .axi_addr     (burst_ar_addr),
-      .axi_len      (burst_ar_len),
-      .info_valid   (info_push_valid),
-      .info_ready   (info_push_ready),
-      .info         (info_push)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_failed     (slot_failed),
+      .slot_failed_next(slot_failed_next),
+      .row_in_valid    (src_row_valid),
+      .row_in_ready    (src_row_ready),
+      .row_in          (src_row),
+      .row_out_valid   (fwd_row_valid),
+      .row_out_ready   (fwd_row_ready),
+      .row_out         (fwd_row),
+      .axi_valid       (burst_ar_valid),
+      .axi_ready       (burst_ar_ready),
+      .axi_addr        (burst_ar_addr),
+      .axi_len         (burst_ar_len),
+      .info_valid      (info_push_valid),
+      .info_ready      (info_push_ready),
+      .info            (info_push)
   );
 
   // Registered request so that the AR arbitration does not reach back into the walk
@@ -433,13 +450,7 @@ module czn_dma_load
       finished_q <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (dispatch && !job_invalid && (next_slot_q == DMA_SLOT_W'(slot))) begin
-          error_q[slot] <= AXI_RESP_OKAY;
-        end else if (beat_take && !info.synthetic && (info.slot == DMA_SLOT_W'(slot)) &&
-                     (error_q[slot] == AXI_RESP_OKAY) &&
-                     ((r_resp == AXI_RESP_SLVERR) || (r_resp == AXI_RESP_DECERR))) begin
-          error_q[slot] <= r_resp;
-        end
+        error_q[slot] <= error_next[slot];
         if (dispatch && !job_invalid && (next_slot_q == DMA_SLOT_W'(slot))) begin
           finished_q[slot] <= 1'b0;
         end else if (spm_done_valid && (spm_done_slot == DMA_SLOT_W'(slot))) begin
@@ -471,19 +482,21 @@ module czn_dma_load
   czn_dma_unpack #(
       .BYTES(BYTES)
   ) u_unpack (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .xform_valid(unpack_valid),
-      .xform_ready(unpack_ready),
-      .xform      (unpack_xform),
-      .in_valid   (aligned_valid),
-      .in_ready   (aligned_ready),
-      .in_data    (aligned_data),
-      .in_tag     (aligned_tag),
-      .out_valid  (unpacked_valid),
-      .out_ready  (unpacked_ready),
-      .out_data   (unpacked_data),
-      .out_tag    (unpacked_tag)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .xform_valid (unpack_valid),
+      .xform_ready (unpack_ready),
+      .xform       (unpack_xform),
+      .xform_bypass(unpack_bypass),
+      .xform_fp6   (unpack_fp6),
+      .in_valid    (aligned_valid),
+      .in_ready    (aligned_ready),
+      .in_data     (aligned_data),
+      .in_tag      (aligned_tag),
+      .out_valid   (unpacked_valid),
+      .out_ready   (unpacked_ready),
+      .out_data    (unpacked_data),
+      .out_tag     (unpacked_tag)
   );
 
   czn_dma_xpose #(

@@ -38,6 +38,8 @@ module czn_dma_pack
   logic [DMA_BYTES_W-1:0] elems_left;
   logic [DMA_BYTES_W-1:0] elems_step;
   logic [8:0] limit;
+  logic [8:0] limit_first;
+  logic [8:0] limit_next;
   logic [DATA_W-1:0] masked;
   logic [FP6_STEP*8-1:0] squeezed;
 
@@ -68,7 +70,13 @@ module czn_dma_pack
   // Element mask
   assign elems_left = started_q ? elems_left_q : DMA_BYTES_W'(xform.row_len);
   assign elems_step = fp6 ? DMA_BYTES_W'(BYTES) : DMA_BYTES_W'(2 * BYTES);
-  assign limit = (elems_left > DMA_BYTES_W'(2 * BYTES)) ? 9'(2 * BYTES) : 9'(elems_left);
+
+  // Both limits are clamped before started_q picks one, so the lane masks do not wait for
+  // the select and a 27-bit compare after it
+  assign limit_first = (DMA_BYTES_W'(xform.row_len) > DMA_BYTES_W'(2 * BYTES)) ? 9'(2 * BYTES) :
+      9'(xform.row_len);
+  assign limit_next = (elems_left_q > DMA_BYTES_W'(2 * BYTES)) ? 9'(2 * BYTES) : 9'(elems_left_q);
+  assign limit = started_q ? limit_next : limit_first;
 
   always_comb begin
     masked = in_data;

@@ -434,31 +434,45 @@ module czn_dma_store
       .row      (dst_row)
   );
 
+  // Failed flags now and after this edge
+  axi_resp_e error_next[SLOTS];
+  logic [SLOTS-1:0] slot_failed_next;
+
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
+      error_next[slot] = error_q[slot];
+      if (dispatch && !job_invalid && (next_slot_q == DMA_SLOT_W'(slot))) begin
+        error_next[slot] = AXI_RESP_OKAY;
+      end else if (b_fire && (bslot == DMA_SLOT_W'(slot)) &&
+                   (error_q[slot] == AXI_RESP_OKAY) &&
+                   ((b_resp == AXI_RESP_SLVERR) || (b_resp == AXI_RESP_DECERR))) begin
+        error_next[slot] = b_resp;
+      end
       slot_failed[slot] = (error_q[slot] != AXI_RESP_OKAY);
+      slot_failed_next[slot] = (error_next[slot] != AXI_RESP_OKAY);
     end
   end
 
   czn_dma_burst #(
       .BYTES(BYTES)
   ) u_burst (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slot_failed  (slot_failed),
-      .row_in_valid (dst_row_valid),
-      .row_in_ready (dst_row_ready),
-      .row_in       (dst_row),
-      .row_out_valid(dst_fwd_valid),
-      .row_out_ready(dst_fwd_ready),
-      .row_out      (dst_fwd),
-      .axi_valid    (burst_aw_valid),
-      .axi_ready    (burst_aw_ready),
-      .axi_addr     (burst_aw_addr),
-      .axi_len      (burst_aw_len),
-      .info_valid   (info_push_valid),
-      .info_ready   (info_push_ready),
-      .info         (info_push)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slot_failed     (slot_failed),
+      .slot_failed_next(slot_failed_next),
+      .row_in_valid    (dst_row_valid),
+      .row_in_ready    (dst_row_ready),
+      .row_in          (dst_row),
+      .row_out_valid   (dst_fwd_valid),
+      .row_out_ready   (dst_fwd_ready),
+      .row_out         (dst_fwd),
+      .axi_valid       (burst_aw_valid),
+      .axi_ready       (burst_aw_ready),
+      .axi_addr        (burst_aw_addr),
+      .axi_len         (burst_aw_len),
+      .info_valid      (info_push_valid),
+      .info_ready      (info_push_ready),
+      .info            (info_push)
   );
 
   // Registered request so that the AW arbitration does not reach back into the walk
@@ -621,13 +635,7 @@ module czn_dma_store
       sent_q <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (dispatch && !job_invalid && (next_slot_q == DMA_SLOT_W'(slot))) begin
-          error_q[slot] <= AXI_RESP_OKAY;
-        end else if (b_fire && (bslot == DMA_SLOT_W'(slot)) &&
-                     (error_q[slot] == AXI_RESP_OKAY) &&
-                     ((b_resp == AXI_RESP_SLVERR) || (b_resp == AXI_RESP_DECERR))) begin
-          error_q[slot] <= b_resp;
-        end
+        error_q[slot] <= error_next[slot];
         if (dispatch && !job_invalid && (next_slot_q == DMA_SLOT_W'(slot))) begin
           sent_q[slot] <= 1'b0;
         end else if (beat_take && word_job_last && (info.slot == DMA_SLOT_W'(slot))) begin

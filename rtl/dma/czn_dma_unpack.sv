@@ -17,6 +17,8 @@ module czn_dma_unpack
     input  logic                         xform_valid,
     output logic                         xform_ready,
     input  dma_xform_t                   xform,
+    input  logic                         xform_bypass,
+    input  logic                         xform_fp6,
     input  logic                         in_valid,
     output logic                         in_ready,
     input  logic           [BYTES*8-1:0] in_data,
@@ -59,15 +61,17 @@ module czn_dma_unpack
   logic [DATA_W+7:0] window;
   logic [DATA_W-1:0] unpacked;
   logic [8:0] limit;
+  logic [8:0] limit_first;
+  logic [8:0] limit_next;
   logic [DMA_BYTES_W-1:0] elems_step;
   logic unused_xform;
   logic [BUF_BYTES*8-1:0] place_mask;
 
-  assign unused_xform = ^{xform.transpose, xform.elem_size_log2};
-  assign bypass = (xform.pack == PACK_NONE);
+  assign unused_xform = ^{xform.pack, xform.transpose, xform.elem_size_log2};
+  assign bypass = xform_bypass;
   assign place_mask = (BUF_BYTES * 8)'({DATA_W{1'b1}});
   assign out_free = !out_valid || out_ready;
-  assign step = (xform.pack == PACK_FP6) ? LEVEL_W'(FP6_STEP) : LEVEL_W'(BYTES);
+  assign step = xform_fp6 ? LEVEL_W'(FP6_STEP) : LEVEL_W'(BYTES);
   assign need = step + ((xform.bit_offset != '0) ? LEVEL_W'(1) : LEVEL_W'(0));
   assign out_left = started_q ? out_left_q : xform.out_bytes;
   assign elems_left = started_q ? elems_left_q : DMA_BYTES_W'(xform.row_len);
@@ -86,12 +90,18 @@ module czn_dma_unpack
 
   // Element extraction
   assign window = (DATA_W + 8)'(buffer_q >> xform.bit_offset);
-  assign elems_step = (xform.pack == PACK_FP6) ? DMA_BYTES_W'(BYTES) : DMA_BYTES_W'(2 * BYTES);
-  assign limit = (elems_left > DMA_BYTES_W'(2 * BYTES)) ? 9'(2 * BYTES) : 9'(elems_left);
+  assign elems_step = xform_fp6 ? DMA_BYTES_W'(BYTES) : DMA_BYTES_W'(2 * BYTES);
+
+  // Both limits are clamped before started_q picks one, so the lane masks do not wait for
+  // the select and a 27-bit compare after it
+  assign limit_first = (DMA_BYTES_W'(xform.row_len) > DMA_BYTES_W'(2 * BYTES)) ? 9'(2 * BYTES) :
+      9'(xform.row_len);
+  assign limit_next = (elems_left_q > DMA_BYTES_W'(2 * BYTES)) ? 9'(2 * BYTES) : 9'(elems_left_q);
+  assign limit = started_q ? limit_next : limit_first;
 
   always_comb begin
     for (int lane = 0; lane < BYTES; lane++) begin
-      if (xform.pack == PACK_FP6) begin
+      if (xform_fp6) begin
         unpacked[lane*8+:8] = {2'b00, window[lane*6+:6]};
         if (9'(lane) >= limit) begin
           unpacked[lane*8+:8] = '0;
