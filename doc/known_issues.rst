@@ -72,12 +72,14 @@ Failing tests and missed targets
        but the linked run then missed on two other store paths, from the new slice into the
        input realigner's word count (-41.4 ps) and the burst splitter's slot lookup into its
        beat address (-25.7 ps). The unit alone meets by 13.1 ps, and runs of RTL that differs
-       only in the other engine moved that splitter path by some 150 ps. A third attempt would
-       register the splitter's failed-slot flag per burst and the realigner's count input. The
-       link step needs some 18.5 GB and must run alone. The build links units synthesized on
-       their own and optimizes nothing across a unit boundary, so it is not the flat run of
-       the full-size design, which does not fit in the memory of our machines
-       (``make synth-czn_npu_large``).
+       only in the other engine moved that splitter path by some 150 ps. A third attempt
+       registered the splitter's synthetic flag per burst and split the realigners' counts into
+       a short low part and a registered high increment, and the unit now meets by 119.7 ps
+       (``make synth-dma SYNTH_BUILD=large``) and 207.9 ps (``make synth-dma``). The linked
+       build has not been run on it. The link step needs some 18.5 GB and must run alone. The
+       build links units synthesized on their own and optimizes nothing across a unit
+       boundary, so it is not the flat run of the full-size design, which does not fit in the
+       memory of our machines (``make synth-czn_npu_large``).
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, a ``.ci/run`` on the request
        queue RTL, gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 21

@@ -18,7 +18,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        187.5       63,014     16,762     10,089.2
-dma    ``czn_dma``       ``make synth-dma``                        138.9       181,630    38,961     38,322.3
+dma    ``czn_dma``       ``make synth-dma``                        207.9       181,942    39,053     38,425.9
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
 opf    ``czn_opf``       ``make synth-opf``                        529.5       145,172    39,248     21,780.7
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
@@ -50,18 +50,22 @@ top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
 netlists that the linked large build below is made of. Every row comes from
 the RTL with the scratchpad's request queues, on two to four threads, the dpe,
 acc, qnt and pwr rows from runs before the last changes to other units, which
-do not touch them. dma meets by only 13.1 ps, in the store's burst splitter
-(``u_store.u_burst.burst_slot_q`` to ``beat_addr_q``), a path that the
-request queues did not touch and whose slack moved by some 150 ps between runs
-of RTL that differs only in the other engine. Into the packer's buffer, which
-missed in the first linked run on this RTL, it now meets by 459.7 ps
-(``SYNTH_REPORT_TO``).
+do not touch them. The dma rows come from RTL changed after the linked run below. The
+burst splitter now keeps its synthetic flag in a flop per burst, set from the failed flags
+of the next cycle, so its push no longer waits on the slot lookup. Both realigners count
+words and chunks with a four-bit low part and a registered increment of the high part,
+because synthesis had folded the late fire into the carry of a 27-bit increment. The
+unpacker takes its packing mode decoded ahead of its settings slice, and the packer and
+unpacker clamp both element limits before the row-start select. None of this changes a
+cycle at the ports, and the dma bench logs are the same as before. The large unit meets by
+119.7 ps (``u_load.u_burst.beat_addr_q``), against 13.1 ps before, and the small one by
+207.9 ps (``u_load.u_src_walk.addr_q``).
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      180.4       63,029     16,762     10,086.6
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      13.1        501,992    101,508    94,233.3
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      119.7       502,739    101,600    94,328.5
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      441.8       541,024    144,940    79,759.4
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
@@ -165,7 +169,8 @@ word count (``u_store.u_xpose_skid.out_data_q`` to ``u_store.u_align_in.words_se
 least 818 ps (they missed by up to -731.6 ps on the release 1.0 RTL). The first linked run on
 this RTL, before the store's settings slices, missed by -19.8 ps on four endpoints from the
 transposer's settings queue into the packer, which now meet. The miss is listed in the known
-issues. The history below is that of the release 1.0 RTL.
+issues. The dma RTL has changed since this run (see the units of the large build above).
+The history below is that of the release 1.0 RTL.
 
 The row of the small build at release 1.0 came from its run on that RTL, with the
 command unit's per-semaphore take selects. It took 959 s of processor time on
