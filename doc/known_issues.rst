@@ -51,7 +51,9 @@ Failing tests and missed targets
        keeps 95% of the rate that the same streams reach with the grid idle
      - Listed as a miss after more than two attempts. With the request queues the grid reaches
        99.32% at 256 x 256 x 512, but the DMA moves 0.758 beats per cycle each way against 0.992
-       with the grid idle, 82.7% of its rate. Seven rules were measured on the merged RTL
+       with the grid idle, 82.7% of its rate, and at 512 x 512 x 512 (``make perf-spm
+       PERF_SIZE="512 512 512"``) the grid reaches 99.69% and the DMA 0.819 against 0.992,
+       82.6% of its rate. Seven rules were measured on the merged RTL
        (performance document, "How the grid is kept busy"): an urgency distance of 19, 8 or 3
        issues gave the DMA 76.4%, 82.7% and 83.9% with the grid at 99.4% to 99.0%; ranking the
        operand ports below every other port while they are not urgent gave 83.3% to 91.8% but
@@ -72,12 +74,14 @@ Failing tests and missed targets
        but the linked run then missed on two other store paths, from the new slice into the
        input realigner's word count (-41.4 ps) and the burst splitter's slot lookup into its
        beat address (-25.7 ps). The unit alone meets by 13.1 ps, and runs of RTL that differs
-       only in the other engine moved that splitter path by some 150 ps. A third attempt would
-       register the splitter's failed-slot flag per burst and the realigner's count input. The
-       link step needs some 18.5 GB and must run alone. The build links units synthesized on
-       their own and optimizes nothing across a unit boundary, so it is not the flat run of
-       the full-size design, which does not fit in the memory of our machines
-       (``make synth-czn_npu_large``).
+       only in the other engine moved that splitter path by some 150 ps. A third attempt
+       registered the splitter's synthetic flag per burst and split the realigners' counts into
+       a short low part and a registered high increment, and the unit now meets by 119.7 ps
+       (``make synth-dma SYNTH_BUILD=large``) and 207.9 ps (``make synth-dma``). The linked
+       build has not been run on it. The link step needs some 18.5 GB and must run alone. The
+       build links units synthesized on their own and optimizes nothing across a unit
+       boundary, so it is not the flat run of the full-size design, which does not fit in the
+       memory of our machines (``make synth-czn_npu_large``).
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, a ``.ci/run`` on the request
        queue RTL, gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 21
@@ -126,10 +130,6 @@ Features and checks not yet done
        write and two timing fixes) and have not been laid out again, so their layouts and
        equivalence proofs are still to be made. ``make netlist`` and ``make power`` were not run
        on the new small-build netlist either, so the energy figures are those of release 1.0.
-   * - Utilization of the 512 x 512 x 512 scratchpad case on the request queue RTL
-     - ``make perf-release`` was not run whole on this RTL. Its DRAM case was run alone (``make
-       perf-dram PERF_SIZE="512 512 512"``, 94.01%), and the scratchpad case at 256 x 256 x 512
-       (``make perf-spm``) as listed above, but not the 512-cube scratchpad case.
    * - 2:4 structured sparsity
      - Specified in the architecture and the plan review (R12, R14, R16) but not built: no
        specification section, model, RTL or test yet.
