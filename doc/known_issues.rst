@@ -63,6 +63,21 @@ Failing tests and missed targets
        half of them meet a DMA request. Steering the operand streams off the DMA's banks would
        need the queue heads' banks at the operand fetch, which is not built. The written
        figure includes the GEMM's own C tile stores, which the grid-idle run lacks.
+   * - ``make perf-spm-sparse``, a sparse MXFP8 GEMM with operands in the scratchpad while the
+       DMA streams
+     - The feature sets no target for this run and asks for its figures only, so it is judged
+       against the dense run's 95% grid and 95% DMA share for reference and fails on both. The
+       grid is busy 85.07% of the span at 256 x 256 x 512 and 82.35% at 512 x 512 x 512, and
+       the DMA keeps about 82% of its grid-idle rate each way (performance document, "Sparse
+       GEMM"). Without the DMA streams the same sparse job keeps the grid 97.90% busy, so the
+       cycles go to meetings with the DMA's banks: a sparse tile needs 40 of every 64 B-port
+       slots against 32 for a dense one. Which of the compressed rows and the metadata reads
+       loses most was not measured. ``make perf`` runs it and so fails on it.
+   * - ``make perf-dram-sparse`` at its default size
+     - The 80% target of the sparse peak holds for the 512 x 512 x 512 GEMM of ``make
+       perf-release``, which reaches 88.53%. The quick default run (256 x 256 x 512) reaches
+       69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
+       last store.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
      - -41.4 ps worst setup slack at 400 MHz on the request queue RTL, on 23 endpoints inside
        the dma store engine (Implementation results, "Whole builds"), listed as a miss after
@@ -130,9 +145,35 @@ Features and checks not yet done
        write and two timing fixes) and have not been laid out again, so their layouts and
        equivalence proofs are still to be made. ``make netlist`` and ``make power`` were not run
        on the new small-build netlist either, so the energy figures are those of release 1.0.
-   * - 2:4 structured sparsity
-     - Specified in the architecture and the plan review (R12, R14, R16) but not built: no
-       specification section, model, RTL or test yet.
+   * - 2:4 structured sparsity, closure
+     - Specified, reviewed (review M1 to M6), built in opf, dpe, acc and qnt, and tested at the
+       top level on both builds. The units whose RTL changed for it (opf, dpe, acc, qnt) have
+       not been laid out with it (``make pnr-<unit>``), so their layouts and equivalence proofs
+       of the routed netlists are still to be made.
+   * - Operand fetch staging for sparse chunks
+     - A sparse GEMM is fetched in chunks of twice the dense K blocks, so that every compressed
+       B row is one full-width read. The staging buffers are sized for those chunks and a dense
+       job uses half of them, which nearly doubles the unit (``make synth-opf SYNTH_BUILD=large``
+       184,405.5 um2 against 94,334.3 with 8-block sparse chunks, ``make synth-opf`` 47,984.6
+       against 25,859.0). The bench measures the sparse rate with prompt grants and A rows
+       aligned to a word group only, not A rows that need three requests or refused grants.
+   * - Grid area for sparse slots
+     - Each engine's tree now sums two 16-product halves, with a second final adder, and every
+       lane selects its A element from four. The MXINT8 lane order of the sparse mode puts a
+       lane's four candidates elsewhere than in the other pairs, so each lane has a 9-input A
+       multiplexer rather than a 5-input one. ``make synth-dpe`` grew from 289,613 to 358,751
+       cells and ``make synth-dpe SYNTH_BUILD=large`` from 1,095,612 to 1,367,158. A lane order
+       shared by all pairs would save most of the multiplexer but changes the specification's
+       lane table.
+   * - Quantizer latency and pruned BF16 rate
+     - The pruning rank stage adds one cycle of latency to every QUANT, dense ones included.
+       With ``prune`` and the row output, a BF16 source runs at 0.89 source pairs a cycle,
+       because the four metadata words cost the row port four cycles a tile (performance
+       document, "Quantizer").
+   * - Unwritten scratchpad bytes in the model
+     - The model takes a scratchpad byte that nothing wrote as zero, while the simulated
+       scratchpad holds whatever an earlier case or job left there. A case that stores such a
+       gap fails for that reason alone, so the generators keep stored ranges free of gaps.
    * - Vector unit cases at the top level
      - Six VECTOR cases (``vector_*``) run on the small build: FP32 and BF16 arithmetic, the
        three functions over every input class, reductions, a fault on one ring while another
