@@ -183,6 +183,18 @@ def shuf(items, count, source):
     return result.stdout.splitlines()
 
 
+def changed_lines(revision, name):
+    """Line numbers of a file that were added or changed since a git revision."""
+    command = ["git", "diff", "--no-color", "--no-ext-diff", "-U0", revision, "--", name]
+    result = subprocess.run(command, capture_output=True, text=True, check=True)
+    lines = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(hunk.group(1))
+        length = 1 if hunk.group(2) is None else int(hunk.group(2))
+        lines.update(range(start, start + length))
+    return lines
+
+
 def bench_for(benches, unit, name):
     for key, bench in benches.items():
         if ("/" in key or "*" in key) and fnmatch.fnmatch(name, key):
@@ -201,6 +213,8 @@ def main():
     parser.add_argument("--bench", action="append", default=[],
                         help="unit=bench or file-glob=bench, where the bench is not named "
                              "after the unit")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only lines added or changed since this git revision")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -221,7 +235,10 @@ def main():
                 else None)
         if kind is None:
             continue
+        changed = changed_lines(args.since, name) if args.since else None
         for number, text in enumerate(Path(name).read_text().splitlines(), start=1):
+            if changed is not None and number not in changed:
+                continue
             if (name, str(number)) not in taken and faults(text):
                 candidates[kind].append(f"{name}:{number}")
 
@@ -250,7 +267,7 @@ def main():
         next_id += 1
 
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS)
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(drawn)} rows added, {len(rows)} in {TABLE.name}")
