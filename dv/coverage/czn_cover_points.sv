@@ -466,6 +466,224 @@ module czn_cover_spm_arb #(
 
 endmodule
 
+// Sparse slots on the grid inputs. opf drives metadata 0 in dense slots and for columns past
+// N, so a zero word is never counted as repeated positions or as a pruned position.
+module czn_cover_sparse_grid #(
+    parameter int unsigned GRID  = 4,
+    parameter int unsigned BUS_W = 272
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             valid,
+    input logic                             sparse,
+    input logic [     2:0]                  fmt_a,
+    input logic [     2:0]                  fmt_b,
+    input logic [GRID-1:0][BUS_W-1:0]       a_bus,
+    input logic [GRID-1:0][BUS_W-1:0]       b_bus,
+    input logic [GRID-1:0][      1:0][31:0] b_meta
+);
+
+  localparam logic [2:0] E5M2 = 3'd1;
+  localparam logic [2:0] E2M1 = 3'd4;
+  localparam logic [2:0] INT8 = 3'd5;
+
+  logic int8_pair;
+  logic e2m1_pair;
+  logic repeated;
+  logic [31:0] a_infinite;
+  logic [31:0] pruned;
+
+  // The element data leads the bus word, ahead of the two scales
+  logic [GRID-1:0][255:0] a_data;
+  logic [GRID-1:0][255:0] b_data;
+
+  for (genvar i = 0; i < GRID; i++) begin : g_data
+    assign a_data[i] = a_bus[i][BUS_W-1-:256];
+    assign b_data[i] = b_bus[i][BUS_W-1-:256];
+  end
+
+  assign int8_pair = fmt_a == INT8 || fmt_b == INT8;
+  assign e2m1_pair = fmt_a == E2M1 && fmt_b == E2M1;
+
+  // Every A row meets every B column, so the A rows and B halves are searched separately
+  always_comb begin
+    logic [1:0] first;
+    logic [1:0] second;
+    logic kept_nonzero;
+    first = '0;
+    second = '0;
+    kept_nonzero = 1'b0;
+    repeated = 1'b0;
+    a_infinite = '0;
+    pruned = '0;
+    for (int i = 0; i < GRID; i++) begin
+      for (int p = 0; p < 32; p++) begin
+        if (fmt_a == E5M2 && a_data[i][8*p+:7] == 7'h7C) a_infinite[p] = 1'b1;
+      end
+    end
+    for (int j = 0; j < GRID; j++) begin
+      for (int h = 0; h < 2; h++) begin
+        if (b_meta[j][h] != '0) begin
+          for (int g = 0; g < 8; g++) begin
+            first  = b_meta[j][h][4*g+:2];
+            second = b_meta[j][h][4*g+2+:2];
+            if (fmt_b == E2M1) begin
+              kept_nonzero = b_data[j][128*h+8*g+:8] != '0;
+            end else begin
+              kept_nonzero = b_data[j][128*h+16*g+:16] != '0;
+            end
+            if (first == second && kept_nonzero) repeated = 1'b1;
+            for (int q = 0; q < 4; q++) begin
+              if (2'(q) != first && 2'(q) != second) pruned[4*g+q] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Pair classes
+  c_sparse_plain :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && sparse && !int8_pair && !e2m1_pair);
+  c_sparse_e2m1 :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && sparse && e2m1_pair);
+  c_sparse_int8 :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && sparse && int8_pair);
+
+  // Dense and sparse slots back to back
+  c_sparse_after_dense :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && !sparse ##1 valid && sparse);
+  c_dense_after_sparse :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && sparse ##1 valid && !sparse);
+
+  c_sparse_repeated_position :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && sparse && repeated);
+  c_sparse_a_inf_pruned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid && sparse && (a_infinite & pruned) != '0);
+
+endmodule
+
+// Kept B elements of the last K block that opf zeroes by the position their metadata names
+module czn_cover_sparse_k_tail #(
+    parameter int unsigned COLUMNS = 16
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     issue,
+    input logic                     tail_block,
+    input logic [        4:0]       k_tail,
+    input logic [        5:0]       cols,
+    input logic [COLUMNS-1:0][31:0] meta
+);
+
+  logic masked;
+
+  always_comb begin
+    masked = 1'b0;
+    for (int c = 0; c < COLUMNS; c++) begin
+      for (int e = 0; e < 16; e++) begin
+        if (c < int'(cols) && 5'(4 * (e / 2)) + 5'(meta[c][2*e+:2]) >= k_tail) masked = 1'b1;
+      end
+    end
+  end
+
+  c_sparse_kept_past_k :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue && tail_block && k_tail != '0 && masked);
+
+endmodule
+
+// Sparse GEMM jobs as the walker checks them
+module czn_cover_sparse_job #(
+    parameter int unsigned TILE_COLS = 16
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        job_check,
+    input logic        sparse,
+    input logic        invalid,
+    input logic [15:0] n,
+    input logic [15:0] meta_stride,
+    input logic [15:0] k_blocks
+);
+
+  c_sparse_n_partial :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_check && sparse && !invalid && 32'(n) % TILE_COLS != 0);
+  c_sparse_meta_stride_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_check && sparse && meta_stride < k_blocks);
+  c_sparse_meta_stride_odd :
+  cover property (@(posedge clk) disable iff (!rst_n) job_check && sparse && meta_stride[0]);
+
+endmodule
+
+// QUANT jobs with pruning as the quantizer takes them
+module czn_cover_prune_job (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        job_fire,
+    input logic        job_valid,
+    input logic        prune,
+    input logic        row_en,
+    input logic        col_en,
+    input logic [15:0] n,
+    input logic [15:0] meta_stride
+);
+
+  logic [15:0] meta_blocks;
+
+  assign meta_blocks = 16'((32'(n) + 32'd31) >> 5);
+
+  c_prune_rows :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_fire && job_valid && prune && row_en && !col_en);
+  c_prune_cols :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_fire && job_valid && prune && !row_en && col_en);
+  c_prune_both :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_fire && job_valid && prune && row_en && col_en);
+  c_prune_meta_stride_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_fire && prune && row_en && meta_stride < meta_blocks);
+  c_prune_meta_stride_odd :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_fire && prune && row_en && meta_stride[0]);
+
+endmodule
+
+// Metadata words of pruned rows, with the zero-row word for rows past M
+module czn_cover_prune_meta #(
+    parameter int unsigned WORD_SEL_W = 2,
+    parameter int unsigned COUNT_W    = 6
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  meta_push,
+    input logic [WORD_SEL_W-1:0] word,
+    input logic [   COUNT_W-1:0] count,
+    input logic [         255:0] data
+);
+
+  logic pad;
+
+  always_comb begin
+    pad = 1'b0;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (8 * int'(word) + slot >= int'(count) && data[32*slot+:32] == 32'h4444_4444) begin
+        pad = 1'b1;
+      end
+    end
+  end
+
+  c_prune_pad_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) meta_push && pad);
+
+endmodule
+
+
 // Bindings
 
 // The walker checks a job in the cycle after it takes it, from its registered body
@@ -619,4 +837,68 @@ bind czn_spm_arb czn_cover_spm_arb #(
     .req_valid (req_valid),
     .req_grant (req_grant),
     .rmw_held  (held_q != '0)
+);
+
+bind czn_dpe_grid czn_cover_sparse_grid #(
+    .GRID (GRID),
+    .BUS_W($bits(czn_pkg::opnd_bus_t))
+) u_cover_sparse_grid (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .valid (opf_dpe_ctrl.valid),
+    .sparse(opf_dpe_ctrl.sparse),
+    .fmt_a (opf_dpe_ctrl.fmt_a),
+    .fmt_b (opf_dpe_ctrl.fmt_b),
+    .a_bus (opf_dpe_a_bus),
+    .b_bus (opf_dpe_b_bus),
+    .b_meta(opf_dpe_b_meta)
+);
+
+bind czn_opf_issue czn_cover_sparse_k_tail #(
+    .COLUMNS(2 * ENTRIES)
+) u_cover_sparse_k_tail (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .issue     (issue && chunk.sparse),
+    .tail_block(k_tail_block),
+    .k_tail    (chunk.k_tail),
+    .cols      (chunk.cols),
+    .meta      (meta_bits)
+);
+
+bind czn_opf_walk czn_cover_sparse_job #(
+    .TILE_COLS(4 * GRID)
+) u_cover_sparse_job (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .job_check  (state_q == WALK_CHECK),
+    .sparse     (body_q.sparse),
+    .invalid    (body_invalid),
+    .n          (body_q.n),
+    .meta_stride(16'(body_q.meta_stride)),
+    .k_blocks   (16'(k_blocks))
+);
+
+bind czn_qnt czn_cover_prune_job u_cover_prune_job (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .job_fire   (job_fire),
+    .job_valid  (job_valid),
+    .prune      (body.prune),
+    .row_en     (body.row_en),
+    .col_en     (body.col_en),
+    .n          (body.n),
+    .meta_stride(16'(body.meta_stride))
+);
+
+bind czn_qnt_rows czn_cover_prune_meta #(
+    .WORD_SEL_W(WORD_SEL_W),
+    .COUNT_W   (czn_qnt_pkg::COUNT_W)
+) u_cover_prune_meta (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .meta_push(meta_push),
+    .word     (word_q),
+    .count    (meta_count_q),
+    .data     (meta_block.data)
 );
