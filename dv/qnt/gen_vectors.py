@@ -24,6 +24,7 @@ SCALE_LIMIT = {"small": 8 << 10, "large": 32 << 10}
 # Alignment that the quantizer requires of its fields, in bytes
 SRC_ALIGN = 64
 OUT_ALIGN = 32
+META_WINDOW = 256
 
 KIND_RANDOM = 0
 KIND_RATE = 1
@@ -221,9 +222,10 @@ def to_bf16_matrix(matrix):
 
 def add_meta(rng, body, layout, pad=1):
     """Prunes the job and places its metadata, one 128-byte unit per 32-row group and K block."""
-    stride = ceil_blocks(body["n"]) + rng.randint(0, pad)
+    blocks = ceil_blocks(body["n"])
+    stride = blocks + blocks % 2 + 2 * rng.randint(0, pad)
     size = ceil_blocks(body["m"]) * stride * sparse.META_STRIDE_UNIT
-    body.update(prune=1, meta_stride=stride, meta_addr=layout.elem(size, sparse.META_STRIDE_UNIT))
+    body.update(prune=1, meta_stride=stride, meta_addr=layout.elem(size, META_WINDOW))
     return body
 
 
@@ -328,8 +330,8 @@ def meta_valid(body):
     """Metadata rules of a pruned job with rows."""
     if not (body["prune"] and body["row_en"]):
         return True
-    return (body["meta_addr"] % sparse.META_STRIDE_UNIT == 0 and not body["meta_addr"] & SPM_SCALE_BASE
-            and body["meta_stride"] >= ceil_blocks(body["n"]))
+    return (body["meta_addr"] % META_WINDOW == 0 and not body["meta_addr"] & SPM_SCALE_BASE
+            and body["meta_stride"] % 2 == 0 and body["meta_stride"] >= ceil_blocks(body["n"]))
 
 
 def cross_check(spm, status, writes, other, body, matrix):
@@ -540,17 +542,22 @@ def pruned_cases(rng, build, batch_base):
             single = dict(body, row_en=row_en, col_en=col_en)
             cases.append(Case(single, matrix, group=group, role=role, delay=rng.choice((0, 40))))
 
-    # Metadata rules. Columns alone need no metadata, so their fields are ignored.
-    matrix = random_matrix(rng, 40, 40)
-    base = pruned_body(rng, build, 40, 40, 0, False, True, True)
-    cases.append(Case(dict(base, meta_addr=base["meta_addr"] + 64), matrix))
-    cases.append(Case(dict(base, meta_addr=base["meta_addr"] + 32), matrix))
-    cases.append(Case(dict(base, meta_addr=base["meta_addr"] | SPM_SCALE_BASE), matrix))
-    cases.append(Case(dict(base, meta_stride=1), matrix))
-    cases.append(Case(dict(base, meta_stride=0), matrix))
-    cases.append(Case(dict(base, row_en=0, meta_addr=base["meta_addr"] + 4, meta_stride=0), matrix))
-    cases.append(Case(dict(base, prune=0, meta_addr=base["meta_addr"] + 4, meta_stride=0), matrix))
-    cases.append(Case(dict(base, meta_stride=2), matrix))
+    # Metadata rules, each broken once beside a job on the boundary of all of them. With
+    # N = 100 the smallest stride is exactly ceil(N/32) = 4. The metadata is placed last, so
+    # moving it up by 256 bytes overlaps nothing. Columns alone need no metadata, so their
+    # fields are ignored.
+    matrix = random_matrix(rng, 40, 100)
+    base = pruned_body(rng, build, 40, 100, 0, False, True, True, tight=True)
+    edge = dict(base, meta_addr=base["meta_addr"] | META_WINDOW, meta_stride=ceil_blocks(100))
+    if edge["meta_addr"] % (2 * META_WINDOW) != META_WINDOW or edge["meta_stride"] % 2:
+        raise ValueError("metadata boundary job is off its boundary")
+    cases.append(Case(edge, matrix))
+    cases.append(Case(dict(edge, meta_addr=edge["meta_addr"] + META_WINDOW // 2), matrix))
+    cases.append(Case(dict(edge, meta_addr=edge["meta_addr"] | SPM_SCALE_BASE), matrix))
+    cases.append(Case(dict(edge, meta_stride=edge["meta_stride"] + 1), matrix))
+    cases.append(Case(dict(edge, meta_stride=edge["meta_stride"] - 2), matrix))
+    cases.append(Case(dict(edge, row_en=0, meta_addr=edge["meta_addr"] + 4, meta_stride=1), matrix))
+    cases.append(Case(dict(edge, prune=0, meta_addr=edge["meta_addr"] + 4, meta_stride=1), matrix))
 
     # Throughput at full grant rate
     for bf16 in (False, True):

@@ -138,8 +138,6 @@ module czn_qnt
   // Job checks
   localparam int unsigned SCALE_FLAG_BIT = $clog2(SPM_SCALE_BASE);
 
-  localparam int unsigned META_ALIGN_BITS = $clog2(META_STRIDE_UNIT);
-
   logic row_stores;
   logic col_stores;
   logic meta_valid;
@@ -161,11 +159,12 @@ module czn_qnt
       body.row_scale_addr[SCALE_FLAG_BIT]);
   assign col_stores = !body.col_en || (!body.col_addr[SCALE_FLAG_BIT] &&
       body.col_scale_addr[SCALE_FLAG_BIT]);
-  // Metadata of pruned rows: whole 128-byte units in the element store, one unit per K block
+  // Metadata of pruned rows: 256-byte windows of two K blocks in the element store
   assign meta_blocks = (META_STRIDE_W + 1)'(body.n >> INDEX_W) +
       (META_STRIDE_W + 1)'(body.n[INDEX_W-1:0] != '0);
-  assign meta_valid = !body.prune || !body.row_en || ((body.meta_addr[META_ALIGN_BITS-1:0] == '0) &&
-      !body.meta_addr[SCALE_FLAG_BIT] && ({1'b0, body.meta_stride} >= meta_blocks));
+  assign meta_valid = !body.prune || !body.row_en ||
+      ((body.meta_addr[META_WINDOW_BITS-1:0] == '0) && !body.meta_addr[SCALE_FLAG_BIT] &&
+      !body.meta_stride[0] && ({1'b0, body.meta_stride} >= meta_blocks));
   assign job_valid = (body.fmt <= FMT_LAST) && (body.m != '0) && (body.n != '0) &&
       src_aligned && row_aligned && col_aligned && row_stores && col_stores && meta_valid;
   assign job_empty = !body.row_en && !body.col_en;

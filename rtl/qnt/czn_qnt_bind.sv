@@ -55,7 +55,12 @@ bind czn_qnt czn_qnt_chk u_qnt_chk (
     .buffer_fill(u_xpose.lanes_fire),
     .buffer_fill_full(u_xpose.full_q[u_xpose.load_sel_q]),
     .buffer_read(u_xpose.read_issue),
-    .buffer_read_full(u_xpose.full_q[u_xpose.read_sel_q])
+    .buffer_read_full(u_xpose.full_q[u_xpose.read_sel_q]),
+    .meta_active(u_reader.active_q && u_reader.mode_q.prune && u_reader.mode_q.row_en),
+    .meta_group_addr(u_reader.meta_tile_row_q[czn_qnt_pkg::META_WINDOW_BITS-1:0]),
+    .meta_tile_addr(u_reader.meta_tile_q[czn_qnt_pkg::META_WINDOW_BITS-1:0]),
+    .meta_stride(u_reader.meta_stride_q[czn_qnt_pkg::META_WINDOW_BITS-1:0]),
+    .meta_tile_odd(u_reader.tile_col_q[0])
 );
 
 bind czn_qnt_wqueue czn_qnt_wqueue_chk #(

@@ -3,60 +3,66 @@ module czn_qnt_chk
   import czn_pkg::*;
   import czn_qnt_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          quant_cmd_job_ready,
-    input logic                          quant_cmd_done_valid,
-    input logic                          cmd_quant_done_ready,
-    input job_done_t                     quant_cmd_done,
-    input logic                          qnt_rd_spm_req_valid,
-    input logic                          spm_qnt_rd_req_ready,
-    input logic                          spm_qnt_rd_grant,
-    input spm_cmd_t                      qnt_rd_spm_req,
-    input logic      [ QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
-    input logic                          spm_qnt_rd_rsp_valid,
-    input logic                          qnt_row_wr_spm_req_valid,
-    input logic                          spm_qnt_row_wr_req_ready,
-    input logic                          spm_qnt_row_wr_grant,
-    input spm_cmd_t                      qnt_row_wr_spm_req,
-    input spm_word_t                     qnt_row_wr_spm_req_wdata,
-    input spm_mask_t                     qnt_row_wr_spm_req_wmask,
-    input logic                          qnt_col_wr_spm_req_valid,
-    input logic                          spm_qnt_col_wr_req_ready,
-    input logic                          spm_qnt_col_wr_grant,
-    input spm_cmd_t                      qnt_col_wr_spm_req,
-    input spm_word_t                     qnt_col_wr_spm_req_wdata,
-    input spm_mask_t                     qnt_col_wr_spm_req_wmask,
-    input logic                          qnt_busy,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             quant_cmd_job_ready,
+    input logic                             quant_cmd_done_valid,
+    input logic                             cmd_quant_done_ready,
+    input job_done_t                        quant_cmd_done,
+    input logic                             qnt_rd_spm_req_valid,
+    input logic                             spm_qnt_rd_req_ready,
+    input logic                             spm_qnt_rd_grant,
+    input spm_cmd_t                         qnt_rd_spm_req,
+    input logic      [    QNT_RD_WORDS-1:0] qnt_rd_spm_req_word_en,
+    input logic                             spm_qnt_rd_rsp_valid,
+    input logic                             qnt_row_wr_spm_req_valid,
+    input logic                             spm_qnt_row_wr_req_ready,
+    input logic                             spm_qnt_row_wr_grant,
+    input spm_cmd_t                         qnt_row_wr_spm_req,
+    input spm_word_t                        qnt_row_wr_spm_req_wdata,
+    input spm_mask_t                        qnt_row_wr_spm_req_wmask,
+    input logic                             qnt_col_wr_spm_req_valid,
+    input logic                             spm_qnt_col_wr_req_ready,
+    input logic                             spm_qnt_col_wr_grant,
+    input spm_cmd_t                         qnt_col_wr_spm_req,
+    input spm_word_t                        qnt_col_wr_spm_req_wdata,
+    input spm_mask_t                        qnt_col_wr_spm_req_wmask,
+    input logic                             qnt_busy,
     // Internal state
-    input logic                          running,
-    input logic      [              1:0] jobs,
-    input logic      [              1:0] row_ends,
-    input logic      [              1:0] col_ends,
-    input logic                          response_expected,
-    input logic                          response_room,
-    input logic      [              3:0] outstanding,
-    input logic                          tag_valid,
-    input logic                          read_active,
-    input logic                          tag_room_held,
-    input logic                          next_pair_held,
-    input logic                          after_pair_held,
-    input logic                          read_start,
-    input logic                          read_issue,
-    input logic                          row_blocks_of_read_job,
-    input logic                          pair_valid,
-    input logic      [  ROW_LEVEL_W-1:0] rows_level,
-    input logic      [  ROW_LEVEL_W-1:0] rows_inflight,
-    input logic      [SCALE_LEVEL_W-1:0] rows_scale_level,
-    input logic      [SCALE_LEVEL_W-1:0] rows_scale_inflight,
-    input logic      [  COL_LEVEL_W-1:0] cols_level,
-    input logic      [  COL_LEVEL_W-1:0] cols_inflight,
-    input logic      [SCALE_LEVEL_W-1:0] cols_scale_level,
-    input logic      [SCALE_LEVEL_W-1:0] cols_scale_inflight,
-    input logic                          buffer_fill,
-    input logic                          buffer_fill_full,
-    input logic                          buffer_read,
-    input logic                          buffer_read_full
+    input logic                             running,
+    input logic      [                 1:0] jobs,
+    input logic      [                 1:0] row_ends,
+    input logic      [                 1:0] col_ends,
+    input logic                             response_expected,
+    input logic                             response_room,
+    input logic      [                 3:0] outstanding,
+    input logic                             tag_valid,
+    input logic                             read_active,
+    input logic                             tag_room_held,
+    input logic                             next_pair_held,
+    input logic                             after_pair_held,
+    input logic                             read_start,
+    input logic                             read_issue,
+    input logic                             row_blocks_of_read_job,
+    input logic                             pair_valid,
+    input logic      [     ROW_LEVEL_W-1:0] rows_level,
+    input logic      [     ROW_LEVEL_W-1:0] rows_inflight,
+    input logic      [   SCALE_LEVEL_W-1:0] rows_scale_level,
+    input logic      [   SCALE_LEVEL_W-1:0] rows_scale_inflight,
+    input logic      [     COL_LEVEL_W-1:0] cols_level,
+    input logic      [     COL_LEVEL_W-1:0] cols_inflight,
+    input logic      [   SCALE_LEVEL_W-1:0] cols_scale_level,
+    input logic      [   SCALE_LEVEL_W-1:0] cols_scale_inflight,
+    input logic                             buffer_fill,
+    input logic                             buffer_fill_full,
+    input logic                             buffer_read,
+    input logic                             buffer_read_full,
+    // Metadata walk, low bits within a 256-byte window
+    input logic                             meta_active,
+    input logic      [META_WINDOW_BITS-1:0] meta_group_addr,
+    input logic      [META_WINDOW_BITS-1:0] meta_tile_addr,
+    input logic      [META_WINDOW_BITS-1:0] meta_stride,
+    input logic                             meta_tile_odd
 );
 
   logic settled_q;
@@ -264,6 +270,17 @@ spm_cmd_t
       (col_ungranted_q == '0) && (rd_pushes_q == rd_responses_q));
   assert_job_ends :
   assert property (@(posedge clk) disable iff (!rst_n) (row_ends <= jobs) && (col_ends <= jobs));
+
+  // Metadata windows of a pruned row job
+  localparam int unsigned UNIT_BITS = $clog2(META_STRIDE_UNIT);
+
+  assert_meta_group_window :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_active |->
+      (meta_group_addr == '0) && (meta_stride == '0));
+  // K blocks 2i and 2i + 1 of a group share one window
+  assert_meta_tile_window :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_active |->
+      (meta_tile_addr == {meta_tile_odd, UNIT_BITS'(0)}));
   assert_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {

@@ -26,6 +26,9 @@ package czn_qnt_pkg;
   localparam int unsigned META_WORDS = LANES * SPARSE_META_W / SPM_WORD_W;
   localparam int unsigned META_ROWS_PER_WORD = SPM_WORD_W / SPARSE_META_W;
   localparam logic [SPARSE_META_W-1:0] META_ZERO_ROW = 32'h4444_4444;
+  // Metadata window of two K blocks, the alignment of meta_addr
+  localparam int unsigned META_WINDOW_BYTES = 2 * META_STRIDE_UNIT;
+  localparam int unsigned META_WINDOW_BITS = $clog2(META_WINDOW_BYTES);
   // Write queues. A row queue holds about half a tile of blocks that wait for the reader to
   // leave their bank, besides the rows in the pipeline, and a column queue about four.
   localparam int unsigned ROW_QUEUE_DEPTH = 32;
