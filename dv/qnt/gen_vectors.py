@@ -389,20 +389,28 @@ def run_pruned(spm, body, matrix):
                 addr = (body["meta_addr"] + (m // 32) * body["meta_stride"] * sparse.META_STRIDE_UNIT
                         + sparse.META_STRIDE_UNIT * kb + 4 * (m % 32))
                 for offset in range(4):
-                    spm.write_byte(addr + offset, (word >> (8 * offset)) & 0xFF)
-                    writes.add(spm.canonical(addr + offset))
+                    element = element_store(addr + offset)
+                    spm.write_byte(element, (word >> (8 * offset)) & 0xFF)
+                    writes.add(spm.canonical(element))
     return engines.STATUS_OK, writes
+
+
+def element_store(addr):
+    """Element addresses alias within their store, even past bit 20."""
+    return addr & ~SPM_SCALE_BASE
 
 
 def write_codes(spm, fmt, base, codes, writes):
     if fmt == FMT_E2M1:
         for j in range(0, len(codes), 2):
-            spm.write_byte(base + j // 2, codes[j] | (codes[j + 1] << 4))
-            writes.add(spm.canonical(base + j // 2))
+            addr = element_store(base + j // 2)
+            spm.write_byte(addr, codes[j] | (codes[j + 1] << 4))
+            writes.add(spm.canonical(addr))
     else:
         for j, code in enumerate(codes):
-            spm.write_byte(base + j, code)
-            writes.add(spm.canonical(base + j))
+            addr = element_store(base + j)
+            spm.write_byte(addr, code)
+            writes.add(spm.canonical(addr))
 
 
 def build_cases(rng, build):
@@ -558,6 +566,19 @@ def pruned_cases(rng, build, batch_base):
     cases.append(Case(dict(edge, meta_stride=edge["meta_stride"] - 2), matrix))
     cases.append(Case(dict(edge, row_en=0, meta_addr=edge["meta_addr"] + 4, meta_stride=1), matrix))
     cases.append(Case(dict(edge, prune=0, meta_addr=edge["meta_addr"] + 4, meta_stride=1), matrix))
+
+    # Metadata, then rows, that run past bit 20 and wrap to the start of the element store,
+    # which the layout leaves free
+    for fmt, wrap in ((0, "meta_addr"), (FMT_E2M1, "row_addr")):
+        layout = Layout(rng, build)
+        layout.elem_next = 0x10000
+        matrix = prune_matrix(rng, 40, 100)
+        body = pruned_body(rng, build, 40, 100, fmt, False, True, True, layout=layout)
+        if wrap == "meta_addr":
+            body["meta_addr"] = SPM_SCALE_BASE - META_WINDOW
+        else:
+            body["row_addr"] = SPM_SCALE_BASE - 20 * body["row_stride"]
+        cases.append(Case(body, matrix))
 
     # Throughput at full grant rate
     for bf16 in (False, True):

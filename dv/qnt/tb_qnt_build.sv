@@ -505,6 +505,9 @@ module tb_qnt_build
             base = body.col_addr + line * body.col_stride + block * block_bytes;
             scale_address = body.col_scale_addr + block * body.col_scale_stride + line;
           end
+          // Outputs alias within their own store, also when the walk carries into bit 20
+          base = base & ~longint'(SPM_SCALE_BASE);
+          scale_address = scale_address | longint'(SPM_SCALE_BASE);
           scale = read_byte(scale_address);
           if (scale == 8'h00 || scale == 8'hFF) continue;
           found = 1'b0;

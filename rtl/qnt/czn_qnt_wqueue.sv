@@ -319,14 +319,17 @@ module czn_qnt_wqueue
     end
   end
 
+  // The store bit is set here rather than carried from the address walk. A walk that runs past
+  // the end of a store carries into bit 20, and the scratchpad refuses an element word with that
+  // bit set on this port, while the addresses must alias within their own store.
   assign wr_spm_req_valid = request_valid_q;
   assign wr_spm_req.write = 1'b1;
-  assign wr_spm_req.addr = request_q.block.waddr;
+  assign wr_spm_req.addr = {1'b0, request_q.block.waddr[SPM_WADDR_W-2:0]};
   assign wr_spm_req_word_en = 1'b1;
   assign wr_spm_req_wdata[0] = request_q.block.data;
   assign wr_spm_req_wmask[0] = request_q.block.mask;
   assign wr_spm_req_scale_en = request_q.block.has_scale;
-  assign wr_spm_req_scale_addr = request_q.scale.waddr;
+  assign wr_spm_req_scale_addr = {1'b1, request_q.scale.waddr[SPM_WADDR_W-2:0]};
   assign wr_spm_req_scale_wdata = request_q.scale.data;
 
   // Pushed blocks waiting for their grant pulse, oldest at bit 0, each marked when it ends a
