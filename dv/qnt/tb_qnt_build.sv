@@ -605,6 +605,9 @@ module tb_qnt_build
       int unsigned tiles;
       int unsigned tile_cycles;
       longint unsigned bound;
+      elem_fmt_e format;
+      // Verilator takes name() of an enum variable only, not of a cast
+      format = elem_fmt_e'(c.body.fmt);
       tiles = ((c.body.m + 31) / 32) * ((c.body.n + 31) / 32);
       tile_cycles = c.body.src_bf16 ? 32 : 64;
       if (c.body.row_en && c.body.prune && tile_cycles < 36) tile_cycles = 36;
@@ -612,7 +615,7 @@ module tb_qnt_build
       rate = real'(reads) / real'(last_read - first_read + 1);
       $display(
           "tb_qnt %s: %s source, %s, row %0d col %0d prune %0d: %0d pairs in %0d cycles, %.4f per cycle, %0d cycles a tile",
-          name, c.body.src_bf16 ? "BF16" : "FP32", elem_fmt_e'(c.body.fmt).name(), c.body.row_en,
+          name, c.body.src_bf16 ? "BF16" : "FP32", format.name(), c.body.row_en,
           c.body.col_en, c.body.prune, reads, last_read - first_read + 1, rate,
           (last_read - first_read + 1) / tiles);
       check(last_read - first_read + 1 <= bound, $sformatf(
