@@ -342,6 +342,67 @@ compared, together with the completion records.
        batch lower after the step than before. Also GELU against float64 over a wide range and
        Adam where v is zero.
 
+2:4 structured sparsity
+-----------------------
+
+The model implements the sparse block rule of the numerics specification on its own
+per-position sums, not through the dense path, and its tests check it against an independent
+reference: for metadata with two distinct positions per group, every sparse GEMM equals the
+dense GEMM of the decompressed weights bit for bit, over all 36 format pairs, special values
+included, with K of 1 to 130 and not a multiple of 32 or 4. Repeated positions are checked
+against an exact-fraction evaluation of the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Content
+   * - ``model-test``, ``test_sparse.py``, ``test_mlp_sparse.py``
+     - The independent check above, compression round trips, the pruning rule (ties, NaN above
+       infinity, -0 and +0, pad past N), every invalid metadata rule broken once and each
+       boundary met, address aliasing at the end of each store, a pruning QUANT against the
+       dense quantization of the pruned tile and a both-axes pass against its two single
+       passes. The sparse training step against float64 with the pruned W1.
+   * - ``dpe`` seed 101 (``vectors_sparse.hex``)
+     - 406 sparse beats over all 36 pairs (E2M1 x E2M1 with the dual mode off, MXINT8 over its
+       four phases), random metadata with repeated and unordered positions, NaN and infinities
+       at kept and pruned positions, NaN scales on either half, zero blocks, partial blocks, and
+       sparse and dense beats back to back both ways.
+   * - ``opf``
+     - Sparse jobs on both builds against the bench's own model of the layouts: compressed rows,
+       metadata and both B scales on the buses, masking by position past K, columns past N,
+       MAC counts, mode changes in consecutive slots, every invalid rule, aliased addresses,
+       and the sparse rate (the grid busy in every cycle of a sparse MXFP8 job).
+   * - ``acc``
+     - Sparse tiles between dense and dual ones, partial tiles, bias and BF16 on all 4G columns,
+       NaN and infinity on the second pipe, and the write-back time of a sparse tile.
+   * - ``qnt``
+     - Pruned tiles on rows, columns and both, all formats, ties, NaN, infinities, -0 and +0,
+       M and N not multiples of 4 or 32, both-axes groups against the two single passes, the
+       metadata rules, rows and metadata that wrap past the end of the element store, a reset
+       in a pruned job, and the pruned rate.
+   * - ``sparse_pairs_*``, ``sparse_edges``, ``sparse_mix``, ``sparse_invalid``,
+       ``sparse_wrap``, ``sparse_prune_chain`` (and ``_large``)
+     - Top-level sparse GEMMs over all 36 pairs with bias and BF16 output, N of 9, 33 and 40
+       with several K blocks (R12), special values, sparse and dense GEMMs back to back on one
+       ring, invalid metadata (a short stride, a base that is a multiple of 128 only, an odd
+       stride), B rows and metadata across the end of the element store, and a pruning QUANT
+       whose output feeds a sparse GEMM.
+   * - ``quant_prune`` (and ``_large``)
+     - Pruned QUANTs on rows, columns and both from FP32 and BF16 sources, each both-axes pass
+       against its two single passes (R16), and four invalid descriptors that must leave a guard
+       region untouched.
+   * - ``mlp_sparse_step`` (and ``_large``)
+     - The training step with a 2:4 sparse W1: a pruning QUANT writes the compressed rows and
+       the dense pruned columns in one pass, the forward GEMM is sparse, the data gradient goes
+       through the pruned columns, Adam updates the FP32 master and a second pruning QUANT
+       prunes it again. Whole DRAM image and records from the model.
+   * - ``make perf-dram-sparse``, ``make perf-spm-sparse``
+     - The sparse utilization runs of the performance document.
+
+The cover points of every sparse mode are listed in ``dv/coverage/cover_points``.
+
 Large build
 -----------
 
