@@ -143,11 +143,22 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         35.6        1,827,835  340,481    365,582.8
+small      ``make synth-czn_npu_small``         58.8        2,121,549  396,320    406,301.8
 large      ``make synth-czn_npu_large_linked``  -41.4       4,086,454  680,713    945,584.5
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build meets on the RTL with the scratchpad's request queues. The run took 6 minutes
+The small build meets on the RTL with 2:4 sparsity by 58.8 ps, with its worst path inside the
+quantizer, from the pruning stage's tag register into the unpacker's element register
+(``u_qnt.u_prune.tag_q`` to ``u_qnt.u_unpack.elem_q``). Inside the other units the smallest
+margins are the vector unit's fetch queue (+76.6 ps), cmd's fetch count into its request
+register (+81.1 ps), the dma load engine's source address (+101.9 ps) and the accumulator's
+normalization (+104.5 ps), and the grid broadcast from opf into a column decode meets by
+907.7 ps. The run took about 10 minutes on three threads beside other jobs. The sparse RTL
+added 293,714 cells and 55,839 registers to the build, most of them in the operand fetch's
+staging and the grid's second adder tree half. The figures below are those of the RTL with
+the scratchpad's request queues before sparsity.
+
+On that RTL the small build met by 35.6 ps with 1,827,835 cells. The run took 6 minutes
 29 seconds (722 s of processor time) on four threads beside other jobs. Its worst path runs
 from the operand fetch's control register into a grid row's decode
 (``u_opf.u_issue.ctrl_q`` to ``u_dpe.g_decode[2].u_row_decode.row_engine_a_d``, +35.6 ps),
@@ -1352,9 +1363,9 @@ The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
-were run on the netlist that ``make synth-czn_npu_small`` wrote from the final
-RTL of this landing (1,809,985 cells), although that run misses 400 MHz, and
-passed on the netlist of its first run as well. ``make power`` ran on the same netlist.
+were run on the netlist that ``make synth-czn_npu_small`` wrote from the RTL
+with 2:4 sparsity (2,121,549 cells), and passed. At release 1.0 they passed on
+that release's netlist (1,809,985 cells).
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
