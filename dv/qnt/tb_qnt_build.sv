@@ -606,7 +606,7 @@ module tb_qnt_build
       int unsigned tile_cycles;
       longint unsigned bound;
       elem_fmt_e format;
-      // Verilator takes name() of an enum variable only, not of a cast
+      // The coverage build takes name() of an enum variable only, not of a cast
       format = elem_fmt_e'(c.body.fmt);
       tiles = ((c.body.m + 31) / 32) * ((c.body.n + 31) / 32);
       tile_cycles = c.body.src_bf16 ? 32 : 64;
