@@ -43,7 +43,9 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 | MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
 | Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level, with write queues that keep the quantizer's own reads and writes off each other's banks |
 | Vector unit: 32 FP32 or 64 BF16 lanes at one instruction per cycle, pipelined exp2, reciprocal and reciprocal square root at 8 results per cycle, reductions at one per 8 cycles, microprogram memory (vpu) | working at unit and top level |
-| Training step of a two-layer MLP (forward, data and weight gradients through the quantizer's other axis, Adam in FP32) as one job graph | bit-exact against the model on both builds |
+| 2:4 structured sparsity on MX weights: a GEMM's B operand compressed to two of every four K positions with a metadata word per block, for every format pair at twice the dense rate (4,096 dense-equivalent MXFP8 MACs per cycle on the large build, E2M1 by E2M1 at its dual rate), sparse and dense GEMMs back to back in the grid (opf, dpe, acc) | working at unit and top level on both builds, bit-exact against the reference model, which is itself checked against the dense GEMM of the decompressed weights |
+| Pruning quantizer: 2:4 pruning along rows before the maxima, a compressed row output with its metadata and the dense pruned column output in one pass (qnt) | working at unit and top level on both builds; a BF16 source with the row output runs at 0.89 source pairs per cycle |
+| Training step of a two-layer MLP (forward, data and weight gradients through the quantizer's other axis, Adam in FP32) as one job graph, dense and with a 2:4 sparse first weight | bit-exact against the model on both builds |
 | Clock gates per unit and the Q-Channel handshake (pwr) | working at unit and top level |
 
 The numerics follow the Microscaling (MX) block of *Microscaling Data Formats for Deep Learning* (Rouhani et al., 2023), with the element encodings of ml-dtypes. Every number and rule is in `doc/`: the ports, registers and descriptors in [doc/interface.rst](doc/interface.rst), the numerics in [doc/specification.rst](doc/specification.rst), the vector unit in [doc/vector_unit.rst](doc/vector_unit.rst).
@@ -59,7 +61,7 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `
 - `make pnr`, the layout of each unit with its checks and equivalence proof
 - `make synth`, synthesis of both builds at 400 MHz with their path reports: the small build flat (`make synth-czn_npu_small`), and the large build unit by unit, linked and timed whole (`make synth-czn_npu_large_linked`). The flat run of the large build (`make synth-czn_npu_large`) needs more memory than the 24 GiB of our machines, so it is not part of the release
 - `make netlist` and `make power` on the small build's netlist
-- `make perf-release`, both utilization figures of the full 512x512x512 GEMM, with their cases generated in `build/`
+- `make perf-release`, the utilization figures of the full 512x512x512 GEMM (dense from DRAM, dense with the scratchpad streams, sparse from DRAM), with their cases generated in `build/`
 - `make test-release`, the large-build top-level cases that do not fit in CI (`dv/top_large/cases_release`), with the model regenerating and comparing their committed cases
 
 Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
