@@ -1398,9 +1398,11 @@ The activity comes from the simulator's run of that same netlist. The power
 analysis reads the typical-corner RVT libraries (TT) with the fakeram7 models
 and runs ``syn/power.tcl`` with OpenROAD's commands.
 
-Two cases were written for these runs by ``dv/netlist/gen_power_cases.py``.
-``power_mxfp8`` is a 16 x 16 x 256 E4M3 GEMM and ``power_mxfp4`` a
-32 x 16 x 256 E2M1 GEMM in the dual mode. Each loads its operands into the
+Three cases were written for these runs by ``dv/netlist/gen_power_cases.py``.
+``power_mxfp8`` is a 16 x 16 x 256 E4M3 GEMM, ``power_mxfp4`` a
+32 x 16 x 256 E2M1 GEMM in the dual mode, and ``power_sparse_mxfp8`` a
+16 x 32 x 256 E4M3 GEMM with B 2:4 sparse, which keeps the grid busy for the same
+128 cycles with twice the dense-equivalent MACs. Each loads its operands into the
 scratchpad, runs the GEMM, stores C and then waits 400 cycles. An RTL run of
 each case finds its windows (``dv/netlist/tb_window.sv``). The busy window runs
 from the first to the last cycle in which the grid takes a block, so only the
@@ -1410,27 +1412,37 @@ The netlist runs then record activity over those windows, and every pin of the
 netlist is annotated (``syn/saif_pins.py`` moves the simulator's net activity
 onto the cell pins).
 
-============  ======  ===========  ============  ==========  ============
-Window        Cycles  Grid issue   MACs          Power (mW)  fJ per MAC
-============  ======  ===========  ============  ==========  ============
-busy MXFP8    128     128          65,536        148.94      727.3
-busy MXFP4    157     128 (dual)   131,072       140.81      421.7
-idle          608     0            0             7.34
-============  ======  ===========  ============  ==========  ============
+==================  ======  =============  ============  ==========  ============
+Window              Cycles  Grid issue     MACs          Power (mW)  fJ per MAC
+==================  ======  =============  ============  ==========  ============
+busy MXFP8          128     128            65,536        179.32      875.6
+busy MXFP4          130     128 (dual)     131,072       179.79      445.8
+busy sparse MXFP8   128     128 (sparse)   131,072       193.47      472.3
+idle                608     0              0             7.39
+==================  ======  =============  ============  ==========  ============
 
-=============================================  ===========  ======  =======
-Figure (``make power``)                        Target       Result  Verdict
-=============================================  ===========  ======  =======
-idle power / busy MXFP8 power                  at most 5%   4.93%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC    at most 60%  57.98%  met
-=============================================  ===========  ======  =======
+The MACs of the sparse window are those of the dense GEMM it stands for, so its energy per
+MAC is per dense-equivalent MAC.
 
-These figures come from one run of ``make power`` on the final RTL, with the
-command unit's per-semaphore take selects, which took 21 minutes 25 seconds
-with one job at a time (``make -j1 power``) and 12.5 GB at its peak on a shared
-machine. Each netlist run holds some 7.6 GB, so three of them side by side
-(``make -j3``) do not fit in 24 GB. The run before the take selects gave 4.93%
-and 58.01%, with 140.89 mW busy in MXFP4. The run on an earlier RTL gave 4.25% and 58.79%,
+==========================================================  ===========  ======  =======
+Figure (``make power``)                                     Target       Result  Verdict
+==========================================================  ===========  ======  =======
+idle power / busy MXFP8 power                               at most 5%   4.12%   met
+MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  50.91%  met
+sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         53.94%  report
+==========================================================  ===========  ======  =======
+
+These figures come from one run of ``make power`` on the RTL with 2:4 sparsity, on the
+netlist of ``make synth-czn_npu_small`` (2,121,549 cells), with one job at a time (``make -j1
+power``). The first attempt ran beside other jobs and one of its netlist runs was killed when
+the machine ran out of memory, so the run was repeated alone with the finished windows kept.
+Busy MXFP8 power rose from 148.94 mW at release 1.0 to 179.32 mW, mostly in the grid, whose
+engines now carry the second adder tree half and the lane selects of the sparse mode and whose
+operand fetch stages twice the blocks. Idle power barely moved (7.34 to 7.39 mW), so the idle
+share fell to 4.12%. The dual-mode window now has 2 cycles of stall instead of 29. Each netlist
+run holds some 7.6 GB, so three of them side by side (``make -j3``) do not fit in 24 GB. At
+release 1.0 the run gave 4.93% and 57.98%, with 140.81 mW busy in MXFP4, and the run before
+the take selects 4.93% and 58.01%, with 140.89 mW busy in MXFP4. The run on an earlier RTL gave 4.25% and 58.79%,
 with 142.71 mW busy and 6.07 mW idle. The breakdown below is from that run and
 was not measured again. Idle power is now within 0.07 points of its target.
 
