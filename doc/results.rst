@@ -1436,9 +1436,9 @@ These figures come from one run of ``make power`` on the RTL with 2:4 sparsity, 
 netlist of ``make synth-czn_npu_small`` (2,121,549 cells), with one job at a time (``make -j1
 power``). The first attempt ran beside other jobs and one of its netlist runs was killed when
 the machine ran out of memory, so the run was repeated alone with the finished windows kept.
-Busy MXFP8 power rose from 148.94 mW at release 1.0 to 179.32 mW, mostly in the grid, whose
-engines now carry the second adder tree half and the lane selects of the sparse mode and whose
-operand fetch stages twice the blocks. Idle power barely moved (7.34 to 7.39 mW), so the idle
+Busy MXFP8 power rose from 148.94 mW at release 1.0 to 179.32 mW. We did not measure where
+the increase goes. The units that grew most are the grid (a second adder tree half and the lane
+selects of the sparse mode) and the operand fetch (staging for sparse chunks). Idle power barely moved (7.34 to 7.39 mW), so the idle
 share fell to 4.12%. The dual-mode window now has 2 cycles of stall instead of 29. Each netlist
 run holds some 7.6 GB, so three of them side by side (``make -j3``) do not fit in 24 GB. At
 release 1.0 the run gave 4.93% and 57.98%, with 140.81 mW busy in MXFP4, and the run before
