@@ -139,12 +139,6 @@ Features and checks not yet done
 
    * - Item
      - State
-   * - Layouts, netlist runs and power on the request queue RTL
-     - ``make pnr`` passed for all nine units on the release 1.0 RTL. cmd, dma, spm, opf, acc,
-       qnt and vpu have changed since (the scratchpad's request queues, the staged semaphore
-       write and two timing fixes) and have not been laid out again, so their layouts and
-       equivalence proofs are still to be made. ``make netlist`` and ``make power`` were not run
-       on the new small-build netlist either, so the energy figures are those of release 1.0.
    * - 2:4 structured sparsity, closure
      - Specified, reviewed (review M1 to M6), built in opf, dpe, acc and qnt, and tested at the
        top level on both builds. The units whose RTL changed for it (opf, dpe, acc, qnt) have
@@ -440,11 +434,12 @@ Weaknesses found by review and analysis
        its detailed routing at 8.7 GB, so ``make pnr`` should not share a machine of 24 GiB
        with another large job while it checks vpu.
    * - Idle power margin
-     - Idle power meets its target at 4.93% of busy MXFP8 power (``make power`` on the final
-       RTL), measured on the synthesized netlist with an ideal clock and no wires. Some 2,100
-       flops and 86 clock gates stay on the free-running clock, and the clock tree that will
-       drive them in a layout is not in the figure, so the margin of 0.07 points may well be
-       lost in a layout of the whole block. Macro leakage alone is 3.3%.
+     - Idle power meets its target at 4.12% of busy MXFP8 power (``make power`` on the RTL with
+       2:4 sparsity), measured on the synthesized netlist with an ideal clock and no wires. The
+       margin grew from 0.07 points at release 1.0 because busy power grew with the sparse
+       grid, not because idle power fell. Some 2,100 flops and 86 clock gates stay on the
+       free-running clock, and the clock tree that will drive them in a layout is not in the
+       figure, so the margin may be lost in a layout of the whole block.
    * - Grid energy
      - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
        against 291,445, more registers), and its effect on toggling was not measured.
