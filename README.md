@@ -66,13 +66,14 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `
 
 Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
-## Release 1.0 and the scratchpad request queues
+## Since release 1.0
 
-Release 1.0 passed every release check on its RTL. Since then every scratchpad port goes through a request queue inside the scratchpad, so no timing path runs from one client through the arbiter into another, and the operand fetch reads its scales through a port of its own and marks its ports urgent when the grid is about to wait. That changed cmd (a staged semaphore write), dma, spm, opf, acc, qnt and vpu. On this RTL:
+Release 1.0 passed every release check on its RTL. Two changes followed.
 
-- `make synth`: every unit meets alone with both builds' parameters, and the whole small build meets. The linked large build misses by 41.4 ps inside the dma store engine, listed after two attempts.
-- `make pnr`, `make netlist` and `make power` were not run again. Their figures below are those of release 1.0, and the layouts of the seven changed units are still to be made.
-- Use-case targets: as for release 1.0, with the same known failures. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps 82.7% of its rate against a target of 95%, listed as missed after several measured rules.
+- Scratchpad request queues: every scratchpad port goes through a request queue inside the scratchpad, so no timing path runs from one client through the arbiter into another, and the operand fetch reads its scales through a port of its own and marks its ports urgent when the grid is about to wait. That changed cmd (a staged semaphore write), dma, spm, opf, acc, qnt and vpu, and all seven were laid out again on that RTL (`make pnr-<unit>`, every one passing with its equivalence proof).
+- 2:4 structured sparsity on MX weights: a sparse B operand for the GEMM at twice the dense rate and a pruning quantizer, in opf, dpe, acc and qnt, specified, reviewed before its RTL and tested at the top level on both builds.
+
+On the current RTL the whole small build meets 400 MHz, the netlist runs pass, and both energy targets are met. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%, listed as missed after several measured rules. What is still open is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
