@@ -79,10 +79,12 @@ On the current RTL the whole small build meets 400 MHz, the netlist runs pass, a
 
 | Result | Figure | Make target |
 |---|---|---|
-| Tests: the model's own tests, 14 unit benches over their seeds, 50 small-build and 14 large-build top-level runs (113 runs) | 108 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
+| Tests: the model's own tests, 14 unit benches over their 49 seeds, 63 small-build and 27 large-build top-level runs (140 runs) | 135 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
 | Large-build top-level cases run before a release (24 runs and the regeneration of their cases) | all pass on the final RTL | `make test-release` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.01% on the request queue RTL (94.00% at release 1.0) | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | GEMM utilization with operands in the scratchpad while the DMA streams, and the DMA's rate against the same streams with the grid idle (targets 95% each) | 99.32% at 256x256x512, with the DMA at 0.758 beats per cycle each way against 0.992 idle (82.7%); 99.69% at 512x512x512, with the DMA at 0.819 against 0.992 (82.6%); so the DMA target is missed ([doc/known_issues.rst](doc/known_issues.rst)) | `make perf-spm` (and `PERF_SIZE="512 512 512"` in `make perf-release`) |
+| Sparse GEMM utilization, 512x512x512 MXFP8 with B 2:4 sparse, from DRAM at 80 cycles (target 80% of the sparse peak of 4,096 dense-equivalent MACs per cycle) | 88.53% | `make perf-dram-sparse PERF_SIZE="512 512 512"` (in `make perf-release`) |
+| Sparse GEMM with operands in the scratchpad while the DMA streams (report only, judged against the dense run's 95% targets) | 85.07% at 256x256x512 and 82.35% at 512x512x512, with the DMA at about 82% of its grid-idle rate ([doc/known_issues.rst](doc/known_issues.rst)) | `make perf-spm-sparse` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
 | Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 1.000, BF16 in a dense layout 0.997, BF16 with its banks apart 1.000, every other element format from FP32 and BF16 at 0.999 to 1.003, E2M1 0.501; BF16 to E2M1 with its outputs on the source's banks 0.445, missed | `make test-top` (`quant_rate_*`) |
 | Transposed DMA loads and stores of 1-, 2- and 4-byte elements at 80 cycles of latency (target half the AXI rate) | 0.566 to 0.704 of the AXI rate on 64 KiB jobs, 0.727 to 0.736 sustained, on both builds; at the top level 0.56 to 0.60 on 128-row jobs, but 32-row stores of 2- and 1-byte elements miss, and short rows such as scale tables are far slower ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma`, `make test-top` (`dma_transpose_*`) |
@@ -94,11 +96,12 @@ On the current RTL the whole small build meets 400 MHz, the netlist runs pass, a
 | Mutants, 31 one-line faults across the units (row 27 no longer builds and was replaced by two drawn rows) | 28 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets on this RTL, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +35.6 ps worst slack (operand fetch control into a grid row decode); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 1,827,835 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +58.8 ps worst slack (inside the quantizer, from its pruning stage into its unpacker); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 2,121,549 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -41.4 ps worst slack, missed and listed after two attempts on this RTL, on 23 endpoints inside the dma store engine, which meets alone by 13.1 ps; every path through the scratchpad (-731.6 ps at release 1.0) and every other unit and boundary meets ([doc/results.rst](doc/results.rst)); the link step needs 18.5 GB and must run alone | `make synth-czn_npu_large_linked` |
-| Synthesized small-build netlist of the release 1.0 RTL (not repeated since): one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
-| Idle power against busy MXFP8 power, synthesized small-build netlist of the release 1.0 RTL (not repeated since) with activity from its own simulation (target at most 5%) | 4.93% | `make power` |
-| MXFP4 energy per MAC against MXFP8, same netlist of release 1.0 (target at most 60%) | 57.98% | `make power` |
+| Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
+| Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.12% | `make power` |
+| MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 50.91% | `make power` |
+| Sparse MXFP8 energy per dense-equivalent MAC against dense MXFP8, same netlist (report only) | 53.94% (472.3 against 875.6 fJ) | `make power` |
 | Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | all nine units passed on the release 1.0 RTL; cmd, dma, spm, opf, acc, qnt and vpu have changed since and are not laid out again yet; dma, spm and vpu with layout settings of their own ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
