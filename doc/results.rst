@@ -47,10 +47,14 @@ Units of the large build
 
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
-netlists that the linked large build below is made of. Every row comes from
-the RTL with the scratchpad's request queues, on two to four threads, the dpe,
-acc, qnt and pwr rows from runs before the last changes to other units, which
-do not touch them. The dma rows come from RTL changed after the linked run below. The
+netlists that the linked large build below is made of. The opf, dpe, acc, qnt and dma
+rows come from the RTL with 2:4 sparsity, on two threads. The cmd, spm, vpu and pwr rows
+come from the RTL with the scratchpad's request queues, whose logic in those units the
+sparse work did not change (it added descriptor fields that cmd passes on untouched), and
+those netlists were linked again as they were. The sparse work grew opf from 541,024 to
+1,232,731 cells (staging for sparse chunks of twice the K blocks), dpe from 1,095,612 to
+1,367,158 (a second adder tree half and the lane selects) and acc a little, and acc's worst
+path is still its normalization, whose logic did not change. The dma rows come from RTL changed after the linked run below. The
 burst splitter now keeps its synthetic flag in a flop per burst, set from the failed flags
 of the next cycle, so its push no longer waits on the slot lookup. Both realigners count
 words and chunks with a four-bit low part and a registered increment of the high part,
@@ -67,10 +71,10 @@ Unit   Top               Make target                               Slack (ps)  C
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      180.4       63,029     16,762     10,086.6
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      119.7       502,739    101,600    94,328.5
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
-opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      441.8       541,024    144,940    79,759.4
-dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      272.4       1,095,612  76,438     138,756.9
-acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      43.7        793,222    125,823    103,057.9
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      215.6       281,726    75,789     41,777.5
+opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      251.6       1,232,731  320,895    184,405.5
+dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      172.4       1,367,158  93,666     171,874.5
+acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      21.3        814,242    127,970    105,619.5
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      317.2       289,315    77,964     43,361.2
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      93.0        599,414    98,666     84,580.2
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
