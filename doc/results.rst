@@ -21,16 +21,20 @@ cmd    ``czn_cmd``       ``make synth-cmd``                        187.5       6
 dma    ``czn_dma``       ``make synth-dma``                        207.9       181,942    39,053     38,425.9
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
 opf    ``czn_opf``       ``make synth-opf``                        529.5       145,172    39,248     21,780.7
-dpe    ``czn_dpe_grid``  ``make synth-dpe``                        321.1       289,613    21,071     36,649.3
-acc    ``czn_acc``       ``make synth-acc``                        200.9       201,495    32,319     26,214.3
-qnt    ``czn_qnt``       ``make synth-qnt``                        337.6       276,686    75,003     41,337.7
+dpe    ``czn_dpe_grid``  ``make synth-dpe``                        79.4        358,751    25,673     44,959.3
+acc    ``czn_acc``       ``make synth-acc``                        262.7       209,567    33,410     27,246.1
+qnt    ``czn_qnt``       ``make synth-qnt``                        128.1       290,816    77,178     43,023.1
 vpu    ``czn_vpu``       ``make synth-vpu``                        95.2        599,758    98,666     84,559.0
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit meets 400 MHz in synthesis. The rows of cmd, dma, spm, opf, acc, qnt and vpu come
-from the RTL with the scratchpad's request queues, each on two threads, and dpe and pwr have
-not changed since their rows. The spm area is mostly its 36 macros (32 of ``fakeram7_256x256``
+Every unit meets 400 MHz in synthesis. The rows of dpe, acc, qnt and opf come from the RTL
+with 2:4 sparsity, on two threads, as the first step of their layout runs. The rows of cmd,
+dma, spm and vpu come from the RTL with the scratchpad's request queues, each on two threads,
+and pwr has not changed since its row. In dpe the worst path runs from the control word's
+format bits into a row decode, which the sparse work did not change, and a run of the RTL
+before it missed on that input path by -28.0 ps, so these input paths move with the run.
+qnt's worst path now runs from the pruning stage into the unpacker. The spm area is mostly its 36 macros (32 of ``fakeram7_256x256``
 and 4 of ``fakeram7_64x256``), and its worst path now runs from a queue's read pointer through
 the arbiter into the turn pointer. Every output of spm comes from a flop (checked with the
 timer on the netlists of both builds), so no path crosses the scratchpad from one client to
