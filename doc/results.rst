@@ -20,7 +20,7 @@ Unit   Top               Make target                               Slack (ps)  C
 cmd    ``czn_cmd``       ``make synth-cmd``                        187.5       63,014     16,762     10,089.2
 dma    ``czn_dma``       ``make synth-dma``                        207.9       181,942    39,053     38,425.9
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
-opf    ``czn_opf``       ``make synth-opf``                        529.5       145,172    39,248     21,780.7
+opf    ``czn_opf``       ``make synth-opf``                        344.4       314,462    83,864     47,984.6
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        79.4        358,751    25,673     44,959.3
 acc    ``czn_acc``       ``make synth-acc``                        262.7       209,567    33,410     27,246.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        128.1       290,816    77,178     43,023.1
