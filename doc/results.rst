@@ -433,6 +433,8 @@ opf   ``make pnr-opf``                          215,893  48,338.9    0          
 acc   ``make pnr-acc``                          244,124  58,173.1    0          0    897.9     59.0     1,468.5   55.5       proved
 qnt   ``make pnr-qnt``                          399,252  91,707.2    0          0    1,078.8   74.7     1,566.9   52.7       proved
 vpu   ``make pnr-vpu``                          762,255  211,301.1   0          0    395.6     85.5     1,418.7   53.2       proved
+acc   ``make pnr-acc``                          257,246  60,434.8    0          0    923.2     64.9     1,473.3   55.0       proved
+qnt   ``make pnr-qnt``                          415,006  95,490.3    0          0    914.2     61.3     1,487.1   53.8       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
 The last seven rows are the layouts of the RTL with the scratchpad's request queues, before
@@ -442,8 +444,10 @@ on two threads with the committed config and SDC, in its first run (``make pnr-<
 NUM_CORES=2``), and each passes. The vpu equivalence check ran on its own after the layout
 (``make equiv-vpu``) because it needs some 13.6 GB. The spm layout took about 5 minutes, cmd
 4, acc 15, qnt 13, opf 5, dma 22 and vpu 31 with 10 more for its equivalence check, on a
-machine shared with other jobs. The sparse RTL of opf, dpe, acc and qnt has not been laid out
-(known issues).
+machine shared with other jobs. The rows after them are the layouts of the RTL with 2:4
+sparsity, on two threads in their first runs, with their equivalence proofs. The first dpe
+run stopped in detailed routing when the disk ran full (the router could not write its
+database), and it was run again.
 
 The spm rows are the first run, at 45% core utilization, the fourth run, with
 its own floorplan and routes up to M9, and the fifth, which routes up to M8,
