@@ -139,11 +139,6 @@ Features and checks not yet done
 
    * - Item
      - State
-   * - 2:4 structured sparsity, closure
-     - Specified, reviewed (review M1 to M6), built in opf, dpe, acc and qnt, and tested at the
-       top level on both builds. The units whose RTL changed for it (opf, dpe, acc, qnt) have
-       not been laid out with it (``make pnr-<unit>``), so their layouts and equivalence proofs
-       of the routed netlists are still to be made.
    * - Operand fetch staging for sparse chunks
      - A sparse GEMM is fetched in chunks of twice the dense K blocks, so that every compressed
        B row is one full-width read. The staging buffers are sized for those chunks and a dense

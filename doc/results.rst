@@ -436,6 +436,7 @@ vpu   ``make pnr-vpu``                          762,255  211,301.1   0          
 acc   ``make pnr-acc``                          257,246  60,434.8    0          0    923.2     64.9     1,473.3   55.0       proved
 qnt   ``make pnr-qnt``                          415,006  95,490.3    0          0    914.2     61.3     1,487.1   53.8       proved
 opf   ``make pnr-opf``                          471,387  106,468.4   0          0    917.8     72.1     1,460.2   52.2       proved
+dpe   ``make pnr-dpe``                          419,063  99,826.9    0          0    723.9     75.7     1,152.1   56.7       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
 The last seven rows are the layouts of the RTL with the scratchpad's request queues, before
