@@ -95,14 +95,14 @@ On the current RTL the whole small build meets 400 MHz, the netlist runs pass, a
 | DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 28 steps, passes; covers reach a finished load and store with bursts in step 26; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
 | Mutants, 31 one-line faults across the units (row 27 no longer builds and was replaced by two drawn rows) | 28 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
-| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets on this RTL, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
+| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets on the current RTL, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +58.8 ps worst slack (inside the quantizer, from its pruning stage into its unpacker); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 2,121,549 cells | `make synth-czn_npu_small` |
 | Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -41.4 ps worst slack, missed and listed after two attempts on this RTL, on 23 endpoints inside the dma store engine, which meets alone by 13.1 ps; every path through the scratchpad (-731.6 ps at release 1.0) and every other unit and boundary meets ([doc/results.rst](doc/results.rst)); the link step needs 18.5 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.12% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 50.91% | `make power` |
 | Sparse MXFP8 energy per dense-equivalent MAC against dense MXFP8, same netlist (report only) | 53.94% (472.3 against 875.6 fJ) | `make power` |
-| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | all nine units passed on the release 1.0 RTL; cmd, dma, spm, opf, acc, qnt and vpu have changed since and are not laid out again yet; dma, spm and vpu with layout settings of their own ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
+| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | every unit passes on its current RTL: cmd, dma, spm and vpu on the request queue RTL, opf, dpe, acc and qnt with 2:4 sparsity, pwr unchanged since release 1.0; dma, spm and vpu with layout settings of their own ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
