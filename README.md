@@ -93,7 +93,7 @@ On the current RTL the whole small build meets 400 MHz, the netlist runs pass, a
 | Proofs: command unit ordering with the staged semaphore write, job tags (four tags), prefetch with tails that move back, registers, scratchpad request queues and arbiter (order, nothing lost, reset, total ranking, idle banks), vector unit scoreboard at its issue stage | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
 | DMA outstanding limit (16 bursts each way) and R and B balance | proved, unbounded | `make formal-dma_ports` |
 | DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 28 steps, passes; covers reach a finished load and store with bursts in step 26; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
-| Mutants, 31 one-line faults across the units (row 27 no longer builds and was replaced by two drawn rows) | 28 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
+| Mutants, 43 one-line faults across the units: the first 31 (row 27 no longer builds and was replaced by two drawn rows), and 12 drawn on the lines of the 2:4 sparse work, half in control logic (row 39 lost its line and was replaced by row 51) | 40 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets on the current RTL, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +58.8 ps worst slack (inside the quantizer, from its pruning stage into its unpacker); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 2,121,549 cells | `make synth-czn_npu_small` |
