@@ -198,10 +198,10 @@ simulator.
 Results
 -------
 
-The figures below come from the coverage step of one CI run on the final RTL, from a clean
-checkout with the CI script. Of the 108 runs of 16 benches, 103 pass, and five are known
-failures of ``make test`` (the vector unit's three rate seeds and the top-level cases
-``quant_rate_e2m1_shared`` and ``dma_transpose_store``). The figures are per module with all
+The figures below come from the coverage step of one CI run on the RTL with 2:4 sparsity,
+from a clean checkout with the CI script. Of the 139 runs merged, the five known failures of
+``make test`` are among them (the vector unit's three rate seeds and the top-level cases
+``quant_rate_e2m1_shared`` and ``dma_transpose_store``), and every other run passes. The figures are per module with all
 instances merged. The run reached every cover point of the test plan. The files with missed
 lines and branches are listed in the report (``build/coverage/report.txt``), and the misses
 of this run were not looked at line by line.
@@ -215,49 +215,49 @@ of this run were not looked at line by line.
      - Branches hit
      - Branches
    * - acc
-     - 265 of 269
-     - 98.5%
-     - 111 of 112
-     - 99.1%
+     - 281 of 285
+     - 98.6%
+     - 119 of 120
+     - 99.2%
    * - cmd
-     - 738 of 740
-     - 99.7%
-     - 186 of 190
-     - 97.9%
+     - 751 of 751
+     - 100%
+     - 196 of 198
+     - 99.0%
    * - common
      - 57 of 57
      - 100%
      - 40 of 40
      - 100%
    * - dma
-     - 829 of 829
+     - 862 of 862
      - 100%
-     - 442 of 442
+     - 464 of 464
      - 100%
    * - dpe
-     - 243 of 243
+     - 305 of 305
      - 100%
-     - 76 of 76
+     - 106 of 106
      - 100%
    * - opf
-     - 429 of 430
-     - 99.8%
-     - 182 of 182
-     - 100%
+     - 589 of 594
+     - 99.2%
+     - 240 of 242
+     - 99.2%
    * - pwr
      - 58 of 58
      - 100%
      - 18 of 18
      - 100%
    * - qnt
-     - 603 of 603
+     - 763 of 763
      - 100%
-     - 172 of 172
+     - 224 of 224
      - 100%
    * - spm
-     - 140 of 140
+     - 175 of 175
      - 100%
-     - 54 of 54
+     - 68 of 68
      - 100%
    * - top
      - 1 of 1
@@ -265,14 +265,14 @@ of this run were not looked at line by line.
      - 2 of 2
      - 100%
    * - vpu
-     - 1,872 of 1,876
+     - 1,896 of 1,900
      - 99.8%
-     - 374 of 374
+     - 386 of 386
      - 100%
    * - Total
-     - 5,235 of 5,246
+     - 5,738 of 5,751
      - 99.8%
-     - 1,657 of 1,662
+     - 1,863 of 1,868
      - 99.7%
 
 Note that 100% here is per module with all instances merged. The DMA's decoder, for example,
