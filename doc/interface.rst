@@ -942,7 +942,11 @@ order of turns.
      - scales
 
 The S port carries every A and B scale of a GEMM, so the A and B ports read only element words.
-In a sparse GEMM the B port reads the compressed B rows, the metadata and the bias row. One
+In a sparse GEMM the B port reads the compressed B rows, the metadata and the bias row. The
+operand fetch takes a sparse GEMM in chunks of twice the K blocks of a dense one (16 on the
+large build, 8 on the small one), so each compressed row of a chunk is one read of the whole
+port width, and a large sparse tile needs 32 row reads and 8 metadata reads on the B port and
+32 reads on the A port in every 64 grid cycles. One
 metadata read covers two consecutive K blocks of one 32-row group on the large build (eight
 words) and one K block on the small build (four words). A sparse tile has 4G columns, so its B
 scales take one scale word per K block on the large build and half a scale word on the small
