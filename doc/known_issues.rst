@@ -79,11 +79,11 @@ Failing tests and missed targets
        69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
        last store.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -41.4 ps worst setup slack at 400 MHz on the request queue RTL, on 23 endpoints inside
-       the dma store engine (Implementation results, "Whole builds"), listed as a miss after
-       two attempts on this RTL. The paths through the scratchpad's ready, which missed by
-       -731.6 ps at release 1.0, meet by at least 818 ps, and every other unit and boundary
-       meets. The first attempt registered the write mux's order queue head, and the first
+     - -324.7 ps worst setup slack at 400 MHz on the current RTL, and -41.4 ps on the request
+       queue RTL on 23 endpoints inside the dma store engine (Implementation results, "Whole
+       builds"), listed as a miss after three attempts at the dma paths. The paths through the
+       scratchpad's ready, which missed by -731.6 ps at release 1.0, meet by at least 806 ps,
+       and every boundary meets. The first attempt registered the write mux's order queue head, and the first
        linked run then missed by -19.8 ps from the transposer's settings queue into the packer.
        The second put the store's settings behind register slices, which cleared those paths,
        but the linked run then missed on two other store paths, from the new slice into the
@@ -93,7 +93,16 @@ Failing tests and missed targets
        registered the splitter's synthetic flag per burst and split the realigners' counts into
        a short low part and a registered high increment, and the unit now meets by 119.7 ps
        (``make synth-dma SYNTH_BUILD=large``) and 207.9 ps (``make synth-dma``). The linked
-       build has not been run on it. The link step needs some 18.5 GB and must run alone. The
+       build on that RTL, which also holds 2:4 sparsity, cleared both store paths but misses by
+       -324.7 ps inside the dma load engine, from the output realigner's word address into the
+       destination walk's row slice, through nets of some 400 loads that the unit's own run
+       times far more kindly, and by -26.3 ps inside the quantizer, from the reader's stream
+       flag into the row queue's stage, a path that the pruning work changed and that has had
+       no attempt yet. The best linked figure is still -41.4 ps, on the request queue RTL
+       before the third attempt. The next step is a register slice on the load engine's ready
+       path into its destination walk and one between the store's transposer and packer (one
+       cycle of latency each, no rate), then the quantizer path. The link step needs some 22 GB
+       and must run alone. The
        build links units synthesized on their own and optimizes nothing across a unit
        boundary, so it is not the flat run of the full-size design, which does not fit in the
        memory of our machines (``make synth-czn_npu_large``).

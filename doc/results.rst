@@ -152,7 +152,7 @@ stays the flat run for a machine with more memory.
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         58.8        2,121,549  396,320    406,301.8
-large      ``make synth-czn_npu_large_linked``  -41.4       4,086,454  680,713    945,584.5
+large      ``make synth-czn_npu_large_linked``  -324.7      5,079,063  878,310    1,087,588.8
 =========  ===================================  ==========  =========  =========  ===========
 
 The small build meets on the RTL with 2:4 sparsity by 58.8 ps, with its worst path inside the
@@ -177,9 +177,19 @@ multiply-add's exponent, which missed by -93.0 ps in the first whole run on this
 its normal flag was registered, no longer appear. Every path into or out of the scratchpad
 meets by at least 1,113 ps.
 
-The large build, linked from the unit netlists of the table above (``make
-synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=6``, 8 minutes 2 seconds for the
-top and the link), misses by -41.4 ps on 23 endpoints (-539.7 ps in all), every one of them
+The large build with 2:4 sparsity, linked from the unit netlists of the large-build table
+above (``make synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=6``, about 7 minutes
+for the top and the link, at a peak of 22.0 GB), misses by -324.7 ps (-139,699 ps in all). The
+worst path is inside the dma load engine, from the output realigner's word address into the
+destination walk's row slice (``u_dma.u_load.u_align_out.word_addr`` to
+``u_load.u_dst_walk.u_row_skid.skid_data_q``), through nets of some 400 loads. The quantizer
+misses by -26.3 ps from its reader's stream flag into the row queue's stage
+(``u_qnt.u_reader.stream_q`` to ``u_row_queue.g_stage.stage_q``), a path the pruning work
+changed, and acc's normalization meets by only 2.6 ps. Every other unit meets, and every path
+across a unit boundary meets by at least 247 ps (the paths into and out of the scratchpad by at
+least 806 ps). The dma unit alone meets by 119.7 ps in its own run, so the unit run's estimate
+of those heavily loaded nets is far from the linked timing. The previous linked run, on the
+request queue RTL before the third dma attempt, missed by -41.4 ps on 23 endpoints (-539.7 ps in all), every one of them
 inside the dma store engine: from the transposer's settings slice into the input realigner's
 word count (``u_store.u_xpose_skid.out_data_q`` to ``u_store.u_align_in.words_seen_q``,
 -41.4 ps) and the burst splitter's slot lookup into its beat address
@@ -187,9 +197,10 @@ word count (``u_store.u_xpose_skid.out_data_q`` to ``u_store.u_align_in.words_se
 13.1 ps. Every other unit and every boundary meets, the paths through the scratchpad by at
 least 818 ps (they missed by up to -731.6 ps on the release 1.0 RTL). The first linked run on
 this RTL, before the store's settings slices, missed by -19.8 ps on four endpoints from the
-transposer's settings queue into the packer, which now meet. The miss is listed in the known
-issues. The dma RTL has changed since this run (see the units of the large build above).
-The history below is that of the release 1.0 RTL.
+transposer's settings queue into the packer, which now meet. The third attempt (see the units
+of the large build above) cleared both store paths, and the miss moved to the load engine as
+described first. Both misses are listed in the known issues. The history below is that of the
+release 1.0 RTL.
 
 The row of the small build at release 1.0 came from its run on that RTL, with the
 command unit's per-semaphore take selects. It took 959 s of processor time on

@@ -97,7 +97,7 @@ On the current RTL the whole small build meets 400 MHz, the netlist runs pass, a
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets on the current RTL, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +58.8 ps worst slack (inside the quantizer, from its pruning stage into its unpacker); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 2,121,549 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -41.4 ps worst slack, missed and listed after two attempts on this RTL, on 23 endpoints inside the dma store engine, which meets alone by 13.1 ps; every path through the scratchpad (-731.6 ps at release 1.0) and every other unit and boundary meets ([doc/results.rst](doc/results.rst)); the link step needs 18.5 GB and must run alone | `make synth-czn_npu_large_linked` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -324.7 ps worst slack, missed and listed after three attempts at the dma paths: inside the dma load engine (which meets alone by 119.7 ps), with a -26.3 ps path inside the quantizer; -41.4 ps on the request queue RTL before the third attempt; every path through the scratchpad (-731.6 ps at release 1.0) and every boundary meets ([doc/results.rst](doc/results.rst)); the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.12% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 50.91% | `make power` |
