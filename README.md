@@ -73,7 +73,7 @@ Release 1.0 passed every release check on its RTL. Two changes followed.
 - Scratchpad request queues: every scratchpad port goes through a request queue inside the scratchpad, so no timing path runs from one client through the arbiter into another, and the operand fetch reads its scales through a port of its own and marks its ports urgent when the grid is about to wait. That changed cmd (a staged semaphore write), dma, spm, opf, acc, qnt and vpu, and all seven were laid out again on that RTL (`make pnr-<unit>`, every one passing with its equivalence proof).
 - 2:4 structured sparsity on MX weights: a sparse B operand for the GEMM at twice the dense rate and a pruning quantizer, in opf, dpe, acc and qnt, specified, reviewed before its RTL and tested at the top level on both builds.
 
-On the current RTL the whole small build meets 400 MHz, the netlist runs pass, and both energy targets are met. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%, listed as missed after several measured rules. What is still open is in [doc/known_issues.rst](doc/known_issues.rst).
+On the current RTL the whole small build meets 400 MHz, the netlist runs pass, and both energy targets are met. The large build, linked from its units, misses 400 MHz by 324.7 ps inside the dma load engine and by 26.3 ps inside the quantizer, listed as missed. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%, listed as missed after several measured rules. What is still open is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
 
