@@ -104,12 +104,12 @@ module czn_opf_walk #(
         || body_q.b_scale_stride[4:0] != '0) begin
       body_invalid = 1'b1;
     end
-    if (body_q.out_bf16) begin
-      if (body_q.c_addr[0] || body_q.c_stride[0] || (body_q.bias_en && body_q.bias_addr[0])) begin
-        body_invalid = 1'b1;
-      end
-    end else if (body_q.c_addr[1:0] != '0 || body_q.c_stride[1:0] != '0
-        || (body_q.bias_en && body_q.bias_addr[1:0] != '0)) begin
+    if (body_q.out_bf16 ? (body_q.c_addr[0] || body_q.c_stride[0])
+                        : (body_q.c_addr[1:0] != '0 || body_q.c_stride[1:0] != '0)) begin
+      body_invalid = 1'b1;
+    end
+    // Bias words are FP32 whatever the output type
+    if (body_q.bias_en && body_q.bias_addr[1:0] != '0) begin
       body_invalid = 1'b1;
     end
     if (body_q.sparse) begin
