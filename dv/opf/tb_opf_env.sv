@@ -404,12 +404,12 @@ module tb_opf_env #(
       return 0;
     end
     if (body.out_bf16) begin
-      if (body.c_addr % 2 != 0 || body.c_stride % 2 != 0 || (body.bias_en && body.bias_addr % 2 != 0))
-        return 0;
-    end else if (body.c_addr % 4 != 0 || body.c_stride % 4 != 0
-        || (body.bias_en && body.bias_addr % 4 != 0)) begin
+      if (body.c_addr % 2 != 0 || body.c_stride % 2 != 0) return 0;
+    end else if (body.c_addr % 4 != 0 || body.c_stride % 4 != 0) begin
       return 0;
     end
+    // Bias words are FP32 whatever the output type
+    if (body.bias_en && body.bias_addr % 4 != 0) return 0;
     if (body.sparse) begin
       if (body.meta_addr % (2 * META_STRIDE_UNIT) != 0 || (body.meta_addr & SPM_SCALE_BASE) != 0) begin
         return 0;
@@ -1054,6 +1054,106 @@ module tb_opf_env #(
     wait_idle();
   endtask
 
+  // The bias address of every residue mod 4 under both output types, dense and sparse, a
+  // disabled bias at 4k + 2, and C address and stride at 4k + 2. A refused job must reach
+  // neither the scratchpad nor the accumulator.
+  task automatic output_alignment(int unsigned index);
+    for (int unsigned j = 0; j < 22; j++) begin
+      job_t job;
+      gemm_body_t body;
+      bit refused;
+      int unsigned requests_before[PORTS];
+      int unsigned blocks_before;
+      int unsigned tiles_before;
+      int unsigned wait_cycles;
+      job = random_job(index + j);
+      body = gemm_body_t'(job.desc.body);
+      body.sparse = j[0];
+      body.fmt_a = 3'(FMT_E4M3);
+      body.fmt_b = 3'(FMT_E5M2);
+      body.m = 16'($urandom_range(1, COLS));
+      body.n = 16'($urandom_range(1, 2 * COLS));
+      body.k = 16'($urandom_range(33, 100));
+      body.a_addr = 24'h0;
+      body.b_addr = 24'h8000;
+      body.a_stride = 24'd128;
+      body.b_stride = 24'd128;
+      body.a_scale_addr = 24'(SPM_SCALE_BASE);
+      body.b_scale_addr = 24'(SPM_SCALE_BASE + 1024);
+      body.a_scale_stride = 24'd32;
+      body.b_scale_stride = 24'd64;
+      body.c_addr = 24'h10000;
+      body.c_stride = 24'd256;
+      body.meta_addr = 24'h40000;
+      body.meta_stride = 16'd4;
+      body.out_bf16 = j[1];
+      body.bias_en = 1'b1;
+      body.bias_addr = 24'($urandom_range(4096, 8191) * 4);
+      if (j < 16) begin
+        body.bias_addr[1:0] = j[3:2];
+        refused = j[3:2] != 2'd0;
+      end else if (j < 18) begin
+        body.out_bf16 = 1'b1;
+        body.bias_en = 1'b0;
+        body.bias_addr[1:0] = 2'd2;
+        refused = 1'b0;
+      end else begin
+        body.sparse   = j[1];
+        body.out_bf16 = j[0];
+        if (j < 20) body.c_addr[1:0] = 2'd2;
+        else body.c_stride[1:0] = 2'd2;
+        refused = !body.out_bf16;
+      end
+      job.desc.body = body;
+
+      checks++;
+      if (job_is_valid(body) == refused) begin
+        fail($sformatf("alignment job %0d: bench rule disagrees", j));
+      end
+
+      requests_before = '{g_port[0].requests, g_port[1].requests, g_port[2].requests};
+      blocks_before = issued_blocks;
+      tiles_before = tiles_seen;
+      send_job(job);
+      wait_cycles = 0;
+      while (expected_done.size() != 0 && wait_cycles < 2000) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      checks++;
+      if (expected_done.size() != 0) begin
+        fail($sformatf(
+             "alignment job %0d: no INVALID done for bias_addr %h, c_addr %h, c_stride %h, out_bf16 %0d, sparse %0d",
+             j,
+             body.bias_addr,
+             body.c_addr,
+             body.c_stride,
+             body.out_bf16,
+             body.sparse
+             ));
+        expected_done.delete();
+      end
+      wait_idle();
+
+      if (refused) begin
+        checks++;
+        if (g_port[0].requests != requests_before[0] || g_port[1].requests != requests_before[1]
+            || g_port[2].requests != requests_before[2] || issued_blocks != blocks_before
+            || tiles_seen != tiles_before) begin
+          fail($sformatf(
+               "alignment job %0d: refused job made %0d/%0d/%0d requests, %0d blocks, %0d tiles",
+               j,
+               g_port[0].requests - requests_before[0],
+               g_port[1].requests - requests_before[1],
+               g_port[2].requests - requests_before[2],
+               issued_blocks - blocks_before,
+               tiles_seen - tiles_before
+               ));
+        end
+      end
+    end
+  endtask
+
   initial begin
     int unsigned util_blocks;
     int unsigned util_cycles;
@@ -1120,6 +1220,7 @@ module tb_opf_env #(
     mode_changes(RANDOM_JOBS + 3);
     metadata_rules(RANDOM_JOBS + 11);
     store_aliases(RANDOM_JOBS + 21);
+    output_alignment(RANDOM_JOBS + 25);
 
     // Utilization on a long-K MXFP8 job with prompt grants, checked
     port_grant_percent = 100;
