@@ -76,13 +76,22 @@
 #define CZN_RING_ERROR_INDEX(v)       ((v) & 0xFFFFu)
 #define CZN_RING_ERROR_STATUS(v)      (((v) >> 16) & 0xFFu)
 
-/* Engines, in STATUS and PWR_STATUS order */
+/* Engines, in STATUS order */
 enum czn_engine {
   CZN_ENGINE_LOAD = 0,
   CZN_ENGINE_STORE = 1,
   CZN_ENGINE_GEMM = 2,
   CZN_ENGINE_QUANT = 3,
   CZN_ENGINE_VECTOR = 4
+};
+
+/* Clock-gated units, in PWR_STATUS order, for CZN_PWR_CLOCK_ENABLE() */
+enum czn_gated_unit {
+  CZN_UNIT_DMA = 0,
+  CZN_UNIT_SPM = 1,
+  CZN_UNIT_MATRIX = 2,
+  CZN_UNIT_QUANT = 3,
+  CZN_UNIT_VECTOR = 4
 };
 
 /* Descriptor opcodes */
