@@ -1141,8 +1141,8 @@ that sees ``rst_n`` high, and the block runs. A register access presented in the
 after reset is therefore held for up to five cycles and then served. If ``qreq_n`` is low at the release, the
 block stays stopped until it rises.
 
-The power unit gates the clock of the DMA, the scratchpad, the matrix path (opf, dpe and acc)
-and the quantizer. A unit's clock is enabled while the unit reports busy, while any request for
+The power unit gates the clocks of the DMA, the scratchpad, the matrix path (opf, dpe and acc),
+the quantizer and the vector unit. A unit's clock is enabled while the unit reports busy, while any request for
 it or any output of it is valid, and, for the DMA, while an AXI transaction is outstanding. It
 stays enabled four cycles longer, because a scratchpad read granted in the last such cycle
 returns its data four cycles later. The command unit, the registers and the Q-Channel logic run
