@@ -1119,10 +1119,13 @@ Power control
 -------------
 
 The Q-Channel lets a power controller stop the block's clock. The block drives ``qactive``
-while it has work, and also, combinationally, while the host presents an AXI4-Lite request,
-so the controller can wake it. When ``qreq_n`` falls (after its two-flop synchronizer), the
-block first closes the AXI4-Lite port to new transfers and waits until no register transaction
-is part-way (an address without its data, or a response not yet taken). One cycle later it
+from a flop while it has work, and also, combinationally, while the host presents an AXI4-Lite
+request, so the controller can wake it. Work given by a register write shows in ``qactive``
+from the second cycle after the write's B response is offered. For example, a doorbell whose
+response is offered in cycle 10 raises ``qactive`` in cycle 12. A stop request that arrives in
+between is still judged with the doorbell counted (see below), so no work is lost. When
+``qreq_n`` falls (after its two-flop synchronizer), the block first closes the AXI4-Lite port
+to new transfers and waits until no register transaction is part-way (an address without its data, or a response not yet taken). One cycle later it
 judges idle, so a doorbell that has just landed counts. Idle means that every ring is empty, no
 job is dispatched or running, no completion is pending (from a job's end or a SYNC's dispatch
 until its record's response, signals and interrupt status are done), no unit is busy or has a
