@@ -137,6 +137,10 @@ unmapped address, or a write to an unmapped address or to a read-only register, 
 SLVERR and has no effect. A write whose ``wstrb`` is not ``1111`` is refused with SLVERR. A
 read of a write-only register answers OKAY with zero. ``awprot`` and ``arprot`` are ignored.
 
+After reset every writable register, counter and semaphore is zero, and each ring is empty and
+not halted (``RING_STATUS`` reads 0x4) with no error recorded. ``PERF_CYCLES`` counts from the
+release of reset.
+
 Global registers
 ~~~~~~~~~~~~~~~~
 
@@ -173,7 +177,7 @@ Global registers
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
-     - Same layout. Reset value 0.
+     - Same layout.
    * - 0x0030, 0x0034
      - ``PERF_CYCLES_LO``, ``_HI``
      - RO
