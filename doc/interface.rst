@@ -136,6 +136,9 @@ Every register is 32 bits wide at a byte offset in the 64 KiB AXI4-Lite space. A
 unmapped address, or a write to an unmapped address or to a read-only register, answers
 SLVERR and has no effect. A write whose ``wstrb`` is not ``1111`` is refused with SLVERR. A
 read of a write-only register answers OKAY with zero. ``awprot`` and ``arprot`` are ignored.
+Bits outside the fields listed below (for example ``IRQ_ENABLE`` [31:8], or ``RING_TAIL`` and
+``CQ_HEAD`` [31:16]) read as zero and are ignored by a write, except that ``RING_SIZE`` refuses
+a value above 15 (see Ring registers).
 
 After reset every writable register, counter and semaphore is zero, and each ring is empty and
 not halted (``RING_STATUS`` reads 0x4) with no error recorded. ``PERF_CYCLES`` counts from the
