@@ -707,7 +707,9 @@ the whole block are serialized, at most one per cycle, taken round-robin from th
 and from the descriptors that complete at the head (SYNC, FENCE, failures and aborts). When a descriptor completes with status
 OK its signals are added in the same cycle as its record is issued. The ring's done bit in
 ``IRQ_STATUS`` is set when the record's write response returns OKAY, if the descriptor's
-``irq`` bit is set. ``CQ_TAIL`` advances at the same time.
+``irq`` bit is set. ``CQ_TAIL`` advances at the same time. A descriptor whose read failed, and
+an aborted descriptor that had not been read, set no done bit, because their ``irq`` bit is not
+known.
 
 .. list-table:: Status codes
    :header-rows: 1
