@@ -757,7 +757,9 @@ Dispatch
 
 Each ring keeps up to two descriptors prefetched, so dispatch does not wait for DRAM latency.
 Every descriptor is read with a burst of its own (two beats on the small build, one on the
-large), so an AXI error belongs to exactly one descriptor.
+large), so an AXI error belongs to exactly one descriptor. A halted ring still prefetches up to
+two descriptors. An aborting ring requests no further descriptor read from the cycle after its
+abort is accepted, and reads it requested before then complete as usual.
 A ring's head-of-line descriptor is ready when it has been fetched, its waits are satisfied
 (each waited semaphore is at least its count), its engine's two-entry job queue has room, it is
 not a FENCE with earlier descriptors outstanding, a completion record slot is free, and the
