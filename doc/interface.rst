@@ -188,7 +188,8 @@ Global registers
    * - 0x0038, 0x003C
      - ``PERF_BUSY_LO``, ``_HI``
      - RO
-     - Cycles in which the grid consumed a block.
+     - Cycles in which the grid consumed a block. A block in which either operand is MXINT8
+       takes four cycles, and every one of them counts.
    * - 0x0040, 0x0044
      - ``PERF_MACS_LO``, ``_HI``
      - RO

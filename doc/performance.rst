@@ -2,9 +2,10 @@ Performance
 ===========
 
 The matrix path is measured by the block's own counters. ``PERF_CYCLES`` counts every cycle
-since the last write of 1 to ``PERF_CTRL``, and ``PERF_BUSY`` counts the cycles in which the grid
-consumed a block, so utilization is ``PERF_BUSY / PERF_CYCLES`` over the span between the clear
-and the read of ``PERF_CYCLES_LO``. For an MXFP8 GEMM on the large build ``PERF_MACS`` must equal
+since the last write of 1 to ``PERF_CTRL``, and ``PERF_BUSY`` counts the grid's busy cycles as
+the interface specification defines them in its section "Registers", so utilization is
+``PERF_BUSY / PERF_CYCLES`` over the span between the clear and the read of
+``PERF_CYCLES_LO``. For an MXFP8 GEMM on the large build ``PERF_MACS`` must equal
 2,048 times ``PERF_BUSY`` and M x N x K for the whole GEMM, and the bench checks both. Every run
 is also a normal top-level case, so the C matrix in DRAM is compared bit for bit with the
 reference model.
