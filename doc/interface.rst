@@ -605,11 +605,11 @@ as 0x00. Source and destinations must not overlap. A QUANT is invalid when ``fmt
 when M or N is zero, when ``src_addr`` or ``src_stride`` is not a multiple of 64 bytes, or when
 an enabled output has an element or scale address or stride that is not a multiple of 32 bytes,
 an element address in the scale store (bit 20 set) or a scale address in the element store (bit
-20 clear). Each output stays in the store its start address names, and its addresses alias
-within that store. The row and column outputs, elements and scales, must not overlap each other
-or the source, and the bytes where they do are undefined. E2M1 blocks are written as 16-byte
-halves of a word. With neither ``row_en`` nor ``col_en`` set it completes OK without any
-access.
+20 clear). A QUANT that passes these checks with neither ``row_en`` nor ``col_en`` set completes
+OK without any access. Each output stays in the store its start address names, and its
+addresses alias within that store. The row and column outputs, elements and scales, must not
+overlap each other or the source, and the bytes where they do are undefined. E2M1 blocks are
+written as 16-byte halves of a word.
 
 The blocks of one output are written in no fixed order, so bytes that one output writes more
 than once (an output that overlaps itself, for example with a zero stride or by aliasing) are
