@@ -125,9 +125,9 @@ mid-traffic abandons every job, every descriptor, every AXI transaction and all 
 contents. AXI requires both ends of an interface to share a reset, so ``rst_n`` must also
 reset the AXI4 subordinate (interconnect or memory) and the AXI4-Lite manager connected to the
 block. A transaction that a peer still holds across the reset is not answered. Nothing is
-carried across a reset. The Q-Channel leaves reset stopped and runs three cycles after the
-release when ``qreq_n`` is high (see Power control), so a register access in the first cycle
-after the release is served once the block runs.
+carried across a reset. The Q-Channel leaves reset stopped and runs at the edge given in Power
+control when ``qreq_n`` is high, so a register access in the first cycle after the release is
+held until then and served once the block runs.
 
 Registers
 ---------
@@ -1145,16 +1145,16 @@ request waiting, and no AXI transaction is outstanding. If idle, the block accep
 (``qaccept_n`` low) and stops. Otherwise it denies (``qdeny`` high), reopens the register port
 at once, and goes on. While stopped, the command unit fetches nothing and the register port
 accepts nothing. Raising ``qreq_n`` again runs the block. ``qaccept_n`` and ``qdeny`` come
-straight from flops. At the earliest the answer comes five clock edges after ``qreq_n`` is
-first sampled low.
+straight from flops. At the earliest the answer comes on the fifth rising edge of ``clk`` that
+samples ``qreq_n`` low, counting the edge that first samples it low as the first.
 
 The block follows the reset rule of the AMBA Low Power Interface Specification and leaves reset
 stopped: ``qaccept_n`` and ``qdeny`` are low while ``rst_n`` is low. If ``qreq_n`` is high at
-the release, ``qaccept_n`` rises three clock edges after the release of the synchronized
-reset (two synchronizer flops and the state flop), which is five edges after the first edge
-that sees ``rst_n`` high, and the block runs. A register access presented in the first cycle
-after reset is therefore held for up to five cycles and then served. If ``qreq_n`` is low at the release, the
-block stays stopped until it rises.
+the release, ``qaccept_n`` rises on the fifth rising edge of ``clk`` that sees ``rst_n`` high,
+counting that edge as the first, and the block runs. The five edges are two of the reset
+synchronizer, two of the ``qreq_n`` synchronizer and one of the state flop. A register access
+presented earlier is held until then and served. If ``qreq_n`` is low at the release, the block
+stays stopped until it rises.
 
 The power unit gates the clocks of the DMA, the scratchpad, the matrix path (opf, dpe and acc),
 the quantizer and the vector unit. A unit's clock is enabled while the unit reports busy, while any request for
