@@ -1109,6 +1109,8 @@ The table lists every place where two requests can meet on one resource.
    * - Doorbell write and a Q-Channel request
      - The register port closes to new transfers first, transfers part-way finish, and idle is
        judged a cycle later, so the doorbell counts.
+   * - Host clear and a set of the same ``IRQ_STATUS`` bit in one cycle
+     - The set wins.
    * - ``CQ_HEAD`` write and a record write of the same ring
      - Both take effect. The reservation uses the value after the write from the next cycle.
    * - Read of ``SEM[s]`` while a host write of it awaits its response
@@ -1117,6 +1119,8 @@ The table lists every place where two requests can meet on one resource.
      - Refused with SLVERR.
    * - Two scratchpad ports on one word in one cycle
      - Both are served, in a free order.
+   * - Bytes that one LOAD, STORE or GEMM writes more than once (rows or C rows that overlap)
+     - Undefined at those bytes.
    * - Two writes of one QUANT output
      - Free order. Their bytes are disjoint (the two E2M1 halves of a word are merged in the
        bank), and bytes that one output writes twice are undefined.
