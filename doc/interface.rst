@@ -1134,23 +1134,24 @@ The table lists every place where two requests can meet on one resource.
 Power control
 -------------
 
-The Q-Channel lets a power controller stop the block's clock. The block drives ``qactive``
-from a flop while it has work, and also, combinationally, while the host presents an AXI4-Lite
+The Q-Channel lets a power controller stop the block's clock. The block drives ``qactive`` from
+a flop while it has work, and also, combinationally, while the host presents an AXI4-Lite
 request, so the controller can wake it. Work given by a register write shows in ``qactive``
 from the second cycle after the write's B response is offered. For example, a doorbell whose
 response is offered in cycle 10 raises ``qactive`` in cycle 12. A stop request that arrives in
 between is still judged with the doorbell counted (see below), so no work is lost. When
 ``qreq_n`` falls (after its two-flop synchronizer), the block first closes the AXI4-Lite port
-to new transfers and waits until no register transaction is part-way (an address without its data, or a response not yet taken). One cycle later it
-judges idle, so a doorbell that has just landed counts. Idle means that every ring is empty, no
-job is dispatched or running, no completion is pending (from a job's end or a SYNC's dispatch
-until its record's response, signals and interrupt status are done), no unit is busy or has a
-request waiting, and no AXI transaction is outstanding. If idle, the block accepts
-(``qaccept_n`` low) and stops. Otherwise it denies (``qdeny`` high), reopens the register port
-at once, and goes on. While stopped, the command unit fetches nothing and the register port
-accepts nothing. Raising ``qreq_n`` again runs the block. ``qaccept_n`` and ``qdeny`` come
-straight from flops. At the earliest the answer comes on the fifth rising edge of ``clk`` that
-samples ``qreq_n`` low, counting the edge that first samples it low as the first.
+to new transfers and waits until no register transaction is part-way (an address without its
+data, or a response not yet taken). One cycle later it judges idle, so a doorbell that has just
+landed counts. Idle means that every ring is empty, no job is dispatched or running, no
+completion is pending (from a job's end or a SYNC's dispatch until its record's response,
+signals and interrupt status are done), no unit is busy or has a request waiting, and no AXI
+transaction is outstanding. If idle, the block accepts (``qaccept_n`` low) and stops. Otherwise
+it denies (``qdeny`` high), reopens the register port at once, and goes on. While stopped, the
+command unit fetches nothing and the register port accepts nothing. Raising ``qreq_n`` again
+runs the block. ``qaccept_n`` and ``qdeny`` come straight from flops. At the earliest the
+answer comes on the fifth rising edge of ``clk`` that samples ``qreq_n`` low, counting the edge
+that first samples it low as the first.
 
 The block follows the reset rule of the AMBA Low Power Interface Specification and leaves reset
 stopped: ``qaccept_n`` and ``qdeny`` are low while ``rst_n`` is low. If ``qreq_n`` is high at
@@ -1161,14 +1162,14 @@ presented earlier is held until then and served. If ``qreq_n`` is low at the rel
 stays stopped until it rises.
 
 The power unit gates the clocks of the DMA, the scratchpad, the matrix path (opf, dpe and acc),
-the quantizer and the vector unit. A unit's clock is enabled while the unit reports busy, while any request for
-it or any output of it is valid, and, for the DMA, while an AXI transaction is outstanding. It
-stays enabled four cycles longer, because a scratchpad read granted in the last such cycle
-returns its data four cycles later. The command unit, the registers and the Q-Channel logic run
-on the free clock. Inside the command unit, the descriptor slots, the engine job queues, the job
-tag table and the completion record queues have clock gates of their own. Each gate opens only in
-a cycle that writes its flops, and for a queue also in a cycle that pops it and in the first
-cycle after reset. These gates change nothing at the ports.
+the quantizer and the vector unit. A unit's clock is enabled while the unit reports busy, while
+any request for it or any output of it is valid, and, for the DMA, while an AXI transaction is
+outstanding. It stays enabled four cycles longer, because a scratchpad read granted in the last
+such cycle returns its data four cycles later. The command unit, the registers and the
+Q-Channel logic run on the free clock. Inside the command unit, the descriptor slots, the
+engine job queues, the job tag table and the completion record queues have clock gates of their
+own. Each gate opens only in a cycle that writes its flops, and for a queue also in a cycle
+that pops it and in the first cycle after reset. These gates change nothing at the ports.
 
 .. list-table:: PWR_STATUS
    :header-rows: 1
