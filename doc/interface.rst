@@ -125,9 +125,9 @@ mid-traffic abandons every job, every descriptor, every AXI transaction and all 
 contents. AXI requires both ends of an interface to share a reset, so ``rst_n`` must also
 reset the AXI4 subordinate (interconnect or memory) and the AXI4-Lite manager connected to the
 block. A transaction that a peer still holds across the reset is not answered. Nothing is
-carried across a reset. The Q-Channel leaves reset stopped and runs three cycles after the
-release when ``qreq_n`` is high (see Power control), so a register access in the first cycle
-after the release is served once the block runs.
+carried across a reset. The Q-Channel leaves reset stopped and runs at the edge given in Power
+control when ``qreq_n`` is high, so a register access in the first cycle after the release is
+held until then and served once the block runs.
 
 Registers
 ---------
@@ -136,6 +136,13 @@ Every register is 32 bits wide at a byte offset in the 64 KiB AXI4-Lite space. A
 unmapped address, or a write to an unmapped address or to a read-only register, answers
 SLVERR and has no effect. A write whose ``wstrb`` is not ``1111`` is refused with SLVERR. A
 read of a write-only register answers OKAY with zero. ``awprot`` and ``arprot`` are ignored.
+Bits outside the fields listed below (for example ``IRQ_ENABLE`` [31:8], or ``RING_TAIL`` and
+``CQ_HEAD`` [31:16]) read as zero and are ignored by a write, except that ``RING_SIZE`` refuses
+a value above 15 (see Ring registers).
+
+After reset every writable register, counter and semaphore is zero, and each ring is empty and
+not halted (``RING_STATUS`` reads 0x4) with no error recorded. ``PERF_CYCLES`` counts from the
+release of reset.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -173,7 +180,7 @@ Global registers
    * - 0x0024
      - ``IRQ_ENABLE``
      - RW
-     - Same layout. Reset value 0.
+     - Same layout.
    * - 0x0030, 0x0034
      - ``PERF_CYCLES_LO``, ``_HI``
      - RO
@@ -181,7 +188,8 @@ Global registers
    * - 0x0038, 0x003C
      - ``PERF_BUSY_LO``, ``_HI``
      - RO
-     - Cycles in which the grid consumed a block.
+     - Cycles in which the grid consumed a block. A block in which either operand is MXINT8
+       takes four cycles, and every one of them counts.
    * - 0x0040, 0x0044
      - ``PERF_MACS_LO``, ``_HI``
      - RO
@@ -597,11 +605,11 @@ as 0x00. Source and destinations must not overlap. A QUANT is invalid when ``fmt
 when M or N is zero, when ``src_addr`` or ``src_stride`` is not a multiple of 64 bytes, or when
 an enabled output has an element or scale address or stride that is not a multiple of 32 bytes,
 an element address in the scale store (bit 20 set) or a scale address in the element store (bit
-20 clear). Each output stays in the store its start address names, and its addresses alias
-within that store. The row and column outputs, elements and scales, must not overlap each other
-or the source, and the bytes where they do are undefined. E2M1 blocks are written as 16-byte
-halves of a word. With neither ``row_en`` nor ``col_en`` set it completes OK without any
-access.
+20 clear). A QUANT that passes these checks with neither ``row_en`` nor ``col_en`` set completes
+OK without any access. Each output stays in the store its start address names, and its
+addresses alias within that store. The row and column outputs, elements and scales, must not
+overlap each other or the source, and the bytes where they do are undefined. E2M1 blocks are
+written as 16-byte halves of a word.
 
 The blocks of one output are written in no fixed order, so bytes that one output writes more
 than once (an output that overlaps itself, for example with a zero stride or by aliasing) are
@@ -700,7 +708,9 @@ the whole block are serialized, at most one per cycle, taken round-robin from th
 and from the descriptors that complete at the head (SYNC, FENCE, failures and aborts). When a descriptor completes with status
 OK its signals are added in the same cycle as its record is issued. The ring's done bit in
 ``IRQ_STATUS`` is set when the record's write response returns OKAY, if the descriptor's
-``irq`` bit is set. ``CQ_TAIL`` advances at the same time.
+``irq`` bit is set. ``CQ_TAIL`` advances at the same time. A descriptor whose read failed, and
+an aborted descriptor that had not been read, set no done bit, because their ``irq`` bit is not
+known.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -748,7 +758,9 @@ Dispatch
 
 Each ring keeps up to two descriptors prefetched, so dispatch does not wait for DRAM latency.
 Every descriptor is read with a burst of its own (two beats on the small build, one on the
-large), so an AXI error belongs to exactly one descriptor.
+large), so an AXI error belongs to exactly one descriptor. A halted ring still prefetches up to
+two descriptors. An aborting ring requests no further descriptor read from the cycle after its
+abort is accepted, and reads it requested before then complete as usual.
 A ring's head-of-line descriptor is ready when it has been fetched, its waits are satisfied
 (each waited semaphore is at least its count), its engine's two-entry job queue has room, it is
 not a FENCE with earlier descriptors outstanding, a completion record slot is free, and the
@@ -1097,6 +1109,8 @@ The table lists every place where two requests can meet on one resource.
    * - Doorbell write and a Q-Channel request
      - The register port closes to new transfers first, transfers part-way finish, and idle is
        judged a cycle later, so the doorbell counts.
+   * - Host clear and a set of the same ``IRQ_STATUS`` bit in one cycle
+     - The set wins.
    * - ``CQ_HEAD`` write and a record write of the same ring
      - Both take effect. The reservation uses the value after the write from the next cycle.
    * - Read of ``SEM[s]`` while a host write of it awaits its response
@@ -1105,6 +1119,8 @@ The table lists every place where two requests can meet on one resource.
      - Refused with SLVERR.
    * - Two scratchpad ports on one word in one cycle
      - Both are served, in a free order.
+   * - Bytes that one LOAD, STORE or GEMM writes more than once (rows or C rows that overlap)
+     - Undefined at those bytes.
    * - Two writes of one QUANT output
      - Free order. Their bytes are disjoint (the two E2M1 halves of a word are merged in the
        bank), and bytes that one output writes twice are undefined.
@@ -1118,38 +1134,42 @@ The table lists every place where two requests can meet on one resource.
 Power control
 -------------
 
-The Q-Channel lets a power controller stop the block's clock. The block drives ``qactive``
-while it has work, and also, combinationally, while the host presents an AXI4-Lite request,
-so the controller can wake it. When ``qreq_n`` falls (after its two-flop synchronizer), the
-block first closes the AXI4-Lite port to new transfers and waits until no register transaction
-is part-way (an address without its data, or a response not yet taken). One cycle later it
-judges idle, so a doorbell that has just landed counts. Idle means that every ring is empty, no
-job is dispatched or running, no completion is pending (from a job's end or a SYNC's dispatch
-until its record's response, signals and interrupt status are done), no unit is busy or has a
-request waiting, and no AXI transaction is outstanding. If idle, the block accepts
-(``qaccept_n`` low) and stops. Otherwise it denies (``qdeny`` high), reopens the register port
-at once, and goes on. While stopped, the command unit fetches nothing and the register port
-accepts nothing. Raising ``qreq_n`` again runs the block. ``qaccept_n`` and ``qdeny`` come
-straight from flops. At the earliest the answer comes five clock edges after ``qreq_n`` is
-first sampled low.
+The Q-Channel lets a power controller stop the block's clock. The block drives ``qactive`` from
+a flop while it has work, and also, combinationally, while the host presents an AXI4-Lite
+request, so the controller can wake it. Work given by a register write shows in ``qactive``
+from the second cycle after the write's B response is offered. For example, a doorbell whose
+response is offered in cycle 10 raises ``qactive`` in cycle 12. A stop request that arrives in
+between is still judged with the doorbell counted (see below), so no work is lost. When
+``qreq_n`` falls (after its two-flop synchronizer), the block first closes the AXI4-Lite port
+to new transfers and waits until no register transaction is part-way (an address without its
+data, or a response not yet taken). One cycle later it judges idle, so a doorbell that has just
+landed counts. Idle means that every ring is empty, no job is dispatched or running, no
+completion is pending (from a job's end or a SYNC's dispatch until its record's response,
+signals and interrupt status are done), no unit is busy or has a request waiting, and no AXI
+transaction is outstanding. If idle, the block accepts (``qaccept_n`` low) and stops. Otherwise
+it denies (``qdeny`` high), reopens the register port at once, and goes on. While stopped, the
+command unit fetches nothing and the register port accepts nothing. Raising ``qreq_n`` again
+runs the block. ``qaccept_n`` and ``qdeny`` come straight from flops. At the earliest the
+answer comes on the fifth rising edge of ``clk`` that samples ``qreq_n`` low, counting the edge
+that first samples it low as the first.
 
 The block follows the reset rule of the AMBA Low Power Interface Specification and leaves reset
 stopped: ``qaccept_n`` and ``qdeny`` are low while ``rst_n`` is low. If ``qreq_n`` is high at
-the release, ``qaccept_n`` rises three clock edges after the release of the synchronized
-reset (two synchronizer flops and the state flop), which is five edges after the first edge
-that sees ``rst_n`` high, and the block runs. A register access presented in the first cycle
-after reset is therefore held for up to five cycles and then served. If ``qreq_n`` is low at the release, the
-block stays stopped until it rises.
+the release, ``qaccept_n`` rises on the fifth rising edge of ``clk`` that sees ``rst_n`` high,
+counting that edge as the first, and the block runs. The five edges are two of the reset
+synchronizer, two of the ``qreq_n`` synchronizer and one of the state flop. A register access
+presented earlier is held until then and served. If ``qreq_n`` is low at the release, the block
+stays stopped until it rises.
 
-The power unit gates the clock of the DMA, the scratchpad, the matrix path (opf, dpe and acc)
-and the quantizer. A unit's clock is enabled while the unit reports busy, while any request for
-it or any output of it is valid, and, for the DMA, while an AXI transaction is outstanding. It
-stays enabled four cycles longer, because a scratchpad read granted in the last such cycle
-returns its data four cycles later. The command unit, the registers and the Q-Channel logic run
-on the free clock. Inside the command unit, the descriptor slots, the engine job queues, the job
-tag table and the completion record queues have clock gates of their own. Each gate opens only in
-a cycle that writes its flops, and for a queue also in a cycle that pops it and in the first
-cycle after reset. These gates change nothing at the ports.
+The power unit gates the clocks of the DMA, the scratchpad, the matrix path (opf, dpe and acc),
+the quantizer and the vector unit. A unit's clock is enabled while the unit reports busy, while
+any request for it or any output of it is valid, and, for the DMA, while an AXI transaction is
+outstanding. It stays enabled four cycles longer, because a scratchpad read granted in the last
+such cycle returns its data four cycles later. The command unit, the registers and the
+Q-Channel logic run on the free clock. Inside the command unit, the descriptor slots, the
+engine job queues, the job tag table and the completion record queues have clock gates of their
+own. Each gate opens only in a cycle that writes its flops, and for a queue also in a cycle
+that pops it and in the first cycle after reset. These gates change nothing at the ports.
 
 .. list-table:: PWR_STATUS
    :header-rows: 1
