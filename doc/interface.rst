@@ -502,9 +502,9 @@ store layout below). Output element (m, n) is FP32 at ``c_addr + m*c_stride + 4n
 
 A GEMM is invalid when ``fmt_a`` or ``fmt_b`` is 6 or 7, when M, N or K is zero, when
 ``a_addr``, ``a_stride``, ``b_addr``, ``b_stride``, a scale address or a scale stride is not a
-multiple of 32, or when ``c_addr``, ``c_stride`` or ``bias_addr`` is not a multiple of the
-output element size (4 or 2 bytes), or, with ``bias_en`` set, when ``bias_addr`` is not a
-multiple of 4.
+multiple of 32, when ``c_addr`` or ``c_stride`` is not a multiple of the output element size
+(4 or 2 bytes), or, with ``bias_en`` set, when ``bias_addr`` is not a multiple of 4. Without
+``bias_en`` the bias field is ignored.
 
 A GEMM reads A, B, the metadata and the bias in the element store and the scales in the scale
 store, and its addresses alias within that store (an element address that runs past the end of
