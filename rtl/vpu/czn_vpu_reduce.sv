@@ -2,7 +2,8 @@
 // FP32 add and max units (two for level 1, one each for levels 2 and 3, one shared by levels
 // 4 and 5). Every op of a reduction runs in a fixed slot counted from the cycle after the
 // instruction is taken, so a shift register of taken instructions drives the whole schedule.
-// A new reduction can be taken every eighth cycle, and the result leaves as one broadcast write.
+// A new reduction can be taken 8 cycles after the last one or 11 and more, so a stream runs at
+// one every eighth cycle. The result leaves as one broadcast write.
 module czn_vpu_reduce
   import czn_vpu_pkg::*;
   import czn_vpu_func_pkg::*;
@@ -41,8 +42,16 @@ module czn_vpu_reduce
   reduce_tag_t [SLOTS-1:0] slot_tag_q;
   logic bank_q;
 
+  // Issue is also held while the last reduction is in slots 8 and 9. Taken 9 or 10 cycles
+  // after another, a reduction would run a level 4 op in the level 5 slot of the earlier one
+  // on the shared unit.
+  localparam int unsigned LEVEL5_DISTANCE = REDUCE_LEVEL5_SLOT - REDUCE_LEVEL4_SLOT;
+  localparam int unsigned SHARED_HOLD_FIRST = LEVEL5_DISTANCE - LEVEL4_OPS;
+  localparam int unsigned SHARED_HOLD_LAST = LEVEL5_DISTANCE - 1;
+
   assign issue_accept = issue_reduce_valid && reduce_issue_ready;
-  assign reduce_issue_ready = !(|slot_valid_q[REDUCE_INTERVAL-2:0]);
+  assign reduce_issue_ready = !(|slot_valid_q[REDUCE_INTERVAL-2:0]) &&
+      !(|slot_valid_q[SHARED_HOLD_LAST:SHARED_HOLD_FIRST]);
   assign identity = (issue_reduce_op == REDUCE_MAX) ? FP32_NEG_INF : FP32_NEG_ZERO;
 
   // The data is loaded whenever a new reduction could be taken, because the handshake comes
