@@ -30,6 +30,43 @@ module czn_vpu_reduce_chk
 
   assign issue_accept = issue_reduce_valid && reduce_issue_ready;
 
+  // Slots of each unit in the schedule
+  function automatic logic [LATENCY-1:0] slot_range(int unsigned first, int unsigned count);
+    logic [LATENCY-1:0] mask;
+    mask = '0;
+    for (int unsigned slot = first; slot < first + count; slot++) begin
+      mask[slot] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Bit k is set where a reduction taken k + 1 cycles ago would meet a new one in the unit
+  function automatic logic [LATENCY-1:0] meeting_history(logic [LATENCY-1:0] unit_slots);
+    logic [LATENCY-1:0] history;
+    history = '0;
+    for (int unsigned early = 0; early < LATENCY; early++) begin
+      for (int unsigned late = early + 1; late < LATENCY; late++) begin
+        if (unit_slots[early] && unit_slots[late]) begin
+          history[late-early-1] = 1'b1;
+        end
+      end
+    end
+    return history;
+  endfunction
+
+  localparam logic [LATENCY-1:0] LEVEL1_SLOTS = slot_range(0, LANES / 4);
+  localparam logic [LATENCY-1:0] LEVEL2_SLOTS = slot_range(REDUCE_LEVEL2_SLOT, LANES / 4);
+  localparam logic [LATENCY-1:0] LEVEL3_SLOTS = slot_range(REDUCE_LEVEL3_SLOT, LANES / 8);
+  localparam logic [LATENCY-1:0] LEVEL4_SLOTS = slot_range(REDUCE_LEVEL4_SLOT, LANES / 16);
+  localparam logic [LATENCY-1:0] LEVEL5_SLOTS = slot_range(REDUCE_LEVEL5_SLOT, 1);
+  localparam logic [LATENCY-1:0] SHARED_SLOTS = LEVEL4_SLOTS | LEVEL5_SLOTS;
+  localparam logic [LATENCY-1:0] LEVEL1_MEETS = meeting_history(LEVEL1_SLOTS);
+  localparam logic [LATENCY-1:0] LEVEL2_MEETS = meeting_history(LEVEL2_SLOTS);
+  localparam logic [LATENCY-1:0] LEVEL3_MEETS = meeting_history(LEVEL3_SLOTS);
+  localparam logic [LATENCY-1:0] SHARED_MEETS = meeting_history(SHARED_SLOTS);
+  localparam logic [LATENCY-1:0] MEETING_HISTORY = LEVEL1_MEETS | LEVEL2_MEETS | LEVEL3_MEETS |
+      SHARED_MEETS;
+
   // Taken instructions of the last LATENCY cycles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,6 +115,14 @@ module czn_vpu_reduce_chk
 
   shared_unit_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) !(level4_valid && level5_valid));
+
+  // The same from the taken instructions alone, at issue and in every cycle of the shared unit
+  issue_meets_no_reduction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_accept |-> !(|(accept_history_q & MEETING_HISTORY)));
+
+  shared_unit_one_reduction :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept_history_q & SHARED_SLOTS));
 
   // The last unit's result in a write cycle is a level 5 result
   write_from_level5 :
