@@ -679,6 +679,42 @@ def reduction_case(rng):
     return case
 
 
+def reduction_gap_case(rng):
+    """Pairs of independent reductions with 0 to 16 NOPs between them, so that the second one
+    reaches issue 1 to 17 cycles after the first is taken. Every pair's stores wait for both
+    results, so the next pair starts with the reduction unit empty."""
+    case = Case("reduction_gaps", 100, 100)
+    for v in range(4):
+        case.put_vector(DATA_A + 128 * v, [f32_bits(rng.uniform(-50.0, 50.0)) for _ in range(32)])
+
+    # Two sums of ones then maxima of twos, 9 and 10 cycles apart
+    broadcast = ["SLI s12, 32", "VBCI v1, 0x3F800000", "VBCI v2, 0x40000000"]
+    for nops in (8, 9):
+        broadcast += ["NOP"] * 4 + ["VRSUM v3, v1, s12"] + ["NOP"] * nops + [
+            "VRMAX v4, v2, s12", "VST v3, s5, s12, 128", "VST v4, s5, s12, 128"]
+    case.load_program("\n".join(broadcast + ["END"]))
+    assert case.run(0, [0, 0, 0, 0, 0, DATA_OUT]) == vpu.STATUS_OK
+    for k in range(4):
+        expected = 0x42000000 if k % 2 == 0 else 0x40000000
+        assert case.read_lanes(DATA_OUT + 128 * k) == [expected] * 32, k
+
+    # Every gap up to 17 cycles, over all four orders of VRSUM and VRMAX
+    ops = ("VRSUM", "VRMAX")
+    sweep = ["SLI s6, 32", "SLI s7, 27"] + ["VLD v%d, s0, s6, 128" % v for v in range(4)]
+    sweep += ["NOP"] * 4
+    for nops in range(17):
+        first = 4 + 2 * (nops % 6)
+        second = first + 1
+        sweep.append("%s v%d, v%d, s6" % (ops[nops % 2], first, nops % 4))
+        sweep += ["NOP"] * nops
+        sweep.append("%s v%d, v%d, s%d" % (ops[(nops // 2) % 2], second, (nops + 1) % 4,
+                                            6 + nops % 2))
+        sweep += ["VST v%d, s5, s6, 128" % first, "VST v%d, s5, s6, 128" % second]
+    case.load_program("\n".join(sweep + ["END"]), pm_addr=64, ucode_addr=PROGRAM_BASE + 0x800)
+    assert case.run(64, [DATA_A, 0, 0, 0, 0, DATA_OUT + 0x400]) == vpu.STATUS_OK
+    return case
+
+
 def loop_case():
     case = Case("loops")
     # nested loops with a shared end, a zero-trip inner loop and scalar arithmetic; every
@@ -1289,6 +1325,7 @@ def main():
     cases.append(convert_case(rng))
     cases += transcendental_cases(rng, 40)
     cases.append(reduction_case(rng))
+    cases.append(reduction_gap_case(random.Random(9)))
     cases.append(loop_case())
     cases.append(unaligned_case(rng))
     cases.append(r8_case(rng))
