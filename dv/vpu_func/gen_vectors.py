@@ -26,7 +26,8 @@ REDUCE_MAX = 1
 
 # Phases in file order
 PHASES = ("special", "random", "reduce", "stream_exp2", "stream_rcp", "stream_rsqrt",
-          "stream_reduce", "reset")
+          "stream_reduce", "reset", "reduce_gaps")
+GAP_PAIRS = 48
 
 SPECIALS = [
     0x00000000, 0x80000000, 0x00000001, 0x80000001, 0x007FFFFF, 0x807FFFFF, 0x00400000,
@@ -146,6 +147,20 @@ def stream_reduce_records(rng):
             for _ in range(STREAM)]
 
 
+def finite_lane(rng):
+    return (rng.getrandbits(1) << 31) | (rng.randrange(120, 136) << 23) | rng.getrandbits(23)
+
+
+def gap_records(rng):
+    """Pairs of reductions over finite lanes in all four orders of VRSUM and VRMAX. The bench
+    offers the second of pair p p + 1 cycles after it takes the first."""
+    records = []
+    for pair in range(GAP_PAIRS):
+        for op, count in ((pair % 2, LANES), ((pair // 2) % 2, rng.randrange(17, LANES + 1))):
+            records.append(reduce_record(rng, op, [finite_lane(rng) for _ in range(LANES)], count))
+    return records
+
+
 def reset_records(rng):
     # Played around a reset: the first records are cut short, the last two follow it
     records = random_records(rng, 4) + reduce_records(rng, 3)
@@ -188,6 +203,7 @@ def main():
         stream_records(rng, FUNC_RSQRT),
         stream_reduce_records(rng),
         reset_records(rng),
+        gap_records(rng),
     ]
     assert len(phases) == len(PHASES)
     write(args.out, phases)

@@ -2,7 +2,7 @@
 module tb_vpu_func;
   import czn_vpu_pkg::*;
 
-  localparam int unsigned MAX_WORDS = 1 << 15;
+  localparam int unsigned MAX_WORDS = 1 << 16;
   localparam int unsigned HEADER_WORDS = 2;
   localparam int unsigned RECORD_WORDS = HEADER_WORDS + 2 * LANES;
   localparam int unsigned CYCLE_LIMIT = 200_000;
@@ -19,7 +19,8 @@ module tb_vpu_func;
   localparam int unsigned PHASE_STREAM_RSQRT = 5;
   localparam int unsigned PHASE_STREAM_REDUCE = 6;
   localparam int unsigned PHASE_RESET = 7;
-  localparam int unsigned PHASES = 8;
+  localparam int unsigned PHASE_REDUCE_GAPS = 8;
+  localparam int unsigned PHASES = 9;
 
   typedef struct {
     int unsigned record;
@@ -276,6 +277,36 @@ module tb_vpu_func;
     $display("LATENCY %s: %0d cycles from issue to write", name, func_latency);
   endtask
 
+  // Pairs of reductions, the second offered 1, 2, 3 and more cycles after the first is taken.
+  // The unit takes it at gap 8 or later but never at 9 or 10, which it holds to 11.
+  task automatic reduce_gaps(int unsigned phase);
+    longint unsigned first_cycle;
+    int unsigned gap;
+    int unsigned expected_gap;
+    for (int unsigned pair = 0; pair < phase_count[phase] / 2; pair++) begin
+      gap = pair + 1;
+      play_reduce(phase_first[phase] + 2 * pair, 1, 0);
+      first_cycle = reduce_expected[$].issue_cycle;
+      repeat (gap - 1) @(negedge clk);
+      play_reduce(phase_first[phase] + 2 * pair + 1, 1, 0);
+
+      if (gap < REDUCE_INTERVAL) begin
+        expected_gap = REDUCE_INTERVAL;
+      end else if ((gap == REDUCE_INTERVAL + 1) || (gap == REDUCE_INTERVAL + 2)) begin
+        expected_gap = REDUCE_INTERVAL + 3;
+      end else begin
+        expected_gap = gap;
+      end
+      checks++;
+      if (reduce_expected[$].issue_cycle - first_cycle != expected_gap) begin
+        errors++;
+        $display("ERROR reduction offered at gap %0d taken at gap %0d, expected %0d", gap,
+                 reduce_expected[$].issue_cycle - first_cycle, expected_gap);
+      end
+      drain();
+    end
+  endtask
+
   // Coefficient table against the reference model's table
   localparam int unsigned TABLE_ROWS = 1 << czn_vpu_func_pkg::TABLE_ADDR_W;
 
@@ -357,6 +388,9 @@ module tb_vpu_func;
     drain();
     check_rate("VRSUM/VRMAX", reduce_write_cycles, 1, REDUCE_INTERVAL);
     $display("LATENCY VRSUM/VRMAX: %0d cycles from issue to write", reduce_latency);
+
+    // Two reductions at every gap up to the length of the schedule
+    reduce_gaps(PHASE_REDUCE_GAPS);
 
     // Reset with both units busy, then one instruction each in the first cycle after it
     fork
