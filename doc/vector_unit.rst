@@ -372,11 +372,21 @@ runs in a fixed slot counted from the cycle after issue (slot 0):
 
 Each op reads operands that reached the level's buffer at least one cycle earlier. The write
 of vd comes in slot 47, straight from the output register of the last unit, so it lands 48
-cycles after the cycle that takes the instruction. A new reduction is accepted every eighth
-cycle. The slots of the shared unit (31, 32 and 41) fall on different cycles modulo 8, so two
-reductions never meet in one unit (level 5 waits two cycles longer than its operands need for
-this reason). The level 1 results are double buffered because level 2 of one reduction still
-reads them when the next one writes.
+cycles after the cycle that takes the instruction. The level 1 results are double buffered
+because level 2 of one reduction still reads them when the next one writes.
+
+A new reduction is accepted 8 cycles after the previous one at the earliest, so a stream of
+independent reductions runs at one every eighth cycle. Levels 1 to 3 hold their units for at
+most 8 consecutive slots, so a gap of 8 keeps them apart. The shared unit is busy in slots 31,
+32 and 41, and a reduction taken d cycles after another uses it in the slots d + 31, d + 32
+and d + 41 of the earlier one. These meet slot 41 for d = 9 and d = 10, so the unit also holds
+issue in those two cycles and takes a waiting reduction 11 cycles after the previous one. Every
+other gap of 8 or more is free (at d = 8 the slots are 39, 40 and 49, which is why level 5
+waits two cycles longer than its operands need), so two reductions never meet in one unit.
+
+Example. A ``VRMAX`` that reaches issue 9 cycles after a ``VRSUM`` was taken waits two cycles
+and is taken 11 cycles after it. A stream of independent reductions, each taken 8 cycles after
+the last, never waits.
 
 Transcendental functions
 ------------------------
@@ -620,11 +630,15 @@ The bench ``tb_vpu_func`` (``dv/vpu_func``) drives both units directly with the 
 ``dv/vpu_func/vectors.hex``, which ``dv/vpu_func/gen_vectors.py`` writes with expected results
 from the reference model. It plays special values, random inputs of every class with random
 gaps, reductions over counts from 0 to above 32 with NaN, infinite and cancelling lanes, four
-streams of 64 independent instructions taken as fast as the units allow, and a reset while both
-units are busy followed by one instruction each in the first cycle after it. The operand inputs
+streams of 64 independent instructions taken as fast as the units allow, pairs of reductions
+whose second is offered 1 to 48 cycles after the first is taken, and a reset while both units
+are busy followed by one instruction each in the first cycle after it. For each pair the bench
+checks the cycle in which the second is taken against the issue rule of section Reductions. The operand inputs
 carry random values whenever no instruction is offered. The checkers ``czn_vpu_func_chk`` and
 ``czn_vpu_reduce_chk`` assert the handshake, the interval between instructions, the fixed
 latency and destination of every write, and that no reduction unit gets two ops in one cycle.
+The reduction checker also works out from the slot table and its own record of taken
+instructions that no reduction is taken while an earlier one would meet it in a unit.
 
 .. list-table::
    :header-rows: 1
@@ -633,7 +647,7 @@ latency and destination of every write, and that no reduction unit gets two ops 
    * - Target
      - Result
    * - ``make test-vpu_func`` (seeds 1, 2, 3)
-     - Passes, 13,931 to 13,997 checks per seed
+     - Passes, 17,659 to 17,692 checks per seed
    * - Rate of 64 ``VEXP2``, ``VRCP`` or ``VRSQRT`` (printed by ``make test-vpu_func``)
      - 8.000 results per cycle between the first and the last write (2,016 results over 252
        cycles), each function
@@ -770,7 +784,7 @@ none of the registers it reads or writes has a pending write and its unit can ta
 bit clears on the clock edge that writes the register, so a reader issues in the next cycle.
 At most one write per register is therefore in flight, and two ports never write one register
 in the same cycle. The lanes take an instruction every cycle, the function unit every fourth cycle and
-the reduction unit every eighth. A load waits while a store awaits its grant or the load queue
+the reduction unit every eighth, except 9 and 10 cycles after a reduction (section Reductions). A load waits while a store awaits its grant or the load queue
 is full, and a store likewise.
 
 Example. ``VEXP2 v3, v2`` followed by ``VADD v4, v0, v1`` issues in consecutive cycles,
@@ -959,6 +973,9 @@ of the job follows the last result. Two figures are checked against the target:
      - 1,280 inputs per function, special values and subnormal results included.
    * - ``reductions``
      - Sums and maxima with lane counts of 0, 1, 4, 5, 17, 32 and above, and a NaN lane.
+   * - ``reduction_gaps``
+     - Pairs of independent reductions with 0 to 16 ``NOP`` between them, which reach issue 1
+       to 17 cycles after the first is taken, in all four orders of ``VRSUM`` and ``VRMAX``.
    * - ``rate_exp2``, ``rate_rcp``, ``rate_rsqrt``, ``rate_reductions``
      - The rate measurements above, with the stored results checked too.
    * - ``overlap_hazards``
@@ -1042,7 +1059,7 @@ registers the host reads.
    * - Target
      - Result
    * - ``make test-vpu`` (seeds 1, 2, 3)
-     - 37 cases, 21,022 checks per seed. Every case passes except the four rate checks that
+     - 42 cases, 22,248 checks per seed. Every case passes except the four rate checks that
        count the latency, listed in the known-issues list.
    * - Sustained rate of ``VEXP2``, ``VRCP`` and ``VRSQRT`` (``make test-vpu``)
      - 8.000 results per cycle (2,048 results over 256 cycles) each, target met
