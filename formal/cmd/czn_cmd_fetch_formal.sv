@@ -40,6 +40,7 @@ module czn_cmd_fetch_formal
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RINGS-1:0] fetch_dispatch_valid;
+  logic [RINGS-1:0] fetch_dispatch_read_ok;
   logic [RINGS-1:0] fetch_ring_caught_up;
   logic [RINGS-1:0] fetch_ring_idle;
   ring_ptr_t [RINGS-1:0] fetch_ring_count;
@@ -82,6 +83,7 @@ module czn_cmd_fetch_formal
       .dma_cmd_rd_rsp_ready(dma_cmd_rd_rsp_ready),
       .dma_cmd_rd_rsp(dma_cmd_rd_rsp),
       .fetch_dispatch_valid(fetch_dispatch_valid),
+      .fetch_dispatch_read_ok(fetch_dispatch_read_ok),
       .fetch_ring_caught_up(fetch_ring_caught_up),
       .fetch_ring_idle(fetch_ring_idle),
       .fetch_ring_count(fetch_ring_count),

@@ -107,6 +107,7 @@ module czn_cmd
 
   // Fetch
   logic [RINGS-1:0] fetch_dispatch_valid;
+  logic [RINGS-1:0] fetch_dispatch_read_ok;
   logic [RINGS-1:0] fetch_ring_caught_up;
   logic [RINGS-1:0] fetch_ring_idle;
   ring_ptr_t [RINGS-1:0] fetch_ring_count;
@@ -330,6 +331,7 @@ module czn_cmd
       .dma_cmd_rd_rsp_ready(dma_cmd_rd_rsp_ready),
       .dma_cmd_rd_rsp(dma_cmd_rd_rsp),
       .fetch_dispatch_valid(fetch_dispatch_valid),
+      .fetch_dispatch_read_ok(fetch_dispatch_read_ok),
       .fetch_ring_caught_up(fetch_ring_caught_up),
       .fetch_ring_idle(fetch_ring_idle),
       .fetch_ring_count(fetch_ring_count),
@@ -346,6 +348,7 @@ module czn_cmd
       .clk(clk),
       .rst_n(rst_n),
       .fetch_dispatch_valid(fetch_dispatch_valid),
+      .fetch_dispatch_read_ok(fetch_dispatch_read_ok),
       .fetch_ring_caught_up(fetch_ring_caught_up),
       .fetch_dispatch_desc(fetch_dispatch_desc),
       .fetch_dispatch_info(fetch_dispatch_info),

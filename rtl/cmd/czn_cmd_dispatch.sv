@@ -11,6 +11,7 @@ module czn_cmd_dispatch
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic        [  RINGS-1:0]            fetch_dispatch_valid,
+    input  logic        [  RINGS-1:0]            fetch_dispatch_read_ok,
     input  logic        [  RINGS-1:0]            fetch_ring_caught_up,
     input  desc_t       [  RINGS-1:0]            fetch_dispatch_desc,
     input  desc_info_t  [  RINGS-1:0]            fetch_dispatch_info,
@@ -66,6 +67,7 @@ module czn_cmd_dispatch
   ring_idx_t winner;
   desc_t winner_desc;
   desc_info_t winner_info;
+  logic winner_read_ok;
   logic winner_abort;
   logic [ENGINES-1:0] queue_push_valid;
   logic [ENGINES-1:0] queue_push_ready;
@@ -151,9 +153,10 @@ module czn_cmd_dispatch
     end
   end
 
-  assign take_valid   = |take;
-  assign winner_desc  = fetch_dispatch_desc[winner];
-  assign winner_info  = fetch_dispatch_info[winner];
+  assign take_valid = |take;
+  assign winner_desc = fetch_dispatch_desc[winner];
+  assign winner_info = fetch_dispatch_info[winner];
+  assign winner_read_ok = fetch_dispatch_read_ok[winner];
   assign winner_abort = abort[winner];
 
   // Completion-queue reservation
@@ -216,13 +219,16 @@ module czn_cmd_dispatch
   assign dispatch_fetch_take_ring = winner;
 
   // Completion entry for the taken descriptor
+  // An abort may take a head that was never read, and a failed read leaves the error beat in
+  // the slot. Neither may lend its irq bit or signals, so both are masked unless the head's
+  // read returned OKAY.
   always_comb begin
     job_entry_t entry;
     entry.ring = winner;
     entry.seq = seq[winner];
-    entry.irq = winner_desc.ctrl.irq;
-    entry.signal0 = sem_op(winner_desc.sync.signal0);
-    entry.signal1 = sem_op(winner_desc.sync.signal1);
+    entry.irq = winner_read_ok && winner_desc.ctrl.irq;
+    entry.signal0 = sem_op(winner_desc.sync.signal0) & {$bits(sem_op_t) {winner_read_ok}};
+    entry.signal1 = sem_op(winner_desc.sync.signal1) & {$bits(sem_op_t) {winner_read_ok}};
 
     dispatch_cpl_alloc_valid = take_valid && !winner_abort && (winner_info.kind == KIND_ENGINE);
     dispatch_cpl_alloc_entry = entry;

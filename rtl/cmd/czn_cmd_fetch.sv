@@ -27,6 +27,7 @@ module czn_cmd_fetch
     output logic                                    dma_cmd_rd_rsp_ready,
     input  cmd_rd_rsp_t                             dma_cmd_rd_rsp,
     output logic        [RINGS-1:0]                 fetch_dispatch_valid,
+    output logic        [RINGS-1:0]                 fetch_dispatch_read_ok,
     output logic        [RINGS-1:0]                 fetch_ring_caught_up,
     output logic        [RINGS-1:0]                 fetch_ring_idle,
     output ring_ptr_t   [RINGS-1:0]                 fetch_ring_count,
@@ -57,6 +58,7 @@ module czn_cmd_fetch
   logic [RINGS-1:0] head_slot_q;
   logic [RINGS-1:0] head_slot_d;
   logic [RINGS-1:0] head_valid_q;
+  logic [RINGS-1:0] head_read_ok_q;
   desc_info_t [RINGS-1:0] head_info_q;
   sem_op_t [RINGS-1:0] head_wait0_q;
   sem_op_t [RINGS-1:0] head_wait1_q;
@@ -68,6 +70,7 @@ module czn_cmd_fetch
   logic [RINGS-1:0][SLOTS-1:0] slot_fill;
   logic [RINGS-1:0][SLOTS-1:0] slot_clk;
   logic [RINGS-1:0][SLOTS-1:0] slot_valid_d;
+  logic [RINGS-1:0][SLOTS-1:0] slot_read_ok_d;
   desc_info_t [RINGS-1:0][SLOTS-1:0] slot_info_d;
   sem_op_t [RINGS-1:0][SLOTS-1:0] slot_wait0_q;
   sem_op_t [RINGS-1:0][SLOTS-1:0] slot_wait1_q;
@@ -84,6 +87,7 @@ module czn_cmd_fetch
   logic response_fire;
 
   logic [RINGS-1:0][SLOTS-1:0] slot_valid_q;
+  logic [RINGS-1:0][SLOTS-1:0] slot_read_ok_q;
   desc_t [RINGS-1:0][SLOTS-1:0] slot_desc;
   desc_info_t [RINGS-1:0][SLOTS-1:0] slot_info_q;
 
@@ -244,6 +248,7 @@ module czn_cmd_fetch
         slot_fill[r][s] = answer[r] && (dma_cmd_rd_rsp.slot == 1'(s));
         slot_valid_d[r][s] = slot_fill[r][s] || (slot_valid_q[r][s] && !regs_ring_flush[r] &&
                                                  !(take[r] && (head_slot_q[r] == 1'(s))));
+        slot_read_ok_d[r][s] = slot_fill[r][s] ? !dma_cmd_rd_rsp.resp[1] : slot_read_ok_q[r][s];
         slot_info_d[r][s] = slot_fill[r][s] ? response_info : slot_info_q[r][s];
         slot_wait0_d[r][s] = slot_fill[r][s] ? response_wait0 : slot_wait0_q[r][s];
         slot_wait1_d[r][s] = slot_fill[r][s] ? response_wait1 : slot_wait1_q[r][s];
@@ -254,12 +259,14 @@ module czn_cmd_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_q <= '0;
-      slot_info_q  <= '0;
+      slot_read_ok_q <= '0;
+      slot_info_q <= '0;
       slot_wait0_q <= '0;
       slot_wait1_q <= '0;
     end else begin
       slot_valid_q <= slot_valid_d;
-      slot_info_q  <= slot_info_d;
+      slot_read_ok_q <= slot_read_ok_d;
+      slot_info_q <= slot_info_d;
       slot_wait0_q <= slot_wait0_d;
       slot_wait1_q <= slot_wait1_d;
     end
@@ -291,6 +298,8 @@ module czn_cmd_fetch
   // Head of each ring
   // What the dispatch decision needs of the head is copied into its own flops, one cycle
   // ahead from the slots' next state, so that no slot mux sits in front of the decision.
+  // The descriptor flops have no reset and keep an older descriptor once their slot empties,
+  // so a completion may take fields from them only while the head's read OK flag is set.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       if (regs_ring_flush[r]) begin
@@ -305,6 +314,7 @@ module czn_cmd_fetch
     if (!rst_n) begin
       head_slot_q <= '0;
       head_valid_q <= '0;
+      head_read_ok_q <= '0;
       head_info_q <= '0;
       head_wait0_q <= '0;
       head_wait1_q <= '0;
@@ -314,6 +324,7 @@ module czn_cmd_fetch
       for (int r = 0; r < RINGS; r++) begin
         head_slot_q[r] <= head_slot_d[r];
         head_valid_q[r] <= slot_valid_d[r][head_slot_d[r]];
+        head_read_ok_q[r] <= slot_valid_d[r][head_slot_d[r]] && slot_read_ok_d[r][head_slot_d[r]];
         head_info_q[r] <= slot_info_d[r][head_slot_d[r]];
         head_wait0_q[r] <= slot_wait0_d[r][head_slot_d[r]];
         head_wait1_q[r] <= slot_wait1_d[r][head_slot_d[r]];
@@ -334,6 +345,7 @@ module czn_cmd_fetch
   end
 
   assign fetch_dispatch_valid = head_valid_q;
+  assign fetch_dispatch_read_ok = head_read_ok_q;
   assign fetch_dispatch_info = head_info_q;
   assign fetch_ring_wait0 = head_wait0_q;
   assign fetch_ring_wait1 = head_wait1_q;

@@ -1,5 +1,5 @@
 // Prefetch checks: at most two ahead, never past the tail, consistent counts, responses into
-// empty slots, slot descriptors kept across their clock gates
+// empty slots, slot descriptors kept across their clock gates, read errors kept with the head
 module czn_cmd_fetch_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -17,6 +17,9 @@ module czn_cmd_fetch_chk
     input logic                                 response_fire,
     input ring_idx_t                            rd_rsp_ring,
     input logic                                 rd_rsp_slot,
+    input axi_resp_e                            rd_rsp_resp,
+    input logic        [RINGS-1:0][  SLOTS-1:0] slot_read_ok_q,
+    input logic        [RINGS-1:0]              head_read_ok_q,
     input logic                                 cmd_dma_rd_req_valid,
     input logic                                 cmd_dma_rd_req_ready,
     input cmd_rd_req_t                          cmd_dma_rd_req,
@@ -35,6 +38,8 @@ module czn_cmd_fetch_chk
   logic slot_free;
   logic request_held_q;
   logic selects_agree;
+  logic [RINGS-1:0][SLOTS-1:0] shadow_read_ok_q;
+  logic read_ok_agree;
   cmd_rd_req_t request_q;
   // Read only by the formal properties, which have no $stable
   /* verilator lint_off UNUSEDSIGNAL */
@@ -85,7 +90,38 @@ module czn_cmd_fetch_chk
     end
   end
 
+  // Shadow of the read responses per slot
+  // The head may offer its fields to a completion only if its slot is full and was filled
+  // without SLVERR or DECERR.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_read_ok_q <= '0;
+    end else if (response_fire) begin
+      shadow_read_ok_q[rd_rsp_ring][rd_rsp_slot] <=
+          (rd_rsp_resp != AXI_RESP_SLVERR) && (rd_rsp_resp != AXI_RESP_DECERR);
+    end
+  end
+
+  always_comb begin
+    read_ok_agree = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_valid_q[r][s] && (slot_read_ok_q[r][s] != shadow_read_ok_q[r][s])) begin
+          read_ok_agree = 1'b0;
+        end
+      end
+      if (head_read_ok_q[r] !=
+          (slot_valid_q[r][head_slot_q[r]] && shadow_read_ok_q[r][head_slot_q[r]])) begin
+        read_ok_agree = 1'b0;
+      end
+    end
+  end
+
 `ifndef FORMAL
+  read_ok_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) read_ok_agree)
+  else $error("a head's read OK flag does not follow the response that filled its slot");
+
   head_selects :
   assert property (@(posedge clk) disable iff (!rst_n) selects_agree)
   else $error("head wait select does not match its wait");
@@ -142,6 +178,9 @@ module czn_cmd_fetch_chk
   ))
   else $error("descriptor request changed before it was taken");
 `else
+  formal_read_ok_kept :
+  assert property (@(posedge clk) !rst_n || read_ok_agree);
+
   formal_head_selects :
   assert property (@(posedge clk) !rst_n || selects_agree);
 
