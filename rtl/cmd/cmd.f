@@ -11,4 +11,5 @@ rtl/cmd/czn_cmd_dispatch_chk.sv
 rtl/cmd/czn_cmd_cpl_chk.sv
 rtl/cmd/czn_cmd_fetch_chk.sv
 rtl/cmd/czn_cmd_regs_chk.sv
+rtl/cmd/czn_cmd_chk.sv
 rtl/cmd/czn_cmd_bind.sv

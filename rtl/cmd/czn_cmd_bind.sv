@@ -105,6 +105,32 @@ bind czn_cmd_fetch czn_cmd_fetch_chk u_fetch_chk (
     .head_wait1_select_q(head_wait1_select_q)
 );
 
+// The unit's own checker is not read by the proofs, whose harnesses stop below czn_cmd
+`ifndef FORMAL
+bind czn_cmd czn_cmd_chk u_cmd_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dma_cmd_rd_rsp_valid(dma_cmd_rd_rsp_valid),
+    .dma_cmd_rd_rsp_ready(dma_cmd_rd_rsp_ready),
+    .rd_rsp_ring(dma_cmd_rd_rsp.ring),
+    .rd_rsp_slot(dma_cmd_rd_rsp.slot),
+    .rd_rsp_resp(dma_cmd_rd_rsp.resp),
+    .rd_rsp_irq(dma_cmd_rd_rsp.desc.ctrl.irq),
+    .rd_rsp_signal0(dma_cmd_rd_rsp.desc.sync.signal0),
+    .rd_rsp_signal1(dma_cmd_rd_rsp.desc.sync.signal1),
+    .regs_ring_flush(regs_ring_flush),
+    .dispatch_fetch_take_valid(dispatch_fetch_take_valid),
+    .dispatch_fetch_take_ring(dispatch_fetch_take_ring),
+    .dispatch_ring_head(dispatch_ring_head),
+    .dispatch_cpl_alloc_valid(dispatch_cpl_alloc_valid),
+    .dispatch_cpl_alloc_entry(dispatch_cpl_alloc_entry),
+    .dispatch_cpl_imm_valid(dispatch_cpl_imm_valid),
+    .dispatch_cpl_imm_job(dispatch_cpl_imm_entry.job),
+    .cpl_regs_done_valid(cpl_regs_done_valid),
+    .cpl_regs_done_ring(cpl_regs_done_ring)
+);
+`endif
+
 bind czn_cmd_regs czn_cmd_regs_chk u_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
