@@ -206,6 +206,12 @@ module tb_cmd;
   localparam int unsigned TAGS_TB = 2 ** JOB_TAG_W;
   bit tag_busy[TAGS_TB];
 
+  // Done interrupts from the reference model: a record raises its ring's done bit when it is
+  // answered OKAY, if its descriptor was read without error and has irq set
+  axi_resp_e read_resp[int];
+  longint answered_cycle[int];
+  logic [RINGS-1:0] done_model;
+
   // Tokens made available by observed completions, for the start check
   bit sem_check_on;
   int sem_available[SEMS];
@@ -230,6 +236,10 @@ module tb_cmd;
     seen_records = 0;
     last_record_cycle = cycle;
     must_abort.delete();
+    read_resp.delete();
+    answered_cycle.delete();
+    record_delay.delete();
+    done_model = '0;
     for (int t = 0; t < TAGS_TB; t++) tag_busy[t] = 0;
     sem_check_on = 0;
     for (int s = 0; s < SEMS; s++) sem_available[s] = 0;
@@ -374,23 +384,29 @@ module tb_cmd;
   // Behavioural DRAM on the command port
   typedef struct {
     cmd_rd_rsp_t rsp;
+    int key;
     longint due;
   } rd_pending_t;
 
   typedef struct {
     cmd_wr_rsp_t rsp;
+    int key;
+    bit done;
     longint due;
   } wr_pending_t;
 
   logic [63:0] mem[logic [AXI_ADDR_W-1:0]];
   axi_resp_e fetch_inject[logic [AXI_ADDR_W-1:0]];
   axi_resp_e record_inject[int];
+  // Extra cycles before the B response of a descriptor's record
+  int unsigned record_delay[int];
   longint fetch_cycle[logic [AXI_ADDR_W-1:0]];
   rd_pending_t rd_pending[$];
   wr_pending_t wr_pending[$];
   int dram_ready_pct;
   int dram_delay_max;
   bit dram_rd_hold;
+  bit dram_rd_req_hold;
 
   function automatic void mem_put_desc(logic [AXI_ADDR_W-1:0] addr, desc_t desc);
     for (int w = 0; w < 8; w++) mem[addr+8*w] = desc[64*w+:64];
@@ -460,13 +476,19 @@ module tb_cmd;
     end else begin
       if (cmd_dma_rd_req_valid && cmd_dma_rd_req_ready) begin
         rd_pending_t item;
+        tb_body_t body;
         item.rsp.ring = cmd_dma_rd_req.ring;
         item.rsp.slot = cmd_dma_rd_req.slot;
         item.rsp.desc = mem_get_desc(cmd_dma_rd_req.addr);
         item.rsp.resp = AXI_RESP_OKAY;
+        body = item.rsp.desc.body;
+        item.key = key(body.ring, body.seq);
+        // The data of an error beat has no meaning, so it is random here with irq set
         if (fetch_inject.exists(cmd_dma_rd_req.addr)) begin
           item.rsp.resp = fetch_inject[cmd_dma_rd_req.addr];
           fetch_inject.delete(cmd_dma_rd_req.addr);
+          for (int w = 0; w < DESC_W / 32; w++) item.rsp.desc[32*w+:32] = $urandom();
+          item.rsp.desc.ctrl.irq = 1'b1;
         end
         item.due = cycle + $urandom_range(dram_delay_max, 1);
         fetch_cycle[cmd_dma_rd_req.addr] = cycle;
@@ -474,7 +496,10 @@ module tb_cmd;
         check(cmd_dma_rd_req.addr[5:0] == 0, "descriptor read is 64-byte aligned");
         rd_pending.push_back(item);
       end
-      if (dma_cmd_rd_rsp_valid && dma_cmd_rd_rsp_ready) void'(rd_pending.pop_front());
+      if (dma_cmd_rd_rsp_valid && dma_cmd_rd_rsp_ready) begin
+        read_resp[rd_pending[0].key] = rd_pending[0].rsp.resp;
+        void'(rd_pending.pop_front());
+      end
       if (cmd_dma_wr_req_valid && cmd_dma_wr_req_ready) begin
         wr_pending_t item;
         int ordinal;
@@ -484,14 +509,22 @@ module tb_cmd;
         if (record_inject.exists(ordinal)) begin
           item.rsp.resp = record_inject[ordinal];
         end
+        item.key = key(cmd_dma_wr_req.ring, cmd_dma_wr_req.record.seq);
+        item.done = posted.exists(item.key) && posted[item.key].ctrl.irq && read_resp.exists(
+            item.key) && (read_resp[item.key] == AXI_RESP_OKAY) && (item.rsp.resp == AXI_RESP_OKAY);
         item.due = cycle + $urandom_range(dram_delay_max, 1);
+        if (record_delay.exists(item.key)) item.due += record_delay[item.key];
         record_seen(cmd_dma_wr_req, item.rsp.resp);
         wr_pending.push_back(item);
       end
-      if (dma_cmd_wr_rsp_valid && dma_cmd_wr_rsp_ready) void'(wr_pending.pop_front());
+      if (dma_cmd_wr_rsp_valid && dma_cmd_wr_rsp_ready) begin
+        answered_cycle[wr_pending[0].key] = cycle;
+        if (wr_pending[0].done) done_model[wr_pending[0].rsp.ring] = 1'b1;
+        void'(wr_pending.pop_front());
+      end
     end
     tick();
-    cmd_dma_rd_req_ready = rst_n && ($urandom_range(99) < dram_ready_pct);
+    cmd_dma_rd_req_ready = rst_n && !dram_rd_req_hold && ($urandom_range(99) < dram_ready_pct);
     cmd_dma_wr_req_ready = rst_n && ($urandom_range(99) < dram_ready_pct);
     dma_cmd_rd_rsp_valid = rst_n && !dram_rd_hold && (rd_pending.size() > 0) &&
         (rd_pending[0].due <= cycle);
@@ -696,6 +729,7 @@ module tb_cmd;
     // An injection left by a descriptor that was aborted before its fetch belongs to that one
     if (fetch_inject.exists(addr)) fetch_inject.delete(addr);
     posted[key(ring, seq)] = desc;
+    read_resp.delete(key(ring, seq));
     expect_only(ring, seq, (expected_status < 0) ? decode_status(desc
                 ) : status_e'(expected_status));
     tail_model[ring]++;
@@ -771,6 +805,32 @@ module tb_cmd;
     end
   endtask
 
+  // Done bits of IRQ_STATUS against the model, once the records in question are answered
+  task automatic done_expect(string what);
+    logic [31:0] data;
+    read_reg(REG_IRQ_STATUS, data);
+    check(data[RINGS-1:0] == done_model, $sformatf(
+          "%s: IRQ_STATUS done bits %04b, model %04b", what, data[RINGS-1:0], done_model));
+  endtask
+
+  task automatic irq_clear(logic [31:0] bits);
+    write_ok(REG_IRQ_STATUS, bits);
+    done_model &= ~bits[RINGS-1:0];
+  endtask
+
+  task automatic wait_answered(int unsigned ring, int unsigned seq, int unsigned limit = 5000);
+    int unsigned waited;
+    waited = 0;
+    while (!answered_cycle.exists(
+        key(ring, seq)
+    ) && waited < limit) begin
+      tick();
+      waited++;
+    end
+    check(answered_cycle.exists(key(ring, seq)), $sformatf(
+          "ring %0d seq %0d record answered", ring, seq));
+  endtask
+
   `include "tb_cmd_tests.svh"
 
   // Main
@@ -784,6 +844,7 @@ module tb_cmd;
     dram_ready_pct = 80;
     dram_delay_max = 10;
     dram_rd_hold = 1'b0;
+    dram_rd_req_hold = 1'b0;
     error_tag = "";
     engine_ready_pct = 80;
     release_cycle = 1'b0;

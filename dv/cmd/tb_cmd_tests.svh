@@ -783,6 +783,136 @@ task automatic test_fetch_error();
   all_records_check();
 endtask
 
+// Ring 0 waits at seq 0 with seq 0 and 1 prefetched, then is halted and aborted. Seq 2 and 3 are
+// never read, so their slots still hold seq 0 and 1, and seq 1 has irq set. The record of seq 3
+// is answered 400 cycles late, after the host has cleared the done bit of seq 1.
+task automatic test_abort_stale_slot();
+  $display("test_abort_stale_slot");
+  reset_all();
+  ring_setup(0, 3);
+  write_ok(REG_IRQ_ENABLE, 32'hFF);
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(2, 1))));
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 1)));
+  void'(post_desc(0, job(OP_SYNC, 0)));
+  void'(post_desc(0, job(OP_SYNC, 0)));
+  record_delay[key(0, 3)] = 400;
+  doorbell(0);
+  ticks(100);
+  check(fetch_requests[0] == 2 && read_resp.exists(key(0, 1)), $sformatf(
+        "%0d descriptors read while seq 0 waits, expected 2", fetch_requests[0]));
+  write_ok(reg_ring(0, R_CTRL), 32'h1);
+  for (int i = 0; i < 4; i++) expect_only(0, i, STATUS_ABORTED);
+  write_ok(reg_ring(0, R_CTRL), 32'h4);
+  wait_answered(0, 2);
+  ticks(4);
+  done_expect("done after the record of aborted seq 2");
+  irq_clear(32'h1);
+  check(!answered_cycle.exists(key(0, 3)), "record of seq 3 still unanswered");
+  wait_answered(0, 3, 1000);
+  ticks(4);
+  done_expect("done after the record of seq 3, aborted unread");
+  check(fetch_requests[0] == 2, "seq 2 and 3 never read");
+  ring_status_expect(0, 1, 0, 1, 0);
+  all_records_check();
+endtask
+
+// A descriptor whose read fails sets no done bit, although the error beat's data has irq set:
+// at the head (SLVERR, then DECERR) and when aborted behind a waiting head
+task automatic test_fetch_error_irq();
+  axi_resp_e fault[2];
+  int unsigned seq;
+  $display("test_fetch_error_irq");
+  reset_all();
+  ring_setup(0, 3);
+  write_ok(REG_IRQ_ENABLE, 32'hFF);
+  fault[0] = AXI_RESP_SLVERR;
+  fault[1] = AXI_RESP_DECERR;
+  for (int i = 0; i < 2; i++) begin
+    seq = post_desc(0, job(OP_SYNC, 0), int'(
+                    (fault[i] == AXI_RESP_SLVERR) ? STATUS_FETCH_SLVERR : STATUS_FETCH_DECERR));
+    fetch_inject[desc_addr(0, seq)] = fault[i];
+    doorbell(0);
+    wait_answered(0, seq);
+    ticks(4);
+    done_expect($sformatf("done after a fetch %s at the head", fault[i].name()));
+    ring_status_expect(0, 1, 0, 1, i + 1);
+    resume(0, i + 1, AXI_RESP_OKAY, "resume after the fetch error");
+    irq_clear(32'hFF);
+  end
+
+  // Prefetched with an error behind a waiting head, then aborted
+  void'(post_desc(0, job(OP_SYNC, 0, STATUS_OK, 0, sem_use(2, 1))));
+  seq = post_desc(0, job(OP_SYNC, 0));
+  fetch_inject[desc_addr(0, seq)] = AXI_RESP_SLVERR;
+  doorbell(0);
+  ticks(60);
+  check(read_resp.exists(key(0, seq)), "failed descriptor read behind the head");
+  write_ok(reg_ring(0, R_CTRL), 32'h1);
+  expect_only(0, seq - 1, STATUS_ABORTED);
+  expect_only(0, seq, STATUS_ABORTED);
+  write_ok(reg_ring(0, R_CTRL), 32'h4);
+  wait_answered(0, seq);
+  ticks(4);
+  done_expect("done after aborts of a waiting and a failed descriptor");
+  ring_status_expect(0, 1, 0, 1, 2);
+
+  // A good descriptor with irq still raises done
+  resume(0, 2, AXI_RESP_OKAY, "resume after the abort");
+  seq = post_desc(0, job(OP_SYNC, 0, STATUS_OK, 1));
+  doorbell(0);
+  wait_answered(0, seq);
+  ticks(4);
+  done_expect("done after a good descriptor with irq");
+  all_records_check();
+endtask
+
+// Aborts of descriptors never read, on every ring, with slots whose contents are left from
+// before a reset: random at power-up, or descriptors with irq set. Ring 1's first read is held
+// in the request register, which keeps the other rings from reading anything.
+task automatic test_abort_unread_reset(bit power_up);
+  $display("test_abort_unread_reset power_up=%0d", power_up);
+  if (!power_up) begin
+    reset_all();
+    for (int r = 0; r < RINGS; r++) begin
+      ring_setup(r, 2);
+      for (int i = 0; i < 2; i++) void'(post_desc(r, job(OP_SYNC, 0, STATUS_OK, 1)));
+      doorbell(r);
+    end
+    wait_records(2 * RINGS);
+    ticks(40);
+  end
+  reset_all();
+  write_ok(REG_IRQ_ENABLE, 32'hFF);
+  for (int r = 0; r < RINGS; r++) begin
+    ring_setup(r, 2);
+    write_ok(reg_ring(r, R_CTRL), 32'h1);
+  end
+  dram_rd_req_hold = 1'b1;
+  for (int i = 0; i < 2; i++) void'(post_desc(1, job(OP_SYNC, 0)));
+  doorbell(1);
+  ticks(10);
+  check(cmd_dma_rd_req_valid && cmd_dma_rd_req.ring == 2'd1, "ring 1 read held in the request");
+  for (int r = 0; r < RINGS; r++) begin
+    if (r == 1) continue;
+    for (int i = 0; i < 2; i++) void'(post_desc(r, job(OP_SYNC, 0)));
+    doorbell(r);
+  end
+  for (int r = 0; r < RINGS; r++) begin
+    for (int i = 0; i < 2; i++) expect_only(r, i, STATUS_ABORTED);
+    write_ok(reg_ring(r, R_CTRL), 32'h4);
+  end
+  wait_records(2 * (RINGS - 1));
+  dram_rd_req_hold = 1'b0;
+  wait_records(2 * RINGS);
+  for (int r = 0; r < RINGS; r++) begin
+    poll_reg(reg_ring(r, R_CQ_TAIL), 32'hFFFF, 32'd2, "both records answered", 100);
+    check(fetch_requests[r] == int'(r == 1), $sformatf(
+          "ring %0d read %0d descriptors before its abort", r, fetch_requests[r]));
+  end
+  done_expect("done after aborts of unread descriptors");
+  all_records_check();
+endtask
+
 task automatic test_cq_full();
   logic [31:0] head;
   $display("test_cq_full");
@@ -1197,6 +1327,7 @@ task automatic test_random(int unsigned jobs, int unsigned round, bit with_error
       sem_expect(s, expected[s], "semaphore left over at the end");
     end
   end
+  done_expect("done bits after the random graph");
   if (with_errors) $display("  recoveries=%0d", recoveries);
   ticks(4);
   @(negedge clk);
@@ -1440,6 +1571,9 @@ task automatic test_lap_bypass();
 endtask
 
 task automatic run_tests();
+  // First, while the slots still hold their power-up state
+  test_abort_unread_reset(1);
+  test_abort_unread_reset(0);
   test_registers();
   test_basic();
   test_sem_edges();
@@ -1456,6 +1590,8 @@ task automatic run_tests();
   test_stranded_consumer();
   test_second_error();
   test_fetch_error();
+  test_fetch_error_irq();
+  test_abort_stale_slot();
   test_cq_full();
   test_cq_error();
   test_pwr();
