@@ -398,3 +398,22 @@ def test_irq_levels():
     assert model.irq_done()
     model.write(REG_IRQ_STATUS, 0x1)
     assert not model.irq_done() and model.read(REG_IRQ_STATUS)[0] == 0
+
+
+@pytest.mark.parametrize("out_bf16", [0, 1])
+@pytest.mark.parametrize("offset", [0, 1, 2, 3])
+def test_gemm_bias_addr_multiple_of_four(out_bf16, offset):
+    model = make_model()
+    body = {"fmt_a": FMT_E4M3, "fmt_b": FMT_E4M3, "m": 1, "n": 1, "k": 1, "a_stride": 32, "b_stride": 32,
+            "a_scale_addr": 0x100000, "b_scale_addr": 0x100020, "c_addr": 0x800, "out_bf16": out_bf16,
+            "bias_en": 1, "bias_addr": 0x904 + offset}
+    model.spm.write(0x904 + offset, fp32.float_to_bits(1.5).to_bytes(4, "little"))
+    post(model, 0, [desc.encode(desc.OP_GEMM, body, signals=[(0, 1)])])
+    model.settle()
+    if offset:
+        assert records(model, 0) == [(0, STATUS_INVALID, 0)] and model.sems[0] == 0
+        assert model.spm.read(0x800, 4) == bytes(4)
+    else:
+        # Zero operands leave the bias, 1.5 (0x3FC00000)
+        assert records(model, 0) == [(0, STATUS_OK, 0)] and model.sems[0] == 1
+        assert model.spm.read(0x800, 4) == (bytes([0xC0, 0x3F, 0, 0]) if out_bf16 else bytes([0, 0, 0xC0, 0x3F]))
