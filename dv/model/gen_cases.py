@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from czn_model import cases_dma_rate, cases_large, cases_qch, cases_quant_rate, cases_sparse, cases_vector, cases_vector_order, desc, engines, fp32, gemm, mlp  # noqa: E402
 from czn_model.case import SCHEDULES, Case, evaluate  # noqa: E402
 from czn_model import cases_prune  # noqa: E402
+from czn_model import cases_reduction_gap  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
     FMT_E2M1,
@@ -1966,6 +1967,7 @@ def builders(perf_size):
     out += cases_vector_order.builders()
     out += cases_sparse.builders(sys.modules[__name__])
     out += cases_prune.builders(sys.modules[__name__])
+    out += cases_reduction_gap.builders()
     return out
 
 
