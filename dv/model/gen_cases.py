@@ -14,6 +14,7 @@ from czn_model import cases_dma_rate, cases_large, cases_qch, cases_quant_rate, 
 from czn_model.case import SCHEDULES, Case, evaluate  # noqa: E402
 from czn_model import cases_prune  # noqa: E402
 from czn_model import cases_reduction_gap  # noqa: E402
+from czn_model import cases_gemm_bias  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
     FMT_E2M1,
@@ -1968,6 +1969,7 @@ def builders(perf_size):
     out += cases_sparse.builders(sys.modules[__name__])
     out += cases_prune.builders(sys.modules[__name__])
     out += cases_reduction_gap.builders()
+    out += cases_gemm_bias.builders(sys.modules[__name__])
     return out
 
 
