@@ -144,6 +144,9 @@ and branch coverage. Every point is reached there.
      - ``top`` case ``gemm_pairs_e2m1``, ``dpe``, ``top_large``
    * - K of 1, 33 and 32 with back-to-back tiles (review R6)
      - ``top`` case ``gemm_edges``, ``acc``
+   * - A GEMM with ``bias_en`` and ``bias_addr`` at 4k + 1, 4k + 2 and 4k + 3, with FP32 and
+       BF16 output, refused with C untouched, beside the same GEMMs with the bias at 4k
+     - ``top`` case ``gemm_bias_align`` (and ``_large``)
    * - Combined scale beyond FP32 range, NaN scale, NaN elements past K
      - ``top`` case ``gemm_edges``, ``dpe``, ``acc``. The operand fetch monitor counts a
        code of 0x7F or 0xFF (NaN in both E4M3 and E5M2) masked past K in a last block.
@@ -225,6 +228,9 @@ and branch coverage. Every point is reached there.
      - ``vpu`` case ``convert_classes``
    * - Reduction lane counts of 0, 1, 32 and above 32, with NaN and infinity lanes
      - ``vpu`` case ``reductions``, ``top`` case ``vector_reductions``
+   * - Two independent reductions issued back to back and 8 to 16 cycles apart, in every order
+       of ``VRSUM`` and ``VRMAX``
+     - ``top`` case ``vector_reduction_gaps`` (and ``_large``)
    * - A load of the words that an earlier store writes, and a store over words that an earlier
        load reads, with the earlier request waiting in its port's register slice
      - ``vpu`` cases ``store_then_load`` and ``load_then_store``, with the port order
@@ -470,6 +476,10 @@ measured.
      - CI
      - The vector unit's order cases (section "Vector unit order"), with their areas above the
        small build's element store and the streams in its top quarter
+   * - ``vector_reduction_gaps_large``, ``gemm_bias_align_large``
+     - CI
+     - The small build's reduction gap and bias alignment cases, the first with its data above
+       the small build's element store and the second at 24 x 40 x 70
    * - ``vector_functions_large``, ``vector_reductions_large``, ``vector_reset_large``
      - release (``vector_reset_large`` with ``reset_test``)
      - The small build's function, reduction and reset cases, unchanged but for the build
