@@ -47,22 +47,6 @@ Failing tests and missed targets
        X1). The sustained figures of these two sizes come from the difference of a slow short
        job and a full one, so they say nothing here. The run passes its data checks and is
        listed in ``dv/known_failures``.
-   * - ``make test-top`` and ``make test-top_large``, cases ``vector_reduction_gaps`` and
-       ``vector_reduction_gaps_large``
-     - Two independent reductions issued 9 or 10 cycles apart give a wrong second result in
-       all four orders of ``VRSUM`` and ``VRMAX``, and the reduction checker's
-       ``shared_unit_one_op`` fires. For the sum of 1.0 followed by the maximum of 2.0, every
-       lane of the maximum is 16.0, the sum's value after level 4 of the tree. The vector
-       unit document, section "Reductions", says that two reductions never meet in one unit.
-       Pairs issued back to back, 8 cycles apart and 11 to 16 cycles apart pass. This is a
-       design fault that corrupts data, so a release must wait for its fix.
-   * - ``make test-top`` and ``make test-top_large``, cases ``gemm_bias_align`` and
-       ``gemm_bias_align_large``
-     - A GEMM with ``bias_en``, BF16 output and ``bias_addr`` at 4k + 2 completes OK, signals
-       its semaphore and writes C, where the interface specification, section "GEMM", makes it
-       invalid. The same address with FP32 output, and 4k + 1 and 4k + 3 with either output,
-       are refused, which fits a check of ``bias_addr`` against the output element size alone.
-       The GEMMs with the bias at 4k pass. A release must wait for the fix.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad while the DMA
        keeps 95% of the rate that the same streams reach with the grid idle
      - Listed as a miss after more than two attempts. With the request queues the grid reaches
