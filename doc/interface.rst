@@ -193,9 +193,10 @@ Global registers
    * - 0x0040, 0x0044
      - ``PERF_MACS_LO``, ``_HI``
      - RO
-     - MACs issued: per engine 32 for each block, 64 in the E2M1 dual mode, 8 per cycle of
-       an MXINT8 block. A sparse slot counts the MACs of the dense GEMM it stands for, 32 for
-       each of its two block results (64 a cycle, 16 a cycle in MXINT8 pairs).
+     - MACs issued: per engine 32 for each block and 64 in the E2M1 dual mode. A sparse slot
+       counts the MACs of the dense GEMM it stands for, 32 for each of its two block results.
+       The count is added in the last cycle of a block, so an MXINT8 block adds all of its
+       MACs in its fourth cycle.
    * - 0x0048
      - ``PERF_CTRL``
      - WO

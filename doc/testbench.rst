@@ -232,10 +232,8 @@ which the host presents AWVALID, WVALID or ARVALID.
 model, the host, the checker and the Q-Channel controller too. The DRAM memory survives it. The
 player then starts a read of the ID register and the next operation (a write) together, so that
 both are presented in the first cycle after the release, and checks that both were, that the
-ID read answers correctly, and that ``qaccept_n`` is first seen high five edges after the first
-edge that sees ``rst_n`` high. That is the two flops of the reset synchronizer and then the
-three edges that the interface specification counts from the release of the synchronized
-reset. The player forgets the ``CQ_HEAD`` it has seen, because the block's is 0 again. A case
+ID read answers correctly, and that ``qaccept_n`` rises on the edge that the interface
+specification gives in its section "Power control" (the fifth that sees ``rst_n`` high). The player forgets the ``CQ_HEAD`` it has seen, because the block's is 0 again. A case
 must consume (``CQ_HEAD``) the records written before a reset, because the ring registers that
 locate them are lost.
 
