@@ -1054,18 +1054,63 @@ module tb_opf_env #(
     wait_idle();
   endtask
 
+  // One job whose outcome the caller takes from the specification, checked against the bench's
+  // own rule. A refused job must complete INVALID and reach neither the scratchpad nor the
+  // accumulator, and an accepted one must reach the accumulator.
+  task automatic send_checked(job_t job, bit refused, string label);
+    int unsigned requests_before[PORTS];
+    int unsigned blocks_before;
+    int unsigned tiles_before;
+    int unsigned wait_cycles;
+
+    checks++;
+    if (job_is_valid(gemm_body_t'(job.desc.body)) == refused) begin
+      fail($sformatf("%s: bench rule disagrees", label));
+    end
+
+    requests_before = '{g_port[0].requests, g_port[1].requests, g_port[2].requests};
+    blocks_before = issued_blocks;
+    tiles_before = tiles_seen;
+    send_job(job);
+    wait_cycles = 0;
+    while (expected_done.size() != 0 && wait_cycles < 2000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    checks++;
+    if (expected_done.size() != 0) begin
+      fail($sformatf("%s: no INVALID done", label));
+      expected_done.delete();
+    end
+    wait_idle();
+
+    checks++;
+    if (refused) begin
+      if (g_port[0].requests != requests_before[0] || g_port[1].requests != requests_before[1]
+          || g_port[2].requests != requests_before[2] || issued_blocks != blocks_before
+          || tiles_seen != tiles_before) begin
+        fail($sformatf(
+             "%s: refused job made %0d/%0d/%0d requests, %0d blocks, %0d tiles",
+             label,
+             g_port[0].requests - requests_before[0],
+             g_port[1].requests - requests_before[1],
+             g_port[2].requests - requests_before[2],
+             issued_blocks - blocks_before,
+             tiles_seen - tiles_before
+             ));
+      end
+    end else if (tiles_seen == tiles_before) begin
+      fail($sformatf("%s: accepted job made no tile", label));
+    end
+  endtask
+
   // The bias address of every residue mod 4 under both output types, dense and sparse, a
-  // disabled bias at 4k + 2, and C address and stride at 4k + 2. A refused job must reach
-  // neither the scratchpad nor the accumulator.
+  // disabled bias at 4k + 2, and C address and stride at 4k + 2
   task automatic output_alignment(int unsigned index);
     for (int unsigned j = 0; j < 22; j++) begin
       job_t job;
       gemm_body_t body;
       bit refused;
-      int unsigned requests_before[PORTS];
-      int unsigned blocks_before;
-      int unsigned tiles_before;
-      int unsigned wait_cycles;
       job = random_job(index + j);
       body = gemm_body_t'(job.desc.body);
       body.sparse = j[0];
@@ -1105,52 +1150,150 @@ module tb_opf_env #(
         refused = !body.out_bf16;
       end
       job.desc.body = body;
+      send_checked(job, refused, $sformatf(
+                   "alignment job %0d (bias_addr %h, c_addr %h, c_stride %h, out_bf16 %0d, %s)",
+                   j,
+                   body.bias_addr,
+                   body.c_addr,
+                   body.c_stride,
+                   body.out_bf16,
+                   body.sparse ? "sparse" : "dense"
+                   ));
+    end
+  endtask
+
+  // Rule j of the field table applied to a valid job, with the specification's outcome. Rules
+  // below COMMON_RULES apply to dense and sparse jobs, the rest to sparse jobs only.
+  localparam int unsigned ALIGNED_FIELDS = 8;
+  localparam int unsigned ALIGNED_FIRST = 7;
+  localparam int unsigned OUTPUT_FIRST = ALIGNED_FIRST + 5 * ALIGNED_FIELDS;
+  localparam int unsigned COMMON_RULES = OUTPUT_FIRST + 8;
+  localparam int unsigned SPARSE_RULES = 11;
+
+  function automatic bit break_rule(int unsigned j, inout gemm_body_t body, output string name);
+    string aligned_names[ALIGNED_FIELDS] = '{
+        "a_addr",
+        "a_stride",
+        "b_addr",
+        "b_stride",
+        "a_scale_addr",
+        "a_scale_stride",
+        "b_scale_addr",
+        "b_scale_stride"
+    };
+    logic [SPM_FIELD_W-1:0] flip;
+    int unsigned field;
+    int unsigned position;
+    int unsigned k_blocks;
+
+    // Format codes and empty dimensions
+    if (j < 4) begin
+      if (j < 2) body.fmt_a = 3'(6 + j);
+      else body.fmt_b = 3'(6 + j % 2);
+      name = $sformatf("%s %0d", j < 2 ? "fmt_a" : "fmt_b", j < 2 ? body.fmt_a : body.fmt_b);
+      return 1;
+    end
+    if (j < ALIGNED_FIRST) begin
+      unique case (j)
+        4: body.m = '0;
+        5: body.n = '0;
+        default: body.k = '0;
+      endcase
+      name = j == 4 ? "M = 0" : j == 5 ? "N = 0" : "K = 0";
+      return 1;
+    end
+
+    // One low bit of a field that must be a multiple of 32
+    if (j < OUTPUT_FIRST) begin
+      field = (j - ALIGNED_FIRST) / 5;
+      position = (j - ALIGNED_FIRST) % 5;
+      flip = SPM_FIELD_W'(1) << position;
+      unique case (field)
+        0: body.a_addr |= flip;
+        1: body.a_stride |= flip;
+        2: body.b_addr |= flip;
+        3: body.b_stride |= flip;
+        4: body.a_scale_addr |= flip;
+        5: body.a_scale_stride |= flip;
+        6: body.b_scale_addr |= flip;
+        default: body.b_scale_stride |= flip;
+      endcase
+      name = $sformatf("%s bit %0d", aligned_names[field], position);
+      return 1;
+    end
+
+    // C against the output element size. Bit 1 is legal under BF16 output.
+    if (j < COMMON_RULES) begin
+      field = (j - OUTPUT_FIRST) / 2 % 2;
+      position = (j - OUTPUT_FIRST) % 2;
+      body.out_bf16 = j >= OUTPUT_FIRST + 4;
+      if (field == 0) body.c_addr[position] = 1'b1;
+      else body.c_stride[position] = 1'b1;
+      name = $sformatf("%s bit %0d, out_bf16 %0d", field == 0 ? "c_addr" : "c_stride", position,
+                       body.out_bf16);
+      return !body.out_bf16 || position == 0;
+    end
+
+    // Metadata of a sparse job
+    k_blocks = (body.k + 31) / 32;
+    if (j < COMMON_RULES + 8) begin
+      position = j - COMMON_RULES;
+      body.meta_addr[position] = 1'b1;
+      name = $sformatf("meta_addr bit %0d", position);
+    end else if (j == COMMON_RULES + 8) begin
+      body.meta_addr[20] = 1'b1;
+      name = "meta_addr bit 20";
+    end else if (j == COMMON_RULES + 9) begin
+      body.meta_stride = body.meta_stride + 1'b1;
+      name = "meta_stride odd";
+    end else begin
+      body.meta_stride = 16'((k_blocks + 1) / 2 * 2 - 2);
+      name = "meta_stride below ceil(K/32)";
+    end
+    return 1;
+  endfunction
+
+  // Every field rule of a GEMM broken alone, on a dense job and on a sparse one
+  task automatic field_rules(int unsigned index);
+    for (int unsigned j = 0; j < 2 * COMMON_RULES + SPARSE_RULES; j++) begin
+      job_t job;
+      gemm_body_t body;
+      bit sparse;
+      bit refused;
+      string name;
+      sparse = j >= COMMON_RULES;
+      job = random_job(index + j);
+      body = gemm_body_t'(job.desc.body);
+      body.sparse = sparse;
+      body.fmt_a = 3'(FMT_E4M3);
+      body.fmt_b = 3'(FMT_E5M2);
+      body.m = 16'($urandom_range(1, COLS));
+      body.n = 16'($urandom_range(1, 2 * COLS));
+      body.k = 16'($urandom_range(65, 128));
+      body.a_addr = 24'h0;
+      body.b_addr = 24'h8000;
+      body.a_stride = 24'd128;
+      body.b_stride = 24'd128;
+      body.a_scale_addr = 24'(SPM_SCALE_BASE);
+      body.b_scale_addr = 24'(SPM_SCALE_BASE + 1024);
+      body.a_scale_stride = 24'd32;
+      body.b_scale_stride = 24'd64;
+      body.c_addr = 24'h10000;
+      body.c_stride = 24'd256;
+      body.out_bf16 = 1'($urandom);
+      body.bias_en = 1'($urandom);
+      body.bias_addr = 24'h18000;
+      body.meta_addr = 24'h40000;
+      body.meta_stride = 16'd4;
 
       checks++;
-      if (job_is_valid(body) == refused) begin
-        fail($sformatf("alignment job %0d: bench rule disagrees", j));
+      if (!job_is_valid(body)) begin
+        fail($sformatf("field rule %0d: base job is invalid", j));
       end
-
-      requests_before = '{g_port[0].requests, g_port[1].requests, g_port[2].requests};
-      blocks_before = issued_blocks;
-      tiles_before = tiles_seen;
-      send_job(job);
-      wait_cycles = 0;
-      while (expected_done.size() != 0 && wait_cycles < 2000) begin
-        @(posedge clk);
-        wait_cycles++;
-      end
-      checks++;
-      if (expected_done.size() != 0) begin
-        fail($sformatf(
-             "alignment job %0d: no INVALID done for bias_addr %h, c_addr %h, c_stride %h, out_bf16 %0d, sparse %0d",
-             j,
-             body.bias_addr,
-             body.c_addr,
-             body.c_stride,
-             body.out_bf16,
-             body.sparse
-             ));
-        expected_done.delete();
-      end
-      wait_idle();
-
-      if (refused) begin
-        checks++;
-        if (g_port[0].requests != requests_before[0] || g_port[1].requests != requests_before[1]
-            || g_port[2].requests != requests_before[2] || issued_blocks != blocks_before
-            || tiles_seen != tiles_before) begin
-          fail($sformatf(
-               "alignment job %0d: refused job made %0d/%0d/%0d requests, %0d blocks, %0d tiles",
-               j,
-               g_port[0].requests - requests_before[0],
-               g_port[1].requests - requests_before[1],
-               g_port[2].requests - requests_before[2],
-               issued_blocks - blocks_before,
-               tiles_seen - tiles_before
-               ));
-        end
-      end
+      refused = break_rule(sparse ? j - COMMON_RULES : j, body, name);
+      job.desc.body = body;
+      send_checked(job, refused, $sformatf(
+                   "field rule %0d (%s, %s)", j, name, sparse ? "sparse" : "dense"));
     end
   endtask
 
@@ -1221,6 +1364,7 @@ module tb_opf_env #(
     metadata_rules(RANDOM_JOBS + 11);
     store_aliases(RANDOM_JOBS + 21);
     output_alignment(RANDOM_JOBS + 25);
+    field_rules(RANDOM_JOBS + 47);
 
     // Utilization on a long-K MXFP8 job with prompt grants, checked
     port_grant_percent = 100;
