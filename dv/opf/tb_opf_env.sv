@@ -826,6 +826,12 @@ module tb_opf_env #(
       body.meta_stride = 16'($urandom_range(1));
     end
 
+    // Some valid jobs get a bias off its 4-byte grid
+    if (job_is_valid(body) && $urandom_range(15) == 0) begin
+      body.bias_en = 1'b1;
+      body.bias_addr[1:0] = 2'(1 + index % 3);
+    end
+
     job = '0;
     job.tag = job_tag_t'(index);
     job.desc.ctrl.opcode = 4'(OP_GEMM);
