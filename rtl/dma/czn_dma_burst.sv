@@ -3,7 +3,8 @@
 // Each DRAM row is cut into INCR bursts of full-width beats, at most 16 beats
 // and never across a 4 KiB boundary. Once the job's slot has failed we keep
 // cutting but mark the bursts synthetic, so they never reach AXI and the data
-// path still sees every beat it expects.
+// path still sees every beat it expects. The bursts leave through a two-entry
+// request slice whose entries also turn synthetic when their slot fails.
 module czn_dma_burst
   import czn_pkg::*;
   import czn_dma_pkg::*;
@@ -20,13 +21,10 @@ module czn_dma_burst
     output logic                             row_out_valid,
     input  logic                             row_out_ready,
     output dma_row_t                         row_out,
-    output logic                             axi_valid,
-    input  logic                             axi_ready,
-    output logic       [     DMA_ADDR_W-1:0] axi_addr,
-    output logic       [      AXI_LEN_W-1:0] axi_len,
-    output logic                             info_valid,
-    input  logic                             info_ready,
-    output dma_burst_t                       info
+    output logic                             request_valid,
+    input  logic                             request_ready,
+    output logic       [     DMA_ADDR_W-1:0] request_addr,
+    output dma_burst_t                       request
 );
 
   localparam int unsigned LANE_W = $clog2(BYTES);
@@ -53,6 +51,25 @@ module czn_dma_burst
   logic [DMA_SLOT_W-1:0] burst_slot_q;
   logic burst_fire;
   logic burst_load;
+  logic burst_push_synthetic;
+
+  typedef struct packed {
+    logic [BEAT_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [DMA_SLOT_W-1:0]  slot;
+  } held_t;
+
+  held_t burst_held;
+  logic  out_valid_q;
+  held_t out_q;
+  logic  out_synthetic_q;
+  logic  skid_valid_q;
+  held_t skid_q;
+  logic  skid_synthetic_q;
+  logic  slice_ready_q;
+  logic  out_load;
+  logic  skid_load;
+  logic  skid_valid_next;
 
   // Burst length
   assign page_room = (PAGE_BEATS_W + 1)'(PAGE_BEATS) -
@@ -77,7 +94,7 @@ module czn_dma_burst
   };
 
   // Row intake
-  assign burst_fire = burst_valid_q && info_valid && info_ready;
+  assign burst_fire = burst_valid_q && slice_ready_q;
   assign burst_load = !burst_valid_q || burst_fire;
   assign row_final = row_valid_q && burst_load && (beats_left_q == len);
   assign row_take = row_in_valid && row_out_ready && (!row_valid_q || row_final);
@@ -123,9 +140,8 @@ module czn_dma_burst
     end
   end
 
-  // A burst held here when its slot fails turns synthetic before it is pushed, so only
-  // the bursts already in the request slice follow the error response. The flag is a
-  // flop so that the push, and through it the row state, does not wait on the slot
+  // A burst held here when its slot fails turns synthetic before it is pushed. The flag is
+  // a flop so that the push, and through it the row state, does not wait on the slot
   // lookup. It is set from the failed flags of the next cycle (the parent's error flops
   // at their D side), which keeps it equal to a lookup of the current flags.
   always_ff @(posedge clk) begin
@@ -136,13 +152,63 @@ module czn_dma_burst
     end
   end
 
+  // Request slice
+  // A skid slice with a synthetic flag per entry. The flags follow the failed flags of the
+  // next cycle like the burst register's, so a request parked here while AW or AR stalls
+  // turns synthetic in the same cycle as the slot's error flop and never follows the error
+  // response out.
+  assign burst_held.addr = burst_addr_q;
+  assign burst_held.len = burst_len_q;
+  assign burst_held.slot = burst_slot_q;
+  assign burst_push_synthetic = burst_synthetic_q || slot_failed_next[burst_slot_q];
+  assign out_load = !out_valid_q || request_ready;
+  assign skid_load = burst_fire && !out_load;
+  assign skid_valid_next = out_load ? 1'b0 : (skid_valid_q || burst_fire);
+
+  // slice_ready_q resets low so that nothing is taken in the cycle reset is released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+      slice_ready_q <= 1'b0;
+      out_synthetic_q <= 1'b0;
+      skid_synthetic_q <= 1'b0;
+    end else begin
+      if (out_load) begin
+        out_valid_q <= skid_valid_q || burst_fire;
+      end
+      skid_valid_q  <= skid_valid_next;
+      slice_ready_q <= !skid_valid_next;
+
+      if (out_load && skid_valid_q) begin
+        out_synthetic_q <= skid_synthetic_q || slot_failed_next[skid_q.slot];
+      end else if (out_load && burst_fire) begin
+        out_synthetic_q <= burst_push_synthetic;
+      end else begin
+        out_synthetic_q <= out_synthetic_q || (out_valid_q && slot_failed_next[out_q.slot]);
+      end
+      if (skid_load) begin
+        skid_synthetic_q <= burst_push_synthetic;
+      end else begin
+        skid_synthetic_q <= skid_synthetic_q || (skid_valid_q && slot_failed_next[skid_q.slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load && (skid_valid_q || burst_fire)) begin
+      out_q <= skid_valid_q ? skid_q : burst_held;
+    end
+    if (skid_load) begin
+      skid_q <= burst_held;
+    end
+  end
+
   // Outputs
-  assign axi_valid = burst_valid_q && !burst_synthetic_q && info_ready;
-  assign axi_addr = {burst_addr_q, LANE_W'(0)};
-  assign axi_len = burst_len_q;
-  assign info_valid = burst_valid_q && (burst_synthetic_q || axi_ready);
-  assign info.len = burst_len_q;
-  assign info.synthetic = burst_synthetic_q;
-  assign info.slot = burst_slot_q;
+  assign request_valid = out_valid_q;
+  assign request_addr = {out_q.addr, LANE_W'(0)};
+  assign request.len = out_q.len;
+  assign request.synthetic = out_synthetic_q;
+  assign request.slot = out_q.slot;
 
 endmodule

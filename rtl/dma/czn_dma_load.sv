@@ -99,10 +99,11 @@ module czn_dma_load
   logic fwd_row_valid;
   logic fwd_row_ready;
   dma_row_t fwd_row;
-  logic burst_ar_valid;
-  logic burst_ar_ready;
-  logic [DMA_ADDR_W-1:0] burst_ar_addr;
-  logic [AXI_LEN_W-1:0] burst_ar_len;
+  logic request_valid;
+  logic request_ready;
+  logic [DMA_ADDR_W-1:0] request_addr;
+  dma_burst_t request;
+  logic request_leave;
   logic info_push_valid;
   logic info_push_ready;
   dma_burst_t info_push;
@@ -344,28 +345,23 @@ module czn_dma_load
       .row_out_valid   (fwd_row_valid),
       .row_out_ready   (fwd_row_ready),
       .row_out         (fwd_row),
-      .axi_valid       (burst_ar_valid),
-      .axi_ready       (burst_ar_ready),
-      .axi_addr        (burst_ar_addr),
-      .axi_len         (burst_ar_len),
-      .info_valid      (info_push_valid),
-      .info_ready      (info_push_ready),
-      .info            (info_push)
+      .request_valid   (request_valid),
+      .request_ready   (request_ready),
+      .request_addr    (request_addr),
+      .request         (request)
   );
 
-  // Registered request so that the AR arbitration does not reach back into the walk
-  czn_skid #(
-      .WIDTH(DMA_ADDR_W + AXI_LEN_W)
-  ) u_ar_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (burst_ar_valid),
-      .in_ready (burst_ar_ready),
-      .in_data  ({burst_ar_addr, burst_ar_len}),
-      .out_valid(ar_valid),
-      .out_ready(ar_ready),
-      .out_data ({ar_addr, ar_len})
-  );
+  // Burst requests
+  // A real request leaves on AR and a synthetic one goes straight to the beat source. Its
+  // burst entry is pushed as it leaves, so a request that turned synthetic while it
+  // waited for AR never waits for read data.
+  assign ar_valid = request_valid && !request.synthetic && info_push_ready;
+  assign ar_addr = request_addr;
+  assign ar_len = request.len;
+  assign request_leave = request.synthetic || ar_ready;
+  assign request_ready = info_push_ready && request_leave;
+  assign info_push_valid = request_valid && request_leave;
+  assign info_push = request;
 
   czn_fifo #(
       .WIDTH($bits(dma_burst_t)),

@@ -66,6 +66,10 @@ module czn_dma_rd_mux
   fetch_t fetch;
   fetch_t fetch_push;
   logic r_last_fire;
+  logic [1:0] load_errors_q;
+  logic load_error_in;
+  logic load_error_out;
+  logic load_request;
 
   logic r_valid;
   logic r_ready;
@@ -91,10 +95,14 @@ module czn_dma_rd_mux
   end
 
   // Arbitration
+  // A load request waits while a job's error beat sits in the R slice, because the load
+  // engine learns of the error only as the beat leaves the slice. Otherwise bursts
+  // granted meanwhile would follow the error response out.
+  assign load_request = load_ar_valid && (load_errors_q == '0);
   assign room = (count_q < COUNT_W'(AXI_MAX_OUTSTANDING)) && skid_in_ready && alive_q;
   assign grant_cmd = room && cmd_dma_rd_req_valid && fetch_push_ready &&
-      (prefer_cmd_q || !load_ar_valid);
-  assign grant_load = room && load_ar_valid && !grant_cmd;
+      (prefer_cmd_q || !load_request);
+  assign grant_load = room && load_request && !grant_cmd;
   assign cmd_dma_rd_req_ready = grant_cmd;
   assign load_ar_ready = grant_load;
   assign ar_push = grant_cmd || grant_load;
@@ -107,15 +115,15 @@ module czn_dma_rd_mux
     if (!rst_n) begin
       count_q <= '0;
       prefer_cmd_q <= 1'b0;
+      load_errors_q <= '0;
     end else begin
       count_q <= count_q + COUNT_W'(ar_push) - COUNT_W'(r_last_fire);
       if (ar_push) begin
         prefer_cmd_q <= grant_load;
       end
+      load_errors_q <= load_errors_q + 2'(load_error_in) - 2'(load_error_out);
     end
   end
-
-
 
   czn_skid #(
       .WIDTH(AR_W)
@@ -161,6 +169,11 @@ module czn_dma_rd_mux
       .out_ready(r_ready),
       .out_data ({r_id, r_data, r_resp, r_last})
   );
+
+  // Job error beats in the R slice
+  assign load_error_in = m_axi_rvalid && m_axi_rready && (m_axi_rid == AXI_ID_JOB) &&
+      m_axi_rresp[1];
+  assign load_error_out = r_valid && r_ready && !r_to_cmd && r_resp[1];
 
   assign r_to_cmd = (r_id == AXI_ID_CMD);
   assign load_r_valid = r_valid && !r_to_cmd;

@@ -162,12 +162,12 @@ module czn_dma_store
   logic beat_last;
   logic beat_take;
   logic b_fire;
-  logic burst_aw_valid;
-  logic burst_aw_ready;
-  logic [DMA_ADDR_W-1:0] burst_aw_addr;
-  logic [AXI_LEN_W-1:0] burst_aw_len;
-  logic skid_aw_valid;
-  logic skid_aw_ready;
+  logic request_valid;
+  logic request_ready;
+  logic [DMA_ADDR_W-1:0] request_addr;
+  dma_burst_t request;
+  logic request_leave;
+  logic info_queue_valid;
   logic [DMA_SLOT_W-1:0] aw_slot;
 
   // Intake register and decode
@@ -466,37 +466,28 @@ module czn_dma_store
       .row_out_valid   (dst_fwd_valid),
       .row_out_ready   (dst_fwd_ready),
       .row_out         (dst_fwd),
-      .axi_valid       (burst_aw_valid),
-      .axi_ready       (burst_aw_ready),
-      .axi_addr        (burst_aw_addr),
-      .axi_len         (burst_aw_len),
-      .info_valid      (info_push_valid),
-      .info_ready      (info_push_ready),
-      .info            (info_push)
+      .request_valid   (request_valid),
+      .request_ready   (request_ready),
+      .request_addr    (request_addr),
+      .request         (request)
   );
 
-  // Registered request so that the AW arbitration does not reach back into the walk
-  czn_skid #(
-      .WIDTH(DMA_ADDR_W + AXI_LEN_W + DMA_SLOT_W)
-  ) u_aw_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (burst_aw_valid),
-      .in_ready (burst_aw_ready),
-      .in_data  ({burst_aw_addr, burst_aw_len, info_push.slot}),
-      .out_valid(skid_aw_valid),
-      .out_ready(skid_aw_ready),
-      .out_data ({aw_addr, aw_len, aw_slot})
-  );
-
-  // An AW leaves only with room to track its B
-  assign aw_valid = skid_aw_valid && bslot_push_ready;
-  assign skid_aw_ready = aw_ready && bslot_push_ready;
+  // Burst requests
+  // A real request leaves on AW, with room to track its B, and a synthetic one goes
+  // straight to the beat router. Its burst entry is pushed as it leaves, so a request
+  // that turned synthetic while it waited for AW never sends W beats.
+  assign aw_valid = request_valid && !request.synthetic && bslot_push_ready && info_push_ready;
+  assign aw_addr = request_addr;
+  assign aw_len = request.len;
+  assign aw_slot = request.slot;
   assign aw_fire = aw_valid && aw_ready;
+  assign request_leave = request.synthetic || (aw_ready && bslot_push_ready);
+  assign request_ready = info_push_ready && request_leave;
+  assign info_push_valid = request_valid && request_leave;
+  assign info_push = request;
 
-  // Registered ready into the splitter, so the burst queue's fill level does not reach
-  // its row state
-  logic info_queue_valid;
+  // Registered ready in front of the burst queue, so its fill level does not reach the
+  // AW arbitration
   logic info_queue_ready;
   dma_burst_t info_queue;
 

@@ -67,6 +67,10 @@ module czn_dma_wr_mux
   logic aw_push;
   logic [AW_W-1:0] aw_data;
   logic b_fire_axi;
+  logic [1:0] store_errors_q;
+  logic store_error_in;
+  logic store_error_out;
+  logic store_request;
 
   logic record_push_ready;
   logic record_valid;
@@ -108,10 +112,14 @@ module czn_dma_wr_mux
   end
 
   // Arbitration
+  // A store request waits while a job's error response sits in the B slice, because the
+  // store engine learns of the error only as the response leaves the slice. Otherwise
+  // bursts granted meanwhile would follow the error response out.
+  assign store_request = store_aw_valid && (store_errors_q == '0);
   assign room = (count_q < COUNT_W'(AXI_MAX_OUTSTANDING)) && aw_in_ready && alive_q;
   assign grant_cmd = room && cmd_dma_wr_req_valid && record_push_ready && ring_push_ready &&
-      (prefer_cmd_q || !store_aw_valid);
-  assign grant_store = room && store_aw_valid && !grant_cmd;
+      (prefer_cmd_q || !store_request);
+  assign grant_store = room && store_request && !grant_cmd;
   assign cmd_dma_wr_req_ready = grant_cmd;
   assign store_aw_ready = grant_store;
   assign aw_push = grant_cmd || grant_store;
@@ -124,11 +132,13 @@ module czn_dma_wr_mux
     if (!rst_n) begin
       count_q <= '0;
       prefer_cmd_q <= 1'b0;
+      store_errors_q <= '0;
     end else begin
       count_q <= count_q + COUNT_W'(aw_push) - COUNT_W'(b_fire_axi);
       if (aw_push) begin
         prefer_cmd_q <= grant_store;
       end
+      store_errors_q <= store_errors_q + 2'(store_error_in) - 2'(store_error_out);
     end
   end
 
@@ -242,6 +252,10 @@ module czn_dma_wr_mux
       .out_ready(b_ready),
       .out_data ({b_id, b_resp})
   );
+
+  // Job error responses in the B slice
+  assign store_error_in = b_fire_axi && (m_axi_bid == AXI_ID_JOB) && m_axi_bresp[1];
+  assign store_error_out = b_valid && b_ready && !b_to_cmd && b_resp[1];
 
   assign b_to_cmd = (b_id == AXI_ID_CMD);
   assign store_b_valid = b_valid && !b_to_cmd;
