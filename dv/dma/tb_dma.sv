@@ -4,7 +4,7 @@ module tb_dma;
 
   import czn_pkg::*;
 
-  // Passing seeds finish within about 23,000 cycles. We stop a hung run at
+  // Passing seeds finish within about 111,000 cycles. We stop a hung run at
   // 200,000 so that it fails on its own watchdog long before any wall-clock limit.
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
 

@@ -129,6 +129,14 @@ module tb_dma_build #(
   logic [1:0] dma_busy;
   logic dma_pwr_outstanding;
 
+  // Request channels as the DRAM model sees them, behind the stall shaper
+  logic dram_awvalid;
+  logic dram_awready;
+  logic dram_wvalid;
+  logic dram_wready;
+  logic dram_arvalid;
+  logic dram_arready;
+
   czn_dma #(
       .BUILD(BUILD)
   ) u_dut (
@@ -228,13 +236,13 @@ module tb_dma_build #(
       .s_axi_awcache(m_axi_awcache),
       .s_axi_awprot (m_axi_awprot),
       .s_axi_awqos  (m_axi_awqos),
-      .s_axi_awvalid(m_axi_awvalid),
-      .s_axi_awready(m_axi_awready),
+      .s_axi_awvalid(dram_awvalid),
+      .s_axi_awready(dram_awready),
       .s_axi_wdata  (m_axi_wdata),
       .s_axi_wstrb  (m_axi_wstrb),
       .s_axi_wlast  (m_axi_wlast),
-      .s_axi_wvalid (m_axi_wvalid),
-      .s_axi_wready (m_axi_wready),
+      .s_axi_wvalid (dram_wvalid),
+      .s_axi_wready (dram_wready),
       .s_axi_bid    (m_axi_bid),
       .s_axi_bresp  (m_axi_bresp),
       .s_axi_bvalid (m_axi_bvalid),
@@ -248,8 +256,8 @@ module tb_dma_build #(
       .s_axi_arcache(m_axi_arcache),
       .s_axi_arprot (m_axi_arprot),
       .s_axi_arqos  (m_axi_arqos),
-      .s_axi_arvalid(m_axi_arvalid),
-      .s_axi_arready(m_axi_arready),
+      .s_axi_arvalid(dram_arvalid),
+      .s_axi_arready(dram_arready),
       .s_axi_rid    (m_axi_rid),
       .s_axi_rdata  (m_axi_rdata),
       .s_axi_rresp  (m_axi_rresp),
@@ -322,6 +330,72 @@ module tb_dma_build #(
     errors++;
     $error("tb_dma %s: %s", NAME, message);
   endfunction
+
+  // Stall shaper: while stall_on is set, AW, W and AR each stall in runs of one to eight
+  // cycles, about 30% of the time. A stalled channel hides valid from the DRAM model and
+  // ready from the DUT, so the DUT side stays a legal AXI handshake. The shaper and the
+  // latency changes below draw from their own stream, so they leave the tests' draws alone.
+  localparam int unsigned STALL_START_PCT = 9;
+  localparam int unsigned STALL_RUN_MAX = 8;
+  localparam int unsigned CHURN_LATENCY_MAX = 128;
+
+  bit stall_on;
+  logic [63:0] stall_state;
+  int unsigned aw_stall_left;
+  int unsigned w_stall_left;
+  int unsigned ar_stall_left;
+  logic aw_stall_q;
+  logic w_stall_q;
+  logic ar_stall_q;
+  longint unsigned stall_cycles;
+  longint unsigned stalled_cycles;
+
+  function automatic int unsigned stall_rnd();
+    stall_state = stall_state ^ (stall_state << 13);
+    stall_state = stall_state ^ (stall_state >> 7);
+    stall_state = stall_state ^ (stall_state << 17);
+    return stall_state[31:0];
+  endfunction
+
+  function automatic bit next_stall(ref int unsigned left);
+    if (left == 0 && (stall_rnd() % 100) < STALL_START_PCT) left = 1 + stall_rnd() % STALL_RUN_MAX;
+    if (left == 0) return 1'b0;
+    left--;
+    return 1'b1;
+  endfunction
+
+  assign dram_awvalid  = m_axi_awvalid && !aw_stall_q;
+  assign m_axi_awready = dram_awready && !aw_stall_q;
+  assign dram_wvalid   = m_axi_wvalid && !w_stall_q;
+  assign m_axi_wready  = dram_wready && !w_stall_q;
+  assign dram_arvalid  = m_axi_arvalid && !ar_stall_q;
+  assign m_axi_arready = dram_arready && !ar_stall_q;
+
+  // Every cycle a new read and write latency of 1 to 128 cycles, which the DRAM model's
+  // reorder jitter spreads to about 200
+  always @(posedge clk) begin
+    if (!stall_on) begin
+      aw_stall_left = 0;
+      w_stall_left  = 0;
+      ar_stall_left = 0;
+      aw_stall_q <= 1'b0;
+      w_stall_q  <= 1'b0;
+      ar_stall_q <= 1'b0;
+    end else begin
+      bit aw_stall;
+      bit w_stall;
+      bit ar_stall;
+      aw_stall = next_stall(aw_stall_left);
+      w_stall  = next_stall(w_stall_left);
+      ar_stall = next_stall(ar_stall_left);
+      aw_stall_q <= aw_stall;
+      w_stall_q  <= w_stall;
+      ar_stall_q <= ar_stall;
+      stall_cycles += 3;
+      stalled_cycles += aw_stall + w_stall + ar_stall;
+      u_dram.set_latency(1 + stall_rnd() % CHURN_LATENCY_MAX, 1 + stall_rnd() % CHURN_LATENCY_MAX);
+    end
+  end
 
   // Scratchpad model: element and scale bytes by local byte address
   // Each port has a two-entry request queue with a registered ready. The head is granted
@@ -663,6 +737,22 @@ module tb_dma_build #(
   int unsigned watch_late_ar;
   int unsigned watch_late_aw;
 
+  // Bursts of the failed jobs of the stalled error test, each counted once in the cycle
+  // it is first presented. The cycle of the job's first error response and the one after
+  // it do not count.
+  longint unsigned late_store_lo;
+  longint unsigned late_store_hi;
+  longint unsigned late_load_lo;
+  longint unsigned late_load_hi;
+  longint unsigned store_error_cycle;
+  longint unsigned load_error_cycle;
+  int unsigned store_presented;
+  int unsigned load_presented;
+  int unsigned store_late;
+  int unsigned load_late;
+  logic aw_waiting_q;
+  logic ar_waiting_q;
+
   always @(posedge clk) begin
     cycle_count++;
     if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rid == AXI_ID_JOB) begin
@@ -705,6 +795,27 @@ module tb_dma_build #(
     end
     if (rst_n && m_axi_bvalid && m_axi_bready && m_axi_bid == AXI_ID_JOB && m_axi_bresp[1]) begin
       watch_failed = 1'b1;
+    end
+
+    if (rst_n && m_axi_awvalid && !aw_waiting_q && m_axi_awid == AXI_ID_JOB &&
+        m_axi_awaddr >= late_store_lo && m_axi_awaddr < late_store_hi) begin
+      store_presented++;
+      if (store_error_cycle != 0 && cycle_count >= store_error_cycle + 2) store_late++;
+    end
+    if (rst_n && m_axi_arvalid && !ar_waiting_q && m_axi_arid == AXI_ID_JOB &&
+        m_axi_araddr >= late_load_lo && m_axi_araddr < late_load_hi) begin
+      load_presented++;
+      if (load_error_cycle != 0 && cycle_count >= load_error_cycle + 2) load_late++;
+    end
+    aw_waiting_q <= rst_n && m_axi_awvalid && !m_axi_awready;
+    ar_waiting_q <= rst_n && m_axi_arvalid && !m_axi_arready;
+    if (rst_n && store_error_cycle == 0 && late_store_hi != 0 && m_axi_bvalid && m_axi_bready &&
+        m_axi_bid == AXI_ID_JOB && m_axi_bresp[1]) begin
+      store_error_cycle = cycle_count;
+    end
+    if (rst_n && load_error_cycle == 0 && late_load_hi != 0 && m_axi_rvalid && m_axi_rready &&
+        m_axi_rid == AXI_ID_JOB && m_axi_rresp[1]) begin
+      load_error_cycle = cycle_count;
     end
   end
 
@@ -1757,6 +1868,105 @@ module tb_dma_build #(
     u_dram.clear_faults();
   endtask
 
+  // A failing job of 16 to 28 rows of 1 KiB at an odd DRAM offset. The second or third
+  // whole 4 KiB page of its range answers with an error.
+  function automatic transfer failing_transfer(bit is_store, int unsigned dram_slot,
+                                               int unsigned spm_slot, axi_resp_e resp,
+                                               output longint unsigned page);
+    transfer t;
+    t = new_transfer(is_store);
+    t.body.dram_addr =
+        AXI_ADDR_W'(DRAM_JOB_BASE + dram_slot * DRAM_SLOT + 2 * rnd_range(0, 2047) + 1);
+    t.body.spm_addr = 24'(spm_slot * SPM_SLOT + rnd_range(0, 511));
+    t.body.row_len = 24'(1024);
+    t.body.count1 = 16'(rnd_range(16, 28));
+    t.body.dram_stride1 = 32'(1024);
+    t.body.spm_stride1 = 24'(1024);
+    t.expect_status = (resp == AXI_RESP_SLVERR) ? STATUS_SLVERR : STATUS_DECERR;
+    page = ((64'(t.body.dram_addr) + 4095) / 4096 + rnd_range(1, 2)) * 4096;
+    return t;
+  endfunction
+
+  // A failing store and a failing load under AW, W and AR stalls, random latency and
+  // command traffic, each with a good job of the same engine in flight beside it. Once
+  // a failed job's first error response is in, at most two of its bursts may still be
+  // presented, not counting the cycle right after the response.
+  task automatic test_error_stalls(axi_resp_e resp);
+    transfer good_load;
+    transfer failing_load;
+    transfer failing_store;
+    transfer good_store;
+    longint unsigned load_page;
+    longint unsigned store_page;
+    real stall_share;
+    longint unsigned start_cycle;
+    spm_grant_pct  = 60;
+    done_ready_pct = 90;
+    u_dram.set_backpressure(0);
+    u_dram.set_reorder(1'b1);
+    u_dram.clear_counters();
+    stall_cycles   = 0;
+    stalled_cycles = 0;
+    stall_on       = 1'b1;
+    cmd_traffic_on = 1'b1;
+
+    good_load      = random_transfer(1'b0, 0, 6, 1);
+    failing_load   = failing_transfer(1'b0, 5, 0, resp, load_page);
+    failing_store  = failing_transfer(1'b1, 7, 2, resp, store_page);
+    good_store     = random_transfer(1'b1, 0, 8, 3);
+    u_dram.add_fault(AXI_ADDR_W'(load_page), AXI_ADDR_W'(load_page + 4095), resp, "R");
+    u_dram.add_fault(AXI_ADDR_W'(store_page), AXI_ADDR_W'(store_page + 4095), resp, "W");
+    late_load_lo = failing_load.body.dram_addr;
+    late_load_hi = late_load_lo + 1024 * failing_load.body.count1;
+    late_store_lo = failing_store.body.dram_addr;
+    late_store_hi = late_store_lo + 1024 * failing_store.body.count1;
+    load_error_cycle = 0;
+    store_error_cycle = 0;
+    load_presented = 0;
+    store_presented = 0;
+    load_late = 0;
+    store_late = 0;
+    launch(good_load);
+    launch(failing_load);
+    launch(failing_store);
+    launch(good_store);
+    start_cycle = cycle_count;
+    finish_all(150000);
+    stall_on = 1'b0;
+    stall_share = real'(stalled_cycles) / real'(stall_cycles);
+
+    $display(
+        "tb_dma %s: %s under stalls, %0d cycles with %0.2f of AW, W and AR cycles stalled: failed store presented %0d of %0d bursts after its error response, failed load %0d of %0d",
+        NAME, resp.name(), cycle_count - start_cycle, stall_share, store_late, store_presented,
+        load_late, load_presented);
+    if (stall_share < 0.2 || stall_share > 0.4) begin
+      fail($sformatf("stall share %0.2f is not about 30%%", stall_share));
+    end else begin
+      checks++;
+    end
+    if (store_error_cycle == 0 || load_error_cycle == 0) begin
+      fail("a failing job of the stalled error test met no error response");
+    end else begin
+      checks++;
+    end
+    if (store_late > 2) begin
+      fail($sformatf("failed store presented %0d bursts after its error response", store_late));
+    end else begin
+      checks++;
+    end
+    if (load_late > 2) begin
+      fail($sformatf("failed load presented %0d bursts after its error response", load_late));
+    end else begin
+      checks++;
+    end
+    late_load_hi   = 0;
+    late_store_hi  = 0;
+    cmd_traffic_on = 1'b0;
+    wait_idle();
+    check_records();
+    u_dram.clear_faults();
+  endtask
+
   // A 1-byte transpose of 128 x 128 elements in place of a 16 KiB row
   function automatic void make_square_transpose(transfer t);
     t.body.transpose = 1'b1;
@@ -1832,11 +2042,15 @@ module tb_dma_build #(
     cmd_dma_wr_rsp_ready = 1'b0;
     watch_lo = 0;
     watch_hi = 0;
+    stall_on = 1'b0;
+    late_load_hi = 0;
+    late_store_hi = 0;
     watch_spm_lo = 0;
     watch_spm_hi = 0;
     if (!$value$plusargs("dma_rounds=%d", rounds)) rounds = 6;
     wait (start);
     random_state = (64'(seed) * 64'h9E37_79B9_7F4A_7C15) | 64'h1;
+    stall_state  = (64'(seed) * 64'hC2B2_AE3D_27D4_EB4F) | 64'h1;
     u_dram.set_seed(seed);
     u_dram.set_interleave(!$test$plusargs("dram_interleave=0"));
     fill_dram(DRAM_CMD_BASE, 64 * 64);
@@ -1878,6 +2092,11 @@ module tb_dma_build #(
     end else begin
       checks++;
     end
+    for (int round = 0; round < 5; round++) begin
+      test_error_stalls(AXI_RESP_DECERR);
+      test_error_stalls(AXI_RESP_SLVERR);
+    end
+    $display("tb_dma %s: stalled errors done, %0d checks", NAME, checks);
     $display("tb_dma %s: %0d checks, %0d errors, %0d descriptor reads, %0d records", NAME, checks,
              errors, cmd_fetches, cmd_records);
     finished = 1'b1;
