@@ -855,8 +855,11 @@ abort case.
      - ``dma`` bench ``test_error_stop``: a 40-burst store and a 40-burst load whose first
        burst gets SLVERR, then the same with DECERR, at 80 cycles of latency and no
        backpressure. The case counts the job's AW (or AR) handshakes in the cycles after its
-       first error response and fails above two. On the previous RTL the store gives three
-       on both builds and fails. On the fix it gives two, and the load none.
+       first error response and fails above two. It gives none on the store and the load.
+       ``test_error_stalls`` runs a failing store and a failing load of 16 to 28 rows of
+       1 KiB at odd offsets with an error page, beside good jobs and command traffic, under
+       AW, W and AR stalls of up to 8 cycles (30%) and random latency, and fails when either
+       presents more than two bursts after the cycle following its first error response.
 
 Semaphore decode and accumulator normalization
 ----------------------------------------------
