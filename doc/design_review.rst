@@ -398,8 +398,9 @@ their own, four register-file write ports and a separate scalar stage had the sa
      - medium
      - A fixed slot table (levels at slots 0 to 7, 11 to 18, 22 to 25, 31 to 32 and 41, the
        write in slot 47, units of five stages behind an operand register). The shared unit's
-       slots 31, 32 and 41 differ modulo 8, and the reduction checker asserts one op per unit
-       per cycle.
+       slots 31, 32 and 41 meet when two reductions are 1, 9 or 10 cycles apart, so issue is
+       held 1 to 7, 9 and 10 cycles after a reduction, and the reduction checker asserts one
+       op per unit per cycle.
      - The reduction stream of the ``vpu_func`` bench, ``vpu`` bench case
        ``rate_reductions``.
    * - V10
@@ -845,13 +846,12 @@ abort case.
        all), where the interface specification allows at most two. Only the failed job's own
        destination, which is undefined, is written.
      - medium
-     - Fixed after the review in ``czn_dma_burst``. The burst register's output is
-       synthetic when the burst was loaded synthetic or its slot has failed since
-       (``burst_synthetic_q || slot_failed[burst_slot_q]``), and that drives ``axi_valid``,
-       ``info_valid`` and ``info.synthetic``. A burst held in the register when the error arrives is pushed
-       synthetic, so only the two in the AW slice go out. The same module cuts the load's
-       bursts, and the rule holds there too. ``slot_failed`` decodes the engine's error
-       flops and ``burst_slot_q`` is a flop, so the push gains one small mux.
+     - Fixed after the review. The splitter's burst register and its two-entry request
+       slice turn a held burst synthetic in the cycle its slot's error flop is set, a burst's
+       entry reaches the beat router or beat source only as its request leaves, and the write
+       and read muxes hold job requests while a job's error response waits in their B or R
+       slice, so only the two bursts in the mux's AW or AR slice can follow the error out, on
+       the store and the load alike.
      - ``dma`` bench ``test_error_stop``: a 40-burst store and a 40-burst load whose first
        burst gets SLVERR, then the same with DECERR, at 80 cycles of latency and no
        backpressure. The case counts the job's AW (or AR) handshakes in the cycles after its
