@@ -2261,3 +2261,134 @@ the pruning example and its ties, pad rows of a last partial group, a single bot
 against two single passes, the sparse MAC rates of every pair class, the B bus width, the
 request budget of a large sparse tile, the DRAM traffic of a 512-cube sparse GEMM at 80% of
 its peak, and sparse and dense slots back to back.
+
+Reduction hold, head read flag, bias check and failed-job bursts
+----------------------------------------------------------------
+
+Four faults seen at the top level were mended in their units: the reduction unit now holds
+issue 9 and 10 cycles after another reduction, the command unit takes a completion's ``irq``
+bit and signals only from a head whose read returned OKAY, the operand fetch walk refuses a
+bias address that is not a multiple of 4 under either output type, and the DMA keeps the bursts
+held in its request slices off AXI once their job has failed. A reviewer who had no part in the
+mends read their diffs, the changed RTL and checkers, the Reductions section of the vector
+unit's specification and the Completion, GEMM, LOAD and STORE, Dispatch and Errors sections of
+the interface specification, and worked the cases below through the RTL. On the merged RTL
+``make test-vpu`` (three seeds, which fail only at the rate targets the known issues list),
+``make test-vpu_func``, ``make test-cmd`` (eight seeds), ``make test-opf``, ``make test-dma``
+(four seeds), ``make formal-cmd_fetch`` and the top-level runs ``vector_reduction_gaps``,
+``gemm_bias_align``, ``ring_dma_faults`` and ``faults_1`` passed. ``make formal-dma_ports``,
+``make formal-dma_load_synthetic`` and ``make formal-dma_bursts_bmc`` passed on the DMA change
+before its merge, whose RTL, proof and mutant files are the ones merged. The new tests named
+in E1 to E4 were also run on copies with their mend taken out, and failed there. Synthesis,
+lint, coverage, mutants, the other proofs and the large-build cases were not run for the
+review, so the timing remarks below come from reading the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - Two reductions taken d cycles apart, for every d from 1 to 48. Levels 1 and 2 meet in
+       their units only for d below 8 and level 3 below 4, and the shared unit (slots 31, 32
+       and 41) at d of 1, 9 and 10. The later reduction writes a level buffer only after the
+       earlier one's last read of it once d is at least 5 for level 2, 3 for level 3 and 4
+       for level 4, and the two level 1 banks serve reductions at least 16 cycles apart. A
+       third reduction offered 9 cycles after the second of a pair 8 apart waits until 11
+       and is then 19 cycles behind the first, which meets nothing. The capture register
+       loads in every ready cycle, and its last reader is level 1 in slot 7, the first cycle
+       in which issue is ready again. The ready stays a NOR of slot flops, nine of them now.
+     - none
+     - No fault found.
+     - ``vpu`` bench case ``reduction_gaps``, the ``vpu_func`` reduction gap phase, the
+       reduction checker's ``issue_meets_no_reduction``, and top-level cases
+       ``vector_reduction_gaps`` and ``vector_reduction_gaps_large``. On a copy without the
+       hold both benches fail every seed, with wrong sums and maxima and the checker's
+       assertions.
+   * - E2
+     - Ring 0 is halted with seq 0 and 1 read (seq 1 with ``irq``) and seq 2 to 5 never
+       read, then aborted. Seq 0 and 1 take their flags from their slots. Seq 2 and later are
+       taken with nothing read ahead, so both slots are empty, the head flag is clear, and
+       seq 1's ``irq`` bit left in the slot is masked. With the head's read still outstanding
+       when the abort is accepted, the abort waits for the head to be valid and takes the
+       flag of that response. Also worked: a response in the cycle the other slot is taken,
+       SLVERR on one beat of a two-beat read (the worst response is kept), a reset with both
+       slots full, and two rings ready in one cycle. Status, index and sequence number come
+       from reset flops and counters, an engine job exists only after an OKAY read, and
+       signals are added only with status OK, so no other field comes from a stale slot.
+       An INVALID descriptor was read without error and keeps its ``irq`` bit, as the
+       Completion section asks.
+     - none
+     - No fault found. The flag is a flop loaded beside the head's valid flop, and dispatch
+       gains one AND behind the winner multiplexer.
+     - ``cmd`` bench ``test_abort_stale_slot``, ``test_fetch_error_irq`` and
+       ``test_abort_unread_reset``, and the completion checker's ``entry_from_read_slot``
+       and ``done_only_when_owed`` in every seed. A copy without the ``irq`` mask fails all
+       eight seeds.
+   * - E3
+     - A GEMM with ``bias_en`` and ``bias_addr`` at each residue modulo 4, with FP32 and BF16
+       output, dense and sparse, a BF16 GEMM with the bias disabled at 4k + 2, and C address
+       and stride at 4k + 2 under both output types. Every rule of the GEMM's invalid list
+       was compared with the walk's checks and with the model's, and they agree. The check is
+       still decided in the walk's check state from the job register.
+     - none
+     - No fault found.
+     - ``opf`` bench tasks ``output_alignment`` and ``field_rules`` and the random jobs'
+       bias breaks, top-level cases ``gemm_bias_align`` and ``gemm_bias_align_large``. With
+       the walk before the mend, ``output_alignment`` fails both ``opf`` seeds at the BF16
+       jobs with a bias at 4k + 2.
+   * - E4
+     - A 40-burst store with AWREADY held low, so that when its first error response is
+       taken in cycle t, the mux's AW slice holds two of its bursts, the store's request
+       slice two and the burst register one. The mux grants in cycle t only if its slice has
+       room, and holds job requests from t + 1 until the response leaves its B slice, in the
+       cycle in which the store's error flop is set and every held burst turns synthetic. Only
+       the two in the mux's slice go out. The same with the error response queued behind a
+       record's response in the B slice, and for a load with ARREADY low and its error beat
+       behind a descriptor beat in the R slice. A synthetic request pushes its burst entry
+       without AW or AR, so it sends no W beat and waits for no R beat, and the outstanding
+       and B counts see only granted bursts. The error counts never pass two, the depth of
+       their slice, and are reset with it. Another job's requests wait only while an error
+       response is in a slice.
+     - none
+     - No fault found. Note that a load's AR grant now reaches its burst queue's push in the
+       same cycle, where the store keeps a slice in front of its queue. That path was not
+       timed for the review.
+     - ``dma`` bench ``test_error_stop`` and ``test_error_stalls``, which fails all four
+       seeds on the RTL before the mend, and the full-rate cases (1.000 beats per cycle on
+       both builds). ``make formal-dma_ports``, ``make formal-dma_bursts_bmc`` and ``make
+       formal-dma_load_synthetic``, top-level cases ``ring_dma_faults`` and ``faults_*``.
+   * - E5
+     - ``test_error_stalls`` counts a failed job's bursts only from the second cycle after its
+       first error response. A burst first presented in the cycle right after the response
+       was already queued when the response arrived, so it is one of the two that the
+       interface specification allows, and a design that presented a third burst in that
+       cycle would pass. Counted from the cycle after the response, no run of the four seeds
+       presents more than one burst (35 of the 80 failed stores and 37 of the 80 failed loads
+       present one), so the exemption only weakens the check.
+     - low
+     - None yet. The count should start in the cycle after the response, with the limit of
+       two kept.
+     - Not yet covered. ``test_error_stalls`` once it counts from the cycle after the
+       response.
+   * - E6
+     - On a copy of the command unit without the ``irq`` mask, ``entry_from_read_slot``
+       fires as it should, but most of its messages show an entry equal to the expected one
+       (seed 1 prints "entry irq 0 signals 00, from its read (ok 0) irq 0 signals 00" 105
+       times for ring 0). The action block prints the values after the clock edge, not the
+       sampled values that failed.
+     - low
+     - None yet. The message should print ``$sampled`` values or registered copies of them.
+     - Not a test. Seen on the copy of E2.
+
+Checked without a fault: the reduction unit's ready and the rest of its schedule against the
+slot table, the level 1 banks across three reductions, a reset with reductions in flight, the
+head flag across a ring flush, which needs a quiet ring, the GEMM field checks against the
+model's, the DMA's request slice as a skid (full rate, no burst lost when both entries move),
+its synthetic flags across slot reuse (two slots and at most two jobs pending), the rows of the
+mutant table in the changed files, which all still find their lines, and the DMA's proof
+harnesses, which needed no change.
