@@ -797,15 +797,16 @@ module tb_dma_build #(
       watch_failed = 1'b1;
     end
 
+    // Bursts first presented from the cycle after the error response count as late
     if (rst_n && m_axi_awvalid && !aw_waiting_q && m_axi_awid == AXI_ID_JOB &&
         m_axi_awaddr >= late_store_lo && m_axi_awaddr < late_store_hi) begin
       store_presented++;
-      if (store_error_cycle != 0 && cycle_count >= store_error_cycle + 2) store_late++;
+      if (store_error_cycle != 0 && cycle_count > store_error_cycle) store_late++;
     end
     if (rst_n && m_axi_arvalid && !ar_waiting_q && m_axi_arid == AXI_ID_JOB &&
         m_axi_araddr >= late_load_lo && m_axi_araddr < late_load_hi) begin
       load_presented++;
-      if (load_error_cycle != 0 && cycle_count >= load_error_cycle + 2) load_late++;
+      if (load_error_cycle != 0 && cycle_count > load_error_cycle) load_late++;
     end
     aw_waiting_q <= rst_n && m_axi_awvalid && !m_axi_awready;
     ar_waiting_q <= rst_n && m_axi_arvalid && !m_axi_arready;
