@@ -125,14 +125,14 @@ module czn_cmd_chk
   else
     $error(
         "ring %0d entry irq %0b signals %0b%0b, from its read (ok %0b) irq %0b signals %0b%0b",
-        dispatch_fetch_take_ring,
-        entry.irq,
-        entry.signal0.enable,
-        entry.signal1.enable,
-        head_read_ok,
-        expected_irq,
-        expected_signal0.enable,
-        expected_signal1.enable
+        $sampled(dispatch_fetch_take_ring),
+        $sampled(entry.irq),
+        $sampled(entry.signal0.enable),
+        $sampled(entry.signal1.enable),
+        $sampled(head_read_ok),
+        $sampled(expected_irq),
+        $sampled(expected_signal0.enable),
+        $sampled(expected_signal1.enable)
     );
 
   done_only_when_owed :
@@ -140,7 +140,7 @@ module czn_cmd_chk
   else
     $error(
         "ring %0d done raised without a record of a descriptor read without error with irq set",
-        cpl_regs_done_ring
+        $sampled(cpl_regs_done_ring)
     );
 
 endmodule
