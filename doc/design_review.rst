@@ -2371,10 +2371,9 @@ review, so the timing remarks below come from reading the RTL.
        presents more than one burst (35 of the 80 failed stores and 37 of the 80 failed loads
        present one), so the exemption only weakens the check.
      - low
-     - None yet. The count should start in the cycle after the response, with the limit of
-       two kept.
-     - Not yet covered. ``test_error_stalls`` once it counts from the cycle after the
-       response.
+     - The count starts in the cycle after the response, with the limit of two kept.
+     - ``dma`` bench ``test_error_stalls``. With the count from the cycle after the response
+       all four seeds pass, at most one burst after an error response.
    * - E6
      - On a copy of the command unit without the ``irq`` mask, ``entry_from_read_slot``
        fires as it should, but most of its messages show an entry equal to the expected one
@@ -2382,7 +2381,8 @@ review, so the timing remarks below come from reading the RTL.
        times for ring 0). The action block prints the values after the clock edge, not the
        sampled values that failed.
      - low
-     - None yet. The message should print ``$sampled`` values or registered copies of them.
+     - The messages print the sampled values. On the copy without the ``irq`` mask they now
+       show the difference ("entry irq 1 signals 00, from its read (ok 0) irq 0 signals 00").
      - Not a test. Seen on the copy of E2.
 
 Checked without a fault: the reduction unit's ready and the rest of its schedule against the
