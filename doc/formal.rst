@@ -212,7 +212,9 @@ on boolector.
      - both reached
    * - ``formal_prefetch_within_slots``, ``formal_prefetch_within_tail``,
        ``formal_prefetch_counts_agree``,
-       ``formal_response_to_free_slot``, ``formal_request_stable``, with the ring order lemma
+       ``formal_response_to_free_slot``, ``formal_request_stable``, ``formal_read_ok_kept``
+       (each slot's and each head's read OK flag is set exactly when its descriptor's read
+       returned without error), with the ring order lemma
      - cmd
      - ``cmd_fetch``
      - smtbmc yices
