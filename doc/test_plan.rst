@@ -47,13 +47,17 @@ Levels
        descriptor reads and across the wrap of the 16-bit counters. Semaphore writes with
        every partial strobe and at byte offsets 1 to 3, refused with no change to the count or
        to a waiter. Engines that finish a job in the cycle it reaches them, so that its
-       completion is granted in the cycle after its dispatch.
+       completion is granted in the cycle after its dispatch. Done bits of aborted
+       descriptors that were never read, with slots left from before a reset or holding
+       power-up values, and of descriptor reads that fail with the ``irq`` bit set in the
+       error beat, against done bits that the model predicts from the read outcomes.
    * - ``dma``
      - The bench's byte model of LOAD and STORE
      - Full-rate contiguous moves, 4-D strides, unaligned rows, transposes of 1, 2 and 4-byte
        elements, FP6 and FP4 at every offset, every INVALID rule, SLVERR and DECERR in the
        middle of long jobs, at most two requests of a failed 40-burst load or store after
-       its first error response, 16 bursts in flight at 80 cycles of latency, reset in
+       its first error response, also for loads and stores of 16 to 28 KiB under AW, W and
+       AR stalls of 1 to 8 cycles (about 30% of cycles), 16 bursts in flight at 80 cycles of latency, reset in
        mid-traffic, read data of two IDs interleaved. Transposes of two tiles each way with
        edge tiles, back-to-back transposed jobs of each element size followed by an
        untransposed one, a transposed job failing in mid-tile followed by a good one, a
