@@ -113,6 +113,7 @@ class Ring:
     cq_written: int = 0
     halted: bool = False
     abort_end: int = None
+    fetched: int = 0
     error_count: int = 0
     error_index: int = 0
     error_status: int = 0
@@ -197,7 +198,7 @@ class Model:
             return None
         data, resp = self._fetch(ring_id, ring.head)
         if ring.abort_end is not None:
-            return ("abort", ring_id, data)
+            return ("abort", ring_id, data, resp)
         if resp != RESP_OKAY:
             return ("fetch_error", ring_id, resp)
         job, valid = self._make_job(ring_id, ring.head, data)
@@ -224,15 +225,21 @@ class Model:
         ring = self.rings[ring_id]
         seq = ring.head
         ring.head += 1
+        ring.fetched = max(ring.fetched, ring.head)
         return seq
 
     def apply(self, event):
         kind = event[0]
         if kind == "abort":
-            _, ring_id, data = event
+            # Only a descriptor that was read, and read without error, has an irq bit. Whether one
+            # past the known reads was read before its abort is left to timing, so a random order
+            # may take either answer and evaluate() catches a case that depends on it.
+            _, ring_id, data, resp = event
             ring = self.rings[ring_id]
+            irq = bool(desc.decode(data)["irq"]) and resp == RESP_OKAY
+            if irq and ring.head >= ring.fetched and self.rng is not None:
+                irq = self.rng.random() < 0.5
             seq = self._take(ring_id)
-            irq = bool(desc.decode(data)["irq"])
             self._finish(Job(ring_id, seq, 0, irq, [], [], {}, STATUS_ABORTED))
             if ring.head == ring.abort_end:
                 ring.abort_end = None
@@ -329,8 +336,14 @@ class Model:
     def settle(self, limit=1_000_000):
         for _ in range(limit):
             if not self.step():
+                self.prefetch()
                 return
         raise RuntimeError("the model did not settle")
+
+    def prefetch(self):
+        """Every descriptor read that the rings may have issued has arrived."""
+        for ring in self.rings:
+            ring.fetched = max(ring.fetched, min(ring.head + 2, ring.tail))
 
     def wander(self):
         """Apply a random number of events, to place a host access at an arbitrary time."""
