@@ -50,10 +50,20 @@ Backpressure is one percentage. Each cycle AWREADY, WREADY and ARREADY are dropp
 next B or R beat is held back, each with that probability and independently. The model takes
 up to 64 bursts per direction, and up to 64 W beats ahead of their address.
 
+A case can ask for harsher or more pointed timing, and all of it is off by default. With a
+random latency every burst draws its latency from a range in place of the fixed values and the
+reordering delay. With stalls, AWREADY, WREADY and ARREADY each drop for runs of 1 to N cycles,
+and a channel that is not already stalled starts a run with the given probability in each cycle.
+A write delay holds back the B response of every write burst that touches a range, which lets a
+case hold one completion record back while the host acts (``irq_done_abort`` holds record 3 for
+400 cycles).
+
 Writes land in memory as their beats meet their address, before the B response. A burst that
 touches an error range for its direction gets that range's response on every R beat or on its
 B, and a write burst in an error range changes no byte at all, not even bytes outside the
-range. R data of an error burst is 0xEE in every byte. Ranges are inclusive at both ends, and
+range. R data of an error burst is 0xEE in every byte unless the case sets another byte (a
+descriptor read that fails then carries whatever descriptor the case wants to see ignored).
+Ranges are inclusive at both ends, and
 the first range added wins where ranges overlap.
 
 A low ``rst_n`` drops every burst in flight, including W beats held ahead of their address,
@@ -73,6 +83,9 @@ and holds every READY and VALID low. Memory contents, error ranges and settings 
    * - ``set_latency(read, write)``, ``set_backpressure(pct)``, ``set_reorder(on)``,
        ``set_interleave(on)``
      - Settings (backpressure stops at 99 percent)
+   * - ``set_random_latency(min, max)``, ``set_stalls(pct, run)``,
+       ``add_write_delay(lo, hi, cycles)``, ``set_error_data(byte)``
+     - Case timing and error data (above), all cleared by ``clear_options()``
    * - ``reads_outstanding()``, ``writes_outstanding()``
      - Bursts accepted and not yet answered
 
@@ -93,6 +106,15 @@ lock, protection and QoS values of the interface specification. It also tracks A
 against W beats (WLAST on exactly the last beat, W allowed ahead of AW), R beats against AR
 lengths per ID, B only for a write whose data is complete, and at most 16 reads and 16 writes
 outstanding.
+
+A case can also set burst watches, which check what a failed job issues after its first error.
+A watch names an address range (the job's DRAM range), a direction and a limit. The checker
+matches every B and R beat to the burst it answers, and once a burst that starts in the range
+gets an error response, it counts the bursts of that direction starting in the range that are
+presented later, each in the cycle its VALID is first raised. A burst presented in the cycle
+right after the error's handshake is not counted, because the manager could not yet have seen
+the response. At the end of the case a watch fails if it counted more than its limit or saw no
+error response at all, and the log gives the cycle of the error and of every counted burst.
 
 Host, interrupts and power controller
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -122,7 +144,7 @@ Case directories
 
 A case is a directory under ``dv/tests/cases``. Lines starting with ``#`` and blank lines are
 ignored, and any other line that cannot be read fails the case. Numbers are hexadecimal without
-``0x``, except cycle counts, timeouts, latency and the backpressure percentage, which are
+``0x``, except cycle counts, timeouts, latencies, percentages, seeds and limits, which are
 decimal.
 
 .. list-table::
@@ -132,7 +154,7 @@ decimal.
      - Contents
    * - ``meta.txt``
      - ``build small|large``, ``latency N``, ``backpressure PCT``, ``timeout CYCLES``, all four
-       required
+       required, and the optional settings below
    * - ``dram.hex``
      - ``ADDR DATA``: 40-bit address, 64-byte aligned, and 512-bit data whose bits [7:0] are
        the byte at ADDR
@@ -193,6 +215,27 @@ decimal.
      - Compare ``qaccept_n``, ``qdeny`` and ``qactive`` with three characters 0, 1 or x
    * - ``RESET N``
      - Hold ``rst_n`` low N cycles. The next operation must be a write.
+
+The optional lines of ``meta.txt`` set up the DRAM model and the AXI4 checker for one case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Effect
+   * - ``seed N``
+     - Seeds the DRAM model and the case's host thread with N in place of the run's seed, so
+       that the case sees the same timing in every run
+   * - ``random_latency MIN MAX``
+     - Every burst's latency drawn from MIN to MAX cycles
+   * - ``stalls PCT RUN``
+     - AWREADY, WREADY and ARREADY stalls of 1 to RUN cycles, each started with probability PCT
+   * - ``write_delay LO HI CYCLES``
+     - The B response of a write burst that touches LO..HI comes CYCLES later
+   * - ``error_data BYTE``
+     - Every byte of an R beat with an error response
+   * - ``error_bursts LO HI R|W LIMIT``
+     - A burst watch of the AXI4 checker on LO..HI (inclusive)
 
 For example, ``POLL 0120 0000ffff 00000004 5000`` waits up to 5,000 cycles for ring 0's CQ_TAIL
 to reach 4.

@@ -85,6 +85,27 @@ module czn_tb_axi_chk #(
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
 
+  // Watches on the bursts of a job that fails: after the first error response to a burst in
+  // lo..hi, at most limit bursts in that range may be presented. A burst presented in the cycle
+  // right after the error's handshake is not counted, since it was issued before the response
+  // could be seen.
+  typedef struct {
+    logic [ADDR_W-1:0] lo;
+    logic [ADDR_W-1:0] hi;
+    bit                is_write;
+    int unsigned       limit;
+    longint unsigned   error_cycle;
+    int unsigned       late_bursts;
+    string             late_cycles;
+  } burst_watch_t;
+
+  burst_watch_t burst_watches[$];
+  longint unsigned cycle;
+  logic [ADDR_W-1:0] aw_addr_per_id[IDS][$];
+  logic [ADDR_W-1:0] ar_addr_per_id[IDS][$];
+  bit aw_waiting;
+  bit ar_waiting;
+
   // Burst end address within its 4 KiB page
   function automatic int unsigned page_end(logic [ADDR_W-1:0] addr, logic [7:0] len,
                                            logic [2:0] size);
@@ -93,9 +114,80 @@ module czn_tb_axi_chk #(
     return start + ((int'(len) + 1) << size);
   endfunction
 
+  function automatic void watch_bursts(logic [ADDR_W-1:0] lo, logic [ADDR_W-1:0] hi,
+                                       bit is_write, int unsigned limit);
+    burst_watch_t watch;
+    watch.lo = lo;
+    watch.hi = hi;
+    watch.is_write = is_write;
+    watch.limit = limit;
+    watch.error_cycle = 0;
+    watch.late_bursts = 0;
+    watch.late_cycles = "";
+    burst_watches.push_back(watch);
+  endfunction
+
+  function automatic void clear_burst_watches();
+    burst_watches.delete();
+  endfunction
+
+  function automatic void watch_error(logic [ADDR_W-1:0] addr, bit is_write);
+    foreach (burst_watches[i]) begin
+      if (burst_watches[i].is_write == is_write && burst_watches[i].error_cycle == 0 &&
+          addr >= burst_watches[i].lo && addr <= burst_watches[i].hi) begin
+        burst_watches[i].error_cycle = cycle;
+      end
+    end
+  endfunction
+
+  function automatic void watch_presented(logic [ADDR_W-1:0] addr, bit is_write);
+    foreach (burst_watches[i]) begin
+      if (burst_watches[i].is_write == is_write && burst_watches[i].error_cycle != 0 &&
+          cycle > burst_watches[i].error_cycle + 1 &&
+          addr >= burst_watches[i].lo && addr <= burst_watches[i].hi) begin
+        burst_watches[i].late_bursts++;
+        burst_watches[i].late_cycles = $sformatf("%s %0d", burst_watches[i].late_cycles, cycle);
+      end
+    end
+  endfunction
+
+  // Verdict of every watch at the end of a case. A watch that saw no error response fails too.
+  function automatic int unsigned check_burst_watches(string tag);
+    int unsigned problems;
+    problems = 0;
+    foreach (burst_watches[i]) begin
+      string what;
+      what = $sformatf("%s bursts at %h..%h", burst_watches[i].is_write ? "write" : "read",
+                       burst_watches[i].lo, burst_watches[i].hi);
+      checks++;
+      if (burst_watches[i].error_cycle == 0) begin
+        problems++;
+        $error("czn_tb_axi_chk: %s%s got no error response", tag, what);
+        continue;
+      end
+      $display("czn_tb_axi_chk: %s%s: first error response in cycle %0d, %0d presented later (cycles%s)",
+               tag, what, burst_watches[i].error_cycle, burst_watches[i].late_bursts,
+               burst_watches[i].late_cycles);
+      if (burst_watches[i].late_bursts > burst_watches[i].limit) begin
+        problems++;
+        $error("czn_tb_axi_chk: %s%s: %0d presented after the first error response in cycle %0d, limit %0d",
+               tag, what, burst_watches[i].late_bursts, burst_watches[i].error_cycle,
+               burst_watches[i].limit);
+      end
+    end
+    return problems;
+  endfunction
+
   // Scoreboard of lengths and IDs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      aw_waiting = 1'b0;
+      ar_waiting = 1'b0;
+      foreach (burst_watches[i]) begin
+        burst_watches[i].error_cycle = 0;
+        burst_watches[i].late_bursts = 0;
+        burst_watches[i].late_cycles = "";
+      end
       aw_beats.delete();
       early_w_beats.delete();
       pending_write_ids.delete();
@@ -104,10 +196,31 @@ module czn_tb_axi_chk #(
       writes_outstanding = 0;
       for (int id = 0; id < IDS; id++) begin
         write_done_per_id[id] = 0;
+        aw_addr_per_id[id].delete();
+        ar_addr_per_id[id].delete();
         read_beats_per_id[id].delete();
         r_beat_per_id[id] = 0;
       end
     end else begin
+      cycle++;
+
+      // Bursts presented, and error responses of the bursts they answer
+      if (awvalid && !aw_waiting) watch_presented(awaddr, 1'b1);
+      if (arvalid && !ar_waiting) watch_presented(araddr, 1'b0);
+      aw_waiting = awvalid && !awready;
+      ar_waiting = arvalid && !arready;
+      if (aw_fire) aw_addr_per_id[awid].push_back(awaddr);
+      if (ar_fire) ar_addr_per_id[arid].push_back(araddr);
+      if (b_fire && aw_addr_per_id[bid].size() > 0) begin
+        logic [ADDR_W-1:0] b_addr;
+        b_addr = aw_addr_per_id[bid].pop_front();
+        if (bresp[1]) watch_error(b_addr, 1'b1);
+      end
+      if (r_fire && ar_addr_per_id[rid].size() > 0) begin
+        if (rresp[1]) watch_error(ar_addr_per_id[rid][0], 1'b0);
+        if (rlast) void'(ar_addr_per_id[rid].pop_front());
+      end
+
       if (aw_fire) begin
         checks++;
         writes_outstanding++;

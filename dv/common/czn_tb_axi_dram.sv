@@ -59,6 +59,9 @@ module czn_tb_axi_dram #(
   localparam int W_BUFFER_BEATS = 64;
   localparam int HEX_BYTES = 64;
   localparam logic [7:0] ERROR_DATA_BYTE = 8'hEE;
+  localparam int STALL_AW = 0;
+  localparam int STALL_W = 1;
+  localparam int STALL_AR = 2;
 
   typedef logic [ADDR_W-1:0] addr_t;
 
@@ -82,6 +85,12 @@ module czn_tb_axi_dram #(
   } fault_t;
 
   typedef struct {
+    addr_t       lo;
+    addr_t       hi;
+    int unsigned cycles;
+  } write_delay_t;
+
+  typedef struct {
     burst_t      burst;
     int unsigned beat;
   } read_progress_t;
@@ -100,6 +109,13 @@ module czn_tb_axi_dram #(
   int unsigned backpressure_pct = 0;
   bit reorder = 1'b0;
   bit interleave = 1'b0;
+  logic [7:0] error_data = ERROR_DATA_BYTE;
+  write_delay_t write_delays[$];
+  int unsigned latency_min = 0;
+  int unsigned latency_max = 0;
+  int unsigned stall_pct = 0;
+  int unsigned stall_run = 0;
+  int unsigned stall_left[3];
 
   // Counters, readable by the bench
   int unsigned aw_bursts;
@@ -173,6 +189,49 @@ module czn_tb_axi_dram #(
     interleave = enable;
   endfunction
 
+  // Every byte of an R beat with an error response
+  function automatic void set_error_data(logic [7:0] value);
+    error_data = value;
+  endfunction
+
+  // A latency drawn for each burst from min to max, in place of the fixed latencies (0 0 is off)
+  function automatic void set_random_latency(int unsigned min_cycles, int unsigned max_cycles);
+    latency_min = (min_cycles == 0) ? 1 : min_cycles;
+    latency_max = (max_cycles < latency_min) ? 0 : max_cycles;
+  endfunction
+
+  // AWREADY, WREADY and ARREADY each drop for runs of 1 to run cycles. A channel that is not
+  // stalled starts a run with probability pct in each cycle.
+  function automatic void set_stalls(int unsigned pct, int unsigned run);
+    stall_pct = (pct > 99) ? 99 : pct;
+    stall_run = (run == 0) ? 1 : run;
+    foreach (stall_left[i]) stall_left[i] = 0;
+  endfunction
+
+  // The B response of a write burst that touches lo..hi (inclusive) comes cycles later
+  function automatic void add_write_delay(addr_t lo, addr_t hi, int unsigned cycles);
+    write_delay_t delay;
+    delay.lo = lo;
+    delay.hi = hi;
+    delay.cycles = cycles;
+    write_delays.push_back(delay);
+  endfunction
+
+  function automatic void clear_write_delays();
+    write_delays.delete();
+  endfunction
+
+  // Settings of the functions above back to their defaults
+  function automatic void clear_options();
+    error_data = ERROR_DATA_BYTE;
+    write_delays.delete();
+    latency_min = 0;
+    latency_max = 0;
+    stall_pct = 0;
+    stall_run = 0;
+    foreach (stall_left[i]) stall_left[i] = 0;
+  endfunction
+
   function automatic void set_seed(int unsigned seed);
     random_state = (64'(seed) * 64'h9E37_79B9_7F4A_7C15) | 64'h1;
   endfunction
@@ -223,6 +282,44 @@ module czn_tb_axi_dram #(
     addr_t aligned;
     aligned = (burst.addr >> burst.size_log2) << burst.size_log2;
     return (beat == 0) ? burst.addr : aligned + (addr_t'(beat) << burst.size_log2);
+  endfunction
+
+  // Byte range of a burst, whole beats
+  function automatic bit burst_touches(burst_t burst, addr_t lo, addr_t hi);
+    addr_t first;
+    addr_t last;
+    first = burst.addr;
+    last = beat_addr(burst, burst.beats - 1);
+    last = ((last >> burst.size_log2) << burst.size_log2) + (addr_t'(1) << burst.size_log2) - 1;
+    return first <= hi && last >= lo;
+  endfunction
+
+  function automatic longint unsigned write_delay(burst_t burst);
+    longint unsigned extra;
+    extra = 0;
+    foreach (write_delays[i]) begin
+      if (burst_touches(burst, write_delays[i].lo, write_delays[i].hi)) begin
+        extra += write_delays[i].cycles;
+      end
+    end
+    return extra;
+  endfunction
+
+  // Latency of one burst, with the reordering delay
+  function automatic longint unsigned burst_latency(int unsigned fixed);
+    if (latency_max > 0) return 64'(latency_min + next_random() % (latency_max - latency_min + 1));
+    return 64'(fixed) + jitter(fixed);
+  endfunction
+
+  // Stall runs of one ready channel
+  function automatic bit stalled(int channel);
+    if (stall_pct == 0) return 1'b0;
+    if (stall_left[channel] == 0 && chance(stall_pct)) begin
+      stall_left[channel] = 1 + next_random() % stall_run;
+    end
+    if (stall_left[channel] == 0) return 1'b0;
+    stall_left[channel]--;
+    return 1'b1;
   endfunction
 
   function automatic logic [1:0] burst_resp(burst_t burst, bit is_write);
@@ -292,7 +389,7 @@ module czn_tb_axi_dram #(
     addr_t bus_base;
     bus_base = beat_addr(burst, beat) & ~LANE_MASK;
     for (int lane = 0; lane < BYTES; lane++) begin
-      data[8*lane+:8] = (burst.resp == 2'b00) ? read_byte(bus_base + addr_t'(lane)) : ERROR_DATA_BYTE;
+      data[8*lane+:8] = (burst.resp == 2'b00) ? read_byte(bus_base + addr_t'(lane)) : error_data;
     end
     return data;
   endfunction
@@ -429,6 +526,7 @@ module czn_tb_axi_dram #(
       b_busy = 1'b0;
       r_active.delete();
       r_presented = -1;
+      foreach (stall_left[i]) stall_left[i] = 0;
       s_axi_awready <= 1'b0;
       s_axi_wready <= 1'b0;
       s_axi_arready <= 1'b0;
@@ -444,6 +542,9 @@ module czn_tb_axi_dram #(
       int index;
       write_beat_t beat;
       burst_t burst;
+      bit aw_stall;
+      bit w_stall;
+      bit ar_stall;
       cycle++;
 
       // Write address and data
@@ -471,7 +572,7 @@ module czn_tb_axi_dram #(
         end
         if (aw_beat == aw_queue[0].beats) begin
           burst = aw_queue.pop_front();
-          burst.ready_cycle = cycle + longint'(write_latency) - 1 + jitter(write_latency);
+          burst.ready_cycle = cycle + burst_latency(write_latency) - 1 + write_delay(burst);
           b_queue.push_back(burst);
           aw_beat = 0;
         end
@@ -481,7 +582,7 @@ module czn_tb_axi_dram #(
       if (s_axi_arvalid && s_axi_arready) begin
         burst = make_burst(s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst,
                            1'b0);
-        burst.ready_cycle = cycle + longint'(read_latency) - 1 + jitter(read_latency);
+        burst.ready_cycle = cycle + burst_latency(read_latency) - 1;
         r_queue.push_back(burst);
         ar_bursts++;
       end
@@ -560,9 +661,14 @@ module czn_tb_axi_dram #(
       end
 
       // Ready for the next cycle, random and within capacity
-      s_axi_awready <= (writes_outstanding() < MAX_OUTSTANDING) && !chance(backpressure_pct);
-      s_axi_wready <= (w_buffer.size() < W_BUFFER_BEATS) && !chance(backpressure_pct);
-      s_axi_arready <= (reads_outstanding() < MAX_OUTSTANDING) && !chance(backpressure_pct);
+      aw_stall = stalled(STALL_AW);
+      w_stall = stalled(STALL_W);
+      ar_stall = stalled(STALL_AR);
+      s_axi_awready <= (writes_outstanding() < MAX_OUTSTANDING) && !chance(backpressure_pct) &&
+          !aw_stall;
+      s_axi_wready <= (w_buffer.size() < W_BUFFER_BEATS) && !chance(backpressure_pct) && !w_stall;
+      s_axi_arready <= (reads_outstanding() < MAX_OUTSTANDING) && !chance(backpressure_pct) &&
+          !ar_stall;
     end
   end
 

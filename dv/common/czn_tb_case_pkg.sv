@@ -51,6 +51,20 @@ package czn_tb_case_pkg;
     string       dir;
   } fault_t;
 
+  // Optional DRAM and checker settings of meta.txt
+  typedef struct {
+    logic [39:0] lo;
+    logic [39:0] hi;
+    int unsigned cycles;
+  } write_delay_t;
+
+  typedef struct {
+    logic [39:0] lo;
+    logic [39:0] hi;
+    bit          is_write;
+    int unsigned limit;
+  } burst_watch_t;
+
   typedef string word_list_t[$];
 
   // Whitespace-separated words of a line
@@ -80,6 +94,16 @@ package czn_tb_case_pkg;
     bit has_latency;
     bit has_backpressure;
     bit has_timeout;
+    bit has_seed;
+    int unsigned seed;
+    bit has_error_data;
+    logic [7:0] error_data;
+    write_delay_t write_delays[$];
+    int unsigned latency_min;
+    int unsigned latency_max;
+    int unsigned stall_pct;
+    int unsigned stall_run;
+    burst_watch_t burst_watches[$];
     host_op_t ops[$];
     record_t records[$];
     fault_t faults[$];
@@ -151,6 +175,39 @@ package czn_tb_case_pkg;
           end else begin
             timeout = value;
             has_timeout = 1'b1;
+          end
+        end else if (key == "seed") begin
+          if ($sscanf(line, "%s %d", key, seed) != 2) fail("meta.txt", line_number, line);
+          else has_seed = 1'b1;
+        end else if (key == "error_data") begin
+          if ($sscanf(line, "%s %h", key, error_data) != 2) fail("meta.txt", line_number, line);
+          else has_error_data = 1'b1;
+        end else if (key == "write_delay") begin
+          write_delay_t delay;
+          if ($sscanf(line, "%s %h %h %d", key, delay.lo, delay.hi, delay.cycles) != 4 ||
+              delay.lo > delay.hi) begin
+            fail("meta.txt", line_number, line);
+          end else begin
+            write_delays.push_back(delay);
+          end
+        end else if (key == "random_latency") begin
+          if ($sscanf(line, "%s %d %d", key, latency_min, latency_max) != 3 || latency_min == 0 ||
+              latency_max < latency_min) begin
+            fail("meta.txt", line_number, line);
+          end
+        end else if (key == "stalls") begin
+          if ($sscanf(line, "%s %d %d", key, stall_pct, stall_run) != 3 || stall_pct > 99 ||
+              stall_run == 0) begin
+            fail("meta.txt", line_number, line);
+          end
+        end else if (key == "error_bursts") begin
+          burst_watch_t watch;
+          if ($sscanf(line, "%s %h %h %s %d", key, watch.lo, watch.hi, text, watch.limit) != 5 ||
+              !(text == "R" || text == "W") || watch.lo > watch.hi) begin
+            fail("meta.txt", line_number, line);
+          end else begin
+            watch.is_write = (text == "W");
+            burst_watches.push_back(watch);
           end
         end else begin
           fail("meta.txt", line_number, {"unknown key: ", line});

@@ -723,6 +723,24 @@ module czn_tb_env #(
       dram.add_fault(test_case.faults[i].lo, test_case.faults[i].hi, test_case.faults[i].resp,
                      test_case.faults[i].dir);
     end
+    // A case with its own seed meets the same DRAM and host timing whatever the run's seed
+    if (test_case.has_seed) begin
+      dram.set_seed(test_case.seed);
+      process::self().srandom(test_case.seed);
+    end
+    dram.clear_options();
+    if (test_case.has_error_data) dram.set_error_data(test_case.error_data);
+    foreach (test_case.write_delays[i]) begin
+      dram.add_write_delay(test_case.write_delays[i].lo, test_case.write_delays[i].hi,
+                           test_case.write_delays[i].cycles);
+    end
+    if (test_case.latency_max > 0) dram.set_random_latency(test_case.latency_min, test_case.latency_max);
+    if (test_case.stall_pct > 0) dram.set_stalls(test_case.stall_pct, test_case.stall_run);
+    axi_chk.clear_burst_watches();
+    foreach (test_case.burst_watches[i]) begin
+      axi_chk.watch_bursts(test_case.burst_watches[i].lo, test_case.burst_watches[i].hi,
+                           test_case.burst_watches[i].is_write, test_case.burst_watches[i].limit);
+    end
     dram.clear_memory();
     dram.load_hex({dir, "/dram.hex"});
   endtask
@@ -752,6 +770,10 @@ module czn_tb_env #(
           $sformatf("%s: %0d of %0d expected bytes differ", case_dir, mismatches, hex_checks));
     check_records(test_case, 1'b0, problems);
     check(problems == 0, $sformatf("%s: %0d record problems", case_dir, problems));
+    if (test_case.burst_watches.size() > 0) begin
+      problems = axi_chk.check_burst_watches({case_dir, ": "});
+      check(problems == 0, $sformatf("%s: %0d burst watches failed", case_dir, problems));
+    end
     $display("czn_tb_env: %s: DRAM model reordered %0d and interleaved %0d read beats so far",
              case_dir, dram.reordered_responses, dram.interleaved_beats);
     check(hex_checks + test_case.records.size() > 0,
