@@ -47,6 +47,26 @@ Failing tests and missed targets
        X1). The sustained figures of these two sizes come from the difference of a slow short
        job and a full one, so they say nothing here. The run passes its data checks and is
        listed in ``dv/known_failures``.
+   * - ``make test-top``, cases ``irq_done_abort``, ``irq_done_fetch`` and ``irq_done_reset``,
+       and their ``_large`` copies in ``make test-release``
+     - A done bit in ``IRQ_STATUS`` rises for descriptors that must set none. In
+       ``irq_done_abort`` the ABORTED record of descriptor 3, which has no irq and was never
+       read, sets the done bit again after the host cleared the one of descriptor 1, so
+       ``IRQ_STATUS`` reads 0x1 against 0. In ``irq_done_fetch`` the FETCH_SLVERR and
+       FETCH_DECERR records, and the ABORTED record of a descriptor whose read failed, set the
+       done bits of their rings (0x3F against 0x38), since bit 8 of the error beats is 1. In
+       ``irq_done_reset`` the descriptors aborted after the reset set the done bit (0x1 against
+       0), while the same abort from power-up does not. The done-bit logic of the command unit
+       is being mended.
+   * - ``make test-top``, cases ``dma_error_bursts_store`` and ``dma_error_bursts_load``, and
+       their ``_large`` copies in ``make test-release``
+     - A failed job presents three of its bursts after its first error response, against at
+       most two (interface specification, section LOAD and STORE). On the small build 4 of the
+       10 STOREs and 2 of the 10 LOADs do, on the large build 1 of 3 STOREs and 1 of 3 LOADs.
+       The count depends on the timing, so each case fixes its seed. Of the case seeds tried, 6
+       of 6 showed it on the small-build STORE case, 3 of 14 on the small-build LOAD case and 1
+       of 2 on each large-build case. The jobs then complete with the right status, and every
+       other check of the cases passes.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad while the DMA
        keeps 95% of the rate that the same streams reach with the grid idle
      - Listed as a miss after more than two attempts. With the request queues the grid reaches

@@ -108,7 +108,8 @@ Levels
    * - ``top``
      - Whole cases from the model (``dv/top/cases``)
      - GEMMs over every format pair, edge shapes, random job graphs across four rings,
-       injected faults, a reset in mid-traffic, Q-Channel requests during a GEMM, against a
+       injected faults, done bits of aborted and failed descriptors, late bursts of failed
+       DMA jobs, a reset in mid-traffic, Q-Channel requests during a GEMM, against a
        doorbell and against a pending completion, register access and reset while stopped,
        ring tails moved back, VECTOR jobs (FP32 and BF16 arithmetic, functions, reductions,
        faults, a reset in mid-program, loads and stores of the same rows against DMA streams),
@@ -286,6 +287,39 @@ without the streams, run with the same seeds, took 267 to 412 cycles less (5 to 
 vector unit's ports do lose turns to the DMA. The cases cannot tell how often a request waited
 behind the other port or whether a wrong order came close. The ``vpu`` bench and
 ``czn_vpu_chk`` look at that.
+
+Done bits and failed DMA jobs
+-----------------------------
+
+A descriptor whose read failed, and an aborted descriptor that was never read, set no done bit
+in ``IRQ_STATUS`` (interface specification, section Completion). The model takes an aborted
+descriptor as read only once the case has waited for the ring's reads, or when a later
+descriptor has been taken, and otherwise lets each event order choose. A case whose expected
+values would depend on that choice is therefore refused by the generator. Three ``top`` cases
+check the rule, and their ``_large`` copies run in the release list:
+
+* ``irq_done_abort``: descriptor 0 waits on a semaphore that stays 0, so descriptors 0 and 1
+  (with irq) are read and 2 and 3 (without) are not. The ring is halted and aborted. The DRAM
+  model holds the write response of record 3 back by 400 cycles, so the host reads and clears
+  the done bit of record 1 before record 3 lands, and the bit must stay clear after it.
+* ``irq_done_fetch``: descriptor reads that fail with SLVERR (ring 0) and DECERR (ring 1), and
+  an aborted descriptor whose read failed (ring 2). Every byte of an error beat is 0x07, a FENCE
+  with its irq bit set. Ring 3 sets its done bit with a good SYNC.
+* ``irq_done_reset``: a halted ring is given its tail and aborted while a LOAD on ring 1 holds
+  every read slot of the port at 400 cycles of latency, so its descriptor reads cannot be
+  issued first. This runs once from power-up and once after a reset that follows descriptors
+  with irq. No aborted descriptor has its irq bit set, so no done bit may rise either way.
+
+``dma_error_bursts_store`` and ``dma_error_bursts_load`` check that a failed LOAD or STORE
+presents at most two more of its bursts after its first error response. Ring 0 runs ten jobs of
+16 to 28 rows of 1 KiB at odd byte offsets, each with a 4 KiB page inside its range that answers
+DECERR on B (STORE) or SLVERR on R (LOAD), and a FENCE behind each, so the host resumes the ring
+after every failure. Rings 1 to 3 meanwhile load 8 KiB blocks and store them back. Every burst
+draws its latency from 1 to 200 cycles, AWREADY, WREADY and ARREADY stall in runs of up to 8
+cycles, and a burst watch of the AXI4 checker on each job's range counts the late bursts. The
+count depends on the exact timing, so each case fixes its seed (the seeds were picked among
+those tried for a run that shows a fault). The ``_large`` copies run three jobs each in the
+release list.
 
 Utilization runs
 ----------------
@@ -491,6 +525,11 @@ measured.
    * - ``sem_race_tokens_large``, ``sem_race_limits_large``
      - release
      - The small build's semaphore race cases, unchanged but for the build
+   * - ``irq_done_abort_large``, ``irq_done_fetch_large``, ``irq_done_reset_large``,
+       ``dma_error_bursts_store_large``, ``dma_error_bursts_load_large``
+     - release
+     - The done-bit and late-burst cases (section "Done bits and failed DMA jobs"), the burst
+       cases with three jobs each
    * - ``ring_dma_faults_large``, ``faults_<n>_large``
      - release
      - The small build's directed fault cases, unchanged but for the build. ``faults_3`` is not

@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from czn_model import cases_dma_rate, cases_large, cases_qch, cases_quant_rate, cases_sparse, cases_vector, cases_vector_order, desc, engines, fp32, gemm, mlp  # noqa: E402
 from czn_model.case import SCHEDULES, Case, evaluate  # noqa: E402
 from czn_model import cases_prune  # noqa: E402
+from czn_model import cases_done_bits, cases_error_bursts  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
     FMT_E2M1,
@@ -1893,7 +1894,7 @@ def write_case(case, outcome, root):
         f"latency {case.latency}",
         f"backpressure {case.backpressure}",
         f"timeout {case.timeout}",
-    ])
+    ] + list(getattr(case, "meta_lines", ())))
     write_file(os.path.join(folder, "dram.hex"), [f"{base:010x} {data:0128x}" for base, data, _ in hex_lines(initial)])
     write_file(os.path.join(folder, "expect.hex"),
                [f"{base:010x} {data:0128x} {mask:016x}" for base, data, mask in hex_lines(outcome.image)])
@@ -1966,6 +1967,8 @@ def builders(perf_size):
     out += cases_vector_order.builders()
     out += cases_sparse.builders(sys.modules[__name__])
     out += cases_prune.builders(sys.modules[__name__])
+    out += cases_done_bits.builders(sys.modules[__name__])
+    out += cases_error_bursts.builders(sys.modules[__name__])
     return out
 
 
