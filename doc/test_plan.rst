@@ -305,10 +305,11 @@ check the rule, and their ``_large`` copies run in the release list:
 * ``irq_done_fetch``: descriptor reads that fail with SLVERR (ring 0) and DECERR (ring 1), and
   an aborted descriptor whose read failed (ring 2). Every byte of an error beat is 0x07, a FENCE
   with its irq bit set. Ring 3 sets its done bit with a good SYNC.
-* ``irq_done_reset``: a halted ring is given its tail and aborted while a LOAD on ring 1 holds
-  every read slot of the port at 400 cycles of latency, so its descriptor reads cannot be
-  issued first. This runs once from power-up and once after a reset that follows descriptors
-  with irq. No aborted descriptor has its irq bit set, so no done bit may rise either way.
+* ``irq_done_reset``: a halted ring is given its tail and aborted while a LOAD on ring 1 keeps
+  the port's 16 reads outstanding at 400 cycles of latency, to hold its descriptor reads back
+  until the abort has taken them. This runs once from power-up and once after a reset that
+  follows descriptors with irq. No aborted descriptor has its irq bit set, so no done bit may
+  rise whether or not they were read. The case does not check that the reads were held back.
 
 ``dma_error_bursts_store`` and ``dma_error_bursts_load`` check that a failed LOAD or STORE
 presents at most two more of its bursts after its first error response. Ring 0 runs ten jobs of

@@ -148,10 +148,10 @@ def fetch_errors(helpers, build, rng):
 
 def abort_after_reset(helpers, build, rng):
     """Aborts of descriptors that a halted ring has not read, first from power-up and then after a
-    reset that follows descriptors with their irq bits set. A long LOAD on ring 1 holds every
-    read slot of the AXI port while ring 0 is given its tail and aborted, so its descriptor reads
-    cannot be issued before the abort. None of the aborted descriptors has its irq bit set, so no
-    done bit may rise whether or not they were read."""
+    reset that follows descriptors with their irq bits set. A long LOAD on ring 1 keeps the AXI
+    port's 16 reads outstanding while ring 0 is given its tail and aborted, to hold its
+    descriptor reads back until the abort. None of the aborted descriptors has its irq bit set,
+    so no done bit may rise whether or not they were read."""
     case = helpers.Case(helpers.case_name("irq_done_reset", build), build=build, latency=BUSY_LATENCY)
     dram, spm, _ = helpers.build_arenas(build)
     rings = helpers.Rings()
