@@ -15,6 +15,7 @@ from czn_model.case import SCHEDULES, Case, evaluate  # noqa: E402
 from czn_model import cases_prune  # noqa: E402
 from czn_model import cases_reduction_gap  # noqa: E402
 from czn_model import cases_gemm_bias  # noqa: E402
+from czn_model import cases_done_bits, cases_error_bursts  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
     FMT_E2M1,
@@ -1895,7 +1896,7 @@ def write_case(case, outcome, root):
         f"latency {case.latency}",
         f"backpressure {case.backpressure}",
         f"timeout {case.timeout}",
-    ])
+    ] + list(getattr(case, "meta_lines", ())))
     write_file(os.path.join(folder, "dram.hex"), [f"{base:010x} {data:0128x}" for base, data, _ in hex_lines(initial)])
     write_file(os.path.join(folder, "expect.hex"),
                [f"{base:010x} {data:0128x} {mask:016x}" for base, data, mask in hex_lines(outcome.image)])
@@ -1970,6 +1971,8 @@ def builders(perf_size):
     out += cases_prune.builders(sys.modules[__name__])
     out += cases_reduction_gap.builders()
     out += cases_gemm_bias.builders(sys.modules[__name__])
+    out += cases_done_bits.builders(sys.modules[__name__])
+    out += cases_error_bursts.builders(sys.modules[__name__])
     return out
 
 
