@@ -17,69 +17,58 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        187.5       63,014     16,762     10,089.2
-dma    ``czn_dma``       ``make synth-dma``                        207.9       181,942    39,053     38,425.9
+cmd    ``czn_cmd``       ``make synth-cmd``                        140.5       63,289     16,774     10,106.6
+dma    ``czn_dma``       ``make synth-dma``                        87.5        182,467    39,063     38,427.9
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
-opf    ``czn_opf``       ``make synth-opf``                        344.4       314,462    83,864     47,984.6
+opf    ``czn_opf``       ``make synth-opf``                        492.3       314,883    83,864     48,006.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        79.4        358,751    25,673     44,959.3
 acc    ``czn_acc``       ``make synth-acc``                        262.7       209,567    33,410     27,246.1
 qnt    ``czn_qnt``       ``make synth-qnt``                        128.1       290,816    77,178     43,023.1
-vpu    ``czn_vpu``       ``make synth-vpu``                        95.2        599,758    98,666     84,559.0
+vpu    ``czn_vpu``       ``make synth-vpu``                        97.4        599,384    98,666     84,582.5
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit meets 400 MHz in synthesis. The rows of dpe, acc, qnt and opf come from the RTL
-with 2:4 sparsity, on two threads, as the first step of their layout runs. The rows of cmd,
-dma, spm and vpu come from the RTL with the scratchpad's request queues, each on two threads,
-and pwr has not changed since its row. In dpe the worst path runs from the control word's
-format bits into a row decode, which the sparse work did not change, and a run of the RTL
-before it missed on that input path by -28.0 ps, so these input paths move with the run.
-qnt's worst path now runs from the pruning stage into the unpacker. The spm area is mostly its 36 macros (32 of ``fakeram7_256x256``
-and 4 of ``fakeram7_64x256``), and its worst path now runs from a queue's read pointer through
-the arbiter into the turn pointer. Every output of spm comes from a flop (checked with the
-timer on the netlists of both builds), so no path crosses the scratchpad from one client to
-another. The cmd row comes with the staged host write of a semaphore, whose range check and
-pick of the written count no longer follow the dispatch take. The dma row comes with the
-store's job settings held in register slices ahead of the packer and the load transposer's
-turn queue read through a slice, and vpu with the multiply-add's normal flag and exponent
-registered in its shift stage. The top of dpe is ``czn_dpe_grid`` (``SYNTH_UNIT_TOPS`` in the
-Makefile). The text of earlier runs that named the paths of older RTL has been removed; the
-history of those changes is in the design review.
+Every unit meets 400 MHz in synthesis. The rows of cmd, dma, opf and vpu come from the
+current RTL, with the head read flag of the command unit, the request slice of the DMA's burst
+splitter, the operand fetch's bias check and the vector unit's reduction hold, on two threads,
+as the first step of their layout runs (``make pnr-<unit>``). The rows of dpe, acc and qnt
+come from the RTL with 2:4 sparsity, spm from the RTL with the scratchpad's request queues,
+and none of these three has changed since, nor has pwr. The dma unit's worst path runs
+through the source walk's address adder (``u_load.u_src_walk.base2_q`` to ``addr_q``), logic
+that did not change, and it met by 207.9 ps in the run before, so that input of the adder
+moves with the run. In cmd the worst path ends in a dispatch queue's storage, and in vpu it
+is a lane's multiply-add (``s4_sum`` to ``s5_magnitude_low``). In dpe the worst path runs
+from the control word's format bits into a row decode, which also moves with the run.
+qnt's worst path runs from the pruning stage into the unpacker. The spm area is mostly its 36
+macros (32 of ``fakeram7_256x256`` and 4 of ``fakeram7_64x256``), and its worst path runs
+from a queue's read pointer through the arbiter into the turn pointer. Every output of spm
+comes from a flop (checked with the timer on the netlists of both builds), so no path
+crosses the scratchpad from one client to another. The top of dpe is ``czn_dpe_grid``
+(``SYNTH_UNIT_TOPS`` in the Makefile).
 
 Units of the large build
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
-netlists that the linked large build below is made of. The opf, dpe, acc, qnt and dma
-rows come from the RTL with 2:4 sparsity, on two threads. The cmd, spm, vpu and pwr rows
-come from the RTL with the scratchpad's request queues, whose logic in those units the
-sparse work did not change (it added descriptor fields that cmd passes on untouched), and
-those netlists were linked again as they were. The sparse work grew opf from 541,024 to
-1,232,731 cells (staging for sparse chunks of twice the K blocks), dpe from 1,095,612 to
-1,367,158 (a second adder tree half and the lane selects) and acc a little, and acc's worst
-path is still its normalization, whose logic did not change. The dma rows come from RTL changed after the linked run below. The
-burst splitter now keeps its synthetic flag in a flop per burst, set from the failed flags
-of the next cycle, so its push no longer waits on the slot lookup. Both realigners count
-words and chunks with a four-bit low part and a registered increment of the high part,
-because synthesis had folded the late fire into the carry of a 27-bit increment. The
-unpacker takes its packing mode decoded ahead of its settings slice, and the packer and
-unpacker clamp both element limits before the row-start select. None of this changes a
-cycle at the ports, and the dma bench logs are the same as before. The large unit meets by
-119.7 ps (``u_load.u_burst.beat_addr_q``), against 13.1 ps before, and the small one by
-207.9 ps (``u_load.u_src_walk.addr_q``).
+netlists that the linked large build below is made of. The cmd, dma, opf and vpu rows come
+from the current RTL, and the others from the same RTL as their small-build rows, each on two
+threads. The large dma unit meets by 106.5 ps (``u_load.u_burst.beats_left_q`` to
+``beat_addr_q``), against 119.7 ps before its request slice, on a path in which we found no
+changed logic. The large opf holds staging for sparse chunks of twice the K blocks, and acc's
+worst path is its normalization.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      180.4       63,029     16,762     10,086.6
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      119.7       502,739    101,600    94,328.5
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      128.8       63,221     16,774     10,104.2
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      106.5       502,692    101,610    94,338.7
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
-opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      251.6       1,232,731  320,895    184,405.5
+opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      258.1       1,224,182  320,895    184,300.9
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      172.4       1,367,158  93,666     171,874.5
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      21.3        814,242    127,970    105,619.5
 qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      317.2       289,315    77,964     43,361.2
-vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      93.0        599,414    98,666     84,580.2
+vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      98.3        599,574    98,666     84,581.6
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
@@ -448,6 +437,10 @@ acc   ``make pnr-acc``                          257,246  60,434.8    0          
 qnt   ``make pnr-qnt``                          415,006  95,490.3    0          0    914.2     61.3     1,487.1   53.8       proved
 opf   ``make pnr-opf``                          471,387  106,468.4   0          0    917.8     72.1     1,460.2   52.2       proved
 dpe   ``make pnr-dpe``                          419,063  99,826.9    0          0    723.9     75.7     1,152.1   56.7       proved
+cmd   ``make pnr-cmd``                          92,624   22,406.5    0          0    756.5     69.6     1,153.9   57.7       proved
+dma   ``make pnr-dma``                          237,171  96,661.9    0          0    305.0     72.1     1,310.5   48.5       proved
+opf   ``make pnr-opf``                          482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1       proved
+vpu   ``make pnr-vpu``                          752,606  211,325.9   0          0    471.4     97.7     1,432.0   54.1       proved
 ====  ========================================  =======  ==========  =========  ===  ========  =======  ========  =========  ===========
 
 The last seven rows are the layouts of the RTL with the scratchpad's request queues, before
@@ -461,6 +454,15 @@ machine shared with other jobs. The rows after them are the layouts of the RTL w
 sparsity, on two threads in their first runs, with their equivalence proofs. The first dpe
 run stopped in detailed routing when the disk ran full (the router could not write its
 database), and it was run again.
+
+The last four rows are the layouts of the current RTL, the units changed since 2:4 sparsity:
+cmd with its head read flag, dma with its burst splitter's request slice and the muxes' error
+hold, opf with its bias check and vpu with its reduction hold. Each passed in its first run
+with the committed config and SDC, with its equivalence proof, on a machine shared with other
+jobs. ``make pnr-cmd NUM_CORES=2`` took 7 minutes, ``make pnr-dma NUM_CORES=2`` 13, ``make
+pnr-opf NUM_CORES=2`` 16 and ``make pnr-vpu NUM_CORES=3 EQUIV_BUDGET=4200`` 27, each with its
+synthesis and equivalence check. These are the layouts of record for the four units, and
+spm, acc, dpe, qnt and pwr stand on their rows above.
 
 The spm rows are the first run, at 45% core utilization, the fourth run, with
 its own floorplan and routes up to M9, and the fifth, which routes up to M8,
