@@ -79,33 +79,25 @@ Failing tests and missed targets
        69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
        last store.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -324.7 ps worst setup slack at 400 MHz on the current RTL, and -41.4 ps on the request
-       queue RTL on 23 endpoints inside the dma store engine (Implementation results, "Whole
-       builds"), listed as a miss after three attempts at the dma paths. The paths through the
-       scratchpad's ready, which missed by -731.6 ps at release 1.0, meet by at least 806 ps,
-       and every boundary meets. The first attempt registered the write mux's order queue head, and the first
-       linked run then missed by -19.8 ps from the transposer's settings queue into the packer.
-       The second put the store's settings behind register slices, which cleared those paths,
-       but the linked run then missed on two other store paths, from the new slice into the
-       input realigner's word count (-41.4 ps) and the burst splitter's slot lookup into its
-       beat address (-25.7 ps). The unit alone meets by 13.1 ps, and runs of RTL that differs
-       only in the other engine moved that splitter path by some 150 ps. A third attempt
-       registered the splitter's synthetic flag per burst and split the realigners' counts into
-       a short low part and a registered high increment, and the unit now meets by 119.7 ps
-       (``make synth-dma SYNTH_BUILD=large``) and 207.9 ps (``make synth-dma``). The linked
-       build on that RTL, which also holds 2:4 sparsity, cleared both store paths but misses by
-       -324.7 ps inside the dma load engine, from the output realigner's word address into the
-       destination walk's row slice, through nets of some 400 loads that the unit's own run
-       times far more kindly, and by -26.3 ps inside the quantizer, from the reader's stream
-       flag into the row queue's stage, a path that the pruning work changed and that has had
-       no attempt yet. The best linked figure is still -41.4 ps, on the request queue RTL
-       before the third attempt. The next step is a register slice on the load engine's ready
-       path into its destination walk and one between the store's transposer and packer (one
-       cycle of latency each, no rate), then the quantizer path. The link step needs some 22 GB
-       and must run alone. The
-       build links units synthesized on their own and optimizes nothing across a unit
-       boundary, so it is not the flat run of the full-size design, which does not fit in the
-       memory of our machines (``make synth-czn_npu_large``).
+     - -453.8 ps worst setup slack at 400 MHz on the current RTL, on 1,620 endpoints
+       (Implementation results, "Whole builds"), listed as a miss. The best linked figure is
+       -41.4 ps, on the request queue RTL. The dma store engine misses by -453.8 ps from the
+       transposer's settings slice into the packer's buffer, a path that met after the second
+       of three attempts at the dma paths. A path from cmd's quantizer dispatch queue into the
+       quantizer's job registers misses by -307.7 ps across the boundary, although it met by
+       at least 247 ps in the linked run before and meets by 613.0 ps in the flat small build.
+       The quantizer misses by -26.3 ps from its reader's stream flag into its row queue's
+       stage, as before, and a path from the quantizer's job queue into cmd's completion grant
+       by -1.1 ps. The dma load engine's path of the run before (-324.7 ps) now misses by
+       0.1 ps. Every unit meets alone with the large parameters, so the misses come from nets
+       that the unit runs time far more kindly, and which of them the cmd-to-quantizer path
+       crosses has not been examined, because that needs another link run. The next steps are
+       a register slice between the store's transposer and packer, a registered job intake in
+       the quantizer (one cycle of latency each, no rate), and the quantizer's row queue stage.
+       The link step needs some 22 GB and must run alone. The build links units synthesized on
+       their own and optimizes nothing across a unit boundary, so it is not the flat run of the
+       full-size design, which does not fit in the memory of our machines (``make
+       synth-czn_npu_large``).
    * - ``make coverage``
      - Passes with every cover point reached. The last full run, a ``.ci/run`` on the request
        queue RTL, gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 21

@@ -140,56 +140,48 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         58.8        2,121,549  396,320    406,301.8
-large      ``make synth-czn_npu_large_linked``  -324.7      5,079,063  878,310    1,087,588.8
+small      ``make synth-czn_npu_small``         32.3        2,120,879  396,342    406,334.7
+large      ``make synth-czn_npu_large_linked``  -453.8      5,070,819  878,332    1,087,513.4
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build meets on the RTL with 2:4 sparsity by 58.8 ps, with its worst path inside the
-quantizer, from the pruning stage's tag register into the unpacker's element register
-(``u_qnt.u_prune.tag_q`` to ``u_qnt.u_unpack.elem_q``). Inside the other units the smallest
-margins are the vector unit's fetch queue (+76.6 ps), cmd's fetch count into its request
-register (+81.1 ps), the dma load engine's source address (+101.9 ps) and the accumulator's
-normalization (+104.5 ps), and the grid broadcast from opf into a column decode meets by
-907.7 ps. The run took about 10 minutes on three threads beside other jobs. The sparse RTL
-added 293,714 cells and 55,839 registers to the build, most of them in the operand fetch's
-staging and the grid's second adder tree half. The figures below are those of the RTL with
-the scratchpad's request queues before sparsity.
+The small build meets on the current RTL by 32.3 ps, with its worst path inside the command
+unit, from the fetch count into the descriptor read request
+(``u_cmd.u_fetch.fetch_count_q`` to ``u_cmd.u_fetch.request_q``), which met by 81.1 ps in the
+run before and by 42.3 ps on the request queue RTL. Inside the other units the smallest
+margins are a vector lane's multiply-add (+88.4 ps), the dma load engine's source address
+(+92.7 ps) and the accumulator's normalization (+125.0 ps), and every path across a unit
+boundary meets by at least 473.4 ps (dpe into acc), the grid broadcast from opf into a column
+decode by 800.7 ps. The run took 8 minutes 17 seconds on three threads beside other jobs
+(``make synth-czn_npu_small SYNTH_THREADS=3``). The run before, on the RTL with 2:4 sparsity
+before the four mends of the cmd, dma, opf and vpu rows above, met by 58.8 ps with its worst
+path inside the quantizer, which now meets by 210.5 ps.
 
-On that RTL the small build met by 35.6 ps with 1,827,835 cells. The run took 6 minutes
-29 seconds (722 s of processor time) on four threads beside other jobs. Its worst path runs
-from the operand fetch's control register into a grid row's decode
-(``u_opf.u_issue.ctrl_q`` to ``u_dpe.g_decode[2].u_row_decode.row_engine_a_d``, +35.6 ps),
-and inside the units the smallest margins are cmd's fetch count into its request register
-(+42.3 ps), the accumulator's normalization (+74.6 ps) and the lower half of a vector lane's
-multiply-add (+74.9 ps). The command unit's semaphore update, which missed before, and the
-multiply-add's exponent, which missed by -93.0 ps in the first whole run on this RTL before
-its normal flag was registered, no longer appear. Every path into or out of the scratchpad
-meets by at least 1,113 ps.
+The large build, linked from the unit netlists of the large-build table above (``make
+synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=6``, 8 minutes 49 seconds for the
+top and the link, alone on the machine at a peak of some 22 GB), misses by -453.8 ps on 1,620
+endpoints. Four groups fail:
 
-The large build with 2:4 sparsity, linked from the unit netlists of the large-build table
-above (``make synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=6``, about 7 minutes
-for the top and the link, at a peak of 22.0 GB), misses by -324.7 ps (-139,699 ps in all). The
-worst path is inside the dma load engine, from the output realigner's word address into the
-destination walk's row slice (``u_dma.u_load.u_align_out.word_addr`` to
-``u_load.u_dst_walk.u_row_skid.skid_data_q``), through nets of some 400 loads. The quantizer
-misses by -26.3 ps from its reader's stream flag into the row queue's stage
-(``u_qnt.u_reader.stream_q`` to ``u_row_queue.g_stage.stage_q``), a path the pruning work
-changed, and acc's normalization meets by only 2.6 ps. Every other unit meets, and every path
-across a unit boundary meets by at least 247 ps (the paths into and out of the scratchpad by at
-least 806 ps). The dma unit alone meets by 119.7 ps in its own run, so the unit run's estimate
-of those heavily loaded nets is far from the linked timing. The previous linked run, on the
-request queue RTL before the third dma attempt, missed by -41.4 ps on 23 endpoints (-539.7 ps in all), every one of them
-inside the dma store engine: from the transposer's settings slice into the input realigner's
-word count (``u_store.u_xpose_skid.out_data_q`` to ``u_store.u_align_in.words_seen_q``,
--41.4 ps) and the burst splitter's slot lookup into its beat address
-(``u_store.u_burst.burst_slot_q`` to ``beat_addr_q``, -25.7 ps). The unit alone meets by
-13.1 ps. Every other unit and every boundary meets, the paths through the scratchpad by at
-least 818 ps (they missed by up to -731.6 ps on the release 1.0 RTL). The first linked run on
-this RTL, before the store's settings slices, missed by -19.8 ps on four endpoints from the
-transposer's settings queue into the packer, which now meet. The third attempt (see the units
-of the large build above) cleared both store paths, and the miss moved to the load engine as
-described first. Both misses are listed in the known issues. The history below is that of the
-release 1.0 RTL.
+* inside the dma store engine, from the transposer's settings slice into the packer's buffer
+  (``u_dma.u_store.u_xpose_skid.out_data_q`` to ``u_dma.u_store.u_pack.buffer_q``, -453.8 ps,
+  1,138 endpoints), a path that the second dma attempt had cleared;
+* across the boundary from cmd's quantizer dispatch queue into the quantizer's job registers
+  (``u_cmd.u_dispatch.g_queue[3].u_queue.read_ptr_q`` to ``u_qnt.u_reader.meta_tile_q``,
+  -307.7 ps, 216 endpoints), which met by at least 247 ps in the run before and meets by
+  613.0 ps in the flat small build;
+* inside the quantizer, from the reader's stream flag into the row queue's stage
+  (``u_qnt.u_reader.stream_q`` to ``u_row_queue.g_stage.stage_q``, -26.3 ps, 43 endpoints),
+  as in the run before;
+* from the quantizer's job queue into cmd's completion grant (-1.1 ps, one endpoint).
+
+The dma load engine's path of the run before (-324.7 ps) now misses by only 0.1 ps on two
+endpoints, and acc's normalization meets by 2.6 ps. Every other path across a unit boundary
+meets by at least 247 ps. The units alone meet (dma by 106.5 ps, cmd by 128.8 ps and qnt by
+317.2 ps with the large parameters), so these misses come from nets that the unit runs time
+far more kindly, heavily loaded nets timed unbuffered and port drivers sized for the budget's
+load rather than the neighbour's pins. The cmd-to-quantizer path was not examined cell by
+cell, because that needs another link run of 22 GB. The best linked figure is still -41.4 ps,
+on the request queue RTL before the third dma attempt, when every miss was inside the dma
+store engine. The misses are listed in the known issues.
 
 The row of the small build at release 1.0 came from its run on that RTL, with the
 command unit's per-semaphore take selects. It took 959 s of processor time on
