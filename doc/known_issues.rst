@@ -196,9 +196,9 @@ Features and checks not yet done
        is only reported, because the specification gives none.
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
-       small build, without timing, on the final RTL, and ``make power`` meets both targets on
-       it (idle at 4.93% of busy, 0.07 points under its limit). The routed netlist of a whole
-       build and the large build's netlist have not run, since neither exists.
+       small build, without timing, on the current RTL, and ``make power`` meets both targets on
+       it (idle at 4.06% of busy, MXFP4 at 50.90% of MXFP8 energy per MAC). The routed netlist of
+       a whole build and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-release`` generates both 512-cube cases first. On a machine shared with
        other jobs the model took 59 s for the DRAM case and 563 s for the scratchpad case,

@@ -1382,9 +1382,9 @@ The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
-were run on the netlist that ``make synth-czn_npu_small`` wrote from the RTL
-with 2:4 sparsity (2,121,549 cells), and passed. At release 1.0 they passed on
-that release's netlist (1,809,985 cells).
+were run on the netlist that ``make synth-czn_npu_small`` wrote from the current RTL
+(2,120,879 cells), and passed. At release 1.0 they passed on that release's netlist
+(1,809,985 cells).
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
@@ -1434,10 +1434,10 @@ onto the cell pins).
 ==================  ======  =============  ============  ==========  ============
 Window              Cycles  Grid issue     MACs          Power (mW)  fJ per MAC
 ==================  ======  =============  ============  ==========  ============
-busy MXFP8          128     128            65,536        179.32      875.6
-busy MXFP4          130     128 (dual)     131,072       179.79      445.8
-busy sparse MXFP8   128     128 (sparse)   131,072       193.47      472.3
-idle                608     0              0             7.39
+busy MXFP8          128     128            65,536        182.16      889.5
+busy MXFP4          130     128 (dual)     131,072       182.57      452.7
+busy sparse MXFP8   128     128 (sparse)   131,072       192.33      469.5
+idle                608     0              0             7.40
 ==================  ======  =============  ============  ==========  ============
 
 The MACs of the sparse window are those of the dense GEMM it stands for, so its energy per
@@ -1446,24 +1446,26 @@ MAC is per dense-equivalent MAC.
 ==========================================================  ===========  ======  =======
 Figure (``make power``)                                     Target       Result  Verdict
 ==========================================================  ===========  ======  =======
-idle power / busy MXFP8 power                               at most 5%   4.12%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  50.91%  met
-sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         53.94%  report
+idle power / busy MXFP8 power                               at most 5%   4.06%   met
+MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  50.90%  met
+sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.79%  report
 ==========================================================  ===========  ======  =======
 
-These figures come from one run of ``make power`` on the RTL with 2:4 sparsity, on the
-netlist of ``make synth-czn_npu_small`` (2,121,549 cells), with one job at a time (``make -j1
-power``). The first attempt ran beside other jobs and one of its netlist runs was killed when
-the machine ran out of memory, so the run was repeated alone with the finished windows kept.
-Busy MXFP8 power rose from 148.94 mW at release 1.0 to 179.32 mW. We did not measure where
+These figures come from one run of ``make power`` on the current RTL, on the netlist of
+``make synth-czn_npu_small`` (2,120,879 cells), with one job at a time (``make power``, 14
+minutes beside a test run). On the RTL with 2:4 sparsity before the four mends the same run
+gave 179.32 mW busy in MXFP8, 179.79 mW in MXFP4, 193.47 mW sparse and 7.39 mW idle (4.12%,
+50.91% and 53.94%), so the mends moved every figure by less than 2%, which is within what a
+new synthesis run moves. Busy MXFP8 power rose from 148.94 mW at release 1.0 to 179.32 mW with
+2:4 sparsity. We did not measure where
 the increase goes. The units that grew most are the grid (a second adder tree half and the lane
 selects of the sparse mode) and the operand fetch (staging for sparse chunks). Idle power barely moved (7.34 to 7.39 mW), so the idle
-share fell to 4.12%. The dual-mode window now has 2 cycles of stall instead of 29. Each netlist
+share fell. The dual-mode window now has 2 cycles of stall instead of 29. Each netlist
 run holds some 7.6 GB, so three of them side by side (``make -j3``) do not fit in 24 GB. At
 release 1.0 the run gave 4.93% and 57.98%, with 140.81 mW busy in MXFP4, and the run before
 the take selects 4.93% and 58.01%, with 140.89 mW busy in MXFP4. The run on an earlier RTL gave 4.25% and 58.79%,
 with 142.71 mW busy and 6.07 mW idle. The breakdown below is from that run and
-was not measured again. Idle power is now within 0.07 points of its target.
+was not measured again.
 
 In the busy MXFP8 window the flops take 57.3 mW, the SRAM macros 41.6 mW
 (mostly internal power of their reads), other cells 33.5 mW and the clock net
