@@ -435,10 +435,10 @@ Weaknesses found by review and analysis
        its detailed routing at 8.7 GB, so ``make pnr`` should not share a machine of 24 GiB
        with another large job while it checks vpu.
    * - Idle power margin
-     - Idle power meets its target at 4.12% of busy MXFP8 power (``make power`` on the RTL with
-       2:4 sparsity), measured on the synthesized netlist with an ideal clock and no wires. The
-       margin grew from 0.07 points at release 1.0 because busy power grew with the sparse
-       grid, not because idle power fell. Some 2,100 flops and 86 clock gates stay on the
+     - Idle power meets its target at 4.06% of busy MXFP8 power (``make power`` on the current
+       RTL), measured on the synthesized netlist with an ideal clock and no wires. The margin
+       grew from 0.07 points at release 1.0 because busy power grew with the sparse grid, not
+       because idle power fell. Some 2,100 flops and 86 clock gates stay on the
        free-running clock, and the clock tree that will drive them in a layout is not in the
        figure, so the margin may be lost in a layout of the whole block.
    * - Grid energy
@@ -484,3 +484,32 @@ Weaknesses found by review and analysis
      - The model reads a scratchpad byte that no job has written as zero and does not mark it
        undefined, while the design returns whatever its RAM holds. A case that stores such
        bytes expects zeros and fails, so every case must write a buffer before it stores it.
+   * - DMA requests beside a failed job
+     - While a job's error response waits in the read or write mux's response slice, the mux
+       grants no job request in that direction, so that no burst of the failed job is granted
+       before its engine sees the error. Every other job of that engine waits too, for a load
+       until the error beat leaves the slice, which can take many cycles while the scratchpad
+       refuses the load's writes. This costs time only around an error and was not measured.
+   * - Top-level cases of late bursts
+     - ``dma_error_bursts_store`` and ``dma_error_bursts_load`` pin their own seeds, because
+       whether a third burst follows an error depends on the timing of the stalls. On the RTL
+       before the DMA's request slice the small-build store case failed at 6 of 6 seeds tried,
+       the load case at 3 of 14 and each large-build case at 1 of 2, so a pass at one seed
+       shows less than the count suggests. The ``dma`` bench's stalled error test counts every
+       burst from the cycle after the error response and failed every seed on that RTL.
+   * - Done bits after a reset at the top level
+     - ``irq_done_reset`` aborts a ring while a long LOAD keeps 16 reads outstanding, so that
+       the aborted descriptors should not have been read. The case cannot see whether they
+       were, and its part from power-up would also pass if a prefetch slot read as zero. The
+       ``cmd`` bench test ``test_abort_unread_reset`` covers unread slots with random power-up
+       values and with descriptors left from before a reset.
+   * - Completion entry checker
+     - ``czn_cmd_chk``, which compares each completion entry's ``irq`` bit and signals with
+       the read of its descriptor, runs in simulation only, because no proof harness holds the
+       whole command unit, and its ``done_only_when_owed`` bounds done bits from above only. A
+       missing done bit is caught by the benches' models.
+   * - Reduction checker slot numbers
+     - The reduction checker's properties that no reduction meets another in a unit take the
+       slot numbers of the package that the RTL uses, so a wrong slot number would agree in
+       both, and only the benches' data checks (``reduction_gaps`` and the ``vpu_func`` gap
+       phase, with expected values from the model) would catch it.
