@@ -99,8 +99,8 @@ Failing tests and missed targets
        full-size design, which does not fit in the memory of our machines (``make
        synth-czn_npu_large``).
    * - ``make coverage``
-     - Passes with every cover point reached. The last full run, a ``.ci/run`` on the request
-       queue RTL, gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 21
+     - Passes with every cover point reached. The last full run, a ``.ci/run`` on the current
+       RTL, gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 21
        cycles at a queue head behind a read-modify-write (review R4) is reached by a directed
        phase of the spm
        bench. The top-level runs with a reset in mid-traffic and seed 2 of the acc bench,
@@ -357,15 +357,14 @@ Weaknesses found by review and analysis
        ``body_word_stable`` checks the hold against the model in use in simulation only.
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
-       cores, the longest chains first. A whole ``.ci/run`` on a clean checkout of the RTL with
-       2:4 sparsity passed in 1,522 s of wall time for the checks (26 minutes with the
-       installs), with 9,959 s of processor time, on 8 cores beside a layout run. On 2 cores
-       only the processor time counts, which puts it at about 83 minutes. The sparse cases,
-       benches and mutant rows added some 850 s of processor time. The run before it, on the
-       same RTL less the last documentation edits, failed one task only: the ``dma_ports``
-       prove task reached its PASS and then stopped in the proof tool's own status database
-       while another job had filled the disk, and the task passed when run again alone. On the
-       request queue RTL the checks took 1,182 s of wall time and 9,109 s of processor time. An earlier run of the
+       cores, the longest chains first. A whole ``.ci/run`` on a clean checkout of the current
+       RTL passed in 1,462 s of wall time for the checks (25 minutes with the installs), with
+       10,649 s of processor time, on 8 cores. On 2 cores only the processor time counts,
+       which puts it at about 89 minutes. On the RTL with 2:4 sparsity the checks took 1,522 s
+       of wall time beside a layout run and 9,959 s of processor time, and the new cases and
+       bench tests of the four mends added some 700 s. The ``dma_ports`` cover task once
+       stopped in the proof tool's own status database on a disk error beside other jobs and
+       passed when run again alone. On the request queue RTL the checks took 1,182 s of wall time and 9,109 s of processor time. An earlier run of the
        same checks beside a synthesis run took 7,261 s. The release 1.0 run took 13,001 s, and
        we did not find why these take so much less. The request queues added some 1,000 s of
        proofs (``spm_arb`` 1,095 s and the row 37 proof 467 s, against some 140 s and a few

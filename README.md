@@ -56,7 +56,7 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make -k ci`, which holds every proof (`make formal`), all mutants (`make mutants`), line and branch coverage (`make coverage`) and these three in one make run, so that the jobs of all six steps share the cores, the longest first. The summaries follow in that order, and the test summary is the last line. A whole run on a clean checkout of the RTL with 2:4 sparsity took 26 minutes on 8 cores beside a layout run, with 9,959 s of processor time, which puts it at about 83 minutes on 2 cores ("CI time" in [doc/known_issues.rst](doc/known_issues.rst)). `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
+CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make -k ci`, which holds every proof (`make formal`), all mutants (`make mutants`), line and branch coverage (`make coverage`) and these three in one make run, so that the jobs of all six steps share the cores, the longest first. The summaries follow in that order, and the test summary is the last line. A whole run on a clean checkout of the current RTL took 25 minutes on 8 cores, with 10,649 s of processor time, which puts it at about 89 minutes on 2 cores ("CI time" in [doc/known_issues.rst](doc/known_issues.rst)). `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
 
 - `make pnr`, the layout of each unit with its checks and equivalence proof
 - `make synth`, synthesis of both builds at 400 MHz with their path reports: the small build flat (`make synth-czn_npu_small`), and the large build unit by unit, linked and timed whole (`make synth-czn_npu_large_linked`). The flat run of the large build (`make synth-czn_npu_large`) needs more memory than the 24 GiB of our machines, so it is not part of the release
@@ -80,7 +80,7 @@ On the current RTL the whole small build meets 400 MHz, the netlist runs pass, a
 
 | Result | Figure | Make target |
 |---|---|---|
-| Tests: the model's own tests, 14 unit benches over their 49 seeds, 63 small-build and 27 large-build top-level runs (140 runs) | 135 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
+| Tests: the model's own tests, 14 unit benches over their 49 seeds, 70 small-build and 29 large-build top-level runs (149 runs) | 144 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
 | Large-build top-level cases run before a release (29 runs and the regeneration of their cases) | all pass on the current RTL | `make test-release` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.01% on the current RTL (94.00% at release 1.0) | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | GEMM utilization with operands in the scratchpad while the DMA streams, and the DMA's rate against the same streams with the grid idle (targets 95% each) | 99.32% at 256x256x512, with the DMA at 0.758 beats per cycle each way against 0.992 idle (82.7%); 99.69% at 512x512x512, with the DMA at 0.819 against 0.992 (82.6%); so the DMA target is missed ([doc/known_issues.rst](doc/known_issues.rst)) | `make perf-spm` (and `PERF_SIZE="512 512 512"` in `make perf-release`) |
