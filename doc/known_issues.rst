@@ -24,13 +24,11 @@ Failing tests and missed targets
        eight, so no window that includes the latency can reach the target. The sustained rates
        of the same streams (the difference of a 128- and a 64-instruction job) are 8.000 and
        0.125 and meet the target, which the architecture states as a sustained rate. The
-       latency-inclusive checks were written before the design review showed that no such
-       window can reach the target, and they stay in as known failures.
+       latency-inclusive checks stay in as known failures.
    * - ``make test-top``, case ``quant_rate_e2m1_shared``
      - A BF16 source quantized to E2M1 on both axes, with the row and column lines written to
        the banks that the source is read from (192 x 128), reaches 0.415 source pairs per cycle
-       over its span and 0.445 sustained, against 0.5 (the same with the row queue's stage as
-       on the RTL before it). The same job with the source and the
+       over its span and 0.445 sustained, against 0.5. The same job with the source and the
        outputs on separate banks sustains 0.501 (``quant_rate_e2m1``). Each half-word block
        holds its bank for two cycles (interface specification, "Scratchpad arbitration"), and
        here those banks also hold the source. The specification's rate holds only while
@@ -38,22 +36,21 @@ Failing tests and missed targets
        a weakness of the layout rather than a broken rule. The run passes its data checks and
        is listed in ``dv/known_failures``.
    * - ``make test-top``, case ``dma_transpose_store``, 32-row tiles of 2- and 1-byte elements
-     - With the double-buffered transposer the 128-row tiles of every element size and the
-       32-row tiles of 4-byte elements meet their limits on loads and stores, and
-       ``dma_transpose_load`` passes. A transposed STORE of 32 rows of 2-byte elements takes
-       966 cycles against a limit of 816 (0.265 beats per cycle), and one of 1-byte elements
-       1,638 (0.156), because a STORE tile holds 4E source rows (64 and 128 on the small
-       build), so a job of 32 rows never fills one and pays the whole fill and drain (review
-       X1). The sustained figures of these two sizes come from the difference of a slow short
-       job and a full one, so they say nothing here. The run passes its data checks and is
-       listed in ``dv/known_failures``.
+     - The 128-row tiles of every element size and the 32-row tiles of 4-byte elements meet
+       their limits on loads and stores, and ``dma_transpose_load`` passes. A transposed STORE
+       of 32 rows of 2-byte elements takes 966 cycles against a limit of 816 (0.265 beats per
+       cycle), and one of 1-byte elements 1,638 (0.156), because a STORE tile holds 4E source
+       rows (64 and 128 on the small build), so a job of 32 rows never fills one and pays the
+       whole fill and drain (review X1). The sustained figures of these two sizes come from the
+       difference of a slow short job and a full one, so they say nothing here. The run passes
+       its data checks and is listed in ``dv/known_failures``.
    * - ``make perf-spm``, 95% grid utilization with operands in the scratchpad while the DMA
        keeps 95% of the rate that the same streams reach with the grid idle
-     - Listed as a miss after more than two attempts. With the request queues the grid reaches
-       99.32% at 256 x 256 x 512, but the DMA moves 0.758 beats per cycle each way against 0.992
+     - Listed as a miss after more than two attempts. The grid reaches 99.32% at
+       256 x 256 x 512, but the DMA moves 0.758 beats per cycle each way against 0.992
        with the grid idle, 82.7% of its rate, and at 512 x 512 x 512 (``make perf-spm
        PERF_SIZE="512 512 512"``) the grid reaches 99.69% and the DMA 0.819 against 0.992,
-       82.6% of its rate. Seven rules were measured on the merged RTL
+       82.6% of its rate. Seven other rules were measured on copies of the design
        (performance document, "How the grid is kept busy"): an urgency distance of 19, 8 or 3
        issues gave the DMA 76.4%, 82.7% and 83.9% with the grid at 99.4% to 99.0%; ranking the
        operand ports below every other port while they are not urgent gave 83.3% to 91.8% but
@@ -79,41 +76,32 @@ Failing tests and missed targets
        69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
        last store.
    * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -453.8 ps worst setup slack at 400 MHz on the current RTL, on 1,620 endpoints
-       (Implementation results, "Whole builds"), listed as a miss. The best linked figure is
-       -41.4 ps, on the request queue RTL. The dma store engine misses by -453.8 ps from the
-       transposer's settings slice into the packer's buffer, a path that met after the second
-       of three attempts at the dma paths. A path from cmd's quantizer dispatch queue into the
-       quantizer's job registers misses by -307.7 ps across the boundary, although it met by
-       at least 247 ps in the linked run before and meets by 613.0 ps in the flat small build.
-       The quantizer misses by -26.3 ps from its reader's stream flag into its row queue's
-       stage, as before, and a path from the quantizer's job queue into cmd's completion grant
-       by -1.1 ps. The dma load engine's path of the run before (-324.7 ps) now misses by
-       0.1 ps. Every unit meets alone with the large parameters, so the misses come from nets
-       that the unit runs time far more kindly, and which of them the cmd-to-quantizer path
-       crosses has not been examined, because that needs another link run. The next steps are
-       a register slice between the store's transposer and packer, a registered job intake in
-       the quantizer (one cycle of latency each, no rate), and the quantizer's row queue stage.
-       The link step needs some 22 GB and must run alone. The build links units synthesized on
-       their own and optimizes nothing across a unit boundary, so it is not the flat run of the
-       full-size design, which does not fit in the memory of our machines (``make
-       synth-czn_npu_large``).
+     - -453.8 ps worst setup slack at 400 MHz on 1,620 endpoints (Implementation results,
+       "Whole builds"). The dma store engine misses from the transposer's settings slice into
+       the packer's buffer, a path from cmd's quantizer dispatch queue into the quantizer's job
+       registers misses across the boundary, although it meets in the flat small build, and the
+       quantizer misses from its reader's stream flag into its row queue's stage. Listed as a
+       miss after more than two attempts at the dma paths. The best linked figure is -41.4 ps,
+       reached on the RTL with the scratchpad's request queues. Every unit meets alone with the
+       large parameters, so the misses come from nets that the unit runs time far more kindly,
+       and which of them the cmd-to-quantizer path crosses has not been examined, because that
+       needs another link run. The next steps are a register slice between the store's
+       transposer and packer, a registered job intake in the quantizer (one cycle of latency
+       each, no rate), and the quantizer's row queue stage. The link step needs some 22 GB and
+       must run alone. The build links units synthesized on their own and optimizes nothing
+       across a unit boundary, so it is not the flat run of the full-size design, which does
+       not fit in the memory of our machines (``make synth-czn_npu_large``).
    * - ``make coverage``
-     - Passes with every cover point reached. The last full run, a ``.ci/run`` on the current
-       RTL, gave 99.8% of lines and 99.7% of branches. The scratchpad's full wait of 21
+     - Passes with every cover point reached, at 99.8% of lines and 99.7% of branches
+       (Implementation results, "Tests and coverage"). The scratchpad's full wait of 21
        cycles at a queue head behind a read-modify-write (review R4) is reached by a directed
-       phase of the spm
-       bench. The top-level runs with a reset in mid-traffic and seed 2 of the acc bench,
-       which failed in Verilator only, pass: the checkers judged multi-cycle properties
-       across a reset at the first clock edge after it, and the acc bench took a rising edge
-       of ``rst_n`` at time 0 for the end of its reset (see the coverage document). None of
-       them was a design fault. On 2 cores the whole target is estimated at 35 minutes. The
-       dpe bench is still built with Verilator's own unrolling, because Verilator 5.052 loses
+       phase of the spm bench. On 2 cores the whole target is estimated at 35 minutes. The
+       dpe bench is built with Verilator's own unrolling, because Verilator 5.052 loses
        nonblocking writes to the elements of a packed array made in a loop that it keeps as a
        loop inside a process with timing controls, and the bench drives the large grid's
        operand buses in such a loop (see the coverage document).
    * - ``make mutants``, row 11
-     - Still waived, not proved. The mutant feeds the AXI read data instead of zero into
+     - Waived, not proved. The mutant feeds the AXI read data instead of zero into
        synthetic beats, which exist only after a job's read failed and are poisoned, and
        every poisoned word is dropped before the scratchpad. No test can kill the row
        through the scratchpad, because the specification leaves a failed job's destination
@@ -125,11 +113,10 @@ Failing tests and missed targets
        finished after 22 more. An unbounded proof needs induction lemmas that carry the
        decoder's row lengths through the row queue to the unpacker. After a reset in
        mid-row the unpacker's buffer can hold poisoned bytes past those that arrived, and
-       only the element limit, set from the row length, clears them on the next row. Since
-       the double-buffered transposer the miter reads its RAM macros as empty shells whose
-       outputs are cut separately in the two copies, so a transposed job whose drain reached
-       the write port inside the bound would show a false difference. The miter was only
-       elaborated on that change, not run.
+       only the element limit, set from the row length, clears them on the next row. The
+       miter reads the transposer's RAM macros as empty shells whose outputs are cut
+       separately in the two copies, so a transposed job whose drain reached the write port
+       inside the bound would show a false difference.
 
 Features and checks not yet done
 --------------------------------
@@ -148,13 +135,13 @@ Features and checks not yet done
        against 25,859.0). The bench measures the sparse rate with prompt grants and A rows
        aligned to a word group only, not A rows that need three requests or refused grants.
    * - Grid area for sparse slots
-     - Each engine's tree now sums two 16-product halves, with a second final adder, and every
+     - Each engine's tree sums two 16-product halves, with a second final adder, and every
        lane selects its A element from four. The MXINT8 lane order of the sparse mode puts a
        lane's four candidates elsewhere than in the other pairs, so each lane has a 9-input A
-       multiplexer rather than a 5-input one. ``make synth-dpe`` grew from 289,613 to 358,751
-       cells and ``make synth-dpe SYNTH_BUILD=large`` from 1,095,612 to 1,367,158. A lane order
-       shared by all pairs would save most of the multiplexer but changes the specification's
-       lane table.
+       multiplexer rather than a 5-input one. The sparse slots cost the grid about a quarter of
+       its cells (``make synth-dpe`` gives 358,751 cells and ``make synth-dpe
+       SYNTH_BUILD=large`` 1,367,158). A lane order shared by all pairs would save most of the
+       multiplexer but changes the specification's lane table.
    * - Quantizer latency and pruned BF16 rate
      - The pruning rank stage adds one cycle of latency to every QUANT, dense ones included.
        With ``prune`` and the row output, a BF16 source runs at 0.89 source pairs a cycle,
@@ -165,9 +152,10 @@ Features and checks not yet done
        scratchpad holds whatever an earlier case or job left there. A case that stores such a
        gap fails for that reason alone, so the generators keep stored ranges free of gaps.
    * - Vector unit cases at the top level
-     - Six VECTOR cases (``vector_*``) run on the small build: FP32 and BF16 arithmetic, the
+     - The VECTOR cases (``vector_*``) of the small build run FP32 and BF16 arithmetic, the
        three functions over every input class, reductions, a fault on one ring while another
-       runs, and a reset during a VECTOR program. The training step of use case 2 runs as
+       runs, a reset during a VECTOR program, loads and stores of the same words, and pairs of
+       reductions at every gap up to 17 cycles. The training step of use case 2 runs as
        ``mlp_step`` and ``mlp_step_large``. On the large build, ``vector_large`` runs the
        functions above the small build's element store and a fault at the end of the large one,
        and ``vector_fp32_large`` and ``vector_bf16_large`` run the FP32 and BF16 cases with
@@ -182,13 +170,12 @@ Features and checks not yet done
        before the reset (``make test-top``, run ``vector_reset_reset``), the last of them four
        cycles before it.
    * - Top-level cases on the large build
-     - Eight runs of the large build were added to ``make test-top_large`` and 22 more run
-       only before a release (``make test-release``, list ``dv/top_large/cases_release``),
-       because CI must stay near half an hour (test plan, section "Large build"). These run on
-       the small build only: ``faults_3``, whose completion-queue error range is placed for
+     - 29 runs of the large build are part of ``make test-top_large`` and 29 more run only
+       before a release (``make test-release``, list ``dv/top_large/cases_release``), because
+       CI must stay near half an hour (test plan, section "Large build"). These run on the
+       small build only: ``faults_3``, whose completion-queue error range is placed for
        32-byte beats, ``ring_sync_fence``, ``gemm_edges_quant``, ``quant_source_align``,
-       ``vector_faults`` and the quantizer rate cases. The time that the new CI cases add to
-       ``make coverage`` was not measured, because that target was not run.
+       ``vector_faults`` and the quantizer rate cases.
    * - Quantizer throughput at the top level
      - Measured by the ``quant_rate_*`` cases of ``make test-top`` for every element format
        from BF16 and from FP32, E2M1 with its source on the banks of the write ports included
@@ -196,20 +183,18 @@ Features and checks not yet done
        is only reported, because the specification gives none.
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
-       small build, without timing, on the current RTL, and ``make power`` meets both targets on
+       small build, without timing, and ``make power`` meets both targets on
        it (idle at 4.06% of busy, MXFP4 at 50.90% of MXFP8 energy per MAC). The routed netlist of
        a whole build and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
-     - ``make perf-release`` generates both 512-cube cases first. On a machine shared with
-       other jobs the model took 59 s for the DRAM case and 563 s for the scratchpad case,
-       and the simulations 163 s and 181 s, so the runs stay outside CI. A whole run from an
-       empty build folder took 588 s. Both 512-cube cases
-       are played under two event orders besides the priority order, not 24. The committed
-       reduced DRAM case has the same job graph and is played under all 24, and the
-       scratchpad case's streams move the same bytes every time. Most of the scratchpad
-       case's time goes to the job model's byte-by-byte moves of its DMA streams. The
-       committed reduced case (``make perf-dram``) reaches 80.33%, and its job graph limits it
-       to about 81%.
+     - ``make perf-release`` generates both 512-cube cases first, which takes the model several
+       minutes (performance document, "Results"), so the runs stay outside CI. Both 512-cube
+       cases are played under two event orders besides the priority order, not 24. The
+       committed reduced DRAM case has the same job graph and is played under all 24, and the
+       scratchpad case's streams move the same bytes every time. Most of the scratchpad case's
+       time goes to the job model's byte-by-byte moves of its DMA streams. The committed
+       reduced case (``make perf-dram``) reaches 80.33%, and its job graph limits it to about
+       81%.
    * - Review of the vector programs
      - LayerNorm in the training step normalizes with a fixed gain and shift, so it has no
        backward pass, and no BF16 form of the step was written.
@@ -244,15 +229,13 @@ Weaknesses found by review and analysis
        (``fakeram7_64x256`` on the small build, ``fakeram7_256x256`` on the large one) and a
        corner turn of BYTES x BYTES bytes in flops (8 kbit small, 32 kbit large) with two
        gathers as wide as the AXI word. In the layout (``make pnr-dma``) the unit needs a core
-       of 95,774 um2 at 40% utilization, three times the 31,602 um2 of its layout before the
-       transposer. The first run, at the shared 45%, failed global routing, and 45% with a
-       column per engine was not tried.
+       of 96,661.9 um2 at 40% utilization. With the shared 45% and the shared macro columns
+       global routing fails, and 45% with a column per engine was not tried.
    * - Area
      - The quantizer's two 32 x 32 transpose buffers are about 41,000 flops and its two write
-       queues about 14,000 more (``make synth-qnt``, 74,226 registers against 60,255 before
-       them), the operand fetch
-       staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about 600,000
-       cells (``make synth-vpu``). None of these was optimized for area.
+       queues about 14,000 more (``make synth-qnt`` gives 77,178 registers in all), the operand
+       fetch staging is in flops (33 kbit small, 131 kbit large), and the vector unit is about
+       600,000 cells (``make synth-vpu``). None of these was optimized for area.
    * - DMA engine proofs without a bound
      - Load done after its last R beat, store done after its last B response, W beats per
        burst, burst shape and the busy flags are checked only to 28 steps
@@ -283,40 +266,28 @@ Weaknesses found by review and analysis
        system with fixed DRAM latency only.
    * - Quantizer write queues beside other clients
      - The column queue keeps off the bank pair of the reader's next read on the guess that the
-       read at the port now is pushed into the scratchpad's queue (granted, before the queues),
-       so a read and a write pushed together reach their queue heads together. This holds only
-       while the queues drain every cycle. The row queue, which picks a cycle ahead, keeps off
-       the read after that on the guess that the next one is issued and granted too. When
-       another client holds the reader back, a block can meet the held read and the arbiter
-       decides between them as before, which costs a cycle. The same happens when a write
-       port is refused, because the blocks in its stage and slice then reach the port later
-       than the reads they were picked against (design review, W2).
-       Beside a DMA load only ``quant_rate_dma`` measures the rate, and it is reported, not
-       judged. The queues steer only around the quantizer's own reads, never around other
-       clients.
+       read at the port now is pushed into the scratchpad's queue, so a read and a write pushed
+       together reach their queue heads together. This holds only while the queues drain every
+       cycle. The row queue, which picks a cycle ahead, keeps off the read after that on the
+       guess that the next one is issued and granted too. When another client holds the reader
+       back, a block can meet the held read and the arbiter decides between them, which costs a
+       cycle. The same happens when a write port is refused, because the blocks in its stage
+       and slice then reach the port later than the reads they were picked against (design
+       review, W2). Beside a DMA load only ``quant_rate_dma`` measures the rate, and it is
+       reported, not judged. The queues steer only around the quantizer's own reads, never
+       around other clients.
    * - Quantizer write queue timing
-     - The row queue now picks a cycle ahead into a stage register, and the column queue keeps
-       off that stage's registered banks, so neither pick waits on the other (design review,
-       "Quantizer row queue stage"). The unit meets by 463.8 ps (``make synth-qnt``, against
-       99.5 ps before) and by 350.6 ps with the large build's parameters (203.3 ps before),
-       and the column queue's slice by 590.8 ps. Each queue's path still runs from a reader
-       register through one pick whose select fans out to some 580 flops, and with the large
-       build's parameters the worst path of the unit is the row queue's, from the pair after
-       next into its fill level. The change has had a review of its own (design review, W1 to
-       W5), but not a whole-build synthesis or a layout.
+     - The row queue picks a cycle ahead into a stage register, and the column queue keeps off
+       that stage's registered banks, so neither pick waits on the other (design review,
+       "Quantizer row queue stage"). Each queue's path still runs from a reader register
+       through one pick whose select fans out to some 580 flops. The unit meets alone with the
+       parameters of both builds, but in the linked large build the path from the reader's
+       stream flag into the row queue's stage misses (listed above).
    * - Quantizer rates with the row queue's stage
-     - A row block reaches its port a cycle later than before. Against the RTL just before the
-       stage, eleven spans of the ``quant_rate_*`` cases take one cycle more, and the dense
-       BF16, FP32 and FP32 to E3M2 and MXINT8 sustained rates fell by one cycle in their
-       spans (0.998 to 0.997, 1.001 to 1.000 and 1.000 to 0.999), while two separate-bank
-       rates rose by one cycle (performance document, "Quantizer"). Every span is within its
-       allowance and every sustained rate within 2% of its target, but the figures are not all
-       equal or better. A copy that sends a pick past the stage while the column queue is
-       empty gave back the old FP32 figures, but not the dense BF16 ones, lost a cycle in the
-       FP32 to E2M1 sustained rate and kept the separate BF16 rates at their old figures, so
-       it was not taken. In the ``qnt`` bench, whose back-to-back batches have no target, seed
-       1 gave four batch runs (of eight, over both builds) 3 to 13 cycles more, three the same
-       and one 10 fewer.
+     - The row queue's stage and the block's scale stage each add a cycle to a row block's way
+       to its port. Every span of the ``quant_rate_*`` cases is within its allowance and every
+       sustained rate within 2% of its target (performance document, "Quantizer"), but the
+       spans carry those cycles.
    * - Top-level bench start state
      - The top-level bench starts the design from X rather than from random two-state values,
        because the reset synchronizer would otherwise start some runs with reset already low
@@ -335,20 +306,20 @@ Weaknesses found by review and analysis
      - The model test that regenerates the utilization case is skipped unless
        ``CZN_PERF_CASES=1`` is set, because it takes several minutes.
    * - Scratchpad request queues
-     - Every scratchpad output comes from a flop, and synthesis of the whole small build finds
-       every path into or out of the scratchpad met by at least 1,115 ps (``make synth-czn_npu_small``). The
-       queue's ready now reaches the load enables of the client's request register: the acc
-       row sequencer, the qnt reader's walk, pick and row stage through two or three gates, and
-       about 1,180 flops of the vector unit's write request. The dma keeps its request slices
-       so that the ready reaches no data path. A store that follows a load of the vector unit,
-       or the reverse, now waits for the grant pulse, at least two cycles (8% more cycles over
-       the ``vpu`` bench's cases).
+     - Every scratchpad output comes from a flop, so no path runs from one client through the
+       arbiter into another. The queue's ready reaches the load enables of the client's
+       request register: the acc row sequencer, the qnt reader's walk, pick and row stage
+       through two or three gates, and about 1,180 flops of the vector unit's write request.
+       The dma keeps its request slices so that the ready reaches no data path. A store that
+       follows a load of the vector unit, or the reverse, waits for the grant pulse, at least
+       two cycles.
    * - Vector unit fetch stage
      - The fetch queue and the body word held behind a ``LOOP`` (design review, "Vector unit
-       fetch queue") have had one review from outside the change, which found the fault fixed
-       as L1. None of the properties of ``czn_vpu_fetch_chk`` is in a proof. A ``LOOP`` with a count of zero, a
-       body of one instruction, a body that begins with ``LOOP`` or ``END``, or one read while
-       the fetch queue is full now costs one cycle more than before the change.
+       fetch queue") have had one review, which found the fault fixed as L1. None of the
+       properties of ``czn_vpu_fetch_chk`` is in a proof. After a ``LOOP`` with a count of
+       zero, a body of one instruction, a body that begins with ``LOOP`` or ``END``, or one
+       read while the fetch queue is full, the next instruction issues three cycles after the
+       ``LOOP`` (vector unit specification, "Microarchitecture").
    * - RAM read data hold
      - The vector unit's fetch stage keeps a loop body's first word on the program memory's
        output for as long as the ``LOOP`` waits at issue, so the macro must hold its read data
@@ -357,92 +328,72 @@ Weaknesses found by review and analysis
        ``body_word_stable`` checks the hold against the model in use in simulation only.
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
-       cores, the longest chains first. A whole ``.ci/run`` on a clean checkout of the current
-       RTL passed in 1,462 s of wall time for the checks (25 minutes with the installs), with
-       10,649 s of processor time, on 8 cores. On 2 cores only the processor time counts,
-       which puts it at about 89 minutes. On the RTL with 2:4 sparsity the checks took 1,522 s
-       of wall time beside a layout run and 9,959 s of processor time, and the new cases and
-       bench tests of the four mends added some 700 s. The ``dma_ports`` cover task once
-       stopped in the proof tool's own status database on a disk error beside other jobs and
-       passed when run again alone. On the request queue RTL the checks took 1,182 s of wall time and 9,109 s of processor time. An earlier run of the
-       same checks beside a synthesis run took 7,261 s. The release 1.0 run took 13,001 s, and
-       we did not find why these take so much less. The request queues added some 1,000 s of
-       proofs (``spm_arb`` 1,095 s and the row 37 proof 467 s, against some 140 s and a few
-       seconds before). Before the changes below the jobs took 13,600 to 14,900 s. The dma, cmd, vpu, spm and
-       acc coverage benches are now compiled at ``-O1`` (3,206 s to 2,390 s, under
-       "Optimized benches" in the coverage notes, with the same coverage databases), the DMA
-       cover tasks run on btormc, and the arbiter proofs (at depth 4), ``cmd_order``
-       ``stable`` and ``dma_ports`` ``prove`` on boolector (together 1,102 s to 502 s, under
-       "Results" in the formal notes), and a mutant row stops at its first failing seed.
-       The largest items left are the C++ compile of the coverage builds, the coverage
-       runs of the top-level benches, which are still compiled without optimization, the
-       ``dma`` mutant rows, the DMA burst tasks (``dma_bursts_bmc`` took 857 s in the run
-       above) and the arbiter proofs.
+       cores, the longest chains first. A whole ``.ci/run`` on a clean checkout passed in
+       1,462 s of wall time for the checks (25 minutes with the installs), with 10,649 s of
+       processor time, on 8 cores. On 2 cores only the processor time counts, which puts it at
+       about 89 minutes, well past the half hour. To shorten it, the dma, cmd, vpu, spm and acc
+       coverage benches are compiled at ``-O1`` (coverage document, "Optimized benches"), the
+       DMA cover tasks run on btormc, the arbiter proofs (at depth 4), ``cmd_order``
+       ``stable`` and ``dma_ports`` ``prove`` on boolector (formal proofs document,
+       "Results"), and a mutant row stops at its first failing seed. The largest items are the
+       C++ compile of the coverage builds, the coverage runs of the top-level benches, which
+       are compiled without optimization, the ``dma`` mutant rows, the DMA burst tasks and the
+       arbiter proofs.
    * - Quantizer write queue checker
      - The checker of the write queues does not assert that a pick is the oldest free slot and
        that a free slot is always picked (review Q4), and two of its assertions restate how
        their signals are built (Q5). Faults of those kinds are caught only by the data compare
        and the rate cases of the ``qnt`` bench. That a block with a scale word is never picked
-       while the previous scale word is still to leave (Q3) is now asserted.
+       while the previous scale word is still to leave (Q3) is asserted.
    * - Request stage margins
      - The matrix path's clock gate stays open from a GEMM job's handshake until opf's first
        request only through the power unit's hold of four cycles (design review, S3). The
        operand fetch releases a staging buffer ``RELEASE_AHEAD`` (7) issues before a chunk ends,
-       now derived from the scratchpad's read latency and the queue's cycle, and
+       derived from the scratchpad's read latency and the queue's cycle, and
        ``a_release_ahead`` fails any response that lands in a buffer the issue stage still
        reads.
    * - Layout settings per unit
-     - Every unit passed ``make pnr-<unit>`` on the release 1.0 RTL, but not all with the
-       shared settings. dma passed in its second run with a block of its own (a macro column per
-       engine, a 40% core, a placement density of 0.45), after the first, with the shared
-       settings, failed global routing next to its macro columns. spm passed in its seventh
-       run, with a core twice as tall as wide, routes up to M8 and M8 held to right-way wires
-       before detailed routing. vpu got a block like dma's before its first run, so the
-       shared settings were never tried on it. The equivalence checks of opf, qnt, acc and vpu
-       take an x of their reference (a FIFO read past its last entry, a case with no
-       matching item) as don't care, a weaker claim than for the other units.
+     - Not every unit passes ``make pnr-<unit>`` with the shared settings. dma has a block of
+       its own (a macro column per engine, a 40% core, a placement density of 0.45), because
+       with the shared settings global routing fails next to its macro columns. spm has a core
+       twice as tall as wide, routes up to M8 and M8 held to right-way wires before detailed
+       routing. vpu has a block like dma's, and the shared settings were never tried on it.
+       The equivalence checks of opf, qnt, acc and vpu take an x of their reference (a FIFO
+       read past its last entry, a case with no matching item) as don't care, a weaker claim
+       than for the other units.
    * - Layout port clock
      - The layout SDC takes the flop beyond each port to clock exactly when the first flop of
        the unit by name does, at each corner. In the assembled block the trees of two units
        will differ by the skew of the top-level tree, and the 50 ps minimum delays are then
        the only hold margin for it. The reference flop is not chosen by its place in the
-       tree, so the skew inside the unit (49 ps in qnt and 84.5 ps in dma at WC) moves every
-       port check by up to that much. The cmd and acc figures were measured with the earlier
-       SDC, whose fixed 400 ps on ``clk_io`` padded their outputs for hold at BC.
+       tree, so the skew inside the unit, tens of picoseconds at WC, moves every port check by
+       up to that much.
    * - Scratchpad layout rule on M8
      - The sign-off DRC report of spm comes from the router's own check, which runs with
        the M8 rule that the config adds (right-way wires on the tracks, rectangles only).
-       The rule can only add findings, and a check of the final layout with it taken off
-       again found no violation, but that check was run by hand once and is not part of
+       The rule can only add findings. A check with the rule taken off again was run by hand
+       once, on a layout of an earlier spm RTL, and found no violation, but it is not part of
        ``make pnr-spm``. M9 lacks the rule in the kit as well, and routes up to M9 were not
        tried with it.
    * - Layout hold margin
-     - Hold is repaired to 60 ps, which pads nearly every path between registers at BC. In qnt
-       97,790 of the 407,712 cells are hold buffers (``make pnr-qnt`` on the final RTL), in
-       opf 54,983 of 216,043, in dma 36,905 of 240,337, although hold repair after its clock
-       tree started from a worst end of -1.9 ps, and in vpu 99,856 of 768,701, although in
-       its first layout no end of vpu failed hold before repair (11.1 ps clear at worst after
-       its clock tree). The margin
-       was raised from 20 ps for output nets that lost hold in detailed routing under the
-       earlier SDC. With 20 ps and the new SDC, qnt on its RTL before the write queues
-       passed with 89 hold buffers and 27.0 ps of hold slack at BC (``make pnr-qnt
-       HOLD_SLACK_MARGIN=20``), and pwr with none, but dma was never laid out with it, so the
-       config was not changed. spm alone is repaired to 20 ps, because the 60 ps margin had put some 25,000
-       hold buffers into its routing channels.
+     - Hold is repaired to 60 ps, which pads nearly every path between registers at BC and puts
+       tens of thousands of hold buffers into the larger units. Detailed routes can take some
+       50 ps of hold off an output against the global route estimate, which the margin covers.
+       pwr passes with 20 ps as well (``make pnr-pwr HOLD_SLACK_MARGIN=20``), but the larger
+       units have not been laid out with it, so the config keeps 60 ps. spm alone is repaired
+       to 20 ps, because at 60 ps some 25,000 hold buffers crowd its routing channels.
    * - Layout memory of vpu
-     - The equivalence check of vpu (``make equiv-vpu``) peaks at 13.5 GB in one process, and
-       its detailed routing at 8.7 GB, so ``make pnr`` should not share a machine of 24 GiB
-       with another large job while it checks vpu.
+     - The equivalence check of vpu (``make equiv-vpu``) peaks at some 13.6 GB in one process,
+       and its detailed routing at some 8.8 GB, so ``make pnr`` should not share a machine of
+       24 GiB with another large job while it checks vpu.
    * - Idle power margin
-     - Idle power meets its target at 4.06% of busy MXFP8 power (``make power`` on the current
-       RTL), measured on the synthesized netlist with an ideal clock and no wires. The margin
-       grew from 0.07 points at release 1.0 because busy power grew with the sparse grid, not
-       because idle power fell. Some 2,100 flops and 86 clock gates stay on the
-       free-running clock, and the clock tree that will drive them in a layout is not in the
-       figure, so the margin may be lost in a layout of the whole block.
+     - Idle power meets its target at 4.06% of busy MXFP8 power (``make power``), measured on
+       the synthesized netlist with an ideal clock and no wires. Some 2,100 flops and 86 clock
+       gates stay on the free-running clock, and the clock tree that will drive them in a
+       layout is not in the figure, so the margin may be lost in a layout of the whole block.
    * - Grid energy
-     - Decoding once per row and column did not shrink the grid in synthesis (289,613 cells
-       against 291,445, more registers), and its effect on toggling was not measured.
+     - The grid decodes its operands once per row and column. The effect of that on toggling,
+       against a decode in every engine, was not measured.
    * - Semaphore races at the top level
      - The cases ``sem_race_tokens`` and ``sem_race_limits`` only use host writes of ``SEM[s]``
        whose answer is the same in every order of events, because the model cannot tell the
@@ -473,16 +424,12 @@ Weaknesses found by review and analysis
        its ungranted loads (review R8, R13) are checked by assertions and the bench and
        top-level cases only. The top-level cases ``vector_store_load`` and
        ``vector_load_store`` cannot see whether a request really waited behind the other port,
-       and no planted fault was run against them on the merged design, while the ``vpu``
+       and no planted fault was run against them, while the ``vpu``
        bench cases were shown to fail with either hold removed.
    * - Operand fetch stream choice
-     - Each operand side now keeps off the bank group of the other side's request register,
+     - Each operand side keeps off the bank group of the other side's request register,
        which can differ from the request at the scratchpad's queue head. Its effect on the
-       grid was not measured apart from the other changes of the request queues.
-   * - Model of the scratchpad before its first write
-     - The model reads a scratchpad byte that no job has written as zero and does not mark it
-       undefined, while the design returns whatever its RAM holds. A case that stores such
-       bytes expects zeros and fails, so every case must write a buffer before it stores it.
+       grid was not measured on its own.
    * - DMA requests beside a failed job
      - While a job's error response waits in the read or write mux's response slice, the mux
        grants no job request in that direction, so that no burst of the failed job is granted
@@ -491,11 +438,11 @@ Weaknesses found by review and analysis
        refuses the load's writes. This costs time only around an error and was not measured.
    * - Top-level cases of late bursts
      - ``dma_error_bursts_store`` and ``dma_error_bursts_load`` pin their own seeds, because
-       whether a third burst follows an error depends on the timing of the stalls. On the RTL
-       before the DMA's request slice the small-build store case failed at 6 of 6 seeds tried,
-       the load case at 3 of 14 and each large-build case at 1 of 2, so a pass at one seed
-       shows less than the count suggests. The ``dma`` bench's stalled error test counts every
-       burst from the cycle after the error response and failed every seed on that RTL.
+       whether a third burst follows an error depends on the timing of the stalls. On a DMA
+       without the mend of review row S23 the small-build store case failed at 6 of 6 seeds
+       tried, the load case at 3 of 14 and each large-build case at 1 of 2, so a pass at one
+       seed shows less than the count suggests. The ``dma`` bench's stalled error test counts
+       every burst from the cycle after the error response and failed every seed there.
    * - Done bits after a reset at the top level
      - ``irq_done_reset`` aborts a ring while a long LOAD keeps 16 reads outstanding, so that
        the aborted descriptors should not have been read. The case cannot see whether they
