@@ -56,7 +56,7 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make -k ci`, which holds every proof (`make formal`), all mutants (`make mutants`), line and branch coverage (`make coverage`) and these three in one make run, so that the jobs of all six steps share the cores, the longest first. The summaries follow in that order, and the test summary is the last line. A whole run on a clean checkout of the current RTL took 25 minutes on 8 cores, with 10,649 s of processor time, which puts it at about 89 minutes on 2 cores ("CI time" in [doc/known_issues.rst](doc/known_issues.rst)). `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
+CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make -k ci`, which holds every proof (`make formal`), all mutants (`make mutants`), line and branch coverage (`make coverage`) and these three in one make run, so that the jobs of all six steps share the cores, the longest first. The summaries follow in that order, and the test summary is the last line. A whole run from a clean checkout took 25 minutes on 8 cores, with 10,649 s of processor time, which puts it at about 89 minutes on 2 cores ("CI time" in [doc/known_issues.rst](doc/known_issues.rst)). `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
 
 - `make pnr`, the layout of each unit with its checks and equivalence proof
 - `make synth`, synthesis of both builds at 400 MHz with their path reports: the small build flat (`make synth-czn_npu_small`), and the large build unit by unit, linked and timed whole (`make synth-czn_npu_large_linked`). The flat run of the large build (`make synth-czn_npu_large`) needs more memory than the 24 GiB of our machines, so it is not part of the release
@@ -66,23 +66,15 @@ CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `
 
 Results and logs go to `build/`. The tools behind each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
-## Since release 1.0
-
-Release 1.0 passed every release check on its RTL. Three changes followed.
-
-- Scratchpad request queues: every scratchpad port goes through a request queue inside the scratchpad, so no timing path runs from one client through the arbiter into another, and the operand fetch reads its scales through a port of its own and marks its ports urgent when the grid is about to wait. That changed cmd (a staged semaphore write), dma, spm, opf, acc, qnt and vpu, and all seven were laid out again on that RTL (`make pnr-<unit>`, every one passing with its equivalence proof).
-- 2:4 structured sparsity on MX weights: a sparse B operand for the GEMM at twice the dense rate and a pruning quantizer, in opf, dpe, acc and qnt, specified, reviewed before its RTL and tested at the top level on both builds.
-- Four mends of faults found at the top level: two reductions 9 or 10 cycles apart no longer meet in the vector unit's shared adder (vpu), a descriptor that was aborted unread or whose read failed sets no done bit (cmd), a GEMM with a bias address off a multiple of 4 is refused with BF16 output too (opf), and a failed LOAD or STORE sends at most two bursts after its error response under AW and AR backpressure (dma). Each has unit and top-level tests that fail on the RTL before it, and the four units were laid out again (`make pnr-<unit>`, every one passing with its equivalence proof).
-
-On the current RTL the whole small build meets 400 MHz, the netlist runs pass, and both energy targets are met. The large build, linked from its units, misses 400 MHz by 453.8 ps inside the dma store engine, by 307.7 ps on a path from cmd into the quantizer and by 26.3 ps inside the quantizer, listed as missed. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%, listed as missed after several measured rules. What is still open is in [doc/known_issues.rst](doc/known_issues.rst).
-
 ## Measured results
+
+The whole small build meets 400 MHz, the netlist runs pass, and both energy targets are met. The large build, linked from its units, misses 400 MHz by 453.8 ps inside the dma store engine, by 307.7 ps on a path from cmd into the quantizer and by 26.3 ps inside the quantizer. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%. Both misses, and everything else that is still open, are in [doc/known_issues.rst](doc/known_issues.rst).
 
 | Result | Figure | Make target |
 |---|---|---|
 | Tests: the model's own tests, 14 unit benches over their 49 seeds, 70 small-build and 29 large-build top-level runs (149 runs) | 144 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
-| Large-build top-level cases run before a release (29 runs and the regeneration of their cases) | all pass on the current RTL | `make test-release` |
-| GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.01% on the current RTL (94.00% at release 1.0) | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
+| Large-build top-level cases run before a release (29 runs and the regeneration of their cases) | all pass | `make test-release` |
+| GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.01% | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | GEMM utilization with operands in the scratchpad while the DMA streams, and the DMA's rate against the same streams with the grid idle (targets 95% each) | 99.32% at 256x256x512, with the DMA at 0.758 beats per cycle each way against 0.992 idle (82.7%); 99.69% at 512x512x512, with the DMA at 0.819 against 0.992 (82.6%); so the DMA target is missed ([doc/known_issues.rst](doc/known_issues.rst)) | `make perf-spm` (and `PERF_SIZE="512 512 512"` in `make perf-release`) |
 | Sparse GEMM utilization, 512x512x512 MXFP8 with B 2:4 sparse, from DRAM at 80 cycles (target 80% of the sparse peak of 4,096 dense-equivalent MACs per cycle) | 88.53% | `make perf-dram-sparse PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | Sparse GEMM with operands in the scratchpad while the DMA streams (report only, judged against the dense run's 95% targets) | 85.07% at 256x256x512 and 82.35% at 512x512x512, with the DMA at about 82% of its grid-idle rate ([doc/known_issues.rst](doc/known_issues.rst)) | `make perf-spm-sparse` |
@@ -94,16 +86,16 @@ On the current RTL the whole small build meets 400 MHz, the netlist runs pass, a
 | Proofs: command unit ordering with the staged semaphore write, job tags (four tags), prefetch with tails that move back and the read OK flag of each slot, registers, scratchpad request queues and arbiter (order, nothing lost, reset, total ranking, idle banks), vector unit scoreboard at its issue stage | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
 | DMA outstanding limit (16 bursts each way) and R and B balance | proved, unbounded | `make formal-dma_ports` |
 | DMA engine burst properties (load done after its last R beat, store done after its last B response, W beats per burst) on one-row jobs with bursts | bounded at 28 steps, passes; covers reach a finished load and store with bursts in step 26; no unbounded proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal-dma_bursts_bmc` |
-| Mutants, 43 one-line faults across the units: the first 31 (row 27 no longer builds and was replaced by two drawn rows), and 12 drawn on the lines of the 2:4 sparse work, half in control logic (row 39 lost its line and was replaced by row 51) | 40 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
+| Mutants, 43 one-line faults: 31 drawn across the units (two drawn rows stand in for row 27, which does not build) and 12 drawn on the lines of the 2:4 sparse work, half in control logic (row 51 replaces row 39, whose line is gone) | 40 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
-| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets on the current RTL, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
+| Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
 | Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +32.3 ps worst slack (inside cmd, from the fetch count into the descriptor read request); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 2,120,879 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -453.8 ps worst slack, missed and listed: inside the dma store engine (which meets alone by 106.5 ps), -307.7 ps on a path from cmd's quantizer dispatch queue into the quantizer (which meets by 613.0 ps in the flat small build), -26.3 ps inside the quantizer; best linked figure -41.4 ps on the request queue RTL; every path through the scratchpad (-731.6 ps at release 1.0) and every other boundary meets ([doc/results.rst](doc/results.rst)); the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -453.8 ps worst slack, missed and listed: inside the dma store engine (which meets alone by 106.5 ps), -307.7 ps on a path from cmd's quantizer dispatch queue into the quantizer (which meets by 613.0 ps in the flat small build), -26.3 ps inside the quantizer; best linked figure -41.4 ps, on the RTL with the scratchpad's request queues; every other boundary meets ([doc/results.rst](doc/results.rst)); the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.06% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 50.90% | `make power` |
 | Sparse MXFP8 energy per dense-equivalent MAC against dense MXFP8, same netlist (report only) | 52.79% (469.5 against 889.5 fJ) | `make power` |
-| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | every unit passes on its current RTL: cmd, dma, opf and vpu on the current RTL, spm on the request queue RTL, dpe, acc and qnt with 2:4 sparsity, pwr unchanged since release 1.0; dma, spm and vpu with layout settings of their own ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
+| Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | every unit passes; dma, spm and vpu with layout settings of their own ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
 
