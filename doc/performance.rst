@@ -98,16 +98,16 @@ How the grid is kept busy
 
 A K chunk of one tile is 8 blocks on the large build, so the grid takes 32 cycles over it. In
 that time each element side must make 16 row requests of 8 words, and the scale port 16
-one-word requests, one per K block for each side. We found three things that cost cycles and
-built the operand fetch unit as follows.
+one-word requests, one per K block for each side. Three things cost cycles, and the operand
+fetch unit is built around them.
 
 * The scales of all K blocks of one side usually sit in one scale bank (the scale stride of
-  the job is a multiple of 128 bytes). They now go through a port of their own, S, which reads
+  the job is a multiple of 128 bytes). They go through a port of their own, S, which reads
   A's and B's scale words in turn for each K block, so neither element port carries scales.
 * With K = 512 the rows of A and of B each alternate between the same two groups of eight
-  banks. Once either side lost a cycle to the DMA, the two met on every later request until one
-  of them lost again. Each side now takes rows from an even and an odd stream and picks the
-  stream whose bank group the other side's request register does not hold.
+  banks. Once either side lost a cycle to the DMA, the two would meet on every later request
+  until one of them lost again. Each side therefore takes rows from an even and an odd stream
+  and picks the stream whose bank group the other side's request register does not hold.
 * A chunk never stalls once started, so the issue stage releases its staging buffers
   ``RELEASE_AHEAD`` issues before its last block goes out. That is 7 issues, the two cycles
   from a fetch decision to the port, the cycle in the scratchpad's queue and its read latency of
@@ -115,16 +115,18 @@ built the operand fetch unit as follows.
   next fetch then starts early enough to absorb a few lost grants.
 
 Each fetch side works out its next request a cycle ahead and holds the one at its port in a
-register, which the queue's registered ready only reloads. Before the queues, the stream choice
-also looked at the other side's next request when that side reloaded in the same cycle, a path
-through the scratchpad's same-cycle grant. The queues removed that path, and the choice now
-looks at the other side's request register alone. Its effect on the grid was not measured
-apart from the other changes of the queues.
+register, which the queue's registered ready only reloads. The stream choice looks at the other
+side's request register alone, which can differ from the request at the scratchpad's queue
+head. Its effect on the grid was not measured on its own.
 
 Results
 -------
 
-All runs use seed 1. The DRAM model answers after 80 cycles and reorders between IDs.
+All runs use seed 1. The DRAM model answers after 80 cycles and reorders between IDs. These
+runs are outside CI and were last made on earlier RTL. The ``make perf-spm`` rows and the
+512-cube DRAM row come from the RTL with the scratchpad's request queues, before 2:4 sparsity,
+and the 256-cube DRAM row and the ``make perf-spm-load`` row from RTL before the request
+queues. None of them has been run on the RTL in the tree.
 
 .. list-table::
    :header-rows: 1
@@ -191,94 +193,34 @@ The grid-idle figures come from the ``spm_idle_mxfp8_*`` run that the same targe
      - 0.992
      - 82.56% read, 82.55% written (target 95%, missed)
 
-Both rows were measured on the RTL with the request queues. On the release 1.0 RTL the
-512-cube run gave 99.85% with the DMA at 0.678 beats per cycle (68.32%), and the first row
-99.40% with the DMA at 0.680 beats per cycle (68.55%). The DRAM run at 512 x 512 x 512 gives 94.01% on the request queue RTL. The
-256 x 256 x 512 run took 16,483 cycles, where the released figures give 16,490 (99.36%) and
-0.681 beats per cycle. We did not find the cause of the difference. With the grid idle the
-streams move 0.992 beats per cycle each way, so the DMA keeps about two thirds of its rate while
-the grid is busy, as the known-issues list says.
+With the grid idle the streams move 0.992 beats per cycle each way, so the DMA keeps about 83%
+of its rate while the grid is busy, a miss that the known-issues list gives.
 
 The full-size DRAM run takes about two minutes in the simulator. The two 512-cube rows are the
-runs that ``make perf-release`` makes. On a machine shared with other jobs the simulations took
-163 s and 181 s (about 420 s each when it was busier), and the model took 59 s to write the DRAM
-case and 563 s to write the scratchpad case, most of the latter in the job model's byte-by-byte
-moves of the DMA streams. A whole ``make perf-release`` from an empty build folder, both cases
-written and both runs made, took 588 s. On the request queue RTL the two runs of ``make
-perf-release`` were made one at a time, the DRAM run first (``make perf-dram PERF_SIZE="512 512
-512"``) and then the scratchpad run (``make perf-spm PERF_SIZE="512 512 512"``), which took
-about 14 minutes with the model's case writing on a busy machine. On the arbiter before operand precedence the
-scratchpad run gave 86.17% (76,055 cycles) and the DRAM run 93.34% (70,209 cycles).
-``make perf-spm-load`` is the same run with the
-store stream left out, so only loads stream besides the C stores. With the old arbiter order it
-gave 95.03%. It was not run at 512 x 512 x 512.
+runs that ``make perf-release`` makes. The scratchpad run at 512 x 512 x 512 (``make perf-spm
+PERF_SIZE="512 512 512"``) took about 14 minutes on a busy machine, most of it in the model,
+whose job model moves the DMA streams of the case byte by byte. ``make perf-spm-load`` is the
+same run with the store stream left out, so only loads stream besides the C stores. It was not
+run at 512 x 512 x 512.
 
-With both streams, the grid used to be busy about 86% of the time in steady state, and every
-stall waited for operands. The DMA asks for four words a cycle, and in the bank arbiter's old
-order its two ports came before the operand ports in seven to nine of the ten pointer positions,
-so A and B lost most of their bank conflicts with it. The arbiter now ranks the operand ports
-first, except against a port in the second cycle of its own turn or one that has waited two
-cycles (see "Scratchpad arbitration" in the interface specification).
-
-This moves the loss to the DMA streams, as we expected. The utilization run also counts the
-job data beats on the R and W channels over the span (ID 0, with each W beat given to the
-burst of its AW), and the table shows both figures for the rules we tried. Each row is one
-``make perf-spm`` run at 256 x 256 x 512. Only the last row is the committed RTL, and the
-others ran on copies of it with the rule or the age limit changed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Arbiter rule
-     - Utilization
-     - DMA read beats per cycle
-     - DMA write beats per cycle
-   * - Old order by distance from the pointer
-     - 86.16%
-     - 0.906
-     - 0.906
-   * - Operand ports first, no age limit
-     - 99.44%
-     - 0.627
-     - 0.627
-   * - Other ports first, operand ports after one cycle of waiting
-     - 94.74%
-     - 0.789
-     - 0.786
-   * - Operand ports first, age limit 8
-     - 99.44%
-     - 0.628
-     - 0.627
-   * - Operand ports first, age limit 4
-     - 99.28%
-     - 0.656
-     - 0.652
-   * - Operand ports first, age limit 1
-     - 95.48%
-     - 0.726
-     - 0.725
-   * - Operand ports first, age limit 2 (committed)
-     - 99.36%
-     - 0.681
-     - 0.681
-
-No rule reaches both the grid's target and the full DMA rate of one beat per cycle each way,
-and the old order did not either. We did not measure how often the operand fetch asks for a
-bank group. The figures fit a fetch that keeps its two staging buffers full whenever it can,
-and so asks in most cycles although the grid needs only 24 request cycles of every 32 on each
-side, while a DMA port that waits for it loses a beat it cannot make up. The age limit of 2 keeps a wide margin on the grid and gives the DMA most of what a
-limit of 1 would. A rule that lets the DMA win while the operand fetch is ahead of the grid
-needs to know how full the staging buffers are, which the scratchpad does not see.
+The DMA asks for four words a cycle. With the ports ranked only by their distance from a turn
+pointer, A and B lose most of their bank conflicts to the DMA's two ports, and the grid waits
+for operands. The operand ports therefore lead while their oldest request is urgent (see
+"Scratchpad arbitration" in the interface specification). This moves the loss to the DMA
+streams. The operand fetch keeps its two staging buffers full whenever it can, and so asks in
+most cycles although the grid needs only 24 request cycles of every 32 on each side, while a
+DMA port that waits for it loses a beat it cannot make up. A rule that lets the DMA win while
+the operand fetch is ahead of the grid needs to know how full the staging buffers are, which
+the scratchpad does not see.
 
 Request queues and urgency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table above was measured on the arbiter before the request queues. With the queues, the
-operand fetch tells the scratchpad how close the grid is to needing each port's oldest
-ungranted request, and its ports lead only while that request is urgent (see "Scratchpad
-arbitration" in the interface specification). We measured the rules below with ``make perf-spm``
-at 256 x 256 x 512 on the merged RTL, each on a copy with one rule changed, and the DMA figures
-are shares of the 0.992 beats per cycle that the same streams move with the grid idle.
+The urgency comes from the operand fetch, which tells the scratchpad how close the grid is to
+needing each port's oldest ungranted request. We measured the rules
+below with ``make perf-spm`` at 256 x 256 x 512 on the RTL with the request queues, each on a
+copy with one rule changed, and the DMA figures are shares of the 0.992 beats per cycle that
+the same streams move with the grid idle.
 
 .. list-table::
    :header-rows: 1
@@ -411,9 +353,10 @@ The DMA figures of the scratchpad runs are job data beats per cycle over each sp
      - 0.992
      - 82.71% read, 81.93% written (target 95%, missed)
 
-The DMA keeps about what it keeps beside the dense GEMM. The grid, however, was busy for only
-85.07% of the span at 256 x 256 x 512 and 82.35% at 512 x 512 x 512, where the dense GEMM keeps
-99.32% and 99.85% beside the same streams. We ran both scratchpad cases once more at
+These runs were made on an earlier RTL with 2:4 sparsity and have not been repeated on the RTL
+in the tree. The DMA keeps about what it keeps beside the dense GEMM. The grid, however, was
+busy for only 85.07% of the span at 256 x 256 x 512 and 82.35% at 512 x 512 x 512, where the
+dense GEMM keeps 99.32% and 99.69% beside the same streams. We ran both scratchpad cases once more at
 256 x 256 x 512 with the streams left out (on a copy of the generator that is not kept). The
 sparse GEMM then reached 97.90% (8,368 cycles) and the dense one 99.52% (16,463 cycles), so the
 sparse operand fetch loses most of its cycles to the DMA's bank requests. A sparse tile needs 40 B requests and 32 A requests
@@ -432,8 +375,8 @@ the columns and B sparse (16 x 32 x 256 on the small build), so both keep the gr
 same cycles. The RTL run that finds its window (``make build/power/power_sparse_mxfp8.window``)
 gave 128 busy cycles, every one a sparse issue, and 131,072 MACs, against 128 cycles and 65,536
 MACs for ``power_mxfp8``. The window bench counts a sparse issue cycle as two dense ones, and the
-summary fails if any issue cycle of the sparse window was dense. The netlist and power steps of
-this case have not been run yet, so there is no sparse energy figure.
+summary fails if any issue cycle of the sparse window was dense. The energy figure is given in
+the implementation results (section "Energy").
 
 Quantizer
 ---------
@@ -521,7 +464,7 @@ the reader's read after next, and the column queue also keeps off the block that
 has staged, which reaches its port in the same cycle as the column pick. A block
 on a bank that the reader holds for a whole tile then waits while younger blocks go, and leaves
 once the reader has moved on. The queues only steer around the quantizer's own reads. Against
-other clients of the scratchpad the arbiter decides as before.
+other clients of the scratchpad the arbiter decides alone.
 
 The dense BF16 case below shows why the queues must be that deep. Its source rows are 512 bytes
 apart, one turn of the 16 banks, so the 32 reads of tile column c all go to banks 2c and 2c + 1.
@@ -532,8 +475,8 @@ bank 0. The row queue sends the 16 row blocks for bank 8 and 16 blocks still que
 before, keeps the 16 for bank 0, and sends them during tile column 1, whose reads are on banks 2
 and 3. The row queue thus carries about 16 blocks from tile to tile besides those in the
 pipeline. In the same way the reader holds one of the eight banks of a tile's column blocks, so
-four of them wait in the column queue for the next tile. Before the queues this case lost about
-a hundred cycles in 256 to such meetings and ran at 0.73 pairs per cycle.
+four of them wait in the column queue for the next tile. Without the queues this case lost
+about a hundred cycles in 256 to such meetings and ran at 0.73 pairs per cycle.
 
 The ``qnt`` bench grants every request at once and checks
 one pair per cycle from the first read to the last (``make test-qnt`` gives 1.0000 in all six of
@@ -560,9 +503,11 @@ so the source sits on banks 0 to 7, and the row and column lines sit in the uppe
 turns from banks 8 and 12. Each tile then writes all its row blocks to one bank and all its
 column blocks to another, and neither is read.
 
-The results below are from the small build with the write queues and the quantizer block's
-scale stage, each case run on its own as
-``make build/test/top/run_<case>.result`` with the seed that ``make test-top`` gives it.
+The results below are from the small build, each case run on its own as
+``make build/test/top/run_<case>.result`` with the seed that ``make test-top`` gives it. The
+cycle counts were taken on an earlier RTL, before the scratchpad's request queues, and have not
+been taken again. ``make test-top`` checks every span against its allowance and every sustained
+rate against its target in every run.
 
 .. list-table::
    :header-rows: 1
@@ -706,9 +651,10 @@ scale stage, each case run on its own as
      - 0.872
      - none
 
-FP32 kept its rate in the dense layout even before the queues, because its reads take 64 cycles a
-tile while each write port needs only 32, and the spare write cycles absorb the bank conflicts.
-In the dense BF16 layout each span is now within its allowance and the sustained rate is 0.997.
+FP32 keeps its rate in the dense layout even without the write queues, because its reads take
+64 cycles a tile while each write port needs only 32, and the spare write cycles absorb the bank
+conflicts. In the dense BF16 layout each span is within its allowance and the sustained rate is
+0.997.
 The rest of a BF16 span is the start and end of the job (the descriptor fetch, the first tile's
 reads before any block leaves, the last tile's column blocks and the completion record), which
 the allowance covers.
@@ -719,23 +665,9 @@ the row lines start at bank 0 and the column lines at bank 4 of each turn of ano
 every block write meets the source reads on its bank. That layout misses half a pair per cycle,
 and the miss is in the known-issues list.
 
-The row queue's stage adds a cycle to a row block's way to its port. We ran every rate case
-above on the RTL just before the stage as well, in the same way. Eleven spans now take one cycle
-more (the whole dense FP32 and BF16 jobs, the FP32 rows-only job, the dense FP32 to E3M2 and
-MXINT8 jobs, the short separate BF16 jobs, both FP32 to E2M1 spans and the FP32 job alone), and
-the job beside a LOAD one cycle less. The sustained rates moved by one cycle either way: the
-dense BF16 rate fell from 0.998 to 0.997, the dense FP32 rate from 1.001 to 1.000 and the dense
-E3M2 and MXINT8 rates from 1.000 to 0.999, while the separate BF16 rates rose from 0.997 to
-1.000 and from 1.000 to 1.003. Every span is within its allowance, and the BF16 to E2M1 cases
-did not change. This table gave 1,931 and 1,475 cycles for ``quant_rate_e2m1_shared`` before,
-figures that had not been measured again since the write queues. The RTL just before the stage
-gives 1,853 and 1,437, as it does now.
-
-The quantizer block's scale stage (design review) adds one more cycle to every block, on both
-axes. We ran every rate case above on the RTL just before it as well. Every span now takes one
-cycle more, except the dense BF16 rows-only and columns-only jobs, which take two more, and the
-job beside a LOAD, which takes 11 more. No sustained rate moved, and the six rate cases of
-``make test-qnt`` still give 1.0000.
+The row queue's stage and the quantizer block's scale stage (design review) each add a cycle
+to a row block's way to its port, and the scale stage also to every column block. The spans
+above carry those cycles.
 
 A 64 KiB LOAD started with the FP32 job, into the last quarter of the element store, stretches
 the job by 168 cycles (8%), while the LOAD's own 2,048 word writes take at least 2,048 cycles on
@@ -747,8 +679,7 @@ cycle a tile. They repeat from seed to seed only because the rate cases run the 
 random delays and the DRAM model without the delay that lets one ID overtake another. With both,
 the separate BF16 job ranged from 0.930 to 1.024 sustained over seeds 1 to 6, since each span
 starts with a descriptor fetch and ends with a completion record that took up to 22 cycles more
-or less. Without them, seeds 1 to 6 gave the separate BF16 case the same figures before the
-write queues. With the queues only each case's own seed was run.
+or less. With the delays off, each case was run at its own seed only.
 
 Transposed DMA jobs
 -------------------
@@ -797,10 +728,10 @@ with the model.
      - 1,830
      - --
 
-These are the figures of the double-buffered transposer (``make build/test/top/run_dma_transpose_load.result``
-and ``run_dma_transpose_store.result``, seeds 45 and 46). A span of 32 rows may take 816 cycles
-and one of 128 rows 2,352. Every 128-row job meets its limit at 0.56 to 0.60 beats per cycle
-with the latency counted in. A 32-row STORE of 2- or 1-byte elements never fills a STORE tile
-of 4E rows and misses, as the known-issues list says, and for those two sizes the difference of
-the spans is no sustained rate. Before the redesign every job ran at 0.19 beats per cycle or
-less.
+These figures come from ``make build/test/top/run_dma_transpose_load.result`` and
+``run_dma_transpose_store.result`` (seeds 45 and 46), taken on an earlier RTL, before the
+scratchpad's request queues. ``make test-top`` checks every span against its limit in every
+run. A span of 32 rows may take 816 cycles and one of 128 rows 2,352. Every 128-row job meets
+its limit at 0.56 to 0.60 beats per cycle with the latency counted in. A 32-row STORE of 2- or
+1-byte elements never fills a STORE tile of 4E rows and misses, as the known-issues list says,
+and for those two sizes the difference of the spans is no sustained rate.
