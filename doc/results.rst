@@ -416,7 +416,10 @@ Performance
 -----------
 
 The utilization runs and their conditions are described in the performance document. These
-are the figures a release gives, with the DRAM model at 80 cycles of latency and seed 1.
+are the figures a release gives, with the DRAM model at 80 cycles of latency and seed 1. They
+were taken on earlier RTL (the dense runs on the RTL with the scratchpad's request queues,
+before 2:4 sparsity, and the sparse run on an earlier RTL with 2:4 sparsity) and have not been
+taken again on the RTL in the tree.
 
 .. list-table::
    :header-rows: 1
@@ -485,3 +488,4 @@ These steps of the release check were not run, or did not finish:
   optimizes nothing across unit boundaries. No layout of a whole build was
   tried, since both are far past 40,000 cells.
 * Netlist runs and energy of the large build, and of any routed netlist.
+* The utilization runs (``make perf``, ``make perf-release``) on the RTL in the tree.

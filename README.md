@@ -68,7 +68,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 
 ## Measured results
 
-The whole small build meets 400 MHz, the netlist runs pass, and both energy targets are met. The large build, linked from its units, misses 400 MHz by 453.8 ps inside the dma store engine, by 307.7 ps on a path from cmd into the quantizer and by 26.3 ps inside the quantizer. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%. Both misses, and everything else that is still open, are in [doc/known_issues.rst](doc/known_issues.rst).
+The whole small build meets 400 MHz, the netlist runs pass, and both energy targets are met. The large build, linked from its units, misses 400 MHz by 453.8 ps inside the dma store engine, by 307.7 ps on a path from cmd into the quantizer and by 26.3 ps inside the quantizer. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%. Both misses, and everything else that is still open, are in [doc/known_issues.rst](doc/known_issues.rst). The utilization figures (`make perf-*`) were taken on earlier RTL and have not been taken again on the RTL in the tree ([doc/performance.rst](doc/performance.rst)).
 
 | Result | Figure | Make target |
 |---|---|---|
