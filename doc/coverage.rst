@@ -44,9 +44,9 @@ its own. Every run of a bench reuses its one build, and ``verilator_coverage --w
 the databases once at the end.
 
 The Verilator options are ``--cc --exe --main --timing --assert --coverage-line
---coverage-user --x-initial unique``. The larger benches first gave far too much C++ to
-compile (the dpe bench 110 MB, opf 345 MB, the top-level bench 94 MB), so the coverage builds
-add these options. None of them changes the design or what is counted.
+--coverage-user --x-initial unique``. With these alone the larger benches give far too much
+C++ to compile (the dpe bench 110 MB, opf 345 MB, the top-level bench 94 MB), so the coverage
+builds add the options below. None of them changes the design or what is counted.
 
 .. list-table::
    :header-rows: 1
@@ -66,7 +66,7 @@ add these options. None of them changes the design or what is counted.
    * - ``--unroll-count 4 --unroll-stmts 200``
      - Loops with constant bounds are kept as loops. Unrolled, the nested loops of the
        operand fetch bench's tasks became one function of 565,000 lines, and the opf bench
-       had 345 MB of C++ (4.2 MB with the loops kept). It had never finished compiling.
+       had 345 MB of C++ (4.2 MB with the loops kept). It did not finish compiling.
        The dpe bench (``COVERAGE_UNROLLED``) keeps Verilator's own unrolling, because of a
        Verilator fault described below.
    * - ``--output-groups 60``
@@ -143,7 +143,8 @@ once. The target is 90% of the lines and 90% of the branches, on the totals over
 * a known miss is reached, or names no cover property
 
 A run that ``make test`` reports as a known failure (``dv/known_failures``) keeps its
-database. The one listed today (vpu) fails on a rate target, not on a data check.
+database. Each one listed (the vpu bench, ``quant_rate_e2m1_shared`` and
+``dma_transpose_store``) fails on a rate target, not on a data check.
 
 The runs differ from ``make test`` in two ways:
 
@@ -151,9 +152,9 @@ The runs differ from ``make test`` in two ways:
   run's seed), testbench included, where the simulator randomizes only the design. The
   top-level benches start from ones (``+verilator+rand+reset+1``). The simulator starts them
   from unknown values, and the bench's first reset is then a falling edge. From random values
-  the reset synchronizer sometimes started low and the first edge tripped the reset checks,
-  and from zeros the units behind a clock gate saw no clock edge in reset and kept a pointer
-  of all zeros.
+  the reset synchronizer can start low, so that the first edge trips the reset checks, and
+  from zeros the units behind a clock gate see no clock edge in reset and keep a pointer of
+  all zeros.
 * A Verilator run ends at its first ``$error`` unless told otherwise, so the error limit is
   raised to let a failing bench reach its own summary line.
 
@@ -166,45 +167,44 @@ clock gate gets no clock edge while reset is asserted, so a property attempt beg
 reset in mid-traffic (a request held until its grant, a read response four cycles after its
 grant) is next evaluated at the unit's first edge after the release. The simulator ends the
 attempt when ``rst_n`` falls, as ``disable iff`` asks, but Verilator tests the condition only
-at clock edges, where ``rst_n`` is high again, and failed the attempt. This tripped the FIFO,
-skid buffer, scratchpad, quantizer and vector function unit checkers 60 to 1,470 cycles after
-the reset in three top-level runs (``graph_random_1``, ``vector_reset`` and ``mlp_step`` with
-``reset_test``). These checkers, and those of the vector unit and its reduction unit, now
+at clock edges, where ``rst_n`` is high again, and would fail the attempt. The FIFO, skid
+buffer, scratchpad, quantizer, vector unit, function unit and reduction unit checkers therefore
 keep a flop that is cleared by the reset and set at the first clock edge after it, and their
 multi-cycle properties are also disabled while that flop is low. The DMA, accumulator and
-operand fetch checkers do the same for their hold properties. With the fix, a copy of the
-FIFO whose read pointer moves on a stalled pop and a copy of the skid buffer that reloads its
-output while stalled, each behind a clock gate that closes for a reset in mid-traffic, still
-failed their hold properties after the reset, as did a withheld read response, request
-change, function unit write and reduction write driven into the other checkers, in both
-simulators.
+operand fetch checkers do the same for their hold properties. The properties still catch a
+fault after a reset. A copy of the FIFO whose read pointer moves on a stalled pop and a copy of
+the skid buffer that reloads its output while stalled, each behind a clock gate that closes for
+a reset in mid-traffic, failed their hold properties after the reset, as did a withheld read
+response, request change, function unit write and reduction write driven into the other
+checkers, in both simulators.
 
 The 14 hold properties of ``czn_dma_chk`` (6), ``czn_acc_chk`` (3) and ``czn_opf_chk`` (5)
 were checked the same way, with a small bench outside the repository that drives each
 checker alone on a clock that stops for the reset. It first stalls every offer at a clock
 edge and resets in mid-stall, then, from the fourth cycle after the release, stalls one offer
-at a time and withdraws it a cycle later. In Verilator the checkers of the previous revision
-failed every one of the 14 stale attempts at the first edge after the release, and the new
-ones none, while the simulator failed none with either. Each withdrawn offer failed its own
-hold property in both simulators with both revisions. In the unit benches (seed 1, the
-simulator), copies of the units with one planted fault each failed the new properties too: a
-load engine whose done register reloads while the command unit stalls it failed
-``a_done_load_held``, an accumulator write-back that drops its done after one cycle
-``a_done_held``, and an operand fetch whose request register reloads while the arbiter stalls
-it ``a_a_request_held`` and ``a_b_request_held``. With every checker changed, the three top-level reset runs pass in
-their coverage builds (``make build/coverage/top/run_<case>_reset.result``) as they do in the
-simulator.
+at a time and withdraws it a cycle later. Without the flop, Verilator fails every one of the 14
+stale attempts at the first edge after the release, and with it none, while the simulator
+fails none either way. Each withdrawn offer fails its own hold property in both simulators,
+with the flop and without it. In the unit benches (seed 1, the simulator), copies of the units
+with one planted fault each failed the properties too: a load engine whose done register
+reloads while the command unit stalls it failed ``a_done_load_held``, an accumulator
+write-back that drops its done after one cycle ``a_done_held``, and an operand fetch whose
+request register reloads while the arbiter stalls it ``a_a_request_held`` and
+``a_b_request_held``. The top-level runs with a reset in mid-traffic pass in their coverage
+builds (``make build/coverage/top/run_<case>_reset.result``) as they do in the simulator.
 
 Results
 -------
 
-The figures below come from the coverage step of one CI run on the RTL with 2:4 sparsity,
-from a clean checkout with the CI script. Of the 139 runs merged, the five known failures of
-``make test`` are among them (the vector unit's three rate seeds and the top-level cases
-``quant_rate_e2m1_shared`` and ``dma_transpose_store``), and every other run passes. The figures are per module with all
-instances merged. The run reached every cover point of the test plan. The files with missed
+The CI run of the RTL in the tree (Implementation results, "Tests and coverage") reached
+99.8% of lines and 99.7% of branches and every cover point of the test plan. The figures per
+unit below come from the coverage step of a CI run on an earlier RTL with 2:4 sparsity, from a
+clean checkout with the CI script, which gave the same totals. Of the 139 runs merged there,
+the five known failures of ``make test`` are among them (the vector unit's three rate seeds
+and the top-level cases ``quant_rate_e2m1_shared`` and ``dma_transpose_store``), and every
+other run passes. The figures are per module with all instances merged. The files with missed
 lines and branches are listed in the report (``build/coverage/report.txt``), and the misses
-of this run were not looked at line by line.
+were not looked at line by line.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -282,8 +282,8 @@ show that the LOAD instance never saw one.
 Time
 ----
 
-The measurements below were taken on a shared machine of 8 cores, with other jobs running
-(load average 9 to 19), so the CPU times are high. The build and run steps were timed
+The measurements below were taken on an earlier RTL with fewer runs, on a shared machine of 8
+cores with other jobs running (load average 9 to 19), so the CPU times are high. The build and run steps were timed
 separately: first every build with ``make -j2``, then every run and the report with
 ``make -j3`` and the builds up to date.
 
@@ -494,16 +494,15 @@ The areas that matter most, in order:
    coverage point in them. Only the checked results of the benches speak for them.
 #. Instance merging hides holes that depend on a parameter, such as the LOAD and STORE decoders
    of the DMA and the one-entry FIFOs.
-#. The scratchpad's full wait behind a read-modify-write is reached only in the proof (see
-   above).
+#. The scratchpad's full wait behind a read-modify-write is reached only by a directed phase
+   of the spm bench, not by its random traffic (see above).
 #. The missed lines. In ``czn_acc_norm`` the clamp of ``exp_bound`` to 0 and to 256 (lines 103
    to 106) never ran. In ``czn_vpu_lane`` the BF16 compares less-than, less-or-equal and equal
    of the lane's order function (lines 57 to 59) were never reached. The default arms of the
    operand walker's state case (``czn_opf_walk`` line 176) and of the function unit's
    coefficient table (``czn_vpu_func_table`` line 525) are unreachable by design.
 #. The missed branches are the ``exp_bound`` clamp of ``czn_acc_norm`` above and one each in
-   ``czn_cmd_cpl`` and ``czn_cmd_fetch``, which were first missed after the command unit's
-   changes and have not been examined.
+   ``czn_cmd_cpl`` and ``czn_cmd_fetch``, which have not been examined.
 
 Exclusions
 ----------
