@@ -111,7 +111,7 @@ Results
 -------
 
 Every row below is one SymbiYosys task, as run by ``make formal`` or by probes of the same
-configuration where the row says so. The ``cmd_order`` tasks were timed side by side in one run on a loaded machine, and the ``sem`` task again in a later run, once it held the semaphore update check. The time is the wall-clock time that SymbiYosys reports for
+configuration where the row says so. The ``cmd_order`` tasks were timed side by side in one run on a loaded machine, and the ``sem`` task in a run of its own. The time is the wall-clock time that SymbiYosys reports for
 the task, with the CPU time of its processes in parentheses. The tasks of one configuration ran
 side by side, and the machine was shared with other jobs, so the wall-clock times are upper
 bounds. A k-induction depth is the number of steps of the induction (``depth`` in the
@@ -119,15 +119,15 @@ configuration), and such a proof is unbounded. ``make formal`` runs every config
 ``formal/`` and the mutant proofs under ``dv/mutants/proof``, and fails when any task fails,
 is undecided or times out. Each task is a make job of its own
 (``build/formal/<configuration>.<task>.task``), and the nine longest start first, so
-``make -j`` spreads the tasks of all configurations over the cores. The ``SBY_JOBS`` setting of
-the runs below capped the tasks of one configuration before tasks became make jobs. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
-which passed all eight configurations in 10 minutes of wall-clock time on the shared machine,
+``make -j`` spreads the tasks of all configurations over the cores. The DMA rows come from one
+run of ``make -j2 formal`` with one task of a configuration at a time, which passed all eight
+configurations in 10 minutes of wall-clock time on the shared machine,
 except the two cover rows, which come from the btormc runs described below.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
 runs at once. The times of the four ``dma_bursts_bmc`` rows were taken at the bound of 26. At
 the bound of 28 the whole configuration passed in one run of 1,129 s, whose task times were not
-taken apart. The ``spm_arb`` rows come from one run of ``make -j6 formal-spm_arb`` on the arbiter with
-the request queues, beside other jobs, 791 s of CPU time in all (140 s before the queues).
+taken apart. The ``spm_arb`` rows come from one run of ``make -j6 formal-spm_arb`` beside other jobs, 791 s
+of CPU time in all.
 Planted faults on copies of the queue, arbiter and checker (distance left out of a class, the
 classes reordered, the claim rule of the first plan, held banks ignored, urgent heads that do
 not block, a ready that is always high, a pop that does not move the read pointer, a wrong
@@ -136,7 +136,7 @@ The bound properties themselves were not shown to fail, because a wait past 21 c
 some 25 steps and a bounded run to step 22 did not finish in 28 minutes. That the push bound
 of 43 is reached was shown by the ``spm`` bench, not by a cover.
 
-No design fault has been found. Every counterexample so far came from a harness rule or a
+The proofs have found no design fault. Every counterexample came from a harness rule or a
 lemma that was missing.
 
 The two cover tasks of ``dma_bursts_bmc`` run on btormc rather than smtbmc with bitwuzla,
@@ -149,18 +149,17 @@ failed on btormc with the cover statement unreached, as it must. About 70 s of e
 design. We kept ``abc bmc3`` for the bounded tasks. On ``writes_bmc`` btormc had spent more
 than 500 s of CPU time by bound 22, against the 611 s that ``abc bmc3`` takes for all 26.
 
-The arbiter's three proofs run at a depth of 4 on boolector, where they ran at 8 on yices.
-At depth 8 the induction of every one of them closed when smtbmc tried step 5, that is on a
-window of four steps, so the four extra steps only lengthened the base case. At depth 4 each closes on the same window (step 1), and the proof is the
-same unbounded k-induction. Timed one at a time with ``/usr/bin/time``, ``prove_large`` took
+The arbiter's three proofs run at a depth of 4 on boolector. At depth 8 the induction of every
+one of them closes when smtbmc tries step 5, that is on a window of four steps, so four more
+steps would only lengthen the base case. At depth 4 each closes on the same window (step 1),
+and the proof is the same unbounded k-induction. Timed one at a time with ``/usr/bin/time``, ``prove_large`` took
 252 s of CPU time on yices at depth 8, 176 s on yices at depth 4, 166 s on boolector at
 depth 8 and 80 s on boolector at depth 4. ``prove_small`` went from 47 s to 32 s. The cover
 task keeps yices, since it takes only a few seconds.
 
-Two more inductions moved to boolector at their own depths, ``cmd_order`` ``stable`` (56 s
-of CPU time on yices, 36 s on boolector) and ``dma_ports`` ``prove`` (45 s against 25 s),
-both proved as before. ``cmd_order`` ``sem`` stays on yices, where it took 21 s against 33 s
-on boolector.
+Two more inductions run on boolector at their own depths, ``cmd_order`` ``stable`` (36 s of
+CPU time, against 56 s on yices) and ``dma_ports`` ``prove`` (25 s against 45 s).
+``cmd_order`` ``sem`` stays on yices, where it took 21 s against 33 s on boolector.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -296,7 +295,7 @@ on boolector.
      - btor btormc
      - cover, 28
      - 150 (141)
-     - reached in step 26 since the scratchpad's request queues (25 before)
+     - reached in step 26
    * - Queue and arbiter checks: no overlap, no grant without a head or on a held bank, one
        top port, the turn holder granted in its second cycle, a head granted within 21 cycles
        and a request within 43 of its push, queues that keep push order with nothing lost or
@@ -409,7 +408,7 @@ The induction covers the wrap of the 16-bit head into the lap count, which simul
 in ``test_tail_wrap`` of the cmd bench (seed 1) and, with a take in the bypass cycle, in
 ``test_lap_bypass`` (seed 2), where the same assertions run. On a copy
 whose lap count ignores the wrap, and on one that loads the next head with the head plus one,
-the ``sem`` task no longer passes (it ends undecided, naming the assertion).
+the ``sem`` task does not pass (it ends undecided, naming the assertion).
 
 The command unit is proved in pieces. ``cmd_order`` takes ring heads and register state as free
 inputs, so its results hold for any prefetch and register behaviour. ``cmd_fetch`` and
@@ -432,8 +431,7 @@ framing) are checked by ``dma_bursts_bmc`` to a bound of 28 steps, with small jo
 engine at a time, and reads and writes in separate runs. A job passes the decoder, the walkers,
 the burst splitter, the AXI round trip and the data path to the scratchpad before its done, so
 a load job that issued a burst first reports done in step 26 and so does a store job, as the
-cover tasks show. The bound was 26 before the scratchpad's request queues added a cycle to
-each access of the harness's scratchpad model. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
+cover tasks show. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
 with bursts, and no job with more than one row, a transpose or packing. Because no job is
 transposed, the transposer's RAM macros are read as empty shells
 (``formal/dma/fakeram7_64x256_box.sv``) whose outputs are cut, so the proofs say nothing about
@@ -443,11 +441,11 @@ waiting for the scratchpad, ``reads_bmc`` fails ``formal_load_done_after_reads``
 and in one whose store engine does not wait for its outstanding write responses, ``writes_bmc``
 fails ``formal_store_done_after_writes`` in step 21.
 
-We tried to remove the bound before settling on it. ``abc pdr`` on the read side proved 3 of
-its 9 properties in six minutes and none of the done, balance, limit or shape properties. On
-the harness's own form of "load done after its last R beat" (no job read burst owed by the
-subordinate while a load done is pending) it did not converge within ten minutes, with the
-earlier jobs (counts of at most 2, rows of at most 96 bytes) and with one-row jobs. We did not
+``abc pdr`` does not remove the bound. On the read side it proved 3 of its 9 properties in six
+minutes and none of the done, balance, limit or shape properties. On the harness's own form of
+"load done after its last R beat" (no job read burst owed by the subordinate while a load done
+is pending) it did not converge within ten minutes, with larger jobs (counts of at most 2, rows
+of at most 96 bytes) and with one-row jobs. We did not
 write induction lemmas for the engines, because the done properties depend on every data-path
 stage between the R channel and the scratchpad. The DMA's checker binds sit behind ```ifndef
 SYNTHESIS``, so both configurations read their sources without the implicit ``SYNTHESIS``
@@ -475,8 +473,8 @@ a load fails the lemma in step 4, and without the lemmas ``formal_write_pending`
 port in step 5.
 
 The miter of mutant row 11 is not a property of the design, so it has no SVA copy. Its rows
-come from ``make formal-dma_load_synthetic SBY_JOBS=2``, except the ``bmc`` time, which is
-from an earlier run of the same task, because the latest one was paused for part of its run
+come from one run of ``make formal-dma_load_synthetic``, except the ``bmc`` time, which comes
+from another run of the task, because in the first the task was paused for part of its run
 (508 s of CPU). Its ``bmc`` task stops at 14 steps, before a poisoned word can reach the
 write port (step 19), so it does not settle the row, which stays waived
 (``dv/mutants/README.rst``). A reachability task asserts that its event never happens and
