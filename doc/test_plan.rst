@@ -465,14 +465,11 @@ are listed in ``dv/top_large/cases_release``, which ``make test-release`` runs b
 to keep CI near its half hour. That target also regenerates the release cases from the model and
 compares them with the committed copies, which ``make model-test`` does for the CI lists only.
 
-On a shared 8-core machine the eight runs added to the CI list took 2.8 minutes of processor
-time in all, from 6 to 38 seconds each (``make build/test/top_large/run_<case>.result`` one at a
-time), and ``make -j3 test-top_large`` with all twelve runs took 2 minutes 17 seconds.
-``make -j2 test-release`` took 6 minutes 54 seconds, nearly all of it the regeneration of its
-cases, which runs beside its 22 runs. The runs took about 7 minutes of processor time, from 6
-to 85 seconds each. Regenerating the new CI cases adds about
-a minute of processor time to ``make model-test``. Their time in ``make coverage`` was not
-measured.
+A run of the large build takes from 6 to 85 seconds of processor time
+(``make build/test/top_large/run_<case>.result``), and most of the time of ``make
+test-release`` goes to the regeneration of its cases, which runs beside its runs. These times
+were measured on a shared 8-core machine when both lists were shorter, and the whole targets
+have not been timed with the lists as they stand.
 
 .. list-table::
    :header-rows: 1

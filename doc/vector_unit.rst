@@ -656,10 +656,6 @@ instructions that no reduction is taken while an earlier one would meet it in a 
    * - Latency (printed by ``make test-vpu_func``)
      - 14 cycles for a function, 48 for a reduction, from the cycle that takes the instruction
        to the cycle of its write
-   * - ``make synth-vpu SYNTH_TOP=czn_vpu_func`` (400 MHz, slow corner, before layout)
-     - 88,211 cells, 8,307 flops, worst setup slack +210 ps, met
-   * - ``make synth-vpu SYNTH_TOP=czn_vpu_reduce`` (400 MHz, slow corner, before layout)
-     - 21,243 cells, 5,079 flops, worst setup slack +409 ps, met
 
 Faults
 ------
@@ -852,19 +848,8 @@ instructions, 32 x 63 results (or 63 reductions) over the cycles between the two
 that the latency of one instruction is not counted against it. The latency, from issue to the
 cycle of the write, is stated on its own.
 
-.. list-table:: Synthesis and layout
-   :header-rows: 1
-
-   * - Target
-     - Result
-   * - ``make synth-vpu`` (400 MHz, slow corner, before layout)
-     - 600,338 cells, 99,704 flops, worst setup slack 73.9 ps (in a lane's BF16
-       multiply-add), met. Program memory address +1,791.4 ps, its enable +1,987.5 ps, loop
-       registers +814.5 ps
-   * - ``make pnr-vpu`` (400 MHz, WC and BC corners), on the RTL before the loop-end mark
-     - Passes. 768,492 cells (100,288 of them hold buffers) on a core of 212,818 um2, every
-       net routed, no DRC violation, worst setup slack 386.7 ps at WC and worst hold slack
-       50.5 ps at BC, routed netlist proved equal to the RTL
+The unit's synthesis and layout at 400 MHz are given in the implementation results (sections
+"Synthesis" and "Layout").
 
 A reset clears the pending bits and every valid bit of the lanes and of both units, so a job offered in the
 first cycle after a reset runs as it would after a long idle time.
