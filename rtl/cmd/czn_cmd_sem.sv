@@ -126,7 +126,7 @@ module czn_cmd_sem
   assign signal_applied   = cpl_sem_valid && !(|over);
 
   // Per-semaphore signal selects
-  // The overflow decision settles last and used to reach every count bit. A semaphore whose
+  // The overflow decision settles last, so it must not reach every count bit. A semaphore whose
   // staged increment is zero ends the same with or without the signal, so only the counts of
   // signalled semaphores wait for the decision.
   always_comb begin
@@ -136,9 +136,9 @@ module czn_cmd_sem
   end
 
   // Per-semaphore take selects
-  // The take bits used to pick among every count's per-ring results, so each drove all 128 count
-  // bits and a whole build charged wire on each sink. We AND the take with the rings known from
-  // the head's registered selects to wait on each semaphore, so a take bit drives one gate per
+  // A take bit that picked among every count's per-ring results would drive all 128 count bits,
+  // and a whole build charges wire on each sink. We AND the take with the rings known from the
+  // head's registered selects to wait on each semaphore, so a take bit drives one gate per
   // semaphore and each select drives only its own count. A ring that does not wait on a
   // semaphore leaves it unchanged, so the result is the same for the one-hot take. The host's
   // response keeps the plain take, since it drives only the B response.
