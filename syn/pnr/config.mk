@@ -27,8 +27,9 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
-# Hold is repaired to 60 ps before detailed routing, because the routed qnt
-# outputs lost some 50 ps of hold at BC against the global route estimate.
+# Hold is repaired to 60 ps before detailed routing, because detailed routes
+# can take some 50 ps of hold off an output at BC against the global route
+# estimate.
 export HOLD_SLACK_MARGIN ?= 60
 export SETUP_SLACK_MARGIN ?= 0
 
@@ -38,15 +39,15 @@ export NUM_CORES ?= $(shell nproc)
 # Every bank takes data from all write ports and sends data to all read ports,
 # so that crossbar runs along and across the macro columns. Over a macro only
 # M5 to M7 are free, and M6 alone runs across the columns, so square cores of
-# 45% and 30% still overflowed there. spm gets a core twice as tall as wide,
+# 45% and 30% overflow there. spm gets a core twice as tall as wide,
 # which stacks the 36 macros in four columns instead of six, and M8 for
-# signals, which the power grid leaves free. With M9 as well the router left
-# 291 M8 minimum step faults at short M8 jogs between M7 and M9, so M9 stays
-# unused. The cells fill only 7% of the room that the macros leave, and at the
-# usual placement density they crowded into the middle channel, where the
-# routes to the macro pins overflowed, so they are spread at a density of 0.2.
-# Hold is repaired to 20 ps here, because the 60 ps margin had put some 25,000
-# buffers into the channels. The kit lets the router jog across M8, where the
+# signals, which the power grid leaves free. With M9 as well the router leaves
+# minimum step faults at short M8 jogs between M7 and M9, so M9 stays unused.
+# The cells fill only 7% of the room that the macros leave, and at the usual
+# placement density they crowd into the middle channel, where the routes to
+# the macro pins overflow, so they are spread at a density of 0.2. Hold is
+# repaired to 20 ps here, because the 60 ps margin puts some 25,000 buffers
+# into the channels. The kit lets the router jog across M8, where the
 # via from M7 then leaves minimum step faults, so M8 is held to right-way wires
 # on its tracks before detailed routing, as M2 to M7 are in the kit.
 ifeq ($(PNR_TOP),czn_spm)
@@ -61,9 +62,9 @@ endif
 
 # DMA
 # Each engine's transposer has four fakeram7_64x256 macros. Stacked to the
-# core height they formed a column of five and one of three, so one store
-# macro sat among the load's and the wall of macros left a gap of 20 um at the
-# bottom. Global routing then ended some 12,700 tracks over, most of it in
+# shared core height they form a column of five and one of three, so one store
+# macro sits among the load's and the wall of macros leaves a gap of 20 um at
+# the bottom. Global routing then ends some 12,700 tracks over, most of it in
 # the load channel at the macro pins and in that gap. dma therefore gets one
 # column per engine, with room above and below each, a core of 40% and a
 # placement density of 0.45 to spread the load engine's cells.
