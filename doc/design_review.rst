@@ -986,7 +986,7 @@ separately (K10). K5 is a fault that the designer found and fixed.
 Staged semaphore increments
 ---------------------------
 
-The completion unit now registers a granted completion once more (``granted_q``) before its
+The completion unit registers a granted completion once more (``granted_q``) before its
 issue stage, and the semaphore unit decodes that register's signals into one increment per
 semaphore (``increment_q``), loaded with ``issue_q`` and held while it holds. A reviewer who
 had no part in the change read the diff of ``czn_cmd_cpl``, ``czn_cmd_sem``, the checker and
@@ -1351,7 +1351,7 @@ Vector unit fetch queue
 The vector unit's program memory address was formed in the cycle of the issue decision (the
 branch to a loop start, the loop count, the sequential step and the restart behind a ``LOOP``
 all hung on ``fire``), and in the whole small build that path missed the clock. The front end
-is now a stage of its own (``czn_vpu_fetch``). The macro address comes from a fetch address
+is a stage of its own (``czn_vpu_fetch``). The macro address comes from a fetch address
 register, and each read is decided from registers: a read is made while the issue register, a
 two-entry fetch queue and the read in flight leave room for its instruction. Back edges are
 taken at the read, as before. The loop registers are loaded by a narrow form of the ``LOOP``
@@ -1720,7 +1720,7 @@ format, and then, for each of the 32 lanes, how far the element lies below the f
 smallest normal, its rounding shift with the clamp and its exponent field, all in one cycle.
 That is three or four adds in series with the scale fanned out to every lane, and it failed by
 -206.0 ps in ``make synth-czn_npu_small`` (``u_rows.r1_fmt_q`` to ``u_rows.u_block.a_elem_q``). We
-now register the scale, the scale plus the format's emin (``s_limit_q``) and the format's shift
+register the scale, the scale plus the format's emin (``s_limit_q``) and the format's shift
 constant once per block in a new first stage, beside the row's elements. The next stage has a
 single subtract per lane from those registers, and its shift add is five bits wide because a
 shift past ``SHIFT_MAX`` is clamped anyway. Every block now leaves the block one cycle later,
@@ -1902,7 +1902,7 @@ review found no fault. It ran nothing of its own and relies on the runs listed a
 Per-semaphore take selects
 --------------------------
 
-Each semaphore count now picks its next value by its own four-bit take select, the dispatch
+Each semaphore count picks its next value by its own four-bit take select, the dispatch
 take ANDed with the rings whose registered head selects wait on that semaphore, and takes the
 overflow decision only where its staged increment is nonzero. A reviewer who had no part in
 the change read the diff of ``czn_cmd_sem``, its checker, the bind file and the order proof's
@@ -2023,7 +2023,7 @@ other top-level cases were not run for the review.
 Scratchpad request queues
 -------------------------
 
-Every scratchpad port now enters through a two-entry request queue with a registered ready,
+Every scratchpad port enters through a two-entry request queue with a registered ready,
 returns a grant pulse, and the arbiter ranks the queue heads in one total order in which the
 operand fetch ports lead only while urgent. The operand fetch reads its scales through an
 eleventh port. A reviewer who had no part in the change read the requirements, the
@@ -2265,7 +2265,7 @@ its peak, and sparse and dense slots back to back.
 Reduction hold, head read flag, bias check and failed-job bursts
 ----------------------------------------------------------------
 
-Four faults seen at the top level were mended in their units: the reduction unit now holds
+Four faults seen at the top level were mended in their units: the reduction unit holds
 issue 9 and 10 cycles after another reduction, the command unit takes a completion's ``irq``
 bit and signals only from a head whose read returned OKAY, the operand fetch walk refuses a
 bias address that is not a multiple of 4 under either output type, and the DMA keeps the bursts
