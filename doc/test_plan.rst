@@ -290,11 +290,11 @@ are started, to that point. The whole area
 of the runs is stored to DRAM and compared with the model, and the generator also replays the
 programs in plain program order on a byte array and stops if the model disagrees.
 
-On the released design that span is 5,649 to 6,103 cycles on the small build and 4,707 to 5,016
-on the large one (``make build/test/top/run_<case>.result`` and its ``top_large`` form, with the
-seeds of ``make test``). Copies of the four cases
+On an earlier RTL, before the scratchpad's request queues, that span was 5,649 to 6,103 cycles
+on the small build and 4,707 to 5,016 on the large one (``make build/test/top/run_<case>.result``
+and its ``top_large`` form, with the seeds of ``make test``), and copies of the four cases
 without the streams, run with the same seeds, took 267 to 412 cycles less (5 to 10%), so the
-vector unit's ports do lose turns to the DMA. The cases cannot tell how often a request waited
+vector unit's ports do lose turns to the DMA. The spans have not been taken again. The cases cannot tell how often a request waited
 behind the other port or whether a wrong order came close. The ``vpu`` bench and
 ``czn_vpu_chk`` look at that.
 
@@ -340,9 +340,8 @@ Each run is also a whole top-level case checked against the model. ``make perf-s
 if the grid is busy at least 95% of the span and the DMA moves at least 95% of its grid-idle
 rate in each direction, the latter measured by a run of the same generator without the GEMM
 jobs. A missing counter read, a missing grid-idle figure or a log line that the make rule cannot
-read fails the run. On the released design the grid reaches 99.40% at 256 x 256 x 512 while the
-DMA moves 0.680 beats per cycle each way against 0.992 with the grid idle (68.5%), so ``make
-perf-spm`` fails there, as the known-issues list expects.
+read fails the run. The grid reaches its target while the DMA does not (performance document,
+"Results"), so ``make perf-spm`` fails, as the known-issues list expects.
 
 Training step
 -------------
