@@ -414,8 +414,9 @@ the ``sem`` task no longer passes (it ends undecided, naming the assertion).
 The command unit is proved in pieces. ``cmd_order`` takes ring heads and register state as free
 inputs, so its results hold for any prefetch and register behaviour. ``cmd_fetch`` and
 ``cmd_regs`` prove those units under the rules listed above, but the pieces are not proved
-together. The engine job queues (``czn_fifo``) are covered only through their pointer lemmas
-and the ``formal_jobs_stable`` property, not as a queue that keeps its tags in order.
+together. The engine job queues (``czn_head_fifo``) are covered only through their lemma that
+ties the head's valid flag to the level and the ``formal_jobs_stable`` property, not as a queue
+that keeps its tags in order.
 
 The command unit's clock gates are not in these proofs. The solver does not take a clock made
 by logic, so the cmd proofs and the completion response proof of mutant row 8 read

@@ -344,8 +344,8 @@ module czn_cmd_order_formal
   end
 
   // Induction lemmas
-  // FIFO pointers agree with the level, and the record queues agree with the responses still
-  // owed. They are asserted like the properties, so none of them is assumed.
+  // FIFO pointers and job queue heads agree with the level, and the record queues agree with the
+  // responses still owed. They are asserted like the properties, so none of them is assumed.
   localparam int unsigned WAIT_PTR_W = $clog2(RECORD_OUTSTANDING);
 
   logic records_consistent;
@@ -355,10 +355,9 @@ module czn_cmd_order_formal
       logic [1:0] level;
       level = u_dispatch.g_queue[e].u_queue.level_q;
       if (rst_n) begin
-        lemma_queue_pointers :
+        lemma_queue_head :
         assert ((level <= 2'd2) &&
-                (u_dispatch.g_queue[e].u_queue.write_ptr_q ==
-                 1'(u_dispatch.g_queue[e].u_queue.read_ptr_q + level)));
+                (u_dispatch.g_queue[e].u_queue.head_valid_q == (level != 2'd0)));
       end
     end
   end

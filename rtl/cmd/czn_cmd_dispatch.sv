@@ -285,7 +285,8 @@ module czn_cmd_dispatch
         .gated_clk  (queue_clk[e])
     );
 
-    czn_fifo #(
+    // The job port leaves the unit from the head register, with no read mux in front of it.
+    czn_head_fifo #(
         .WIDTH($bits(job_t)),
         .DEPTH(ENGINE_QUEUE_DEPTH)
     ) u_queue (

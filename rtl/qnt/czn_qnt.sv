@@ -181,7 +181,8 @@ module czn_qnt
     push_job.col_wait = start && body.col_en;
   end
 
-  czn_fifo #(
+  // The done port is driven from the head register, with no read mux in front of it.
+  czn_head_fifo #(
       .WIDTH($bits(job_entry_t)),
       .DEPTH(JOBS)
   ) u_jobs (
