@@ -34,9 +34,14 @@ Levels
        instruction set, FP32 lane operations against softfloatpy, BF16 operations against
        exact rationals, exp2, reciprocal and reciprocal square root within 2 ulp of NumPy
        float64 over whole binades.
-   * - ``fifo``, ``skid``, ``ram``
+   * - ``fifo``, ``head_fifo``, ``skid``, ``ram``
      - Queue and memory models in the bench
-     - Shared FIFO, register slice and RAM wrapper shapes, with backpressure and reset.
+     - Shared FIFO, FIFO with a head register, register slice and RAM wrapper shapes, with
+       backpressure and reset. The ``head_fifo`` bench checks the ready, valid and level of
+       the port against its model in every cycle, offers a push in the cycle a reset is
+       released, and requires every depth to reach each way a word can take (a push into an
+       empty queue, a push beside the pop of the last word, a push behind the head, a refill
+       of the head with and without a push).
    * - ``cmd``
      - The bench's model of the ring, semaphore and completion rules
      - Registers, semaphores at 0, 1, 254 and 255 with host deltas in the cycle of a dispatch
