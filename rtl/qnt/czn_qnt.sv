@@ -219,6 +219,7 @@ module czn_qnt
   ) u_reader (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .offer                 (cmd_quant_job_valid),
       .start                 (start),
       .body                  (body),
       .busy                  (reader_busy),

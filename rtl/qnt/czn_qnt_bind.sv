@@ -38,6 +38,7 @@ bind czn_qnt czn_qnt_chk u_qnt_chk (
     .next_pair_held(u_reader.next_pair_q == u_reader.next_pair),
     .after_pair_held(u_reader.after_pair_q == u_reader.after_pair),
     .read_start(start),
+    .read_load(u_reader.load),
     .read_issue(u_reader.issue),
     .row_blocks_of_read_job(((u_row_queue.u_wqueue_chk.slot_job ~^
         {czn_qnt_pkg::ROW_QUEUE_DEPTH{u_reader.job_q}}) & u_row_queue.slot_valid_q) != '0),

@@ -42,6 +42,7 @@ module czn_qnt_chk
     input logic                             next_pair_held,
     input logic                             after_pair_held,
     input logic                             read_start,
+    input logic                             read_load,
     input logic                             read_issue,
     input logic                             row_blocks_of_read_job,
     input logic                             pair_valid,
@@ -149,6 +150,9 @@ spm_cmd_t
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'(RSP_DEPTH));
   assert_tag_room :
   assert property (@(posedge clk) disable iff (!rst_n) tag_room_held);
+  // Every start loads the job registers
+  assert_start_loads :
+  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> read_load);
   assert_next_pair :
   assert property (@(posedge clk) disable iff (!rst_n) read_active |-> next_pair_held);
   // The pair after next is a cycle late after a start

@@ -15,7 +15,8 @@ module czn_qnt_reader
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
-    // Job
+    // Job. A job is offered while its valid is high, and starts with start.
+    input  logic                           offer,
     input  logic                           start,
     // Reserved fields
     /* verilator lint_off UNUSEDSIGNAL */
@@ -148,6 +149,7 @@ module czn_qnt_reader
   logic tile_end;
   logic tile_row_end;
   logic job_end;
+  logic load;
   logic issue;
   logic pop;
   byte_addr_t src_tile_bytes;
@@ -353,7 +355,7 @@ module czn_qnt_reader
   assign after_pair = pair_of(source_next);
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (load) begin
       next_pair_q <= body.src_addr[WORD_SHIFT+BANK_SEL_W-1:WORD_SHIFT+1];
     end else if (issue) begin
       next_pair_q <= after_pair;
@@ -385,9 +387,14 @@ module czn_qnt_reader
     end
   end
 
+  // The job registers take the descriptor in every cycle a job is offered to an idle reader,
+  // whether or not it starts, so that their load enable does not wait for the job checks.
+  // Nothing reads them before the next start.
+  assign load = offer && !active_q;
+
   // Job constants
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (load) begin
       mode_q.fmt <= elem_fmt_e'(body.fmt);
       mode_q.src_bf16 <= body.src_bf16;
       mode_q.row_en <= body.row_en;
@@ -438,7 +445,7 @@ module czn_qnt_reader
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (load) begin
       place_q <= place_of(
           '0,
           '0,
@@ -456,7 +463,7 @@ module czn_qnt_reader
 
   // Walk: half, row, tile column, tile row
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (load) begin
       tile_row_q <= '0;
       tile_col_q <= '0;
       row_q <= '0;
