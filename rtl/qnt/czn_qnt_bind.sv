@@ -84,6 +84,7 @@ bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .offer_valid           (offer_valid),
     .offer_ready           (offer_ready),
     .offer_block           (offer_data.block),
+    .offer_scale_en        (offer_scale_en),
     .offer_scale_waddr     (offer_data.scale.waddr),
     .stage_banks           (stage_banks),
     .read_pair_valid       (read_stream),

@@ -84,13 +84,14 @@ module czn_qnt_wqueue
   logic pick_ready;
   logic pick_fire;
   qnt_block_t pick_block;
-  request_t pick_request;
   logic offer_valid;
   logic offer_ready;
+  logic offer_scale_en;
   request_t offer_data;
 
   logic scale_valid;
   logic scale_pop_q;
+  logic pick_scale;
   qnt_scale_t scale_head;
   // The scale queue never refuses a push, which the bound checker confirms
   /* verilator lint_off UNUSEDSIGNAL */
@@ -249,16 +250,16 @@ module czn_qnt_wqueue
   );
 
   // The scale side is zero without a scale word, so the port shows no stale word
-  always_comb begin
-    pick_request.block = pick_block;
-    pick_request.scale = (pick_block.has_scale && scale_valid) ? scale_head : '0;
-  end
+  assign pick_scale = pick_block.has_scale && scale_valid;
 
-  // Stage in front of the request register. Its data loads whenever it can move, so the load enable does
-  // not wait for the pick, and a stage without a pick holds zeros.
+  // Stage in front of the request register. Its data loads whenever it can move, so the load
+  // enable does not wait for the pick, and a stage without a pick holds a zero block.
+  // The stage takes the head scale word as it is and zeroes it on the way out, so the pick's
+  // scale select does not drive every scale bit of the stage in the pick's own cycle.
   if (LEAD) begin : g_stage
     logic stage_valid_q;
     request_t stage_q;
+    logic stage_scale_en_q;
     logic [BANKS-1:0] stage_banks_q;
     logic [BANKS-1:0] pick_banks;
     logic stage_ready;
@@ -287,17 +288,23 @@ module czn_qnt_wqueue
 
     always_ff @(posedge clk) begin
       if (stage_ready) begin
-        stage_q <= pick_request;
+        stage_q.block <= pick_block;
+        stage_q.scale <= scale_head;
+        stage_scale_en_q <= pick_scale;
       end
     end
 
     assign offer_valid = stage_valid_q;
-    assign offer_data  = stage_q;
+    assign offer_scale_en = stage_scale_en_q;
+    assign offer_data.block = stage_q.block;
+    assign offer_data.scale = stage_scale_en_q ? stage_q.scale : '0;
     assign stage_banks = stage_banks_q;
   end else begin : g_direct
-    assign pick_ready  = offer_ready;
+    assign pick_ready = offer_ready;
     assign offer_valid = pick_valid;
-    assign offer_data  = pick_request;
+    assign offer_scale_en = pick_scale;
+    assign offer_data.block = pick_block;
+    assign offer_data.scale = pick_scale ? scale_head : '0;
     assign stage_banks = '0;
   end
 

@@ -20,11 +20,12 @@ module czn_qnt_wqueue_chk
     input logic       [        DEPTH-1:0]            pick,
     input logic                                      pick_fire,
     input logic                                      pick_ready,
-    // Only a queue with a stage checks the offer side
+    // The offer side is checked in full only in a queue with a stage
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                                      offer_valid,
     input logic                                      offer_ready,
     input qnt_block_t                                offer_block,
+    input logic                                      offer_scale_en,
     input spm_waddr_t                                offer_scale_waddr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [        BANKS-1:0]            stage_banks,
@@ -225,6 +226,10 @@ module czn_qnt_wqueue_chk
   // with a scale word must not be picked in that cycle
   assert_scale_apart :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire && picked_has_scale |-> !scale_pop);
+  // The stage keeps its own flag for the scale word, which must match the staged block
+  assert_offer_scale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_valid |-> (offer_scale_en == offer_block.has_scale));
   assert_scale_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(scale_level) == ($countones(
       slot_has_scale
