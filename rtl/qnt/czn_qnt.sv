@@ -66,6 +66,7 @@ module czn_qnt
 
   localparam int unsigned JOBS = 2;
   localparam int unsigned BANKS = bank_count(BUILD);
+  localparam int unsigned ELEM_BANKS = build_elem_banks(BUILD);
   localparam int unsigned PAIR_SEL_W = $clog2(build_elem_banks(BUILD)) - 1;
   localparam int unsigned JOBS_W = $clog2(JOBS + 1);
 
@@ -90,11 +91,16 @@ module czn_qnt
   logic start;
 
   logic reader_busy;
-  logic read_stream;
-  logic [PAIR_SEL_W-1:0] read_next_pair;
-  logic [PAIR_SEL_W-1:0] read_after_pair;
-  logic row_read_stream;
-  logic [PAIR_SEL_W-1:0] row_read_pair;
+  logic ahead_busy;
+  logic ahead_stream;
+  logic [PAIR_SEL_W-1:0] ahead_next_pair;
+  logic [PAIR_SEL_W-1:0] ahead_after_pair;
+  logic row_ahead_stream;
+  logic [PAIR_SEL_W-1:0] row_ahead_pair;
+  logic [BANKS-1:0] row_read_banks;
+  logic [BANKS-1:0] col_read_banks;
+  logic [BANKS-1:0] row_read_banks_q;
+  logic [BANKS-1:0] col_read_banks_q;
   logic read_job;
   logic pair_valid;
   logic pair_ready;
@@ -117,7 +123,7 @@ module czn_qnt
 
   logic rows_room;
   logic rows_queue_room;
-  logic row_queue_wait_q;
+  logic row_queue_wait;
   logic rows_push;
   qnt_block_t rows_block;
   qnt_scale_t rows_scale;
@@ -223,9 +229,10 @@ module czn_qnt
       .start                 (start),
       .body                  (body),
       .busy                  (reader_busy),
-      .read_stream           (read_stream),
-      .read_next_pair        (read_next_pair),
-      .read_after_pair       (read_after_pair),
+      .ahead_busy            (ahead_busy),
+      .ahead_stream          (ahead_stream),
+      .ahead_next_pair       (ahead_next_pair),
+      .ahead_after_pair      (ahead_after_pair),
       .read_job              (read_job),
       .qnt_rd_spm_req_valid  (qnt_rd_spm_req_valid),
       .spm_qnt_rd_req_ready  (spm_qnt_rd_req_ready),
@@ -316,17 +323,31 @@ module czn_qnt
   // in the following cycle and reach the port beside the row pick, so the row queue keeps off
   // that read's pair instead. It must not do so while a row waits for room in the row queue
   // itself, because then the reader can only resume once the queue drains.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_queue_wait_q <= 1'b0;
-    end else begin
-      row_queue_wait_q <= lanes_valid && lanes_tag.mode.row_en && lanes_tag.row_end &&
-          !rows_queue_room;
+  // Both queues take the banks to keep off from registers, decoded from the reader's state a
+  // cycle ahead, so that each pick starts from flops.
+  assign row_queue_wait = lanes_valid && lanes_tag.mode.row_en && lanes_tag.row_end &&
+      !rows_queue_room;
+  assign row_ahead_stream = ahead_stream || (ahead_busy && !row_queue_wait);
+  assign row_ahead_pair = ahead_stream ? ahead_after_pair : ahead_next_pair;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      row_read_banks[bank] = row_ahead_stream && (bank < ELEM_BANKS) &&
+          (PAIR_SEL_W'(bank >> 1) == row_ahead_pair);
+      col_read_banks[bank] = ahead_stream && (bank < ELEM_BANKS) &&
+          (PAIR_SEL_W'(bank >> 1) == ahead_next_pair);
     end
   end
 
-  assign row_read_stream = read_stream || (reader_busy && !row_queue_wait_q);
-  assign row_read_pair = read_stream ? read_after_pair : read_next_pair;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_read_banks_q <= '0;
+      col_read_banks_q <= '0;
+    end else begin
+      row_read_banks_q <= row_read_banks;
+      col_read_banks_q <= col_read_banks;
+    end
+  end
 
   czn_qnt_wqueue #(
       .BUILD(BUILD),
@@ -341,8 +362,7 @@ module czn_qnt
       .push_scale            (rows_scale),
       .level                 (rows_level),
       .scale_level           (rows_scale_level),
-      .read_stream           (row_read_stream),
-      .read_pair             (row_read_pair),
+      .read_banks            (row_read_banks_q),
       .read_job              (read_job),
       .stage_banks           (rows_stage_banks),
       .other_banks           ('0),
@@ -372,8 +392,7 @@ module czn_qnt
       .push_scale            (cols_scale),
       .level                 (cols_level),
       .scale_level           (cols_scale_level),
-      .read_stream           (read_stream),
-      .read_pair             (read_next_pair),
+      .read_banks            (col_read_banks_q),
       .read_job              (read_job),
       .stage_banks           (cols_stage_banks),
       .other_banks           (rows_stage_banks),

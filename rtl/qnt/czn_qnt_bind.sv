@@ -1,6 +1,9 @@
 // Checker bind for the quantizer
 `ifndef SYNTHESIS
-bind czn_qnt czn_qnt_chk u_qnt_chk (
+bind czn_qnt czn_qnt_chk #(
+    .BANKS(BANKS),
+    .PAIR_SEL_W(PAIR_SEL_W)
+) u_qnt_chk (
     .clk(clk),
     .rst_n(rst_n),
     .quant_cmd_job_ready(quant_cmd_job_ready),
@@ -35,15 +38,22 @@ bind czn_qnt czn_qnt_chk u_qnt_chk (
     .outstanding(u_reader.outstanding),
     .tag_valid(u_reader.tag_valid),
     .read_active(u_reader.active_q),
-    .next_pair_held(u_reader.next_pair_q == u_reader.next_pair),
-    .after_pair_held(u_reader.after_pair_q == u_reader.after_pair),
+    .read_tag_room(u_reader.tag_room_q),
+    .read_next_pair(u_reader.next_pair),
+    .read_after_pair(u_reader.after_pair),
+    .ahead_busy(ahead_busy),
+    .ahead_stream(ahead_stream),
+    .ahead_next_pair(ahead_next_pair),
+    .ahead_after_pair(ahead_after_pair),
+    .ahead_row_wait(row_queue_wait),
+    .row_read_banks(row_read_banks_q),
+    .col_read_banks(col_read_banks_q),
     .read_start(start),
     .read_load(u_reader.load),
     .read_issue(u_reader.issue),
     .row_blocks_of_read_job(((u_row_queue.u_wqueue_chk.slot_job ~^
         {czn_qnt_pkg::ROW_QUEUE_DEPTH{u_reader.job_q}}) & u_row_queue.slot_valid_q) != '0),
-    .tag_room_held           ((!u_reader.tag_room_q || u_reader.tag_push_ready) &&
-        (u_reader.stream_q == (u_reader.active_q && u_reader.tag_room_q))),
+    .tag_room_held(!u_reader.tag_room_q || u_reader.tag_push_ready),
     .pair_valid(u_reader.pair_valid),
     .rows_level(rows_level),
     .rows_inflight(u_rows.inflight_q),
@@ -67,8 +77,7 @@ bind czn_qnt czn_qnt_chk u_qnt_chk (
 bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .DEPTH(DEPTH),
     .BANKS(BANKS),
-    .PAIR_SEL_W(PAIR_SEL_W),
-    .LEAD(LEAD)
+    .LEAD (LEAD)
 ) u_wqueue_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -79,6 +88,7 @@ bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .slots                 (slot_q),
     .slot_banks            (slot_banks_q),
     .pick                  (pick),
+    .pick_valid            (pick_valid),
     .pick_fire             (pick_fire),
     .pick_ready            (pick_ready),
     .offer_valid           (offer_valid),
@@ -87,8 +97,7 @@ bind czn_qnt_wqueue czn_qnt_wqueue_chk #(
     .offer_scale_en        (offer_scale_en),
     .offer_scale_waddr     (offer_data.scale.waddr),
     .stage_banks           (stage_banks),
-    .read_pair_valid       (read_stream),
-    .read_pair             (read_pair),
+    .read_banks            (read_banks),
     .read_job              (read_job),
     .other_banks           (other_banks),
     .level                 (level_q),

@@ -2,7 +2,10 @@
 module czn_qnt_chk
   import czn_pkg::*;
   import czn_qnt_pkg::*;
-(
+#(
+    parameter int unsigned BANKS = 20,
+    parameter int unsigned PAIR_SEL_W = 3
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             quant_cmd_job_ready,
@@ -39,8 +42,18 @@ module czn_qnt_chk
     input logic                             tag_valid,
     input logic                             read_active,
     input logic                             tag_room_held,
-    input logic                             next_pair_held,
-    input logic                             after_pair_held,
+    input logic                             read_tag_room,
+    // Bank pairs of the walk's next read and the read after it
+    input logic      [      PAIR_SEL_W-1:0] read_next_pair,
+    input logic      [      PAIR_SEL_W-1:0] read_after_pair,
+    // Reader state a cycle ahead, and the banks the write queues keep off
+    input logic                             ahead_busy,
+    input logic                             ahead_stream,
+    input logic      [      PAIR_SEL_W-1:0] ahead_next_pair,
+    input logic      [      PAIR_SEL_W-1:0] ahead_after_pair,
+    input logic                             ahead_row_wait,
+    input logic      [           BANKS-1:0] row_read_banks,
+    input logic      [           BANKS-1:0] col_read_banks,
     input logic                             read_start,
     input logic                             read_load,
     input logic                             read_issue,
@@ -148,17 +161,64 @@ spm_cmd_t
   assert property (@(posedge clk) disable iff (!rst_n) spm_qnt_rd_rsp_valid |-> response_room);
   assert_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 4'(RSP_DEPTH));
-  assert_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_room_held);
   // Every start loads the job registers
   assert_start_loads :
   assert property (@(posedge clk) disable iff (!rst_n) read_start |-> read_load);
+
+  // The reader's guesses as the write queues hold them, taken here from the same state a cycle
+  // ahead, and checked against the walk
+  logic seen_busy_q;
+  logic seen_stream_q;
+  logic seen_row_wait_q;
+  logic [PAIR_SEL_W-1:0] seen_next_pair_q;
+  logic [PAIR_SEL_W-1:0] seen_after_pair_q;
+  logic [BANKS-1:0] row_banks_expected;
+  logic [BANKS-1:0] col_banks_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_busy_q <= 1'b0;
+      seen_stream_q <= 1'b0;
+      seen_row_wait_q <= 1'b0;
+      seen_next_pair_q <= '0;
+      seen_after_pair_q <= '0;
+    end else begin
+      seen_busy_q <= ahead_busy;
+      seen_stream_q <= ahead_stream;
+      seen_row_wait_q <= ahead_row_wait;
+      seen_next_pair_q <= ahead_next_pair;
+      seen_after_pair_q <= ahead_after_pair;
+    end
+  end
+
+  // The row queue keeps off the read after next while the reader streams, and the next read
+  // while it is held, unless a row waits for room in the row queue
+  always_comb begin
+    logic row_stream;
+    logic [PAIR_SEL_W-1:0] row_pair;
+    row_stream = seen_stream_q || (seen_busy_q && !seen_row_wait_q);
+    row_pair   = seen_stream_q ? seen_after_pair_q : seen_next_pair_q;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      row_banks_expected[bank] = row_stream && (bank < (BANKS - SCALE_BANKS)) &&
+          ((bank >> 1) == int'(row_pair));
+      col_banks_expected[bank] = seen_stream_q && (bank < (BANKS - SCALE_BANKS)) &&
+          ((bank >> 1) == int'(seen_next_pair_q));
+    end
+  end
+
+  assert_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_room_held &&
+      (seen_busy_q == read_active) && (seen_stream_q == (read_active && read_tag_room)));
   assert_next_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) read_active |-> next_pair_held);
+  assert property (@(posedge clk) disable iff (!rst_n) read_active |->
+      (seen_next_pair_q == read_next_pair));
   // The pair after next is a cycle late after a start
   assert_after_pair :
   assert property (@(posedge clk) disable iff (!rst_n) read_active && !read_started_q |->
-      after_pair_held);
+      (seen_after_pair_q == read_after_pair));
+  assert_read_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (row_read_banks == row_banks_expected) && (col_read_banks == col_banks_expected));
   // That stale cycle is safe only while no row block of the reader's job is queued
   assert_after_pair_unused :
   assert property (@(posedge clk) disable iff (!rst_n) read_active && read_started_q |->

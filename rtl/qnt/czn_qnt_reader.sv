@@ -3,9 +3,9 @@
 // output addresses of its row and tile, and its data joins the tag when it
 // returns, in push order. Read data can't be refused, so a read is issued only
 // while the tag queue has room, and the data queue is as deep as the tag queue.
-// The request register drives the port, and the bank pair of the walk's next
-// read goes to the write queues, which keep their blocks off it while the
-// reader streams.
+// The request register drives the port. The bank pairs of the walk's next
+// reads go to the write queues a cycle ahead, and the queues register them and
+// keep their blocks off them while the reader streams.
 module czn_qnt_reader
   import czn_pkg::*;
   import czn_qnt_pkg::*;
@@ -23,11 +23,12 @@ module czn_qnt_reader
     input  quant_body_t                    body,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                           busy,
-    // Bank pairs of the reads at the port in one and in two cycles while the reader streams,
-    // and the job bit of its reads
-    output logic                           read_stream,
-    output logic        [  PAIR_SEL_W-1:0] read_next_pair,
-    output logic        [  PAIR_SEL_W-1:0] read_after_pair,
+    // Next cycle's state for the write queues' registers: busy, streaming, and the bank pairs
+    // of the reads at the port in one and in two cycles from then. Also the job bit of the reads.
+    output logic                           ahead_busy,
+    output logic                           ahead_stream,
+    output logic        [  PAIR_SEL_W-1:0] ahead_next_pair,
+    output logic        [  PAIR_SEL_W-1:0] ahead_after_pair,
     output logic                           read_job,
     // Source reads
     output logic                           qnt_rd_spm_req_valid,
@@ -96,14 +97,12 @@ module czn_qnt_reader
   logic tag_room;
   logic [OUTSTANDING_W-1:0] tags_q;
   logic [OUTSTANDING_W-1:0] tags_next;
-  logic stream_q;
   logic active_next;
   logic next_valid;
   spm_waddr_t next_addr;
   logic request_valid_q;
   spm_waddr_t request_addr_q;
   logic request_load;
-  logic [PAIR_SEL_W-1:0] next_pair_q;
   // Reads due per cycle and the queue states are only for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic tag_push_ready;
@@ -221,9 +220,9 @@ module czn_qnt_reader
   // While the reader may issue, the read at the port next cycle is the walk's next read, if the
   // one there now is pushed. Reads and writes pushed in the same cycle reach the heads of their
   // request queues together, so a write at its port beside a read on other banks is granted
-  // beside it. The writers take the guess from flops, so that they need not wait for the issue
-  // or for ready. A wrong guess costs a cycle, never a block. The row queue picks a cycle ahead
-  // of its port, so it gets the read after that one, also from a flop.
+  // beside it. The writers take the guess from flops that we fill a cycle ahead, so that they
+  // need not wait for the issue or for ready. A wrong guess costs a cycle, never a block. The row
+  // queue picks a cycle ahead of its port, so it gets the read after that one, also from a flop.
   typedef struct packed {
     byte_addr_t line;
     byte_addr_t tile;
@@ -276,18 +275,10 @@ module czn_qnt_reader
   logic [STEPS-1:0][PAIR_SEL_W-1:0] step_later_pair;
   step_e step;
   logic [PAIR_SEL_W-1:0] after_pair;
-  logic [PAIR_SEL_W-1:0] after_pair_q;
-  // next_pair is for the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [PAIR_SEL_W-1:0] next_pair;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign next_pair = next_addr[BANK_SEL_W-1:1];
-
-  assign read_stream = stream_q;
-  assign read_next_pair = next_pair_q;
-  assign read_after_pair = after_pair_q;
-  assign read_job = job_q;
+  assign read_job  = job_q;
 
   // Source pairs of the next two reads
   always_comb begin
@@ -354,22 +345,13 @@ module czn_qnt_reader
 
   assign after_pair = pair_of(source_next);
 
-  always_ff @(posedge clk) begin
-    if (load) begin
-      next_pair_q <= body.src_addr[WORD_SHIFT+BANK_SEL_W-1:WORD_SHIFT+1];
-    end else if (issue) begin
-      next_pair_q <= after_pair;
-    end
-  end
+  assign ahead_next_pair = load ? body.src_addr[WORD_SHIFT+BANK_SEL_W-1:WORD_SHIFT+1] :
+      issue ? after_pair : next_pair;
 
   // The pair after next is taken from the walk registers, so it is stale in the cycle after a
   // start. That keeps the descriptor out of its path, and no block of a new job can be queued
   // that early.
-  always_ff @(posedge clk) begin
-    if (active_q) begin
-      after_pair_q <= issue ? step_later_pair[step] : after_pair;
-    end
-  end
+  assign ahead_after_pair = issue ? step_later_pair[step] : after_pair;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -569,7 +551,7 @@ module czn_qnt_reader
   // register so that a read issues from flops. Like the queue's own ready it is low in the cycle
   // reset is released. A tag is freed in the cycle its pair leaves, not when it moves into the
   // output slice, so every read with a tag fits the data queue.
-  // The writers' guess that the reader streams is a copy of active_q && tag_room_q.
+  // The writers' guess that the reader streams is active_q && tag_room_q, passed a cycle ahead.
   assign tags_next = tags_q + OUTSTANDING_W'(issue) - OUTSTANDING_W'(pop);
   assign tag_room = (tags_next < OUTSTANDING_W'(RSP_DEPTH));
   assign active_next = start || (active_q && !(issue && job_end));
@@ -578,13 +560,14 @@ module czn_qnt_reader
     if (!rst_n) begin
       tags_q     <= '0;
       tag_room_q <= 1'b0;
-      stream_q   <= 1'b0;
     end else begin
       tags_q     <= tags_next;
       tag_room_q <= tag_room;
-      stream_q   <= active_next && tag_room;
     end
   end
+
+  assign ahead_busy = active_next;
+  assign ahead_stream = active_next && tag_room;
   assign outstanding = OUTSTANDING_W'(tag_queue_level) + OUTSTANDING_W'(tag_valid)
       + OUTSTANDING_W'(!tag_slice_ready);
 

@@ -19,7 +19,6 @@ module czn_qnt_wqueue
     // Keep off the banks of the other queue's staged block
     parameter bit OTHER = 1'b0,
     localparam int unsigned BANKS = czn_qnt_pkg::bank_count(BUILD),
-    localparam int unsigned PAIR_SEL_W = $clog2(czn_pkg::build_elem_banks(BUILD)) - 1,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input  logic                           clk,
@@ -31,8 +30,7 @@ module czn_qnt_wqueue
     output logic       [      LEVEL_W-1:0] level,
     output logic       [SCALE_LEVEL_W-1:0] scale_level,
     // Banks to keep off: the reader's for blocks of its own job, the other queue's stage for all
-    input  logic                           read_stream,
-    input  logic       [   PAIR_SEL_W-1:0] read_pair,
+    input  logic       [        BANKS-1:0] read_banks,
     input  logic                           read_job,
     output logic       [        BANKS-1:0] stage_banks,
     input  logic       [        BANKS-1:0] other_banks,
@@ -168,8 +166,7 @@ module czn_qnt_wqueue
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
       logic read_free;
-      read_free = (slot_q[slot].job != read_job) || !read_stream ||
-          (slot_q[slot].waddr[BANK_SEL_W-1:1] != read_pair);
+      read_free = (slot_q[slot].job != read_job) || ((slot_banks_q[slot] & read_banks) == '0);
       eligible[slot] = slot_valid_q[slot] && order_ok_q[slot] && !clash[slot] && read_free;
     end
     for (int slot = 0; slot < DEPTH; slot++) begin
@@ -186,7 +183,8 @@ module czn_qnt_wqueue
     end
   end
 
-  assign pick_valid = |pick;
+  // The age order is total, so some slot is picked whenever one is eligible
+  assign pick_valid = |eligible;
   assign pick_fire = pick_valid && pick_ready;
   assign taken = pick_fire ? pick : '0;
 

@@ -5,7 +5,6 @@ module czn_qnt_wqueue_chk
 #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned BANKS = 20,
-    parameter int unsigned PAIR_SEL_W = 3,
     parameter bit LEAD = 1'b0,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
@@ -18,6 +17,7 @@ module czn_qnt_wqueue_chk
     input qnt_block_t [        DEPTH-1:0]            slots,
     input logic       [        DEPTH-1:0][BANKS-1:0] slot_banks,
     input logic       [        DEPTH-1:0]            pick,
+    input logic                                      pick_valid,
     input logic                                      pick_fire,
     input logic                                      pick_ready,
     // The offer side is checked in full only in a queue with a stage
@@ -29,8 +29,7 @@ module czn_qnt_wqueue_chk
     input spm_waddr_t                                offer_scale_waddr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [        BANKS-1:0]            stage_banks,
-    input logic                                      read_pair_valid,
-    input logic       [   PAIR_SEL_W-1:0]            read_pair,
+    input logic       [        BANKS-1:0]            read_banks,
     input logic                                      read_job,
     input logic       [        BANKS-1:0]            other_banks,
     input logic       [      LEVEL_W-1:0]            level,
@@ -65,7 +64,6 @@ module czn_qnt_wqueue_chk
   logic [DEPTH-1:0] oldest;
   logic [BANKS-1:0] oldest_banks;
   logic oldest_job;
-  logic [BANKS-1:0] read_banks;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BANKS-1:0] offer_banks;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -79,14 +77,6 @@ module czn_qnt_wqueue_chk
   end
 
   assign checks_off = !rst_n || !settled_q;
-
-  // Banks of the read at the port next cycle, two neighbours in the element store
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      read_banks[bank] = read_pair_valid && (bank < (BANKS - SCALE_BANKS)) &&
-          ((bank >> 1) == int'(read_pair));
-    end
-  end
 
   // Banks of the block offered to the request register, its element word and any scale word
   always_comb begin
@@ -181,6 +171,9 @@ module czn_qnt_wqueue_chk
   assert_scale_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pick != '0) && picked_has_scale |-> ((picked_elders & slot_has_scale) == '0));
+  // The queue's valid comes from the eligible slots, not from the pick
+  assert_pick_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid == (pick != '0));
   assert_pick_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> pick_ready && (pick != '0));
 
