@@ -5,7 +5,6 @@ module czn_qnt_wqueue_chk
 #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned BANKS = 20,
-    parameter int unsigned PAIR_SEL_W = 3,
     parameter bit LEAD = 1'b0,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
@@ -18,18 +17,19 @@ module czn_qnt_wqueue_chk
     input qnt_block_t [        DEPTH-1:0]            slots,
     input logic       [        DEPTH-1:0][BANKS-1:0] slot_banks,
     input logic       [        DEPTH-1:0]            pick,
+    input logic                                      pick_valid,
     input logic                                      pick_fire,
     input logic                                      pick_ready,
-    // Only a queue with a stage checks the offer side
+    // The offer side is checked in full only in a queue with a stage
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                                      offer_valid,
     input logic                                      offer_ready,
     input qnt_block_t                                offer_block,
+    input logic                                      offer_scale_en,
     input spm_waddr_t                                offer_scale_waddr,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [        BANKS-1:0]            stage_banks,
-    input logic                                      read_pair_valid,
-    input logic       [   PAIR_SEL_W-1:0]            read_pair,
+    input logic       [        BANKS-1:0]            read_banks,
     input logic                                      read_job,
     input logic       [        BANKS-1:0]            other_banks,
     input logic       [      LEVEL_W-1:0]            level,
@@ -64,7 +64,6 @@ module czn_qnt_wqueue_chk
   logic [DEPTH-1:0] oldest;
   logic [BANKS-1:0] oldest_banks;
   logic oldest_job;
-  logic [BANKS-1:0] read_banks;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BANKS-1:0] offer_banks;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -78,14 +77,6 @@ module czn_qnt_wqueue_chk
   end
 
   assign checks_off = !rst_n || !settled_q;
-
-  // Banks of the read at the port next cycle, two neighbours in the element store
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      read_banks[bank] = read_pair_valid && (bank < (BANKS - SCALE_BANKS)) &&
-          ((bank >> 1) == int'(read_pair));
-    end
-  end
 
   // Banks of the block offered to the request register, its element word and any scale word
   always_comb begin
@@ -180,6 +171,9 @@ module czn_qnt_wqueue_chk
   assert_scale_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pick != '0) && picked_has_scale |-> ((picked_elders & slot_has_scale) == '0));
+  // The queue's valid comes from the eligible slots, not from the pick
+  assert_pick_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid == (pick != '0));
   assert_pick_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> pick_ready && (pick != '0));
 
@@ -225,6 +219,10 @@ module czn_qnt_wqueue_chk
   // with a scale word must not be picked in that cycle
   assert_scale_apart :
   assert property (@(posedge clk) disable iff (!rst_n) pick_fire && picked_has_scale |-> !scale_pop);
+  // The stage keeps its own flag for the scale word, which must match the staged block
+  assert_offer_scale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_valid |-> (offer_scale_en == offer_block.has_scale));
   assert_scale_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(scale_level) == ($countones(
       slot_has_scale
