@@ -250,9 +250,9 @@ module czn_dma_store
       .level     ()
   );
 
-  // The packer and the transposer take their settings from flops, because both decode
-  // them into the packer's buffer select in the cycle they are used. A skid holds two
-  // jobs like the other job queues and adds no latency.
+  // The packer and the transposer take their settings from flops, because each decodes
+  // them into a wide select in the cycle they are used. A skid holds two jobs like the
+  // other job queues and adds no latency.
   czn_skid #(
       .WIDTH($bits(dma_xform_t))
   ) u_pack_skid (
@@ -400,6 +400,27 @@ module czn_dma_store
       .out_tag    (packed_tag)
   );
 
+  // The transposer's ready follows its settings and the packer turns its own ready into
+  // the select of every buffer bit, so a register slice between them gives the packer a
+  // ready from flops. It costs a cycle of latency and no rate.
+  logic xpose_in_valid;
+  logic xpose_in_ready;
+  logic [DATA_W-1:0] xpose_in_data;
+  dma_chunk_tag_t xpose_in_tag;
+
+  czn_skid #(
+      .WIDTH(DATA_W + $bits(dma_chunk_tag_t))
+  ) u_packed_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (packed_valid),
+      .in_ready (packed_ready),
+      .in_data  ({packed_data, packed_tag}),
+      .out_valid(xpose_in_valid),
+      .out_ready(xpose_in_ready),
+      .out_data ({xpose_in_data, xpose_in_tag})
+  );
+
   czn_dma_xpose #(
       .BYTES(BYTES),
       .STORE(1'b1)
@@ -409,10 +430,10 @@ module czn_dma_store
       .xform_valid(xpose_valid),
       .xform_ready(xpose_ready),
       .xform      (xpose_xform),
-      .in_valid   (packed_valid),
-      .in_ready   (packed_ready),
-      .in_data    (packed_data),
-      .in_tag     (packed_tag),
+      .in_valid   (xpose_in_valid),
+      .in_ready   (xpose_in_ready),
+      .in_data    (xpose_in_data),
+      .in_tag     (xpose_in_tag),
       .out_valid  (xposed_valid),
       .out_ready  (xposed_ready),
       .out_data   (xposed_data),
