@@ -117,4 +117,17 @@ bind czn_dma_xpose czn_dma_xpose_chk #(
     .turn_out_ready       (turn_out_ready),
     .turn_out_data        (turn_out_data)
 );
+
+bind czn_dma_unpack czn_dma_unpack_chk #(
+    .LEVEL_W(LEVEL_W)
+) u_unpack_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .xform_valid  (xform_valid),
+    .step         (step),
+    .need         (need),
+    .level        (level_q),
+    .level_shifted(level_shifted_q),
+    .level_full   (level_full_q)
+);
 `endif

@@ -54,6 +54,9 @@ module czn_dma_unpack
   logic emit_last;
   logic [LEVEL_W-1:0] level_after;
   logic [LEVEL_W-1:0] level_shifted;
+  logic [LEVEL_W-1:0] level_next;
+  logic [LEVEL_W-1:0] level_shifted_q;
+  logic level_full_q;
   logic [BUF_BYTES*8-1:0] buffer_shifted;
   logic [BUF_BYTES*8-1:0] buffer_kept_in;
   logic [BUF_BYTES*8-1:0] buffer_shifted_in;
@@ -84,7 +87,7 @@ module czn_dma_unpack
 
   // Output side: the last chunk of a row waits for the whole input row
   assign emit = xform_valid && !bypass && out_free &&
-      (emit_last ? in_done_q : (in_done_q || (level_q >= need)));
+      (emit_last ? in_done_q : (in_done_q || level_full_q));
   assign xform_ready = bypass ? (in_fire && in_tag.job_last) :
       (emit && emit_last && row_job_last_q);
 
@@ -121,13 +124,14 @@ module czn_dma_unpack
   // Buffer update
   // Both outcomes of emit are built in parallel, because emit follows the
   // downstream ready and arrives late
-  assign level_shifted = (level_q > step) ? level_q - step : '0;
+  assign level_shifted = level_shifted_q;
   assign buffer_shifted = buffer_q >> {step, 3'b000};
   assign buffer_kept_in = (buffer_q & ~(place_mask << {level_q, 3'b000})) |
       ((BUF_BYTES * 8)'(in_data) << {level_q, 3'b000});
   assign buffer_shifted_in = (buffer_shifted & ~(place_mask << {level_shifted, 3'b000})) |
       ((BUF_BYTES * 8)'(in_data) << {level_shifted, 3'b000});
   assign level_after = emit ? level_shifted : level_q;
+  assign level_next = level_after + (in_fire ? LEVEL_W'(BYTES) : LEVEL_W'(0));
 
   always_comb begin
     if (emit) begin
@@ -137,9 +141,14 @@ module czn_dma_unpack
     end
   end
 
+  // The level after a step and the emit test are registered with the level, so the settings
+  // are not decoded in front of every byte select of the buffer. A row ends at level zero,
+  // where both are zero for any settings, so a new job's settings are never needed early.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_q   <= '0;
+      level_q <= '0;
+      level_shifted_q <= '0;
+      level_full_q <= 1'b0;
       in_done_q <= 1'b0;
       started_q <= 1'b0;
       out_valid <= 1'b0;
@@ -148,12 +157,16 @@ module czn_dma_unpack
         out_valid <= emit || (bypass && in_fire);
       end
       if (emit && emit_last) begin
-        level_q   <= '0;
+        level_q <= '0;
+        level_shifted_q <= '0;
+        level_full_q <= 1'b0;
         in_done_q <= 1'b0;
         started_q <= 1'b0;
       end else begin
         if (!bypass && (emit || in_fire)) begin
-          level_q   <= level_after + (in_fire ? LEVEL_W'(BYTES) : LEVEL_W'(0));
+          level_q <= level_next;
+          level_shifted_q <= (level_next > step) ? level_next - step : '0;
+          level_full_q <= (level_next >= need);
           started_q <= 1'b1;
         end
         if (!bypass && in_fire && in_tag.row_last) begin

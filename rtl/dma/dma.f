@@ -21,4 +21,5 @@ rtl/dma/czn_dma_path_chk.sv
 rtl/dma/czn_dma_spm_rd_chk.sv
 rtl/dma/czn_dma_spm_wr_chk.sv
 rtl/dma/czn_dma_xpose_chk.sv
+rtl/dma/czn_dma_unpack_chk.sv
 rtl/dma/czn_dma_bind.sv
