@@ -122,11 +122,10 @@ is undecided or times out. Each task is a make job of its own
 ``make -j`` spreads the tasks of all configurations over the cores. The ``SBY_JOBS`` setting of
 the runs below capped the tasks of one configuration before tasks became make jobs. The DMA rows come from one run of ``make -j2 formal SBY_JOBS=1``,
 which passed all eight configurations in 10 minutes of wall-clock time on the shared machine,
-except the two cover rows, which come from the btormc runs described below.
+except the four ``dma_bursts_bmc`` rows, which come from one run of ``make -j2
+formal-dma_bursts_bmc formal-dma_ports formal-dma_load_synthetic`` beside other jobs.
 The longest task, ``writes_bmc``, sets the time of ``make formal`` when every configuration
-runs at once. The times of the four ``dma_bursts_bmc`` rows were taken at the bound of 26. At
-the bound of 28 the whole configuration passed in one run of 1,129 s, whose task times were not
-taken apart. The ``spm_arb`` rows come from one run of ``make -j6 formal-spm_arb`` on the arbiter with
+runs at once. The ``spm_arb`` rows come from one run of ``make -j6 formal-spm_arb`` on the arbiter with
 the request queues, beside other jobs, 791 s of CPU time in all (140 s before the queues).
 Planted faults on copies of the queue, arbiter and checker (distance left out of a class, the
 classes reordered, the claim rule of the first plan, held banks ignored, urgent heads that do
@@ -265,13 +264,15 @@ on boolector.
      - 102 (76)
      - both reached in step 20
    * - ``czn_dma_chk`` read side (read limit, R balance, load done after its last R beat, AR
-       within 16 beats and one 4 KiB page, busy and outstanding flags, jobs tracked) and the
-       load engine's ``formal_row_framing``, loads only
+       within 16 beats and one 4 KiB page, busy and outstanding flags, jobs tracked), the
+       load engine's ``formal_row_framing`` and ``czn_dma_unpack_chk`` (registered level
+       after a step and emit test, empty between jobs, met trivially since no job is
+       packed), loads only
      - dma
      - ``dma_bursts_bmc`` ``reads_bmc``
      - abc bmc3
      - bounded, 28
-     - 332 (292)
+     - 315 (326)
      - passed
    * - ``czn_dma_chk`` write side (write limit, B balance, W after AW, W beats per burst,
        store done after its last B response, AW shape, busy and outstanding flags, jobs
@@ -281,22 +282,22 @@ on boolector.
      - ``dma_bursts_bmc`` ``writes_bmc``
      - abc bmc3
      - bounded, 28
-     - 531 (611)
+     - 514 (517)
      - passed
    * - A load job that issued a read burst reports done
      - dma
      - ``dma_bursts_bmc`` ``reads_cover``
      - btor btormc
      - cover, 28
-     - 170 (177)
+     - 187 (185)
      - reached in step 26
    * - A store job that issued a write burst reports done
      - dma
      - ``dma_bursts_bmc`` ``writes_cover``
      - btor btormc
      - cover, 28
-     - 150 (141)
-     - reached in step 26 since the scratchpad's request queues (25 before)
+     - 129 (135)
+     - reached in step 27
    * - Queue and arbiter checks: no overlap, no grant without a head or on a held bank, one
        top port, the turn holder granted in its second cycle, a head granted within 21 cycles
        and a request within 43 of its push, queues that keep push order with nothing lost or
@@ -431,8 +432,8 @@ store done after its last B response, W beats per burst, burst shape, busy flags
 framing) are checked by ``dma_bursts_bmc`` to a bound of 28 steps, with small jobs, one per
 engine at a time, and reads and writes in separate runs. A job passes the decoder, the walkers,
 the burst splitter, the AXI round trip and the data path to the scratchpad before its done, so
-a load job that issued a burst first reports done in step 26 and so does a store job, as the
-cover tasks show. The bound was 26 before the scratchpad's request queues added a cycle to
+a load job that issued a burst first reports done in step 26 and a store job in step 27, as
+the cover tasks show. The bound was 26 before the scratchpad's request queues added a cycle to
 each access of the harness's scratchpad model. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
 with bursts, and no job with more than one row, a transpose or packing. Because no job is
 transposed, the transposer's RAM macros are read as empty shells
@@ -440,8 +441,8 @@ transposed, the transposer's RAM macros are read as empty shells
 data read from them. ``ROW_MAX`` and ``COUNT_MAX`` are parameters of the harness alone, and
 the DMA is built with the product's values. The bound is not vacuous. In a copy of the RTL whose load engine reports done without
 waiting for the scratchpad, ``reads_bmc`` fails ``formal_load_done_after_reads`` in step 14,
-and in one whose store engine does not wait for its outstanding write responses, ``writes_bmc``
-fails ``formal_store_done_after_writes`` in step 21.
+and in one whose store engine leaves the count of outstanding write responses out of its
+completion test, ``writes_bmc`` fails ``formal_store_done_after_writes`` in step 24.
 
 We tried to remove the bound before settling on it. ``abc pdr`` on the read side proved 3 of
 its 9 properties in six minutes and none of the done, balance, limit or shape properties. On

@@ -41,8 +41,8 @@ Failing tests and missed targets
      - With the double-buffered transposer the 128-row tiles of every element size and the
        32-row tiles of 4-byte elements meet their limits on loads and stores, and
        ``dma_transpose_load`` passes. A transposed STORE of 32 rows of 2-byte elements takes
-       966 cycles against a limit of 816 (0.265 beats per cycle), and one of 1-byte elements
-       1,638 (0.156), because a STORE tile holds 4E source rows (64 and 128 on the small
+       968 cycles against a limit of 816 (0.264 beats per cycle), and one of 1-byte elements
+       1,640 (0.156), because a STORE tile holds 4E source rows (64 and 128 on the small
        build), so a job of 32 rows never fills one and pays the whole fill and drain (review
        X1). The sustained figures of these two sizes come from the difference of a slow short
        job and a full one, so they say nothing here. The run passes its data checks and is
@@ -91,9 +91,11 @@ Failing tests and missed targets
        by -1.1 ps. The dma load engine's path of the run before (-324.7 ps) now misses by
        0.1 ps. Every unit meets alone with the large parameters, so the misses come from nets
        that the unit runs time far more kindly, and which of them the cmd-to-quantizer path
-       crosses has not been examined, because that needs another link run. The next steps are
-       a register slice between the store's transposer and packer, a registered job intake in
-       the quantizer (one cycle of latency each, no rate), and the quantizer's row queue stage.
+       crosses has not been examined, because that needs another link run. These figures come
+       from the RTL before the store engine's register slice between its packer and transposer
+       and the unpacker's registered level, and the linked build has not been run on them. The
+       next steps are a registered job intake in the quantizer (one cycle of latency, no rate)
+       and the quantizer's row queue stage.
        The link step needs some 22 GB and must run alone. The build links units synthesized on
        their own and optimizes nothing across a unit boundary, so it is not the flat run of the
        full-size design, which does not fit in the memory of our machines (``make

@@ -774,32 +774,32 @@ with the model.
      - Sustained, beats per cycle
    * - LOAD, 4-byte elements
      - 656
-     - 1,699
-     - 0.736
+     - 1,687
+     - 0.745
    * - LOAD, 2-byte elements
      - 691
-     - 1,735
-     - 0.736
+     - 1,723
+     - 0.744
    * - LOAD, 1-byte elements
      - 771
-     - 1,815
-     - 0.736
+     - 1,803
+     - 0.744
    * - STORE, 4-byte elements
-     - 658
-     - 1,714
+     - 660
+     - 1,716
      - 0.727
    * - STORE, 2-byte elements
-     - 966 (limit 816, missed)
-     - 1,750
+     - 968 (limit 816, missed)
+     - 1,752
      - --
    * - STORE, 1-byte elements
-     - 1,638 (limit 816, missed)
-     - 1,830
+     - 1,640 (limit 816, missed)
+     - 1,832
      - --
 
 These are the figures of the double-buffered transposer (``make build/test/top/run_dma_transpose_load.result``
-and ``run_dma_transpose_store.result``, seeds 45 and 46). A span of 32 rows may take 816 cycles
-and one of 128 rows 2,352. Every 128-row job meets its limit at 0.56 to 0.60 beats per cycle
+and ``run_dma_transpose_store.result``, seeds 47 and 48). A span of 32 rows may take 816 cycles
+and one of 128 rows 2,352. Every 128-row job meets its limit at 0.56 to 0.61 beats per cycle
 with the latency counted in. A 32-row STORE of 2- or 1-byte elements never fills a STORE tile
 of 4E rows and misses, as the known-issues list says, and for those two sizes the difference of
 the spans is no sustained rate. Before the redesign every job ran at 0.19 beats per cycle or

@@ -477,23 +477,23 @@ for all seeds.
      - Small build, 64 KiB, sustained, 32 KiB (share of 32 bytes per cycle)
      - Large build, 64 KiB, sustained, 32 KiB (share of 64 bytes per cycle)
    * - 4-byte load
-     - 0.704, 0.736, 0.674
-     - 0.659, 0.736, 0.596
+     - 0.710, 0.744, 0.679
+     - 0.664, 0.744, 0.599
    * - 4-byte store
-     - 0.696, 0.727, 0.668
-     - 0.652, 0.727, 0.591
+     - 0.696, 0.727, 0.667
+     - 0.651, 0.727, 0.590
    * - 2-byte load
-     - 0.695, 0.736, 0.659
-     - 0.626, 0.736, 0.545
+     - 0.702, 0.744, 0.664
+     - 0.631, 0.744, 0.548
    * - 2-byte store
-     - 0.688, 0.727, 0.652
-     - 0.621, 0.727, 0.541
+     - 0.687, 0.727, 0.651
+     - 0.620, 0.727, 0.540
    * - 1-byte load
-     - 0.677, 0.736, 0.626
-     - 0.570, 0.736, 0.466
+     - 0.683, 0.744, 0.631
+     - 0.574, 0.744, 0.468
    * - 1-byte store
-     - 0.670, 0.727, 0.621
-     - 0.566, 0.727, 0.316
+     - 0.669, 0.727, 0.620
+     - 0.565, 0.727, 0.316
 
 The 32 KiB 1-byte store of the large build has only 128 rows, half the 4E rows of its tile, so
 its bursts are two beats long.

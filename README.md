@@ -38,7 +38,7 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 | Feature | State |
 |---|---|
 | Four prioritized descriptor rings, 16 semaphores, fences, completion queues with a host read index, halt, resume with error count, abort, a ring tail that may move back only over descriptors not yet fetched, interrupts, AXI4-Lite registers (cmd) | working at unit and top level |
-| AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs at 0.57 to 0.70 of the AXI rate for tiles of full rows, far less for short rows such as scale tables |
+| AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs at 0.57 to 0.71 of the AXI rate for tiles of full rows, far less for short rows such as scale tables |
 | Scratchpad of 32 or 16 banks with eleven ports, each behind a two-entry request queue with a registered ready and a grant pulse, and an arbiter that ranks the queue heads in one total order, gives the operand fetch precedence only while it is urgent, and has proved wait bounds of 21 cycles at the head and 43 from a push (spm) | working at unit and top level |
 | MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
 | Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level, with write queues that keep the quantizer's own reads and writes off each other's banks |
@@ -88,7 +88,7 @@ On the current RTL the whole small build meets 400 MHz, the netlist runs pass, a
 | Sparse GEMM with operands in the scratchpad while the DMA streams (report only, judged against the dense run's 95% targets) | 85.07% at 256x256x512 and 82.35% at 512x512x512, with the DMA at about 82% of its grid-idle rate ([doc/known_issues.rst](doc/known_issues.rst)) | `make perf-spm-sparse` |
 | Vector unit: independent VEXP2, VRCP or VRSQRT streams (target 8 results per cycle), independent reductions (target one per 8 cycles) | 8.000 per cycle, one per 8.0 cycles | `make test-vpu_func` |
 | Quantizer at the top level, source pairs per cycle, sustained (target one, half for E2M1 from BF16) | FP32 1.000, BF16 in a dense layout 0.997, BF16 with its banks apart 1.000, every other element format from FP32 and BF16 at 0.999 to 1.003, E2M1 0.501; BF16 to E2M1 with its outputs on the source's banks 0.445, missed | `make test-top` (`quant_rate_*`) |
-| Transposed DMA loads and stores of 1-, 2- and 4-byte elements at 80 cycles of latency (target half the AXI rate) | 0.566 to 0.704 of the AXI rate on 64 KiB jobs, 0.727 to 0.736 sustained, on both builds; at the top level 0.56 to 0.60 on 128-row jobs, but 32-row stores of 2- and 1-byte elements miss, and short rows such as scale tables are far slower ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma`, `make test-top` (`dma_transpose_*`) |
+| Transposed DMA loads and stores of 1-, 2- and 4-byte elements at 80 cycles of latency (target half the AXI rate) | 0.565 to 0.710 of the AXI rate on 64 KiB jobs, 0.727 to 0.744 sustained, on both builds; at the top level 0.56 to 0.61 on 128-row jobs, but 32-row stores of 2- and 1-byte elements miss, and short rows such as scale tables are far slower ([doc/known_issues.rst](doc/known_issues.rst)) | `make test-dma`, `make test-top` (`dma_transpose_*`) |
 | Transcendentals against NumPy float64 (target 2 ulp) | exp2 0.534, reciprocal 0.788, reciprocal square root 0.619 ulp at worst | `make model-test` |
 | Scratchpad wait bounds | 21 cycles at the queue head and 43 from a push, proved unbounded at 4, 20 and 36 banks | `make formal-spm_arb` |
 | Proofs: command unit ordering with the staged semaphore write, job tags (four tags), prefetch with tails that move back and the read OK flag of each slot, registers, scratchpad request queues and arbiter (order, nothing lost, reset, total ranking, idle banks), vector unit scoreboard at its issue stage | proved, unbounded ([doc/formal.rst](doc/formal.rst)) | `make formal` |
