@@ -16,6 +16,7 @@ from czn_model import cases_prune  # noqa: E402
 from czn_model import cases_reduction_gap  # noqa: E402
 from czn_model import cases_gemm_bias  # noqa: E402
 from czn_model import cases_done_bits, cases_error_bursts  # noqa: E402
+from czn_model import cases_queues  # noqa: E402
 from czn_model.formats import (  # noqa: E402
     ELEMENT_TABLE,
     FMT_E2M1,
@@ -1973,6 +1974,7 @@ def builders(perf_size):
     out += cases_gemm_bias.builders(sys.modules[__name__])
     out += cases_done_bits.builders(sys.modules[__name__])
     out += cases_error_bursts.builders(sys.modules[__name__])
+    out += cases_queues.builders(sys.modules[__name__])
     return out
 
 
