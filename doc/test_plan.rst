@@ -117,8 +117,9 @@ Levels
        doorbell and against a pending completion, register access and reset while stopped,
        ring tails moved back, VECTOR jobs (FP32 and BF16 arithmetic, functions, reductions,
        faults, a reset in mid-program, loads and stores of the same rows against DMA streams),
-       the training step, and against the cycle counter the
-       quantizer's rate for every element format and the rate of transposed LOAD and STORE jobs
+       the training step, STOREs that change packing and transpose from job to job, full
+       engine queues (section "Job queues and the store data path"), and against the cycle
+       counter the quantizer's rate for every element format and the rate of transposed LOAD and STORE jobs
        of 4-, 2- and 1-byte elements at 80 cycles of latency, all with interleaved read data, on
        the small build.
    * - ``top_large``
@@ -331,6 +332,72 @@ cycles, and a burst watch of the AXI4 checker on each job's range counts the lat
 count depends on the exact timing, so each case fixes its seed (the seeds were picked among
 those tried for a run that shows a fault). The ``_large`` copies run three jobs each in the
 release list.
+
+Job queues and the store data path
+----------------------------------
+
+Each engine takes its jobs through a two-entry queue in the command unit, and a job boundary
+there meets a stall whenever the queue is full, a completion cannot be taken yet, or the DMA
+still has the last words of one STORE on their way out when the next one starts. Three ``top``
+cases aim at these meetings, and their ``_large`` copies run in ``dv/top_large/cases``. The
+generator is ``dv/model/czn_model/cases_queues.py``.
+
+* ``store_pack_switch``: STOREs posted back to back, whose modes (plain, FP6, FP4 and
+  transposed with 1-, 2- and 4-byte elements) follow a walk that takes every ordered pair of
+  the six modes once, 37 jobs on ring 1, and 24 random ones on ring 2 that ring 1's FENCEs let
+  in between. Half of them move a few bytes, so the job ends right behind the one before. The
+  others have edge tiles on both sides of a transpose, rows of 1 to 5 AXI words, 4-D plain
+  moves and transposed columns that cross a 4 KiB boundary. Every job writes its own DRAM
+  region, which holds random bytes first, so the bytes a job must leave alone (pad bits aside,
+  the gaps between rows and columns) are compared too. Ring 3 loads plain blocks and stores
+  them back meanwhile. AWREADY, WREADY and ARREADY stall in runs of 1 to 8 cycles (30%), 20% of
+  handshakes are dropped, and every burst draws its latency from 1 to 200 cycles.
+* ``quant_queue_full``: twelve QUANT jobs back to back on ring 1 and eight between SYNCs on
+  ring 2, from FP32 and BF16 sources, to every element format, on rows, columns, both or
+  neither, pruned and not, from 1 x 1 up to 72 x 64. Ring 3 completes 48 SYNCs at the same
+  time, and the DRAM model holds the write response of every completion record 300 cycles,
+  so completions queue behind the record writes while the quantizer finishes its next jobs.
+  Every output, elements, scales and metadata, is stored to DRAM at the end.
+* ``engine_queues_full``: one long job on each of the five engines, each with seven short ones
+  behind it on its ring (VECTOR runs and STOREs alternate on ring 3). The host starts the
+  rings one by one, and 300 cycles after each start it reads ``RING_HEAD``, which must show
+  at least the two jobs that fill the engine's queue taken (four on ring 3). Then ``STATUS``
+  must show every ring busy, no ring halted and all five engines busy. The long jobs are sized
+  so that each one outlasts those reads by at least half as much again, from the rates that
+  bound it: the grid's MACs a cycle, one R or W beat a cycle, one 64-byte request a cycle on the
+  quantizer's read port and one vector instruction a cycle. The interface specification does
+  not say how many jobs an engine takes from its queue while it works, so the reads set no
+  upper bound. All outputs are stored to DRAM and compared.
+
+Every case also compares the whole DRAM image and every completion record with the model.
+``store_pack_switch`` and ``quant_queue_full`` fix their seeds, so that a list change does not
+move their timing. The three cases were also run without the fixed seeds at seeds 11 to 18,
+and ``engine_queues_full`` at seeds 1 to 6, all passing on both builds. Copies with one
+descriptor changed fail: an FP6 STORE given FP4 packing (79 bytes differ), a transposed STORE
+given 1-byte elements in place of 2 (1,788 bytes), a QUANT given E4M3 in place of E5M2, and the
+long GEMM cut to K = 32, which also fails the ``STATUS`` read. None of the cases can see from
+the ports whether a completion really waited or which job boundary met a stall in the DMA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22
+
+   * - Case
+     - Small build
+     - Large build
+   * - ``store_pack_switch``
+     - 7.0 s
+     - 28.7 s
+   * - ``quant_queue_full``
+     - 7.6 s
+     - 19.3 s
+   * - ``engine_queues_full``
+     - 17.6 s
+     - 43.7 s
+
+The times are wall times of ``make build/test/top/run_<case>.result`` and its ``top_large``
+form, one at a time, compile included, on a shared machine. Regenerating the six cases takes
+67 s of processor time, which ``make model-test`` now spends as well.
 
 Utilization runs
 ----------------
@@ -550,3 +617,8 @@ measured.
      - The small build's directed fault cases, unchanged but for the build. ``faults_3`` is not
        among them, because its completion-queue error range covers half of a 64-byte beat, so
        on the large build the model fails the records before the one it is placed for as well.
+   * - ``store_pack_switch_large``, ``quant_queue_full_large``, ``engine_queues_full_large``
+     - CI
+     - The cases of section "Job queues and the store data path" on 512-bit beats and 32
+       banks, with transposed STORE shapes cut for the large build's tiles, the long GEMM at
+       64 x 64 x 2048 and the long LOAD and STORE twice as long
