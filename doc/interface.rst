@@ -768,6 +768,11 @@ not a FENCE with earlier descriptors outstanding, a completion record slot is fr
 ring is not halted. Each cycle the ready ring with the lowest number is dispatched, so ring 0
 has the highest priority. At most one descriptor is dispatched per cycle.
 
+An engine takes the next job out of its queue when it can accept it, which may be while an
+earlier job still runs. How many jobs are taken ahead in this way, and so how far ``RING_HEAD``
+runs ahead of the job that is running, is left to the implementation. Software must judge a job
+done by its completion record, never by ``RING_HEAD``.
+
 Semaphores
 ----------
 

@@ -464,17 +464,6 @@ Weaknesses found by review and analysis
        slot numbers of the package that the RTL uses, so a wrong slot number would agree in
        both, and only the benches' data checks (``reduction_gaps`` and the ``vpu_func`` gap
        phase, with expected values from the model) would catch it.
-   * - Jobs an engine takes beyond its queue
-     - The interface specification gives every engine a two-entry job queue (section
-       "Dispatch") but does not say how many jobs an engine takes out of it while it works, so
-       how far a ring's ``RING_HEAD`` runs ahead of a long job is left open. ``engine_queues_full``
-       therefore checks only that each ring takes at least the two jobs that fill its queue. In
-       a run of a copy of that case whose host read the ring heads over and over while the long
-       jobs ran (small build, seed 73), the heads stopped with three jobs taken for the GEMM, QUANT, VECTOR and STORE
-       engines and five for the LOAD engine, each while its first job still ran. A change to
-       an engine's intake that moves these counts, such as a register at a queue head, is
-       caught by no test. The specification should either fix the counts or say that they are
-       free.
    * - Job boundaries at the top level
      - ``store_pack_switch``, ``quant_queue_full`` and ``engine_queues_full`` build full queues,
        completions held behind late record responses and STOREs that change mode under W and

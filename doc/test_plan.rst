@@ -370,9 +370,9 @@ generator is ``dv/model/czn_model/cases_queues.py``.
   must show every ring busy, no ring halted and all five engines busy. The long jobs are sized
   so that each one outlasts those reads by at least half as much again, from the rates that
   bound it: the grid's MACs a cycle, one R or W beat a cycle, one 64-byte request a cycle on the
-  quantizer's read port and one vector instruction a cycle. The interface specification does
-  not say how many jobs an engine takes from its queue while it works, so the reads set no
-  upper bound. All outputs are stored to DRAM and compared.
+  quantizer's read port and one vector instruction a cycle. How many jobs an engine takes from
+  its queue while it works is left to the implementation (interface specification,
+  "Dispatch"), so the reads set no upper bound. All outputs are stored to DRAM and compared.
 
 Every case also compares the whole DRAM image and every completion record with the model.
 ``store_pack_switch`` and ``quant_queue_full`` fix their seeds, so that a list change does not
