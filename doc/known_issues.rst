@@ -363,7 +363,7 @@ Weaknesses found by review and analysis
        with the shared settings global routing fails next to its macro columns. spm has a core
        twice as tall as wide, routes up to M8 and M8 held to right-way wires before detailed
        routing. vpu has a block like dma's, and the shared settings were never tried on it.
-       The equivalence checks of opf, qnt, acc and vpu take an x of their reference (a FIFO
+       The equivalence checks of dma, opf, acc, qnt and vpu take an x of their reference (a FIFO
        read past its last entry, a case with no matching item) as don't care, a weaker claim
        than for the other units.
    * - Layout port clock

@@ -243,13 +243,13 @@ taken.
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
 Unit  Make target                                     Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Time
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
-cmd   ``make pnr-cmd NUM_CORES=2``                    92,624   22,406.5    0          0    756.5     69.6     1,153.9   57.7     proved       7 min
-dma   ``make pnr-dma NUM_CORES=2``                    237,171  96,661.9    0          0    305.0     72.1     1,310.5   48.5     proved       13 min
+cmd   ``make pnr-cmd NUM_CORES=2``                    94,822   22,012.2    0          0    734.6     80.0     1,174.9   56.9     proved       5 min
+dma   ``make pnr-dma NUM_CORES=2``                    242,907  97,486.3    0          0    462.8     70.7     1,302.4   40.7     proved       21 min
 spm   ``make pnr-spm NUM_CORES=2``                    176,915  376,567.9   0          0    533.2     27.9     765.9     14.9     proved       about 5 min
 opf   ``make pnr-opf NUM_CORES=2``                    482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1     proved       16 min
 dpe   ``make pnr-dpe NUM_CORES=2``                    419,063  99,826.9    0          0    723.9     75.7     1,152.1   56.7     proved
 acc   ``make pnr-acc NUM_CORES=2``                    257,246  60,434.8    0          0    923.2     64.9     1,473.3   55.0     proved
-qnt   ``make pnr-qnt NUM_CORES=2``                    415,006  95,490.3    0          0    914.2     61.3     1,487.1   53.8     proved
+qnt   ``make pnr-qnt NUM_CORES=2``                    414,199  95,473.6    0          0    819.1     84.1     1,431.0   51.0     proved       14 min
 vpu   ``make pnr-vpu NUM_CORES=3 EQUIV_BUDGET=4200``  752,606  211,325.9   0          0    471.4     97.7     1,432.0   54.1     proved       27 min
 pwr   ``make pnr-pwr``                                166      33.1        0          0    1,268.2   73.8     1,391.8   60.4     proved       73 s
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
@@ -328,7 +328,7 @@ checks against the earlier edge at which the tree taps the gates.
 
 The equivalence check takes an x of the reference as don't care when, and only when, the
 reference lists an x, an undriven net or a full or parallel case, and it prints that list in
-its log (tool flow notes in ``tools/``). The references of dma, acc, vpu and opf hold such an x, so
+its log (tool flow notes in ``tools/``). The references of dma, opf, acc, qnt and vpu hold such an x, so
 their checks make this weaker claim. In opf, for example, these are the read of the
 three-entry chunk FIFO in front of the issue stage at a read pointer past its last entry and
 the default of case statements in the tile walker that no item matches. Neither can be
