@@ -46,6 +46,7 @@ module czn_cmd_sem
   logic [SEMS-1:0][SEM_W-1:0] count_q;
   logic [SEMS-1:0][SEM_W-1:0] next_increment;
   logic [SEMS-1:0][SEM_W-1:0] increment_q;
+  logic [SEMS-1:0][SEM_W-1:0] bound_q;
   logic [SEMS-1:0] over;
   logic signal_applied;
   logic [SEMS-1:0] signal_lands;
@@ -87,6 +88,23 @@ module czn_cmd_sem
     return (value >= low) && (value <= high);
   endfunction
 
+  // Unsigned greater-than as a prefix tree of greater and equal bits, so that it stays a few
+  // gates deep however much slack synthesis thinks it has (it maps a plain compare as a ripple
+  // chain then).
+  function automatic logic exceeds(logic [SEM_W-1:0] value, logic [SEM_W-1:0] bound);
+    logic [SEM_W-1:0] greater;
+    logic [SEM_W-1:0] equal;
+    greater = value & ~bound;
+    equal = ~(value ^ bound);
+    for (int span = 1; span < SEM_W; span = span * 2) begin
+      for (int i = SEM_W - 1; i >= span; i--) begin
+        greater[i] = greater[i] || (equal[i] && greater[i-span]);
+        equal[i] = equal[i] && equal[i-span];
+      end
+    end
+    return greater[SEM_W-1];
+  endfunction
+
   // Staged increments
   // They load with the completion unit's issue register and hold while it holds. The issue
   // register's fan-out to sixteen decoders sat on the path into the counts, and a whole build
@@ -104,11 +122,17 @@ module czn_cmd_sem
     end
   end
 
+  // The bound (SEM_MAX - increment) is staged beside the increment, so no adder sits in front of
+  // the overflow decision.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       increment_q <= '0;
+      bound_q <= {SEMS{SEM_W'(SEM_MAX)}};
     end else if (cpl_sem_load) begin
       increment_q <= next_increment;
+      for (int unsigned s = 0; s < SEMS; s++) begin
+        bound_q[s] <= SEM_W'(SEM_MAX) - next_increment[s];
+      end
     end
   end
 
@@ -118,7 +142,7 @@ module czn_cmd_sem
   // result still never exceeds SEM_MAX.
   always_comb begin
     for (int unsigned s = 0; s < SEMS; s++) begin
-      over[s] = ({1'b0, count_q[s]} + {1'b0, increment_q[s]}) > (SEM_W + 1)'(SEM_MAX);
+      over[s] = exceeds(count_q[s], bound_q[s]);
     end
   end
 
@@ -257,7 +281,9 @@ module czn_cmd_sem
   // Every count picks its next value by its own take select and the overflow decision, among
   // results worked out in front of them. For the written semaphore each of those results already
   // holds the host delta where the delta keeps it in range, so the host's range check and pick
-  // sit beside the take instead of behind it.
+  // sit beside the take instead of behind it. The signal select is an AND-OR at the very end,
+  // because synthesis folds a mux there into the adders (count + (lands ? increment : 0)) and so
+  // puts its heavy select in front of a carry chain.
   always_comb begin
     for (int unsigned s = 0; s < SEMS; s++) begin
       logic here;
@@ -274,8 +300,9 @@ module czn_cmd_sem
         signalled_by_ring[r] = (here && host_signalled_ok_by_ring[r]) ?
             host_signalled_by_ring[r] : own_signalled_by_ring[s][r];
       end
-      update[s] = signal_lands[s] ? pick_taken(sem_take[s], signalled, signalled_by_ring) :
-          pick_taken(sem_take[s], plain, plain_by_ring);
+      update[s] = ({SUM_W{signal_lands[s]}} &
+          pick_taken(sem_take[s], signalled, signalled_by_ring)) |
+          ({SUM_W{!signal_lands[s]}} & pick_taken(sem_take[s], plain, plain_by_ring));
     end
   end
 
