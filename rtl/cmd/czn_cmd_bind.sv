@@ -15,6 +15,7 @@ bind czn_cmd_sem czn_cmd_sem_chk u_sem_chk (
     .cpl_sem_signal0(cpl_sem_signal0),
     .cpl_sem_signal1(cpl_sem_signal1),
     .increment_q(increment_q),
+    .bound_q(bound_q),
     .count_q(count_q),
     .hardware(hardware),
     .update(update),

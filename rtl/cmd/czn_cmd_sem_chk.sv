@@ -1,4 +1,4 @@
-// Semaphore checks: no wrap, waits met at dispatch, staged increments, overflow, the update
+// Semaphore checks: no wrap, waits met at dispatch, staged increments and bounds, overflow, update
 module czn_cmd_sem_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -19,6 +19,7 @@ module czn_cmd_sem_chk
     input sem_op_t                                  cpl_sem_signal0,
     input sem_op_t                                  cpl_sem_signal1,
     input logic        [       SEMS-1:0][SEM_W-1:0] increment_q,
+    input logic        [       SEMS-1:0][SEM_W-1:0] bound_q,
     input logic        [       SEMS-1:0][SEM_W-1:0] count_q,
     input logic signed [      SUM_W-1:0]            hardware             [SEMS],
     input logic signed [      SUM_W-1:0]            update               [SEMS],
@@ -36,6 +37,7 @@ module czn_cmd_sem_chk
   logic host_ok;
   logic [SEMS-1:0] in_range;
   logic staged_match;
+  logic bounds_match;
   logic update_match;
   logic overflow_match;
   logic host_decided;
@@ -79,6 +81,16 @@ module czn_cmd_sem_chk
       end
       if (increment_q[s] != expected) begin
         staged_match = 1'b0;
+      end
+    end
+  end
+
+  // Staged overflow bounds against the staged increments
+  always_comb begin
+    bounds_match = 1'b1;
+    for (int s = 0; s < SEMS; s++) begin
+      if (32'(bound_q[s]) + 32'(increment_q[s]) != 32'(SEM_MAX)) begin
+        bounds_match = 1'b0;
       end
     end
   end
@@ -202,6 +214,10 @@ module czn_cmd_sem_chk
   assert property (@(posedge clk) disable iff (!rst_n) staged_match)
   else $error("staged semaphore increments differ from the issued signals");
 
+  staged_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n) bounds_match)
+  else $error("staged overflow bound plus increment differs from %0d", SEM_MAX);
+
   hardware_update :
   assert property (@(posedge clk) disable iff (!rst_n) update_match)
   else $error("semaphore hardware update differs from old - taken waits + applied signals");
@@ -233,6 +249,9 @@ module czn_cmd_sem_chk
 
   formal_increments_held :
   assert property (@(posedge clk) !rst_n || staged_match);
+
+  formal_bounds_held :
+  assert property (@(posedge clk) !rst_n || bounds_match);
 
   formal_hardware_update :
   assert property (@(posedge clk) !rst_n || update_match);
