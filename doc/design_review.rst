@@ -2392,3 +2392,127 @@ model's, the DMA's request slice as a skid (full rate, no burst lost when both e
 its synthetic flags across slot reuse (two slots and at most two jobs pending), the rows of the
 mutant table in the changed files, which all still find their lines, and the DMA's proof
 harnesses, which needed no change.
+
+Head-register job queues, store slice and quantizer job loads
+-------------------------------------------------------------
+
+The linked large build missed 400 MHz on paths through several nets of high fan-out in series,
+and three mends followed, none meant to change what the ports see. The four engine job queues
+of the command unit and the quantizer's job queue are now ``czn_head_fifo``, a FIFO with the
+ports and cycle timing of ``czn_fifo`` whose head is a register, so the engine job ports and the
+quantizer's done port leave their units from flops. Both uses have a depth of two, a head and
+one word behind it. The DMA store engine has a register slice (``czn_skid``) between its packer
+and its transposer, which adds a cycle to a store's data path, and the load's unpacker keeps
+the level after a step and its emit test in registers loaded with the level. The quantizer's
+reader loads its job registers in every cycle in which a job is offered while it is idle, the
+row queue's stage keeps the head scale word beside a flag of its own and zeroes the word on its
+way out, and each write queue keeps off the reader's banks through a bank mask register that
+the quantizer decodes from the reader's state a cycle ahead.
+
+A reviewer who had no part in the mends read their diffs, the changed RTL and checkers
+(``czn_head_fifo`` and its bench, ``czn_cmd_dispatch``, ``czn_qnt``, ``czn_qnt_reader``,
+``czn_qnt_wqueue``, ``czn_dma_store``, ``czn_dma_unpack``, ``czn_skid``, the quantizer's and the
+unpacker's checkers and the ordering proof's queue lemma) and the documents changed with them,
+and worked the cases below through the RTL cycle by cycle. On the merged RTL ``make
+test-head_fifo`` and ``make test-fifo`` (three seeds each), ``make test-qnt`` (two seeds),
+``make test-cmd`` (eight seeds), ``make test-dma`` (four seeds), ``make lint``, ``make
+formal-cmd_order``, ``make formal-cmd_fetch``, ``make formal-cmd_regs``, ``make
+formal-cmd_tags``, ``make formal-dma_ports`` and ``make formal-dma_bursts_bmc`` (bound 28, a
+load's done first reached in step 26 and a store's in step 27) passed. ``make test-top`` passed
+68 runs, and its two known failures, ``dma_transpose_store`` and ``quant_rate_e2m1_shared``,
+missed only the targets that the known-issues list names (see J3). The quantizer rate cases,
+``quant_rate_dma``, ``dma_transpose_load`` and ``dma_transpose_store`` were also run on a copy
+of the RTL just before the mends. Every span and sustained rate is the same, except that every
+transposed store span is one cycle longer with the store slice. On the large
+build ``quant_axes_large``, ``large_dma``, ``graph_faults_large_1_reset``, ``mlp_step_large``,
+``quant_prune_large`` and ``qch_reset_stopped_large`` passed. Synthesis, layout, elab,
+coverage, mutants, the other large-build cases and the proofs of the other units were not run,
+so whether the mends close the linked build's paths is not known, and the timing remarks
+below come from reading the RTL.
+
+Four faults were planted on copies of the RTL. A head FIFO that sends a push beside the pop of
+its only word into the storage fails all three ``head_fifo`` seeds, in the bench and in
+``czn_fifo_chk``. A reader that loads its job registers on every offer, busy or not, fails both
+``qnt`` seeds on the data compare and on ``assert_after_pair``, while ``assert_start_loads``
+stays silent, since it checks only that a start loads. An unpacker whose level after a step is
+worked out from the old level fails all four ``dma`` seeds on data and on
+``a_level_shifted``. An unpacker whose emit test waits for one byte more than it needs fails
+all four ``dma`` seeds on ``a_level_full`` alone, and the bench's data and rate checks pass on
+it, so that assertion is the only check of the registered emit test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - J1
+     - The known issues' row on whole-build synthesis gives as next steps a register slice
+       between the store's transposer and packer, a registered job intake in the quantizer
+       and the quantizer's row queue stage, although ``czn_dma_store`` has the slice and the
+       quantizer's mends are merged. The sentence saying that the row's figures come from the
+       RTL before the store slice and the unpacker's registers was lost in the merge of the
+       DMA mends. The implementation results ("Whole builds") and the README give the large
+       build's -453.8 ps and the small build's +32.3 ps as figures of the RTL in the tree, and
+       the implementation results name flops that it no longer has (the read pointer of cmd's
+       quantizer job queue and the reader's ``stream_q``).
+     - low
+     - Open. The three documents are to say that every synthesis figure comes from the RTL
+       before these mends and to drop the steps already taken, until ``make
+       synth-czn_npu_large_linked`` and ``make synth-czn_npu_small`` are run on the RTL in the
+       tree.
+     - The known-issues list and the implementation results. Neither synthesis was run for
+       this review.
+   * - J2
+     - Three texts describe the quantizer's bank steering by state that the registered masks
+       removed. The row queue stage section above says that the row queue keeps off
+       ``after_pair_q`` in the reader and that each pick depends on one register of the
+       reader, the test plan says that ``czn_qnt_chk`` checks the reader's registered next
+       pair and pair after next, and the reader's opening comment says that the write queues
+       register the pairs. The registers are now ``row_read_banks_q`` and ``col_read_banks_q``
+       in ``czn_qnt``, and ``czn_qnt_chk`` checks its own registered copy of the reader's
+       next-cycle state against the walk and the two masks against that copy.
+     - low
+     - Open. The three texts are to name the mask registers and the checker's copy.
+     - The documents.
+   * - J3
+     - The known issues give ``quant_rate_e2m1_shared`` 0.414 source pairs per cycle over its
+       span, the performance document's 1,854 cycles of an earlier RTL. On the RTL in the
+       tree and on the RTL just before these mends the run takes 1,858 cycles (0.413), with
+       the same sustained 0.445, so the figure is older than the mends and the list does not
+       say so.
+     - low
+     - Open. The list is to give the current span or name the RTL of its figure.
+     - ``make build/test/top/run_quant_rate_e2m1_shared.result``, a known failure.
+
+Checked without a fault: the head FIFO at depths 2, 3, 4 and 8 with a push and a pop in one
+cycle at every level (the head taken by a push into an empty queue or beside the pop of its only
+word, a refill from the storage beside a push into another slot, a push refused at full as in
+``czn_fifo``), a reset with words held and the cycle it is released. Each engine queue's clock
+gate stays open through reset and the first cycle after it, so the FIFO opens its input at the
+first edge and is clocked afterwards only by a push or a pop, as before. The quantizer's done
+word and valid come from the head register. The reader was worked through a job refused as
+INVALID or with no axis and then a different job, a job offered while the reader is busy (no
+load), a job offered to an idle reader while the job queue is full (the registers load in every
+cycle and once more in the cycle of the start), and a start in the cycle after a job's last
+read. The walk is read only through a read issue, which needs a busy reader. The pair after next
+in the cycle of a start now comes from a refused job's or the old job's registers and is used
+only against blocks with the new job bit, of which none is queued
+(``assert_after_pair_unused``). The registered masks equal the old stream flag, pairs and
+registered row wait in every cycle, including reset, an idle reader and a start, and the slot
+compare against a mask matches the old pair compare because the masks cover element banks only.
+The queues' valid from the eligible slots equals a pick, because a refilled slot is cleared from
+every other slot's elders at its fill. The stage's scale flag is not reset, but it is read only
+beside the stage's valid bit, which is. The store slice passes a word a cycle (contiguous stores
+at 1.000 beats per cycle, transposed rates as in the specification). A job's last words can sit
+in the slice while the packer takes the next job's settings, because the tags travel with the
+words and the transposer takes its own settings from its own slice. A failed slot's synthetic
+bursts still drain the slice, and the store's busy flag covers a job until its done is taken.
+The unpacker's registered values match the old formulas at every update. A row that ends with
+bytes left at any level clears the level and both registers with its last chunk, no input is
+taken in that cycle, and the level is zero between a packed and a bypassed job and between an
+FP6 and an FP4 job with another bit offset. A reset in mid-row clears all three. The mutant rows
+in the changed files all still find their lines.
