@@ -1573,14 +1573,14 @@ reader's bank pair. That chain was the worst path of the unit and failed in the 
 the row queue picks a cycle ahead of its port into a stage register (``g_stage.stage_q``) in
 front of its request slice, and keeps the banks of the staged block in a register of their own.
 Its pick keeps off the pair of the read that will be at the port when the staged block gets
-there, which is the walk's read after next (``after_pair_q`` in the reader). The reader works
+there, which is the walk's read after next. Its banks reach the row queue in the registered bank
+mask ``row_read_banks_q`` of ``czn_qnt``. The reader works
 that pair out for each of the four ways its next read can step (half, row, tile column and tile
 row), each from its registers alone, and picks by the step last, so the second step never waits
 for the decode of the first. In the next cycle
 the column queue picks as before, keeping off the reader's next pair and the registered banks
 of the row queue's staged block, which enters the row port in the same cycle as the column pick
-enters the column port. Neither pick now waits on the other, and each depends on one register
-of the reader. The column queue's table of clashes between its slots and the row queue's slots
+enters the column port. Neither pick waits on the other, and each depends on registers alone. The column queue's table of clashes between its slots and the row queue's slots
 is gone. A row block now reaches its port one cycle later than before, so a job whose last block
 is a row block completes a cycle later. Nothing else changes at the ports.
 
@@ -2476,7 +2476,7 @@ it, so that assertion is the only check of the registered emit test.
        in ``czn_qnt``, and ``czn_qnt_chk`` checks its own registered copy of the reader's
        next-cycle state against the walk and the two masks against that copy.
      - low
-     - Open. The three texts are to name the mask registers and the checker's copy.
+     - The three texts name the mask registers and the checker's copy.
      - The documents.
    * - J3
      - The known issues give ``quant_rate_e2m1_shared`` 0.414 source pairs per cycle over its
@@ -2485,7 +2485,7 @@ it, so that assertion is the only check of the registered emit test.
        the same sustained 0.445, so the figure is older than the mends and the list does not
        say so.
      - low
-     - Open. The list is to give the current span or name the RTL of its figure.
+     - The list gives the span of the RTL in the tree, 1,858 cycles (0.413).
      - ``make build/test/top/run_quant_rate_e2m1_shared.result``, a known failure.
 
 Checked without a fault: the head FIFO at depths 2, 3, 4 and 8 with a push and a pop in one

@@ -27,8 +27,8 @@ Failing tests and missed targets
        latency-inclusive checks stay in as known failures.
    * - ``make test-top``, case ``quant_rate_e2m1_shared``
      - A BF16 source quantized to E2M1 on both axes, with the row and column lines written to
-       the banks that the source is read from (192 x 128), reaches 0.414 source pairs per cycle
-       over its span and 0.445 sustained, against 0.5. The same job with the source and the
+       the banks that the source is read from (192 x 128), reaches 0.413 source pairs per cycle
+       over its span (1,858 cycles) and 0.445 sustained, against 0.5. The same job with the source and the
        outputs on separate banks sustains 0.501 (``quant_rate_e2m1``). Each half-word block
        holds its bank for two cycles (interface specification, "Scratchpad arbitration"), and
        here those banks also hold the source. The specification's rate holds only while

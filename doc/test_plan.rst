@@ -95,9 +95,11 @@ Levels
        jobs back to back under random grants with the write queues taking blocks out of order.
        ``czn_qnt_wqueue_chk`` checks every pick against the age order, the reader's banks, the
        job-end barrier and the order of scale words, and the row queue's stage against the
-       banks it reports to the column queue. ``czn_qnt_chk`` checks the reader's registered
-       next pair and pair after next against its walk, and that no row block of the reader's
-       job is queued in the cycle the pair after next is stale. ``czn_qnt_block_chk`` works out
+       banks it reports to the column queue. ``czn_qnt_chk`` keeps its own registered copy of the
+       reader's next-cycle busy and stream flags and bank pairs, checks that copy against the
+       walk and the two bank masks (``row_read_banks_q`` and ``col_read_banks_q``) against it,
+       and checks that no row block of the reader's job is queued in the cycle the pair after
+       next is stale. ``czn_qnt_block_chk`` works out
        every lane's rounding shift and exponent field again from the block's format, scale and
        exponent in integer arithmetic and compares them with the block's. In the rate cases,
        where every request is granted at once, no two of the three ports may present requests

@@ -3,9 +3,9 @@
 // output addresses of its row and tile, and its data joins the tag when it
 // returns, in push order. Read data can't be refused, so a read is issued only
 // while the tag queue has room, and the data queue is as deep as the tag queue.
-// The request register drives the port. The bank pairs of the walk's next
-// reads go to the write queues a cycle ahead, and the queues register them and
-// keep their blocks off them while the reader streams.
+// The request register drives the port. The walk's next-cycle busy and stream
+// flags and the bank pairs of its next reads go out a cycle ahead, and the top
+// of the unit registers them as a bank mask for each write queue.
 module czn_qnt_reader
   import czn_pkg::*;
   import czn_qnt_pkg::*;
