@@ -2460,10 +2460,9 @@ it, so that assertion is the only check of the registered emit test.
        the implementation results name flops that it no longer has (the read pointer of cmd's
        quantizer job queue and the reader's ``stream_q``).
      - low
-     - Open. The three documents are to say that every synthesis figure comes from the RTL
-       before these mends and to drop the steps already taken, until ``make
-       synth-czn_npu_large_linked`` and ``make synth-czn_npu_small`` are run on the RTL in the
-       tree.
+     - The known issues, the implementation results and the README give the figures of
+       ``make synth-czn_npu_large_linked`` and ``make synth-czn_npu_small`` on the RTL in the
+       tree, and name only its registers.
      - The known-issues list and the implementation results. Neither synthesis was run for
        this review.
    * - J2

@@ -75,22 +75,17 @@ Failing tests and missed targets
        perf-release``, which reaches 88.53%. The quick default run (256 x 256 x 512) reaches
        69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
        last store.
-   * - Whole-build synthesis, ``make synth-czn_npu_large_linked``
-     - -453.8 ps worst setup slack at 400 MHz on 1,620 endpoints (Implementation results,
-       "Whole builds"). The dma store engine misses from the transposer's settings slice into
-       the packer's buffer, a path from cmd's quantizer dispatch queue into the quantizer's job
-       registers misses across the boundary, although it meets in the flat small build, and the
-       quantizer misses from its reader's stream flag into its row queue's stage. Listed as a
-       miss after more than two attempts at the dma paths. The best linked figure is -41.4 ps,
-       reached on the RTL with the scratchpad's request queues. Every unit meets alone with the
-       large parameters, so the misses come from nets that the unit runs time far more kindly,
-       and which of them the cmd-to-quantizer path crosses has not been examined, because that
-       needs another link run. The next steps are a register slice between the store's
-       transposer and packer, a registered job intake in the quantizer (one cycle of latency
-       each, no rate), and the quantizer's row queue stage. The link step needs some 22 GB and
-       must run alone. The build links units synthesized on their own and optimizes nothing
-       across a unit boundary, so it is not the flat run of the full-size design, which does
-       not fit in the memory of our machines (``make synth-czn_npu_large``).
+   * - Whole-build synthesis of the small build, ``make synth-czn_npu_small``
+     - -7.2 ps worst setup slack at 400 MHz on one endpoint (Implementation results, "Whole
+       builds"), inside cmd, from the unit's live flag through the ripple adder of the
+       descriptor address into the descriptor read request (``u_cmd.cmd_live_q`` to
+       ``u_cmd.u_fetch.request_q``). Synthesis's own estimate meets it with 11 ps to spare and
+       maps the adder as a ripple chain for that reason. Listed as a miss after two attempts
+       on this RTL, both at the semaphore update that missed by 169.9 ps before: the staged
+       overflow bound in the tree gives -7.2 ps, and a range check of the host write against
+       bounds moved by the increment and the wait gave -129.9 ps. The small build met by 58.8 ps
+       on earlier RTL with 2:4 sparsity. The next step is the fetch request's address adder and
+       the fan-out of ``cmd_live_q``.
    * - ``make coverage``
      - Passes with every cover point reached, at 99.8% of lines and 99.7% of branches
        (Implementation results, "Tests and coverage"). The scratchpad's full wait of 21

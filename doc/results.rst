@@ -17,21 +17,21 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        140.5       63,289     16,774     10,106.6
-dma    ``czn_dma``       ``make synth-dma``                        87.5        182,467    39,063     38,427.9
+cmd    ``czn_cmd``       ``make synth-cmd``                        198.7       66,289     16,769     9,941.4
+dma    ``czn_dma``       ``make synth-dma``                        91.8        184,107    39,601     38,754.7
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
 opf    ``czn_opf``       ``make synth-opf``                        492.3       314,883    83,864     48,006.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        79.4        358,751    25,673     44,959.3
 acc    ``czn_acc``       ``make synth-acc``                        262.7       209,567    33,410     27,246.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        128.1       290,816    77,178     43,023.1
+qnt    ``czn_qnt``       ``make synth-qnt``                        412.8       288,809    77,186     43,012.2
 vpu    ``czn_vpu``       ``make synth-vpu``                        97.4        599,384    98,666     84,582.5
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit meets 400 MHz in synthesis. The cmd, dma, opf and vpu rows were made on two threads
-as the first step of their layout runs (``make pnr-<unit>``). In cmd the worst path ends in a
-dispatch queue's storage, and in vpu it is a lane's multiply-add (``s4_sum`` to
-``s5_magnitude_low``). The dma unit's worst path runs through the load engine's source walk
+Every unit meets 400 MHz in synthesis. The cmd, dma, opf, qnt and vpu rows were made on two
+threads as the first step of their layout runs (``make pnr-<unit>``). In cmd the worst path runs
+through the semaphore update (``u_sem.count_q`` to ``count_q``), and in vpu it is a lane's
+multiply-add (``s4_sum`` to ``s5_magnitude_low``). The dma unit's worst path runs through the load engine's source walk
 adder (``u_load.u_src_walk.base2_q`` to ``addr_q``), and dpe's from the control word's format
 bits into a row decode. The slack of both paths moves from run to run on unchanged logic.
 qnt's worst path runs from the pruning stage into the unpacker. The spm area is mostly its 36
@@ -51,20 +51,20 @@ netlists that the linked large build below is made of. Each row was made on two 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      128.8       63,221     16,774     10,104.2
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      106.5       502,692    101,610    94,338.7
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      169.4       66,294     16,769     9,940.0
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      63.3        506,966    102,662    94,863.9
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      258.1       1,224,182  320,895    184,300.9
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      172.4       1,367,158  93,666     171,874.5
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      21.3        814,242    127,970    105,619.5
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      317.2       289,315    77,964     43,361.2
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      299.7       289,874    77,986     43,419.0
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      98.3        599,574    98,666     84,581.6
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
 Every unit meets 400 MHz with the large parameters. The large dma unit's worst path runs
-from the load engine's burst splitter into its beat address (``u_load.u_burst.beats_left_q``
-to ``beat_addr_q``). The large opf holds staging for sparse chunks of twice the K blocks, and
+from the store engine's job register through its decoder into the job queues
+(``u_store.job_q`` to ``u_src_job_fifo.storage_q``). The large opf holds staging for sparse chunks of twice the K blocks, and
 acc's worst path is its normalization.
 
 pwr has no ``BUILD`` parameter, so it gives the same figures as in the small
@@ -104,12 +104,15 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         32.3        2,120,879  396,342    406,334.7
-large      ``make synth-czn_npu_large_linked``  -453.8      5,070,819  878,332    1,087,513.4
+small      ``make synth-czn_npu_small``         -7.2        2,121,881  396,785    406,586.6
+large      ``make synth-czn_npu_large_linked``  2.6         5,078,725  879,401    1,087,932.2
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build meets by 32.3 ps. The run took 8 minutes 17 seconds on three threads beside
-other jobs (``make synth-czn_npu_small SYNTH_THREADS=3``). Its tightest paths, from
+The small build misses by 7.2 ps on one endpoint, inside cmd, from the unit's live flag into
+the descriptor read request (``u_cmd.u_fetch.request_q``, through the ripple adder of the
+descriptor address). Synthesis's own estimate of the layout meets it with 11 ps to spare. The
+run took 16 minutes on three threads beside other jobs (``make synth-czn_npu_small
+SYNTH_THREADS=3``). The miss is listed in the known issues. The tightest paths, from
 ``paths.txt``:
 
 .. list-table::
@@ -118,62 +121,59 @@ other jobs (``make synth-czn_npu_small SYNTH_THREADS=3``). Its tightest paths, f
 
    * - Path
      - Slack (ps)
-   * - Inside cmd, from the fetch count into the descriptor read request
-       (``u_cmd.u_fetch.fetch_count_q`` to ``u_cmd.u_fetch.request_q``)
-     - 32.3
+   * - Inside cmd, from ``u_cmd.cmd_live_q`` into ``u_cmd.u_fetch.request_q``
+     - -7.2
    * - Inside vpu, a lane's multiply-add
-     - 88.4
-   * - Inside dma, the load engine's source address
-     - 92.7
+     - 79.5
    * - Inside acc, the normalization
-     - 125.0
-   * - Inside qnt
-     - 210.5
+     - 98.7
+   * - Inside dma, the load engine's source address
+     - 99.4
+   * - Inside qnt, the pruning stage into the unpacker
+     - 111.5
    * - Across a unit boundary, worst (dpe into acc)
-     - 473.4
-   * - Grid broadcast, opf into a column decode
-     - 800.7
+     - 543.1
+   * - Grid broadcast, opf into a row decode
+     - 598.8
 
 The large build, linked from the unit netlists of the large-build table above (``make
-synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=6``, 8 minutes 49 seconds for the
-top and the link, alone on the machine at a peak of some 22 GB), misses by -453.8 ps on 1,620
-endpoints. These groups fail:
+synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 18 minutes for the top and the
+link, alone on the machine at a peak of some 22 GB), meets 400 MHz by 2.6 ps, with no failing
+endpoint. The worst path inside each unit and across each boundary, from ``paths.txt``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 15 15
+   :widths: 80 20
 
    * - Path
      - Slack (ps)
-     - Endpoints
-   * - Inside the dma store engine, from the transposer's settings slice into the packer's
-       buffer (``u_dma.u_store.u_xpose_skid.out_data_q`` to ``u_dma.u_store.u_pack.buffer_q``)
-     - -453.8
-     - 1,138
-   * - From cmd's quantizer dispatch queue into the quantizer's job registers
-       (``u_cmd.u_dispatch.g_queue[3].u_queue.read_ptr_q`` to ``u_qnt.u_reader.meta_tile_q``)
-     - -307.7
-     - 216
-   * - Inside the quantizer, from the reader's stream flag into the row queue's stage
-       (``u_qnt.u_reader.stream_q`` to ``u_row_queue.g_stage.stage_q``)
-     - -26.3
-     - 43
-   * - From the quantizer's job queue into cmd's completion grant
-     - -1.1
-     - 1
-   * - Inside the dma load engine
-     - -0.1
-     - 2
+   * - Inside acc, the normalization (``u_norm.magnitude_n1`` to ``operand_n2``)
+     - 2.6
+   * - Inside cmd, a host semaphore write into the counts (``u_regs.sem_select_q`` to
+       ``u_sem.count_q``)
+     - 24.9
+   * - Inside dma, the store engine's job register through its decoder into the job queues
+     - 27.8
+   * - Inside vpu, a lane's multiply-add
+     - 75.6
+   * - Inside dpe, spm, opf, qnt and pwr
+     - 171.6 or more
+   * - Across a unit boundary, worst (dma's store job register into cmd's job queue head)
+     - 196.0
+   * - cmd's quantizer job queue into the quantizer, and the quantizer's done into cmd
+     - 969.8 or more
 
-acc's normalization meets by 2.6 ps, and every other path across a unit boundary meets by at
-least 247 ps. The cmd-to-quantizer path meets by 613.0 ps in the flat small build. The units
-alone meet (dma by 106.5 ps, cmd by 128.8 ps and qnt by 317.2 ps with the large parameters),
-so these misses come from nets that the unit runs time far more kindly, heavily loaded nets
-timed unbuffered and port drivers sized for the budget's load rather than the neighbour's
-pins. The cmd-to-quantizer path was not examined cell by cell, because that needs another
-link run of 22 GB. The best linked figure is -41.4 ps, reached on the RTL with the
-scratchpad's request queues, when every miss was inside the dma store engine. The misses are
-listed in the known issues.
+The paths that failed on the RTL before the job queue heads, the store's packer slice and the
+quantizer's reader loads each ran through two or three nets of fan-out above 100 in series.
+The store's packer took its ready from the transposer, whose settings decide it, and turned it
+into the select of every bit of its 1,024-bit buffer. cmd's engine job ports came out of a read
+multiplexer whose pointer drives every bit of the job word, and the quantizer loaded some 500
+job registers behind its job checks. Each now starts from a flop or loads in parallel with the
+checks. The units alone met before as they do now, because a unit's synthesis report counts
+the buffer trees of such nets as built, while the linked build times the written netlists, in
+which those nets are unbuffered, with wires estimated from the area of the whole large build
+(tool flow notes in ``tools/``). The units' figures therefore say little about a path with
+heavy nets in series, and the linked build is the check.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
@@ -243,7 +243,7 @@ taken.
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
 Unit  Make target                                     Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Time
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
-cmd   ``make pnr-cmd NUM_CORES=2``                    94,822   22,012.2    0          0    734.6     80.0     1,174.9   56.9     proved       5 min
+cmd   ``make pnr-cmd NUM_CORES=2``                    95,024   22,020.2    0          0    821.6     74.1     1,201.0   53.8     proved       8 min
 dma   ``make pnr-dma NUM_CORES=2``                    242,907  97,486.3    0          0    462.8     70.7     1,302.4   40.7     proved       21 min
 spm   ``make pnr-spm NUM_CORES=2``                    176,915  376,567.9   0          0    533.2     27.9     765.9     14.9     proved       about 5 min
 opf   ``make pnr-opf NUM_CORES=2``                    482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1     proved       16 min
@@ -484,7 +484,7 @@ These steps of the release check were not run, or did not finish:
 
 * A flat synthesis of the large build. The flat run
   (``make synth-czn_npu_large``) does not fit in the memory of our machines. The linked build
-  (``make synth-czn_npu_large_linked``) was run and misses by 453.8 ps, and it
+  (``make synth-czn_npu_large_linked``) was run and meets by 2.6 ps, and it
   optimizes nothing across unit boundaries. No layout of a whole build was
   tried, since both are far past 40,000 cells.
 * Netlist runs and energy of the large build, and of any routed netlist.
