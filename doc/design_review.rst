@@ -2516,3 +2516,94 @@ bytes left at any level clears the level and both registers with its last chunk,
 taken in that cycle, and the level is zero between a packed and a bypassed job and between an
 FP6 and an FP4 job with another bit offset. A reset in mid-row clears all three. The mutant rows
 in the changed files all still find their lines.
+
+Staged semaphore overflow bound
+-------------------------------
+
+The completion's overflow decision no longer adds each count and its staged increment. Beside
+every staged increment the semaphore unit registers a bound, SEM_MAX minus the increment
+(``bound_q``, loaded with the increment and reset to SEM_MAX while the increment resets to
+zero). A completion overflows when any count is greater than its bound, which the function
+``exceeds`` works out as a prefix tree of greater and equal bits. The signal select of each
+count's update is an AND-OR after the take picks instead of a mux. Nothing at the ports or
+registers was meant to change. The semaphore checker asserts that every bound plus its increment
+equals SEM_MAX (``staged_bounds``, and ``formal_bounds_held`` in the proofs).
+
+A reviewer who had no part in the change read its two commits, the whole of ``czn_cmd_sem`` and
+its checker, the issue stage of ``czn_cmd_cpl``, the Semaphores section of the interface
+specification and the formal notes on the command unit, and worked the cases below through the
+RTL cycle by cycle. On the merged RTL ``make test-cmd`` (eight seeds), ``make formal-cmd_order``
+(all six tasks, the ``sem`` task in 198 s beside another job), ``make formal-cmd_regs`` (whose
+harness holds the register unit alone) and the top-level cases ``sem_race_tokens``,
+``sem_race_limits``, ``graph_random_1`` to ``graph_random_3`` and ``graph_random_1_reset``
+(``make build/test/top/run_<case>.result``) passed. Lint, elab, coverage, mutants, synthesis,
+the other formal configurations and the other top-level cases were not run, so whether the
+prefix tree and the AND-OR select shorten any path is not known.
+
+Three checks were run outside the repository and are not kept. A testbench compared ``exceeds``
+with the plain compare for every pair of values at the widths 1 to 12, the 65,536 pairs of the
+8-bit counts included, and checked that ``exceeds(count, 255 - increment)`` equals ``count +
+increment > 255`` for every count and increment. Nothing differed, and a copy whose inner loop
+stops one step early fails it. A SymbiYosys proof set the unit before the change beside the unit
+after it, on the same free inputs. It proved by k-induction that the two staged increments are
+equal and every bound plus its increment is 255 in every reachable state. From one shared count
+and increment, with the bound at SEM_MAX minus the increment, it proved the per-semaphore
+overflow bits, the overflow output, the host write's answer and all sixteen full-width updates
+equal. Both units reset to the same counts and increments, so they agree at the ports in every
+reachable state. A bound loaded from the old increment, an ``exceeds`` that counts equal values
+as greater, and an AND-OR whose plain term is always on each fail these proofs on a copy. A
+bench of the unit alone, with its checker bound and a model written from the Semaphores section,
+ran the directed cases below and then 200,000 random cycles with reloads, held loads, resets,
+dispatch waits and host writes. Seeds 1 to 3 each saw some 29,000 overflows and 37,000 applied
+completions without a mismatch.
+
+Faults were also planted on copies of the RTL. A bound that resets to 254 fails all eight
+``cmd`` seeds on ``staged_bounds`` alone, and every other check of the bench passes on it. That
+is expected, because ``issue_valid_q`` is set only in a cycle in which the issue register loads,
+so no valid completion ever meets the reset values of the bound and the increment. A bound
+loaded from the old increment instead of the next one fails all eight seeds on
+``staged_bounds``, ``completion_overflow``, ``hardware_in_range`` and the bench's status checks,
+and the ``sem`` task of ``make formal-cmd_order`` does not pass on it (its induction fails at
+``formal_bounds_held``). A bound that is never loaded for semaphore 15 fails the unit bench on
+``staged_bounds``, on ``completion_overflow`` and against its model. On a copy without
+``formal_bounds_held`` the ``sem`` task does not pass either, its induction failing at
+``formal_completion_overflow``, so the overflow proof needs the new property as an invariant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - The formal notes list the properties of the ``cmd_order`` ``sem`` task without
+       ``formal_bounds_held`` or ``formal_increments_held``, and the ``stable`` row leaves both
+       out too, although both tasks prove them. A reader cannot tell that the bound is proved,
+       or that the proof of ``formal_completion_overflow`` rests on it. Without the property
+       the ``sem`` task ends undecided at ``formal_completion_overflow``.
+     - low
+     - Open. The formal notes are to name both properties in the rows of the two tasks and
+       to say that the overflow proof needs the bound as its invariant.
+     - ``make formal-cmd_order`` (``sem`` and ``stable``).
+
+Checked without a fault: reset, after which every bound is 255 and every increment 0, so no
+count overflows. A load in the first cycle after reset, which the unit takes like any other (in
+the product the first load comes a cycle later at the earliest, since ``granted_valid_q`` is
+reset). The bound and the increment held together over five cycles with the load low while the
+next signals change, a reset with an increment of 200 staged, and a load in the cycle of an
+issue, where the issuing completion is judged on the old bound. Counts of 0, 254 and 255 against
+increments of 0, 1 and 255, which overflow exactly at 254 + 255, 255 + 1 and 255 + 255. An
+increment of 0 gives a bound of 255, which no count exceeds, and an increment of 255 gives a
+bound of 0, which every count but 0 exceeds. A completion that signals ``SEM[3]`` at 255 by 1
+and ``SEM[5]`` at 10 by 2, in either signal order, completes with SEM_OVERFLOW and applies
+neither, while ``SEM[3]`` at 254 by 1 and ``SEM[5]`` at 10 by 245 both land on 255. ``SEM[3]``
+at 254 with a signal of 1, a dispatch waiting 2 and a host write of +1 in one cycle ends at 254
+with the write accepted. At 255 with a signal of 1, a wait of 1 and a write of -1 the completion
+overflows and the count ends at 253, and with a wait of 5 and no write it overflows and ends at
+250, since the decision leaves out the wait of its own cycle as the specification says. The
+AND-OR select equals the mux for every two-state select, and the signal select is never unknown
+after reset because all its sources are reset. The coverage exclusion moved to lines 82 and 83,
+which hold the two returns of ``wait_amount``.
