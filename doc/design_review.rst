@@ -2577,15 +2577,15 @@ and the ``sem`` task of ``make formal-cmd_order`` does not pass on it (its induc
      - Severity
      - Fix
      - Covered by
-   * - G1
+   * - K1
      - The formal notes list the properties of the ``cmd_order`` ``sem`` task without
        ``formal_bounds_held`` or ``formal_increments_held``, and the ``stable`` row leaves both
        out too, although both tasks prove them. A reader cannot tell that the bound is proved,
        or that the proof of ``formal_completion_overflow`` rests on it. Without the property
        the ``sem`` task ends undecided at ``formal_completion_overflow``.
      - low
-     - Open. The formal notes are to name both properties in the rows of the two tasks and
-       to say that the overflow proof needs the bound as its invariant.
+     - The formal notes name both properties in the rows of the two tasks and say that the
+       overflow proof needs the bound to close its induction.
      - ``make formal-cmd_order`` (``sem`` and ``stable``).
 
 Checked without a fault: reset, after which every bound is 255 and every increment 0, so no

@@ -174,7 +174,8 @@ CPU time, against 56 s on yices) and ``dma_ports`` ``prove`` (25 s against 45 s)
    * - ``formal_hardware_in_range``, ``formal_hardware_update``, ``formal_completion_overflow``,
        ``formal_host_in_range``, ``formal_dispatch_waits_met``, ``formal_one_dispatch``, ``formal_halted_ring_takes_nothing``,
        ``formal_queue_no_overflow``, ``formal_one_completion``, ``formal_record_no_overflow``,
-       ``formal_seq_kept``, ``formal_next_head_kept``
+       ``formal_seq_kept``, ``formal_next_head_kept``, ``formal_increments_held``,
+       ``formal_bounds_held``
      - cmd
      - ``cmd_order`` ``sem``
      - smtbmc yices
@@ -193,7 +194,8 @@ CPU time, against 56 s on yices) and ``dma_ports`` ``prove`` (25 s against 45 s)
      - 20, 35 and 17
      - proved
    * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``,
-       ``formal_seq_kept``, ``formal_next_head_kept``, with the queue and record lemmas
+       ``formal_seq_kept``, ``formal_next_head_kept``, ``formal_increments_held``,
+       ``formal_bounds_held``, with the queue and record lemmas
      - cmd
      - ``cmd_order`` ``stable``
      - smtbmc boolector
@@ -399,7 +401,10 @@ simulation. Nothing is dispatched before its semaphores: that is
 Every count's hardware update is recomputed in the semaphore checker from the waits of the
 taken ring, named by index, and the applied increments (``formal_hardware_update``), and a
 completion's overflow from the count at the start of the cycle and the staged increment
-(``formal_completion_overflow``). The ``sem`` task proves both. The ``stable`` task leaves it out, because with it that task's
+(``formal_completion_overflow``). The ``sem`` task proves both. The overflow is decided against a
+bound staged beside each increment (``SEM_MAX`` less the increment), and the proof of
+``formal_completion_overflow`` needs ``formal_bounds_held``, which states that relation, to
+close its induction. The ``stable`` task leaves it out, because with it that task's
 induction was stopped after some ten minutes of solver time without an answer, against 45
 seconds without it.
 
