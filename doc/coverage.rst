@@ -168,8 +168,8 @@ reset in mid-traffic (a request held until its grant, a read response four cycle
 grant) is next evaluated at the unit's first edge after the release. The simulator ends the
 attempt when ``rst_n`` falls, as ``disable iff`` asks, but Verilator tests the condition only
 at clock edges, where ``rst_n`` is high again, and would fail the attempt. The FIFO, skid
-buffer, scratchpad, quantizer, vector unit, function unit and reduction unit checkers therefore
-keep a flop that is cleared by the reset and set at the first clock edge after it, and their
+buffer, ready slice, scratchpad, quantizer, vector unit, function unit and reduction unit
+checkers therefore keep a flop that is cleared by the reset and set at the first clock edge after it, and their
 multi-cycle properties are also disabled while that flop is low. The DMA, accumulator and
 operand fetch checkers do the same for their hold properties. The properties still catch a
 fault after a reset. A copy of the FIFO whose read pointer moves on a stalled pop and a copy of

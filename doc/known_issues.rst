@@ -293,8 +293,8 @@ Weaknesses found by review and analysis
        because the reset synchronizer would otherwise start some runs with reset already low
        and no edge for the flops to see.
    * - Checkers after a reset
-     - The multi-cycle properties of the FIFO, skid buffer, scratchpad, quantizer, vector
-       unit, DMA, accumulator and operand fetch checkers (a request or output held until it is
+     - The multi-cycle properties of the FIFO, skid buffer, ready slice, scratchpad,
+       quantizer, vector unit, DMA, accumulator and operand fetch checkers (a request or output held until it is
        taken, a response or write a fixed number of cycles after its cause) are off at the
        first clock edge after a reset, so an attempt that would begin in that cycle is not
        checked. Nothing is accepted in that cycle, so only a request or output already offered

@@ -34,14 +34,16 @@ Levels
        instruction set, FP32 lane operations against softfloatpy, BF16 operations against
        exact rationals, exp2, reciprocal and reciprocal square root within 2 ulp of NumPy
        float64 over whole binades.
-   * - ``fifo``, ``head_fifo``, ``skid``, ``ram``
+   * - ``fifo``, ``head_fifo``, ``skid``, ``ready_slice``, ``ram``
      - Queue and memory models in the bench
-     - Shared FIFO, FIFO with a head register, register slice and RAM wrapper shapes, with
-       backpressure and reset. The ``head_fifo`` bench checks the ready, valid and level of
-       the port against its model in every cycle, offers a push in the cycle a reset is
-       released, and requires every depth to reach each way a word can take (a push into an
-       empty queue, a push beside the pop of the last word, a push behind the head, a refill
-       of the head with and without a push).
+     - Shared FIFO, FIFO with a head register, register slice, ready slice and RAM wrapper
+       shapes, with backpressure and reset. The ``ready_slice`` bench checks in every cycle
+       that a word offered while the slice holds nothing leaves in the same cycle, and offers
+       a word through reset and in the cycle it is released. The ``head_fifo`` bench checks
+       the ready, valid and level of the port against its model in every cycle, offers a push
+       in the cycle a reset is released, and requires every depth to reach each way a word
+       can take (a push into an empty queue, a push beside the pop of the last word, a push
+       behind the head, a refill of the head with and without a push).
    * - ``cmd``
      - The bench's model of the ring, semaphore and completion rules
      - Registers, semaphores at 0, 1, 254 and 255 with host deltas in the cycle of a dispatch

@@ -42,4 +42,17 @@ bind czn_skid czn_skid_chk #(
     .out_ready(out_ready),
     .out_data (out_data)
 );
+
+bind czn_ready_slice czn_ready_slice_chk #(
+    .WIDTH(WIDTH)
+) u_ready_slice_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data)
+);
 `endif
