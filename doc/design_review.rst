@@ -2401,13 +2401,15 @@ and three mends followed, none meant to change what the ports see. The four engi
 of the command unit and the quantizer's job queue are now ``czn_head_fifo``, a FIFO with the
 ports and cycle timing of ``czn_fifo`` whose head is a register, so the engine job ports and the
 quantizer's done port leave their units from flops. Both uses have a depth of two, a head and
-one word behind it. The DMA store engine has a register slice (``czn_skid``) between its packer
-and its transposer, which adds a cycle to a store's data path, and the load's unpacker keeps
+one word behind it. The DMA store engine had a register slice (``czn_skid``) between its packer
+and its transposer, which added a cycle to a store's data path, and the load's unpacker keeps
 the level after a step and its emit test in registers loaded with the level. The quantizer's
 reader loads its job registers in every cycle in which a job is offered while it is idle, the
 row queue's stage keeps the head scale word beside a flag of its own and zeroes the word on its
 way out, and each write queue keeps off the reader's banks through a bank mask register that
-the quantizer decodes from the reader's state a cycle ahead.
+the quantizer decodes from the reader's state a cycle ahead. The store's slice has since become
+a ready slice (``czn_ready_slice``), which registers only the ready and passes valid and data
+straight through while it holds no word, so a store's data path is as long as before the mends.
 
 A reviewer who had no part in the mends read their diffs, the changed RTL and checkers
 (``czn_head_fifo`` and its bench, ``czn_cmd_dispatch``, ``czn_qnt``, ``czn_qnt_reader``,

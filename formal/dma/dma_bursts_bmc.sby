@@ -16,8 +16,8 @@ bmc: abc bmc3
 cover: btor btormc
 
 [script]
-reads: read_slang -DFORMAL --no-synthesis-define -G WRITES=0 -G FETCHES=0 -G COUNT_MAX=1 -G ROW_MAX=64 czn_pkg.sv czn_fifo.sv czn_skid.sv czn_ram_sp.sv fakeram7_64x256_box.sv czn_dma_pkg.sv czn_dma_decode.sv czn_dma_walk.sv czn_dma_burst.sv czn_dma_align_in.sv czn_dma_align_out.sv czn_dma_unpack.sv czn_dma_pack.sv czn_dma_tile_ram.sv czn_dma_turn.sv czn_dma_xpose.sv czn_dma_spm_wr.sv czn_dma_spm_rd.sv czn_dma_load.sv czn_dma_store.sv czn_dma_rd_mux.sv czn_dma_wr_mux.sv czn_dma.sv czn_dma_chk.sv czn_dma_path_chk.sv czn_dma_spm_rd_chk.sv czn_dma_spm_wr_chk.sv czn_dma_xpose_chk.sv czn_dma_unpack_chk.sv czn_dma_bind.sv czn_dma_bursts_formal.sv --top czn_dma_bursts_formal
-writes: read_slang -DFORMAL --no-synthesis-define -G READS=0 -G FETCHES=0 -G COUNT_MAX=1 -G ROW_MAX=64 czn_pkg.sv czn_fifo.sv czn_skid.sv czn_ram_sp.sv fakeram7_64x256_box.sv czn_dma_pkg.sv czn_dma_decode.sv czn_dma_walk.sv czn_dma_burst.sv czn_dma_align_in.sv czn_dma_align_out.sv czn_dma_unpack.sv czn_dma_pack.sv czn_dma_tile_ram.sv czn_dma_turn.sv czn_dma_xpose.sv czn_dma_spm_wr.sv czn_dma_spm_rd.sv czn_dma_load.sv czn_dma_store.sv czn_dma_rd_mux.sv czn_dma_wr_mux.sv czn_dma.sv czn_dma_chk.sv czn_dma_path_chk.sv czn_dma_spm_rd_chk.sv czn_dma_spm_wr_chk.sv czn_dma_xpose_chk.sv czn_dma_unpack_chk.sv czn_dma_bind.sv czn_dma_bursts_formal.sv --top czn_dma_bursts_formal
+reads: read_slang -DFORMAL --no-synthesis-define -G WRITES=0 -G FETCHES=0 -G COUNT_MAX=1 -G ROW_MAX=64 czn_pkg.sv czn_fifo.sv czn_skid.sv czn_ready_slice.sv czn_ram_sp.sv fakeram7_64x256_box.sv czn_dma_pkg.sv czn_dma_decode.sv czn_dma_walk.sv czn_dma_burst.sv czn_dma_align_in.sv czn_dma_align_out.sv czn_dma_unpack.sv czn_dma_pack.sv czn_dma_tile_ram.sv czn_dma_turn.sv czn_dma_xpose.sv czn_dma_spm_wr.sv czn_dma_spm_rd.sv czn_dma_load.sv czn_dma_store.sv czn_dma_rd_mux.sv czn_dma_wr_mux.sv czn_dma.sv czn_dma_chk.sv czn_dma_path_chk.sv czn_dma_spm_rd_chk.sv czn_dma_spm_wr_chk.sv czn_dma_xpose_chk.sv czn_dma_unpack_chk.sv czn_dma_bind.sv czn_dma_bursts_formal.sv --top czn_dma_bursts_formal
+writes: read_slang -DFORMAL --no-synthesis-define -G READS=0 -G FETCHES=0 -G COUNT_MAX=1 -G ROW_MAX=64 czn_pkg.sv czn_fifo.sv czn_skid.sv czn_ready_slice.sv czn_ram_sp.sv fakeram7_64x256_box.sv czn_dma_pkg.sv czn_dma_decode.sv czn_dma_walk.sv czn_dma_burst.sv czn_dma_align_in.sv czn_dma_align_out.sv czn_dma_unpack.sv czn_dma_pack.sv czn_dma_tile_ram.sv czn_dma_turn.sv czn_dma_xpose.sv czn_dma_spm_wr.sv czn_dma_spm_rd.sv czn_dma_load.sv czn_dma_store.sv czn_dma_rd_mux.sv czn_dma_wr_mux.sv czn_dma.sv czn_dma_chk.sv czn_dma_path_chk.sv czn_dma_spm_rd_chk.sv czn_dma_spm_wr_chk.sv czn_dma_xpose_chk.sv czn_dma_unpack_chk.sv czn_dma_bind.sv czn_dma_bursts_formal.sv --top czn_dma_bursts_formal
 prep -top czn_dma_bursts_formal
 flatten
 cutpoint -blackbox
@@ -30,6 +30,7 @@ writes: chformal -assert -remove czn_dma_bursts_formal/u_dma.u_dma_chk.formal_ar
 ../../rtl/common/czn_pkg.sv
 ../../rtl/common/czn_fifo.sv
 ../../rtl/common/czn_skid.sv
+../../rtl/common/czn_ready_slice.sv
 ../../rtl/common/czn_ram_sp.sv
 fakeram7_64x256_box.sv
 ../../rtl/dma/czn_dma_pkg.sv

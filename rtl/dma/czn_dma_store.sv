@@ -401,16 +401,16 @@ module czn_dma_store
   );
 
   // The transposer's ready follows its settings and the packer turns its own ready into
-  // the select of every buffer bit, so a register slice between them gives the packer a
-  // ready from flops. It costs a cycle of latency and no rate.
+  // the select of every buffer bit, so a ready slice between them gives the packer a
+  // ready from flops. Valid and data pass through it with no added latency.
   logic xpose_in_valid;
   logic xpose_in_ready;
   logic [DATA_W-1:0] xpose_in_data;
   dma_chunk_tag_t xpose_in_tag;
 
-  czn_skid #(
+  czn_ready_slice #(
       .WIDTH(DATA_W + $bits(dma_chunk_tag_t))
-  ) u_packed_skid (
+  ) u_packed_slice (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (packed_valid),
