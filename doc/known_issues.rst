@@ -38,8 +38,8 @@ Failing tests and missed targets
    * - ``make test-top``, case ``dma_transpose_store``, 32-row tiles of 2- and 1-byte elements
      - The 128-row tiles of every element size and the 32-row tiles of 4-byte elements meet
        their limits on loads and stores, and ``dma_transpose_load`` passes. A transposed STORE
-       of 32 rows of 2-byte elements takes 968 cycles against a limit of 816 (0.264 beats per
-       cycle), and one of 1-byte elements 1,640 (0.156), because a STORE tile holds 4E source
+       of 32 rows of 2-byte elements takes 967 cycles against a limit of 816 (0.265 beats per
+       cycle), and one of 1-byte elements 1,639 (0.156), because a STORE tile holds 4E source
        rows (64 and 128 on the small build), so a job of 32 rows never fills one and pays the
        whole fill and drain (review X1). The sustained figures of these two sizes come from the
        difference of a slow short job and a full one, so they say nothing here. The run passes

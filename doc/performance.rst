@@ -716,16 +716,16 @@ with the model.
      - 1,803
      - 0.744
    * - STORE, 4-byte elements
-     - 660
-     - 1,716
+     - 659
+     - 1,715
      - 0.727
    * - STORE, 2-byte elements
-     - 968 (limit 816, missed)
-     - 1,752
+     - 967 (limit 816, missed)
+     - 1,751
      - --
    * - STORE, 1-byte elements
-     - 1,640 (limit 816, missed)
-     - 1,832
+     - 1,639 (limit 816, missed)
+     - 1,831
      - --
 
 These are the figures of ``make build/test/top/run_dma_transpose_load.result`` and
