@@ -271,7 +271,7 @@ CPU time, against 56 s on yices) and ``dma_ports`` ``prove`` (25 s against 45 s)
      - ``dma_bursts_bmc`` ``reads_bmc``
      - abc bmc3
      - bounded, 28
-     - 315 (326)
+     - 235 (271)
      - passed
    * - ``czn_dma_chk`` write side (write limit, B balance, W after AW, W beats per burst,
        store done after its last B response, AW shape, busy and outstanding flags, jobs
@@ -281,22 +281,22 @@ CPU time, against 56 s on yices) and ``dma_ports`` ``prove`` (25 s against 45 s)
      - ``dma_bursts_bmc`` ``writes_bmc``
      - abc bmc3
      - bounded, 28
-     - 514 (517)
+     - 466 (497)
      - passed
    * - A load job that issued a read burst reports done
      - dma
      - ``dma_bursts_bmc`` ``reads_cover``
      - btor btormc
      - cover, 28
-     - 187 (185)
+     - 135 (140)
      - reached in step 26
    * - A store job that issued a write burst reports done
      - dma
      - ``dma_bursts_bmc`` ``writes_cover``
      - btor btormc
      - cover, 28
-     - 129 (135)
-     - reached in step 27
+     - 85 (89)
+     - reached in step 26
    * - Queue and arbiter checks: no overlap, no grant without a head or on a held bank, one
        top port, the turn holder granted in its second cycle, a head granted within 21 cycles
        and a request within 43 of its push, queues that keep push order with nothing lost or
@@ -432,8 +432,8 @@ store done after its last B response, W beats per burst, burst shape, busy flags
 framing) are checked by ``dma_bursts_bmc`` to a bound of 28 steps, with small jobs, one per
 engine at a time, and reads and writes in separate runs. A job passes the decoder, the walkers,
 the burst splitter, the AXI round trip and the data path to the scratchpad before its done, so
-a load job that issued a burst first reports done in step 26 and a store job in step 27, as
-the cover tasks show. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
+a load job that issued a burst and a store job that issued one both first report done in
+step 26, as the cover tasks show. Each bounded run therefore checks one whole job with bursts, but never two finished jobs
 with bursts, and no job with more than one row, a transpose or packing. Because no job is
 transposed, the transposer's RAM macros are read as empty shells
 (``formal/dma/fakeram7_64x256_box.sv``) whose outputs are cut, so the proofs say nothing about
@@ -441,7 +441,7 @@ data read from them. ``ROW_MAX`` and ``COUNT_MAX`` are parameters of the harness
 the DMA is built with the product's values. The bound is not vacuous. In a copy of the RTL whose load engine reports done without
 waiting for the scratchpad, ``reads_bmc`` fails ``formal_load_done_after_reads`` in step 14,
 and in one whose store engine leaves the count of outstanding write responses out of its
-completion test, ``writes_bmc`` fails ``formal_store_done_after_writes`` in step 24.
+completion test, ``writes_bmc`` fails ``formal_store_done_after_writes`` in step 23.
 
 ``abc pdr`` does not remove the bound. On the read side it proved 3 of its 9 properties in six
 minutes and none of the done, balance, limit or shape properties. On the harness's own form of

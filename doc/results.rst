@@ -52,7 +52,7 @@ netlists that the linked large build below is made of. Each row was made on two 
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      169.4       66,294     16,769     9,940.0
-dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      63.3        506,966    102,662    94,863.9
+dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      186.0       505,286    102,139    94,655.9
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      258.1       1,224,182  320,895    184,300.9
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      172.4       1,367,158  93,666     171,874.5
@@ -62,9 +62,9 @@ vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      98.3        5
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit meets 400 MHz with the large parameters. The large dma unit's worst path runs
-from the store engine's job register through its decoder into the job queues
-(``u_store.job_q`` to ``u_src_job_fifo.storage_q``). The large opf holds staging for sparse chunks of twice the K blocks, and
+Every unit meets 400 MHz with the large parameters. The large dma unit's worst path is the
+address step of a DRAM walker, the same in the load's source walk and the store's destination
+walk (``walk_q`` to ``base2_q``). The large opf holds staging for sparse chunks of twice the K blocks, and
 acc's worst path is its normalization.
 
 pwr has no ``BUILD`` parameter, so it gives the same figures as in the small
