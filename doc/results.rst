@@ -105,7 +105,7 @@ stays the flat run for a machine with more memory.
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         -7.2        2,121,881  396,785    406,586.6
-large      ``make synth-czn_npu_large_linked``  2.6         5,078,725  879,401    1,087,932.2
+large      ``make synth-czn_npu_large_linked``  2.6         5,077,045  878,878    1,087,724.2
 =========  ===================================  ==========  =========  =========  ===========
 
 The small build misses by 7.2 ps on one endpoint, inside cmd, from the unit's live flag into
@@ -137,7 +137,7 @@ SYNTH_THREADS=3``). The miss is listed in the known issues. The tightest paths, 
      - 598.8
 
 The large build, linked from the unit netlists of the large-build table above (``make
-synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 18 minutes for the top and the
+synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 16 minutes for the top and the
 link, alone on the machine at a peak of some 22 GB), meets 400 MHz by 2.6 ps, with no failing
 endpoint. The worst path inside each unit and across each boundary, from ``paths.txt``:
 
@@ -152,28 +152,30 @@ endpoint. The worst path inside each unit and across each boundary, from ``paths
    * - Inside cmd, a host semaphore write into the counts (``u_regs.sem_select_q`` to
        ``u_sem.count_q``)
      - 24.9
-   * - Inside dma, the store engine's job register through its decoder into the job queues
-     - 27.8
+   * - Inside dma, the packer's settings slice (``u_store.u_pack_skid``)
+     - 43.7
    * - Inside vpu, a lane's multiply-add
      - 75.6
    * - Inside dpe, spm, opf, qnt and pwr
      - 171.6 or more
-   * - Across a unit boundary, worst (dma's store job register into cmd's job queue head)
-     - 196.0
+   * - Across a unit boundary, worst (dpe into acc)
+     - 247.2
    * - cmd's quantizer job queue into the quantizer, and the quantizer's done into cmd
      - 969.8 or more
 
-The paths that failed on the RTL before the job queue heads, the store's packer slice and the
-quantizer's reader loads each ran through two or three nets of fan-out above 100 in series.
-The store's packer took its ready from the transposer, whose settings decide it, and turned it
-into the select of every bit of its 1,024-bit buffer. cmd's engine job ports came out of a read
-multiplexer whose pointer drives every bit of the job word, and the quantizer loaded some 500
-job registers behind its job checks. Each now starts from a flop or loads in parallel with the
-checks. The units alone met before as they do now, because a unit's synthesis report counts
-the buffer trees of such nets as built, while the linked build times the written netlists, in
-which those nets are unbuffered, with wires estimated from the area of the whole large build
-(tool flow notes in ``tools/``). The units' figures therefore say little about a path with
-heavy nets in series, and the linked build is the check.
+The linked build fails on paths with two or three nets of fan-out above 100 in series, so the
+units keep such nets off their long paths. The store's packer, which turns its ready into the
+select of every bit of its 1,024-bit buffer, takes that ready from a ready slice
+(``czn_ready_slice``) in front of the transposer, whose own ready follows its settings. The
+slice passes the data through in the same cycle, so a store takes no extra cycle. cmd's engine
+job ports and the quantizer's done port come from the head registers of their queues
+(``czn_head_fifo``) rather than through a read multiplexer whose pointer drives every bit of the
+word, and the quantizer loads some 500 job registers whenever a job is offered to its idle
+reader, beside the job checks rather than behind them. A unit's synthesis report counts the
+buffer trees of heavy nets as built, while the linked build times the written netlists, in which
+those nets are unbuffered, with wires estimated from the area of the whole large build (tool
+flow notes in ``tools/``). A unit that meets alone can therefore miss in the linked build, and
+the linked build is the check.
 
 Like every slack on this page, these come from the timer with ideal clocks and
 wires by fan-out alone, before any repair. Synthesis itself builds against its
