@@ -191,10 +191,10 @@ Features and checks not yet done
        reduced case (``make perf-dram``) reaches 80.33%, and its job graph limits it to about
        81%.
    * - Utilization runs on the RTL in the tree
-     - ``make perf`` and ``make perf-release`` run outside CI and were last made on earlier RTL,
-       the dense runs before 2:4 sparsity and the sparse runs on an earlier RTL with it
-       (performance document, "Results"). Their figures, the misses above included, have not
-       been taken again on the RTL in the tree.
+     - ``make perf-release`` was run on the RTL in the tree. The other runs of ``make perf``
+       (the 256-cube runs, ``make perf-spm-load`` and ``make perf-spm-sparse``) run outside CI and
+       were last made on earlier RTL (performance document, "Results" and "Sparse GEMM"), and
+       their figures, the misses above included, have not been taken again.
    * - Review of the vector programs
      - LayerNorm in the training step normalizes with a fixed gain and shift, so it has no
        backward pass, and no BF16 form of the step was written.

@@ -123,10 +123,10 @@ Results
 -------
 
 All runs use seed 1. The DRAM model answers after 80 cycles and reorders between IDs. These
-runs are outside CI and were last made on earlier RTL. The ``make perf-spm`` rows and the
-512-cube DRAM row come from the RTL with the scratchpad's request queues, before 2:4 sparsity,
-and the 256-cube DRAM row and the ``make perf-spm-load`` row from RTL before the request
-queues. None of them has been run on the RTL in the tree.
+runs are outside CI. The two 512-cube rows come from ``make -j2 perf-release`` on the RTL in the
+tree. The 256-cube ``make perf-spm`` row comes from the RTL with the scratchpad's request
+queues, before 2:4 sparsity, and the 256-cube DRAM row and the ``make perf-spm-load`` row from
+RTL before the request queues, and these three have not been run on the RTL in the tree.
 
 .. list-table::
    :header-rows: 1
@@ -191,7 +191,7 @@ The grid-idle figures come from the ``spm_idle_mxfp8_*`` run that the same targe
      - 0.819
      - 0.992
      - 0.992
-     - 82.56% read, 82.55% written (target 95%, missed)
+     - 82.57% read, 82.55% written (target 95%, missed)
 
 With the grid idle the streams move 0.992 beats per cycle each way, so the DMA keeps about 83%
 of its rate while the grid is busy, a miss that the known-issues list gives.
@@ -353,8 +353,9 @@ The DMA figures of the scratchpad runs are job data beats per cycle over each sp
      - 0.992
      - 82.71% read, 81.93% written (target 95%, missed)
 
-These runs were made on an earlier RTL with 2:4 sparsity and have not been repeated on the RTL
-in the tree. The DMA keeps about what it keeps beside the dense GEMM. The grid, however, was
+The 512-cube DRAM row comes from ``make perf-release`` on the RTL in the tree. The other rows
+were made on an earlier RTL with 2:4 sparsity and have not been repeated on the RTL in the tree.
+The DMA keeps about what it keeps beside the dense GEMM. The grid, however, was
 busy for only 85.07% of the span at 256 x 256 x 512 and 82.35% at 512 x 512 x 512, where the
 dense GEMM keeps 99.32% and 99.69% beside the same streams. We ran both scratchpad cases once more at
 256 x 256 x 512 with the streams left out (on a copy of the generator that is not kept). The

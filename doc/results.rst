@@ -418,10 +418,8 @@ Performance
 -----------
 
 The utilization runs and their conditions are described in the performance document. These
-are the figures a release gives, with the DRAM model at 80 cycles of latency and seed 1. They
-were taken on earlier RTL (the dense runs on the RTL with the scratchpad's request queues,
-before 2:4 sparsity, and the sparse run on an earlier RTL with 2:4 sparsity) and have not been
-taken again on the RTL in the tree.
+are the figures a release gives, with the DRAM model at 80 cycles of latency and seed 1, from
+one run of ``make -j2 perf-release`` on the RTL in the tree.
 
 .. list-table::
    :header-rows: 1
@@ -442,7 +440,7 @@ taken again on the RTL in the tree.
    * - The same dense GEMM with its operands in the scratchpad while the DMA streams
      - ``make perf-spm PERF_SIZE="512 512 512"``
      - 95%, and the DMA at 95% of its grid-idle rate
-     - 99.69%, met, and the DMA at 82.56% (read) and 82.55% (written), missed
+     - 99.69%, met, and the DMA at 82.57% (read) and 82.55% (written), missed
 
 ``make perf-release`` makes all three. The other runs, the quantizer's and the transposed DMA
 jobs' rates are in the performance document, and the misses in the known issues.
@@ -490,4 +488,5 @@ These steps of the release check were not run, or did not finish:
   optimizes nothing across unit boundaries. No layout of a whole build was
   tried, since both are far past 40,000 cells.
 * Netlist runs and energy of the large build, and of any routed netlist.
-* The utilization runs (``make perf``, ``make perf-release``) on the RTL in the tree.
+* The utilization runs of ``make perf`` outside ``make perf-release`` (the 256-cube runs and
+  ``make perf-spm-load``) on the RTL in the tree.
