@@ -76,15 +76,17 @@ Failing tests and missed targets
        69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
        last store.
    * - Whole-build synthesis of the small build, ``make synth-czn_npu_small``
-     - -7.2 ps worst setup slack at 400 MHz on one endpoint (Implementation results, "Whole
+     - -31.2 ps worst setup slack at 400 MHz on one endpoint (Implementation results, "Whole
        builds"), inside cmd, from the unit's live flag through the ripple adder of the
        descriptor address into the descriptor read request (``u_cmd.cmd_live_q`` to
-       ``u_cmd.u_fetch.request_q``). Synthesis's own estimate meets it with 11 ps to spare and
-       maps the adder as a ripple chain for that reason. Listed as a miss after two attempts
-       on this RTL, both at the semaphore update that missed by 169.9 ps before: the staged
-       overflow bound in the tree gives -7.2 ps, and a range check of the host write against
-       bounds moved by the increment and the wait gave -129.9 ps. The small build met by 58.8 ps
-       on earlier RTL with 2:4 sparsity. The next step is the fetch request's address adder and
+       ``u_cmd.u_fetch.request_q``). Synthesis's own estimate meets it with 4 ps to spare and
+       maps the adder as a ripple chain for that reason. The flat run maps every unit again
+       with the others, so this path moves with changes elsewhere: it met by 32.3 ps on the RTL
+       before the job queue heads and gave -7.2 ps with the store's register slice that the
+       ready slice replaced. Two attempts were made at the semaphore update, which failed by
+       169.9 ps behind it: the staged overflow bound in the tree, and a range check of the host
+       write against bounds moved by the increment and the wait (-129.9 ps, not kept). No
+       attempt has been made at the fetch path itself. The next step is its address adder and
        the fan-out of ``cmd_live_q``.
    * - ``make coverage``
      - Passes with every cover point reached, at 99.8% of lines and 99.7% of branches

@@ -104,14 +104,14 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -7.2        2,121,881  396,785    406,586.6
+small      ``make synth-czn_npu_small``         -31.2       2,173,347  396,505    409,366.8
 large      ``make synth-czn_npu_large_linked``  2.6         5,077,045  878,878    1,087,724.2
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build misses by 7.2 ps on one endpoint, inside cmd, from the unit's live flag into
+The small build misses by 31.2 ps on one endpoint, inside cmd, from the unit's live flag into
 the descriptor read request (``u_cmd.u_fetch.request_q``, through the ripple adder of the
-descriptor address). Synthesis's own estimate of the layout meets it with 11 ps to spare. The
-run took 16 minutes on three threads beside other jobs (``make synth-czn_npu_small
+descriptor address), and the next endpoint meets by 1.3 ps. Synthesis's own estimate of the
+layout meets it with 4 ps to spare. The run took 13 minutes on three threads beside other jobs (``make synth-czn_npu_small
 SYNTH_THREADS=3``). The miss is listed in the known issues. The tightest paths, from
 ``paths.txt``:
 
@@ -122,19 +122,19 @@ SYNTH_THREADS=3``). The miss is listed in the known issues. The tightest paths, 
    * - Path
      - Slack (ps)
    * - Inside cmd, from ``u_cmd.cmd_live_q`` into ``u_cmd.u_fetch.request_q``
-     - -7.2
-   * - Inside vpu, a lane's multiply-add
-     - 79.5
+     - -31.2
+   * - Inside vpu, the fetch stage's instruction queue
+     - 71.9
    * - Inside acc, the normalization
-     - 98.7
+     - 91.4
    * - Inside dma, the load engine's source address
-     - 99.4
-   * - Inside qnt, the pruning stage into the unpacker
-     - 111.5
-   * - Across a unit boundary, worst (dpe into acc)
-     - 543.1
+     - 133.9
+   * - Inside qnt, the reader's scale address
+     - 252.8
+   * - Across a unit boundary, worst (dma's load job register into cmd's job queue)
+     - 543.5
    * - Grid broadcast, opf into a row decode
-     - 598.8
+     - 680.0
 
 The large build, linked from the unit netlists of the large-build table above (``make
 synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 16 minutes for the top and the
