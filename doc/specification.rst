@@ -481,13 +481,13 @@ for all seeds.
      - 0.664, 0.744, 0.599
    * - 4-byte store
      - 0.696, 0.727, 0.667
-     - 0.651, 0.727, 0.590
+     - 0.652, 0.727, 0.591
    * - 2-byte load
      - 0.702, 0.744, 0.664
      - 0.631, 0.744, 0.548
    * - 2-byte store
-     - 0.687, 0.727, 0.651
-     - 0.620, 0.727, 0.540
+     - 0.687, 0.727, 0.652
+     - 0.620, 0.727, 0.541
    * - 1-byte load
      - 0.683, 0.744, 0.631
      - 0.574, 0.744, 0.468
