@@ -68,11 +68,11 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 
 ## Measured results
 
-The whole small build meets 400 MHz, the netlist runs pass, and both energy targets are met. The large build, linked from its units, misses 400 MHz by 453.8 ps inside the dma store engine, by 307.7 ps on a path from cmd into the quantizer and by 26.3 ps inside the quantizer. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%. Both misses, and everything else that is still open, are in [doc/known_issues.rst](doc/known_issues.rst). The utilization figures (`make perf-*`) were taken on earlier RTL and have not been taken again on the RTL in the tree ([doc/performance.rst](doc/performance.rst)).
+The whole large build, linked from its units, meets 400 MHz. The whole small build misses 400 MHz by 31.2 ps on one path inside cmd. The netlist runs pass, and both energy targets are met. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%. Both misses, and everything else that is still open, are in [doc/known_issues.rst](doc/known_issues.rst). The utilization figures of `make perf-release` come from the RTL in the tree, and the other `make perf-*` runs from earlier RTL ([doc/performance.rst](doc/performance.rst)).
 
 | Result | Figure | Make target |
 |---|---|---|
-| Tests: the model's own tests, 14 unit benches over their 49 seeds, 70 small-build and 29 large-build top-level runs (149 runs) | 144 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
+| Tests: the model's own tests, 16 unit benches over their 55 seeds, 73 small-build and 32 large-build top-level runs (161 runs) | 144 pass; the three vector unit seeds (latency-inclusive rate checks), `quant_rate_e2m1_shared` (BF16 to E2M1 with its outputs on the source's banks) and `dma_transpose_store` (32-row stores of 2- and 1-byte elements) are known failures ([doc/known_issues.rst](doc/known_issues.rst)) | `make test` |
 | Large-build top-level cases run before a release (29 runs and the regeneration of their cases) | all pass | `make test-release` |
 | GEMM utilization, 512x512x512 MXFP8 from DRAM at 80 cycles (target 80%) | 94.01% | `make perf-dram PERF_SIZE="512 512 512"` (in `make perf-release`) |
 | GEMM utilization with operands in the scratchpad while the DMA streams, and the DMA's rate against the same streams with the grid idle (targets 95% each) | 99.32% at 256x256x512, with the DMA at 0.758 beats per cycle each way against 0.992 idle (82.7%); 99.69% at 512x512x512, with the DMA at 0.819 against 0.992 (82.6%); so the DMA target is missed ([doc/known_issues.rst](doc/known_issues.rst)) | `make perf-spm` (and `PERF_SIZE="512 512 512"` in `make perf-release`) |
@@ -89,8 +89,8 @@ The whole small build meets 400 MHz, the netlist runs pass, and both energy targ
 | Mutants, 43 one-line faults: 31 drawn across the units (two drawn rows stand in for row 27, which does not build) and 12 drawn on the lines of the 2:4 sparse work, half in control logic (row 51 replaces row 39, whose line is gone) | 40 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.7% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +32.3 ps worst slack (inside cmd, from the fetch count into the descriptor read request); every unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 2,120,879 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | -453.8 ps worst slack, missed and listed: inside the dma store engine (which meets alone by 106.5 ps), -307.7 ps on a path from cmd's quantizer dispatch queue into the quantizer (which meets by 613.0 ps in the flat small build), -26.3 ps inside the quantizer; best linked figure -41.4 ps, on the RTL with the scratchpad's request queues; every other boundary meets ([doc/results.rst](doc/results.rst)); the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -31.2 ps worst slack on one endpoint, missed and listed (inside cmd, from the unit's live flag into the descriptor read request); every other unit and every path across a unit boundary meets ([doc/results.rst](doc/results.rst)); 2,173,347 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | meets, +2.6 ps worst slack (inside acc's normalization), no failing endpoint; every path across a unit boundary meets by 247 ps or more ([doc/results.rst](doc/results.rst)); 5,077,045 cells; the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.06% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 50.90% | `make power` |
