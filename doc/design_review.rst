@@ -2608,3 +2608,86 @@ overflows and the count ends at 253, and with a wait of 5 and no write it overfl
 AND-OR select equals the mux for every two-state select, and the signal select is never unknown
 after reset because all its sources are reset. The coverage exclusion moved to lines 82 and 83,
 which hold the two returns of ``wait_amount``.
+
+Store ready slice
+-----------------
+
+The slice between the DMA store engine's packer and its transposer (``u_packed_slice``) is now a
+``czn_ready_slice`` instead of a ``czn_skid``. The new slice has one spare register. While the
+spare is empty, valid and data pass straight through to the transposer, and a word that the
+transposer refuses in the cycle it is accepted is parked in the spare and offered from there
+until it is taken. ``in_ready`` is a flop loaded with the inverse of the next spare flag, so the
+packer's ready still comes from a flop and a store's data path has no added cycle. The spare
+data loads in every cycle in which the spare is empty and the packer offers a word, so the
+transposer's ready reaches only the spare flag and ``in_ready``. ``czn_ready_slice_chk`` checks
+the ports against a one-entry shadow register, and the ``ready_slice`` bench checks them against
+a queue model.
+
+A reviewer who had no part in the change read its four commits, ``czn_ready_slice`` with its
+checker and bench, ``czn_skid``, the store engine, the packer, the transposer's input side with
+the corner turn's ready, and the LOAD and STORE section of the interface specification, and
+worked the cases below through the RTL cycle by cycle. On the merged RTL ``make
+test-ready_slice`` (three seeds), ``make test-dma`` (four seeds) and the top-level cases
+``store_pack_switch`` and ``large_dma`` (``make build/test/<bench>/run_<case>.result``) passed.
+``dma_transpose_store`` ended as its known failure, with spans of 659, 967 and 1,639 cycles for
+32 rows and 1,715, 1,751 and 1,831 for 128 rows of 4-, 2- and 1-byte elements, the figures of the
+performance document. Lint, elab, coverage, mutants, synthesis, layout, the other formal
+configurations and the other top-level cases were not run. The large dma unit's synthesis
+figures in the implementation results (186.0 ps, 523 registers fewer, the worst path in a DRAM
+walker) were therefore not checked, and whether the linked build gains from the change is not
+known.
+
+Six faults were planted on copies of the RTL and run against ``ready_slice`` seeds 1 and 2 (the
+last one against seeds 1 to 3). Each fails every seed it ran, in the bench and in the checker's
+own assertions. A spare that also loads while it is full fails on ``a_parked_offered`` and
+``a_out_held``. On the same copy ``make test-dma`` seed 1 fails on ``a_parked_offered`` (117,447
+times) and ends at its watchdog, ``dma_transpose_store`` finds 1,435 of 156,096 bytes wrong and
+``store_pack_switch`` runs past its time-out, so the DMA benches park words in the slice. An
+``in_ready`` loaded from the present spare flag instead of the next one fails on
+``a_full_refuses``. A parked word that is dropped after one cycle fails on ``a_parked_offered``
+and ``a_out_held``, an ``in_ready`` that resets high on ``a_quiet_in_reset``, and an output that
+always takes the input's data on ``a_parked_offered``. An ``in_ready`` that drops for one cycle
+after every accepted word fails on ``a_room_accepts`` and on the bench's rate check (748
+transfers in 1,495 free-running cycles on seed 1, where at most 164 may be missed). The
+unchanged slice misses 0 to 2 transfers in 693 to 1,501 such cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The comment above ``spare_load`` says that the ready path drives one flop, and the
+       commit that added the slice says that only the spare flag depends on ``out_ready``.
+       ``out_ready`` reaches ``spare_valid_next``, which loads both ``spare_valid_q`` and
+       ``in_ready_q``, so it drives two flops. The design is right and the comment is not.
+     - low
+     - Open. The comment should name both flags (the review changes no RTL).
+     - None, a comment.
+
+Checked without a fault: a stall in the cycle a word arrives, where the word is accepted, offered
+and loaded into the spare in one cycle, and ``in_ready`` drops a cycle later. Back-to-back
+stalls, in which the spare keeps its word because its data enable needs an empty spare and
+``in_ready`` stays low. A stall released in the cycle the spare is full, where the parked word
+leaves, nothing is accepted in that cycle, and the packer's held word passes in the next one,
+so the transposer sees no bubble while the packer has a word. ``in_ready_q`` and
+``spare_valid_q`` are complements after the first edge after reset, so a word is never accepted
+while the spare is full. Reset with the spare full clears both flags at once, and the parked
+word is never offered after it. A probe on a copy of the bench found the spare full when reset
+fell in every seed (from the random initial state in seeds 1 and 3, in traffic in seed 2). In
+the first cycle after reset ``in_ready_q`` is low, so a word the packer offers then is neither
+passed nor kept, although the spare data loads it. At a job boundary the packer's last word of
+a job can wait in the spare while the packer takes the next job's settings, but not while the
+transposer takes them, because the transposer takes its next settings only when it accepts the
+word that carries ``job_last``, and the slice keeps word order. A failed slot's words are the
+zeros of the scratchpad reader's skipped reads and pass the slice like any other word. With
+both sides free the slice passes a word in every cycle (the bench's rate check, and the spans
+above). Nothing of the transposer's settings or ready reaches a wide enable. ``spare_load`` is
+made of the spare flag and the packer's valid, both flops, and the packer's buffer and output
+selects see only ``in_ready_q``. A data enable that also waits for ``out_ready`` would behave
+the same at the ports, so no test or assertion can tell it apart, and only reading and
+synthesis can.
