@@ -2629,16 +2629,16 @@ the corner turn's ready, and the LOAD and STORE section of the interface specifi
 worked the cases below through the RTL cycle by cycle. On the merged RTL ``make
 test-ready_slice`` (three seeds), ``make test-dma`` (four seeds) and the top-level cases
 ``store_pack_switch`` and ``large_dma`` (``make build/test/<bench>/run_<case>.result``) passed.
-The four tasks of ``make formal-dma_bursts_bmc`` passed at their bound of 28, the two cover tasks
-run as jobs of their own beside the bounded ones, and both a load's and a store's done were
-first reached in step 26. The copy of the RTL that the formal notes say fails
-``formal_store_done_after_writes`` in step 23 was not run. ``dma_transpose_store`` ended as
-its known failure, with spans of 659, 967 and 1,639 cycles for 32 rows and 1,715, 1,751 and 1,831
-for 128 rows of 4-, 2- and 1-byte elements, the figures of the performance document. Lint, elab, coverage, mutants, synthesis, layout, the other formal
-configurations and the other top-level cases were not run. The large dma unit's synthesis
-figures in the implementation results (186.0 ps, 523 registers fewer, the worst path in a DRAM
-walker) were therefore not checked, and whether the linked build gains from the change is not
-known.
+The four tasks of ``make formal-dma_bursts_bmc`` passed at their bound of 28, the two cover
+tasks run as jobs of their own beside the bounded ones, and both a load's and a store's done
+were first reached in step 26. The copy of the RTL that the formal notes say fails
+``formal_store_done_after_writes`` in step 23 was not run. ``dma_transpose_store`` ended as its
+known failure, with spans of 659, 967 and 1,639 cycles for 32 rows and 1,715, 1,751 and 1,831
+for 128 rows of 4-, 2- and 1-byte elements, the figures of the performance document. Lint, elab,
+coverage, mutants, synthesis, layout, the other formal configurations and the other top-level
+cases were not run. The large dma unit's synthesis figures in the implementation results (186.0
+ps, 523 registers fewer, the worst path in a DRAM walker) were therefore not checked, and
+whether the linked build gains from the change is not known.
 
 Six faults were planted on copies of the RTL and run against ``ready_slice`` seeds 1 and 2 (the
 last one against seeds 1 to 3). Each fails every seed it ran, in the bench and in the checker's
