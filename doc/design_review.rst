@@ -2669,7 +2669,7 @@ unchanged slice misses 0 to 2 transfers in 693 to 1,501 such cycles.
        ``out_ready`` reaches ``spare_valid_next``, which loads both ``spare_valid_q`` and
        ``in_ready_q``, so it drives two flops. The design is right and the comment is not.
      - low
-     - Open. The comment should name both flags (the review changes no RTL).
+     - The comment names both flags.
      - None, a comment.
 
 Checked without a fault: a stall in the cycle a word arrives, where the word is accepted, offered

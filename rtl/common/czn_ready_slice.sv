@@ -29,7 +29,7 @@ module czn_ready_slice #(
 
   assign spare_valid_next = out_valid && !out_ready;
 
-  // The data enable leaves out_ready alone, so that the ready path drives one flop
+  // The data enable leaves out_ready alone, so that the ready path drives the two flags
   // instead of the whole word. An empty spare register takes every offered word and
   // keeps it only when its valid flag is set.
   assign spare_load = !spare_valid_q && in_valid;
