@@ -18,7 +18,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
 cmd    ``czn_cmd``       ``make synth-cmd``                        198.7       66,289     16,769     9,941.4
-dma    ``czn_dma``       ``make synth-dma``                        91.8        184,107    39,601     38,754.7
+dma    ``czn_dma``       ``make synth-dma``                        157.1       182,915    39,333     38,599.3
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
 opf    ``czn_opf``       ``make synth-opf``                        492.3       314,883    83,864     48,006.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        79.4        358,751    25,673     44,959.3
@@ -32,7 +32,7 @@ Every unit meets 400 MHz in synthesis. The cmd, dma, opf, qnt and vpu rows were 
 threads as the first step of their layout runs (``make pnr-<unit>``). In cmd the worst path runs
 through the semaphore update (``u_sem.count_q`` to ``count_q``), and in vpu it is a lane's
 multiply-add (``s4_sum`` to ``s5_magnitude_low``). The dma unit's worst path runs through the load engine's source walk
-adder (``u_load.u_src_walk.base2_q`` to ``addr_q``), and dpe's from the control word's format
+adder (``u_load.u_src_walk.base3_q`` to ``addr_q``), and dpe's from the control word's format
 bits into a row decode. The slack of both paths moves from run to run on unchanged logic.
 qnt's worst path runs from the pruning stage into the unpacker. The spm area is mostly its 36
 macros (32 of ``fakeram7_256x256`` and 4 of ``fakeram7_64x256``), and its worst path runs
@@ -111,7 +111,7 @@ large      ``make synth-czn_npu_large_linked``  2.6         5,077,045  878,878  
 The small build misses by 31.2 ps on one endpoint, inside cmd, from the unit's live flag into
 the descriptor read request (``u_cmd.u_fetch.request_q``, through the ripple adder of the
 descriptor address), and the next endpoint meets by 1.3 ps. Synthesis's own estimate of the
-layout meets it with 4 ps to spare. The run took 13 minutes on three threads beside other jobs (``make synth-czn_npu_small
+layout meets it with 4 ps to spare. The run took 14 minutes on three threads beside other jobs (``make synth-czn_npu_small
 SYNTH_THREADS=3``). The miss is listed in the known issues. The tightest paths, from
 ``paths.txt``:
 
@@ -246,7 +246,7 @@ taken.
 Unit  Make target                                     Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Time
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
 cmd   ``make pnr-cmd NUM_CORES=2``                    95,024   22,020.2    0          0    821.6     74.1     1,201.0   53.8     proved       8 min
-dma   ``make pnr-dma NUM_CORES=2``                    242,907  97,486.3    0          0    462.8     70.7     1,302.4   40.7     proved       21 min
+dma   ``make pnr-dma NUM_CORES=2``                    232,824  97,132.6    0          0    528.5     58.3     1,298.1   52.5     proved       18 min
 spm   ``make pnr-spm NUM_CORES=2``                    176,915  376,567.9   0          0    533.2     27.9     765.9     14.9     proved       about 5 min
 opf   ``make pnr-opf NUM_CORES=2``                    482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1     proved       16 min
 dpe   ``make pnr-dpe NUM_CORES=2``                    419,063  99,826.9    0          0    723.9     75.7     1,152.1   56.7     proved
