@@ -345,7 +345,7 @@ The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
-were run on the netlist that ``make synth-czn_npu_small`` wrote (2,120,879 cells), and passed.
+were run on the netlist that ``make synth-czn_npu_small`` wrote (2,173,347 cells), and passed.
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
@@ -394,10 +394,10 @@ onto the cell pins).
 ==================  ======  =============  ============  ==========  ============
 Window              Cycles  Grid issue     MACs          Power (mW)  fJ per MAC
 ==================  ======  =============  ============  ==========  ============
-busy MXFP8          128     128            65,536        182.16      889.5
-busy MXFP4          130     128 (dual)     131,072       182.57      452.7
-busy sparse MXFP8   128     128 (sparse)   131,072       192.33      469.5
-idle                608     0              0             7.40
+busy MXFP8          128     128            65,536        182.60      891.6
+busy MXFP4          130     128 (dual)     131,072       183.64      455.3
+busy sparse MXFP8   128     128 (sparse)   131,072       192.74      470.6
+idle                608     0              0             7.41
 ==================  ======  =============  ============  ==========  ============
 
 The MACs of the sparse window are those of the dense GEMM it stands for, so its energy per
@@ -407,12 +407,12 @@ MAC is per dense-equivalent MAC. The dual-mode window has 2 cycles of stall.
 Figure (``make power``)                                     Target       Result  Verdict
 ==========================================================  ===========  ======  =======
 idle power / busy MXFP8 power                               at most 5%   4.06%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  50.90%  met
-sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.79%  report
+MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  51.07%  met
+sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.78%  report
 ==========================================================  ===========  ======  =======
 
 These figures come from one run of ``make power`` on the netlist of ``make
-synth-czn_npu_small`` (2,120,879 cells), which took 14 minutes beside a test run.
+synth-czn_npu_small`` (2,173,347 cells), which took 19 minutes beside a layout run.
 
 Performance
 -----------

@@ -93,8 +93,8 @@ The whole large build, linked from its units, meets 400 MHz. The whole small bui
 | Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | meets, +2.6 ps worst slack (inside acc's normalization), no failing endpoint; every path across a unit boundary meets by 247 ps or more ([doc/results.rst](doc/results.rst)); 5,077,045 cells; the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.06% | `make power` |
-| MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 50.90% | `make power` |
-| Sparse MXFP8 energy per dense-equivalent MAC against dense MXFP8, same netlist (report only) | 52.79% (469.5 against 889.5 fJ) | `make power` |
+| MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 51.07% | `make power` |
+| Sparse MXFP8 energy per dense-equivalent MAC against dense MXFP8, same netlist (report only) | 52.78% (470.6 against 891.6 fJ) | `make power` |
 | Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | every unit passes; dma, spm and vpu with layout settings of their own ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
