@@ -51,6 +51,8 @@ module czn_cmd_fetch
   logic [RINGS-1:0][AXI_ADDR_W-1:OFFSET_TOP] base_upper;
   logic [RINGS-1:0][AXI_ADDR_W-1:OFFSET_TOP] base_upper_next;
   logic [RINGS-1:0][RING_PTR_W:0] offset_sum;
+  logic [RINGS-1:0][AXI_ADDR_W-1:0] ring_addr;
+  logic [RINGS-1:0] pick_onehot;
   logic [RINGS-1:0] take;
   logic [RINGS-1:0] load;
   logic [RINGS-1:0] answer;
@@ -132,19 +134,26 @@ module czn_cmd_fetch
   // A ring makes no request while a write of its tail is being judged, because the write is
   // checked against the fetch count and must not race a request that moves it.
   // The counts ahead of the head are kept in flops so that the pick does not wait for a 16-bit
-  // subtract from the head. Each ring's next address is formed before the pick for the same
-  // reason. Synthesis moves a whole add behind the pick to share it, so the add is split: the
-  // slot offset is added to the low base bits, and its carry picks the upper base bits or their
-  // increment, so no 40-bit carry chain follows the pick.
+  // subtract from the head. The unit's live flag and the power stop gate only the load of the
+  // request register, not the pick, so the address select does not wait for their fan-out.
+  // Each ring's whole next address is formed before the pick, and the pick selects it with a
+  // one-hot AND-OR, so that synthesis finds no select in front of an add to share: the slot
+  // offset is added to the low base bits, and its carry picks the upper base bits or their
+  // increment, so no 40-bit carry chain is formed either.
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       caught_up[r] = (ahead_q[r] == '0);
-      want[r] = cmd_live && !pwr_cmd_stop && !regs_ring_aborting[r] && !regs_ring_tail_hold[r] &&
+      want[r] = !regs_ring_aborting[r] && !regs_ring_tail_hold[r] &&
           (ahead_q[r] < AHEAD_W'(SLOTS)) && (fetch_count_q[r] != regs_ring_tail[r]);
       base_upper[r] = regs_ring_base[r][AXI_ADDR_W-1:OFFSET_TOP];
       base_upper_next[r] = base_upper[r] + 1'b1;
       offset_sum[r] = {1'b0, regs_ring_base[r][OFFSET_TOP-1:DESC_LSB]} +
           {1'b0, fetch_count_q[r] & ring_mask(regs_ring_size[r])};
+      ring_addr[r] = {
+        offset_sum[r][RING_PTR_W] ? base_upper_next[r] : base_upper[r],
+        offset_sum[r][RING_PTR_W-1:0],
+        regs_ring_base[r][DESC_LSB-1:0]
+      };
     end
   end
 
@@ -161,12 +170,16 @@ module czn_cmd_fetch
   end
 
   // Request register
-  assign load_request = (|want) && (!request_valid_q || cmd_dma_rd_req_ready);
-  assign request_addr = {
-    offset_sum[pick][RING_PTR_W] ? base_upper_next[pick] : base_upper[pick],
-    offset_sum[pick][RING_PTR_W-1:0],
-    regs_ring_base[pick][DESC_LSB-1:0]
-  };
+  always_comb begin
+    request_addr = '0;
+    for (int r = 0; r < RINGS; r++) begin
+      pick_onehot[r] = (pick == RING_W'(r));
+      request_addr |= ring_addr[r] & {AXI_ADDR_W{pick_onehot[r]}};
+    end
+  end
+
+  assign load_request = cmd_live && !pwr_cmd_stop && (|want) &&
+      (!request_valid_q || cmd_dma_rd_req_ready);
   assign request_fire = request_valid_q && cmd_dma_rd_req_ready;
   assign response_fire = dma_cmd_rd_rsp_valid && dma_cmd_rd_rsp_ready;
 
