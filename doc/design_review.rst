@@ -2694,3 +2694,173 @@ made of the spare flag and the packer's valid, both flops, and the packer's buff
 selects see only ``in_ready_q``. A data enable that also waits for ``out_ready`` would behave
 the same at the ports, so no test or assertion can tell it apart, and only reading and
 synthesis can.
+
+Descriptor pick
+---------------
+
+The descriptor fetch no longer feeds the unit's live flag (``cmd_live``) or the power stop
+(``pwr_cmd_stop``) into its round-robin pick. Each ring's request flag (``want``) now holds only
+the ring's own terms (not aborting, no tail write being judged, fewer than two descriptors
+ahead, fetch count short of the tail), and the two flags gate ``load_request`` instead, which
+loads the request register and moves the picked ring's fetch, ahead and pending counts. Each
+ring's whole descriptor address is formed before the pick, with the add still split at the slot
+offset, and the pick selects one of the four addresses with a one-hot AND-OR instead of an
+indexed mux. Nothing at the ports or registers was meant to change. The change is aimed at the
+flat small build's 31.2 ps miss from ``u_cmd.cmd_live_q`` into ``u_cmd.u_fetch.request_q``.
+
+A reviewer who had no part in the change read its commit, the whole of ``czn_cmd_fetch`` and
+``czn_cmd_fetch_chk``, the fetch proof harness, the places in ``czn_cmd``, ``czn_cmd_regs`` and
+``czn_pwr`` that drive the live flag, the stop, the ring base, size and tail and the flush and
+tail hold flags, and the Ring registers, Dispatch and Power control sections of the interface
+specification, and worked the cases below through the RTL cycle by cycle. The equivalence
+checker then compared the module before the change with the module after it, RTL against RTL
+and in both directions. Each side was written as the word-level reference of the equivalence
+flow. The checker does not take word-level cells in the design under check, so that side was
+lowered to generic gates with Yosys (``techmap``, with its x constants tied to 0), while the x
+values of the reference side stayed free. Both runs paired all 4,854 register bits one to one and
+proved their next states and all 2,458 output bits equal, from any state, so the two modules
+agree in every state, reachable or not. The same check found a difference on each of the
+planted faults below. These checks and a probe bench were run outside the repository and are
+not kept. On the RTL of the change ``make test-cmd`` (eight seeds), ``make formal-cmd_fetch``,
+``make formal-cmd_order`` (all six tasks, although its harness holds the dispatch, semaphore and
+completion units and no fetch unit) and the top-level cases ``qch_gemm_deny``,
+``qch_doorbell_race``, ``qch_completion_pending``, ``qch_stopped_access``,
+``qch_reset_stopped``, ``ring_tail_back``, ``ring_sync_fence``, ``irq_done_reset``,
+``graph_random_1_reset``, ``qch_gemm_deny_large`` and ``qch_reset_stopped_large`` (``make
+build/test/<bench>/run_<case>.result``) passed. No top-level case reprograms a drained ring
+without a reset. ``ring_sync_fence`` has its base write refused while the ring is busy, and
+``irq_done_reset`` sets its rings up again after a reset. ``make lint`` passed on both builds.
+Elab, coverage, mutants, synthesis, layout, the other proofs and the other top-level cases were
+not run on the change, so whether it closes the 31.2 ps miss is not known.
+
+The probe was a copy of the ``cmd`` bench with two directed tests of its own. In the first,
+rings 0 and 1 have four descriptors posted each and a read request is held with ready low when
+the stop rises, and only the held request may be taken until the stop falls. In the second,
+ring slot offsets carry into the upper base bits, across a change of ring 2's base and size
+and with all four rings wanting. For example, ring 2 at 0x13_FFFF_FF00 with eight entries has
+descriptor 4 at 0x14_0000_0000. The expected addresses come from the bench's own ring model
+(base plus 64 times the count modulo the ring size). The probe passed seeds 1 to 3 on the RTL
+before and after the change.
+
+Four faults were planted on copies of ``czn_cmd_fetch.sv``. They are deliberate test bugs,
+never applied to the product. Each copy ran ``make test-cmd`` (eight seeds), ``make
+formal-cmd_fetch``, ``make formal-cmd_order``, the eleven top-level cases above, the probe
+(seeds 1 to 3) and the equivalence check against the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Fault on a copy
+     - Killed by
+     - Survives
+   * - The one-hot select takes the next ring's address (``pick == r + 1``)
+     - All eight ``cmd`` seeds, on the bench's record checks (the first record completes
+       INVALID from another ring's address, then "job carries the posted descriptor" and
+       "started twice"). All eleven top-level cases: nine on the environment's checks (a done
+       interrupt or a register value that never comes, and in six of them DRAM bytes that
+       differ from the model's image), ``graph_random_1_reset`` on its check that the reset met
+       a write burst part-sent, and ``ring_sync_fence`` at the testbench's cycle watchdog. The
+       probe and the equivalence check.
+     - Both proofs. The fetch proof checks no request address, and the ordering proof has no
+       fetch unit. No checker assertion fires in the ``cmd`` bench.
+   * - The load ignores the stop
+     - The probe's stop test, on all three seeds (eight reads taken while stopped). The
+       equivalence check.
+     - Every check of the project that was run (M1).
+   * - The load ignores the live flag
+     - The equivalence check of the module alone, whose inputs are free.
+     - Everything else, the probe included. This is expected, see below.
+   * - The address ignores the offset carry (upper base bits always ``base_upper``)
+     - The probe's carry test, on all three seeds (ring 2's descriptor 4 read from
+       0x13_FFC0_0000 and completed INVALID). The equivalence check, at request address bit 22.
+     - Every check of the project that was run, the whole of ``make test`` included (M2).
+
+The live flag is low only in the cycle after reset is released. The register unit's tails and
+the fetch counts are reset with it, so in that cycle every tail equals its fetch count and no
+ring wants a read. A load that ignores the flag therefore cannot be told apart at the unit's
+ports, and no test can kill it. The same holds for the stop at the top level, since the block
+leaves reset stopped and the power unit stops it later only after judging every ring idle with
+the register port closed, but not for the unit alone, whose stop is a free input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Rings 0 and 1 have four descriptors posted each, and a read request is held with ready
+       low when ``pwr_cmd_stop`` rises. Only the held request may be taken until the stop
+       falls. A copy whose load ignores the stop takes all eight reads while stopped, and still
+       passes ``make test-cmd``, both proofs and the eleven top-level cases, because
+       ``test_pwr`` raises the stop with no ring wanting and the fetch proof, which drives the
+       stop freely, has no property on what the unit requests while stopped.
+     - low
+     - None in this review. A directed test in the ``cmd`` bench like the probe's would check
+       the rule of the interface specification's Power control section that a stopped unit
+       fetches nothing.
+     - Not covered in the repository. The probe passes before and after the change.
+   * - M2
+     - Ring 2 has base 0x13_FFFF_FF00 and eight entries, so the slot offsets of descriptors 4
+       to 7 carry into base bits [39:22] and descriptor 4 is at 0x14_0000_0000. A copy whose
+       address ignores the carry reads it from 0x13_FFC0_0000 and the job completes INVALID.
+       No bench or case places a ring across a 4 MiB boundary. The ``cmd`` bench's rings start
+       on 16 MiB boundaries, and no top-level case's ring base plus its size crosses one, so
+       the copy passes ``make test-cmd``, both proofs and the whole of ``make test`` (156 runs
+       pass, and the five known failures end as listed). By the same count no case's
+       completion queue crosses a 512 KiB boundary, where the record address of the completion
+       unit carries in the same way.
+     - medium
+     - None in this review. The design is right (the probe and the equivalence check), but a
+       ring placed across a boundary, which the Ring registers section of the interface
+       specification allows, has no test. A ``cmd`` bench ring set up at such a base, for the
+       descriptors and the records, would cover it.
+     - Not covered in the repository. The probe passes before and after the change.
+   * - M3
+     - The known issues say of the small build's miss that no attempt has been made at the
+       fetch path itself and that the next step is its address adder and the fan-out of
+       ``cmd_live_q``. The README, the implementation results and the known issues give
+       -31.2 ps as the slack of the RTL in the tree. After this change neither holds until
+       ``make synth-czn_npu_small`` has run on it.
+     - low
+     - None in this review. The known issues name the change and say that its slack is not
+       yet known, until the run gives it.
+     - The known-issues list. Synthesis was not run for this review.
+   * - M4
+     - The comment on ring eligibility and the commit say that the live flag and the stop gate
+       only the load of the request register. They gate ``load_request``, which also moves the
+       picked ring's fetch count, its count ahead and its pending count (``load``). The design
+       is right, as it was before the change, and the comment is not.
+     - low
+     - None in this review. The comment names the counts too.
+     - None, a comment.
+
+Checked without a fault: the live flag low with rings wanting, which only the proof harness and
+the equivalence check can drive. Before the change every request flag was low, the pick fell
+back to ``last_ring_q`` and nothing loaded. Now the pick goes to the nearest wanting ring, but
+``load_request`` is low, so the request register, ``last_ring_q`` and the counts hold, and the
+next cycle picks from the same ``last_ring_q`` and request flags as the old RTL. Nothing else
+reads ``want`` or ``pick``, the checkers and the proof harness included. The stop rising in the
+cycle a request would load, where nothing loads and the first cycle after the stop falls loads
+the same pick as before. A request held with ready low while the stop rises, which stays valid
+and unchanged, is taken when ready comes, and then drops because nothing loads behind it. The
+live flag falls only with reset, which clears the request valid flag and ``last_ring_q`` at
+once. A slot offset that carries: at base 0x13_FFFF_FF00 and count 4 the offset field gives
+0xFFFC + 4 = 0x10000, its carry picks the upper bits 0x4FFF + 1, and the address is
+0x14_0000_0000, the base plus 256. The per-ring expression is the old one, moved in front of the
+pick. A change of ring size or base, allowed only on a quiet ring with nothing pending, so no
+held request carries an address of the old setting, and the flush sets the fetch count to the
+head, whose next address uses the new mask. A base written while another ring's request is
+held leaves that request alone. All four rings wanting, which are served in turn from
+``last_ring_q`` + 1, and the pick wrapping from ring 3 to ring 0 (rings 0 and 1 wanting after
+ring 3 gives ring 0). With four rings and a two-bit pick, the one-hot select has exactly one bit
+set for every pick, so the AND-OR equals the old indexed mux. No coverage exclusion or mutant
+row points into the changed file. By reading, ``cmd_live_q`` now reaches the enables of the
+request register and of the ring counts through one AND with the request flags and the ready
+term, and no longer reaches the pick or the address select. Because the flag is redundant at
+the unit's ports (see above), dropping it from ``load_request`` would take it off the path
+altogether, at the cost of resting on the register unit's reset.
