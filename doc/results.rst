@@ -17,7 +17,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        198.7       66,289     16,769     9,941.4
+cmd    ``czn_cmd``       ``make synth-cmd``                        253.0       66,123     16,769     9,935.3
 dma    ``czn_dma``       ``make synth-dma``                        157.1       182,915    39,333     38,599.3
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
 opf    ``czn_opf``       ``make synth-opf``                        492.3       314,883    83,864     48,006.3
@@ -30,7 +30,8 @@ pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     1
 
 Every unit meets 400 MHz in synthesis. The cmd, dma, opf, qnt and vpu rows were made on two
 threads as the first step of their layout runs (``make pnr-<unit>``). In cmd the worst path runs
-through the semaphore update (``u_sem.count_q`` to ``count_q``), and in vpu it is a lane's
+from the quantizer's done input into the completion grant (``quant_cmd_done_valid`` to
+``u_cpl.granted_q``), and in vpu it is a lane's
 multiply-add (``s4_sum`` to ``s5_magnitude_low``). The dma unit's worst path runs through the load engine's source walk
 adder (``u_load.u_src_walk.base3_q`` to ``addr_q``), and dpe's from the control word's format
 bits into a row decode. The slack of both paths moves from run to run on unchanged logic.
@@ -51,7 +52,7 @@ netlists that the linked large build below is made of. Each row was made on two 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      169.4       66,294     16,769     9,940.0
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      163.3       66,248     16,769     9,938.9
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      186.0       505,286    102,139    94,655.9
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      258.1       1,224,182  320,895    184,300.9
@@ -104,16 +105,16 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -31.2       2,173,347  396,505    409,366.8
+small      ``make synth-czn_npu_small``         6.9         2,128,929  396,505    406,630.8
 large      ``make synth-czn_npu_large_linked``  2.6         5,077,045  878,878    1,087,724.2
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build misses by 31.2 ps on one endpoint, inside cmd, from the unit's live flag into
-the descriptor read request (``u_cmd.u_fetch.request_q``, through the ripple adder of the
-descriptor address), and the next endpoint meets by 1.3 ps. Synthesis's own estimate of the
-layout meets it with 4 ps to spare. The run took 14 minutes on three threads beside other jobs (``make synth-czn_npu_small
-SYNTH_THREADS=3``). The miss is listed in the known issues. The tightest paths, from
-``paths.txt``:
+The small build meets with 6.9 ps to spare. Its worst path is inside acc, in the
+normalization of a row's second pipe (``u_norm.magnitude_n1`` to ``operand_n2``), which the
+unit's own run meets by 262.7 ps. Every path inside cmd, the descriptor read request's included,
+has at least 75.8 ps. No endpoint fails. The run took 8.5 minutes on four threads beside a layout and
+two unit synthesis runs (``make synth-czn_npu_small SYNTH_THREADS=4``). The tightest paths,
+from ``paths.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -121,20 +122,20 @@ SYNTH_THREADS=3``). The miss is listed in the known issues. The tightest paths, 
 
    * - Path
      - Slack (ps)
-   * - Inside cmd, from ``u_cmd.cmd_live_q`` into ``u_cmd.u_fetch.request_q``
-     - -31.2
-   * - Inside vpu, the fetch stage's instruction queue
-     - 71.9
    * - Inside acc, the normalization
-     - 91.4
+     - 6.9
+   * - Inside vpu, a lane's multiply-add
+     - 70.8
+   * - Inside cmd, the fetch's head flags into the engine job queues
+     - 75.8
    * - Inside dma, the load engine's source address
-     - 133.9
-   * - Inside qnt, the reader's scale address
-     - 252.8
+     - 78.2
+   * - Inside qnt, the reader's row scale
+     - 120.1
    * - Across a unit boundary, worst (dma's load job register into cmd's job queue)
-     - 543.5
-   * - Grid broadcast, opf into a row decode
-     - 680.0
+     - 351.8
+   * - Grid broadcast, opf into a column decode
+     - 862.1
 
 The large build, linked from the unit netlists of the large-build table above (``make
 synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 16 minutes for the top and the
@@ -245,7 +246,7 @@ taken.
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
 Unit  Make target                                     Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Time
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
-cmd   ``make pnr-cmd NUM_CORES=2``                    95,024   22,020.2    0          0    821.6     74.1     1,201.0   53.8     proved       8 min
+cmd   ``make pnr-cmd NUM_CORES=2``                    94,975   22,012.2    0          0    754.1     75.2     1,186.3   53.8     proved       4 min
 dma   ``make pnr-dma NUM_CORES=2``                    232,824  97,132.6    0          0    528.5     58.3     1,298.1   52.5     proved       18 min
 spm   ``make pnr-spm NUM_CORES=2``                    176,915  376,567.9   0          0    533.2     27.9     765.9     14.9     proved       about 5 min
 opf   ``make pnr-opf NUM_CORES=2``                    482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1     proved       16 min
@@ -345,7 +346,7 @@ The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
-were run on the netlist that ``make synth-czn_npu_small`` wrote (2,173,347 cells), and passed.
+were run on the netlist that ``make synth-czn_npu_small`` wrote (2,128,929 cells), and passed.
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
@@ -394,10 +395,10 @@ onto the cell pins).
 ==================  ======  =============  ============  ==========  ============
 Window              Cycles  Grid issue     MACs          Power (mW)  fJ per MAC
 ==================  ======  =============  ============  ==========  ============
-busy MXFP8          128     128            65,536        182.60      891.6
-busy MXFP4          130     128 (dual)     131,072       183.64      455.3
-busy sparse MXFP8   128     128 (sparse)   131,072       192.74      470.6
-idle                608     0              0             7.41
+busy MXFP8          128     128            65,536        181.83      887.8
+busy MXFP4          130     128 (dual)     131,072       182.42      452.3
+busy sparse MXFP8   128     128 (sparse)   131,072       191.85      468.4
+idle                608     0              0             7.40
 ==================  ======  =============  ============  ==========  ============
 
 The MACs of the sparse window are those of the dense GEMM it stands for, so its energy per
@@ -406,13 +407,13 @@ MAC is per dense-equivalent MAC. The dual-mode window has 2 cycles of stall.
 ==========================================================  ===========  ======  =======
 Figure (``make power``)                                     Target       Result  Verdict
 ==========================================================  ===========  ======  =======
-idle power / busy MXFP8 power                               at most 5%   4.06%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  51.07%  met
-sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.78%  report
+idle power / busy MXFP8 power                               at most 5%   4.07%   met
+MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  50.95%  met
+sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.75%  report
 ==========================================================  ===========  ======  =======
 
 These figures come from one run of ``make power`` on the netlist of ``make
-synth-czn_npu_small`` (2,173,347 cells), which took 19 minutes beside a layout run.
+synth-czn_npu_small`` (2,128,929 cells), which took 15 minutes beside unit synthesis runs.
 
 Performance
 -----------

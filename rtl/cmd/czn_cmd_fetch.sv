@@ -134,8 +134,9 @@ module czn_cmd_fetch
   // A ring makes no request while a write of its tail is being judged, because the write is
   // checked against the fetch count and must not race a request that moves it.
   // The counts ahead of the head are kept in flops so that the pick does not wait for a 16-bit
-  // subtract from the head. The unit's live flag and the power stop gate only the load of the
-  // request register, not the pick, so the address select does not wait for their fan-out.
+  // subtract from the head. The unit's live flag and the power stop gate the load of the
+  // request register and the picked ring's counts, but not the pick itself, so the address
+  // select does not wait for their fan-out.
   // Each ring's whole next address is formed before the pick, and the pick selects it with a
   // one-hot AND-OR, so that synthesis finds no select in front of an add to share: the slot
   // offset is added to the low base bits, and its carry picks the upper base bits or their
