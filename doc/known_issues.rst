@@ -75,19 +75,13 @@ Failing tests and missed targets
        perf-release``, which reaches 88.53%. The quick default run (256 x 256 x 512) reaches
        69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
        last store.
-   * - Whole-build synthesis of the small build, ``make synth-czn_npu_small``
-     - -31.2 ps worst setup slack at 400 MHz on one endpoint (Implementation results, "Whole
-       builds"), inside cmd, from the unit's live flag through the ripple adder of the
-       descriptor address into the descriptor read request (``u_cmd.cmd_live_q`` to
-       ``u_cmd.u_fetch.request_q``). Synthesis's own estimate meets it with 4 ps to spare and
-       maps the adder as a ripple chain for that reason. The flat run maps every unit again
-       with the others, so this path moves with changes elsewhere: it met by 32.3 ps on the RTL
-       before the job queue heads and gave -7.2 ps with the store's register slice that the
-       ready slice replaced. Two attempts were made at the semaphore update, which failed by
-       169.9 ps behind it: the staged overflow bound in the tree, and a range check of the host
-       write against bounds moved by the increment and the wait (-129.9 ps, not kept). No
-       attempt has been made at the fetch path itself. The next step is its address adder and
-       the fan-out of ``cmd_live_q``.
+   * - Whole-build timing margins
+     - Both whole builds meet 400 MHz with little to spare, the small one by 6.9 ps (``make
+       synth-czn_npu_small``) and the large one by 2.6 ps (``make
+       synth-czn_npu_large_linked``), both on acc's normalization. Runs of identical RTL can
+       differ by up to some 190 ps on one path (Implementation results, "Whole builds"), so a
+       change elsewhere in the block can make either build miss again. The normalization has
+       not been given more margin, and the block has not been laid out whole.
    * - ``make coverage``
      - Passes with every cover point reached, at 99.8% of lines and 99.7% of branches
        (Implementation results, "Tests and coverage"). The scratchpad's full wait of 21
@@ -181,7 +175,7 @@ Features and checks not yet done
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
        small build, without timing, and ``make power`` meets both targets on
-       it (idle at 4.06% of busy, MXFP4 at 51.07% of MXFP8 energy per MAC). The routed netlist of
+       it (idle at 4.07% of busy, MXFP4 at 50.95% of MXFP8 energy per MAC). The routed netlist of
        a whole build and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-release`` generates both 512-cube cases first, which takes the model several
@@ -389,7 +383,7 @@ Weaknesses found by review and analysis
        and its detailed routing at some 8.8 GB, so ``make pnr`` should not share a machine of
        24 GiB with another large job while it checks vpu.
    * - Idle power margin
-     - Idle power meets its target at 4.06% of busy MXFP8 power (``make power``), measured on
+     - Idle power meets its target at 4.07% of busy MXFP8 power (``make power``), measured on
        the synthesized netlist with an ideal clock and no wires. Some 2,100 flops and 86 clock
        gates stay on the free-running clock, and the clock tree that will drive them in a
        layout is not in the figure, so the margin may be lost in a layout of the whole block.

@@ -106,7 +106,7 @@ stays the flat run for a machine with more memory.
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
 small      ``make synth-czn_npu_small``         6.9         2,128,929  396,505    406,630.8
-large      ``make synth-czn_npu_large_linked``  2.6         5,077,045  878,878    1,087,724.2
+large      ``make synth-czn_npu_large_linked``  2.6         5,076,999  878,878    1,087,723.0
 =========  ===================================  ==========  =========  =========  ===========
 
 The small build meets with 6.9 ps to spare. Its worst path is inside acc, in the
@@ -138,7 +138,7 @@ from ``paths.txt``:
      - 862.1
 
 The large build, linked from the unit netlists of the large-build table above (``make
-synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 16 minutes for the top and the
+synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 13 minutes for the top and the
 link, alone on the machine at a peak of some 22 GB), meets 400 MHz by 2.6 ps, with no failing
 endpoint. The worst path inside each unit and across each boundary, from ``paths.txt``:
 
@@ -152,7 +152,7 @@ endpoint. The worst path inside each unit and across each boundary, from ``paths
      - 2.6
    * - Inside cmd, a host semaphore write into the counts (``u_regs.sem_select_q`` to
        ``u_sem.count_q``)
-     - 24.9
+     - 13.1
    * - Inside dma, the packer's settings slice (``u_store.u_pack_skid``)
      - 43.7
    * - Inside vpu, a lane's multiply-add
