@@ -201,6 +201,9 @@ module tb_cmd;
   int unsigned expected_records;
   int unsigned seen_records;
   int unsigned fetch_requests[RINGS];
+  // Descriptor reads checked against the ring model, only in tests without aborts or moved
+  // tails, because those move the fetch count without a read
+  bit fetch_addr_check_on;
   longint last_record_cycle;
   bit must_abort[int];
   localparam int unsigned TAGS_TB = 2 ** JOB_TAG_W;
@@ -242,6 +245,7 @@ module tb_cmd;
     done_model = '0;
     for (int t = 0; t < TAGS_TB; t++) tag_busy[t] = 0;
     sem_check_on = 0;
+    fetch_addr_check_on = 0;
     for (int s = 0; s < SEMS; s++) sem_available[s] = 0;
   endfunction
 
@@ -477,6 +481,7 @@ module tb_cmd;
       if (cmd_dma_rd_req_valid && cmd_dma_rd_req_ready) begin
         rd_pending_t item;
         tb_body_t body;
+        logic [AXI_ADDR_W-1:0] expected_addr;
         item.rsp.ring = cmd_dma_rd_req.ring;
         item.rsp.slot = cmd_dma_rd_req.slot;
         item.rsp.desc = mem_get_desc(cmd_dma_rd_req.addr);
@@ -492,6 +497,16 @@ module tb_cmd;
         end
         item.due = cycle + $urandom_range(dram_delay_max, 1);
         fetch_cycle[cmd_dma_rd_req.addr] = cycle;
+        if (fetch_addr_check_on) begin
+          expected_addr = desc_addr(cmd_dma_rd_req.ring, fetch_requests[cmd_dma_rd_req.ring]);
+          check(cmd_dma_rd_req.addr == expected_addr, $sformatf(
+                "ring %0d descriptor %0d read at 0x%010h, expected 0x%010h",
+                cmd_dma_rd_req.ring,
+                fetch_requests[cmd_dma_rd_req.ring],
+                cmd_dma_rd_req.addr,
+                expected_addr
+                ));
+        end
         fetch_requests[cmd_dma_rd_req.ring]++;
         check(cmd_dma_rd_req.addr[5:0] == 0, "descriptor read is 64-byte aligned");
         rd_pending.push_back(item);
@@ -703,8 +718,15 @@ module tb_cmd;
 
   // Host ring operations
   task automatic ring_setup(int unsigned ring, int unsigned size_log2);
-    ring_base[ring] = 40'h10_0000_0000 + 40'(ring) * 40'h100_0000;
-    ring_cq_base[ring] = 40'h20_0000_0000 + 40'(ring) * 40'h100_0000 + 40'h8;
+    ring_place(ring, size_log2, 40'h10_0000_0000 + 40'(ring) * 40'h100_0000,
+               40'h20_0000_0000 + 40'(ring) * 40'h100_0000 + 40'h8);
+  endtask
+
+  // Ring and completion queue at given addresses
+  task automatic ring_place(int unsigned ring, int unsigned size_log2, logic [AXI_ADDR_W-1:0] base,
+                            logic [AXI_ADDR_W-1:0] cq_base);
+    ring_base[ring] = base;
+    ring_cq_base[ring] = cq_base;
     ring_size_log2[ring] = size_log2;
     write_ok(reg_ring(ring, R_BASE_LO), ring_base[ring][31:0]);
     write_ok(reg_ring(ring, R_BASE_HI), 32'(ring_base[ring][39:32]));

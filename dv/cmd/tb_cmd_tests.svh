@@ -1051,6 +1051,215 @@ task automatic test_pwr();
   all_records_check();
 endtask
 
+// Consumes a ring's records once every record issued has been answered
+task automatic cq_drain(int unsigned ring);
+  poll_reg(reg_ring(ring, R_CQ_TAIL), 32'hFFFF, record_count[ring] & 16'hFFFF, $sformatf(
+           "ring %0d records answered", ring));
+  consume_all(ring);
+endtask
+
+// Raises the stop for a number of cycles. The read offered in the first cycle of the stop
+// may still be taken, but no other read may be offered until the stop falls.
+task automatic stop_window(int unsigned cycles, output bit offered, output bit taken);
+  cmd_rd_req_t first;
+  int unsigned model_reads_start;
+  int unsigned model_reads_end;
+  int unsigned reads;
+  model_reads_start = 0;
+  model_reads_end = 0;
+  for (int r = 0; r < RINGS; r++) model_reads_start += fetch_requests[r];
+  pwr_cmd_stop = 1'b1;
+  @(negedge clk);
+  offered = cmd_dma_rd_req_valid;
+  first = cmd_dma_rd_req;
+  taken = 1'b0;
+  reads = 0;
+  for (int i = 0; i < cycles; i++) begin
+    if (cmd_dma_rd_req_valid) begin
+      check(offered && !taken && (cmd_dma_rd_req == first), $sformatf(
+            "stopped for %0d cycles: read of ring %0d at 0x%010h offered", i, cmd_dma_rd_req.ring,
+            cmd_dma_rd_req.addr));
+      if (cmd_dma_rd_req_ready) begin
+        taken = 1'b1;
+        reads++;
+      end
+    end
+    @(negedge clk);
+  end
+  tick();
+  for (int r = 0; r < RINGS; r++) model_reads_end += fetch_requests[r];
+  check(reads <= 1 && model_reads_end - model_reads_start == reads, $sformatf(
+        "%0d reads taken while stopped, %0d seen by the DRAM model", reads,
+        model_reads_end - model_reads_start));
+  pwr_cmd_stop = 1'b0;
+endtask
+
+// The stop rises while rings 0 and 1 want reads, first with a read held by the DRAM port, then
+// at a sweep of cycles after the doorbells with the port always ready
+task automatic test_stop_fetch();
+  bit offered;
+  bit taken;
+  int unsigned stops_offered;
+  int unsigned stops_between;
+  int unsigned unread;
+  $display("test_stop_fetch");
+  reset_all();
+  fetch_addr_check_on = 1;
+  ring_setup(0, 3);
+  ring_setup(1, 3);
+
+  // Read held when the stop rises
+  dram_rd_req_hold = 1'b1;
+  for (int i = 0; i < 4; i++) begin
+    void'(post_desc(0, job(OP_LOAD, 3)));
+    void'(post_desc(1, job(OP_GEMM, 3)));
+  end
+  doorbell(0);
+  doorbell(1);
+  ticks(5);
+  fork
+    stop_window(60, offered, taken);
+    begin
+      ticks(10);
+      dram_rd_req_hold = 1'b0;
+    end
+  join
+  check(offered && taken, "read held at the stop is taken while stopped");
+  check(fetch_requests[0] + fetch_requests[1] == 1, $sformatf(
+        "%0d descriptors read before the stop falls, expected 1",
+        fetch_requests[0] + fetch_requests[1]));
+  wait_records(8);
+  check(fetch_requests[0] == 4 && fetch_requests[1] == 4, $sformatf(
+        "rings read %0d and %0d descriptors after the stop, expected 4 each", fetch_requests[0],
+        fetch_requests[1]));
+  consume_all(0);
+  consume_all(1);
+
+  // Stop at each cycle of the reads that follow a doorbell
+  dram_ready_pct = 100;
+  host_gap_max = 0;
+  stops_offered = 0;
+  stops_between = 0;
+  for (int offset = 0; offset < 8; offset++) begin
+    for (int i = 0; i < 3; i++) begin
+      void'(post_desc(0, job(OP_SYNC, 0)));
+      void'(post_desc(1, job(4'($urandom_range(5, 1)), 2)));
+    end
+    doorbell(0);
+    doorbell(1);
+    ticks(offset);
+    unread = tail_model[0] + tail_model[1] - fetch_requests[0] - fetch_requests[1];
+    stop_window(30, offered, taken);
+    if (offered) stops_offered++;
+    else if (unread > 0) stops_between++;
+    wait_records(expected_records);
+    cq_drain(0);
+    cq_drain(1);
+  end
+  $display("test_stop_fetch: %0d stops with a read offered, %0d between reads", stops_offered,
+           stops_between);
+  check(stops_offered > 0 && stops_between > 0, $sformatf(
+        "sweep stops with a read offered (%0d) and between reads (%0d)", stops_offered,
+        stops_between));
+  check(fetch_requests[0] == tail_model[0] && fetch_requests[1] == tail_model[1],
+        "every descriptor read once");
+  dram_ready_pct = 80;
+  host_gap_max = 2;
+  all_records_check();
+endtask
+
+// Rings placed across 4 MiB boundaries, where the slot offset carries past bit 21 of the base,
+// through a change of base and size and with all four rings wanting. Every read is checked
+// against the ring model.
+task automatic test_ring_carry();
+  int unsigned count[RINGS];
+  $display("test_ring_carry");
+  reset_all();
+  fetch_addr_check_on = 1;
+  fetch_cycle.delete();
+
+  // Eight slots, descriptors 4 to 7 past the boundary at 0x14_0000_0000
+  ring_place(2, 3, 40'h13_FFFF_FF00, 40'h20_0200_0008);
+  for (int batch = 0; batch < 2; batch++) begin
+    for (int i = 0; i < 6; i++) void'(post_desc(2, job(4'($urandom_range(5, 1)), 3)));
+    doorbell(2);
+    wait_records(expected_records);
+    cq_drain(2);
+  end
+  check(fetch_cycle.exists(40'h14_0000_0000), "ring 2 descriptor 4 read at 0x14_0000_0000");
+
+  // Two slots from head 12, every odd descriptor past the boundary at 0x05_8040_0000
+  ring_place(2, 1, 40'h05_803F_FFC0, 40'h20_0200_0008);
+  for (int batch = 0; batch < 3; batch++) begin
+    for (int i = 0; i < 2; i++) void'(post_desc(2, job(OP_VECTOR, 2)));
+    doorbell(2);
+    wait_records(expected_records);
+    cq_drain(2);
+  end
+  check(fetch_cycle.exists(40'h05_8040_0000), "ring 2 descriptor 13 read at 0x05_8040_0000");
+
+  // All four rings wanting, each across a boundary
+  ring_place(0, 5, 40'h3F_FFFF_FE00, 40'h20_0000_0008);
+  ring_place(1, 2, 40'h07_FFFF_FF80, 40'h20_0100_0008);
+  ring_place(3, 4, 40'h00_00BF_FFC0, 40'h20_0300_0008);
+  for (int r = 0; r < RINGS; r++) count[r] = (ring_size_log2[r] < 2) ? 2 : 4;
+  for (int batch = 0; batch < 5; batch++) begin
+    dram_rd_req_hold = 1'b1;
+    for (int r = 0; r < RINGS; r++) begin
+      for (int i = 0; i < count[r]; i++) begin
+        void'(post_desc(r, job(4'($urandom_range(7, 1)), $urandom_range(8, 1))));
+      end
+      doorbell(r);
+    end
+    @(negedge clk);
+    check(cmd_dma_rd_req_valid, "a read is held while all four rings want");
+    tick();
+    dram_rd_req_hold = 1'b0;
+    wait_records(expected_records);
+    for (int r = 0; r < RINGS; r++) cq_drain(r);
+  end
+  check(fetch_cycle.exists(40'h40_0000_0000), "ring 0 descriptor 8 read at 0x40_0000_0000");
+  check(fetch_cycle.exists(40'h08_0000_0000), "ring 1 descriptor 2 read at 0x08_0000_0000");
+  check(fetch_cycle.exists(40'h00_00C0_0000), "ring 3 descriptor 1 read at 0x00_00C0_0000");
+  for (int r = 0; r < RINGS; r++) begin
+    check(fetch_requests[r] == tail_model[r], $sformatf(
+          "ring %0d read %0d descriptors, %0d posted", r, fetch_requests[r], tail_model[r]));
+  end
+  all_records_check();
+endtask
+
+// Completion queues placed across 512 KiB boundaries, where the record offset carries past bit
+// 18 of the base, through a change of queue base and size. The record monitor checks every
+// record address against the queue model.
+task automatic test_cq_carry();
+  logic [AXI_ADDR_W-1:0] carried[5];
+  $display("test_cq_carry");
+  reset_all();
+  carried = '{40'h20_0008_0000, 40'h21_0008_0000, 40'h30_0000_0000, 40'h00_1000_0000,
+              40'h06_0000_0000};
+  foreach (carried[i]) mem.delete(carried[i]);
+  fetch_addr_check_on = 1;
+  ring_place(0, 3, 40'h10_0000_0000, 40'h20_0007_FFE0);
+  ring_place(1, 1, 40'h10_0100_0000, 40'h21_0007_FFF8);
+  ring_place(2, 4, 40'h10_0200_0000, 40'h2F_FFFF_FFC8);
+  ring_place(3, 2, 40'h10_0300_0000, 40'h00_0FFF_FFF0);
+  for (int round = 0; round < 5; round++) begin
+    // Ring 2 moves to four slots after its 48th record, so record 49 is at 0x06_0000_0000
+    if (round == 3) ring_place(2, 2, 40'h10_0200_0000, 40'h05_FFFF_FFF8);
+    for (int r = 0; r < RINGS; r++) begin
+      for (int i = 0; i < (1 << ring_size_log2[r]); i++) begin
+        void'(post_desc(r, job(4'($urandom_range(7, 1)), $urandom_range(20, 1))));
+      end
+      doorbell(r);
+    end
+    wait_records(expected_records);
+    for (int r = 0; r < RINGS; r++) cq_drain(r);
+  end
+  // Ring 0 record 4, ring 1 record 1, ring 2 records 7 and 49, ring 3 record 2
+  foreach (carried[i]) check(mem.exists(carried[i]), $sformatf("record at 0x%010h", carried[i]));
+  all_records_check();
+endtask
+
 task automatic test_reset_midtraffic();
   $display("test_reset_midtraffic");
   reset_all();
@@ -1595,6 +1804,9 @@ task automatic run_tests();
   test_cq_full();
   test_cq_error();
   test_pwr();
+  test_stop_fetch();
+  test_ring_carry();
+  test_cq_carry();
   test_reset_midtraffic();
   test_tail_back();
   test_tail_abort();
