@@ -2795,31 +2795,35 @@ the register port closed, but not for the unit alone, whose stop is a free input
    * - M1
      - Rings 0 and 1 have four descriptors posted each, and a read request is held with ready
        low when ``pwr_cmd_stop`` rises. Only the held request may be taken until the stop
-       falls. A copy whose load ignores the stop takes all eight reads while stopped, and still
-       passes ``make test-cmd``, both proofs and the eleven top-level cases, because
+       falls. A copy whose load ignores the stop takes all eight reads while stopped, and
+       passed ``make test-cmd``, both proofs and the eleven top-level cases, because
        ``test_pwr`` raises the stop with no ring wanting and the fetch proof, which drives the
        stop freely, has no property on what the unit requests while stopped.
      - low
-     - None in this review. A directed test in the ``cmd`` bench like the probe's would check
-       the rule of the interface specification's Power control section that a stopped unit
-       fetches nothing.
-     - Not covered in the repository. The probe passes before and after the change.
+     - None in the RTL. The ``cmd`` bench test ``test_stop_fetch`` checks the rule of the
+       interface specification's Power control section that a stopped unit fetches nothing.
+       It raises the stop on this case, then at each of eight cycles after a pair of
+       doorbells with the DRAM port always ready, and allows only the read offered when the
+       stop rose.
+     - ``cmd`` bench ``test_stop_fetch``, every seed of ``make test-cmd``.
    * - M2
      - Ring 2 has base 0x13_FFFF_FF00 and eight entries, so the slot offsets of descriptors 4
        to 7 carry into base bits [39:22] and descriptor 4 is at 0x14_0000_0000. A copy whose
        address ignores the carry reads it from 0x13_FFC0_0000 and the job completes INVALID.
-       No bench or case places a ring across a 4 MiB boundary. The ``cmd`` bench's rings start
+       No bench or case placed a ring across a 4 MiB boundary. The ``cmd`` bench's rings start
        on 16 MiB boundaries, and no top-level case's ring base plus its size crosses one, so
-       the copy passes ``make test-cmd``, both proofs and the whole of ``make test`` (156 runs
+       the copy passed ``make test-cmd``, both proofs and the whole of ``make test`` (156 runs
        pass, and the five known failures end as listed). By the same count no case's
-       completion queue crosses a 512 KiB boundary, where the record address of the completion
+       completion queue crossed a 512 KiB boundary, where the record address of the completion
        unit carries in the same way.
      - medium
-     - None in this review. The design is right (the probe and the equivalence check), but a
-       ring placed across a boundary, which the Ring registers section of the interface
-       specification allows, has no test. A ``cmd`` bench ring set up at such a base, for the
-       descriptors and the records, would cover it.
-     - Not covered in the repository. The probe passes before and after the change.
+     - None in the RTL, which is right (the probe and the equivalence check). The ``cmd``
+       bench tests ``test_ring_carry`` and ``test_cq_carry`` place rings across 4 MiB
+       boundaries and completion queues across 512 KiB boundaries, with a change of base and
+       size in each. In ``test_ring_carry`` all four rings want reads at once, and every
+       descriptor read is checked against the bench's ring model.
+     - ``cmd`` bench ``test_ring_carry`` and ``test_cq_carry``, every seed of ``make
+       test-cmd``.
    * - M3
      - The known issues say of the small build's miss that no attempt has been made at the
        fetch path itself and that the next step is its address adder and the fan-out of
@@ -2864,3 +2868,27 @@ request register and of the ring counts through one AND with the request flags a
 term, and no longer reaches the pick or the address select. Because the flag is redundant at
 the unit's ports (see above), dropping it from ``load_request`` would take it off the path
 altogether, at the cost of resting on the register unit's reset.
+
+The new ``cmd`` bench tests were run against the two fetch faults of M1 and M2 and a third
+fault on the completion unit, each planted on a copy of the repository. These are
+deliberate test bugs, never applied to the product. Each copy ran ``make test-cmd`` (eight
+seeds). Every seed failed on the bench's own checks with no time-out, and only in the test named
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault on a copy
+     - Killed by
+   * - ``czn_cmd_fetch.sv``, the load ignores the stop (M1)
+     - ``test_stop_fetch`` on all eight seeds. With the read held, all eight reads are taken
+       while stopped, and on every seed four to seven stops of the sweep take reads as well.
+   * - ``czn_cmd_fetch.sv``, the address ignores the offset carry (M2)
+     - ``test_ring_carry`` on all eight seeds. Ring 2's descriptor 4 is read at 0x13_FFC0_0000
+       against 0x14_0000_0000 in the model, and the job completes INVALID.
+   * - ``czn_cmd_cpl.sv``, the record address drops the carry out of the queue offset (upper
+       base bits always taken from ``regs_ring_cq_base``)
+     - ``test_cq_carry`` on all eight seeds. Ring 1's record 1 is written at 0x21_0000_0000
+       against 0x21_0008_0000 in the model, and every other record past a boundary is misplaced
+       in the same way.

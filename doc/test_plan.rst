@@ -58,6 +58,12 @@ Levels
        descriptors that were never read, with slots left from before a reset or holding
        power-up values, and of descriptor reads that fail with the ``irq`` bit set in the
        error beat, against done bits that the model predicts from the read outcomes.
+       The power stop raised while rings want reads, with a read held by the DRAM port and at
+       each cycle of the reads after a doorbell (``test_stop_fetch``). Rings placed across
+       4 MiB boundaries and completion queues across 512 KiB boundaries, where the slot offset
+       carries into the upper base bits, through changes of base and size
+       (``test_ring_carry`` and ``test_cq_carry``), with every descriptor read address checked
+       against the ring model.
    * - ``dma``
      - The bench's byte model of LOAD and STORE
      - Full-rate contiguous moves, 4-D strides, unaligned rows, transposes of 1, 2 and 4-byte
