@@ -2831,16 +2831,16 @@ the register port closed, but not for the unit alone, whose stop is a free input
        -31.2 ps as the slack of the RTL in the tree. After this change neither holds until
        ``make synth-czn_npu_small`` has run on it.
      - low
-     - None in this review. The known issues name the change and say that its slack is not
-       yet known, until the run gives it.
-     - The known-issues list. Synthesis was not run for this review.
+     - The small build's synthesis was run on the change, and the README, the implementation
+       results and the known issues give its figures.
+     - ``make synth-czn_npu_small``.
    * - M4
      - The comment on ring eligibility and the commit say that the live flag and the stop gate
        only the load of the request register. They gate ``load_request``, which also moves the
        picked ring's fetch count, its count ahead and its pending count (``load``). The design
        is right, as it was before the change, and the comment is not.
      - low
-     - None in this review. The comment names the counts too.
+     - The comment names the counts too.
      - None, a comment.
 
 Checked without a fault: the live flag low with rings wanting, which only the proof harness and
