@@ -55,6 +55,7 @@ package czn_acc_pkg;
     acc_ctrl_t                            ctrl;
     acc_flags_t                           flags;
     logic                                 sign;
+    logic                                 zero;
     logic [SIG_W-1:0]                     magnitude;
     logic [BIT_COUNT_W-1:0]               trailing;
     logic signed [czn_pkg::DPE_EXP_W-1:0] exp;
