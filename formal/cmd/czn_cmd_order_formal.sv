@@ -367,13 +367,13 @@ module czn_cmd_order_formal
     logic [WAIT_PTR_W-1:0] wait_read;
     logic [WAIT_PTR_W:0] wait_level;
     wait_read = u_cpl.u_waiting.read_ptr_q;
-    wait_level = u_cpl.u_waiting.level;
+    wait_level = u_cpl.u_waiting.level_q;
     records_consistent = (records_out_q <= RECORDS_OUT) && (wait_level == records_out_q) &&
         (u_cpl.u_waiting.write_ptr_q == WAIT_PTR_W'(wait_read + wait_level)) &&
-        (u_cpl.u_records.level <= 2) &&
-        (u_cpl.u_records.write_ptr_q == 1'(u_cpl.u_records.read_ptr_q + u_cpl.u_records.level)) &&
-        (u_cpl.u_imm.level <= 2) &&
-        (u_cpl.u_imm.write_ptr_q == 1'(u_cpl.u_imm.read_ptr_q + u_cpl.u_imm.level));
+        (u_cpl.u_records.level_q <= 2) &&
+        (u_cpl.u_records.write_ptr_q == 1'(u_cpl.u_records.read_ptr_q + u_cpl.u_records.level_q)) &&
+        (u_cpl.u_imm.level_q <= 2) &&
+        (u_cpl.u_imm.write_ptr_q == 1'(u_cpl.u_imm.read_ptr_q + u_cpl.u_imm.level_q));
     for (int i = 0; i < RECORDS_OUT; i++) begin
       if ((i < int'(records_out_q)) &&
           (record_wait_t'(u_cpl.u_waiting.storage_q[WAIT_PTR_W'(wait_read + i)]).ring !=

@@ -1,6 +1,4 @@
 // Flop-based first-word fall-through FIFO
-// The fill state comes from the two pointers and a lap flag beside each, so a push or pop that
-// is decided late in the cycle only enables pointer and lap flops and never meets an add.
 module czn_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 2
@@ -24,22 +22,17 @@ module czn_fifo #(
   logic [WIDTH-1:0] storage_q[DEPTH];
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
-  logic write_lap_q;
-  logic read_lap_q;
-  logic same_slot;
-  logic lapped;
+  logic [LEVEL_W-1:0] level_q;
   logic accept_q;
   logic push_fire;
   logic pop_fire;
 
   // Handshakes
   // accept_q holds push_ready low while reset is asserted and in the cycle it is released.
-  assign same_slot = (write_ptr_q == read_ptr_q);
-  assign lapped = (write_lap_q != read_lap_q);
-  assign push_ready = accept_q && !(same_slot && lapped);
-  assign pop_valid = !(same_slot && !lapped);
+  assign push_ready = accept_q && (level_q != FULL_LEVEL);
+  assign pop_valid = (level_q != '0);
   assign pop_data = storage_q[read_ptr_q];
-  assign level = LEVEL_W'(write_ptr_q) - LEVEL_W'(read_ptr_q) + (lapped ? FULL_LEVEL : '0);
+  assign level = level_q;
   assign push_fire = push_valid && push_ready;
   assign pop_fire = pop_valid && pop_ready;
 
@@ -49,17 +42,17 @@ module czn_fifo #(
       accept_q <= 1'b0;
       write_ptr_q <= '0;
       read_ptr_q <= '0;
-      write_lap_q <= 1'b0;
-      read_lap_q <= 1'b0;
+      level_q <= '0;
     end else begin
       accept_q <= 1'b1;
       if (push_fire) begin
         write_ptr_q <= (write_ptr_q == LAST_SLOT) ? '0 : write_ptr_q + 1'b1;
-        write_lap_q <= write_lap_q ^ (write_ptr_q == LAST_SLOT);
       end
       if (pop_fire) begin
         read_ptr_q <= (read_ptr_q == LAST_SLOT) ? '0 : read_ptr_q + 1'b1;
-        read_lap_q <= read_lap_q ^ (read_ptr_q == LAST_SLOT);
+      end
+      if (push_fire != pop_fire) begin
+        level_q <= push_fire ? level_q + 1'b1 : level_q - 1'b1;
       end
     end
   end

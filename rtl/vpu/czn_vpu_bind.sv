@@ -26,7 +26,7 @@ bind czn_vpu czn_vpu_chk u_vpu_chk (
     .response_expected     (u_lsu.response_valid),
     .read_load             (u_lsu.read_load),
     .write_load            (u_lsu.write_load),
-    .read_tags             (u_lsu.u_tag_queue.level),
+    .read_tags             (u_lsu.u_tag_queue.level_q),
     .writes_ungranted      (u_lsu.writes_ungranted_q),
     .loads_waiting         (loads_waiting),
     .stores_waiting        (stores_waiting),
