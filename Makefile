@@ -13,7 +13,7 @@ include tools/tools.mk
 
 # Units checked on their own until the top-level file lists exist, as unit:top.
 # A unit's files are rtl/<unit>/<unit>.f, read after rtl/common/common.f.
-LINT_UNITS ?= common:czn_fifo common:czn_head_fifo common:czn_skid common:czn_ready_slice common:czn_ram_sp \
+LINT_UNITS ?= common:czn_fifo common:czn_lap_fifo common:czn_head_fifo common:czn_skid common:czn_ready_slice common:czn_ram_sp \
 	common:czn_clock_gate common:czn_sync common:czn_reset_sync pwr:czn_pwr spm:czn_spm cmd:czn_cmd qnt:czn_qnt dma:czn_dma dpe:czn_dpe_grid opf:czn_opf vpu:czn_vpu acc:czn_acc
 
 # Units whose rows in dv/mutants/mutants.csv run under "make mutants"

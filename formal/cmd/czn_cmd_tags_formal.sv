@@ -200,7 +200,7 @@ module czn_cmd_tags_formal
     logic [JOB_TAG_W:0] free_level;
     logic [JOB_TAG_W:0] free_count;
     free_read = u_cpl.u_free_tags.read_ptr_q;
-    free_level = u_cpl.u_free_tags.level_q;
+    free_level = u_cpl.u_free_tags.level;
     free_list_consistent = (free_level <= TAG_COUNT) &&
         (u_cpl.u_free_tags.write_ptr_q == FREE_PTR_W'(free_read + free_level)) &&
         (u_cpl.u_free_tags.accept_q == cmd_live_q);

@@ -150,7 +150,9 @@ module czn_cmd_cpl
       .gated_clk  (free_tags_clk)
   );
 
-  czn_fifo #(
+  // The pop is the dispatch decision, the latest signal of the unit, so the list takes its fill
+  // state from pointers and lap flags rather than an up-down counter behind the pop.
+  czn_lap_fifo #(
       .WIDTH(JOB_TAG_W),
       .DEPTH(TAG_COUNT)
   ) u_free_tags (

@@ -1,5 +1,6 @@
 rtl/common/czn_pkg.sv
 rtl/common/czn_fifo.sv
+rtl/common/czn_lap_fifo.sv
 rtl/common/czn_head_fifo.sv
 rtl/common/czn_skid.sv
 rtl/common/czn_ready_slice.sv
