@@ -2892,3 +2892,170 @@ below.
      - ``test_cq_carry`` on all eight seeds. Ring 1's record 1 is written at 0x21_0000_0000
        against 0x21_0008_0000 in the model, and every other record past a boundary is misplaced
        in the same way.
+
+Head FIFO data loads
+--------------------
+
+The data registers of ``czn_head_fifo`` no longer wait for the push. The head register loads
+whenever the head is empty or its word leaves (``head_open``), from the storage when words are
+stored and from ``push_data`` otherwise, and the storage slot at the write pointer loads
+whenever the queue is not full (``store_open``). A word that was not pushed therefore lands
+only where no valid word is, and the valid flag, the level and the pointers still follow the
+push as before. ``push_ready``, ``pop_valid`` and ``level`` were meant to be unchanged in every
+cycle and ``pop_data`` in every cycle in which ``pop_valid`` is high, while ``pop_data`` is now
+undefined while ``pop_valid`` is low. The aim is timing, because the push is decided late in
+cmd (a semaphore count through the dispatch decision) and reached the enables of the 500-bit
+head register of each engine job queue through nets of high fan-out. The module holds cmd's
+five engine job queues, each on a clock gate that opens on a push, a pop and before
+``queue_live_q`` is set, and the quantizer's job queue (``u_jobs``). Both have a depth of two on
+both builds (``ENGINE_QUEUE_DEPTH`` and the quantizer's ``JOBS``).
+
+A reviewer who had no part in the change read its commit, the whole of ``czn_head_fifo``,
+``czn_fifo_chk`` and the ``head_fifo`` bench, the queues and their gates in
+``czn_cmd_dispatch`` with its checker, the job ports of the engines that take them (the DMA
+load and store engines, the operand fetch walk, the vector unit and the quantizer), the
+quantizer's use of its head (``head_job``) and the completion unit's grant of the done ports,
+and worked the cases below through the RTL cycle by cycle. On the change ``make
+test-head_fifo`` (three seeds), ``make test-cmd`` (eight seeds), ``make test-qnt`` (two seeds),
+``make formal-cmd_fetch``, ``make lint`` and sixteen top-level runs (``make
+build/test/<bench>/run_<case>.result``) passed: ``engine_queues_full``, ``quant_queue_full``,
+``graph_random_1`` to ``graph_random_3``, ``graph_random_1_reset``, ``faults_1``, ``mlp_step``,
+``mlp_step_reset``, ``store_pack_switch``, ``quant_rate_dma``, ``vector_reset_reset`` and
+``irq_done_reset``, and on the large build ``engine_queues_full_large``,
+``quant_queue_full_large`` and ``graph_faults_large_1_reset``. ``make formal-cmd_order`` passed
+five of its six tasks, and its ``stable`` task gave no answer (N1). Synthesis, layout, elab,
+coverage, mutants, the netlist and energy runs, the other proofs and the other top-level cases
+were not run, so whether the change closes the timing it aims at is not known. No mutant row or
+coverage exclusion points into the changed file.
+
+The change was also proved outside the repository, and the files are not kept. A SymbiYosys
+miter set the module before the change (a renamed copy) beside the module after it, with one
+clock, a free reset that is asserted in the first step and free ``push_valid``, ``push_data``
+and ``pop_ready``. It asserts equal ``push_ready``, ``pop_valid`` and ``level`` in every step and
+equal ``pop_data`` whenever ``pop_valid`` is high. Induction needs lemmas that tie the copies'
+state together, so these are asserted too: equal levels, valid flags, accept flags and
+pointers, a level of at most the depth with the head valid exactly when the level is not zero,
+the write pointer at the read pointer plus the stored count, equal heads while valid and equal
+storage in every slot that holds a word. At a width of 3 bits and depths 2, 3, 4, 5 and 8 the
+proof closed by k-induction at a depth of 4. Without the lemmas it stays undecided at depths 2
+to 4, even at an induction depth of 20. Cover traces at depths 2, 3 and 4 reach a push into an
+empty queue, a push beside the pop of the only word, a pop of a full queue and (from depth 3) a
+push beside a refill. Every output of the module comes from a flop, so the result also holds
+under cmd's clock gates, which only remove clock edges from the sequence that both copies see.
+
+Five faults were planted on copies of ``czn_head_fifo.sv``. They are deliberate test bugs,
+never applied to the product. Each copy ran the miter (bounded to 16 steps at depths 2, 3 and
+4, with only the port assertions, and in prove mode with the lemmas), ``make test-head_fifo``,
+``make test-cmd``, ``make test-qnt``, ``make formal-cmd_fetch``, ``make formal-cmd_order`` (with
+its ``stable`` task on yices, see N1) and the top-level cases ``engine_queues_full``,
+``quant_queue_full``, ``graph_random_1`` and ``mlp_step``. No run ended at a wall-clock time-out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Fault on a copy
+     - Killed by
+     - Survives
+   * - The storage slot loads in every cycle, full or not (``store_open`` tied high)
+     - The miter, on ``pop_data`` in step 6, 7 and 8 at depths 2, 3 and 4. All three
+       ``head_fifo`` seeds at every depth, in the bench and on ``a_order``. Both ``qnt`` seeds
+       (first the bench's done tag compare, then ``a_order`` and four assertions of
+       ``czn_qnt_chk``). ``engine_queues_full``, ``quant_queue_full`` and ``mlp_step``, each on
+       ``a_order`` of the quantizer's ``u_jobs`` alone.
+     - All eight ``cmd`` seeds, both proofs and ``graph_random_1``. In cmd this copy cannot be
+       told apart, see below.
+   * - The head loads ``push_data`` even when words are stored
+     - The miter, on ``pop_data`` in step 5. All three ``head_fifo`` seeds, all eight ``cmd``
+       seeds (``a_order`` first, then "started twice", "completes twice" and "never
+       completed", and the bench's cycle watchdog), both ``qnt`` seeds, ``engine_queues_full``,
+       ``quant_queue_full`` and ``mlp_step`` (``a_order`` in cmd's queues and the quantizer's).
+     - Both proofs and ``graph_random_1``, which never refills a head from the storage.
+   * - The head opens only while empty, not when its word leaves (``head_open`` without the
+       pop)
+     - The miter, on ``pop_data`` in step 4. All three ``head_fifo`` seeds, all eight ``cmd``
+       seeds (first "tag issued while in flight", then ``a_order`` and
+       ``done_tag_in_flight``, and the cycle watchdog), both ``qnt`` seeds and all four
+       top-level cases.
+     - Both proofs.
+   * - The head takes the storage whenever it is valid, not when words are stored (a push
+       beside the pop of the only word takes the empty slot)
+     - The miter, on ``pop_data`` in step 4. All three ``head_fifo`` seeds, all eight ``cmd``
+       seeds (as the fault above), both ``qnt`` seeds (``a_order`` and four assertions of
+       ``czn_qnt_chk``) and all four top-level cases.
+     - Both proofs.
+   * - The storage also opens at full when the head leaves
+     - Nothing. The miter proves it equal to the module before the change at every depth,
+       because the slot written is the one the head empties in that cycle.
+     - Expected, it is an equivalent copy.
+
+The proofs of cmd kill none of the four faults, as the formal notes say, since they check the
+queues only through the head's valid flag, the level and ``formal_jobs_stable``, and not the
+order of the words. The first fault needs a full queue that is clocked without a pop. cmd's
+queues are full only when their push is refused, and then their gate opens only on a pop, in
+which the extra write lands in the slot being emptied, so in cmd the fault is equal to the
+product. The quantizer's queue runs on the unit clock and shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - ``make formal-cmd_order``, task ``stable`` (boolector, induction depth 3). On the RTL
+       just before the change it passes in 14 s. On the change the base case passes, and the
+       induction at step 3 gave no answer in 60 minutes, when it was stopped. The same task
+       on yices passes on the change in 22 s, and taking ``formal_jobs_stable`` out does not
+       bring boolector back within 5 minutes. The make rule of a proof task has no time
+       limit, so ``make formal`` and ``make ci`` wait on it.
+     - medium
+     - None in this review. The ``stable`` task can move to yices, with the engine and the
+       timing note in the formal notes changed with it, or be given a lemma on which
+       boolector closes again.
+     - ``make formal-cmd_order``.
+   * - N2
+     - The implementation results, the README and the known issues give the synthesis,
+       layout, equivalence and energy results of cmd, qnt and both whole builds as the
+       design's present results. All of them were made before this change, which alters both
+       units, and none of the documents says so. The commit gives the -82.8 ps that motivated it, but
+       no figure after it.
+     - low
+     - None in this review. The documents name the change as newer than their figures until
+       the runs are repeated on it.
+     - The documents. Synthesis, layout and the energy runs were not run for this review.
+
+Checked without a fault: a push into an empty queue, where the old RTL loaded the head on the
+push and the new one loads it in every such cycle, so both hold the pushed word and the head
+stays invalid without a push. A push beside the pop of the only word, which both put into the
+head, while the new RTL also writes the empty slot at the write pointer without moving it. A
+pop with one or more words stored, with or without a push, where both refill the head from the
+read pointer, and the slot at the write pointer, written by the new RTL in every cycle below
+full, is never the read slot, because the stored count is then below the storage depth. A full
+queue, which refuses the push, writes no slot and refills the head only on a pop. Depth 2 with
+its one slot and both pointers tied to zero, and depths 3, 4, 5 and 8, the last two with
+storage depths that are not a power of two. A reset, which clears the valid flag, the level,
+the pointers and the accept flag but no data register, and its release cycle, in which the
+push is still refused and the head may load unused data. The gate of each cmd queue, which
+opens before ``queue_live_q`` is set, so the accept flag rises as before, and afterwards only on
+a push or a pop. The extra loads happen only on edges that the gate passes, and an edge that it
+holds back would have written only unused registers. A queue whose last job leaves without a
+push now shows the dispatch's current descriptor on its job port while the valid is low.
+Every engine takes its job port only on valid and ready (``job_q`` of the DMA engines,
+``tag_q`` and ``body_q`` of the operand fetch walk and the vector unit), the quantizer's job
+checks lead to a start or a push only through ``job_fire``, and the dispatch checker, the
+vector unit's checker and ``czn_fifo_chk`` compare job data only while it is valid. The
+quantizer reads ``head_job`` in its done valid and its end counts only with ``head_valid`` or
+``done_fire``, and cmd's completion unit registers a done word only on a grant, which needs
+the valid. The ``qnt`` bench drives its job port to unknown values between offers, so the
+quantizer's empty head takes them, and both seeds pass. By reading, ``push_valid`` now reaches
+the valid flag, the level, the pointers and, in cmd, the enable of each queue's clock gate (one
+gate per queue, as before), while the data enables are made of ``head_valid_q``, the level and
+the pop. The pop still reaches the head's enable, as it did through the refill. In idle both
+the cmd queues' gates and the quantizer's unit clock are closed, so the extra loads add no idle
+clock power, but a busy queue now writes its storage slot in every clocked cycle below full,
+and an emptied cmd queue's head toggles with the dispatch's descriptor. ``make power`` was not
+run, so their cost is not known.
