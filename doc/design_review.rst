@@ -3013,10 +3013,8 @@ product. The quantizer's queue runs on the unit clock and shows it.
        bring boolector back within 5 minutes. The make rule of a proof task has no time
        limit, so ``make formal`` and ``make ci`` wait on it.
      - medium
-     - None in this review. The ``stable`` task can move to yices, with the engine and the
-       timing note in the formal notes changed with it, or be given a lemma on which
-       boolector closes again.
-     - ``make formal-cmd_order``.
+     - The ``stable`` task runs on yices, and the formal notes give its engine and time.
+     - ``make formal-cmd_order`` (``stable`` proved in 47 s).
    * - N2
      - The implementation results, the README and the known issues give the synthesis,
        layout, equivalence and energy results of cmd, qnt and both whole builds as the
@@ -3024,9 +3022,9 @@ product. The quantizer's queue runs on the unit clock and shows it.
        units, and none of the documents says so. The commit gives the -82.8 ps that motivated it, but
        no figure after it.
      - low
-     - None in this review. The documents name the change as newer than their figures until
-       the runs are repeated on it.
-     - The documents. Synthesis, layout and the energy runs were not run for this review.
+     - Synthesis, the cmd and qnt layouts, the netlist and the energy runs were repeated on the
+       change, and the documents give those figures.
+     - The runs named in the implementation results.
 
 Checked without a fault: a push into an empty queue, where the old RTL loaded the head on the
 push and the new one loads it in every such cycle, so both hold the pushed word and the head

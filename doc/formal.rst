@@ -156,9 +156,10 @@ and the proof is the same unbounded k-induction. Timed one at a time with ``/usr
 depth 8 and 80 s on boolector at depth 4. ``prove_small`` went from 47 s to 32 s. The cover
 task keeps yices, since it takes only a few seconds.
 
-Two more inductions run on boolector at their own depths, ``cmd_order`` ``stable`` (36 s of
-CPU time, against 56 s on yices) and ``dma_ports`` ``prove`` (25 s against 45 s).
-``cmd_order`` ``sem`` stays on yices, where it took 21 s against 33 s on boolector.
+One more induction runs on boolector at its own depth, ``dma_ports`` ``prove`` (25 s of CPU
+time, against 45 s on yices). ``cmd_order`` ``sem`` and ``stable`` run on yices. On boolector
+``stable`` gave no answer within an hour on the engine job queues with head registers, and on
+yices it takes 47 s beside the other tasks.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -198,9 +199,9 @@ CPU time, against 56 s on yices) and ``dma_ports`` ``prove`` (25 s against 45 s)
        ``formal_bounds_held``, with the queue and record lemmas
      - cmd
      - ``cmd_order`` ``stable``
-     - smtbmc boolector
+     - smtbmc yices
      - unbounded (k-induction, 3)
-     - 30 (35)
+     - 47
      - proved
    * - Reachability of a wait, a signal and an accepted host delta on one semaphore in one
        cycle, and of a record response
