@@ -2892,3 +2892,212 @@ below.
      - ``test_cq_carry`` on all eight seeds. Ring 1's record 1 is written at 0x21_0000_0000
        against 0x21_0008_0000 in the model, and every other record past a boundary is misplaced
        in the same way.
+
+Accumulator normalization terms
+-------------------------------
+
+Stage n2 of ``czn_acc_norm`` no longer forms the block exponent and the three alignment bounds
+by subtracting the leading-zero count from the exponent and then adding each bound's offset, two
+14-bit adds in series. It now forms from the n1 flops alone the exponent of the unshifted sum
+(``exp_top_n1``, the block exponent plus 196) and, for each bound, tests of its range against
+every count from 0 to 127 (``bound_base``). The count then meets only 7-bit compares and a 7-bit
+subtract whose borrow picks either the upper bits or those bits minus one (``bound_after``).
+For example, a bound whose base is 128 at a count of 5 takes 0 - 5 in the low bits, which
+borrows, so the upper bits 1 become 0 and the bound is 123. With a base of 384 the upper test is
+set for every count, because even 384 - 127 is past 256. Stage n1 also registers whether the
+block sum is zero (the new ``zero`` field of ``acc_magnitude_t``) where n2 used to test the
+magnitude. Nothing at the module's ports was meant to change. The change is aimed at the
+normalization, the worst path of both whole builds.
+
+A reviewer who had no part in the change read its commit, the whole of ``czn_acc_norm`` and
+``czn_acc_pkg``, the alignment stage of ``czn_acc_loop``, which is the only reader of the
+bounds, the Block products and Accumulation sections of the numerics specification and the GEMM
+section of the interface specification, and worked the edge values below through the RTL. On
+the change ``make test-acc`` (three seeds, each running both builds), ``make test-dpe`` (three
+seeds) and ``make lint`` (both builds) passed, and so did the whole of ``make test``, in which
+156 runs pass and the five known failures end as listed. The dpe bench's file list holds no acc
+RTL, so it says nothing about this change. The top-level cases ``gemm_edges``,
+``gemm_pairs_e5m2``, ``gemm_pairs_int8``, ``gemm_mxfp8_basic``, ``sparse_edges``,
+``gemm_edges_large``, ``large_gemm`` and ``sparse_edges_large`` (``make
+build/test/<bench>/run_<case>.result``), which hold all-zero blocks, cancelling blocks, NaN
+scales, combined scales past the FP32 range and the widest E5M2 sums, passed on the change and
+on a copy with the RTL before it, as did ``make test-acc``. Elab, mutants, the proofs,
+``make test-release``, synthesis and layout were not run, and coverage only for the acc bench
+(P2). Whether the change shortens the path is therefore not known (P3).
+
+Three checks were run outside the repository and are not kept. A bench set the module before
+the change (a renamed copy with its own package) beside the module after it on the same inputs
+and compared both outputs with four-state equality in every cycle. It also checked every
+operand against one worked out in the bench from the block sum and exponent alone (leading and
+trailing zeros, the clamp of each bound to 0 to 256, the bias picked as the block leaves n1).
+It drives every block exponent from -512 to 511 with every leading-zero count from 0 to 70.
+Count 0 comes only from the most negative sum, -2^69, and count 70 only from zero. Each count
+from 1 to 69 is driven with the smallest, the largest and a random magnitude of both signs. Slot,
+first, last, tile, the NaN and infinity flags and the bias words are random, about one vector
+in eight follows an idle cycle with random data, and a reset in mid-traffic comes every 97
+exponents, with vectors offered while it is low and in the first cycle after it. Seeds 1 to 3
+each drove 425,984 vectors in some 487,000 cycles. No cycle differed, no operand differed from
+the expected one, and all 72,704 pairs of exponent and count were reached, both signs for counts
+1 to 69. A second bench swept the two new functions, copied word for word from the RTL, against a
+plain clamp of base minus count for every 14-bit base and every count from 0 to 127 (2,097,152
+pairs, of which the bases -443 to 835 are reachable). None differed.
+
+The equivalence checker then compared the two versions, RTL against RTL, as the review of the
+descriptor pick did. Each side was written as the word-level reference of the equivalence flow,
+and the side under check was lowered to generic gates with Yosys (``techmap``, its x constants
+tied to 0). The new zero flag is a register with no partner in the old module, so the results
+are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run, in both directions unless named
+     - Result
+   * - Registers paired one to one (mode ``strict``)
+     - No answer, because the zero register has no partner. Not a pass.
+   * - Both modules started by one clock with ``rst_n`` low, registers free (mode ``reset``)
+     - Equivalent. All 171 output bits agree in every cycle (268 register bits against 269).
+   * - One module's runs from that reset taken as runs of the other, with the other's unreset
+       data registers starting wherever serves (mode ``replace`` with the reset)
+     - Equivalent, so every run of either module from reset is a run of the other.
+   * - The same without a reset
+     - No answer.
+   * - The module after the change from any power-up against the module before it from reset
+       (mode ``twoway``)
+     - A difference, with no trace that reaches it. The other direction gave no answer.
+
+What is proved is that the outputs agree in every cycle for every input sequence that begins
+with a reset. They do not agree from every power-up. A power-up with ``valid_n1`` set and a zero
+flag that disagrees with the magnitude gives an operand that the old module cannot give. No
+such state follows a reset, because the flag and the magnitude load under the same enable, and
+``valid_n1`` is set only in the cycle after such a load.
+
+Seven faults were planted on copies of ``czn_acc_norm.sv``. They are deliberate test bugs, never
+applied to the product. Each copy ran the side-by-side bench, the function sweep where the
+fault is in the two functions, and the equivalence check against the module before the change
+(mode ``replace`` with the reset). All but the equal copy then ran ``make test-acc`` (three
+seeds). The two copies that passed it ran the whole of ``make test``, and the others the eight
+top-level cases above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Fault on a copy
+     - Killed by
+     - Survives
+   * - The upper test of a bound at base 257 is left out (``high_never`` at ``over <= 0``)
+     - The side-by-side bench (exponents -67, 61 and 188 at count 0, where one bound is 257),
+       the function sweep (base 257 at count 0) and the equivalence check, at bit 0 of
+       ``acc_larger``.
+     - The whole of ``make test``. The loop compares every bound with an 8-bit exponent, so
+       256 and 257 act alike, and count 0 needs the most negative sum. See below.
+   * - The borrow does not reach the upper bits (``value_less`` not used)
+     - Everything that was run: both benches, the equivalence check, all three acc seeds on
+       the bench's byte checks (243 errors on seed 1) and all eight top-level cases on their
+       DRAM images.
+     - None.
+   * - The zero flag taken from the sign of the block sum
+     - Everything that was run: the side-by-side bench, the equivalence check, all three acc
+       seeds and all eight top-level cases.
+     - None.
+   * - The lower test of a bound at base 128 is left out (``low_never`` at ``base >
+       COUNT_SPAN``)
+     - Both benches (base 128 at every count from 1), the equivalence check and all three acc
+       seeds (8 errors on seed 1).
+     - All eight top-level cases.
+   * - The block exponent loses its borrow (``exp_top_less_n1`` not used)
+     - The side-by-side bench, the equivalence check, all three acc seeds and six of the eight
+       top-level cases.
+     - ``gemm_mxfp8_basic`` and ``sparse_edges``.
+   * - The upper test always set from ``over >= 128`` instead of 127
+     - Nothing. The bound at ``over`` = 127 is 256 for every count either way, and the
+       equivalence check proves the copy equal, so this copy only shows that the checks call
+       equal what is equal.
+     - Both benches and the equivalence check, as it should. It ran nothing else.
+   * - The upper test of a bound at base 256 is always set (``high_never`` at ``over < -1``)
+     - Both benches (base 256 at every count from 1) and the equivalence check.
+     - The whole of ``make test`` (P1).
+
+The fault at base 257 is harmless at the acc unit's ports. The bounds reach only the loop's
+three compares against the accumulator's 8-bit exponent, which is at most 255, and a bound of
+256 acts there like 257. Count 0 also needs a block sum of -2^69, which no format pair can give
+at the top level, since the largest E5M2 by E5M2 sum is 3.0625 x 2^67 in magnitude. Nothing
+checks, though, that the bounds stay within 0 to 256, as the package comment says they do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The accumulator is 2^89 (0x6C000000) and the block is (2^29 + 1) x 2^-68, which must
+       leave it at 0x6C000000. In a second output the accumulator is 2^61 (0x5E000000) and the
+       block 2^60, which must give 0x5E400000. A copy whose upper test at base 256 is always
+       set gives 0x6C800000 and 0x5D800000, and passed the whole of ``make test``. The fault
+       acts only at the block exponents -68, 60 and 187, and only beside an accumulator of
+       2^60 or more. The acc bench's random finite biases are below 2^28, and its directed
+       cases with larger accumulators have their blocks at other exponents. The RTL under
+       review is right (the benches and the equivalence check above).
+     - medium
+     - None in the RTL. The acc bench's directed cases should hold, for each bound, a block at
+       each exponent that puts its base on 0, 127, 128, 256, 257, 383 and 384, at counts 1,
+       40 and 69, with accumulators just above and just below the bound. A probe that added
+       the two cases above to the generator's directed list passed ``make test-acc`` on the
+       change and failed all three seeds on the fault copy, on both builds.
+     - Not yet covered.
+   * - P2
+     - The coverage notes say under Uncovered areas that the clamp of ``exp_bound`` to 0 and
+       to 256 in ``czn_acc_norm`` (lines 103 to 106) never ran. Those are the line numbers of
+       Verilator's annotated copy, which has one line more at the top. After the change the
+       lines hold the new localparams, ``exp_bound`` (lines 117 to 124) takes only the
+       zero-sum constants, and a coverage run of the acc bench also reports the two early
+       returns of ``bound_after`` (lines 150 to 153) as missed. Both clamps run all the time.
+       Over the 57,099 nonzero block sums of the acc bench's vectors a bound clamps to 0 some
+       30,000 times and to 256 some 29,000 times, and the side-by-side bench reaches both
+       returns of every bound. These are the lines of an ``if`` that returns from a function,
+       which Verilator never counts, the reason already given for the exclusion in
+       ``czn_cmd_sem``.
+     - low
+     - The coverage notes drop the item, and the exclusions list the returning lines of
+       ``czn_acc_norm`` with that reason.
+     - ``make coverage``, not run for the review.
+   * - P3
+     - The README, the implementation results and the known issues give the whole builds'
+       slacks of +6.9 ps and +2.6 ps on the normalization, and the known issues say that the
+       normalization has not been given more margin. These are figures of the RTL before this
+       change, as is the large acc unit's 21.3 ps, and the sentence no longer holds. The
+       commit's figure of -49.5 ps after a change elsewhere in the block is in no document,
+       and this review could not check it.
+     - low
+     - Synthesis of acc and of both whole builds is run on the change, and the documents give
+       its figures.
+     - ``make synth-acc``, ``make synth-czn_npu_small`` and ``make
+       synth-czn_npu_large_linked``, not run for the review.
+
+Checked without a fault: a bound base below 0 gives 0 at every count, and base 0 gives 0 at every
+count, through the subtract at count 0 and through the lower test above it. Base 127 at count 127
+gives 0 through the subtract with no borrow, and base 128 at count 127 gives 1, with the borrow
+taking the upper bits from 1 to 0. Base 256 at count 0 gives 256 through the subtract (``over`` is
+-1, so the upper test is off), and at count 1 gives 255 with a borrow. Base 257 gives 256 at count
+0 through the upper test and at count 1 through the subtract. Base 383 at count 127 gives 256
+through the subtract, and base 384 gives 256 at every count through the upper test. The bases that
+occur run from -443 (the accumulator's bound at exponent -512) to 835 (the block's bound at 511),
+and the subtract is used only up to base 383, so the 9-bit ``value`` is never cut. Counts 71 to 127
+never come from the counter, whose largest count is 70 for zero, but the functions are exact there
+too. At exponent -512 every bound is 0 and the block exponent is -316 minus the count, and at 511
+every bound is 256 and the block exponent is 707 minus the count, which fits 13 bits.
+``exp_negated`` is the count minus ``exp_top_n1`` in seven bits, the same as minus the old block
+exponent in seven bits. The most negative sum negates to 2^69 through the carry-select adder, so
+its count is 0, its sign set and its zero flag clear, as the old test of the magnitude gave. The
+magnitude is zero exactly when the sum is, so the new flag equals the old test whenever n2 reads
+it. A zero sum takes the same constants as before: block exponent -1024, all three bounds 0,
+``exp_negated`` 0 and trailing count 127. The ``always_comb`` that replaces the exponent and the
+terms for a zero sum assigns both on every path, so it holds no latch (by reading, since elab was
+not run). No mutant row or coverage exclusion points into the changed file, and no checker
+assertion reads the module's operand.
