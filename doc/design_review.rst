@@ -3210,12 +3210,12 @@ checks, though, that the bounds stay within 0 to 256, as the package comment say
        cases with larger accumulators have their blocks at other exponents. The RTL under
        review is right (the benches and the equivalence check above).
      - medium
-     - None in the RTL. The acc bench's directed cases should hold, for each bound, a block at
-       each exponent that puts its base on 0, 127, 128, 256, 257, 383 and 384, at counts 1,
-       40 and 69, with accumulators just above and just below the bound. A probe that added
-       the two cases above to the generator's directed list passed ``make test-acc`` on the
-       change and failed all three seeds on the fault copy, on both builds.
-     - Not yet covered.
+     - None in the RTL. The two cases above are directed cases of the acc bench's generator,
+       and its vector files are written again from it. On a copy with the fault every seed of
+       the acc bench fails on both builds, and the product passes. A block at every exponent
+       that puts a base on 0, 127, 128, 256, 257, 383 and 384, at several counts, is not in
+       the bench.
+     - ``acc`` bench, every seed of ``make test-acc``.
    * - P2
      - The coverage notes say under Uncovered areas that the clamp of ``exp_bound`` to 0 and
        to 256 in ``czn_acc_norm`` (lines 103 to 106) never ran. Those are the line numbers of

@@ -103,6 +103,9 @@ def directed_cases():
         (0x4B000001, [block(1, -1)]),
         (FP32_ONE, [block(top, 0)]),
         (FP32_ONE, [block(-top, 0)]),
+        # block exponents on the edges of the alignment bounds
+        (0x6C000000, [block((1 << 29) + 1, -68)]),
+        (0x5E000000, [block(1, 60)]),
         # special flags
         (0, [block(0, 0, nan=True)]),
         (0, [block(0, 0, inf=True)]),
