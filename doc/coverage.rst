@@ -496,13 +496,12 @@ The areas that matter most, in order:
    of the DMA and the one-entry FIFOs.
 #. The scratchpad's full wait behind a read-modify-write is reached only by a directed phase
    of the spm bench, not by its random traffic (see above).
-#. The missed lines. In ``czn_acc_norm`` the clamp of ``exp_bound`` to 0 and to 256 (lines 103
-   to 106) never ran. In ``czn_vpu_lane`` the BF16 compares less-than, less-or-equal and equal
+#. The missed lines. In ``czn_vpu_lane`` the BF16 compares less-than, less-or-equal and equal
    of the lane's order function (lines 57 to 59) were never reached. The default arms of the
    operand walker's state case (``czn_opf_walk`` line 176) and of the function unit's
    coefficient table (``czn_vpu_func_table`` line 525) are unreachable by design.
-#. The missed branches are the ``exp_bound`` clamp of ``czn_acc_norm`` above and one each in
-   ``czn_cmd_cpl`` and ``czn_cmd_fetch``, which have not been examined.
+#. The missed branches are one each in ``czn_cmd_cpl`` and ``czn_cmd_fetch``, which have not
+   been examined.
 
 Exclusions
 ----------
@@ -521,13 +520,15 @@ and the reason.
    * - ``rtl/*/czn_*pkg.sv``
      - Verilator places no coverage point in a package function, so the functions of the
        packages are measured only through the values the benches check.
-   * - ``rtl/cmd/czn_cmd_sem.sv`` lines 55, 56, 132 and 133
-     - Verilator counts neither arm of an ``if`` that returns from a function, so these four
-       branches read as missed whatever the traffic.
+   * - ``rtl/cmd/czn_cmd_sem.sv`` lines 82 and 83, ``rtl/acc/czn_acc_norm.sv`` lines 118 to 121
+       and 150 to 153
+     - Verilator counts neither arm of an ``if`` that returns from a function, so these lines
+       and branches read as missed whatever the traffic. In ``czn_acc_norm`` they are the
+       clamps of the alignment bounds, which the acc bench reaches tens of thousands of times.
    * - ``rtl/dma/czn_dma.sv``, ``rtl/top/czn_npu.sv``
      - Structural modules with instances and plain assignments only, in which Verilator places
        no coverage point. Their logic is counted in the modules they instantiate.
-   * - ``rtl/spm/czn_spm.sv`` lines 110 to 144, ``rtl/spm/czn_spm_arb.sv`` lines 41 to 47,
+   * - ``rtl/spm/czn_spm.sv`` lines 132 to 175, ``rtl/spm/czn_spm_arb.sv`` lines 58 to 63,
        ``rtl/dpe/czn_dpe_tree.sv`` lines 12 to 28, ``rtl/vpu/czn_vpu_func_product.sv`` and
        ``rtl/vpu/czn_vpu_product_tree.sv`` lines 17 to 33
      - Functions that only compute localparams (words per port, port masks, the arbiter's

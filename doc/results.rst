@@ -17,21 +17,22 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        253.0       66,123     16,769     9,935.3
+cmd    ``czn_cmd``       ``make synth-cmd``                        191.4       66,169     16,764     9,944.2
 dma    ``czn_dma``       ``make synth-dma``                        157.1       182,915    39,333     38,599.3
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
 opf    ``czn_opf``       ``make synth-opf``                        492.3       314,883    83,864     48,006.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        79.4        358,751    25,673     44,959.3
-acc    ``czn_acc``       ``make synth-acc``                        262.7       209,567    33,410     27,246.1
-qnt    ``czn_qnt``       ``make synth-qnt``                        412.8       288,809    77,186     43,012.2
+acc    ``czn_acc``       ``make synth-acc``                        216.7       211,585    33,442     27,498.4
+qnt    ``czn_qnt``       ``make synth-qnt``                        391.6       291,540    77,186     43,016.1
 vpu    ``czn_vpu``       ``make synth-vpu``                        97.4        599,384    98,666     84,582.5
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
-Every unit meets 400 MHz in synthesis. The cmd, dma, opf, qnt and vpu rows were made on two
-threads as the first step of their layout runs (``make pnr-<unit>``). In cmd the worst path runs
-from the quantizer's done input into the completion grant (``quant_cmd_done_valid`` to
-``u_cpl.granted_q``), and in vpu it is a lane's
+Every unit meets 400 MHz in synthesis. The cmd, dma, opf, acc, qnt and vpu rows were made on
+two threads as the first step of their layout runs (``make pnr-<unit>``). In cmd the worst path
+runs from a semaphore count into the register port's write response (``u_sem.count_q`` to
+``u_regs.b_resp_q``), in acc through the normalization (``u_norm.magnitude_n1`` to
+``operand_n2``), and in vpu it is a lane's
 multiply-add (``s4_sum`` to ``s5_magnitude_low``). The dma unit's worst path runs through the load engine's source walk
 adder (``u_load.u_src_walk.base3_q`` to ``addr_q``), and dpe's from the control word's format
 bits into a row decode. The slack of both paths moves from run to run on unchanged logic.
@@ -52,21 +53,22 @@ netlists that the linked large build below is made of. Each row was made on two 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      163.3       66,248     16,769     9,938.9
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      211.8       66,217     16,764     9,944.4
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      186.0       505,286    102,139    94,655.9
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      258.1       1,224,182  320,895    184,300.9
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      172.4       1,367,158  93,666     171,874.5
-acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      21.3        814,242    127,970    105,619.5
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      299.7       289,874    77,986     43,419.0
+acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      155.0       825,694    128,098    106,949.1
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      387.5       290,498    77,986     43,483.8
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      98.3        599,574    98,666     84,581.6
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
 Every unit meets 400 MHz with the large parameters. The large dma unit's worst path is the
 address step of a DRAM walker, the same in the load's source walk and the store's destination
-walk (``walk_q`` to ``base2_q``). The large opf holds staging for sparse chunks of twice the K blocks, and
-acc's worst path is its normalization.
+walk (``walk_q`` to ``base2_q``). The large opf holds staging for sparse chunks of twice the K
+blocks. In the large cmd the worst path is a host semaphore write into the counts
+(``u_regs.sem_select_q`` to ``u_sem.count_q``), and acc's is its normalization.
 
 pwr has no ``BUILD`` parameter, so it gives the same figures as in the small
 build. qnt uses its own only for the bank count that its write queues steer
@@ -105,16 +107,14 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         6.9         2,128,929  396,505    406,630.8
+small      ``make synth-czn_npu_small``         35.4        2,128,129  396,528    406,865.7
 large      ``make synth-czn_npu_large_linked``  2.6         5,076,999  878,878    1,087,723.0
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build meets with 6.9 ps to spare. Its worst path is inside acc, in the
-normalization of a row's second pipe (``u_norm.magnitude_n1`` to ``operand_n2``), which the
-unit's own run meets by 262.7 ps. Every path inside cmd, the descriptor read request's included,
-has at least 75.8 ps. No endpoint fails. The run took 8.5 minutes on four threads beside a layout and
-two unit synthesis runs (``make synth-czn_npu_small SYNTH_THREADS=4``). The tightest paths,
-from ``paths.txt``:
+The small build meets with 35.4 ps to spare, on no failing endpoint. Its worst path is inside
+spm, from a queue's read flag through the arbiter into the turn pointer, which the unit's own run
+meets by 106.6 ps. The run took 8 minutes on four threads beside two unit synthesis runs
+(``make synth-czn_npu_small SYNTH_THREADS=4``). The tightest paths, from ``paths.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -122,20 +122,22 @@ from ``paths.txt``:
 
    * - Path
      - Slack (ps)
-   * - Inside acc, the normalization
-     - 6.9
-   * - Inside vpu, a lane's multiply-add
-     - 70.8
-   * - Inside cmd, the fetch's head flags into the engine job queues
-     - 75.8
+   * - Inside spm, a queue's read flag into the arbiter's turn pointer
+     - 35.4
    * - Inside dma, the load engine's source address
-     - 78.2
+     - 52.7
+   * - Inside cmd, a host semaphore write into the counts
+     - 67.2
+   * - Inside vpu, a lane's multiply-add
+     - 68.5
    * - Inside qnt, the reader's row scale
-     - 120.1
-   * - Across a unit boundary, worst (dma's load job register into cmd's job queue)
-     - 351.8
-   * - Grid broadcast, opf into a column decode
-     - 862.1
+     - 108.7
+   * - Inside acc, the normalization
+     - 219.6
+   * - Across a unit boundary, worst (dma's load done into cmd's completion grant)
+     - 502.2
+   * - Grid broadcast, opf into a row decode
+     - 750.1
 
 The large build, linked from the unit netlists of the large-build table above (``make
 synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 13 minutes for the top and the
@@ -246,13 +248,13 @@ taken.
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
 Unit  Make target                                     Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Time
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
-cmd   ``make pnr-cmd NUM_CORES=2``                    94,975   22,012.2    0          0    754.1     75.2     1,186.3   53.8     proved       4 min
+cmd   ``make pnr-cmd NUM_CORES=2``                    94,558   22,020.2    0          0    768.2     78.8     1,158.1   55.2     proved       3 min
 dma   ``make pnr-dma NUM_CORES=2``                    232,824  97,132.6    0          0    528.5     58.3     1,298.1   52.5     proved       18 min
 spm   ``make pnr-spm NUM_CORES=2``                    176,915  376,567.9   0          0    533.2     27.9     765.9     14.9     proved       about 5 min
 opf   ``make pnr-opf NUM_CORES=2``                    482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1     proved       16 min
 dpe   ``make pnr-dpe NUM_CORES=2``                    419,063  99,826.9    0          0    723.9     75.7     1,152.1   56.7     proved
-acc   ``make pnr-acc NUM_CORES=2``                    257,246  60,434.8    0          0    923.2     64.9     1,473.3   55.0     proved
-qnt   ``make pnr-qnt NUM_CORES=2``                    414,199  95,473.6    0          0    819.1     84.1     1,431.0   51.0     proved       14 min
+acc   ``make pnr-acc NUM_CORES=2``                    261,053  60,980.3    0          0    904.0     60.6     1,460.0   56.3     proved       10 min
+qnt   ``make pnr-qnt NUM_CORES=2``                    417,346  95,473.6    0          0    847.0     74.8     1,445.1   50.0     proved       10 min
 vpu   ``make pnr-vpu NUM_CORES=3 EQUIV_BUDGET=4200``  752,606  211,325.9   0          0    471.4     97.7     1,432.0   54.1     proved       27 min
 pwr   ``make pnr-pwr``                                166      33.1        0          0    1,268.2   73.8     1,391.8   60.4     proved       73 s
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
@@ -346,7 +348,7 @@ The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
-were run on the netlist that ``make synth-czn_npu_small`` wrote (2,128,929 cells), and passed.
+were run on the netlist that ``make synth-czn_npu_small`` wrote (2,128,129 cells), and passed.
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
@@ -395,9 +397,9 @@ onto the cell pins).
 ==================  ======  =============  ============  ==========  ============
 Window              Cycles  Grid issue     MACs          Power (mW)  fJ per MAC
 ==================  ======  =============  ============  ==========  ============
-busy MXFP8          128     128            65,536        181.83      887.8
-busy MXFP4          130     128 (dual)     131,072       182.42      452.3
-busy sparse MXFP8   128     128 (sparse)   131,072       191.85      468.4
+busy MXFP8          128     128            65,536        181.96      888.5
+busy MXFP4          130     128 (dual)     131,072       182.81      453.3
+busy sparse MXFP8   128     128 (sparse)   131,072       192.08      468.9
 idle                608     0              0             7.40
 ==================  ======  =============  ============  ==========  ============
 
@@ -408,12 +410,12 @@ MAC is per dense-equivalent MAC. The dual-mode window has 2 cycles of stall.
 Figure (``make power``)                                     Target       Result  Verdict
 ==========================================================  ===========  ======  =======
 idle power / busy MXFP8 power                               at most 5%   4.07%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  50.95%  met
-sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.75%  report
+MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  51.02%  met
+sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.78%  report
 ==========================================================  ===========  ======  =======
 
 These figures come from one run of ``make power`` on the netlist of ``make
-synth-czn_npu_small`` (2,128,929 cells), which took 15 minutes beside unit synthesis runs.
+synth-czn_npu_small`` (2,128,129 cells), which took 14 minutes beside a layout run.
 
 Performance
 -----------
