@@ -34,10 +34,12 @@ Levels
        instruction set, FP32 lane operations against softfloatpy, BF16 operations against
        exact rationals, exp2, reciprocal and reciprocal square root within 2 ulp of NumPy
        float64 over whole binades.
-   * - ``fifo``, ``head_fifo``, ``skid``, ``ready_slice``, ``ram``
+   * - ``fifo``, ``lap_fifo``, ``head_fifo``, ``skid``, ``ready_slice``, ``ram``
      - Queue and memory models in the bench
-     - Shared FIFO, FIFO with a head register, register slice, ready slice and RAM wrapper
-       shapes, with backpressure and reset. The ``ready_slice`` bench checks in every cycle
+     - Shared FIFO, FIFO with lap flags, FIFO with a head register, register slice, ready slice
+       and RAM wrapper shapes, with backpressure and reset. The ``lap_fifo`` bench is the
+       ``fifo`` bench on the FIFO with lap flags, at the depths 1, 2, 5, 8 and 64 (the tag
+       count of cmd's free tag list). The ``ready_slice`` bench checks in every cycle
        that a word offered while the slice holds nothing leaves in the same cycle, and offers
        a word through reset and in the cycle it is released. The ``head_fifo`` bench checks
        the ready, valid and level of the port against its model in every cycle, offers a push
