@@ -1,9 +1,9 @@
 // First-word fall-through FIFO with the ports and timing of czn_fifo, whose pop_valid and
 // pop_data come straight from flops, so a unit output taken from it has no read mux in front.
 // A push writes the head register when the queue is empty or its only word leaves in the same
-// cycle, and the storage behind it otherwise. A pop refills the head from the storage. The data
-// flops load without waiting for push_valid, so a push decided late in the cycle reaches only
-// the control flops.
+// cycle, and the storage behind it otherwise. A pop refills the head from the storage. The head
+// register loads without waiting for push_valid, so a push decided late in the cycle does not
+// reach its enable.
 module czn_head_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 2
@@ -40,8 +40,8 @@ module czn_head_fifo #(
   logic stored;
   logic head_push;
   logic head_refill;
+  logic store_push;
   logic head_open;
-  logic store_open;
 
   // Handshakes
   // accept_q holds push_ready low while reset is asserted and in the cycle it is released.
@@ -56,6 +56,7 @@ module czn_head_fifo #(
   assign stored = (level_q > LEVEL_W'(1));
   assign head_push = push_fire && !stored && (!head_valid_q || pop_fire);
   assign head_refill = pop_fire && stored;
+  assign store_push = push_fire && !head_push;
 
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,9 +81,6 @@ module czn_head_fifo #(
 
     logic [PTR_W-1:0] write_ptr_q;
     logic [PTR_W-1:0] read_ptr_q;
-    logic store_push;
-
-    assign store_push = push_fire && !head_push;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -106,18 +104,18 @@ module czn_head_fifo #(
   end
 
   // Data
-  // The head loads whenever it is empty or its word leaves, and the storage slot at the write
-  // pointer whenever the queue is not full, pushed or not. A word that was not pushed lands
-  // only where no valid word is, and pop_data is undefined while pop_valid is low. This keeps
-  // push_valid off the enables of the wide data registers.
+  // The head loads whenever it is empty or its word leaves, pushed or not. A word that was not
+  // pushed lands only while pop_valid is low, when pop_data is undefined. This keeps push_valid
+  // off the enable of the wide head register. The storage keeps its push enable, because an
+  // enable from the level would join the full test behind push_ready and load it with every
+  // storage bit.
   assign head_open = !head_valid_q || pop_fire;
-  assign store_open = (level_q != FULL_LEVEL);
 
   always_ff @(posedge clk) begin
     if (head_open) begin
       head_q <= stored ? storage_q[read_ptr] : push_data;
     end
-    if (store_open) begin
+    if (store_push) begin
       storage_q[write_ptr] <= push_data;
     end
   end
