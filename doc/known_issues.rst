@@ -75,13 +75,25 @@ Failing tests and missed targets
        perf-release``, which reaches 88.53%. The quick default run (256 x 256 x 512) reaches
        69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
        last store.
+   * - Whole-build synthesis of the small build, ``make synth-czn_npu_small``
+     - -64.9 ps worst setup slack at 400 MHz on one endpoint (Implementation results, "Whole
+       builds"), inside cmd, from a semaphore count through the dispatch decision and the
+       acceptance of a host semaphore write into the write response (``u_cmd.u_sem.count_q``
+       to ``u_cmd.u_regs.b_resp_q``). The next endpoint, an engine job queue's storage in cmd,
+       meets by 2.6 ps, and cmd alone meets by 191.4 ps. The flat run maps every unit again with
+       the others, and its worst path moves among cmd's paths behind the dispatch decision
+       when any unit changes. Four of those paths were mended: the descriptor pick, the head
+       registers of the engine job queues, the free tag list's fill state, and acc's
+       normalization, which the flat run had also put last. The dispatch decision itself, from
+       the semaphore counts through the wait checks and the arbitration, has not been shortened.
+       A write response one cycle later for semaphore writes would take this endpoint off it,
+       but would leave the queue storage at 2.6 ps.
    * - Whole-build timing margins
-     - Both whole builds meet 400 MHz with little to spare, the small one by 6.9 ps (``make
-       synth-czn_npu_small``) and the large one by 2.6 ps (``make
-       synth-czn_npu_large_linked``), both on acc's normalization. Runs of identical RTL can
-       differ by up to some 190 ps on one path (Implementation results, "Whole builds"), so a
-       change elsewhere in the block can make either build miss again. The normalization has
-       not been given more margin, and the block has not been laid out whole.
+     - The large build meets 400 MHz by 43.7 ps (``make synth-czn_npu_large_linked``), on dma's
+       store packer. Runs of identical RTL can differ by up to some 190 ps on one path
+       (Implementation results, "Whole builds"), and the worst path of a whole build moves
+       when a unit changes, so a change elsewhere in the block can make it miss again. The
+       block has not been laid out whole.
    * - ``make coverage``
      - Passes with every cover point reached, at 99.8% of lines and 99.7% of branches
        (Implementation results, "Tests and coverage"). The scratchpad's full wait of 21

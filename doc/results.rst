@@ -107,13 +107,15 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         35.4        2,128,129  396,528    406,865.7
-large      ``make synth-czn_npu_large_linked``  2.6         5,076,999  878,878    1,087,723.0
+small      ``make synth-czn_npu_small``         -64.9       2,127,055  396,528    406,764.3
+large      ``make synth-czn_npu_large_linked``  43.7        5,088,304  879,001    1,089,139.8
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build meets with 35.4 ps to spare, on no failing endpoint. Its worst path is inside
-spm, from a queue's read flag through the arbiter into the turn pointer, which the unit's own run
-meets by 106.6 ps. The run took 8 minutes on four threads beside two unit synthesis runs
+The small build misses by 64.9 ps on one endpoint, inside cmd, from a semaphore count through
+the dispatch decision and the acceptance of a host semaphore write into the write response
+(``u_cmd.u_sem.count_q`` to ``u_cmd.u_regs.b_resp_q``). The next endpoint, an engine job
+queue's storage in cmd, meets by 2.6 ps. cmd's own run meets by 191.4 ps. The miss is listed
+in the known issues. The run took 8 minutes on four threads beside two unit synthesis runs
 (``make synth-czn_npu_small SYNTH_THREADS=4``). The tightest paths, from ``paths.txt``:
 
 .. list-table::
@@ -122,26 +124,24 @@ meets by 106.6 ps. The run took 8 minutes on four threads beside two unit synthe
 
    * - Path
      - Slack (ps)
-   * - Inside spm, a queue's read flag into the arbiter's turn pointer
-     - 35.4
+   * - Inside cmd, a semaphore count through the dispatch decision into the write response
+     - -64.9
    * - Inside dma, the load engine's source address
-     - 52.7
-   * - Inside cmd, a host semaphore write into the counts
-     - 67.2
+     - 76.1
    * - Inside vpu, a lane's multiply-add
-     - 68.5
-   * - Inside qnt, the reader's row scale
-     - 108.7
+     - 82.3
    * - Inside acc, the normalization
-     - 219.6
-   * - Across a unit boundary, worst (dma's load done into cmd's completion grant)
-     - 502.2
-   * - Grid broadcast, opf into a row decode
-     - 750.1
+     - 209.3
+   * - Inside qnt, the pruning stage into the unpacker
+     - 246.2
+   * - Across a unit boundary, worst (dpe into acc's normalization)
+     - 349.0
+   * - Grid broadcast, opf into a column decode
+     - 727.2
 
 The large build, linked from the unit netlists of the large-build table above (``make
-synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 13 minutes for the top and the
-link, alone on the machine at a peak of some 22 GB), meets 400 MHz by 2.6 ps, with no failing
+synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 11 minutes for the top and the
+link, alone on the machine at a peak of some 22 GB), meets 400 MHz by 43.7 ps, with no failing
 endpoint. The worst path inside each unit and across each boundary, from ``paths.txt``:
 
 .. list-table::
@@ -150,21 +150,23 @@ endpoint. The worst path inside each unit and across each boundary, from ``paths
 
    * - Path
      - Slack (ps)
-   * - Inside acc, the normalization (``u_norm.magnitude_n1`` to ``operand_n2``)
-     - 2.6
-   * - Inside cmd, a host semaphore write into the counts (``u_regs.sem_select_q`` to
-       ``u_sem.count_q``)
-     - 13.1
    * - Inside dma, the packer's settings slice (``u_store.u_pack_skid``)
      - 43.7
    * - Inside vpu, a lane's multiply-add
      - 75.6
-   * - Inside dpe, spm, opf, qnt and pwr
-     - 171.6 or more
-   * - Across a unit boundary, worst (dpe into acc)
-     - 247.2
+   * - Inside acc, the normalization (``u_norm.magnitude_n1`` to ``operand_n2``)
+     - 138.8
+   * - Inside dpe, the engine's sum (``ctrl_s1`` to ``sum_s2``)
+     - 171.6
+   * - Inside cmd, a host semaphore write into the counts (``u_regs.sem_select_q`` to
+       ``u_sem.count_q``)
+     - 176.2
+   * - Inside spm, opf, qnt and pwr
+     - 198.1 or more
+   * - Across a unit boundary, worst (dma's store job register into cmd's job queue)
+     - 283.9
    * - cmd's quantizer job queue into the quantizer, and the quantizer's done into cmd
-     - 969.8 or more
+     - 921.1 or more
 
 The linked build fails on paths with two or three nets of fan-out above 100 in series, so the
 units keep such nets off their long paths. The store's packer, which turns its ready into the
@@ -173,8 +175,12 @@ select of every bit of its 1,024-bit buffer, takes that ready from a ready slice
 slice passes the data through in the same cycle, so a store takes no extra cycle. cmd's engine
 job ports and the quantizer's done port come from the head registers of their queues
 (``czn_head_fifo``) rather than through a read multiplexer whose pointer drives every bit of the
-word, and the quantizer loads some 500 job registers whenever a job is offered to its idle
-reader, beside the job checks rather than behind them. A unit's synthesis report counts the
+word. Those head registers load whenever they are empty or their word leaves, so the push,
+which cmd decides late, reaches only their valid flag and level. cmd's free tag list keeps lap
+flags beside its pointers instead of a level counter (``czn_lap_fifo``), so the dispatch
+decision does not run into an adder there, and acc forms its alignment terms beside the
+leading-zero count. The quantizer loads some 500 job registers whenever a job is offered to
+its idle reader, beside the job checks rather than behind them. A unit's synthesis report counts the
 buffer trees of heavy nets as built, while the linked build times the written netlists, in which
 those nets are unbuffered, with wires estimated from the area of the whole large build (tool
 flow notes in ``tools/``). A unit that meets alone can therefore miss in the linked build, and
