@@ -80,7 +80,7 @@ Failing tests and missed targets
        builds"), inside cmd, from a semaphore count through the dispatch decision and the
        acceptance of a host semaphore write into the write response (``u_cmd.u_sem.count_q``
        to ``u_cmd.u_regs.b_resp_q``). The next endpoint, an engine job queue's storage in cmd,
-       meets by 2.6 ps, and cmd alone meets by 191.4 ps. The flat run maps every unit again with
+       meets by 2.6 ps, and cmd alone meets by 289.1 ps. The flat run maps every unit again with
        the others, and its worst path moves among cmd's paths behind the dispatch decision
        when any unit changes. Four of those paths were mended: the descriptor pick, the head
        registers of the engine job queues, the free tag list's fill state, and acc's

@@ -17,7 +17,7 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        191.4       66,169     16,764     9,944.2
+cmd    ``czn_cmd``       ``make synth-cmd``                        289.1       65,703     16,764     9,986.2
 dma    ``czn_dma``       ``make synth-dma``                        157.1       182,915    39,333     38,599.3
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
 opf    ``czn_opf``       ``make synth-opf``                        492.3       314,883    83,864     48,006.3
@@ -30,8 +30,8 @@ pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     1
 
 Every unit meets 400 MHz in synthesis. The cmd, dma, opf, acc, qnt and vpu rows were made on
 two threads as the first step of their layout runs (``make pnr-<unit>``). In cmd the worst path
-runs from a semaphore count into the register port's write response (``u_sem.count_q`` to
-``u_regs.b_resp_q``), in acc through the normalization (``u_norm.magnitude_n1`` to
+runs from the quantizer's done input into the completion grant (``quant_cmd_done_valid`` to
+``u_cpl.granted_q``), in acc through the normalization (``u_norm.magnitude_n1`` to
 ``operand_n2``), and in vpu it is a lane's
 multiply-add (``s4_sum`` to ``s5_magnitude_low``). The dma unit's worst path runs through the load engine's source walk
 adder (``u_load.u_src_walk.base3_q`` to ``addr_q``), and dpe's from the control word's format
@@ -53,13 +53,13 @@ netlists that the linked large build below is made of. Each row was made on two 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      211.8       66,217     16,764     9,944.4
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      319.6       65,741     16,764     9,989.2
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      186.0       505,286    102,139    94,655.9
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      258.1       1,224,182  320,895    184,300.9
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      172.4       1,367,158  93,666     171,874.5
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      155.0       825,694    128,098    106,949.1
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      387.5       290,498    77,986     43,483.8
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      386.8       290,234    77,986     43,455.9
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      98.3        599,574    98,666     84,581.6
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -114,7 +114,7 @@ large      ``make synth-czn_npu_large_linked``  43.7        5,088,304  879,001  
 The small build misses by 64.9 ps on one endpoint, inside cmd, from a semaphore count through
 the dispatch decision and the acceptance of a host semaphore write into the write response
 (``u_cmd.u_sem.count_q`` to ``u_cmd.u_regs.b_resp_q``). The next endpoint, an engine job
-queue's storage in cmd, meets by 2.6 ps. cmd's own run meets by 191.4 ps. The miss is listed
+queue's storage in cmd, meets by 2.6 ps. cmd's own run meets by 289.1 ps. The miss is listed
 in the known issues. The run took 8 minutes on four threads beside two unit synthesis runs
 (``make synth-czn_npu_small SYNTH_THREADS=4``). The tightest paths, from ``paths.txt``:
 
