@@ -254,7 +254,7 @@ taken.
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
 Unit  Make target                                     Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Time
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
-cmd   ``make pnr-cmd NUM_CORES=2``                    94,558   22,020.2    0          0    768.2     78.8     1,158.1   55.2     proved       3 min
+cmd   ``make pnr-cmd NUM_CORES=2``                    95,296   22,148.6    0          0    754.0     82.4     1,155.3   55.6     proved       3 min
 dma   ``make pnr-dma NUM_CORES=2``                    232,824  97,132.6    0          0    528.5     58.3     1,298.1   52.5     proved       18 min
 spm   ``make pnr-spm NUM_CORES=2``                    176,915  376,567.9   0          0    533.2     27.9     765.9     14.9     proved       about 5 min
 opf   ``make pnr-opf NUM_CORES=2``                    482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1     proved       16 min
