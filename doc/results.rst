@@ -260,7 +260,7 @@ spm   ``make pnr-spm NUM_CORES=2``                    176,915  376,567.9   0    
 opf   ``make pnr-opf NUM_CORES=2``                    482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1     proved       16 min
 dpe   ``make pnr-dpe NUM_CORES=2``                    419,063  99,826.9    0          0    723.9     75.7     1,152.1   56.7     proved
 acc   ``make pnr-acc NUM_CORES=2``                    261,053  60,980.3    0          0    904.0     60.6     1,460.0   56.3     proved       10 min
-qnt   ``make pnr-qnt NUM_CORES=2``                    417,346  95,473.6    0          0    847.0     74.8     1,445.1   50.0     proved       10 min
+qnt   ``make pnr-qnt NUM_CORES=2``                    415,208  95,490.3    0          0    801.0     53.5     1,422.1   51.6     proved       11 min
 vpu   ``make pnr-vpu NUM_CORES=3 EQUIV_BUDGET=4200``  752,606  211,325.9   0          0    471.4     97.7     1,432.0   54.1     proved       27 min
 pwr   ``make pnr-pwr``                                166      33.1        0          0    1,268.2   73.8     1,391.8   60.4     proved       73 s
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
@@ -354,7 +354,7 @@ The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
-were run on the netlist that ``make synth-czn_npu_small`` wrote (2,128,129 cells), and passed.
+were run on the netlist that ``make synth-czn_npu_small`` wrote (2,127,055 cells), and passed.
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
@@ -403,9 +403,9 @@ onto the cell pins).
 ==================  ======  =============  ============  ==========  ============
 Window              Cycles  Grid issue     MACs          Power (mW)  fJ per MAC
 ==================  ======  =============  ============  ==========  ============
-busy MXFP8          128     128            65,536        181.96      888.5
-busy MXFP4          130     128 (dual)     131,072       182.81      453.3
-busy sparse MXFP8   128     128 (sparse)   131,072       192.08      468.9
+busy MXFP8          128     128            65,536        181.78      887.6
+busy MXFP4          130     128 (dual)     131,072       182.67      452.9
+busy sparse MXFP8   128     128 (sparse)   131,072       191.97      468.7
 idle                608     0              0             7.40
 ==================  ======  =============  ============  ==========  ============
 
@@ -416,12 +416,12 @@ MAC is per dense-equivalent MAC. The dual-mode window has 2 cycles of stall.
 Figure (``make power``)                                     Target       Result  Verdict
 ==========================================================  ===========  ======  =======
 idle power / busy MXFP8 power                               at most 5%   4.07%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  51.02%  met
-sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.78%  report
+MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  51.03%  met
+sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.80%  report
 ==========================================================  ===========  ======  =======
 
 These figures come from one run of ``make power`` on the netlist of ``make
-synth-czn_npu_small`` (2,128,129 cells), which took 14 minutes beside a layout run.
+synth-czn_npu_small`` (2,127,055 cells), which took 14 minutes beside two layout runs.
 
 Performance
 -----------
