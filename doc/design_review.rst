@@ -3058,6 +3058,19 @@ clock power, but a busy queue now writes its storage slot in every clocked cycle
 and an emptied cmd queue's head toggles with the dispatch's descriptor. ``make power`` was not
 run, so their cost is not known.
 
+
+After this review the storage slot went back to loading on its push (``store_push``), and only
+the head register keeps the open enable. The linked large build had missed by 164.8 ps inside
+cmd on that RTL: the storage enable taken from the level joined the full test behind
+``push_ready``, so the test drove some 520 storage enables through two heavy nets before it
+reached the dispatch decision. The review's miter was run again on the module as it now
+stands, against the same copy of the module before the change (``sby`` in prove mode, the same
+lemmas). It proved the ports equal at depths 2, 3, 4, 5 and 8 by k-induction, and its covers
+passed at depths 2 to 4. ``make test-head_fifo``, ``make test-cmd``, ``make test-qnt``, ``make
+formal-cmd_order``, ``make formal-cmd_tags``, ``make formal-cmd_fetch`` and ``make
+formal-cmd_regs`` passed on it. The planted faults that write the storage while it is full or
+open it on a pop no longer apply, and were not run again.
+
 Accumulator normalization terms
 -------------------------------
 
