@@ -197,14 +197,13 @@ Results
 -------
 
 The CI run of the RTL in the tree (Implementation results, "Tests and coverage") reached
-99.8% of lines and 99.7% of branches and every cover point of the test plan. The figures per
-unit below come from the coverage step of a CI run on an earlier RTL with 2:4 sparsity, from a
-clean checkout with the CI script, which gave the same totals. Of the 139 runs merged there,
-the five known failures of ``make test`` are among them (the vector unit's three rate seeds
-and the top-level cases ``quant_rate_e2m1_shared`` and ``dma_transpose_store``), and every
-other run passes. The figures are per module with all instances merged. The files with missed
-lines and branches are listed in the report (``build/coverage/report.txt``), and the misses
-were not looked at line by line.
+99.8% of lines and 99.8% of branches and every cover point of the test plan, over 163 merged
+runs from a clean checkout with the CI script. The five known failures of ``make test`` are
+among them (the vector unit's three rate seeds and the top-level cases
+``quant_rate_e2m1_shared`` and ``dma_transpose_store``), and every other run passes. The
+figures are per module with all instances merged. The files with missed lines and branches are
+listed in the report (``build/coverage/report.txt``), and the misses were not looked at line by
+line.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -215,24 +214,24 @@ were not looked at line by line.
      - Branches hit
      - Branches
    * - acc
-     - 281 of 285
-     - 98.6%
-     - 119 of 120
-     - 99.2%
+     - 315 of 315
+     - 100%
+     - 118 of 118
+     - 100%
    * - cmd
-     - 751 of 751
+     - 778 of 778
      - 100%
      - 196 of 198
      - 99.0%
    * - common
-     - 57 of 57
+     - 111 of 111
      - 100%
-     - 40 of 40
+     - 82 of 82
      - 100%
    * - dma
-     - 862 of 862
+     - 899 of 899
      - 100%
-     - 464 of 464
+     - 478 of 478
      - 100%
    * - dpe
      - 305 of 305
@@ -240,7 +239,7 @@ were not looked at line by line.
      - 106 of 106
      - 100%
    * - opf
-     - 589 of 594
+     - 588 of 593
      - 99.2%
      - 240 of 242
      - 99.2%
@@ -252,7 +251,7 @@ were not looked at line by line.
    * - qnt
      - 763 of 763
      - 100%
-     - 224 of 224
+     - 226 of 226
      - 100%
    * - spm
      - 175 of 175
@@ -270,10 +269,10 @@ were not looked at line by line.
      - 386 of 386
      - 100%
    * - Total
-     - 5,738 of 5,751
+     - 5,889 of 5,898
      - 99.8%
-     - 1,863 of 1,868
-     - 99.7%
+     - 1,920 of 1,924
+     - 99.8%
 
 Note that 100% here is per module with all instances merged. The DMA's decoder, for example,
 rejects an unknown packing code only in its STORE instance, and the merged figure does not

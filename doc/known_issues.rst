@@ -95,7 +95,7 @@ Failing tests and missed targets
        when a unit changes, so a change elsewhere in the block can make it miss again. The
        block has not been laid out whole.
    * - ``make coverage``
-     - Passes with every cover point reached, at 99.8% of lines and 99.7% of branches
+     - Passes with every cover point reached, at 99.8% of lines and 99.8% of branches
        (Implementation results, "Tests and coverage"). The scratchpad's full wait of 21
        cycles at a queue head behind a read-modify-write (review R4) is reached by a directed
        phase of the spm bench. On 2 cores the whole target is estimated at 35 minutes. The
@@ -337,12 +337,12 @@ Weaknesses found by review and analysis
    * - CI time
      - CI runs its six steps as one make run (``make ci``), so that their jobs share the
        cores, the longest chains first. A whole ``.ci/run`` on a clean checkout passed in
-       1,462 s of wall time for the checks (25 minutes with the installs), with 10,649 s of
+       1,900 s of wall time for the checks (32 minutes with the installs), with 10,115 s of
        processor time, on 8 cores. On 2 cores only the processor time counts, which puts it at
-       about 89 minutes, well past the half hour. To shorten it, the dma, cmd, vpu, spm and acc
+       about 84 minutes, well past the half hour. To shorten it, the dma, cmd, vpu, spm and acc
        coverage benches are compiled at ``-O1`` (coverage document, "Optimized benches"), the
-       DMA cover tasks run on btormc, the arbiter proofs (at depth 4), ``cmd_order``
-       ``stable`` and ``dma_ports`` ``prove`` on boolector (formal proofs document,
+       DMA cover tasks run on btormc, the arbiter proofs (at depth 4) and ``dma_ports``
+       ``prove`` on boolector (formal proofs document,
        "Results"), and a mutant row stops at its first failing seed. The largest items are the
        C++ compile of the coverage builds, the coverage runs of the top-level benches, which
        are compiled without optimization, the ``dma`` mutant rows, the DMA burst tasks and the

@@ -464,9 +464,9 @@ Tests and coverage
    * - Check
      - Result
      - Make target
-   * - The model's own tests, 14 unit benches over their 49 seeds, 70 small-build and 29
-       large-build top-level runs (149 runs)
-     - 144 pass, 5 known failures (the three vector unit seeds, ``quant_rate_e2m1_shared`` and
+   * - The model's own tests, 17 unit benches over their 58 seeds, 73 small-build and 32
+       large-build top-level runs (164 runs)
+     - 159 pass, 5 known failures (the three vector unit seeds, ``quant_rate_e2m1_shared`` and
        ``dma_transpose_store``)
      - ``make test``
    * - Large-build top-level cases run before a release (29 runs and the regeneration of their
@@ -475,14 +475,14 @@ Tests and coverage
      - ``make test-release``
    * - Line and branch coverage over every bench and top-level case (target 90% each) and the
        test plan's cover points
-     - 99.8% of lines, 99.7% of branches, every cover point reached
+     - 99.8% of lines, 99.8% of branches, every cover point reached
      - ``make coverage``
    * - 43 one-line RTL faults
      - 40 killed, 1 proved equivalent, 2 waived with reasons
      - ``make mutants``
 
 All but the ``make test-release`` figures come from one CI run (``.ci/run``) from a clean
-checkout, which took 25 minutes on 8 cores with 10,649 s of processor time. The proofs are
+checkout, which took 32 minutes on 8 cores with 10,115 s of processor time. The proofs are
 given in "Formal proofs", the coverage of each unit in "Coverage" and the mutant table in
 "Mutants".
 
@@ -493,7 +493,7 @@ These steps of the release check were not run, or did not finish:
 
 * A flat synthesis of the large build. The flat run
   (``make synth-czn_npu_large``) does not fit in the memory of our machines. The linked build
-  (``make synth-czn_npu_large_linked``) was run and meets by 2.6 ps, and it
+  (``make synth-czn_npu_large_linked``) was run and meets by 43.7 ps, and it
   optimizes nothing across unit boundaries. No layout of a whole build was
   tried, since both are far past 40,000 cells.
 * Netlist runs and energy of the large build, and of any routed netlist.
