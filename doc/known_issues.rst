@@ -26,15 +26,15 @@ Failing tests and missed targets
        0.125 and meet the target, which the architecture states as a sustained rate. The
        latency-inclusive checks stay in as known failures.
    * - ``make test-top``, case ``quant_rate_e2m1_shared``
-     - A BF16 source quantized to E2M1 on both axes, with the row and column lines written to
-       the banks that the source is read from (192 x 128), reaches 0.413 source pairs per cycle
-       over its span (1,858 cycles) and 0.445 sustained, against 0.5. The same job with the source and the
-       outputs on separate banks sustains 0.501 (``quant_rate_e2m1``). Each half-word block
-       holds its bank for two cycles (interface specification, "Scratchpad arbitration"), and
-       here those banks also hold the source. The specification's rate holds only while
-       nothing meets the quantizer's ports on their banks, its own ports included, so this is
-       a weakness of the layout rather than a broken rule. The run passes its data checks and
-       is listed in ``dv/known_failures``.
+     - A BF16 source quantized to E2M1 on both axes, with the row and column lines written to the
+       banks that the source is read from (192 x 128), reaches 0.413 source pairs per cycle over
+       its span (1,858 cycles) and 0.445 sustained, against 0.5. The same job with the source and
+       the outputs on separate banks sustains 0.501 (``quant_rate_e2m1``). Each half-word block
+       holds its bank for two cycles (interface specification, "Scratchpad arbitration"), and here
+       those banks also hold the source. The quantizer's rates hold only while no port, the
+       quantizer's own included, meets one of its ports on its banks (performance document,
+       "Quantizer"), so this is a weakness of the layout rather than a broken rule. The run passes
+       its data checks and is listed in ``dv/known_failures``.
    * - ``make test-top``, case ``dma_transpose_store``, 32-row tiles of 2- and 1-byte elements
      - The 128-row tiles of every element size and the 32-row tiles of 4-byte elements meet
        their limits on loads and stores, and ``dma_transpose_load`` passes. A transposed STORE
@@ -293,8 +293,7 @@ Weaknesses found by review and analysis
        that stage's registered banks, so neither pick waits on the other (design review,
        "Quantizer row queue stage"). Each queue's path still runs from a reader register
        through one pick whose select fans out to some 580 flops. The unit meets alone with the
-       parameters of both builds, but in the linked large build the path from the reader's
-       stream flag into the row queue's stage misses (listed above).
+       parameters of both builds.
    * - Quantizer rates with the row queue's stage
      - The row queue's stage and the block's scale stage each add a cycle to a row block's way
        to its port. Every span of the ``quant_rate_*`` cases is within its allowance and every

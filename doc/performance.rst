@@ -455,17 +455,17 @@ for FP32 sources on rows, columns and both, 0.897 (512 pairs in 571 cycles) for 
 with rows, and 1.000 for BF16 columns alone. The one-bank figures follow from the arbitration
 rule and were not measured, because the bench does not model the hold of a read-modify-write.
 
-These rates hold while nothing else meets the quantizer's ports on their banks. A BF16 tile to a
-whole-word format needs every cycle of all three ports, so a cycle that one of them loses to
-another is lost to the job unless that port has other work it can do instead. We give each write
-port a queue that does not have to be taken in order (32 blocks for rows, 16 for columns). Each
-cycle a queue picks its oldest block whose banks the quantizer's own reader will not use when the
-block reaches the port. The row queue picks a cycle ahead into a stage register, so it keeps off
-the reader's read after next, and the column queue also keeps off the block that the row queue
-has staged, which reaches its port in the same cycle as the column pick. A block
-on a bank that the reader holds for a whole tile then waits while younger blocks go, and leaves
-once the reader has moved on. The queues only steer around the quantizer's own reads. Against
-other clients of the scratchpad the arbiter decides alone.
+These rates hold while no port, the quantizer's own included, meets one of the quantizer's ports on
+its banks. A BF16 tile to a whole-word format needs every cycle of all three ports, so a cycle that
+one of them loses to another is lost to the job unless that port has other work it can do instead.
+We give each write port a queue that does not have to be taken in order (32 blocks for rows, 16 for
+columns). Each cycle a queue picks its oldest block whose banks the quantizer's own reader will not
+use when the block reaches the port. The row queue picks a cycle ahead into a stage register, so it
+keeps off the reader's read after next, and the column queue also keeps off the block that the row
+queue has staged, which reaches its port in the same cycle as the column pick. A block on a bank
+that the reader holds for a whole tile then waits while younger blocks go, and leaves once the
+reader has moved on. The queues only steer around the quantizer's own reads. Against other clients
+of the scratchpad the arbiter decides alone.
 
 The dense BF16 case below shows why the queues must be that deep. Its source rows are 512 bytes
 apart, one turn of the 16 banks, so the 32 reads of tile column c all go to banks 2c and 2c + 1.

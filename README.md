@@ -41,7 +41,7 @@ There are two builds of one RTL source. The large one (`czn_npu_large`) has an 8
 | AXI4 DMA: 4-D strided and 2-D transposed moves, FP6 and FP4 packing, 16 bursts in flight, interleaved read data, per-job SLVERR and DECERR handling (dma) | working at unit and top level; transposed jobs at 0.57 to 0.71 of the AXI rate for tiles of full rows, far less for short rows such as scale tables |
 | Scratchpad of 32 or 16 banks with eleven ports, each behind a two-entry request queue with a registered ready and a grant pulse, and an arbiter that ranks the queue heads in one total order, gives the operand fetch precedence only while it is urgent, and has proved wait bounds of 21 cycles at the head and 43 from a push (spm) | working at unit and top level |
 | MX GEMM over every pair of E4M3, E5M2, E2M3, E3M2, E2M1 and MXINT8, E2M1 dual rate, MXINT8 quarter rate, bias, FP32 or BF16 output, operands decoded once per grid row and column (opf, dpe, acc) | working at unit and top level, bit-exact against the reference model |
-| Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level, with write queues that keep the quantizer's own reads and writes off each other's banks |
+| Quantizer to MX along rows, columns or both in one pass, at one source word pair per cycle (qnt) | working at unit and top level; the rates hold while no port, the quantizer's own included, meets one of its ports on its banks ([doc/performance.rst](doc/performance.rst)) |
 | Vector unit: 32 FP32 or 64 BF16 lanes at one instruction per cycle, pipelined exp2, reciprocal and reciprocal square root at 8 results per cycle, reductions at one per 8 cycles, microprogram memory (vpu) | working at unit and top level |
 | 2:4 structured sparsity on MX weights: a GEMM's B operand compressed to two of every four K positions with a metadata word per block, for every format pair at twice the dense rate (4,096 dense-equivalent MXFP8 MACs per cycle on the large build, E2M1 by E2M1 at its dual rate), sparse and dense GEMMs back to back in the grid (opf, dpe, acc) | working at unit and top level on both builds, bit-exact against the reference model, which is itself checked against the dense GEMM of the decompressed weights |
 | Pruning quantizer: 2:4 pruning along rows before the maxima, a compressed row output with its metadata and the dense pruned column output in one pass (qnt) | working at unit and top level on both builds; a BF16 source with the row output runs at 0.89 source pairs per cycle |
