@@ -3,6 +3,7 @@ sem
 host_decided
 host_applied
 host_elsewhere
+host_answer
 stable
 cover
 
@@ -14,6 +15,7 @@ sem: depth 2
 host_decided: depth 1
 host_applied: depth 1
 host_elsewhere: depth 1
+host_answer: depth 3
 stable: depth 3
 
 [engines]
@@ -21,6 +23,7 @@ sem: smtbmc yices
 host_decided: smtbmc yices
 host_applied: smtbmc yices
 host_elsewhere: smtbmc yices
+host_answer: smtbmc yices
 stable: smtbmc yices
 cover: smtbmc yices
 
@@ -34,6 +37,7 @@ sem: chformal -assert -remove czn_cmd_order_formal/*host_write*
 host_decided: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_decided %d
 host_applied: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_applied %d
 host_elsewhere: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_elsewhere %d
+host_answer: chformal -assert -remove czn_cmd_order_formal/* czn_cmd_order_formal/*host_write_answer %d
 stable: chformal -assert -remove czn_cmd_order_formal/*tag* czn_cmd_order_formal/*range*
 stable: chformal -assert -remove czn_cmd_order_formal/*waits_met* czn_cmd_order_formal/*formal_one_*
 stable: chformal -assert -remove czn_cmd_order_formal/*halted* czn_cmd_order_formal/*overflow*

@@ -52,10 +52,8 @@ module czn_cmd_order_formal
   logic dispatch_fetch_take_valid;
   ring_idx_t dispatch_fetch_take_ring;
   ring_ptr_t [RINGS-1:0] dispatch_ring_head;
-  logic dispatch_regs_fail_valid;
-  ring_idx_t dispatch_regs_fail_ring;
-  ring_ptr_t dispatch_regs_fail_index;
-  status_e dispatch_regs_fail_status;
+  logic [RINGS-1:0] dispatch_regs_fail;
+  status_e [RINGS-1:0] dispatch_regs_fail_status;
   logic dispatch_cmd_queues_empty;
   logic [ENGINES-1:0] cmd_engine_job_valid;
   job_t [ENGINES-1:0] cmd_engine_job;
@@ -72,7 +70,8 @@ module czn_cmd_order_formal
   logic sem_cpl_overflow;
   ring_ptr_t [RINGS-1:0] cpl_ring_issued;
   ring_ptr_t [RINGS-1:0] cpl_ring_cq_tail;
-  logic sem_regs_write_accept;
+  logic sem_regs_answer_ok;
+  logic sem_cover_case_q;
   logic [SEMS-1:0][SEM_W-1:0] sem_ring_count;
   logic cmd_dma_wr_req_valid;
   cmd_wr_req_t cmd_dma_wr_req;
@@ -151,9 +150,7 @@ module czn_cmd_order_formal
       .dispatch_fetch_take_valid(dispatch_fetch_take_valid),
       .dispatch_fetch_take_ring(dispatch_fetch_take_ring),
       .dispatch_ring_head(dispatch_ring_head),
-      .dispatch_regs_fail_valid(dispatch_regs_fail_valid),
-      .dispatch_regs_fail_ring(dispatch_regs_fail_ring),
-      .dispatch_regs_fail_index(dispatch_regs_fail_index),
+      .dispatch_regs_fail(dispatch_regs_fail),
       .dispatch_regs_fail_status(dispatch_regs_fail_status),
       .cmd_engine_job_valid(cmd_engine_job_valid),
       .engine_cmd_job_ready(engine_cmd_job_ready),
@@ -180,7 +177,7 @@ module czn_cmd_order_formal
       .regs_sem_write_index(regs_sem_write_index),
       .regs_sem_write_select(SEMS'(1) << regs_sem_write_index),
       .regs_sem_write_delta(regs_sem_write_delta),
-      .sem_regs_write_accept(sem_regs_write_accept),
+      .sem_regs_answer_ok(sem_regs_answer_ok),
       .sem_ring_count(sem_ring_count)
   );
 
@@ -335,10 +332,16 @@ module czn_cmd_order_formal
     end
   end
 
+  // A host write taken in the cycle in which a wait and a signal meet on its semaphore; its
+  // answer shows in the next cycle.
+  always_ff @(posedge clk) begin
+    sem_cover_case_q <= rst_n && regs_sem_write_valid && sem_waited[regs_sem_write_index] &&
+        sem_signalled[regs_sem_write_index];
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cover (sem_regs_write_accept && sem_waited[regs_sem_write_index] &&
-             sem_signalled[regs_sem_write_index]);
+      cover (sem_cover_case_q && sem_regs_answer_ok);
       cover (record_response_fire && (dma_cmd_wr_rsp.ring == RING_W'(3)));
     end
   end
@@ -357,7 +360,8 @@ module czn_cmd_order_formal
       if (rst_n) begin
         lemma_queue_head :
         assert ((level <= 2'd2) &&
-                (u_dispatch.g_queue[e].u_queue.head_valid_q == (level != 2'd0)));
+                (u_dispatch.g_queue[e].u_queue.head_valid_q == (level != 2'd0)) &&
+                (!u_dispatch.g_queue[e].u_queue.ready_q || (level != 2'd2)));
       end
     end
   end

@@ -25,10 +25,8 @@ module czn_cmd_regs_formal
     input ring_ptr_t [RINGS-1:0] cpl_ring_cq_tail,
     input logic [RINGS-1:0] fetch_ring_idle,
     input ring_ptr_t [RINGS-1:0] fetch_ring_count,
-    input logic dispatch_regs_fail_valid,
-    input ring_idx_t dispatch_regs_fail_ring,
-    input ring_ptr_t dispatch_regs_fail_index,
-    input status_e dispatch_regs_fail_status,
+    input logic [RINGS-1:0] dispatch_regs_fail,
+    input status_e [RINGS-1:0] dispatch_regs_fail_status,
     input logic cpl_regs_error_valid,
     input ring_idx_t cpl_regs_error_ring,
     input ring_ptr_t cpl_regs_error_index,
@@ -39,13 +37,14 @@ module czn_cmd_regs_formal
     input status_e cpl_regs_cq_error_status,
     input logic cpl_regs_done_valid,
     input ring_idx_t cpl_regs_done_ring,
-    input logic sem_regs_write_accept,
+    input logic sem_write_accept,
     input logic [SEMS-1:0][SEM_W-1:0] sem_ring_count,
     input logic [2:0][AXIL_DATA_W-1:0] perf_regs_low,
     input logic [2:0][AXIL_DATA_W-1:0] perf_regs_high
 );
 
   logic cmd_live_q;
+  logic sem_regs_answer_ok;
   logic started_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic s_axil_awready;
@@ -85,6 +84,16 @@ module czn_cmd_regs_formal
     end
   end
 
+  // The semaphore unit's answer: the free decision of a check, held from the next cycle until
+  // the next check, as the semaphore checker asserts of the unit itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sem_regs_answer_ok <= 1'b0;
+    end else if (regs_sem_write_valid) begin
+      sem_regs_answer_ok <= sem_write_accept;
+    end
+  end
+
   czn_cmd_regs u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -109,9 +118,7 @@ module czn_cmd_regs_formal
       .cpl_ring_cq_tail(cpl_ring_cq_tail),
       .fetch_ring_idle(fetch_ring_idle),
       .fetch_ring_count(fetch_ring_count),
-      .dispatch_regs_fail_valid(dispatch_regs_fail_valid),
-      .dispatch_regs_fail_ring(dispatch_regs_fail_ring),
-      .dispatch_regs_fail_index(dispatch_regs_fail_index),
+      .dispatch_regs_fail(dispatch_regs_fail),
       .dispatch_regs_fail_status(dispatch_regs_fail_status),
       .cpl_regs_error_valid(cpl_regs_error_valid),
       .cpl_regs_error_ring(cpl_regs_error_ring),
@@ -123,7 +130,7 @@ module czn_cmd_regs_formal
       .cpl_regs_cq_error_status(cpl_regs_cq_error_status),
       .cpl_regs_done_valid(cpl_regs_done_valid),
       .cpl_regs_done_ring(cpl_regs_done_ring),
-      .sem_regs_write_accept(sem_regs_write_accept),
+      .sem_regs_answer_ok(sem_regs_answer_ok),
       .sem_ring_count(sem_ring_count),
       .perf_regs_low(perf_regs_low),
       .perf_regs_high(perf_regs_high),

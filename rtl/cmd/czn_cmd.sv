@@ -129,10 +129,8 @@ module czn_cmd
   logic dispatch_fetch_take_valid;
   ring_idx_t dispatch_fetch_take_ring;
   ring_ptr_t [RINGS-1:0] dispatch_ring_head;
-  logic dispatch_regs_fail_valid;
-  ring_idx_t dispatch_regs_fail_ring;
-  ring_ptr_t dispatch_regs_fail_index;
-  status_e dispatch_regs_fail_status;
+  logic [RINGS-1:0] dispatch_regs_fail;
+  status_e [RINGS-1:0] dispatch_regs_fail_status;
   logic dispatch_cmd_queues_empty;
   logic [ENGINES-1:0] cmd_engine_job_valid;
   logic [ENGINES-1:0] engine_cmd_job_ready;
@@ -166,7 +164,7 @@ module czn_cmd
 
   // Semaphores and counters
   logic sem_cpl_overflow;
-  logic sem_regs_write_accept;
+  logic sem_regs_answer_ok;
   logic [SEMS-1:0][SEM_W-1:0] sem_ring_count;
   logic [2:0][AXIL_DATA_W-1:0] perf_regs_low;
   logic [2:0][AXIL_DATA_W-1:0] perf_regs_high;
@@ -282,9 +280,7 @@ module czn_cmd
       .fetch_ring_count(fetch_ring_count),
       .regs_ring_flush(regs_ring_flush),
       .regs_ring_tail_hold(regs_ring_tail_hold),
-      .dispatch_regs_fail_valid(dispatch_regs_fail_valid),
-      .dispatch_regs_fail_ring(dispatch_regs_fail_ring),
-      .dispatch_regs_fail_index(dispatch_regs_fail_index),
+      .dispatch_regs_fail(dispatch_regs_fail),
       .dispatch_regs_fail_status(dispatch_regs_fail_status),
       .cpl_regs_error_valid(cpl_regs_error_valid),
       .cpl_regs_error_ring(cpl_regs_error_ring),
@@ -300,7 +296,7 @@ module czn_cmd
       .regs_sem_write_index(regs_sem_write_index),
       .regs_sem_write_select(regs_sem_write_select),
       .regs_sem_write_delta(regs_sem_write_delta),
-      .sem_regs_write_accept(sem_regs_write_accept),
+      .sem_regs_answer_ok(sem_regs_answer_ok),
       .sem_ring_count(sem_ring_count),
       .regs_perf_clear(regs_perf_clear),
       .regs_perf_latch(regs_perf_latch),
@@ -375,9 +371,7 @@ module czn_cmd
       .dispatch_fetch_take_valid(dispatch_fetch_take_valid),
       .dispatch_fetch_take_ring(dispatch_fetch_take_ring),
       .dispatch_ring_head(dispatch_ring_head),
-      .dispatch_regs_fail_valid(dispatch_regs_fail_valid),
-      .dispatch_regs_fail_ring(dispatch_regs_fail_ring),
-      .dispatch_regs_fail_index(dispatch_regs_fail_index),
+      .dispatch_regs_fail(dispatch_regs_fail),
       .dispatch_regs_fail_status(dispatch_regs_fail_status),
       .cmd_engine_job_valid(cmd_engine_job_valid),
       .engine_cmd_job_ready(engine_cmd_job_ready),
@@ -404,7 +398,7 @@ module czn_cmd
       .regs_sem_write_index(regs_sem_write_index),
       .regs_sem_write_select(regs_sem_write_select),
       .regs_sem_write_delta(regs_sem_write_delta),
-      .sem_regs_write_accept(sem_regs_write_accept),
+      .sem_regs_answer_ok(sem_regs_answer_ok),
       .sem_ring_count(sem_ring_count)
   );
 

@@ -9,7 +9,8 @@ bind czn_cmd_sem czn_cmd_sem_chk u_sem_chk (
     .regs_sem_write_valid(regs_sem_write_valid),
     .regs_sem_write_index(regs_sem_write_index),
     .regs_sem_write_delta(regs_sem_write_delta),
-    .sem_regs_write_accept(sem_regs_write_accept),
+    .host_accept(host_accept),
+    .sem_regs_answer_ok(sem_regs_answer_ok),
     .cpl_sem_valid(cpl_sem_valid),
     .sem_cpl_overflow(sem_cpl_overflow),
     .cpl_sem_signal0(cpl_sem_signal0),
@@ -158,7 +159,7 @@ bind czn_cmd_regs czn_cmd_regs_chk u_regs_chk (
     .regs_sem_write_index(regs_sem_write_index),
     .regs_sem_write_select(regs_sem_write_select),
     .regs_sem_write_delta(regs_sem_write_delta),
-    .sem_regs_write_accept(sem_regs_write_accept),
+    .sem_regs_answer_ok(sem_regs_answer_ok),
     .cmd_pwr_axil_busy(cmd_pwr_axil_busy)
 );
 `endif

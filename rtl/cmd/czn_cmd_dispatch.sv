@@ -38,10 +38,8 @@ module czn_cmd_dispatch
     output logic                                 dispatch_fetch_take_valid,
     output ring_idx_t                            dispatch_fetch_take_ring,
     output ring_ptr_t   [  RINGS-1:0]            dispatch_ring_head,
-    output logic                                 dispatch_regs_fail_valid,
-    output ring_idx_t                            dispatch_regs_fail_ring,
-    output ring_ptr_t                            dispatch_regs_fail_index,
-    output status_e                              dispatch_regs_fail_status,
+    output logic        [  RINGS-1:0]            dispatch_regs_fail,
+    output status_e     [  RINGS-1:0]            dispatch_regs_fail_status,
     output logic        [ENGINES-1:0]            cmd_engine_job_valid,
     input  logic        [ENGINES-1:0]            engine_cmd_job_ready,
     output job_t        [ENGINES-1:0]            cmd_engine_job,
@@ -63,10 +61,14 @@ module czn_cmd_dispatch
   logic [RINGS-1:0] abort;
   logic [RINGS-1:0] take;
   logic [RINGS-1:0] taken;
+  logic [RINGS-1:0] engine_job;
+  logic [RINGS-1:0] head_fail;
+  logic [RINGS-1:0][ENGINES-1:0] engine_of;
   logic take_valid;
   ring_idx_t winner;
   desc_t winner_desc;
-  desc_info_t winner_info;
+  status_e winner_status;
+  logic winner_fail;
   logic winner_read_ok;
   logic winner_abort;
   logic [ENGINES-1:0] queue_push_valid;
@@ -154,10 +156,36 @@ module czn_cmd_dispatch
   end
 
   assign take_valid = |take;
-  assign winner_desc = fetch_dispatch_desc[winner];
-  assign winner_info = fetch_dispatch_info[winner];
-  assign winner_read_ok = fetch_dispatch_read_ok[winner];
-  assign winner_abort = abort[winner];
+
+  // Winner's descriptor
+  // The one-hot take picks with AND-OR, so each of its bits drives one gate per descriptor bit
+  // and no index is encoded in front of the wide select.
+  always_comb begin
+    logic [$bits(status_e)-1:0] status;
+    winner_desc = '0;
+    status = '0;
+    winner_read_ok = 1'b0;
+    winner_abort = 1'b0;
+    for (int r = 0; r < RINGS; r++) begin
+      winner_desc = winner_desc | (fetch_dispatch_desc[r] & {$bits(desc_t){taken[r]}});
+      status = status | (fetch_dispatch_info[r].status & {$bits(status_e){taken[r]}});
+      winner_read_ok = winner_read_ok | (fetch_dispatch_read_ok[r] & taken[r]);
+      winner_abort = winner_abort | (abort[r] & taken[r]);
+    end
+    winner_status = status_e'(status);
+  end
+
+  // What each ring's head would start if taken, known before the take: an engine job (and its
+  // engine) or a head failure. The valids below are then one AND-OR behind the take.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      engine_job[r] = !abort[r] && (fetch_dispatch_info[r].kind == KIND_ENGINE);
+      head_fail[r] = !abort[r] && (fetch_dispatch_info[r].kind == KIND_FAIL);
+      for (int e = 0; e < ENGINES; e++) begin
+        engine_of[r][e] = engine_job[r] && (fetch_dispatch_info[r].engine == engine_e'(e));
+      end
+    end
+  end
 
   // Completion-queue reservation
   // Room for the next record is worked out a cycle ahead from the head after this cycle's take.
@@ -230,16 +258,16 @@ module czn_cmd_dispatch
     entry.signal0 = sem_op(winner_desc.sync.signal0) & {$bits(sem_op_t) {winner_read_ok}};
     entry.signal1 = sem_op(winner_desc.sync.signal1) & {$bits(sem_op_t) {winner_read_ok}};
 
-    dispatch_cpl_alloc_valid = take_valid && !winner_abort && (winner_info.kind == KIND_ENGINE);
+    dispatch_cpl_alloc_valid = |(taken & engine_job);
     dispatch_cpl_alloc_entry = entry;
 
-    dispatch_cpl_imm_valid = take_valid && (winner_abort || (winner_info.kind != KIND_ENGINE));
+    dispatch_cpl_imm_valid = |(taken & ~engine_job);
     dispatch_cpl_imm_entry.job = entry;
-    dispatch_cpl_imm_entry.counted = !winner_abort && (winner_info.kind == KIND_FAIL);
+    dispatch_cpl_imm_entry.counted = winner_fail;
     if (winner_abort) begin
       dispatch_cpl_imm_entry.status = STATUS_ABORTED;
-    end else if (winner_info.kind == KIND_FAIL) begin
-      dispatch_cpl_imm_entry.status = winner_info.status;
+    end else if (winner_fail) begin
+      dispatch_cpl_imm_entry.status = winner_status;
     end else begin
       dispatch_cpl_imm_entry.status = STATUS_OK;
     end
@@ -254,10 +282,15 @@ module czn_cmd_dispatch
   end
 
   // Head failures halt the ring in the next cycle
-  assign dispatch_regs_fail_valid = take_valid && !winner_abort && (winner_info.kind == KIND_FAIL);
-  assign dispatch_regs_fail_ring = winner;
-  assign dispatch_regs_fail_index = head[winner];
-  assign dispatch_regs_fail_status = winner_info.status;
+  // One bit per ring, with the status of each ring's head; the failing index is that ring's head.
+  assign dispatch_regs_fail = taken & head_fail;
+  assign winner_fail = |dispatch_regs_fail;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      dispatch_regs_fail_status[r] = fetch_dispatch_info[r].status;
+    end
+  end
 
   // Engine job queues
   assign queue_push_data.tag = cpl_dispatch_tag;
@@ -274,7 +307,13 @@ module czn_cmd_dispatch
   end
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_queue
-    assign queue_push_valid[e] = dispatch_cpl_alloc_valid && (winner_info.engine == engine_e'(e));
+    logic [RINGS-1:0] ring_engine;
+
+    for (genvar r = 0; r < RINGS; r++) begin : g_ring
+      assign ring_engine[r] = engine_of[r][e];
+    end
+
+    assign queue_push_valid[e] = |(taken & ring_engine);
     assign queue_clock_enable[e] = !queue_live_q || queue_push_valid[e] ||
         (cmd_engine_job_valid[e] && engine_cmd_job_ready[e]);
 

@@ -57,10 +57,8 @@ module czn_cmd_regs
     input  ring_ptr_t  [        RINGS-1:0]                  fetch_ring_count,
     output logic       [        RINGS-1:0]                  regs_ring_flush,
     output logic       [        RINGS-1:0]                  regs_ring_tail_hold,
-    input  logic                                            dispatch_regs_fail_valid,
-    input  ring_idx_t                                       dispatch_regs_fail_ring,
-    input  ring_ptr_t                                       dispatch_regs_fail_index,
-    input  status_e                                         dispatch_regs_fail_status,
+    input  logic       [        RINGS-1:0]                  dispatch_regs_fail,
+    input  status_e    [        RINGS-1:0]                  dispatch_regs_fail_status,
     input  logic                                            cpl_regs_error_valid,
     input  ring_idx_t                                       cpl_regs_error_ring,
     input  ring_ptr_t                                       cpl_regs_error_index,
@@ -75,7 +73,7 @@ module czn_cmd_regs
     output logic       [    SEM_IDX_W-1:0]                  regs_sem_write_index,
     output logic       [         SEMS-1:0]                  regs_sem_write_select,
     output logic       [  AXIL_DATA_W-1:0]                  regs_sem_write_delta,
-    input  logic                                            sem_regs_write_accept,
+    input  logic                                            sem_regs_answer_ok,
     input  logic       [         SEMS-1:0][      SEM_W-1:0] sem_ring_count,
     output logic                                            regs_perf_clear,
     output logic       [              2:0]                  regs_perf_latch,
@@ -146,6 +144,7 @@ module czn_cmd_regs
   logic [AXIL_DATA_W/8-1:0] w_strb_q;
   logic b_valid_q;
   logic [1:0] b_resp_q;
+  logic b_sem_q;
   logic ar_held_q;
   logic [AXIL_ADDR_W-1:0] ar_addr_q;
   logic r_valid_q;
@@ -180,6 +179,8 @@ module czn_cmd_regs
   logic [RINGS-1:0] aborting_q;
   ring_ptr_t [RINGS-1:0] abort_end_q;
   logic [RINGS-1:0][ERR_COUNT_W-1:0] error_count_q;
+  logic [RINGS-1:0][ERR_COUNT_W-1:0] count_other;
+  logic [RINGS-1:0][ERR_COUNT_W-1:0] count_failed;
   ring_ptr_t [RINGS-1:0] error_index_q;
   status_e [RINGS-1:0] error_status_q;
 
@@ -240,6 +241,7 @@ module czn_cmd_regs
       ar_held_q <= 1'b0;
       r_valid_q <= 1'b0;
       b_resp_q <= '0;
+      b_sem_q <= 1'b0;
     end else begin
       if (aw_fire || write_fire) begin
         aw_held_q <= aw_fire;
@@ -254,8 +256,8 @@ module czn_cmd_regs
         b_valid_q <= response_load;
       end
       if (response_load) begin
-        b_resp_q <= (sem_staged_q ? sem_regs_write_accept : write_ok) ? AXI_RESP_OKAY :
-            AXI_RESP_SLVERR;
+        b_sem_q  <= sem_staged_q;
+        b_resp_q <= write_ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
       end
       if (ar_fire || read_fire) begin
         ar_held_q <= ar_fire;
@@ -297,7 +299,10 @@ module czn_cmd_regs
   end
 
   assign s_axil_bvalid = b_valid_q;
-  assign s_axil_bresp  = b_resp_q;
+  // The answer of a semaphore write comes from the semaphore unit's answer registers, which
+  // were loaded in the cycle of the check and hold until the response is taken.
+  assign s_axil_bresp = b_sem_q ? (sem_regs_answer_ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR) :
+      b_resp_q;
   assign s_axil_rvalid = r_valid_q;
   assign s_axil_rresp  = r_resp_q;
   assign s_axil_rdata  = r_data_q;
@@ -317,13 +322,11 @@ module czn_cmd_regs
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
       mine[r] = aw_ring_q[r];
-      fail_here[r] = dispatch_regs_fail_valid && (dispatch_regs_fail_ring == RING_W'(r));
+      fail_here[r] = dispatch_regs_fail[r];
       cpl_here[r] = cpl_regs_error_valid && (cpl_regs_error_ring == RING_W'(r));
       cq_here[r] = cpl_regs_cq_error_valid && (cpl_regs_cq_error_ring == RING_W'(r));
       done_set[r] = cpl_regs_done_valid && (cpl_regs_done_ring == RING_W'(r));
-      error_now[r] = (dispatch_regs_fail_valid && (dispatch_regs_fail_ring == RING_W'(r))) ||
-          (cpl_regs_error_valid && (cpl_regs_error_ring == RING_W'(r))) ||
-          (cpl_regs_cq_error_valid && (cpl_regs_cq_error_ring == RING_W'(r)));
+      error_now[r] = fail_here[r] || cpl_here[r] || cq_here[r];
     end
   end
 
@@ -481,6 +484,16 @@ module czn_cmd_regs
     end
   end
 
+  // Error counts
+  // The head failure comes last in the cycle, behind the dispatch decision, so it picks between
+  // two counts worked out beside it instead of entering the sum.
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      count_other[r] = error_count_q[r] + ERR_COUNT_W'(cpl_here[r]) + ERR_COUNT_W'(cq_here[r]);
+      count_failed[r] = count_other[r] + 1'b1;
+    end
+  end
+
   // Halt, resume, abort and errors
   // Several errors on one ring in one cycle all count. RING_ERROR then shows the completion-write
   // error first, the job completion next and the head failure last.
@@ -505,10 +518,7 @@ module czn_cmd_regs
           aborting_q[r] <= 1'b0;
         end
 
-        if (error_now[r]) begin
-          error_count_q[r] <= error_count_q[r] + ERR_COUNT_W'(fail_here[r]) +
-              ERR_COUNT_W'(cpl_here[r]) + ERR_COUNT_W'(cq_here[r]);
-        end
+        error_count_q[r] <= fail_here[r] ? count_failed[r] : count_other[r];
         if (cq_here[r]) begin
           error_index_q[r]  <= cpl_regs_cq_error_index;
           error_status_q[r] <= cpl_regs_cq_error_status;
@@ -516,8 +526,8 @@ module czn_cmd_regs
           error_index_q[r]  <= cpl_regs_error_index;
           error_status_q[r] <= cpl_regs_error_status;
         end else if (fail_here[r]) begin
-          error_index_q[r]  <= dispatch_regs_fail_index;
-          error_status_q[r] <= dispatch_regs_fail_status;
+          error_index_q[r]  <= dispatch_ring_head[r];
+          error_status_q[r] <= dispatch_regs_fail_status[r];
         end
       end
     end

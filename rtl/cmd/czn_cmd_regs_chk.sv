@@ -28,7 +28,7 @@ module czn_cmd_regs_chk
     input logic [    SEM_IDX_W-1:0] regs_sem_write_index,
     input logic [         SEMS-1:0] regs_sem_write_select,
     input logic [  AXIL_DATA_W-1:0] regs_sem_write_delta,
-    input logic                     sem_regs_write_accept,
+    input logic                     sem_regs_answer_ok,
     input logic                     cmd_pwr_axil_busy
 );
 
@@ -53,7 +53,6 @@ module czn_cmd_regs_chk
   logic [SEM_IDX_W-1:0] sem_accepted_index_q;
   logic [AXIL_DATA_W-1:0] sem_accepted_delta_q;
   logic sem_answer_q;
-  logic [1:0] sem_answer_resp_q;
   logic sem_once;
 
   assign quiet_when_dead = cmd_live || !(s_axil_awready || s_axil_wready || s_axil_arready ||
@@ -87,8 +86,10 @@ module czn_cmd_regs_chk
 
   // Staged semaphore write
   // A whole write to SEM[s] that the port performs is judged in the next cycle alone, with the
-  // address and data it was taken with, and its response appears the cycle after. Until then
-  // it counts as a transfer part-way, and no earlier response is left in the B slot.
+  // address and data it was taken with, and its response appears the cycle after with the
+  // answer that the semaphore unit holds from the check (its own checker ties that answer to
+  // the check). Until then it counts as a transfer part-way, and no earlier response is left in
+  // the B slot.
   assign sem_accepted = write_fire && (w_strb_q == '1) && (aw_addr_q >= SEM_BASE) &&
       (aw_addr_q < SEM_END) && (aw_addr_q[1:0] == 2'b00);
 
@@ -105,14 +106,14 @@ module czn_cmd_regs_chk
   always_ff @(posedge clk) begin
     sem_accepted_index_q <= aw_addr_q[5:2];
     sem_accepted_delta_q <= w_data_q;
-    sem_answer_resp_q <= sem_regs_write_accept ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
   end
 
   assign sem_once = (regs_sem_write_valid == sem_accepted_q) &&
       (!regs_sem_write_valid || ((regs_sem_write_index == sem_accepted_index_q) &&
       (regs_sem_write_select == (SEMS'(1) << sem_accepted_index_q)) &&
       (regs_sem_write_delta == sem_accepted_delta_q) && cmd_pwr_axil_busy && !s_axil_bvalid)) &&
-      (!sem_answer_q || (s_axil_bvalid && (s_axil_bresp == sem_answer_resp_q)));
+      (!sem_answer_q || (s_axil_bvalid &&
+      (s_axil_bresp == (sem_regs_answer_ok ? AXI_RESP_OKAY : AXI_RESP_SLVERR))));
 
 `ifndef FORMAL
   quiet_out_of_reset :

@@ -32,7 +32,7 @@ module czn_cmd_sem
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [       SEMS-1:0]            regs_sem_write_select,
     input  logic        [AXIL_DATA_W-1:0]            regs_sem_write_delta,
-    output logic                                     sem_regs_write_accept,
+    output logic                                     sem_regs_answer_ok,
     output logic        [       SEMS-1:0][SEM_W-1:0] sem_ring_count
 );
 
@@ -74,6 +74,10 @@ module czn_cmd_sem
   logic [RINGS-1:0] host_signalled_ok_by_ring;
   sum_t host_total;
   logic host_ok;
+  logic host_accept;
+  logic [RINGS-1:0] answer_take_q;
+  logic [RINGS-1:0] answer_ring_ok_q;
+  logic answer_idle_ok_q;
 
   // Dispatched descriptors never name one semaphore in both waits (that one is INVALID). The
   // waits come with one-hot selects, decoded when the head was loaded.
@@ -263,7 +267,9 @@ module czn_cmd_sem
     end
   end
 
-  // The response alone waits for the take and the overflow decision
+  // Decision of the check cycle
+  // The checkers, the coverage monitor and the proofs read it here. No register of the unit
+  // waits for it: the B response is formed a cycle later from the answer registers below.
   always_comb begin
     if (signal_applied) begin
       host_total = pick_taken(dispatch_sem_take, host_signalled, host_signalled_by_ring);
@@ -275,7 +281,31 @@ module czn_cmd_sem
     end
   end
 
-  assign sem_regs_write_accept = host_write && host_ok;
+  assign host_accept = host_write && host_ok;
+
+  // Answer of the host write
+  // The take settles at the end of the dispatch decision, so it goes straight into its own
+  // registers, beside the range results of each ring and of no take, which are known earlier.
+  // The register unit offers the B response in the next cycle, and the response is picked from
+  // these registers then. They load only in the cycle of a check, so they hold the answer until
+  // the response is taken, which comes before the next check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_take_q <= '0;
+      answer_ring_ok_q <= '0;
+      answer_idle_ok_q <= 1'b0;
+    end else if (regs_sem_write_valid) begin
+      answer_take_q <= dispatch_sem_take;
+      answer_idle_ok_q <= host_write && (signal_applied ? host_signalled_ok : host_plain_ok);
+      for (int r = 0; r < RINGS; r++) begin
+        answer_ring_ok_q[r] <= host_write && (signal_applied ? host_signalled_ok_by_ring[r] :
+            host_plain_ok_by_ring[r]);
+      end
+    end
+  end
+
+  assign sem_regs_answer_ok = (answer_take_q == '0) ? answer_idle_ok_q :
+      (|(answer_take_q & answer_ring_ok_q));
 
   // Update
   // Every count picks its next value by its own take select and the overflow decision, among

@@ -1,4 +1,5 @@
-// Semaphore checks: no wrap, waits met at dispatch, staged increments and bounds, overflow, update
+// Semaphore checks: no wrap, waits met at dispatch, staged increments and bounds, overflow, update,
+// and the answer of a host write held from its check until the next
 module czn_cmd_sem_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
@@ -13,7 +14,8 @@ module czn_cmd_sem_chk
     input logic                                     regs_sem_write_valid,
     input logic        [  SEM_IDX_W-1:0]            regs_sem_write_index,
     input logic        [AXIL_DATA_W-1:0]            regs_sem_write_delta,
-    input logic                                     sem_regs_write_accept,
+    input logic                                     host_accept,
+    input logic                                     sem_regs_answer_ok,
     input logic                                     cpl_sem_valid,
     input logic                                     sem_cpl_overflow,
     input sem_op_t                                  cpl_sem_signal0,
@@ -46,6 +48,8 @@ module czn_cmd_sem_chk
   logic update_valid_q;
   logic [SEMS-1:0][SEM_W-1:0] update_q;
   logic stored_match;
+  logic accept_q;
+  logic answer_match;
 
   function automatic logic wait_met(sem_op_t op, logic [SEMS-1:0][SEM_W-1:0] count);
     return !op.enable || (count[op.sem] >= op.count);
@@ -156,20 +160,20 @@ module czn_cmd_sem_chk
         amount = WIDE_W'(fetch_ring_wait1[r].count);
       end
     end
-    host_decided = (sem_regs_write_accept == (regs_sem_write_valid &&
+    host_decided = (host_accept == (regs_sem_write_valid &&
         (signalled - amount >= -delta) && (signalled - amount <= WIDE_MAX - delta)));
-    host_applied = !sem_regs_write_accept ||
+    host_applied = !host_accept ||
         (WIDE_W'(update[regs_sem_write_index]) == signalled + delta - amount);
     host_elsewhere = 1'b1;
     for (int s = 0; s < SEMS; s++) begin
-      if (!(sem_regs_write_accept && (regs_sem_write_index == SEM_IDX_W'(s))) &&
+      if (!(host_accept && (regs_sem_write_index == SEM_IDX_W'(s))) &&
           (update[s] != hardware[s])) begin
         host_elsewhere = 1'b0;
       end
     end
   end
 
-  assign host_ok = !sem_regs_write_accept || ((host_total >= 0) && (host_total <= SUM_MAX));
+  assign host_ok = !host_accept || ((host_total >= 0) && (host_total <= SUM_MAX));
 
   // Stored count: every count holds the update of the cycle before
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,6 +191,18 @@ module czn_cmd_sem_chk
   end
 
   assign stored_match = !update_valid_q || (count_q == update_q);
+
+  // Answer: from the cycle after a check until the next check, the answer that the B response
+  // is formed from is the decision of that check (refused before the first).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else if (regs_sem_write_valid) begin
+      accept_q <= host_accept;
+    end
+  end
+
+  assign answer_match = (sem_regs_answer_ok == accept_q);
 
 `ifndef FORMAL
   count_stored :
@@ -237,6 +253,10 @@ module czn_cmd_sem_chk
   host_write_elsewhere :
   assert property (@(posedge clk) disable iff (!rst_n) host_elsewhere)
   else $error("semaphore moved by a host write that was refused or named another");
+
+  host_write_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_match)
+  else $error("semaphore write answer differs from the decision of its check");
 `else
   formal_hardware_in_range :
   assert property (@(posedge clk) !rst_n || (in_range == '1));
@@ -267,6 +287,9 @@ module czn_cmd_sem_chk
 
   formal_host_write_elsewhere :
   assert property (@(posedge clk) !rst_n || host_elsewhere);
+
+  formal_host_write_answer :
+  assert property (@(posedge clk) !rst_n || answer_match);
 `endif
 
 endmodule

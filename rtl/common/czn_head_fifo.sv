@@ -1,9 +1,9 @@
 // First-word fall-through FIFO with the ports and timing of czn_fifo, whose pop_valid and
 // pop_data come straight from flops, so a unit output taken from it has no read mux in front.
 // A push writes the head register when the queue is empty or its only word leaves in the same
-// cycle, and the storage behind it otherwise. A pop refills the head from the storage. The head
-// register loads without waiting for push_valid, so a push decided late in the cycle does not
-// reach its enable.
+// cycle, and the storage behind it otherwise. A pop refills the head from the storage. Neither
+// the head register nor the storage waits for push_valid to load, so a push decided late in the
+// cycle reaches only the control flops.
 module czn_head_fifo #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 2
@@ -34,18 +34,21 @@ module czn_head_fifo #(
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
   logic [LEVEL_W-1:0] level_q;
-  logic accept_q;
+  logic ready_q;
+  logic [LEVEL_W-1:0] level_next;
   logic push_fire;
   logic pop_fire;
   logic stored;
   logic head_push;
   logic head_refill;
-  logic store_push;
   logic head_open;
+  logic store_open;
 
   // Handshakes
-  // accept_q holds push_ready low while reset is asserted and in the cycle it is released.
-  assign push_ready = accept_q && (level_q != FULL_LEVEL);
+  // push_ready comes from a flop of its own, so the wide storage enable below, which is worked
+  // out from the level, does not load the net that a pusher's decision waits on. The flop is
+  // low while reset is asserted and in the cycle it is released, and then high unless full.
+  assign push_ready = ready_q;
   assign pop_valid = head_valid_q;
   assign pop_data = head_q;
   assign level = level_q;
@@ -56,22 +59,28 @@ module czn_head_fifo #(
   assign stored = (level_q > LEVEL_W'(1));
   assign head_push = push_fire && !stored && (!head_valid_q || pop_fire);
   assign head_refill = pop_fire && stored;
-  assign store_push = push_fire && !head_push;
 
   // Control
+  always_comb begin
+    level_next = level_q;
+    if (push_fire && !pop_fire) begin
+      level_next = level_q + 1'b1;
+    end else if (pop_fire && !push_fire) begin
+      level_next = level_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_q <= 1'b0;
+      ready_q <= 1'b0;
       head_valid_q <= 1'b0;
       level_q <= '0;
     end else begin
-      accept_q <= 1'b1;
+      ready_q <= (level_next != FULL_LEVEL);
       if (pop_fire || head_push) begin
         head_valid_q <= head_push || head_refill;
       end
-      if (push_fire != pop_fire) begin
-        level_q <= push_fire ? level_q + 1'b1 : level_q - 1'b1;
-      end
+      level_q <= level_next;
     end
   end
 
@@ -81,6 +90,9 @@ module czn_head_fifo #(
 
     logic [PTR_W-1:0] write_ptr_q;
     logic [PTR_W-1:0] read_ptr_q;
+    logic store_push;
+
+    assign store_push = push_fire && !head_push;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -105,17 +117,18 @@ module czn_head_fifo #(
 
   // Data
   // The head loads whenever it is empty or its word leaves, pushed or not. A word that was not
-  // pushed lands only while pop_valid is low, when pop_data is undefined. This keeps push_valid
-  // off the enable of the wide head register. The storage keeps its push enable, because an
-  // enable from the level would join the full test behind push_ready and load it with every
-  // storage bit.
-  assign head_open = !head_valid_q || pop_fire;
+  // pushed lands only while pop_valid is low, when pop_data is undefined. The storage slot at
+  // the write pointer loads whenever the queue is not full, pushed or not: that slot holds no
+  // word then, and the pointer moves only on a push into the storage. This keeps push_valid off
+  // the enables of the wide registers.
+  assign head_open  = !head_valid_q || pop_fire;
+  assign store_open = (level_q != FULL_LEVEL);
 
   always_ff @(posedge clk) begin
     if (head_open) begin
       head_q <= stored ? storage_q[read_ptr] : push_data;
     end
-    if (store_push) begin
+    if (store_open) begin
       storage_q[write_ptr] <= push_data;
     end
   end
