@@ -52,7 +52,8 @@ because they name internal state of shared FIFOs that the checkers do not see.
        while it is empty and idle.
    * - ``cmd_regs``
      - ``czn_cmd_regs_formal``
-     - Register port with every input free.
+     - Register port with every input free, but the semaphore unit's answer, which is the
+       free decision of a check held from the next cycle until the next check.
    * - ``cmd_tags``
      - ``czn_cmd_tags_formal``
      - Tag allocation and release in the completion unit alone, with four tags. Dispatch
@@ -194,6 +195,15 @@ yices it takes 47 s beside the other tasks.
      - unbounded (k-induction)
      - 20, 35 and 17
      - proved
+   * - The answer that the B response of a host write of ``SEM[s]`` is formed from equals the
+       decision of its check, from the cycle after the check until the next
+       (``formal_host_write_answer``)
+     - cmd
+     - ``cmd_order`` ``host_answer``
+     - smtbmc yices
+     - unbounded (k-induction, 3)
+     - 10
+     - proved
    * - ``formal_jobs_stable``, ``formal_record_stable``, ``formal_response_in_order``,
        ``formal_seq_kept``, ``formal_next_head_kept``, ``formal_increments_held``,
        ``formal_bounds_held``, with the queue and record lemmas
@@ -225,7 +235,7 @@ yices it takes 47 s beside the other tasks.
    * - ``formal_quiet_out_of_reset``, ``formal_responses_stable``, ``formal_address_decode``,
        and ``formal_sem_write_once`` (a staged write of ``SEM[s]`` is judged exactly once, in
        the cycle after the port performed it, with its own index and delta, counts as busy and
-       is answered with that decision), with the quiet flop lemma
+       is answered with the answer of that check), with the quiet flop lemma
      - cmd
      - ``cmd_regs``
      - smtbmc yices
