@@ -519,7 +519,7 @@ and the reason.
    * - ``rtl/*/czn_*pkg.sv``
      - Verilator places no coverage point in a package function, so the functions of the
        packages are measured only through the values the benches check.
-   * - ``rtl/cmd/czn_cmd_sem.sv`` lines 82 and 83, ``rtl/acc/czn_acc_norm.sv`` lines 118 to 121
+   * - ``rtl/cmd/czn_cmd_sem.sv`` lines 86 and 87, ``rtl/acc/czn_acc_norm.sv`` lines 118 to 121
        and 150 to 153
      - Verilator counts neither arm of an ``if`` that returns from a function, so these lines
        and branches read as missed whatever the traffic. In ``czn_acc_norm`` they are the

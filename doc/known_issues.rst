@@ -75,25 +75,17 @@ Failing tests and missed targets
        perf-release``, which reaches 88.53%. The quick default run (256 x 256 x 512) reaches
        69.19%, because its 8,192 busy cycles carry the same first loads (about 3,000 cycles) and
        last store.
-   * - Whole-build synthesis of the small build, ``make synth-czn_npu_small``
-     - -64.9 ps worst setup slack at 400 MHz on one endpoint (Implementation results, "Whole
-       builds"), inside cmd, from a semaphore count through the dispatch decision and the
-       acceptance of a host semaphore write into the write response (``u_cmd.u_sem.count_q``
-       to ``u_cmd.u_regs.b_resp_q``). The next endpoint, an engine job queue's storage in cmd,
-       meets by 2.6 ps, and cmd alone meets by 289.1 ps. The flat run maps every unit again with
-       the others, and its worst path moves among cmd's paths behind the dispatch decision
-       when any unit changes. Four of those paths were mended: the descriptor pick, the head
-       registers of the engine job queues, the free tag list's fill state, and acc's
-       normalization, which the flat run had also put last. The dispatch decision itself, from
-       the semaphore counts through the wait checks and the arbitration, has not been shortened.
-       A write response one cycle later for semaphore writes would take this endpoint off it,
-       but would leave the queue storage at 2.6 ps.
    * - Whole-build timing margins
-     - The large build meets 400 MHz by 43.7 ps (``make synth-czn_npu_large_linked``), on dma's
-       store packer. Runs of identical RTL can differ by up to some 190 ps on one path
-       (Implementation results, "Whole builds"), and the worst path of a whole build moves
-       when a unit changes, so a change elsewhere in the block can make it miss again. The
-       block has not been laid out whole.
+     - The small build meets 400 MHz by 6.8 ps (``make synth-czn_npu_small``), on the adder of
+       dma's load source walk, which synthesis maps as a ripple chain because its own estimate
+       leaves time there. The large build meets by 43.7 ps (``make
+       synth-czn_npu_large_linked``), on dma's store packer, and cmd's worst path in it (a
+       semaphore wait select through the dispatch decision into an engine job queue's head
+       register) meets by 47.4 ps. Synthesis trades what its own estimate of the layout leaves
+       over for area, so many paths of a whole build end near zero by the timer, and runs of
+       identical RTL can differ by up to some 190 ps on one path (Implementation results,
+       "Whole builds"). A change elsewhere in the block can make a build miss again. The block
+       has not been laid out whole.
    * - Review of the FIFO with lap flags
      - ``czn_lap_fifo`` (cmd's free tag list) has no finished design review in the design review
        document. Its ``lap_fifo`` bench (depths 1, 2, 5, 8 and 64, with the FIFO checker bound),

@@ -48,18 +48,19 @@ Units of the large build
 
 ``SYNTH_BUILD=large`` synthesizes a unit with the large build's parameters (the
 top's ``BUILD`` parameter) into ``build/synth/<unit>_large``. These are the
-netlists that the linked large build below is made of. Each row was made on two threads.
+netlists that the linked large build below is made of. The cmd and qnt rows were made on three
+threads, the others on two.
 
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      319.6       65,741     16,764     9,989.2
+cmd    ``czn_cmd``       ``make synth-cmd SYNTH_BUILD=large``      287.6       65,784     16,775     10,005.5
 dma    ``czn_dma``       ``make synth-dma SYNTH_BUILD=large``      186.0       505,286    102,139    94,655.9
 spm    ``czn_spm``       ``make synth-spm SYNTH_BUILD=large``      198.1       210,175    40,731     393,295.4
 opf    ``czn_opf``       ``make synth-opf SYNTH_BUILD=large``      258.1       1,224,182  320,895    184,300.9
 dpe    ``czn_dpe_grid``  ``make synth-dpe SYNTH_BUILD=large``      172.4       1,367,158  93,666     171,874.5
 acc    ``czn_acc``       ``make synth-acc SYNTH_BUILD=large``      155.0       825,694    128,098    106,949.1
-qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      386.8       290,234    77,986     43,455.9
+qnt    ``czn_qnt``       ``make synth-qnt SYNTH_BUILD=large``      380.4       290,115    77,987     43,437.4
 vpu    ``czn_vpu``       ``make synth-vpu SYNTH_BUILD=large``      98.3        599,574    98,666     84,581.6
 pwr    ``czn_pwr``       ``make synth-pwr SYNTH_BUILD=large``      1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
@@ -107,16 +108,20 @@ stays the flat run for a machine with more memory.
 =========  ===================================  ==========  =========  =========  ===========
 Build      Make target                          Slack (ps)  Cells      Registers  Area (um2)
 =========  ===================================  ==========  =========  =========  ===========
-small      ``make synth-czn_npu_small``         -64.9       2,127,055  396,528    406,764.3
-large      ``make synth-czn_npu_large_linked``  43.7        5,088,304  879,001    1,089,139.8
+small      ``make synth-czn_npu_small``         6.8         2,125,137  396,539    406,649.8
+large      ``make synth-czn_npu_large_linked``  43.7        5,088,228  879,013    1,089,137.6
 =========  ===================================  ==========  =========  =========  ===========
 
-The small build misses by 64.9 ps on one endpoint, inside cmd, from a semaphore count through
-the dispatch decision and the acceptance of a host semaphore write into the write response
-(``u_cmd.u_sem.count_q`` to ``u_cmd.u_regs.b_resp_q``). The next endpoint, an engine job
-queue's storage in cmd, meets by 2.6 ps. cmd's own run meets by 289.1 ps. The miss is listed
-in the known issues. The run took 8 minutes on four threads beside two unit synthesis runs
-(``make synth-czn_npu_small SYNTH_THREADS=4``). The tightest paths, from ``paths.txt``:
+The small build meets 400 MHz by 6.8 ps with no failing endpoint. Its worst path is the adder of
+dma's load source walk (``u_dma.u_load.u_src_walk.walk_q`` to ``addr_q``), which synthesis maps
+as a ripple chain of full adders, and cmd's worst is a host semaphore write into the counts
+(``u_cmd.u_regs.sem_select_q`` to ``u_cmd.u_sem.count_q``) at 59.8 ps. The paths behind cmd's
+dispatch decision end in registers that wait only for the decision itself: the write response
+of a semaphore write is formed in the cycle it is offered from registers loaded in the cycle
+of the check, the storage of the engine job queues loads without the push, and head failures
+reach the register unit one bit per ring. The run took 8 minutes on four threads (``make
+synth-czn_npu_small SYNTH_THREADS=4``), and the same RTL on six threads gave the same figures.
+The tightest paths, from ``paths.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -124,24 +129,26 @@ in the known issues. The run took 8 minutes on four threads beside two unit synt
 
    * - Path
      - Slack (ps)
-   * - Inside cmd, a semaphore count through the dispatch decision into the write response
-     - -64.9
    * - Inside dma, the load engine's source address
-     - 76.1
+     - 6.8
+   * - Inside cmd, a host semaphore write into the counts
+     - 59.8
    * - Inside vpu, a lane's multiply-add
-     - 82.3
-   * - Inside acc, the normalization
-     - 209.3
+     - 99.6
+   * - Inside acc, the normalization into the accumulate loop
+     - 125.7
    * - Inside qnt, the pruning stage into the unpacker
-     - 246.2
-   * - Across a unit boundary, worst (dpe into acc's normalization)
-     - 349.0
+     - 150.7
+   * - Inside spm, dpe, opf and pwr
+     - 226.7 or more
+   * - Across a unit boundary, worst (dma's store job register into cmd's job queue head)
+     - 287.9
    * - Grid broadcast, opf into a column decode
-     - 727.2
+     - 417.6
 
 The large build, linked from the unit netlists of the large-build table above (``make
-synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 11 minutes for the top and the
-link, alone on the machine at a peak of some 22 GB), meets 400 MHz by 43.7 ps, with no failing
+synth-czn_npu_large_linked LINK_SYNTH_UNITS= SYNTH_THREADS=2``, 17 minutes for the top and the
+link beside a few simulations, at a peak of 22.2 GB), meets 400 MHz by 43.7 ps, with no failing
 endpoint. The worst path inside each unit and across each boundary, from ``paths.txt``:
 
 .. list-table::
@@ -158,15 +165,15 @@ endpoint. The worst path inside each unit and across each boundary, from ``paths
      - 138.8
    * - Inside dpe, the engine's sum (``ctrl_s1`` to ``sum_s2``)
      - 171.6
-   * - Inside cmd, a host semaphore write into the counts (``u_regs.sem_select_q`` to
-       ``u_sem.count_q``)
-     - 176.2
+   * - Inside cmd, a semaphore wait select through the dispatch decision into an engine job
+       queue's head register (``u_fetch.head_wait0_select_q`` to ``u_dispatch.g_queue[2].u_queue.head_q``)
+     - 47.4
    * - Inside spm, opf, qnt and pwr
      - 198.1 or more
-   * - Across a unit boundary, worst (dma's store job register into cmd's job queue)
-     - 283.9
-   * - cmd's quantizer job queue into the quantizer, and the quantizer's done into cmd
-     - 921.1 or more
+   * - Across a unit boundary, worst (dma's store job register into cmd's job queue head)
+     - 74.8
+   * - cmd's quantizer job queue into the quantizer
+     - 982.4
 
 The linked build fails on paths with two or three nets of fan-out above 100 in series, so the
 units keep such nets off their long paths. The store's packer, which turns its ready into the
@@ -175,8 +182,9 @@ select of every bit of its 1,024-bit buffer, takes that ready from a ready slice
 slice passes the data through in the same cycle, so a store takes no extra cycle. cmd's engine
 job ports and the quantizer's done port come from the head registers of their queues
 (``czn_head_fifo``) rather than through a read multiplexer whose pointer drives every bit of the
-word. Those head registers load whenever they are empty or their word leaves, so the push,
-which cmd decides late, reaches only their valid flag and level. cmd's free tag list keeps lap
+word. Those head registers load whenever they are empty or their word leaves, and the storage
+behind them whenever the queue is not full, so the push, which cmd decides late, reaches only
+their valid flag, level and ready flop. cmd's free tag list keeps lap
 flags beside its pointers instead of a level counter (``czn_lap_fifo``), so the dispatch
 decision does not run into an adder there, and acc forms its alignment terms beside the
 leading-zero count. The quantizer loads some 500 job registers whenever a job is offered to

@@ -68,7 +68,7 @@ Results and logs go to `build/`. The tools behind each step, and their versions,
 
 ## Measured results
 
-The whole large build, linked from its units, meets 400 MHz. The whole small build misses 400 MHz by 64.9 ps on one path inside cmd. The netlist runs pass, and both energy targets are met. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%. Both misses, and everything else that is still open, are in [doc/known_issues.rst](doc/known_issues.rst). The utilization figures of `make perf-release` come from the RTL in the tree, and the other `make perf-*` runs from earlier RTL ([doc/performance.rst](doc/performance.rst)).
+Both whole builds meet 400 MHz: the small build synthesized flat, the large build linked from its units. The netlist runs pass, and both energy targets are met. The grid stays above 95% beside full-rate DMA streams, but the DMA then keeps about 83% of its rate against a target of 95%. That miss, and everything else that is still open, is listed in [doc/known_issues.rst](doc/known_issues.rst). The utilization figures of `make perf-release` come from the RTL in the tree, and the other `make perf-*` runs from earlier RTL ([doc/performance.rst](doc/performance.rst)).
 
 | Result | Figure | Make target |
 |---|---|---|
@@ -89,8 +89,8 @@ The whole large build, linked from its units, meets 400 MHz. The whole small bui
 | Mutants, 43 one-line faults: 31 drawn across the units (two drawn rows stand in for row 27, which does not build) and 12 drawn on the lines of the 2:4 sparse work, half in control logic (row 51 replaces row 39, whose line is gone) | 40 killed, 1 proved equivalent (row 37, by a proof that the runner runs), 2 waived with reasons ([dv/mutants/README.rst](dv/mutants/README.rst)); row 11 is waived after two attempts at a proof: a miter of the load engine and its mutant is equal for 14 steps, which end before the fault can show (step 19) | `make mutants`, `make formal-dma_load_synthetic` |
 | Line and branch coverage of the RTL over every bench and top-level case (target 90% each) and the test plan's cover points | 99.8% of lines, 99.8% of branches; every cover point reached ([doc/coverage.rst](doc/coverage.rst)) | `make coverage` |
 | Synthesis at 400 MHz, ASAP7 slow corner, per unit | every unit meets, with the small and the large build's parameters ([doc/results.rst](doc/results.rst)) | `make synth-<unit>`, `make synth-<unit> SYNTH_BUILD=large` |
-| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | -64.9 ps worst slack on one endpoint, missed and listed (inside cmd, from a semaphore count through the dispatch decision into the write response of a host semaphore write); every other unit and every path across a unit boundary meets, the boundaries by 349 ps or more ([doc/results.rst](doc/results.rst)); 2,127,055 cells | `make synth-czn_npu_small` |
-| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | meets, +43.7 ps worst slack (inside dma's store packer), no failing endpoint; every path across a unit boundary meets by 283 ps or more ([doc/results.rst](doc/results.rst)); 5,088,304 cells; the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
+| Synthesis of the whole small build at 400 MHz, ASAP7 slow corner | meets, +6.8 ps worst slack (inside dma's load source walk), no failing endpoint; every path across a unit boundary meets by 287 ps or more ([doc/results.rst](doc/results.rst)); 2,125,137 cells | `make synth-czn_npu_small` |
+| Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | meets, +43.7 ps worst slack (inside dma's store packer), no failing endpoint; every path across a unit boundary meets, the closest by 74.8 ps (dma's store job register into cmd's job queue head) ([doc/results.rst](doc/results.rst)); 5,088,228 cells; the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.07% | `make power` |
 | MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 51.03% | `make power` |
