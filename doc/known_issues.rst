@@ -183,7 +183,7 @@ Features and checks not yet done
    * - Gate-level runs
      - ``make netlist-test`` and ``make netlist-reset`` pass on the synthesized netlist of the
        small build, without timing, and ``make power`` meets both targets on
-       it (idle at 4.07% of busy, MXFP4 at 51.03% of MXFP8 energy per MAC). The routed netlist of
+       it (idle at 4.07% of busy, MXFP4 at 51.01% of MXFP8 energy per MAC). The routed netlist of
        a whole build and the large build's netlist have not run, since neither exists.
    * - Utilization of the full 512 x 512 x 512 case in CI
      - ``make perf-release`` generates both 512-cube cases first, which takes the model several

@@ -17,21 +17,20 @@ Cells count every standard cell and macro, and the area includes the macros.
 =====  ================  ========================================  ==========  =========  =========  ===========
 Unit   Top               Make target                               Slack (ps)  Cells      Registers  Area (um2)
 =====  ================  ========================================  ==========  =========  =========  ===========
-cmd    ``czn_cmd``       ``make synth-cmd``                        289.1       65,703     16,764     9,986.2
+cmd    ``czn_cmd``       ``make synth-cmd``                        290.3       65,823     16,775     10,009.8
 dma    ``czn_dma``       ``make synth-dma``                        157.1       182,915    39,333     38,599.3
 spm    ``czn_spm``       ``make synth-spm``                        106.6       116,822    26,059     111,554.5
 opf    ``czn_opf``       ``make synth-opf``                        492.3       314,883    83,864     48,006.3
 dpe    ``czn_dpe_grid``  ``make synth-dpe``                        79.4        358,751    25,673     44,959.3
 acc    ``czn_acc``       ``make synth-acc``                        216.7       211,585    33,442     27,498.4
-qnt    ``czn_qnt``       ``make synth-qnt``                        391.6       291,540    77,186     43,016.1
+qnt    ``czn_qnt``       ``make synth-qnt``                        250.2       289,509    77,187     42,964.1
 vpu    ``czn_vpu``       ``make synth-vpu``                        97.4        599,384    98,666     84,582.5
 pwr    ``czn_pwr``       ``make synth-pwr``                        1,277.4     113        23         15.7
 =====  ================  ========================================  ==========  =========  =========  ===========
 
 Every unit meets 400 MHz in synthesis. The cmd, dma, opf, acc, qnt and vpu rows were made on
 two threads as the first step of their layout runs (``make pnr-<unit>``). In cmd the worst path
-runs from the quantizer's done input into the completion grant (``quant_cmd_done_valid`` to
-``u_cpl.granted_q``), in acc through the normalization (``u_norm.magnitude_n1`` to
+is a host semaphore write into the counts (``u_regs.sem_select_q`` to ``u_sem.count_q``), in acc through the normalization (``u_norm.magnitude_n1`` to
 ``operand_n2``), and in vpu it is a lane's
 multiply-add (``s4_sum`` to ``s5_magnitude_low``). The dma unit's worst path runs through the load engine's source walk
 adder (``u_load.u_src_walk.base3_q`` to ``addr_q``), and dpe's from the control word's format
@@ -262,13 +261,13 @@ taken.
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
 Unit  Make target                                     Cells    Core (um2)  Open nets  DRC  Setup WC  Hold WC  Setup BC  Hold BC  Equivalence  Time
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
-cmd   ``make pnr-cmd NUM_CORES=2``                    95,296   22,148.6    0          0    754.0     82.4     1,155.3   55.6     proved       3 min
+cmd   ``make pnr-cmd NUM_CORES=2``                    95,433   22,172.7    0          0    825.6     82.7     1,188.2   56.1     proved       5 min
 dma   ``make pnr-dma NUM_CORES=2``                    232,824  97,132.6    0          0    528.5     58.3     1,298.1   52.5     proved       18 min
 spm   ``make pnr-spm NUM_CORES=2``                    176,915  376,567.9   0          0    533.2     27.9     765.9     14.9     proved       about 5 min
 opf   ``make pnr-opf NUM_CORES=2``                    482,252  106,486.0   0          0    776.7     74.6     1,415.0   49.1     proved       16 min
 dpe   ``make pnr-dpe NUM_CORES=2``                    419,063  99,826.9    0          0    723.9     75.7     1,152.1   56.7     proved
 acc   ``make pnr-acc NUM_CORES=2``                    261,053  60,980.3    0          0    904.0     60.6     1,460.0   56.3     proved       10 min
-qnt   ``make pnr-qnt NUM_CORES=2``                    415,208  95,490.3    0          0    801.0     53.5     1,422.1   51.6     proved       11 min
+qnt   ``make pnr-qnt NUM_CORES=2``                    391,357  95,340.1    0          0    888.0     76.4     1,510.2   50.1     proved       14 min
 vpu   ``make pnr-vpu NUM_CORES=3 EQUIV_BUDGET=4200``  752,606  211,325.9   0          0    471.4     97.7     1,432.0   54.1     proved       27 min
 pwr   ``make pnr-pwr``                                166      33.1        0          0    1,268.2   73.8     1,391.8   60.4     proved       73 s
 ====  ==============================================  =======  ==========  =========  ===  ========  =======  ========  =======  ===========  ===========
@@ -411,10 +410,10 @@ onto the cell pins).
 ==================  ======  =============  ============  ==========  ============
 Window              Cycles  Grid issue     MACs          Power (mW)  fJ per MAC
 ==================  ======  =============  ============  ==========  ============
-busy MXFP8          128     128            65,536        181.78      887.6
-busy MXFP4          130     128 (dual)     131,072       182.67      452.9
-busy sparse MXFP8   128     128 (sparse)   131,072       191.97      468.7
-idle                608     0              0             7.40
+busy MXFP8          128     128            65,536        181.90      888.2
+busy MXFP4          130     128 (dual)     131,072       182.72      453.1
+busy sparse MXFP8   128     128 (sparse)   131,072       192.07      468.9
+idle                608     0              0             7.41
 ==================  ======  =============  ============  ==========  ============
 
 The MACs of the sparse window are those of the dense GEMM it stands for, so its energy per
@@ -424,12 +423,12 @@ MAC is per dense-equivalent MAC. The dual-mode window has 2 cycles of stall.
 Figure (``make power``)                                     Target       Result  Verdict
 ==========================================================  ===========  ======  =======
 idle power / busy MXFP8 power                               at most 5%   4.07%   met
-MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  51.03%  met
-sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.80%  report
+MXFP4 energy per MAC / MXFP8 energy per MAC                 at most 60%  51.01%  met
+sparse MXFP8 energy per dense-equivalent MAC / MXFP8        none         52.79%  report
 ==========================================================  ===========  ======  =======
 
 These figures come from one run of ``make power`` on the netlist of ``make
-synth-czn_npu_small`` (2,127,055 cells), which took 14 minutes beside two layout runs.
+synth-czn_npu_small`` (2,125,137 cells), which took 24 minutes beside layout and simulation runs.
 
 Performance
 -----------

@@ -93,8 +93,8 @@ Both whole builds meet 400 MHz: the small build synthesized flat, the large buil
 | Synthesis of the whole large build, linked from units synthesized on their own, with nothing optimized across unit boundaries | meets, +43.7 ps worst slack (inside dma's store packer), no failing endpoint; every path across a unit boundary meets, the closest by 74.8 ps (dma's store job register into cmd's job queue head) ([doc/results.rst](doc/results.rst)); 5,088,228 cells; the link step needs some 22 GB and must run alone | `make synth-czn_npu_large_linked` |
 | Synthesized small-build netlist: one top-level GEMM case, and a start from unknown values with every control output known after reset | both pass | `make netlist-test`, `make netlist-reset` |
 | Idle power against busy MXFP8 power, synthesized small-build netlist with activity from its own simulation (target at most 5%) | 4.07% | `make power` |
-| MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 51.03% | `make power` |
-| Sparse MXFP8 energy per dense-equivalent MAC against dense MXFP8, same netlist (report only) | 52.80% (468.7 against 887.6 fJ) | `make power` |
+| MXFP4 energy per MAC against MXFP8, same netlist (target at most 60%) | 51.01% | `make power` |
+| Sparse MXFP8 energy per dense-equivalent MAC against dense MXFP8, same netlist (report only) | 52.79% (468.9 against 888.2 fJ) | `make power` |
 | Layout of each unit at 400 MHz: every net routed, no DRC violation, setup and hold met at WC and BC, routed netlist proved equal to the RTL | every unit passes; dma, spm and vpu with layout settings of their own ([doc/results.rst](doc/results.rst)) | `make pnr-<unit>` |
 
 What fails or is not built yet is listed, with its reason, in [doc/known_issues.rst](doc/known_issues.rst). The design review and the tests that cover each of its findings are in [doc/design_review.rst](doc/design_review.rst), the test plan in [doc/test_plan.rst](doc/test_plan.rst), and the proofs in [doc/formal.rst](doc/formal.rst).
