@@ -361,7 +361,7 @@ The synthesized netlist of the small build runs in the simulator in place of
 the RTL, with the ASAP7 cell models of the platform, the macro models of
 ``rtl/common/sim`` and no timing (specify blocks off). Both runs start with
 every flop and latch unknown. ``make netlist-test`` and ``make netlist-reset``
-were run on the netlist that ``make synth-czn_npu_small`` wrote (2,127,055 cells), and passed.
+were run on the netlist that ``make synth-czn_npu_small`` wrote (2,125,137 cells), and passed.
 
 ======================  ===================================================================  ======
 Make target             Run                                                                  Result
