@@ -212,8 +212,18 @@ module tb_cmd;
   // Done interrupts from the reference model: a record raises its ring's done bit when it is
   // answered OKAY, if its descriptor was read without error and has irq set
   axi_resp_e read_resp[int];
+  longint read_cycle[int];
   longint answered_cycle[int];
   logic [RINGS-1:0] done_model;
+
+  // Keys of the jobs each engine must take next, in dispatch order, for tests that set them
+  bit engine_order_check_on;
+  int engine_order[ENGINES][$];
+  bit job_hold_check_on;
+
+  // First cycle of the latest rise of irq_error
+  longint irq_error_rise;
+  logic irq_error_seen;
 
   // Tokens made available by observed completions, for the start check
   bit sem_check_on;
@@ -240,12 +250,17 @@ module tb_cmd;
     last_record_cycle = cycle;
     must_abort.delete();
     read_resp.delete();
+    read_cycle.delete();
     answered_cycle.delete();
     record_delay.delete();
     done_model = '0;
     for (int t = 0; t < TAGS_TB; t++) tag_busy[t] = 0;
     sem_check_on = 0;
     fetch_addr_check_on = 0;
+    irq_error_rise = -1;
+    engine_order_check_on = 0;
+    job_hold_check_on = 0;
+    for (int e = 0; e < ENGINES; e++) engine_order[e].delete();
     for (int s = 0; s < SEMS; s++) sem_available[s] = 0;
   endfunction
 
@@ -294,6 +309,11 @@ module tb_cmd;
           irq_error
           ));
     end
+  end
+
+  always @(negedge clk) begin
+    if (irq_error && !irq_error_seen) irq_error_rise = cycle;
+    irq_error_seen = irq_error;
   end
 
   // AXI4-Lite host
@@ -411,6 +431,7 @@ module tb_cmd;
   int dram_delay_max;
   bit dram_rd_hold;
   bit dram_rd_req_hold;
+  bit dram_wr_rsp_hold;
 
   function automatic void mem_put_desc(logic [AXI_ADDR_W-1:0] addr, desc_t desc);
     for (int w = 0; w < 8; w++) mem[addr+8*w] = desc[64*w+:64];
@@ -513,6 +534,7 @@ module tb_cmd;
       end
       if (dma_cmd_rd_rsp_valid && dma_cmd_rd_rsp_ready) begin
         read_resp[rd_pending[0].key] = rd_pending[0].rsp.resp;
+        read_cycle[rd_pending[0].key] = cycle;
         void'(rd_pending.pop_front());
       end
       if (cmd_dma_wr_req_valid && cmd_dma_wr_req_ready) begin
@@ -544,7 +566,8 @@ module tb_cmd;
     dma_cmd_rd_rsp_valid = rst_n && !dram_rd_hold && (rd_pending.size() > 0) &&
         (rd_pending[0].due <= cycle);
     dma_cmd_rd_rsp = (rd_pending.size() > 0) ? rd_pending[0].rsp : '0;
-    dma_cmd_wr_rsp_valid = rst_n && (wr_pending.size() > 0) && (wr_pending[0].due <= cycle);
+    dma_cmd_wr_rsp_valid = rst_n && !dram_wr_rsp_hold && (wr_pending.size() > 0) &&
+        (wr_pending[0].due <= cycle);
     dma_cmd_wr_rsp = (wr_pending.size() > 0) ? wr_pending[0].rsp : '0;
   end
 
@@ -578,6 +601,13 @@ module tb_cmd;
           "ring %0d seq %0d job carries the posted descriptor", body.ring, body.seq));
     check(!tag_busy[job.tag], $sformatf("tag %0d issued while in flight", job.tag));
     check(!start_cycle.exists(k), $sformatf("ring %0d seq %0d started twice", body.ring, body.seq));
+    if (engine_order_check_on) begin
+      check(engine_order[engine].size() > 0 && engine_order[engine][0] == k, $sformatf(
+            "engine %0d took ring %0d seq %0d, expected %s", engine, body.ring, body.seq,
+            engine_order[engine].size() > 0 ? $sformatf(
+            "seq %0d", engine_order[engine][0] & 24'hFF_FFFF) : "nothing"));
+      if (engine_order[engine].size() > 0) void'(engine_order[engine].pop_front());
+    end
     tag_busy[job.tag] = 1;
     start_cycle[k] = cycle;
     if (sem_check_on) sem_start_check(body.ring, body.seq);
@@ -643,6 +673,21 @@ module tb_cmd;
           ));
     end
   endfunction
+
+  // A job that its engine refuses stays offered and unchanged until the engine takes it
+  bit job_refused[ENGINES];
+  job_t job_refused_bus[ENGINES];
+
+  always @(negedge clk) begin
+    for (int e = 0; e < ENGINES; e++) begin
+      if (job_hold_check_on && rst_n && job_refused[e]) begin
+        check(job_valid[e] && (job_bus[e] == job_refused_bus[e]), $sformatf(
+              "engine %0d: refused job (tag %0d) withdrawn or changed", e, job_refused_bus[e].tag));
+      end
+      job_refused[e] = rst_n && job_valid[e] && !job_ready[e];
+      job_refused_bus[e] = job_bus[e];
+    end
+  end
 
   always begin : engines
     @(negedge clk);
@@ -867,6 +912,7 @@ module tb_cmd;
     dram_delay_max = 10;
     dram_rd_hold = 1'b0;
     dram_rd_req_hold = 1'b0;
+    dram_wr_rsp_hold = 1'b0;
     error_tag = "";
     engine_ready_pct = 80;
     release_cycle = 1'b0;

@@ -1779,6 +1779,687 @@ task automatic test_lap_bypass();
   error_tag = "";
 endtask
 
+// Host write with AW and W offered together at once. The port performs the write in the cycle
+// after it has taken both. With hold set, BREADY stays low for that many cycles once B is
+// offered, and the response must not change in any of them.
+task automatic timed_write(logic [15:0] addr, logic [31:0] data, int unsigned hold,
+                           output longint perform_cycle, output longint offer_cycle,
+                           output longint answer_cycle, output logic [1:0] resp);
+  bit address_taken;
+  bit data_taken;
+  int unsigned waited;
+  host_lock.get();
+  s_axil_awaddr = addr;
+  s_axil_wdata = data;
+  s_axil_wstrb = 4'hF;
+  s_axil_awvalid = 1'b1;
+  s_axil_wvalid = 1'b1;
+  s_axil_bready = (hold == 0);
+  address_taken = 0;
+  data_taken = 0;
+  while (!(address_taken && data_taken)) begin
+    @(negedge clk);
+    if (s_axil_awvalid && s_axil_awready) address_taken = 1;
+    if (s_axil_wvalid && s_axil_wready) data_taken = 1;
+    perform_cycle = cycle + 1;
+    tick();
+    if (address_taken) s_axil_awvalid = 1'b0;
+    if (data_taken) s_axil_wvalid = 1'b0;
+  end
+
+  waited = 0;
+  @(negedge clk);
+  while (!s_axil_bvalid && waited < 20) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(s_axil_bvalid, $sformatf("write 0x%04h answered", addr));
+  offer_cycle = cycle;
+  resp = s_axil_bresp;
+
+  // Held response
+  for (int i = 0; i < hold; i++) begin
+    @(negedge clk);
+    check(s_axil_bvalid && s_axil_bresp == resp, $sformatf(
+          "write 0x%04h: response %0d offered in cycle %0d reads valid %0d resp %0d %0d cycles on",
+          addr, resp, offer_cycle, s_axil_bvalid, s_axil_bresp, i + 1));
+    check(cmd_pwr_axil_busy, $sformatf("write 0x%04h: port busy while its response waits", addr));
+  end
+  if (hold > 0) begin
+    tick();
+    s_axil_bready = 1'b1;
+    @(negedge clk);
+    check(s_axil_bvalid && s_axil_bresp == resp, $sformatf(
+          "write 0x%04h: response %0d changed to %0d when taken", addr, resp, s_axil_bresp));
+  end
+  answer_cycle = cycle;
+  tick();
+  s_axil_bready = 1'b0;
+  host_lock.put();
+endtask
+
+// Lets an engine report its jobs done once a write response is offered
+task automatic on_answer_release_done(int engine);
+  @(negedge clk);
+  while (!s_axil_bvalid) @(negedge clk);
+  #2;
+  engine_done_hold[engine] = 0;
+endtask
+
+// Adds what test_sem_dispatch_race lacks: the refused answer is held 32 cycles while
+// completions raise the semaphore and later waiters take it, and the sweep pins the refusal
+// to the cycle of the dispatch. Then two accepted answers are held while the semaphore moves
+// to values at which the same delta would be refused.
+task automatic test_sem_answer_hold();
+  localparam int unsigned HOLD = 32;
+  localparam int unsigned OFFSETS = 12;
+  logic [1:0] resp[OFFSETS];
+  longint perform[OFFSETS];
+  longint waiter_start[OFFSETS];
+  int first_refused;
+  $display("test_sem_answer_hold");
+
+  // Ring 0: two LOADs fill the queue, then waiters of 1, 2 and 3 on S1 at 1.
+  // Ring 1: three GEMMs signal 2, 3 and 1 on S1 once the answer is offered.
+  for (int offset = 0; offset < OFFSETS; offset++) begin
+    longint base;
+    longint offer;
+    longint answer;
+    logic [31:0] data;
+    int unsigned waiter;
+    reset_all();
+    host_gap_max = 0;
+    engine_ready_pct = 100;
+    dram_ready_pct = 100;
+    dram_delay_max = 1;
+    ring_setup(0, 3);
+    ring_setup(1, 3);
+    sem_write(1, 1, AXI_RESP_OKAY, "S1 to 1");
+    engine_hold[ENGINE_LOAD] = 1;
+    engine_done_hold[ENGINE_GEMM] = 1;
+    void'(post_desc(1, job(OP_GEMM, 1, STATUS_OK, 0, '0, '0, sem_use(1, 2))));
+    void'(post_desc(1, job(OP_GEMM, 1, STATUS_OK, 0, '0, '0, sem_use(1, 3))));
+    void'(post_desc(1, job(OP_GEMM, 1, STATUS_OK, 0, '0, '0, sem_use(1, 1))));
+    doorbell(1);
+    void'(post_desc(0, job(OP_LOAD, 2)));
+    void'(post_desc(0, job(OP_LOAD, 2)));
+    waiter = post_desc(0, job(OP_LOAD, 2, STATUS_OK, 0, sem_use(1, 1)));
+    void'(post_desc(0, job(OP_STORE, 2, STATUS_OK, 0, sem_use(1, 2))));
+    void'(post_desc(0, job(OP_QUANT, 2, STATUS_OK, 0, sem_use(1, 3))));
+    doorbell(0);
+    ticks(40);
+    check(seen_records == 0 && !start_cycle.exists(key(0, waiter)), "nothing done before the race");
+
+    base = cycle;
+    fork
+      begin
+        ticks(3);
+        engine_hold[ENGINE_LOAD] = 0;
+      end
+      begin
+        ticks(offset);
+        timed_write(reg_sem(1), -32'sd1, HOLD, perform[offset], offer, answer, resp[offset]);
+      end
+      on_answer_release_done(ENGINE_GEMM);
+    join
+    check(offer == perform[offset] + 2, $sformatf(
+          "offset %0d: SEM answer offered %0d cycles after the write is performed, expected 2",
+          offset, offer - perform[offset]));
+    perform[offset] -= base;
+    for (int seq = 0; seq < 3; seq++) begin
+      check(record_cycle.exists(key(1, seq)) && record_cycle[key(1, seq)] < answer, $sformatf(
+            "offset %0d: ring 1 seq %0d signalled S1 while the answer was held", offset, seq));
+    end
+    wait_records(8);
+    ticks(20);
+    waiter_start[offset] = start_cycle.exists(key(0, waiter)) ?
+        start_cycle[key(0, waiter)] - base : -1;
+
+    // Accepted, S1 ends at 1 - 1 + 6 - 6 = 0. Refused, it ends at 1 - 1 + 6 - 5 = 1.
+    read_reg(reg_sem(1), data);
+    check(data == ((resp[offset] == AXI_RESP_OKAY) ? 0 : 1), $sformatf(
+          "offset %0d: S1 = %0d after a delta answered %0d", offset, data, resp[offset]));
+    check(resp[offset] inside {AXI_RESP_OKAY, AXI_RESP_SLVERR}, "answer OKAY or SLVERR");
+    for (int i = 0; i < 5; i++) status_expect(0, i, STATUS_OK);
+    all_records_check();
+  end
+
+  // Accepted offsets come first. With the write a cycle later per offset and the waiter's
+  // dispatch fixed, the first refused offset checks in the dispatch cycle itself.
+  first_refused = -1;
+  for (int offset = 0; offset < OFFSETS; offset++) begin
+    if (offset > 0) begin
+      check(perform[offset] == perform[offset-1] + 1, $sformatf(
+            "offset %0d: write performed at +%0d, after +%0d", offset, perform[offset],
+            perform[offset-1]));
+    end
+    if (resp[offset] != AXI_RESP_OKAY && first_refused < 0) first_refused = offset;
+    if (first_refused >= 0) begin
+      check(resp[offset] == AXI_RESP_SLVERR, $sformatf(
+            "offset %0d accepted after offset %0d was refused", offset, first_refused));
+      check(waiter_start[offset] == waiter_start[first_refused], $sformatf(
+            "offset %0d: waiter started at +%0d, at +%0d in offset %0d", offset,
+            waiter_start[offset], waiter_start[first_refused], first_refused));
+    end
+  end
+  check(first_refused > 0, $sformatf("sweep crosses the dispatch (first refused offset %0d)",
+                                     first_refused));
+  $display("test_sem_answer_hold: refused in the dispatch cycle at offset %0d", first_refused);
+
+  // Accepted -1 at S6 = 3, then a signal of 2 lets a waiter of 4 take S6 to 0
+  begin
+    longint performed;
+    longint offer;
+    longint answer;
+    logic [1:0] answer_resp;
+    int unsigned waiter;
+    reset_all();
+    host_gap_max = 0;
+    engine_ready_pct = 100;
+    ring_setup(0, 3);
+    ring_setup(1, 3);
+    sem_write(6, 3, AXI_RESP_OKAY, "S6 to 3");
+    sem_write(7, 10, AXI_RESP_OKAY, "S7 to 10");
+    engine_done_hold[ENGINE_GEMM] = 1;
+    waiter = post_desc(0, job(OP_LOAD, 2, STATUS_OK, 0, sem_use(6, 4)));
+    void'(post_desc(1, job(OP_GEMM, 1, STATUS_OK, 0, '0, '0, sem_use(6, 2))));
+    doorbell(0);
+    doorbell(1);
+    ticks(40);
+    check(!start_cycle.exists(key(0, waiter)), "waiter of 4 holds at 3");
+    fork
+      timed_write(reg_sem(6), -32'sd1, HOLD, performed, offer, answer, answer_resp);
+      on_answer_release_done(ENGINE_GEMM);
+    join
+    check(answer_resp == AXI_RESP_OKAY, "S6 -1 at 3 accepted");
+    check(start_cycle.exists(key(0, waiter)) && start_cycle[key(0, waiter)] < answer, $sformatf(
+          "waiter of 4 started while the answer was held (answer taken in cycle %0d)", answer));
+    wait_records(2);
+    sem_expect(6, 0, "S6 after 3 - 1 + 2 - 4");
+
+    // Accepted +1 at S7 = 10, then signals of 200 and 44 take S7 to 255
+    engine_done_hold[ENGINE_GEMM] = 1;
+    void'(post_desc(1, job(OP_GEMM, 1, STATUS_OK, 0, '0, '0, sem_use(7, 200))));
+    void'(post_desc(1, job(OP_GEMM, 1, STATUS_OK, 0, '0, '0, sem_use(7, 44), sem_use(2, 1))));
+    doorbell(1);
+    ticks(40);
+    fork
+      timed_write(reg_sem(7), 32'd1, HOLD, performed, offer, answer, answer_resp);
+      on_answer_release_done(ENGINE_GEMM);
+    join
+    check(answer_resp == AXI_RESP_OKAY, "S7 +1 at 10 accepted");
+    for (int seq = 1; seq < 3; seq++) begin
+      check(record_cycle.exists(key(1, seq)) && record_cycle[key(1, seq)] < answer, $sformatf(
+            "ring 1 seq %0d signalled S7 while the answer was held (answer taken in cycle %0d)",
+            seq, answer));
+    end
+    wait_records(4);
+    sem_expect(7, 255, "S7 after 10 + 1 + 200 + 44");
+    sem_expect(2, 1, "second signal of the last GEMM");
+    all_records_check();
+  end
+  host_gap_max = 2;
+  engine_ready_pct = 80;
+  dram_ready_pct = 80;
+  dram_delay_max = 10;
+endtask
+
+// Waits for the next negedge and a little more, so that a flag set here is seen by the models
+// from the next cycle on without racing their own update after the edge
+task automatic after_edge(int unsigned cycles);
+  ticks(cycles);
+  @(negedge clk);
+  #2;
+endtask
+
+typedef enum int {
+  LAND_CQ,
+  LAND_JOB,
+  LAND_HEAD
+} landing_e;
+
+// Outcome of a record write error, a job error and a head failure on ring 0, each landing in
+// the cycle given in at if present. A head failure lands in the cycle it is taken, which only
+// a ring that is not halted does, so in or before the cycle of the first other error. Every
+// landed error counts, RING_ERROR holds the latest, and in one cycle a record write error wins
+// over a job error, which wins over a head failure.
+function automatic void landing_expect(bit landed[3], longint at[3],
+                                       int unsigned seq[3], status_e status[3],
+                                       output int unsigned count, output bit head_taken,
+                                       output logic [31:0] ring_error, output longint first);
+  longint halt;
+  int latest;
+  halt = -1;
+  for (int i = 0; i < LAND_HEAD; i++) begin
+    if (landed[i] && (halt < 0 || at[i] < halt)) halt = at[i];
+  end
+  head_taken = landed[LAND_HEAD] && (halt < 0 || at[LAND_HEAD] <= halt);
+  count = 0;
+  latest = -1;
+  first = -1;
+  for (int i = 0; i < 3; i++) begin
+    if (!landed[i] || (i == LAND_HEAD && !head_taken)) continue;
+    count++;
+    if (latest < 0 || at[i] > at[latest]) latest = i;
+    if (first < 0 || at[i] < first) first = at[i];
+  end
+  ring_error = (latest < 0) ? 32'h0 : {8'h0, 8'(status[latest]), 16'(seq[latest])};
+endfunction
+
+// Adds what test_second_error and test_cq_error lack: a resume that meets an error landing in
+// its own cycle, for a head failure on a running ring and for a job error and a record write
+// error on a halted one, and head failures, job errors and record write errors landing in one
+// cycle. The landing cycle is read from irq_error, which rises in the cycle after the ring's
+// error bit is set, and the resume is performed in the cycle before its answer. A head failure
+// needs a running ring to be taken, so on a halted ring only job and record write errors can
+// meet a resume.
+task automatic test_fail_and_resume();
+  localparam int unsigned OFFSETS = 10;
+  longint head_latency;
+  longint job_latency;
+  longint cq_latency;
+  int unsigned hits[3][3];
+  int unsigned same_cycle[4];
+  $display("test_fail_and_resume");
+  head_latency = -1;
+  job_latency = -1;
+  cq_latency = -1;
+  for (int i = 0; i < 3; i++) for (int j = 0; j < 3; j++) hits[i][j] = 0;
+
+  // Resume of a running ring, with the old count and with the count after a head failure
+  for (int offset = 0; offset < OFFSETS; offset++) begin
+    for (int count = 0; count < 2; count++) begin
+      longint perform;
+      longint offer;
+      longint answer;
+      longint landing;
+      logic [1:0] resp;
+      logic [1:0] expected;
+      int unsigned seq;
+      reset_all();
+      host_gap_max = 0;
+      dram_ready_pct = 100;
+      dram_delay_max = 1;
+      ring_setup(0, 3);
+      write_ok(REG_IRQ_ENABLE, 32'hF0);
+      dram_rd_hold = 1;
+      seq = post_desc(0, job(OP_GEMM, 1), int'(STATUS_FETCH_SLVERR));
+      fetch_inject[desc_addr(0, seq)] = AXI_RESP_SLVERR;
+      doorbell(0);
+      ticks(20);
+      fork
+        begin
+          after_edge(2);
+          dram_rd_hold = 0;
+        end
+        begin
+          ticks(offset);
+          timed_write(reg_ring(0, R_CTRL), (count << 8) | 32'h2, 0, perform, offer, answer, resp);
+        end
+      join
+      ticks(20);
+      landing = irq_error_rise - 1;
+      check(irq_error_rise > 0 && read_cycle.exists(key(0, seq)), "head failure landed");
+      if (head_latency < 0) head_latency = landing - read_cycle[key(0, seq)];
+      check(landing - read_cycle[key(0, seq)] == head_latency, $sformatf(
+            "head failure landed %0d cycles after its read, %0d before",
+            landing - read_cycle[key(0, seq)], head_latency));
+      check(offer == perform + 1, "resume answered in the cycle after it is performed");
+      expected = (count == 1 && perform > landing) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+      check(resp == expected, $sformatf(
+            "resume with count %0d performed at landing plus %0d answered %0d, expected %0d", count,
+            perform - landing, resp, expected));
+      ring_status_expect(0, resp != AXI_RESP_OKAY, 0, 1, 1);
+      read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_FETCH_SLVERR), 16'(seq)},
+                  "RING_ERROR of the head failure");
+      if (perform - landing >= -1 && perform - landing <= 1) hits[0][perform-landing+1]++;
+      all_records_check();
+    end
+  end
+
+  // Resume of a halted ring while a job error lands
+  for (int offset = 0; offset < OFFSETS; offset++) begin
+    longint perform;
+    longint offer;
+    longint answer;
+    longint landing;
+    logic [1:0] resp;
+    logic [1:0] expected;
+    int unsigned seq;
+    reset_all();
+    host_gap_max = 0;
+    engine_ready_pct = 100;
+    ring_setup(0, 3);
+    write_ok(REG_IRQ_ENABLE, 32'hF0);
+    engine_done_hold[ENGINE_LOAD] = 1;
+    seq = post_desc(0, job(OP_LOAD, 1, STATUS_DECERR));
+    doorbell(0);
+    ticks(30);
+    check(start_cycle.exists(key(0, seq)), "failing job started");
+    write_ok(reg_ring(0, R_CTRL), 32'h1);
+    ring_status_expect(0, 1, 0, 0, 0);
+    fork
+      begin
+        after_edge(4);
+        engine_done_hold[ENGINE_LOAD] = 0;
+      end
+      begin
+        ticks(offset);
+        timed_write(reg_ring(0, R_CTRL), 32'h2, 0, perform, offer, answer, resp);
+      end
+    join
+    ticks(20);
+    landing = irq_error_rise - 1;
+    check(irq_error_rise > 0 && done_cycle.exists(key(0, seq)), "job error landed");
+    if (job_latency < 0) job_latency = landing - done_cycle[key(0, seq)];
+    check(landing - done_cycle[key(0, seq)] == job_latency, $sformatf(
+          "job error landed %0d cycles after its done, %0d before",
+          landing - done_cycle[key(0, seq)], job_latency));
+    expected = (perform < landing) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+    check(resp == expected, $sformatf(
+          "resume of a halted ring at job error plus %0d answered %0d, expected %0d",
+          perform - landing, resp, expected));
+    ring_status_expect(0, 1, 0, 1, 1);
+    read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_DECERR), 16'(seq)},
+                "RING_ERROR of the job error");
+    if (perform - landing >= -1 && perform - landing <= 1) hits[1][perform-landing+1]++;
+    all_records_check();
+  end
+
+  // Resume of a halted ring while a record write error lands
+  for (int offset = 0; offset < OFFSETS; offset++) begin
+    longint perform;
+    longint offer;
+    longint answer;
+    longint landing;
+    logic [1:0] resp;
+    logic [1:0] expected;
+    int unsigned seq;
+    reset_all();
+    host_gap_max = 0;
+    dram_ready_pct = 100;
+    ring_setup(0, 3);
+    write_ok(REG_IRQ_ENABLE, 32'hF0);
+    dram_wr_rsp_hold = 1;
+    record_inject[key(0, 0)] = AXI_RESP_SLVERR;
+    seq = post_desc(0, job(OP_SYNC, 0));
+    doorbell(0);
+    wait_records(1);
+    write_ok(reg_ring(0, R_CTRL), 32'h1);
+    ring_status_expect(0, 1, 0, 0, 0);
+    fork
+      begin
+        after_edge(4);
+        dram_wr_rsp_hold = 0;
+      end
+      begin
+        ticks(offset);
+        timed_write(reg_ring(0, R_CTRL), 32'h2, 0, perform, offer, answer, resp);
+      end
+    join
+    ticks(20);
+    landing = irq_error_rise - 1;
+    check(irq_error_rise > 0 && answered_cycle.exists(key(0, seq)), "record write error landed");
+    if (cq_latency < 0) cq_latency = landing - answered_cycle[key(0, seq)];
+    check(landing - answered_cycle[key(0, seq)] == cq_latency, $sformatf(
+          "record write error landed %0d cycles after its response, %0d before",
+          landing - answered_cycle[key(0, seq)], cq_latency));
+    expected = (perform < landing) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+    check(resp == expected, $sformatf(
+          "resume of a halted ring at record write error plus %0d answered %0d, expected %0d",
+          perform - landing, resp, expected));
+    ring_status_expect(0, 1, 0, 1, 1);
+    read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_CQ_SLVERR), 16'(seq)},
+                "RING_ERROR of the record write error");
+    if (perform - landing >= -1 && perform - landing <= 1) hits[2][perform-landing+1]++;
+    record_inject.delete();
+    all_records_check();
+  end
+
+  for (int kind = 0; kind < 3; kind++) begin
+    check(hits[kind][0] > 0 && hits[kind][1] > 0 && hits[kind][2] > 0, $sformatf(
+          "resume sweep %0d performed a cycle before, in and after the landing (%0d, %0d, %0d)",
+          kind, hits[kind][0], hits[kind][1], hits[kind][2]));
+  end
+  $display("test_fail_and_resume: errors land %0d (head), %0d (job), %0d (record) cycles after",
+           head_latency, job_latency, cq_latency);
+  $display("test_fail_and_resume: resumes a cycle before, in and after the landing: %0d %0d %0d",
+           hits[0][0] + hits[1][0] + hits[2][0], hits[0][1] + hits[1][1] + hits[2][1],
+           hits[0][2] + hits[1][2] + hits[2][2]);
+
+  // Errors of two or three sources on ring 0, released at swept cycles: a SYNC whose record
+  // write fails, a LOAD that fails and an invalid descriptor read at the head, in ring order.
+  // Only the first landing shows on irq_error, so each one is predicted from its handshake at
+  // the ports and the latency measured above.
+  for (int i = 0; i < 4; i++) same_cycle[i] = 0;
+  for (int combination = 0; combination < 4; combination++) begin
+    bit landed[3];
+    int unsigned spread;
+    landed[LAND_CQ] = (combination != 1);
+    landed[LAND_JOB] = (combination != 0);
+    landed[LAND_HEAD] = (combination != 2);
+    spread = (combination == 3) ? 5 : 9;
+    for (int step = 0; step < spread * ((combination == 3) ? spread : 1); step++) begin
+      int unsigned release_at[3];
+      longint at[3];
+      int unsigned seq[3];
+      status_e status[3];
+      int unsigned count;
+      bit head_taken;
+      logic [31:0] ring_error;
+      longint first;
+      release_at[LAND_HEAD] = 6;
+      release_at[LAND_JOB] = landed[LAND_HEAD] ? 2 + step % spread : 6;
+      release_at[LAND_CQ] = (combination == 3) ? 4 + step / spread : 2 + step % spread;
+      reset_all();
+      host_gap_max = 0;
+      dram_ready_pct = 100;
+      dram_delay_max = 1;
+      engine_ready_pct = 100;
+      ring_setup(0, 3);
+      write_ok(REG_IRQ_ENABLE, 32'hF0);
+      status[LAND_CQ] = STATUS_CQ_SLVERR;
+      status[LAND_JOB] = STATUS_DECERR;
+      status[LAND_HEAD] = STATUS_INVALID;
+      if (landed[LAND_CQ]) begin
+        dram_wr_rsp_hold = 1;
+        record_inject[key(0, 0)] = AXI_RESP_SLVERR;
+        seq[LAND_CQ] = post_desc(0, job(OP_SYNC, 0));
+        doorbell(0);
+        wait_records(1);
+      end
+      if (landed[LAND_JOB]) begin
+        engine_done_hold[ENGINE_LOAD] = 1;
+        seq[LAND_JOB] = post_desc(0, job(OP_LOAD, 1, STATUS_DECERR));
+        doorbell(0);
+        ticks(30);
+        check(start_cycle.exists(key(0, seq[LAND_JOB])), "failing job started");
+      end
+      if (landed[LAND_HEAD]) begin
+        dram_rd_hold = 1;
+        seq[LAND_HEAD] = post_desc(0, job(4'd0, 1));
+        doorbell(0);
+        ticks(30);
+        check(fetch_requests[0] == tail_model[0], "invalid descriptor read requested");
+      end
+      fork
+        begin
+          after_edge(release_at[LAND_CQ]);
+          dram_wr_rsp_hold = 0;
+        end
+        begin
+          after_edge(release_at[LAND_JOB]);
+          engine_done_hold[ENGINE_LOAD] = 0;
+        end
+        begin
+          after_edge(release_at[LAND_HEAD]);
+          dram_rd_hold = 0;
+        end
+      join
+      ticks(40);
+
+      if (landed[LAND_CQ]) at[LAND_CQ] = answered_cycle[key(0, seq[LAND_CQ])] + cq_latency;
+      if (landed[LAND_JOB]) at[LAND_JOB] = done_cycle[key(0, seq[LAND_JOB])] + job_latency;
+      if (landed[LAND_HEAD]) at[LAND_HEAD] = read_cycle[key(0, seq[LAND_HEAD])] + head_latency;
+      landing_expect(landed, at, seq, status, count, head_taken, ring_error, first);
+      check(irq_error_rise == first + 1, $sformatf(
+            "combination %0d step %0d: first error seen at %0d, predicted %0d", combination,
+            step, irq_error_rise - 1, first));
+      poll_reg(reg_ring(0, R_STATUS), 32'hFFFF, {
+               16'(count) << 8 | 16'(4 * (!landed[LAND_HEAD] || head_taken)) | 16'h1},
+               $sformatf("combination %0d step %0d: RING_STATUS", combination, step), 100);
+      read_expect(reg_ring(0, R_ERROR), ring_error, $sformatf(
+                  "combination %0d step %0d: RING_ERROR with landings cq %0d job %0d head %0d",
+                  combination, step, landed[LAND_CQ] ? at[LAND_CQ] - first : -1,
+                  landed[LAND_JOB] ? at[LAND_JOB] - first : -1,
+                  landed[LAND_HEAD] ? at[LAND_HEAD] - first : -1));
+      read_expect(reg_ring(0, R_HEAD), tail_model[0] - (landed[LAND_HEAD] && !head_taken),
+                  "RING_HEAD after the landings");
+      if (landed[LAND_HEAD]) begin
+        check(head_taken == got_status.exists(key(0, seq[LAND_HEAD])), $sformatf(
+              "combination %0d step %0d: invalid descriptor completed %0d, predicted %0d",
+              combination, step, got_status.exists(key(0, seq[LAND_HEAD])), head_taken));
+      end
+      begin
+        bit all_same;
+        int present;
+        all_same = 1;
+        present = -1;
+        for (int i = 0; i < 3; i++) begin
+          if (!landed[i]) continue;
+          if (present >= 0 && at[i] != at[present]) all_same = 0;
+          present = i;
+        end
+        if (all_same) same_cycle[combination]++;
+      end
+      record_inject.delete();
+      dram_wr_rsp_hold = 0;
+      dram_rd_hold = 0;
+      engine_done_hold[ENGINE_LOAD] = 0;
+    end
+  end
+  $display("test_fail_and_resume: all errors in one cycle in %0d, %0d, %0d and %0d runs",
+           same_cycle[0], same_cycle[1], same_cycle[2], same_cycle[3]);
+  for (int combination = 0; combination < 4; combination++) begin
+    check(same_cycle[combination] > 0, $sformatf(
+          "combination %0d: the sweep lands every error in one cycle at least once",
+          combination));
+  end
+  host_gap_max = 2;
+  engine_ready_pct = 80;
+  dram_ready_pct = 80;
+  dram_delay_max = 10;
+endtask
+
+// Adds what the random graphs lack: all five job queues full behind engines that refuse for
+// 150 cycles, then drained under four ready patterns while the ring keeps dispatching into
+// them. With one ring, every engine must take its jobs in ring order.
+task automatic test_engine_queues();
+  localparam int unsigned ROUNDS = 4;
+  localparam int unsigned REFUSED_CYCLES = 150;
+  localparam int unsigned JOBS = 50;
+  $display("test_engine_queues");
+  reset_all();
+  dram_ready_pct = 100;
+  dram_delay_max = 3;
+  ring_setup(0, 6);
+  engine_order_check_on = 1;
+  job_hold_check_on = 1;
+  for (int round = 0; round < ROUNDS; round++) begin
+    logic [3:0] opcodes[$];
+    logic [31:0] head;
+    int unsigned first;
+    first = tail_model[0];
+    for (int e = 0; e < ENGINES; e++) engine_hold[e] = 1;
+
+    // Two jobs per engine in random order, then runs of one engine of 1 to 6 jobs
+    opcodes.delete();
+    for (int e = 0; e < ENGINES; e++) begin
+      opcodes.push_back(4'(OP_LOAD + e));
+      opcodes.push_back(4'(OP_LOAD + e));
+    end
+    opcodes.shuffle();
+    while (opcodes.size() < JOBS) begin
+      logic [3:0] opcode;
+      opcode = 4'($urandom_range(OP_VECTOR, OP_LOAD));
+      repeat ($urandom_range(6, 1)) if (opcodes.size() < JOBS) opcodes.push_back(opcode);
+    end
+    foreach (opcodes[i]) begin
+      int unsigned seq;
+      seq = post_desc(0, job(opcodes[i], $urandom_range(6, 0)));
+      engine_order[engine_of(opcodes[i])].push_back(key(0, seq));
+    end
+    doorbell(0);
+    ticks(REFUSED_CYCLES);
+
+    // Two jobs dispatched per engine and the first of each offered
+    read_reg(reg_ring(0, R_HEAD), head);
+    check(head[15:0] == 16'(first + 2 * ENGINES), $sformatf(
+          "round %0d: RING_HEAD %0d with every engine refusing, expected %0d", round, head[15:0],
+          first + 2 * ENGINES));
+    @(negedge clk);
+    for (int e = 0; e < ENGINES; e++) begin
+      tb_body_t body;
+      body = job_bus[e].desc.body;
+      check(job_valid[e] && key(body.ring, body.seq) == engine_order[e][0], $sformatf(
+            "round %0d: engine %0d offers seq %0d, expected seq %0d", round, e, body.seq,
+            engine_order[e][0] & 24'hFF_FFFF));
+    end
+    tick();
+
+    case (round)
+      // One engine at a time, always ready
+      0: begin
+        engine_ready_pct = 100;
+        for (int e = ENGINES - 1; e >= 0; e--) begin
+          after_edge(16);
+          engine_hold[e] = 0;
+        end
+      end
+      // All at once, always ready
+      1: begin
+        engine_ready_pct = 100;
+        after_edge(0);
+        for (int e = 0; e < ENGINES; e++) engine_hold[e] = 0;
+      end
+      // All at once, each ready in a third of the cycles
+      2: begin
+        engine_ready_pct = 33;
+        after_edge(0);
+        for (int e = 0; e < ENGINES; e++) engine_hold[e] = 0;
+      end
+      // Refusals in runs: each engine changes between held and ready with a chance of 1 in 8
+      default: begin
+        engine_ready_pct = 100;
+        for (int c = 0; c < 600; c++) begin
+          after_edge(0);
+          for (int e = 0; e < ENGINES; e++) begin
+            if ($urandom_range(7) == 0) engine_hold[e] = !engine_hold[e];
+          end
+        end
+        for (int e = 0; e < ENGINES; e++) engine_hold[e] = 0;
+      end
+    endcase
+    wait_records(expected_records);
+    cq_drain(0);
+  end
+
+  for (int e = 0; e < ENGINES; e++) begin
+    check(engine_order[e].size() == 0, $sformatf("engine %0d left %0d jobs untaken", e,
+                                                 engine_order[e].size()));
+  end
+  foreach (posted[k]) begin
+    check(done_cycle.exists(k) && record_cycle.exists(k) && record_cycle[k] > done_cycle[k],
+          $sformatf("seq %0d record after its engine reported it done", k & 24'hFF_FFFF));
+  end
+  all_records_check();
+  engine_order_check_on = 0;
+  job_hold_check_on = 0;
+  engine_ready_pct = 80;
+  dram_ready_pct = 80;
+  dram_delay_max = 10;
+endtask
+
 task automatic run_tests();
   // First, while the slots still hold their power-up state
   test_abort_unread_reset(1);
@@ -1791,6 +2472,7 @@ task automatic run_tests();
   test_sem_race_limits();
   test_sem_strobes();
   test_sem_write_timing();
+  test_sem_answer_hold();
   test_alloc_bypass();
   test_duplicates();
   test_fence();
@@ -1798,11 +2480,13 @@ task automatic run_tests();
   test_two_ring_errors();
   test_stranded_consumer();
   test_second_error();
+  test_fail_and_resume();
   test_fetch_error();
   test_fetch_error_irq();
   test_abort_stale_slot();
   test_cq_full();
   test_cq_error();
+  test_engine_queues();
   test_pwr();
   test_stop_fetch();
   test_ring_carry();
