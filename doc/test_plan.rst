@@ -65,7 +65,14 @@ Levels
        4 MiB boundaries and completion queues across 512 KiB boundaries, where the slot offset
        carries into the upper base bits, through changes of base and size
        (``test_ring_carry`` and ``test_cq_carry``), with every descriptor read address checked
-       against the ring model.
+       against the ring model. A semaphore write refused in the cycle of a dispatch, and
+       accepted ones, with BREADY held for 32 cycles while completions and later waiters move
+       the count (``test_sem_answer_hold``). Resume writes swept across a head failure on a
+       running ring and across a job error and a record write error on a halted one, and two
+       or three of these errors landing on one ring in one cycle (``test_fail_and_resume``).
+       All five engine job queues held full for 150 cycles and drained under four ready
+       patterns, with every engine's jobs checked in ring order and every refused job held
+       on its port (``test_engine_queues``).
    * - ``dma``
      - The bench's byte model of LOAD and STORE
      - Full-rate contiguous moves, 4-D strides, unaligned rows, transposes of 1, 2 and 4-byte
