@@ -1112,6 +1112,10 @@ The table lists every place where two requests can meet on one resource.
    * - Host resume and a new error of the ring
      - The error wins if it has incremented the count before the resume is checked, and the
        resume is refused.
+   * - Several errors of one ring in one cycle (a completion record's write error, a job
+       completing with an error, a head failure)
+     - Each counts, and ``RING_ERROR`` records the record's write error if there is one, else
+       the job's error, else the head failure.
    * - Doorbell write and a Q-Channel request
      - The register port closes to new transfers first, transfers part-way finish, and idle is
        judged a cycle later, so the doorbell counts.

@@ -212,12 +212,6 @@ Weaknesses found by review and analysis
 
    * - Area
      - Weakness
-   * - Errors on one ring in one cycle
-     - The interface specification ("Errors, halt, resume and abort") does not say what
-       ``RING_ERROR`` holds when a record write error, a job error and a head failure land on
-       one ring in the same cycle. ``test_fail_and_resume`` in the ``cmd`` bench expects them
-       to rank in that order, so the record write error shows whenever it is among them. The
-       rule belongs in the specification's ordering table.
    * - DMA transposes of short rows
      - A transposed job reaches half of the AXI data rate only when it fills its tiles: LOAD
        rows of at least four AXI words, STORE jobs of at least 4E rows, and a scratchpad side
