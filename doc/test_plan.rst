@@ -39,7 +39,9 @@ Levels
      - Shared FIFO, FIFO with lap flags, FIFO with a head register, register slice, ready slice
        and RAM wrapper shapes, with backpressure and reset. The ``lap_fifo`` bench is the
        ``fifo`` bench on the FIFO with lap flags, at the depths 1, 2, 5, 8 and 64 (the tag
-       count of cmd's free tag list). The ``ready_slice`` bench checks in every cycle
+       count of cmd's free tag list). Both offer a push and a pop through every reset and check
+       that nothing is taken in the cycle it is released, and both drain every depth at the end
+       and fail if a word is left. The ``ready_slice`` bench checks in every cycle
        that a word offered while the slice holds nothing leaves in the same cycle, and offers
        a word through reset and in the cycle it is released. The ``head_fifo`` bench checks
        the ready, valid and level of the port against its model in every cycle, offers a push

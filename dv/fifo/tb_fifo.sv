@@ -7,17 +7,21 @@ module tb_fifo;
   localparam int unsigned TRAFFIC_CYCLES = 20000;
   localparam int unsigned WATCHDOG_CYCLES = 40000;
   localparam int unsigned PHASE_CYCLES = 300;
+  localparam int unsigned DRAIN_CYCLES = 200;
 
   logic clk;
   logic rst_n;
   logic draining;
   int unsigned seed;
+  int unsigned resets;
   int unsigned cycle;
   int unsigned checks;
   int unsigned errors;
   int unsigned pushes[CONFIGS];
   int unsigned pops[CONFIGS];
   int unsigned held[CONFIGS];
+  int unsigned release_offers[CONFIGS];
+  int unsigned words_left[CONFIGS];
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -51,6 +55,7 @@ module tb_fifo;
     logic [WIDTH-1:0] pop_data;
     logic [$clog2(DEPTH+1)-1:0] level;
     logic [WIDTH-1:0] model[$];
+    logic settled;
     int unsigned push_bias;
     int unsigned pop_bias;
 
@@ -69,15 +74,20 @@ module tb_fifo;
         .level     (level)
     );
 
+    // A push and a pop are offered throughout reset, so that both meet the release cycle.
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         model.delete();
-        push_valid <= 1'b0;
-        push_data  <= '0;
-        pop_ready  <= 1'b0;
-        push_bias  <= 50;
-        pop_bias   <= 50;
+        words_left[g] = 0;
+        settled <= 1'b0;
+        push_valid <= 1'b1;
+        push_data <= WIDTH'($urandom);
+        pop_ready <= 1'b1;
+        push_bias <= 50;
+        pop_bias <= 50;
       end else begin
+        settled <= 1'b1;
+
         // Compare with the model
         checks++;
         if (int'(level) != model.size()) begin
@@ -86,8 +96,14 @@ module tb_fifo;
         if (pop_valid != (model.size() != 0)) begin
           fail($sformatf("depth %0d: pop_valid %0b with %0d held", DEPTH, pop_valid, model.size()));
         end
-        if (model.size() == DEPTH && push_ready) begin
-          fail($sformatf("depth %0d: push_ready while full", DEPTH));
+        if (push_ready != (settled && model.size() < DEPTH)) begin
+          fail($sformatf(
+               "depth %0d: push_ready %0b with %0d held, %s",
+               DEPTH,
+               push_ready,
+               model.size(),
+               settled ? "settled" : "in the release cycle"
+               ));
         end
         if (pop_valid && model.size() != 0) begin
           checks++;
@@ -108,6 +124,10 @@ module tb_fifo;
         if (push_valid && !push_ready && model.size() == DEPTH) begin
           held[g]++;
         end
+        if (push_valid && pop_ready && !settled) begin
+          release_offers[g]++;
+        end
+        words_left[g] = model.size();
 
         // Next stimulus, holding an offered push until it is taken
         if (cycle % PHASE_CYCLES == 0) begin
@@ -126,23 +146,22 @@ module tb_fifo;
     always @(posedge clk) begin
       if (!rst_n) begin
         checks++;
-        if (push_ready || pop_valid) begin
-          fail($sformatf("depth %0d: handshake active in reset", DEPTH));
+        if (push_ready || pop_valid || level != '0) begin
+          fail($sformatf("depth %0d: handshake active or level %0d in reset", DEPTH, level));
         end
       end
     end
   end
 
   function automatic bit all_empty();
-    bit empty = 1'b1;
-    if (g_config[0].model.size() != 0) empty = 1'b0;
-    if (g_config[1].model.size() != 0) empty = 1'b0;
-    if (g_config[2].model.size() != 0) empty = 1'b0;
-    if (g_config[3].model.size() != 0) empty = 1'b0;
-    return empty;
+    for (int g = 0; g < CONFIGS; g++) begin
+      if (words_left[g] != 0) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   task automatic apply_reset(int unsigned cycles);
+    resets++;
     #1 rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
     @(negedge clk);
@@ -157,6 +176,7 @@ module tb_fifo;
     cycle = 0;
     checks = 0;
     errors = 0;
+    resets = 0;
     draining = 1'b0;
 
     // The design starts from random state, so reset must arrive as an edge.
@@ -171,7 +191,7 @@ module tb_fifo;
     // Drain
     draining = 1'b1;
     repeat (2) @(posedge clk);
-    while (!all_empty()) @(posedge clk);
+    for (int c = 0; c < DRAIN_CYCLES && !all_empty(); c++) @(posedge clk);
     repeat (2) @(posedge clk);
 
     for (int g = 0; g < CONFIGS; g++) begin
@@ -180,6 +200,20 @@ module tb_fifo;
         fail($sformatf(
              "config %0d: %0d pushes, %0d pops, %0d full refusals", g, pushes[g], pops[g], held[g]
              ));
+      end
+      checks++;
+      if (release_offers[g] != resets) begin
+        fail($sformatf(
+             "config %0d: push and pop offered in %0d of %0d release cycles",
+             g,
+             release_offers[g],
+             resets
+             ));
+      end
+      checks++;
+      if (words_left[g] != 0) begin
+        fail($sformatf(
+             "config %0d: %0d words left after %0d drain cycles", g, words_left[g], DRAIN_CYCLES));
       end
     end
 
