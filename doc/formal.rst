@@ -242,8 +242,9 @@ yices it takes 47 s beside the other tasks.
      - unbounded (k-induction, 2)
      - 4 (1)
      - proved
-   * - ``formal_tag_free_at_alloc``, ``formal_done_tag_in_flight``, with the free list, tag
-       partition and engine tag lemmas, four tags
+   * - ``formal_tag_free_at_alloc``, ``formal_done_tag_in_flight``,
+       ``tag_offered_while_free``, with the free list, tag partition and engine tag lemmas,
+       four tags
      - cmd
      - ``cmd_tags`` ``prove``
      - smtbmc yices
@@ -407,8 +408,13 @@ the logic proved is the product's logic with a smaller count. At 64 tags the sam
 did not finish within five minutes, and a bounded check could not have helped, because a tag
 is first reused after 64 allocations. With four tags the cover task shows a tag coming round
 the free list and completing again in step 8. Both properties run at 64 tags in every
-simulation. Nothing is dispatched before its semaphores: that is
-``formal_dispatch_waits_met`` of ``cmd_order``, proved with the 64 tags of the product.
+simulation. ``tag_offered_while_free`` says that dispatch is offered a tag whenever one of the
+tags is not in flight, so a full free list cannot stall dispatch. The completion checker
+asserts the same at 64 tags in every simulation, on the unit clock. The FIFO checker bound to
+the free list cannot catch this, because it runs on the list's gated clock, which stays closed
+while the full list is neither pushed nor popped. Nothing is dispatched before its
+semaphores: that is ``formal_dispatch_waits_met`` of ``cmd_order``, proved with the 64 tags of
+the product.
 Every count's hardware update is recomputed in the semaphore checker from the waits of the
 taken ring, named by index, and the applied increments (``formal_hardware_update``), and a
 completion's overflow from the count at the start of the cycle and the staged increment

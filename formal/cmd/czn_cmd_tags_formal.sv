@@ -279,6 +279,8 @@ module czn_cmd_tags_formal
       assert (tags_partitioned);
       lemma_held_tags :
       assert (held_tags_distinct);
+      tag_offered_while_free :
+      assert (cpl_dispatch_tag_valid || (in_flight[TAG_COUNT-1:0] == '1));
     end
   end
 

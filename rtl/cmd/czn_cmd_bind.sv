@@ -45,10 +45,13 @@ bind czn_cmd_dispatch czn_cmd_dispatch_chk u_dispatch_chk (
     .seq(seq)
 );
 
-bind czn_cmd_cpl czn_cmd_cpl_chk u_cpl_chk (
+bind czn_cmd_cpl czn_cmd_cpl_chk #(
+    .TAG_COUNT(TAG_COUNT)
+) u_cpl_chk (
     .clk(clk),
     .rst_n(rst_n),
     .dispatch_cpl_alloc_valid(dispatch_cpl_alloc_valid),
+    .cpl_dispatch_tag_valid(cpl_dispatch_tag_valid),
     .cpl_dispatch_tag(cpl_dispatch_tag),
     .engine_cmd_done_valid(engine_cmd_done_valid),
     .cmd_engine_done_ready(cmd_engine_done_ready),

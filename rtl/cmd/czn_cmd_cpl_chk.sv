@@ -1,12 +1,15 @@
-// Completion checks: one completion a cycle, known tags, ordered responses, stable records,
-// clock gates open for every write
+// Completion checks: one completion a cycle, known tags, a tag offered while one is free,
+// ordered responses, stable records, clock gates open for every write
 module czn_cmd_cpl_chk
   import czn_pkg::*;
   import czn_cmd_pkg::*;
-(
+#(
+    parameter int unsigned TAG_COUNT = TAGS
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      dispatch_cpl_alloc_valid,
+    input logic                      cpl_dispatch_tag_valid,
     input job_tag_t                  cpl_dispatch_tag,
     input logic        [ENGINES-1:0] engine_cmd_done_valid,
     input logic        [ENGINES-1:0] cmd_engine_done_ready,
@@ -44,6 +47,7 @@ module czn_cmd_cpl_chk
   logic [TAGS-1:0] freed;
   logic done_tags_known;
   logic tag_free;
+  logic tag_offered;
   logic records_safe;
   logic response_ordered;
   logic record_held_q;
@@ -57,6 +61,7 @@ module czn_cmd_cpl_chk
   assign taken = {imm_pop_valid && imm_pop_ready, engine_cmd_done_valid & cmd_engine_done_ready};
   assign one_completion = ((taken & (taken - 1'b1)) == '0);
   assign tag_free = !dispatch_cpl_alloc_valid || !in_flight_q[cpl_dispatch_tag];
+  assign tag_offered = cpl_dispatch_tag_valid || (in_flight_q[TAG_COUNT-1:0] == '1);
   assign records_safe = !issue_fire || record_push_ready;
   assign response_ordered = !(dma_cmd_wr_rsp_valid && dma_cmd_wr_rsp_ready) ||
       (wr_rsp_ring == waiting_ring);
@@ -180,6 +185,12 @@ module czn_cmd_cpl_chk
   tag_free_at_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) tag_free)
   else $error("tag %0d allocated while in flight", cpl_dispatch_tag);
+
+  // The free list runs on its own gated clock, so its checker never sees a full list that
+  // nothing pushes or pops. This check runs on the unit clock instead.
+  tag_offered_while_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_offered)
+  else $error("no tag offered while a tag is free");
 
   done_tag_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) done_tags_known)
