@@ -62,11 +62,11 @@ module czn_fifo_chk #(
   // Occupancy
   a_level_bound :
   assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(level) <= FULL_COUNT)
-  else $error("czn_fifo: level %0d above depth %0d", level, DEPTH);
+  else $error("czn_fifo: level %0d above depth %0d", $sampled(level), DEPTH);
 
   a_level_tracks :
   assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(level) == shadow_count_q)
-  else $error("czn_fifo: level %0d, expected %0d", level, shadow_count_q);
+  else $error("czn_fifo: level %0d, expected %0d", $sampled(level), $sampled(shadow_count_q));
 
   a_full_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(level) == FULL_COUNT |-> !push_ready)
