@@ -3279,3 +3279,251 @@ it. A zero sum takes the same constants as before: block exponent -1024, all thr
 terms for a zero sum assigns both on every path, so it holds no latch (by reading, since elab was
 not run). No mutant row or coverage exclusion points into the changed file, and no checker
 assertion reads the module's operand.
+
+FIFO fill state
+---------------
+
+cmd's free tag list (``u_free_tags`` in ``czn_cmd_cpl``) is now a ``czn_lap_fifo`` instead of a
+``czn_fifo``. The new module has the ports and the cycle behaviour of ``czn_fifo``, but keeps no
+level counter. Each pointer has a lap flag that toggles when the pointer wraps from the last
+slot to 0. The queue is empty when the pointers are equal and the laps agree, and full when the
+pointers are equal and the laps differ. The ``level`` output is the write pointer minus the read
+pointer, plus the depth while the laps differ, all taken from flops. A push or pop therefore only
+enables its own pointer and lap flop. For example, at a depth of 5 with the write pointer at 1,
+the read pointer at 3 and the laps differing, the level is 1 - 3 + 5 = 3 (slots 3, 4 and 0).
+The aim is timing. The pop of the free list is the dispatch decision, and synthesis had shared
+the counter's increment and decrement into one adder whose input that pop selected. The list
+starts empty and is never preloaded, because the first 64 tags come from the fresh-tag counter. Its ``push_ready`` and ``level`` are left open in cmd,
+and it runs on its own clock gate, which opens on a push, a pop and before ``cmd_live`` is set.
+``czn_fifo`` keeps its counter and serves every other queue.
+
+A reviewer who had no part in the change read the commits that added the module and took it out
+of ``czn_fifo`` again, the whole of ``czn_lap_fifo`` and ``czn_fifo``, ``czn_fifo_chk`` and its
+bind, the ``lap_fifo`` bench, the free list in ``czn_cmd_cpl`` (fresh-tag counter, push from the
+grant, pop from the dispatch, clock gate), ``czn_cmd_cpl_chk``, the tags harness
+``czn_cmd_tags_formal`` with the internal state that its lemmas read (``write_ptr_q``,
+``read_ptr_q``, ``accept_q``, ``storage_q`` and ``level``) and the response proof of the mutant
+table, and worked the cases below through the RTL cycle by cycle. On the current RTL, ``make
+test-lap_fifo`` (three seeds), ``make test-cmd`` (eight seeds), ``make formal-cmd_tags`` (both
+tasks), ``make formal-cmd_cpl_response`` and ``make lint`` (both builds) passed. Synthesis,
+layout, elab, coverage, ``make mutants``, the ``fifo`` bench, the other cmd proofs, the
+top-level cases, ``make test-release`` and the energy runs were not run. Whether the change
+closes the timing it aims at is therefore not known from this review.
+
+The module was also proved equal to ``czn_fifo`` outside the repository, and the files are not
+kept in it. A SymbiYosys miter set both modules side by side with one clock, a free reset that
+is asserted in the first step, and free ``push_valid``, ``push_data`` and ``pop_ready``. It
+asserts equal ``push_ready``, ``pop_valid`` and ``level`` in every step, and equal ``pop_data``
+whenever ``pop_valid`` is high. The induction lemmas are asserted as well: equal accept flags and
+pointers, both pointers below the depth, a level of at most the depth, the write pointer at the
+read pointer plus the level modulo the depth, laps that differ exactly when the write pointer is
+below the read pointer or equal to it at full, and equal storage in every slot that holds a word.
+At a width of 3 bits the results are these (wall-clock times of the whole run):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - Proof with the lemmas, depths 1 to 9, 16, 17, 33, 63, 64 and 65
+     - Proved by k-induction at an induction depth of 1 at every depth. Each run up to depth 17
+       took at most 1.2 s, depth 33 took 2.8 s, 63 took 16.1 s, 64 took 10.9 s and 65 took
+       20.3 s.
+   * - The same without the lemmas, depths 2, 3, 4, 5 and 8, 12 steps
+     - No proof. The induction fails on ``pop_data`` from a state in which slots that hold a
+       word disagree, which no reset reaches.
+   * - Bounded check of the port assertions alone, 2 x depth + 8 steps
+     - Passed at depths 1 to 9 (at most 42.3 s) and at depth 16 (40 steps, 238.3 s). At depth 17
+       (42 steps) it gave no answer in 1,100 s and was stopped, so it is not a pass.
+   * - Covers at depths 1 to 5, 8 and 9, 2 x depth + 6 steps
+     - All reached: a push refused at full, a pop at full, empty again after full, a wrap of
+       either pointer, a push beside the pop of the only word, a push beside a pop while the
+       laps differ and a reset while a word is held. The two covers of a push beside a pop are
+       left out at depth 1, where a queue of one word can never do both.
+
+Every output of the module comes from flops, with no path from an input, so the result also holds
+under cmd's clock gate, which only removes edges that both modules would see.
+
+Eight faults were planted on copies of ``czn_lap_fifo.sv``. They are deliberate test bugs, never
+applied to the product. Each copy ran the miter (the bounded port check at depths 1 to 9 and the
+proof with the lemmas at all fifteen depths), ``make test-lap_fifo``, ``make test-cmd``, ``make
+formal-cmd_tags`` and ``make formal-cmd_cpl_response``. Every copy built, and no run ended at a
+wall-clock time-out. The watchdogs named below count cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Fault on a copy
+     - Killed by
+     - Survives
+   * - The level leaves out the depth while the laps differ
+     - The miter, on ``level`` in step depth + 2 at depths 1 to 9. All three ``lap_fifo`` seeds
+       at every depth, in the bench and on ``a_level_tracks``. All eight ``cmd`` seeds, but only
+       on ``a_level_bound`` and ``a_level_tracks`` of the checker on ``u_free_tags``, because
+       nothing in cmd reads the level and the bench's own checks pass. ``formal-cmd_tags``, whose
+       induction no longer closes (``formal_tag_free_at_alloc``), since its free list lemma
+       reads the level.
+     - ``formal-cmd_cpl_response``.
+   * - ``pop_valid`` is low while full (``!same_slot``)
+     - The miter, on ``pop_valid`` in step depth + 2 at depths 1 to 9. All three ``lap_fifo``
+       seeds (the bench, ``a_fall_through`` and the watchdog in the drain). All eight ``cmd``
+       seeds, on the bench's record counts (first between cycles 30,132 and 31,046) and its
+       watchdog. No
+       assertion fires in cmd (U3).
+     - ``formal-cmd_tags`` (U3) and ``formal-cmd_cpl_response``.
+   * - The write pointer wraps only by overflow (``write_ptr_q + 1'b1``)
+     - The miter at depths 1, 3, 5, 6, 7 and 9, on ``level`` in step depth + 2. All three
+       ``lap_fifo`` seeds, at depths 1 and 5 only.
+     - The miter proves the copy equal at depths 2, 4, 8, 16 and 64, so it is equal in the
+       product. All ``cmd`` seeds and both proofs, which run only power-of-two depths (64 and 4).
+   * - ``FULL_LEVEL`` cut to the pointer width (``LEVEL_W'(PTR_W'(DEPTH))``)
+     - The miter at depths 2, 4 and 8, on ``level`` in step depth + 2. All three ``lap_fifo``
+       seeds at depths 2, 8 and 64. All eight ``cmd`` seeds, on the checker alone as in the
+       first row. ``formal-cmd_tags``, as in the first row.
+     - The miter proves the copy equal at depths 1, 3, 5, 6, 7, 9, 17, 33, 63 and 65.
+       ``formal-cmd_cpl_response``.
+   * - ``push_ready`` without ``accept_q``
+     - The miter, on ``push_ready`` in step 0 at every depth. All three ``lap_fifo`` seeds (the
+       bench's check in reset and ``a_quiet_in_reset``). All eight ``cmd`` seeds, on
+       ``a_quiet_in_reset`` of ``u_free_tags`` alone.
+     - ``formal-cmd_tags`` and ``formal-cmd_cpl_response``. By reading, cmd never pushes the
+       list in reset or in the cycle it is released.
+   * - The push fires without ``accept_q`` (``push_valid && !(same_slot && lapped)``)
+     - The miter alone, in step 2 at every depth from 1 to 9 (U1). Since the fix of U1, all
+       three ``lap_fifo`` seeds too.
+     - All eight ``cmd`` seeds and both proofs.
+   * - The read lap toggles when the write pointer is at the last slot
+     - The miter at depths 2 to 9, on ``level`` in step depth + 2. All three ``lap_fifo`` seeds
+       at depths 2, 5, 8 and 64. All eight ``cmd`` seeds (``a_level_bound`` of ``u_free_tags``,
+       then the watchdog, and the record counts on seeds 3 and 7). ``formal-cmd_tags``, whose
+       induction breaks ``lemma_free_list``.
+     - Depth 1, where both pointers stay on the last slot and the miter proves the copy equal.
+       ``formal-cmd_cpl_response``.
+   * - The write pointer wraps at or past the last slot (``>=``)
+     - Nothing. The miter proves the copy equal at all fifteen depths.
+     - Everything, as it should, since the copy is equivalent.
+
+``formal-cmd_cpl_response`` kills none of the faults. It reads the new file, but its one
+assertion is that every write response is taken, which the free list does not reach. Three of
+the seven real faults are seen in cmd only through the bound FIFO checker, because cmd leaves the
+list's ``level`` and ``push_ready`` open, and a wrong level or an early ready changes nothing that
+cmd does. Two are not seen in cmd at all. One of them is equal to the product at 64 tags, and the
+other needs a push in the cycle after a reset, which cmd never makes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A push offered in the cycle a reset is released. At depth 2 the reset is asserted in
+       step 0, and in step 1 ``push_valid`` is high with ``push_data`` 0 and ``pop_ready`` low.
+       ``push_ready`` is low in step 1, and in step 2 the queue must still be empty (level 0,
+       ``pop_valid`` low). The copy whose push fires without ``accept_q`` stores the refused
+       word and shows level 1 with ``pop_valid`` high. It passes all three ``lap_fifo`` seeds,
+       because the bench's stimulus process holds ``push_valid`` low through the reset and the
+       cycle after it, so a push is first offered once ``accept_q`` is set. The requirements
+       ask for an access in the first cycle after each reset. The ``fifo`` bench has the same
+       stimulus code (by reading). The RTL under review is right (the miter).
+     - medium
+     - Fixed in the benches. The ``lap_fifo`` and ``fifo`` benches offer a push and a pop
+       throughout every reset, so both meet the release cycle, and expect ``push_ready`` high
+       exactly when the queue has settled and is not full. A refused word shows up in the next
+       cycle, where the level and ``pop_valid`` are compared with the model, and every depth
+       must see the offer in every release cycle. The ``head_fifo`` bench already did this and
+       is unchanged. On a copy, the push that fires without ``accept_q`` now fails all three
+       ``lap_fifo`` seeds at time 45 (level 1 while the model is empty), and the same fault on a
+       copy of ``czn_fifo`` fails all three ``fifo`` seeds. It still passes ``make test-cmd``
+       and ``make formal-cmd_tags``, because cmd never pushes the list in the release cycle.
+     - ``lap_fifo`` and ``fifo`` benches, release cycle checks (``make test-lap_fifo``,
+       ``make test-fifo``).
+   * - U2
+     - The bench's drain waits for ``all_empty()``, which tests configurations 0 to 3 only, so
+       it ends once the queues of depths 1, 2, 5 and 8 are empty. On a copy of the bench that
+       printed each model's size at the end, the depth-64 queue still held 0, 55 and 41 words
+       on seeds 1, 2 and 3. Those words are never popped or compared, and nothing checks that
+       every model is empty at the end.
+     - low
+     - Fixed in the bench. ``all_empty()`` tests every configuration, the drain waits for at
+       most 200 cycles, and the run fails for any depth that still holds a word after it. The
+       depth-64 queue held 0, 10 and 64 words at the start of the drain on seeds 1, 2 and 3,
+       and every word was popped and compared. The change exposed no fault in the bench or the
+       RTL. On a copy of the bench that stops popping the depth-64 queue in the drain, seeds 2
+       and 3 fail with 9 and 64 words left, and seed 1, whose queue was already empty, passes.
+     - ``lap_fifo`` bench, drain check of every depth (``make test-lap_fifo``). The ``fifo``
+       bench runs the same drain.
+   * - U3
+     - Nothing checks that the free list offers a tag while one is free. With the tags
+       harness's four tags, once all four have been dispatched, completed and returned, the
+       fresh-tag counter is spent and the list is full. Dispatch must then be offered the
+       oldest returned tag. The copy whose ``pop_valid`` is low while full offers none, and
+       cmd hangs. ``make formal-cmd_tags`` passes on it. In the cmd bench no assertion fires,
+       because ``czn_fifo_chk`` runs on the list's gated clock, which stays closed while
+       nothing is pushed or popped, so it never samples the full state. The bench sees only
+       missing records and its watchdog. As a probe on a copy of the harness, the assertion
+       that a tag is offered whenever one of the ``TAG_COUNT`` tags is not in flight proved on
+       the product in the ``prove`` task, and a 16-step bounded run of the faulty copy failed
+       it in step 6.
+     - low
+     - Fixed in the checks. ``tag_offered_while_free`` (``cpl_dispatch_tag_valid`` unless all
+       ``TAG_COUNT`` tags are in flight) is asserted in the tags harness and, as concurrent SVA
+       on the unit clock, in ``czn_cmd_cpl_chk``, which now takes ``TAG_COUNT`` from its bind.
+       The ``prove`` task proves it on the product by k-induction at depth 1. On the copy whose
+       ``pop_valid`` is low while full, the ``prove`` task fails on it in the induction step, a
+       16-step bounded run of the harness fails it in step 6, and all eight ``cmd`` seeds fail
+       on the checker's assertion before any other error.
+     - ``tag_offered_while_free`` (``make formal-cmd_tags``, ``prove`` task, and ``make
+       test-cmd``, eight seeds).
+   * - U4
+     - ``czn_fifo_chk`` prints values from after the edge, not the sampled ones that failed.
+       On the copy without the lap term, ``a_level_tracks`` reported "czn_fifo: level 0,
+       expected 0" (``lap_fifo`` seed 1, depth 1, time 55), and on the read lap copy
+       ``a_level_bound`` reported "level 62 above depth 64" (``cmd`` seed 1). Both messages
+       contradict the failure they report.
+     - low
+     - Fixed in the checker. The messages of ``a_level_bound`` and ``a_level_tracks`` print
+       ``$sampled`` values, and the checks are unchanged. On the copy without the lap term,
+       ``lap_fifo`` seed 1 now reports "level 0, expected 1" at depth 1 and time 55. On the
+       read lap copy, seed 2 reports "level 3 above depth 2".
+     - ``czn_fifo_chk`` messages, read in ``make test-lap_fifo`` runs of both copies. No test
+       checks the message text.
+   * - U5
+     - The known issues list "Review of the FIFO with lap flags" as missing, and say that the
+       whole CI run passes on the module. The first no longer holds once this section is
+       merged, and this review did not run CI.
+     - low
+     - Fixed. The row is dropped with this section.
+     - None needed.
+
+Checked without a fault: an empty queue, in which ``pop_valid`` is low, a push and a pop offered
+together fire only the push, and the word appears at the port in the next cycle, as in
+``czn_fifo``. A full queue, in which ``push_ready`` is low, so a pop beside an offered push
+frees a slot that is refilled one cycle later at the earliest. A push beside the pop of the only
+word, which writes the slot at the write pointer and reads the one behind it, so both pointers
+move, each lap toggles only on its own wrap, and the level stays 1. At depth 3 with the write
+pointer at 0, the read pointer at 2 and the laps differing, for example, the push goes to slot 0,
+the pop reads slot 2, the read pointer wraps to 0, the laps agree again and the level is 1 - 0 =
+1. A wrap at depths that are not a power of two (5 has 3-bit pointers and a 3-bit level, and the
+codes 5 to 7 are never reached from reset) and at powers of two (8 has a 4-bit level, and 64 a
+7-bit one, with ``FULL_LEVEL`` 64). The level is formed modulo 2 to the power ``LEVEL_W``, and
+its true value lies between 0 and the depth, which always fits, so the result is exact at every
+depth, 3, 7 and 63 included, where level and pointers have the same width. Depth 1, where both
+pointers stay at 0, the laps alone tell empty from full and a push never meets a pop. A reset in
+mid-traffic, which clears the pointers, the laps and ``accept_q`` but no storage, and its release
+cycle, in which the push is still refused. In cmd the list's gate opens while ``cmd_live`` is
+low, so ``accept_q`` rises in the first cycle after reset, and by reading, no push reaches the
+list before ``cmd_live`` is set, because engine reports are masked until then and the direct
+completion queue is empty. The list never overflows with ``push_ready`` open, because it holds
+only returned tags, and the tags proof counts a push as done only when ``push_ready`` is high.
+The harness's lemmas read only state that the new module still has, and the lap flags through
+``level``. By reading, the pop reaches only the enables of ``read_ptr_q`` and ``read_lap_q``
+(and the gate enable, as before), and ``push_ready`` and ``pop_valid`` are a pointer compare
+and the lap flags, so no adder follows the pop. The subtract and add of ``level`` feed only the
+checker and the tags harness in cmd, neither of which is synthesized. No mutant row or coverage
+exclusion points into ``czn_lap_fifo.sv``.

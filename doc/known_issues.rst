@@ -86,10 +86,6 @@ Failing tests and missed targets
        identical RTL can differ by up to some 190 ps on one path (Implementation results,
        "Whole builds"). A change elsewhere in the block can make a build miss again. The block
        has not been laid out whole.
-   * - Review of the FIFO with lap flags
-     - ``czn_lap_fifo`` (cmd's free tag list) has no finished design review in the design review
-       document. Its ``lap_fifo`` bench (depths 1, 2, 5, 8 and 64, with the FIFO checker bound),
-       the ``cmd`` bench, the cmd proofs and the whole CI run pass on it.
    * - ``make coverage``
      - Passes with every cover point reached, at 99.8% of lines and 99.8% of branches
        (Implementation results, "Tests and coverage"). The scratchpad's full wait of 21
