@@ -208,6 +208,16 @@ Weaknesses found by review and analysis
 
    * - Area
      - Weakness
+   * - Proof tasks run side by side
+     - The tasks of one proof configuration share the status database of the proof tool. One
+       run of ``make -j2 formal-cmd_tags`` stopped with a disk I/O error of that database, and
+       the same run one task at a time passed. The task rule does not keep the tasks of one
+       configuration apart, so a parallel ``make formal`` can fail this way without a fault.
+   * - Checker messages
+     - The FIFO checker prints the sampled values that failed. Some 66 ``$error`` messages with
+       values in 14 other checkers were not checked for the same slip, so the values they print
+       may be those after the clock edge rather than those that failed. The checks themselves
+       are not affected.
    * - DMA transposes of short rows
      - A transposed job reaches half of the AXI data rate only when it fills its tiles: LOAD
        rows of at least four AXI words, STORE jobs of at least 4E rows, and a scratchpad side
