@@ -213,6 +213,14 @@ Weaknesses found by review and analysis
        run of ``make -j2 formal-cmd_tags`` stopped with a disk I/O error of that database, and
        the same run one task at a time passed. The task rule does not keep the tasks of one
        configuration apart, so a parallel ``make formal`` can fail this way without a fault.
+   * - Head failures that meet at dispatch
+     - ``test_failed_heads_meet`` in the ``cmd`` bench reaches its cases at few points of its
+       sweep: on every seed, ring 1 loses to ring 0's LOAD in one run, two failed heads are
+       ready together in three and three in one. It finds them from ring 1's landing on
+       ``irq_error`` against the landing of a lone head failure, so it assumes that a head
+       failure lands a fixed number of cycles after its read on every ring. If the dispatch
+       latency changes, the cases can leave the sweep, and the test then fails its coverage
+       checks.
    * - Checker messages
      - The FIFO checker prints the sampled values that failed. Some 66 ``$error`` messages with
        values in 14 other checkers were not checked for the same slip, so the values they print

@@ -72,6 +72,10 @@ Levels
        the count (``test_sem_answer_hold``). Resume writes swept across a head failure on a
        running ring and across a job error and a record write error on a halted one, and two
        or three of these errors landing on one ring in one cycle (``test_fail_and_resume``).
+       Head failures on rings 1 to 3 whose reads are answered in consecutive cycles while
+       ring 0 is released into a LOAD, swept so that a failed head loses to the LOAD and two
+       or three failed heads are ready in one cycle, with every ring's error count, halted bit
+       and ``RING_ERROR`` checked afterwards (``test_failed_heads_meet``).
        All five engine job queues held full for 150 cycles and drained under four ready
        patterns, with every engine's jobs checked in ring order and every refused job held
        on its port (``test_engine_queues``).

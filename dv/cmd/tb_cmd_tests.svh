@@ -1538,6 +1538,7 @@ task automatic test_random(int unsigned jobs, int unsigned round, bit with_error
   end
   done_expect("done bits after the random graph");
   if (with_errors) $display("  recoveries=%0d", recoveries);
+
   ticks(4);
   @(negedge clk);
   check(with_errors || cmd_pwr_idle, "idle after the random graph");
@@ -2351,6 +2352,163 @@ task automatic test_fail_and_resume();
   dram_delay_max = 10;
 endtask
 
+// Failed heads of rings 1 to 3 (FETCH_SLVERR, INVALID opcode, FETCH_DECERR) whose reads are
+// held and then answered one per cycle, while ring 0 is released into a normal LOAD at a swept
+// cycle. In the second variant ring 0 also has a head failure (a semaphore named twice) behind
+// its LOAD. Ring 1's landing is read from irq_error, with only its error bit enabled, and
+// compared with the landing of a lone head failure, measured first on each ring, to find the
+// cycles in which ring 1 lost to ring 0 and in which rings 2 and 3 met it at the head.
+task automatic test_failed_heads_meet();
+  localparam int unsigned OFFSETS = 14;
+  localparam int unsigned RELEASE = 8;
+  longint lone_latency[RINGS];
+  status_e fail_status[RINGS];
+  axi_resp_e fail_resp[RINGS];
+  int unsigned lost_to_normal;
+  int unsigned two_met;
+  int unsigned three_met;
+  $display("test_failed_heads_meet");
+  fail_status[1] = STATUS_FETCH_SLVERR;
+  fail_status[2] = STATUS_INVALID;
+  fail_status[3] = STATUS_FETCH_DECERR;
+  fail_resp[1] = AXI_RESP_SLVERR;
+  fail_resp[2] = AXI_RESP_OKAY;
+  fail_resp[3] = AXI_RESP_DECERR;
+
+  // Lone head failure on each ring
+  for (int r = 1; r < RINGS; r++) begin
+    int unsigned seq;
+    reset_all();
+    host_gap_max = 0;
+    dram_ready_pct = 100;
+    dram_delay_max = 1;
+    ring_setup(r, 3);
+    write_ok(REG_IRQ_ENABLE, 32'h10 << r);
+    dram_rd_hold = 1;
+    seq = post_desc(r, job((fail_resp[r] == AXI_RESP_OKAY) ? 4'd0 : 4'(OP_GEMM), 1),
+                    int'(fail_status[r]));
+    if (fail_resp[r] != AXI_RESP_OKAY) fetch_inject[desc_addr(r, seq)] = fail_resp[r];
+    doorbell(r);
+    ticks(20);
+    dram_rd_hold = 0;
+    wait_records(1);
+    ticks(10);
+    check(irq_error_rise > 0 && read_cycle.exists(key(r, seq)), $sformatf(
+          "lone head failure on ring %0d landed", r));
+    lone_latency[r] = irq_error_rise - 1 - read_cycle[key(r, seq)];
+    ring_status_expect(r, 1, 0, 1, 1);
+    read_expect(reg_ring(r, R_ERROR), {8'h0, 8'(fail_status[r]), 16'(seq)}, $sformatf(
+                "RING_ERROR of the lone head failure on ring %0d", r));
+    all_records_check();
+  end
+  $display("test_failed_heads_meet: lone head failures land %0d, %0d and %0d cycles after the read",
+           lone_latency[1], lone_latency[2], lone_latency[3]);
+
+  lost_to_normal = 0;
+  two_met = 0;
+  three_met = 0;
+  for (int variant = 0; variant < 2; variant++) begin
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      int unsigned seq[RINGS];
+      int unsigned ring0_fail;
+      longint first[RINGS];
+      longint landing;
+      logic [31:0] data;
+      reset_all();
+      host_gap_max = 0;
+      dram_ready_pct = 100;
+      dram_delay_max = 1;
+      engine_ready_pct = 100;
+      for (int r = 0; r < RINGS; r++) ring_setup(r, 3);
+      write_ok(REG_IRQ_ENABLE, 32'h20);
+
+      // Ring 0 read in full and waiting
+      void'(post_desc(0, job(OP_LOAD, 5, STATUS_OK, 0, sem_use(0, 1))));
+      if (variant == 1) begin
+        ring0_fail = post_desc(0, job(OP_QUANT, 1, STATUS_OK, 0, sem_use(5, 1), sem_use(5, 1)));
+      end
+      doorbell(0);
+      ticks(30);
+      check(read_resp.exists(key(0, tail_model[0] - 1)), "ring 0 read before the hold");
+
+      // Failed heads read and held
+      dram_rd_hold = 1;
+      for (int r = 1; r < RINGS; r++) begin
+        seq[r] = post_desc(r, job((fail_resp[r] == AXI_RESP_OKAY) ? 4'd0 : 4'(OP_GEMM), 1),
+                           int'(fail_status[r]));
+        if (fail_resp[r] != AXI_RESP_OKAY) fetch_inject[desc_addr(r, seq[r])] = fail_resp[r];
+        doorbell(r);
+      end
+      ticks(20);
+      check(fetch_requests[1] == 1 && fetch_requests[2] == 1 && fetch_requests[3] == 1,
+            "failed heads read requested");
+      check(seen_records == 0, "nothing taken before the release");
+
+      fork
+        begin
+          after_edge(RELEASE);
+          dram_rd_hold = 0;
+        end
+        begin
+          ticks(offset);
+          sem_write(0, 1, AXI_RESP_OKAY, "release ring 0");
+        end
+      join
+      wait_records(expected_records);
+      ticks(20);
+
+      // Meeting cycles, in landing terms
+      for (int r = 1; r < RINGS; r++) first[r] = read_cycle[key(r, seq[r])] + lone_latency[r];
+      landing = irq_error_rise - 1;
+      check(irq_error_rise > 0 && landing >= first[1], $sformatf(
+            "variant %0d offset %0d: ring 1 landed at %0d, before its first chance at %0d",
+            variant, offset, landing, first[1]));
+      if (variant == 0 && landing > first[1]) lost_to_normal++;
+      if (landing > first[1] && first[2] >= first[1] && first[2] <= landing) begin
+        two_met++;
+        if (first[3] >= first[1] && first[3] <= landing) three_met++;
+      end
+
+      // Every failure counted once on its own ring
+      status_expect(0, 0, STATUS_OK);
+      for (int r = 1; r < RINGS; r++) begin
+        status_expect(r, seq[r], fail_status[r]);
+        ring_status_expect(r, 1, 0, 1, 1);
+        read_expect(reg_ring(r, R_ERROR), {8'h0, 8'(fail_status[r]), 16'(seq[r])}, $sformatf(
+                    "variant %0d offset %0d: RING_ERROR of ring %0d", variant, offset, r));
+        read_expect(reg_ring(r, R_HEAD), 32'd1, $sformatf("RING_HEAD of ring %0d", r));
+      end
+      if (variant == 1) begin
+        status_expect(0, ring0_fail, STATUS_INVALID);
+        ring_status_expect(0, 1, 0, 1, 1);
+        read_expect(reg_ring(0, R_ERROR), {8'h0, 8'(STATUS_INVALID), 16'(ring0_fail)},
+                    $sformatf("variant 1 offset %0d: RING_ERROR of ring 0", offset));
+      end else begin
+        ring_status_expect(0, 0, 0, 1, 0);
+        read_expect(reg_ring(0, R_ERROR), 32'h0, "RING_ERROR of ring 0 with no failure");
+      end
+      read_expect(reg_ring(0, R_HEAD), tail_model[0], "RING_HEAD of ring 0");
+      read_expect(REG_IRQ_STATUS, (variant == 1) ? 32'hF0 : 32'hE0, $sformatf(
+                  "variant %0d offset %0d: error bits", variant, offset));
+      read_reg(REG_STATUS, data);
+      check(data[7:0] == ((variant == 1) ? 8'h0F : 8'h0E), $sformatf(
+            "variant %0d offset %0d: STATUS halted and busy rings 0x%02h", variant, offset,
+            data[7:0]));
+      sem_expect(5, 0, "semaphore named twice left alone");
+      all_records_check();
+    end
+  end
+  $display("test_failed_heads_meet: ring 1 lost to a LOAD in %0d runs, met ring 2 in %0d, %s %0d",
+           lost_to_normal, two_met, "rings 2 and 3 in", three_met);
+  check(lost_to_normal > 0, "sweep has a head failure lose to a normal dispatch on ring 0");
+  check(two_met > 0, "sweep has two failed heads ready in one cycle");
+  check(three_met > 0, "sweep has three failed heads ready in one cycle");
+  host_gap_max = 2;
+  engine_ready_pct = 80;
+  dram_ready_pct = 80;
+  dram_delay_max = 10;
+endtask
+
 // Adds what the random graphs lack: all five job queues full behind engines that refuse for
 // 150 cycles, then drained under four ready patterns while the ring keeps dispatching into
 // them. With one ring, every engine must take its jobs in ring order.
@@ -2481,6 +2639,7 @@ task automatic run_tests();
   test_stranded_consumer();
   test_second_error();
   test_fail_and_resume();
+  test_failed_heads_meet();
   test_fetch_error();
   test_fetch_error_irq();
   test_abort_stale_slot();
