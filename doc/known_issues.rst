@@ -220,7 +220,8 @@ Weaknesses found by review and analysis
        ``irq_error`` against the landing of a lone head failure, so it assumes that a head
        failure lands a fixed number of cycles after its read on every ring. If the dispatch
        latency changes, the cases can leave the sweep, and the test then fails its coverage
-       checks.
+       checks. The random job graphs check each ring's final error count, but not its halted
+       bit or ``RING_ERROR``.
    * - Checker messages
      - The FIFO checker prints the sampled values that failed. Some 66 ``$error`` messages with
        values in 14 other checkers were not checked for the same slip, so the values they print

@@ -54,8 +54,9 @@ Levels
        or completion, duplicate semaphores, fences, priorities, errors on two rings, stranded
        consumers cleared by halt and abort, stale resume, fetch errors, a full completion
        queue, record-write errors, power handshake, reset in mid-traffic, random job graphs
-       with injected errors, ring tails moved back against the fetch pointer, with held
-       descriptor reads and across the wrap of the 16-bit counters. Semaphore writes with
+       with injected errors and each ring's final error count checked against them, ring
+       tails moved back against the fetch pointer, with held descriptor reads and across the
+       wrap of the 16-bit counters. Semaphore writes with
        every partial strobe and at byte offsets 1 to 3, refused with no change to the count or
        to a waiter. Engines that finish a job in the cycle it reaches them, so that its
        completion is granted in the cycle after its dispatch. Done bits of aborted

@@ -1539,6 +1539,23 @@ task automatic test_random(int unsigned jobs, int unsigned round, bit with_error
   done_expect("done bits after the random graph");
   if (with_errors) $display("  recoveries=%0d", recoveries);
 
+  // Error counts from failed records and record write errors
+  for (int r = 0; r < RINGS; r++) begin
+    int unsigned failures;
+    logic [31:0] data;
+    failures = 0;
+    foreach (posted[k]) begin
+      if ((k >> KEY_RING_SHIFT) != r || !got_status.exists(k)) continue;
+      if (!(got_status[k] inside {STATUS_OK, STATUS_ABORTED})) failures++;
+    end
+    for (int unsigned i = 0; i < record_count[r]; i++) begin
+      if (record_inject.exists(key(r, i))) failures++;
+    end
+    read_reg(reg_ring(r, R_STATUS), data);
+    check(data[15:8] == 8'(failures), $sformatf(
+          "ring %0d error count %0d after the random graph, %0d injected and landed", r,
+          data[15:8], failures));
+  end
   ticks(4);
   @(negedge clk);
   check(with_errors || cmd_pwr_idle, "idle after the random graph");
