@@ -3527,3 +3527,312 @@ The harness's lemmas read only state that the new module still has, and the lap 
 and the lap flags, so no adder follows the pop. The subtract and add of ``level`` feed only the
 checker and the tags harness in cmd, neither of which is synthesized. No mutant row or coverage
 exclusion points into ``czn_lap_fifo.sv``.
+
+Work behind the dispatch decision
+---------------------------------
+
+Three pieces of logic that waited on cmd's dispatch decision were restructured, for timing
+only. First, the B response of a host write of ``SEM[s]`` is no longer loaded into
+``b_resp_q`` from the acceptance of the check. In the cycle of the check ``czn_cmd_sem`` now
+registers the dispatch take (``answer_take_q``) beside the range result of each ring and of no
+take (``answer_ring_ok_q``, ``answer_idle_ok_q``), and drives ``sem_regs_answer_ok`` from those
+registers. ``czn_cmd_regs`` records that the response belongs to a semaphore write
+(``b_sem_q``) and forms ``s_axil_bresp`` from the answer while the response is offered. The old
+output became the internal ``host_accept``, which ``czn_cmd_sem_chk`` reads, and the new
+assertion ``host_write_answer`` (proof task ``host_answer`` of ``cmd_order``) ties the answer to
+the decision of the check. Second, the storage slot of ``czn_head_fifo`` loads whenever the
+queue is not full (``store_open``), and ``push_ready`` comes from a flop of its own
+(``ready_q``), so the wide storage enable no longer loads the net that the dispatch decision
+reads. Third, ``czn_cmd_dispatch`` picks the winner's descriptor, read flag, abort flag and
+status with the one-hot take (AND-OR), forms the allocation, immediate and queue push valids
+one AND-OR behind the take, and reports a head failure as one bit per ring
+(``dispatch_regs_fail``) with each head's status. The register unit takes the failing index from
+``dispatch_ring_head`` and picks between two error counts by the late failure bit. Nothing at
+any port was meant to change in any cycle. The change is aimed at the small build's 64.9 ps
+miss from ``u_cmd.u_sem.count_q`` to ``u_cmd.u_regs.b_resp_q`` and at the engine job queue
+storage, which met by 2.6 ps.
+
+A reviewer who had no part in the change read its commit, the whole of ``czn_cmd_sem``,
+``czn_cmd_regs``, ``czn_cmd_dispatch``, ``czn_head_fifo``, ``czn_cmd_sem_chk`` and
+``czn_cmd_regs_chk``, the ``cmd_order`` and ``cmd_regs`` harnesses, the places in
+``czn_cmd_cpl``, ``czn_cmd_chk`` and ``czn_cmd_cpl_chk`` that read the dispatch entries, the
+quantizer's job queue and its clock gate in the top level, and the sections Registers,
+Semaphores, Dispatch, Completion, and Errors, halt, resume and abort of the interface
+specification, and worked the cases below through the RTL before and after the change. On the
+change ``make test-cmd`` (eight seeds), ``make test-head_fifo`` (three seeds), ``make test-qnt``
+(two seeds), ``make formal-cmd_order`` (all seven tasks, 302 s, ``host_answer`` in 9 s), ``make
+formal-cmd_regs``, ``make formal-cmd_tags``, ``make formal-cmd_fetch`` and ``make lint`` (both
+builds) passed, and so did twelve top-level cases (``make build/test/top/run_<case>.result``):
+``sem_race_tokens``, ``sem_race_limits``, ``ring_dma_faults``, ``faults_1``, ``faults_4``,
+``irq_done_abort``, ``irq_done_fetch``, ``engine_queues_full``, ``quant_queue_full``,
+``graph_random_1_reset``, ``ring_sync_fence`` and ``qch_doorbell_race``. A coverage run of the
+``cmd`` bench alone (seeds 1 and 2) was made on the change and on the commit before it (AD4).
+Elab, the whole of ``make test`` and ``make coverage``, mutants, the other proofs, the large
+build's cases, synthesis, layout, the netlist runs and ``make power`` were not run, so whether
+the change closes the miss is not known (AD5, AD7).
+
+The change was also proved outside the repository with SymbiYosys miters, and the files are not
+kept. Each miter sets the modules before the change (renamed copies) beside the modules after it
+on the same free inputs, with a reset asserted in the first step and free after it, so a reset
+can fall anywhere, between a check and its response included. Ports are compared in every cycle,
+except that a port formed from registers without reset is compared from the first load of
+those registers on, and the dispatch entries and job words only while their valid is high. The
+lemmas that induction needs are asserted, never assumed. They tie the state of the two sides
+together (equal control registers, equal data registers once loaded, the level, valid flag,
+pointers and stored words of each queue), and they relate the new registers to the old ones:
+``ready_q`` equals the old accept flag and a level below full, and while ``b_sem_q`` is set
+the old ``b_resp_q`` equals the response formed from the semaphore unit's answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Miter (smtbmc with yices unless named)
+     - Result
+   * - ``czn_head_fifo``, width 3 at depths 2, 3, 4, 5 and 8, width 1 at depth 2, width 8 at
+       depths 2 and 5
+     - Proved by k-induction at depth 4, each in under a second. Without the lemmas, a
+       bounded run of 16 steps with the port assertions alone passes at depths 2, 3 and 4.
+       Covers reach a push into an empty queue, a push beside the pop of the only word and a
+       push offered beside the pop of a full queue, and at depth 4 a push beside a refill.
+   * - ``czn_cmd_regs``, with the semaphore answer modelled as a register that takes the free
+       decision of each check, as ``host_write_answer`` states it. The old side takes the same
+       decision in the check cycle. The old head failure port is driven from the same free ring,
+       with that ring's head as its index and its status
+     - Proved by k-induction at depth 2 in 186 s (44 assertions, ``s_axil_bresp`` in every
+       cycle). Covers reach a semaphore response held three cycles while a take moves the
+       counts, a second semaphore write checked right behind the first response, and a head
+       failure beside a completion error and a record error on its ring.
+   * - ``czn_cmd_sem``, with the answer compared in every cycle to the old acceptance registered
+       at each check
+     - Proved by k-induction at depth 1 in 102 s, with the counts and the overflow.
+   * - ``czn_cmd_sem`` and ``czn_cmd_regs`` together
+     - No answer. The induction at depth 3 was stopped after 25 minutes with its base case
+       passed, ``abc pdr`` gave no answer in 25 minutes, and a bounded run with the port
+       assertions alone passed steps 0 to 3 and gave no answer on step 4 in 25 minutes. The two
+       rows above cover the pair between them. Not a pass on its own.
+   * - ``czn_cmd_dispatch`` with its five queues, the clock gates passed through as in the
+       project's proofs
+     - Proved by k-induction at depth 2 in 572 s. The valids, takes, heads and
+       ``dispatch_cmd_queues_empty`` agree in every cycle, the entries and job words whenever
+       their valid is high, and a head failure gives the old ring, index and status. Covers
+       show entries and job words that differ while their valid is low (AD1).
+
+The queue proofs clock every flop on every cycle. Every output of ``czn_head_fifo`` comes from
+a flop, and the FIFO miter holds for any input sequence on its own clock edges, so it also
+holds when a gate removes edges, because both sides see the same edges. The gate enables of
+cmd's queues are formed from signals that the dispatch miter proves equal, and the quantizer's
+queue is clocked by its unit's gate, which the change does not touch.
+
+Ten faults were planted on a copy of the repository at the change, each on one changed line.
+They are deliberate test bugs, never applied to the product. Each copy ran ``make test-cmd``,
+``make test-head_fifo``, ``make test-qnt``, the four cmd proofs and the twelve top-level cases
+above, and the miter of its module in a bounded run with the port assertions alone (16 steps
+for the FIFO, 20 for the register unit, 12 for the semaphore unit and the dispatch). The steps
+in the table are those of these runs. No run ended at a wall-clock time-out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Fault on a copy
+     - Killed by
+     - Survives
+   * - The no-take answer ignores the signal (``answer_idle_ok_q`` always from
+       ``host_plain_ok``)
+     - All eight ``cmd`` seeds (``host_write_answer``, then the bench's response check), the
+       ``host_answer`` task of ``make formal-cmd_order``, and the semaphore miter in step 3.
+     - All twelve top-level cases, which leave same-cycle answers to the ``cmd`` bench, as the
+       test plan says. ``make formal-cmd_regs``, whose answer is its own register.
+   * - The answer registers load in every cycle, not only at a check
+     - All eight ``cmd`` seeds, ``faults_4`` (the host's response check and ``b_stable``),
+       ``ring_sync_fence``, ``sem_race_limits`` and ``sem_race_tokens``
+       (``host_write_answer``), the ``host_answer`` task, and the semaphore miter in step 3.
+     - The other eight top-level cases and ``make formal-cmd_regs``.
+   * - ``b_sem_q`` is never set, so every semaphore write answers SLVERR
+     - All eight ``cmd`` seeds (``sem_write_once`` and the bench's response check), the same
+       four top-level cases on the host's response checks, ``make formal-cmd_regs``, and the
+       register miter on ``s_axil_bresp`` in step 4.
+     - ``make formal-cmd_order``, whose harness has no register unit, and the other eight
+       top-level cases.
+   * - A failed head's count leaves out the completion errors of its cycle (``count_failed``
+       from ``error_count_q``)
+     - The register miter, on ``s_axil_bresp`` and ``regs_ring_halted`` in step 3, through the
+       count that a resume must name.
+     - Every check of the project that was run (AD2).
+   * - The failing index is ring 0's head (``dispatch_ring_head[0]``)
+     - ``irq_done_fetch`` (``RING_ERROR`` of ring 1 reads index 1 against 0), and the register
+       miter on ``s_axil_rdata`` in step 3.
+     - All eight ``cmd`` seeds, the proofs and the other eleven top-level cases.
+   * - ``ready_q`` from the level before the push (``level_q`` for ``level_next``)
+     - The FIFO miter on ``push_ready`` in steps 4, 5 and 6 at depths 2, 3 and 4. Every
+       ``head_fifo``, ``cmd`` and ``qnt`` seed (``czn_fifo_chk`` "push accepted while full"),
+       ``engine_queues_full``, ``faults_1``, ``quant_queue_full``, ``sem_race_tokens``, and
+       the ``stable`` task of ``make formal-cmd_order``.
+     - The other eight top-level cases and the other proofs.
+   * - ``ready_q`` set while reset is asserted
+     - The FIFO miter in step 0. Every seed of the three benches and all twelve top-level
+       cases (``czn_fifo_chk`` "handshake active in reset or in the cycle it is released").
+     - All four proofs, whose properties hold only out of reset.
+   * - The winner's status ORs the status of every ring that can go (``take`` for ``taken``)
+     - The dispatch miter, on the immediate entry in step 0.
+     - Every check of the project that was run (AD3).
+   * - An aborted ENGINE head counts as an engine job (``!abort[r]`` left out of
+       ``engine_job``)
+     - All eight ``cmd`` seeds (aborted heads reach the engines), ``ring_dma_faults`` on its
+       DRAM image, the ``sem`` task of ``make formal-cmd_order``, and the dispatch miter in
+       step 0.
+     - The other eleven top-level cases, ``irq_done_abort`` among them.
+   * - A head failure is reported for every ring that can go (``take`` for ``taken`` in
+       ``dispatch_regs_fail``)
+     - The dispatch miter, on ``dispatch_regs_fail`` and the immediate entry in step 0.
+     - Every check of the project that was run (AD3).
+
+A probe was also run outside the repository. It binds counters into the register and dispatch
+units of a copy and ran the eight ``cmd`` seeds and nineteen top-level cases (the twelve above
+and ``faults_2``, ``faults_3``, ``faults_5``, ``faults_6``, ``graph_random_1`` to
+``graph_random_3``). No run had a head failure in the same cycle as a completion error or a
+record error of its ring. Only ``cmd`` seed 5 had a failed head on a ring that lost the
+arbitration (twice), and no run had two failed heads able to go in one cycle. The ``cmd`` bench
+never held the B response of a semaphore write with ``bready`` low, and the top-level cases
+held one for a single cycle at most (AD6). With the last fault of the table applied, seed 5
+reports one failure of a ring that was not taken, ends with error counts 1, 4, 2 and 4 against
+1, 2, 1 and 4, and passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AD1
+     - The change was meant to leave every port unchanged in every cycle. The dispatch entries
+       and the engine job ports are unchanged only while their valid is high. With no take, the
+       old dispatch showed the irq bit, the signals and the status of ring 0's head in
+       ``dispatch_cpl_alloc_entry`` and ``dispatch_cpl_imm_entry``, and the new one shows
+       zeros there. An engine queue whose last job leaves without a push, and every queue in
+       reset and in the first cycle after it, loads the descriptor word into its head, so ``cmd_load_job`` and the
+       other job ports show it while their valid is low. The miter's covers reach both in step
+       1.
+     - low
+     - None in the RTL. ``czn_cmd_cpl``, ``czn_cmd_chk`` and ``czn_cmd_cpl_chk`` take the
+       entries only with their valids, and the engines take a job only on valid and ready, as
+       the review of the head FIFO data loads found. The data is unchanged only where its
+       valid is high.
+     - Dispatch miter above.
+   * - AD2
+     - Ring 1 takes a head whose fetch got SLVERR in the same cycle as a job of ring 1
+       completes with SLVERR and a record write of ring 1 gets DECERR. Its error count must go
+       up by 3. A copy whose ``count_failed`` leaves out the completion errors adds 1, and a
+       resume naming the right count is refused. It passed every check of the project that was
+       run, because no bench or case lands a head failure beside a completion error of its
+       ring (probe above). The RTL is right (register miter).
+     - medium
+     - Fixed in the bench. ``test_fail_and_resume`` lands a head failure, a job error and a
+       record write error on one ring in one cycle, and each pair of them, and checks the count,
+       ``RING_ERROR`` and resumes around that cycle. The planted copy fails all eight ``cmd``
+       seeds on the count of the triple.
+     - ``cmd`` bench ``test_fail_and_resume`` (``make test-cmd``), register miter.
+   * - AD3
+     - Rings 0 and 1 can both go in one cycle, and ring 1's head failed its fetch. Ring 0 wins,
+       and ring 1 must neither halt nor count until its head is taken. A copy that reports the
+       failure of every ring that can go halts ring 1 a cycle early and counts its failure
+       twice, and a copy that ORs the statuses of every ring that can go gives ring 0's record
+       FETCH_DECERR (0x05) when ring 0 fails with FETCH_SLVERR beside ring 1 failing
+       INVALID. Both passed
+       every check that was run. The random traffic of the ``cmd`` bench reaches the first case
+       in seed 5 only and checks no error count there, and nothing reaches the second. The RTL
+       is right (dispatch miter).
+     - medium
+     - Fixed in the bench. ``test_failed_heads_meet`` makes failed heads of rings 1 to 3, with
+       three different statuses, ready in one cycle and beside a LOAD of ring 0 that wins, and
+       checks each ring's records, count, halt and ``RING_ERROR``. The random job graphs check
+       each ring's final error count. The copy that reports failures from ``take`` and the copy
+       that ORs the statuses fail all eight ``cmd`` seeds.
+     - ``cmd`` bench ``test_failed_heads_meet`` and ``test_random`` (``make test-cmd``), dispatch
+       miter.
+   * - AD4
+     - The coverage exclusion of ``czn_cmd_sem`` names lines 82 and 83, the two ``if``
+       statements of ``wait_amount`` that return from a function. The change adds four lines
+       above them, so they are now lines 86 and 87 and lines 82 and 83 are a comment. A
+       coverage run of the ``cmd`` bench (seeds 1 and 2) on the change reports two missed lines
+       and two missed branches in ``czn_cmd_sem`` and "exclusion rtl/cmd/czn_cmd_sem.sv matches
+       nothing", which fails ``make coverage``. On the commit before the change the same run
+       uses the exclusion and misses nothing there.
+     - medium
+     - Fixed. The exclusion and the coverage notes give lines 86 and 87.
+     - ``make coverage``.
+   * - AD5
+     - The late head failure bit still reaches ``b_resp_q``. ``dispatch_regs_fail`` sets
+       ``error_now``, which clears ``resume_ok`` and so ``write_ok`` of a RING_CTRL resume, so a
+       path runs from ``u_cmd.u_sem.count_q`` through the wait checks, the take and
+       ``resume_ok`` into the response register, the endpoint of the miss before the change.
+       This was found by reading.
+     - low
+     - Not changed. On the netlist of ``make synth-czn_npu_small`` after the change, the timer
+       gives the worst path into ``b_resp_q`` 386.9 ps of slack, from a wait select through
+       the take and ``resume_ok``, so the path has the margin of a short one. A head failure is
+       taken only from a ring that is not halted and a resume is accepted only on a halted one
+       (a bounded run of three steps of the dispatch miter also asserts that
+       ``dispatch_regs_fail`` never names a halted ring), so ``resume_ok`` could use the
+       completion and record errors alone with no change at the ports, if the path ever needs
+       it.
+     - ``make synth-czn_npu_small``.
+   * - AD6
+     - A semaphore write whose B response waits for ``bready`` while dispatches and
+       completions move the semaphore must keep its answer. The answer now sits in the
+       semaphore unit's registers for that time, and no simulation holds such a response for
+       more than one cycle (probe above). The RTL is right. The register miter, the
+       ``cmd_regs`` proof (``formal_responses_stable``) and the ``host_answer`` task cover it.
+     - low
+     - Fixed in the bench. ``test_sem_answer_hold`` holds ``bready`` low for 32 cycles after
+       refused and accepted semaphore writes while completions and dispatches move the
+       semaphore, and checks the response in every cycle. A copy whose answer registers load
+       in every cycle fails it on all eight seeds.
+     - ``cmd`` bench ``test_sem_answer_hold``, register miter, ``make formal-cmd_regs`` and
+       ``make formal-cmd_order``.
+   * - AD7
+     - The formal notes have no row for the new ``host_answer`` task. The README, the
+       implementation results and the known issues give the -64.9 ps miss and the 2.6 ps of the
+       queue storage as figures of the RTL in the tree, and the known issues say that only a
+       later response for semaphore writes would take the endpoint off the path. All of these
+       predate the change, and the commit gives no figure after it.
+     - low
+     - Fixed. The formal notes have a row for ``host_answer``. ``make synth-czn_npu_small`` on
+       the change meets 400 MHz by 6.8 ps, and its figures replace the old ones in the README,
+       the implementation results and the known issues.
+     - ``make formal-cmd_order``, ``make synth-czn_npu_small``.
+
+Checked without a fault: a semaphore write whose response waits many cycles for ``bready``,
+while dispatches and completions move the counts. The answer registers load only in a cycle
+with ``regs_sem_write_valid``, and the port performs the next write only when the B slot is
+free or freed, so the next check comes at the earliest in the cycle after the response is taken,
+and the answer holds until then. Two semaphore writes back to back. The second is performed in
+the cycle its predecessor's response is taken, is checked in the next cycle with ``bvalid``
+low, when both versions still show the first answer on ``s_axil_bresp``, and is answered in the
+cycle after. A write with a partial ``wstrb`` or at a byte offset in the semaphore range is not
+staged, so ``b_sem_q`` loads 0 and SLVERR comes from ``b_resp_q`` without the delay, as before.
+A reset between the check and the response clears ``b_valid_q``, ``b_sem_q`` and the answer
+registers at once, and both versions show OKAY with ``bvalid`` low from then on. A head failure
+in the same cycle as a completion error and a record error on its ring counts 3 in both
+versions, and ``RING_ERROR`` takes the record error first. A head failure beside a resume write
+can only meet a resume of another ring, since the failing ring is not halted, and that resume is
+judged by its own ring's events alone. An abort that takes a failed head clears ``head_fail``,
+so the record is ABORTED, not counted and halts nothing, as before. A full queue refuses the
+push in the cycle of a pop, because ``ready_q`` was loaded from the level of the cycle before,
+exactly as the old ready was worked out from it, and takes a push in the next cycle. After
+reset ``ready_q`` is low while reset is asserted and in the release cycle, and rises on the
+first clock edge, which cmd's gates pass before ``queue_live_q`` is set and the quantizer's unit
+gate passes when the power controller opens it, as the old accept flag did. By reading,
+``s_axil_bresp`` is now formed from flops through a few gates instead of coming straight from
+``b_resp_q``. The ports of the block have 500 ps of output delay. The reviewer did not time
+this. ``make synth-czn_npu_small`` and ``make pnr-cmd`` on the change time the port against
+that budget and meet.
+
+After the review, the ``cmd`` bench gained ``test_sem_answer_hold``, ``test_fail_and_resume`` and
+``test_failed_heads_meet``, written from the interface specification. Of the four planted faults
+above that passed every check of the project, the count that leaves out the completion errors
+(AD2) and both dispatch faults (AD3) now fail all eight ``cmd`` seeds.
