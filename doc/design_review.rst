@@ -3835,4 +3835,5 @@ that budget and meet.
 After the review, the ``cmd`` bench gained ``test_sem_answer_hold``, ``test_fail_and_resume`` and
 ``test_failed_heads_meet``, written from the interface specification. Of the four planted faults
 above that passed every check of the project, the count that leaves out the completion errors
-(AD2) and both dispatch faults (AD3) now fail all eight ``cmd`` seeds.
+(AD2) and both dispatch faults (AD3) now fail all eight ``cmd`` seeds, and so does the copy whose
+failing index is ring 0's head.
