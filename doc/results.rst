@@ -489,7 +489,7 @@ Tests and coverage
      - ``make mutants``
 
 All but the ``make test-release`` figures come from one CI run (``.ci/run``) from a clean
-checkout, which took 32 minutes on 8 cores with 10,115 s of processor time. The proofs are
+checkout, which took 29 minutes on 8 cores with 12,831 s of processor time. The proofs are
 given in "Formal proofs", the coverage of each unit in "Coverage" and the mutant table in
 "Mutants".
 

@@ -56,7 +56,7 @@ The numerics follow the Microscaling (MX) block of *Microscaling Data Formats fo
 make lint test elab
 ```
 
-CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make -k ci`, which holds every proof (`make formal`), all mutants (`make mutants`), line and branch coverage (`make coverage`) and these three in one make run, so that the jobs of all six steps share the cores, the longest first. The summaries follow in that order, and the test summary is the last line. A whole run from a clean checkout took 32 minutes on 8 cores, with 10,115 s of processor time, which puts it at about 84 minutes on 2 cores ("CI time" in [doc/known_issues.rst](doc/known_issues.rst)). `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
+CI (`.ci/run`) first installs the Python packages into `build/venv`, then runs `make -k ci`, which holds every proof (`make formal`), all mutants (`make mutants`), line and branch coverage (`make coverage`) and these three in one make run, so that the jobs of all six steps share the cores, the longest first. The summaries follow in that order, and the test summary is the last line. A whole run from a clean checkout took 29 minutes on 8 cores, with 12,831 s of processor time, which puts it at about 107 minutes on 2 cores ("CI time" in [doc/known_issues.rst](doc/known_issues.rst)). `make test-<bench>` runs one bench. Other targets run outside CI: `make perf`, `make synth-<unit>`, `make synth`, `make netlist`, `make power` and `make pnr` (the layout runs unit by unit, see [doc/results.rst](doc/results.rst)). A release also passes these checks:
 
 - `make pnr`, the layout of each unit with its checks and equivalence proof
 - `make synth`, synthesis of both builds at 400 MHz with their path reports: the small build flat (`make synth-czn_npu_small`), and the large build unit by unit, linked and timed whole (`make synth-czn_npu_large_linked`). The flat run of the large build (`make synth-czn_npu_large`) needs more memory than the 24 GiB of our machines, so it is not part of the release
