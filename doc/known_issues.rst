@@ -349,9 +349,8 @@ Weaknesses found by review and analysis
        cores, the longest chains first. A whole ``.ci/run`` on a clean checkout passed in
        1,744 s of wall time for the checks (29 minutes with the installs), with 12,831 s of
        processor time, on 8 cores. On 2 cores only the processor time counts, which puts it at
-       about 107 minutes, well past the half hour and close to a limit of two hours. The run
-       shared the machine with layout and simulation jobs for part of its time, and a run
-       beside fewer jobs an hour earlier took 11,604 s of processor time. To shorten it, the dma, cmd, vpu, spm and acc
+       about 107 minutes, well past the half hour and close to a limit of two hours. A run
+       without the last two ``cmd`` bench tests took 11,604 s of processor time. To shorten it, the dma, cmd, vpu, spm and acc
        coverage benches are compiled at ``-O1`` (coverage document, "Optimized benches"), the
        DMA cover tasks run on btormc, the arbiter proofs (at depth 4) and ``dma_ports``
        ``prove`` on boolector (formal proofs document,
